@@ -1,0 +1,746 @@
+=====================================
+Arkabutla-BPU Microarchitecture
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+Arkabutla-BPU predicts one fetch block per cycle for up to two harts. A fetch
+block starts at its block PC and ends at its first taken branch, after the
+second branch slot when the BTB entry carries the end flag, or at the end of
+the aligned 32-byte region that holds the block PC. A block therefore covers
+halfword offsets ``pc[4:1]`` to at most 15 of one region.
+
+Prediction is a four-stage pipeline (P0 to P3) on one clock. The L0 predictor
+gives the next block PC in P0, the BTB confirms or corrects it in P1, and the
+neural and loop predictors confirm or correct the direction in P3. A block that
+leaves P3 is written into the fetch target queue (FTQ), which issues fetch
+requests in order and is the reference for every redirect and retire. The
+pipeline never stalls. It carries bubbles, and overrides and repairs flush the
+younger blocks of one hart.
+
+Every table is shared by the harts. The hart and, in keyed mode, the hart's
+domain key are folded into every index and tag. Histories, return stacks, PC
+registers and FTQ halves are per hart.
+
+The table lists the units.
+
+============  ===============================================================
+Unit          Contents
+============  ===============================================================
+akb_pipe      Hart select, P0 PC select, stage valid bits, P1 and P3
+              decisions, overrides, park register, commit bus
+akb_l0        32-entry fully associative next-block predictor
+akb_btb       2,048-entry 4-way BTB, far-region table, target decode
+akb_bfn       Branch status table, 2D and 1D weights, sums, threshold,
+              direction selection
+akb_loop      64-entry 4-way loop predictor
+akb_ind       512-entry tagged indirect target predictor
+akb_ras       32-entry return stack per hart with checkpoint restore
+akb_hist      H_spec, H_final, snapshots, replica, replay engines, hashes
+akb_ftq       FTQ storage, fetch requests, redirect and retire intake
+akb_train     Training jobs, 16-entry update buffer, table writes
+akb_ctl       APB4 registers, modes, drain, sweep, clock enables, PMU
+============  ===============================================================
+
+Conventions
+===========
+
+A PC is a 48-bit virtual address with bit 0 zero. Internally it is carried as
+``pc[47:1]``, a 47-bit value called P below. The region of a PC is
+``pc[47:5]`` and its offset is ``pc[4:1]``. The sequential successor of a block
+is the start of the next region, ``{pc[47:5] + 1, 5'b0}``. The PC of slot s is
+``{pc[47:5], off_s, 1'b0}`` and its length is 2 bytes when the slot is
+compressed and 4 bytes otherwise.
+
+The effective key of a hart is KEY0 or KEY1 in keyed mode and zero in shared
+mode. Keys and modes change only after a drain (section 11), so they are
+constant while any block predicted under them is in flight.
+
+Branch types use the codes of the table. The same codes appear in the BTB,
+the FTQ and the execute redirect port. The redirect port also uses code 0 for
+flush and code 7 for flush-all.
+
+======  ==========  ==================================================
+Code    Name        Meaning
+======  ==========  ==================================================
+0       NONE        No branch (FLUSH on the execute redirect port)
+1       COND        Conditional branch
+2       JUMP        ``jal`` with rd other than x1 and x5
+3       CALL        ``jal`` with rd x1 or x5
+4       RET         ``jalr`` x0 with rs1 x1 or x5, offset 0
+5       IJUMP       Other ``jalr`` with rd x0
+6       ICALL       ``jalr`` with rd x1 or x5
+7       --          FLUSH_ALL on the execute redirect port
+======  ==========  ==================================================
+
+Branch status values are UNSEEN (0), BIASED_NT (1), BIASED_T (2) and
+NON_BIASED (3). Retire outcomes are UNREACHED (0), NOT_BRANCH (1),
+NOT_TAKEN (2) and TAKEN (3). Predictor levels are BASE (0), NEURAL (1) and
+LOOP (2, neural plus loop). All encodings and field positions are the
+localparams of ``rtl/include/akb_defs.vh``.
+
+Prediction pipeline
+===================
+
+Hart select and P0
+------------------
+
+akb_pipe holds a PC register and a PC-valid bit per hart. Both are reset to
+invalid. A hart becomes valid only through a redirect (normally a flush-all
+from the back end after ``ready_o`` rises), which loads its PC register.
+
+A hart is eligible in a cycle when all of these hold:
+
+* its PC is valid and the hart-mode hold of section 11 is not active,
+* it has no redirect accepted in this cycle and is not repairing
+  (``hist_repairing``),
+* its park register is empty,
+* it passes the credit check: free FTQ entries of the hart greater than its
+  blocks in P1 to P3 plus one, or, for the first block after a redirect, any
+  number of free entries,
+* the training slot does not take this cycle.
+
+In one-hart mode only hart 0 is used. In two-hart mode P0 alternates between
+the harts. It picks the hart that was not picked last when that hart is
+eligible, else the other. The picked block is issued with
+``pipe_valid_p0``, ``pipe_hart_p0`` and ``pipe_pc_p0``. Its reads of the BTB,
+the branch status table and the 2D weights are issued in the same cycle.
+An override or repair in the same cycle may kill the block, and its reads
+are still issued.
+
+The PC register of a hart is written in priority order:
+
+1. A redirect accepted for the hart in this cycle loads its target.
+2. A P3 override of a block of the hart loads the P3 next PC.
+3. A P1 override of a block of the hart loads the P1 next PC.
+4. A block of the hart issued in P0 loads the L0 next PC on an L0 hit, or the
+   sequential successor.
+
+Training slot
+-------------
+
+A free-running two-bit counter counts cycles from reset. While the update
+buffer holds 12 or more jobs (``trn_level_high``), P0 issues no block in the
+cycles in which the counter is 3. The cycle counts as a prediction lost to
+training (event TRAIN_SLOT) when a hart was eligible otherwise.
+
+Blank blocks
+------------
+
+During the initialization sweep and during a drain every issued block is
+blank. A blank block is sequential, carries no slots, issues no table read,
+makes no override, no history or RAS update, no L0 update and no training
+job. It passes P1 to P3 and is written into the FTQ with its blank bit set.
+
+Stage valid and kills
+---------------------
+
+``pipe_valid_p1`` to ``pipe_valid_p3`` are the stage valid registers. They do
+not include kills of the current cycle. A unit that changes state in a stage
+must give priority to the events that kill that stage: a repair of the hart
+kills P0 to P3 and the park register; a P3 override kills P0 to P2 of the
+same hart; a P1 override kills P0 of the same hart. The commit bus of
+section 3.7 already excludes killed blocks.
+
+P1 decision
+-----------
+
+With the block start offset o = ``pc_p1[4:1]``, the BTB slots are usable as
+follows. Slot 0 is usable when the BTB hit, slot 0 is valid and its offset is
+o or more. Slot 1 is usable when the BTB hit, its type is not NONE and its
+offset is o or more. A slot is "the same slot" in the L0 when the L0 hit and
+its entry holds a valid slot with the same index and offset.
+
+The P1 direction of a conditional slot is:
+
+* in BASE mode, bit 1 of the BTB counter,
+* otherwise, the L0 direction of the same slot when there is one, else bit 1
+  of the BTB counter.
+
+Non-conditional slots are taken. Slot 0 is reached when usable, slot 1 when
+usable and slot 0 is not taken. The P1 target of slot 0 is its BTB target. The
+P1 target of slot 1 is the RAS top of the hart for RET, the L0 target of the
+same slot for IJUMP and ICALL when there is one, and the BTB target otherwise.
+
+The P1 next PC is the target of the first taken slot. Without a taken slot it
+is the fall-through of slot 1 (slot PC plus length) when slot 1 is reached and
+the end flag is set, else the sequential successor.
+
+P1 overrides when the block is valid, not blank, and its P1 next PC differs
+from the PC that P0 loaded after it. This includes an L0 hit on a BTB miss.
+P1 drives ``pipe_slot_*_p1``, ``pipe_reach_p1`` and ``pipe_taken_p1`` for the
+RAS and history updates of section 6.
+
+P3 decision
+-----------
+
+akb_bfn gives the final direction of each conditional slot by the first
+matching row of the table.
+
+====================================================  ==============  ======
+Condition                                             Direction       Source
+====================================================  ==============  ======
+BASE mode                                             BTB counter     0
+Status UNSEEN                                         BTB counter     0
+Status BIASED_NT or BIASED_T                          the bias        1
+NON_BIASED, LOOP mode, loop entry hit and confident   loop prediction 2
+NON_BIASED                                            sum >= 0        3
+====================================================  ==============  ======
+
+The status is the one read in P1 for the slot offset. It is recorded with the
+block and never re-read, so repair and training do not depend on later status
+changes. The final target of slot 1 is the RAS top carried from P1 for RET,
+the indirect target when akb_ind hit for IJUMP and ICALL, else the P1 target.
+Reach, taken and next PC are computed as in P1 with the final directions and
+targets. P3 overrides when the block is valid and not blank and its final next
+PC differs from its P1 next PC.
+
+The block's last halfword offset (end) and the crossing flag (cross) are set
+from the slot that ends the block, the first taken slot or, with the end flag,
+reached slot 1. For a compressed slot at offset e, end is e. For a 4-byte slot
+at offset e below 15, end is e + 1. For a 4-byte slot at offset 15, end is 15
+and cross is set, so fetch also supplies the first halfword of the next region.
+A block that runs to the region end has end 15 and no cross.
+
+Commit bus and park register
+----------------------------
+
+A P3 block that survives its cycle is committed, written into the FTQ at the
+tail of its hart. All P3 side effects in other units (FTQ write, H_final
+update, snapshot, replay record, loop counts, L0 update) are driven by the
+commit bus ``pipe_cmt_*`` and by nothing else. The bus carries the block in
+the commit entry layout of ``akb_defs.vh`` (``AKB_CE_*`` and ``AKB_CS_*``)
+and the final target of each slot in ``pipe_cmt_target``.
+
+The first block after a redirect may reach P3 when the hart has no free
+entry. This happens when a redirect names the youngest entry of a full half.
+The block then moves into the hart's park register and commits in the first
+cycle in which an entry is free. The hart issues nothing while its park
+register is full, and a redirect of the hart empties it. The park register
+lets a second redirect at the youngest entry restart at once.
+
+Tables
+======
+
+The table lists every table, its organization and its implementation.
+
+======================  ============================  ===========================
+Table                   Organization                  Implementation
+======================  ============================  ===========================
+BTB                     512 sets, 4 ways, 64 bits     8 single-port 256 x 64 RAMs
+Far-region table        16 x 31 bits                  flops
+L0                      32 entries                    flops
+Branch status table     256 rows x 16 x 2 bits        1R1W 128 x 64 RAM, masked
+2D weights              256 rows x 168 bits           1R1W 256 x 168 RAM
+1D weights              36 banks x 256 rows x 14 bits 36 1R1W RAMs (flops)
+Threshold               8-bit threshold, 6-bit count  flops, reset
+Loop                    16 sets x 4 ways              flops, reset
+Indirect                512 x 34 bits                 2 single-port 256 x 34 RAMs
+Return stacks           2 x 32 x 47 bits              flops
+======================  ============================  ===========================
+
+BTB entry
+---------
+
+A BTB entry holds the first two branches at or after its block PC. Slot 0
+holds only a conditional branch. Slot 1 holds any type. When both are valid,
+slot 0 has the lower offset.
+
+==========  =====  ============================================================
+Bits        Field  Meaning
+==========  =====  ============================================================
+63:52       tag    ``akb_btb_tag`` of the block PC
+51          end    The block ends after slot 1 because a further branch exists
+50          s0v    Slot 0 valid
+49:46       s0off  Slot 0 offset
+45:34       s0tgt  Slot 0 target, signed halfword offset from the slot PC
+33:32       s0ctr  Slot 0 two-bit counter
+31          s0cmp  Slot 0 compressed
+30:28       s1typ  Slot 1 type, NONE when empty
+27:24       s1off  Slot 1 offset
+23:4        s1tgt  Slot 1 target, near or far
+3           s1far  Slot 1 target is far
+2           s1cmp  Slot 1 compressed
+1:0         s1ctr  Slot 1 two-bit counter
+==========  =====  ============================================================
+
+A near slot 1 target is a signed 20-bit halfword offset from the slot PC.
+A far target holds a far-region index in bits 19:16 and target bits 16:1 in
+bits 15:0. The far-region table entry holds target bits 47:17. The BTB
+encodes slot 1 when training writes it: a target within the near range is
+stored near, otherwise the far-region table is searched for target bits
+47:17, and on a miss the entry at a round-robin pointer is replaced and the
+pointer advances. Overwriting a far-region entry retargets its stale users,
+which costs only mispredictions.
+
+The BTB set and tag are ``akb_btb_set`` and ``akb_btb_tag`` of the block PC
+(section 5). Way w of set s is the RAM pair of way w at row ``s[7:0]``, with
+``s[8]`` selecting the RAM of the pair. A lookup hits on the lowest valid way
+whose tag matches. A way is valid when slot 0 is valid or slot 1 is not NONE.
+A training write names a way, or asks for allocation. Allocation takes the
+lowest invalid way among the valid-way bits recorded at prediction, else the
+way given by bits 1:0 of a 16-bit Fibonacci LFSR (taps 16, 14, 13, 11, reset to
+``16'hACE1``) that advances once per allocation.
+
+L0 entry
+--------
+
+An L0 entry holds a tag (hart, ``akb_key_fold8`` of the key, P), the end flag
+and two slots. Slot 0 holds valid, offset, compressed, a two-bit counter and a
+47-bit target. Slot 1 holds type, offset, compressed, a two-bit counter and a
+47-bit target. Lookup compares the tag against all 32 entries.
+
+The L0 next PC of a hit is the target of slot 0 when slot 0 is valid and its
+counter bit 1 is set, else the target of slot 1 when slot 1 is not NONE and
+is non-conditional or has counter bit 1 set, else the fall-through of slot 1
+when the end flag is set and slot 1 is not NONE, else the sequential
+successor.
+
+At commit of a non-blank block the L0 searches for the block's tag again.
+
+* On a hit whose L0 next PC equals the final next PC, the counters of the
+  reached conditional slots move one step toward their final directions.
+* On a hit whose L0 next PC differs, the entry is rewritten from the block.
+* On a miss, and only when the block has a final taken slot, the
+  pseudo-LRU victim is written from the block.
+
+Writing an entry from a block copies the BTB slots (valid or present slots,
+offsets, types, compressed bits) and the end flag from the commit bus, the
+slot targets from ``pipe_cmt_target``, and sets each counter to 2 for a slot
+that is reached and taken, else to 1. The pseudo-LRU is a 31-bit tree over
+the 32 entries. Every commit hit or write marks the entry as most recent.
+Reset and the start of a sweep clear every valid bit and the tree.
+
+Branch status table
+-------------------
+
+Row r (``akb_bst_row`` of the block PC) holds 16 two-bit statuses, offset o at
+bits ``2o+1:2o``. Row r is the half ``r[0]`` of RAM word ``r[7:1]``
+(bits 31:0 for an even row). Every offset of a block has its status in P1
+because the whole row is read in P0.
+
+Weights
+-------
+
+A weight is a 7-bit two's-complement value saturating at -64 and +63. The
+2D row (``akb_w2d_row``) holds slot s at bits ``84s+83:84s``, with term i at
+bits ``84s+7i+6:84s+7i``. Term 0 is the bias and term i (1 to 11) belongs to
+global outcome i-1, where outcome 0 is the newest. Bank j (1 to 36) of the 1D
+weights holds slot s at bits ``7s+6:7s`` of row ``akb_w1d_row`` of depth j.
+
+The sum of slot s is
+
+  sum = bias + sum over i of w2d_i * x_i + sum over valid depths j of w1d_j * y_j
+
+with x_i = +1 when global outcome i-1 is taken and -1 otherwise, and y_j = +1
+when the outcome stored at recency-stack depth j is taken and -1 otherwise.
+An empty depth contributes zero. Both slots use the history as it was before
+the block, so one row read per bank serves the block. The sum is a 13-bit
+signed value. It is formed as a carry-save tree of the 48 terms split across
+P2 and P3. The threshold starts at 105 and its training count at 0.
+
+Loop entry
+----------
+
+A loop entry holds valid, a 10-bit tag, the loop direction (dir), a 10-bit
+trip count and a two-bit confidence. Entry id = 4 x set + way. Set and tag are
+``akb_loop_set`` and ``akb_loop_tag`` of the slot PC. A lookup hits on the
+lowest valid way with a matching tag. The entry is confident when the
+confidence is 3 and the trip count is not zero. The prediction uses the
+hart's speculative count c of the entry from H_final: the loop exits
+(direction not dir) when c equals the trip count, and continues (dir)
+otherwise.
+
+Indirect entry
+--------------
+
+An indirect entry holds an 11-bit tag (bits 33:23), target bits 21:1
+(bits 22:2) and a two-bit counter (bits 1:0). Entry i is row ``i[7:0]`` of RAM
+``i[8]``. The index is ``akb_ind_idx`` of the block PC and the path history
+before the block, read in P1. The tag is ``akb_ind_tag`` of the block PC,
+compared in P2. The predicted target is ``{pc[47:22], target}``.
+
+Return stack
+------------
+
+Each hart has 32 entries of 47 bits and a 5-bit pointer to the top entry.
+A push increments the pointer and writes the return address. A pop decrements
+the pointer. Both wrap silently. The checkpoint of a block is the pointer and
+the top entry before the block's operation. A restore writes the checkpoint
+entry back at the checkpoint pointer and sets the pointer. The return address
+of a call in slot s is the slot PC plus its length.
+
+Hashes
+======
+
+Every index and tag is a function of ``rtl/include/akb_hash.vh``. With P the
+block PC bits 47:1, K the effective key and h the hart:
+
+==============  ==================================================================
+Function        Definition
+==============  ==================================================================
+key_fold8       ``K[7:0]^K[15:8]^K[23:16]^K[31:24]``
+key_fold9       ``K[8:0]^K[17:9]^K[26:18]^K[31:27]``
+key_fold11      ``K[10:0]^K[21:11]^K[31:22]``
+key_fold12      ``K[11:0]^K[23:12]^K[31:24]``
+pc_fold8        ``P[7:0]^P[15:8]^P[23:16]^P[31:24]^P[39:32]^P[46:40]``
+pc_fold9        ``P[8:0]^P[17:9]^P[26:18]^P[35:27]^P[44:36]^P[46:45]``
+path_fold8      ``H[7:0]^H[15:8]^H[23:16]^H[31:24]`` of the path H
+path_fold9      ``H[8:0]^H[17:9]^H[26:18]^H[31:27]``
+btb_set         ``P[8:0]^P[17:9]^key_fold9^{h,8'b0}``
+btb_tag         ``P[20:9]^P[32:21]^P[44:33]^P[46:45]^key_fold12``
+bst_row         fold of R = P[46:4] in 8-bit chunks ``^key_fold8^{h,7'b0}``
+w2d_row         ``pc_fold8^key_fold8^{h,7'b0}``
+w1d_row (j)     ``w2d_row^tag[7:0]^{tag[11:8],4'b0}^pos^(37j mod 256)^path_fold8``
+ind_idx         ``pc_fold9^path_fold9^key_fold9^{h,8'b0}``
+ind_tag         ``P[19:9]^P[30:20]^P[41:31]^P[46:42]^key_fold11``
+loop_set        ``Q[3:0]^Q[7:4]^key_fold8[3:0]^{h,3'b0}`` of the slot PC Q
+loop_tag        ``Q[17:8]^Q[27:18]^key_fold8``
+rs_tag          ``Q[11:0]^Q[23:12]`` of the slot PC Q
+path_bits       ``Q[1:0]^Q[3:2]``
+==============  ==================================================================
+
+Narrower chunks are zero-extended on the left. In w1d_row, tag and pos are
+the tag and position count at depth j, and the path is the path history before
+the block.
+
+Histories
+=========
+
+History state
+-------------
+
+Each hart has the state of the table. H_spec, H_final, each snapshot and the
+retired-path replica hold all of it, except that H_spec holds no loop counts.
+
+================  ==========================================================
+Part              Content
+================  ==========================================================
+Global            16 newest conditional outcomes, bit 0 newest
+Path              32 bits, two bits per reached slot, bits 1:0 newest
+Recency stack     36 entries of valid, 12-bit tag, outcome, 8-bit position
+Loop counts       10-bit speculative iteration count of each of 64 entries
+================  ==========================================================
+
+The state vector layout (``AKB_HST_*``) puts the global history at bits 15:0,
+the path at bits 47:16, and depth d (1 to 36) of the stack at bits
+``48+22(d-1)+21:48+22(d-1)``, with valid at bit 21, tag at bits 20:9, outcome
+at bit 8 and position at bits 7:0 of the entry.
+
+Update function
+---------------
+
+A block updates a history with its reached slots in slot order. For each
+reached slot with direction t, status st and slot PC Q:
+
+1. When the slot is conditional, t is shifted into the global history, every
+   valid stack entry's position increases by one and saturates at 255, and,
+   when st is NON_BIASED, the branch moves to the front of the stack: the
+   shallowest valid entry with tag ``rs_tag(Q)`` is removed, every entry above
+   it moves one depth deeper (all of them, and depth 36 falls out, when there
+   is no match), and depth 1 becomes valid with tag ``rs_tag(Q)``, outcome t
+   and position 0.
+2. ``path_bits(Q)`` is shifted into the path, for every slot type.
+3. In H_final and the replica only, when the slot recorded a loop hit on
+   entry e with direction dir, the count of e becomes count + 1 (saturating at
+   1,023) when t equals dir, and 0 otherwise.
+
+Only slots known to the prediction enter a history. A branch that a redirect
+reports at an offset without a slot never does.
+
+Copies
+------
+
+H_spec is read and updated in P1 with the P1 directions and the statuses read
+in P1 (UNSEEN in BASE mode). H_final is updated by the commit bus with the
+final directions. A P3 override loads H_spec with H_final updated by the
+overriding block, in the same cycle. The replica is updated at retire, so it
+equals the history before the hart's oldest held entry. Priority on H_spec is
+repair, then P3 override, then the P1 update.
+
+Snapshots
+---------
+
+A snapshot of H_final, loop counts included, is taken when the commit bus
+writes an entry whose index is a multiple of the snapshot interval (8), before
+that block's update. Snapshot n belongs to entries ``8n`` to ``8n+7``. In
+two-hart mode hart 0 uses entries 0 to 23 and snapshots 0 to 2, hart 1 entries
+24 to 47 and snapshots 3 to 5. The interval is a parameter that divides the
+half size.
+
+Replay record
+-------------
+
+akb_hist keeps, for every FTQ entry, the inputs of the update function: per
+slot the reach bit, type class (conditional or not), direction, status,
+rs_tag, path_bits and the loop hit, entry and direction. It is written by the
+commit bus and corrected by redirects (section 7.3).
+
+Redirects and repair
+====================
+
+Intake
+------
+
+Decode and execute redirects are registered at the port (cycle 0) and
+processed in cycle 1. A redirect names a hart, an FTQ entry k and a halfword
+offset. It is accepted when all of these hold:
+
+* ``ready_o`` was high in cycle 0,
+* it is a flush-all, or entry k is held by the hart,
+* the hart has no accepted redirect whose window is open, or this one is a
+  flush-all, or it is older than the accepted one.
+
+The window of an accepted redirect stays open until the first fetch request
+of the hart after it. This drops a late redirect from the wrong path. When
+decode and execute name the same hart in one cycle, a flush-all wins,
+otherwise the older instruction wins by FTQ order from the head and then by
+offset, and execute wins a tie. Redirects of different harts are independent.
+A redirect accepted during a repair restarts the repair.
+
+A decode redirect of kind NOT_BRANCH reports that a predicted-taken slot is no
+branch. Its next PC is the following instruction. A decode redirect of kind
+JUMP reports a direct jump (a call when the call flag is set) that was not
+predicted taken. An execute redirect reports a direction or target that
+differs from the prediction, a branch with no slot, or a flush (type 0) or
+flush-all (type 7).
+
+Discard
+-------
+
+An accepted redirect of hart h discards every entry of h younger than k, every
+block of h in P0 to P3 and the park register of h. A flush-all discards every
+entry of h. Discarded entries are never fetched, retired or trained.
+
+Correction of entry k
+---------------------
+
+Entry k is corrected so that it ends at the redirected instruction at offset
+o. Its next PC becomes the redirect's next PC. Its slots change by these
+rules, in the FTQ and in the replay record alike:
+
+* a slot with an offset above o is removed (unreached),
+* a slot at offset o is removed when the redirect marks no branch
+  (NOT_BRANCH or FLUSH), else its direction becomes the redirect direction
+  (taken for a decode JUMP),
+* a slot below o is unchanged.
+
+A branch at offset o with no slot (execute redirect of a branch type, or a
+decode JUMP) is stored as the entry's discovered branch (offset, type,
+compressed, taken) for training. It enters no history.
+
+Repair
+------
+
+Repair restores H_spec, H_final and the loop counts of hart h from a base and
+replays held entries up to and including k. Let b be ``k`` rounded down to a
+multiple of the snapshot interval. The base is snapshot ``b / 8`` when entry b
+is held, that is unless b < head <= k in index order. Replay then covers
+entries b to k. Otherwise the base is the replica and replay covers head to k.
+Either way at most 8 entries are replayed.
+
+==========  ==================================================================
+Cycle       Action
+==========  ==================================================================
+0           Redirect valid at the port
+1           Redirect accepted. Stages, park register and younger entries of
+            the hart discarded. Entry k corrected. RAS restored from entry k's
+            checkpoint and the corrected operation applied. Base selected and
+            the first two entries replayed
+2 to 4      Two entries (at most four branch updates) replayed per cycle
+            into H_final, loop counts included. The last step also loads
+            H_spec
+next        The redirect target is selected in P0
+==========  ==================================================================
+
+``hist_repairing[h]`` is high from cycle 2 until the cycle of the last replay
+step. The target enters P0 in the first cycle after the accepting cycle in
+which the hart is not repairing, so at most 5 cycles after cycle 0 with 8
+entries. The specification's limit is 6 cycles at any FTQ occupancy.
+
+A flush-all loads H_spec, H_final and the loop counts from the replica and
+replays nothing.
+
+The corrected RAS operation of entry k is a push of the instruction PC plus
+its length for a taken CALL or ICALL (or a decode JUMP with the call flag), a
+pop for a taken RET, and none otherwise. A flush-all restores the checkpoint
+of the oldest discarded block, which is the head entry when the hart holds
+entries, else the oldest of its blocks in P3, P2 and P1, and otherwise leaves
+the stack unchanged. A wrong-path pop below the checkpoint followed by a push
+can corrupt a deeper entry that no checkpoint restores. The model follows the
+same rule.
+
+Retire and training
+===================
+
+Retire
+------
+
+Retire is registered at the port and processed in the next cycle, at most
+one block per cycle. It must name the head entry of its hart and give the
+outcome of each slot of the entry as it stands after its last redirect. A
+retire of a blank entry frees it and does nothing else. For other entries the
+replica is updated with the recorded slots, using the retire outcomes as
+directions and skipping UNREACHED and NOT_BRANCH slots. A retire that names
+another entry is ignored and fires an assertion. A redirect and a retire that
+name one entry in one cycle are applied in that order: the retire is held one
+cycle and reports the corrected entry.
+
+Training job
+------------
+
+At retire of a non-blank entry, outside the sweep, one job is created when
+any of these holds:
+
+* the level is not BASE and the entry has a reached conditional slot with
+  outcome NOT_TAKEN or TAKEN, or a conditional discovered branch,
+* the BTB entry built by the rules below differs from the recorded one,
+* the indirect entry built by the rules below differs from the recorded one.
+
+The job captures the entry, the outcomes, the discovered branch, and from the
+replica before its update: the 36 1D rows, the stack valid and outcome bits,
+the 11 newest global outcomes, the indirect index and the loop counts of the
+recorded loop entries.
+
+Update buffer
+-------------
+
+Jobs wait in a 16-entry buffer and complete in creation order. A job with
+status or weight work first reads the status and 2D rows (when the P0 read
+port is idle, ``bfn_rd0_grant``) and the 36 1D rows (when the P1 read port
+is idle, ``bfn_rd1_grant``). It then commits: in one cycle it writes the
+status row, the 2D row, the 1D rows, its loop updates and the threshold. A
+job's reads see every earlier job's writes. Its BTB and indirect writes
+follow, in order, in cycles in which prediction leaves the BTB (P0) or the
+indirect RAMs (P1) idle. A job without status or weight work commits without
+reads. A job leaves the buffer when its last write is done.
+
+When a job arrives at a full buffer, the oldest job that has not committed is
+dropped, or the new job when every held job has committed. A drop raises
+``trn_drop`` and the JOB_DROPPED event. ``trn_level_high`` is set while the
+buffer holds 12 or more jobs.
+
+Status rule
+-----------
+
+For each reached conditional slot with a NOT_TAKEN or TAKEN outcome, and for a
+conditional discovered branch (taken), the status at its offset changes:
+UNSEEN becomes BIASED_T or BIASED_NT by the outcome, a biased status with the
+opposite outcome becomes NON_BIASED, and NON_BIASED stays. This uses the
+status read at training, not the recorded one.
+
+Weight and threshold rules
+--------------------------
+
+A slot trains when its recorded status is NON_BIASED, its outcome is TAKEN or
+NOT_TAKEN, and either the sign of its recorded sum (taken when sum >= 0)
+differs from the outcome or the magnitude of the sum is at most the
+threshold. Training adds t = +1 for TAKEN and -1 for NOT_TAKEN to the bias,
+t * x_i to each 2D weight and t * y_j to each 1D weight of a valid depth, all
+saturating. The threshold decision of both slots uses the threshold as it was
+before the job. Then, for each slot with a NON_BIASED status and a TAKEN or
+NOT_TAKEN outcome, in slot order: a wrong sign adds one to the count, and at
++31 the threshold rises by one (at most 255) and the count clears; a correct
+sign with a magnitude at most the threshold subtracts one, and at -32 the
+threshold falls by one (at least 0) and the count clears.
+
+Loop rule
+---------
+
+In LOOP mode, for each slot with a NON_BIASED recorded status and a TAKEN or
+NOT_TAKEN outcome, with c the replica count of its recorded entry:
+
+* With a recorded hit on entry e whose tag still matches: an outcome other
+  than dir with c equal to the trip count raises the confidence by one
+  (at most 3); an outcome other than dir with another count sets the trip
+  count to c and clears the confidence; an outcome equal to dir with c at or
+  above the trip count clears the confidence.
+* Without a hit, when the final direction was wrong: the first invalid way of
+  the set, else the first way with confidence 0, is written with valid, the
+  tag, dir set to the opposite of the outcome, trip count 0 and
+  confidence 0. With no such way nothing is written.
+
+BTB rule
+--------
+
+The new entry starts from the recorded entry on a BTB hit, or from an empty
+entry with the block's tag on a miss. Then:
+
+1. The counter of each reached conditional slot moves one step toward its
+   outcome.
+2. A taken IJUMP or ICALL in slot 1 stores the entry's next PC as its target.
+3. A slot with outcome NOT_BRANCH is removed. Removing slot 1 clears the end
+   flag.
+4. A discovered branch is inserted. The valid slots and the discovered branch
+   are ordered by offset (the discovered branch replaces a slot at its
+   offset). When the first is conditional it goes to slot 0 and the second,
+   if any, to slot 1, and the end flag is set when a third exists. When the
+   first is not conditional it goes to slot 1, slot 0 is emptied and the end
+   flag cleared. A new slot's counter is 2. A slot 0 target must fit the
+   12-bit offset, otherwise the discovered branch is not inserted.
+
+The entry is written when it differs from the recorded entry or the lookup
+missed. A miss allocates a way by the BTB rule of section 4.1.
+
+Indirect rule
+-------------
+
+For a taken IJUMP or ICALL in slot 1 with target T (the entry's next PC),
+when ``T[47:22]`` equals the block PC's bits 47:22: on a recorded hit, a
+matching target raises the counter (at most 3), and a different target
+replaces the target when the counter is 0 and otherwise lowers the counter;
+on a recorded miss, the entry is replaced with the tag, T and counter 0 when
+its counter is 0, and otherwise its counter is lowered.
+
+Modes, drain and sweep
+======================
+
+CTRL selects the level, the hart mode and the isolation mode. KEY0 and KEY1
+hold the domain keys. A write that changes the level, the isolation mode or a
+key starts a drain. During the drain P0 issues blank blocks, redirects and
+retires are handled normally, and the drain ends when neither the FTQ, the
+pipeline nor the park registers hold a non-blank block and the update buffer
+is empty. The new settings are then applied. A hart-mode change also waits for
+both FTQ halves to empty. While it is pending (``ctl_hart_hold``), a hart that
+receives a redirect loads its PC but issues nothing until the change is
+applied. Software ends the change with a flush-all of each active hart.
+
+After reset and after a re-initialize command (which starts with a drain),
+akb_ctl sweeps the unreset tables, all in parallel, for 256 cycles with
+``ctl_sweep_row`` counting 0 to 255. Every unit writes zero to its RAM rows
+at that row (the BTB RAM pairs and indirect RAMs at both RAMs of a pair, the
+status RAM at word ``row[7:1]``). Flop tables that are reset (L0, loop,
+threshold) are cleared at the start of the sweep. No training job is created
+during the sweep.
+
+The 1D, 2D and status RAMs run on a clock gated on in NEURAL and LOOP modes
+and during the sweep. The loop table runs on a clock gated on in LOOP mode
+and during the sweep. In BASE mode the status outputs read UNSEEN.
+
+Probe points
+============
+
+The testbench reads these signals by hierarchical name to order model events
+by cycle. They are part of the specification and keep their names.
+
+==========================================  ==================================
+Signal                                      Meaning
+==========================================  ==================================
+u_pipe.pipe_valid_p0, _hart_p0, _pc_p0,     P0 issue and its table reads
+_blank_p0
+u_pipe.pipe_p1_override, pipe_p3_override   Overrides in this cycle
+u_pipe.pipe_cmt_valid, _hart, _idx,         Commit bus
+_entry, _target
+u_hist.hist_spec_q, hist_final_q,           History state vectors of both
+hist_rep_q                                  harts, hart h at ``h*HST_W``
+u_hist.hist_final_cnt_q, hist_rep_cnt_q     Loop counts of both harts
+u_ras.ras_ptr_q, ras_stack_q                Return stack pointers and entries
+u_train.trn_commit_valid                    A job commits in this cycle
+u_train.trn_bfn_*, trn_loop_*               Table writes of the commit
+u_train.trn_btb_valid with btb_wr_ready     BTB write in this cycle
+u_train.trn_ind_valid with ind_wr_ready     Indirect write in this cycle
+u_train.trn_drop                            A job is dropped
+==========================================  ==================================
