@@ -1,0 +1,1 @@
+rtl/akb_hist.v
