@@ -1,0 +1,277 @@
+==================================
+Arkabutla-BPU Interface
+==================================
+
+.. sectnum::
+
+Overview
+========
+
+akb_top has one clock (``clk``, 384 MHz) and one active-low asynchronous
+reset (``rst_n``). Every input is sampled on the rising edge of ``clk`` and
+every output changes after it. All request ports are valid-only: the back end
+and decode drive a transfer for exactly one cycle and the block accepts it
+without backpressure. Only the fetch request carries a stall.
+
+PCs are 48-bit virtual addresses with bit 0 zero. A fetch block lies within
+one aligned 32-byte region and halfword offsets within it run from 0 to 15.
+Branch types, outcomes and statuses use the encodings of the
+microarchitecture specification (Conventions).
+
+Ports
+=====
+
+The table lists every port of akb_top.
+
+======================  =====  ====  ==============================================
+Port                    Dir    Bits  Description
+======================  =====  ====  ==============================================
+clk                     in     1     Clock
+rst_n                   in     1     Asynchronous reset, active low
+ready_o                 out    1     Redirect, retire and APB ports accept
+                                     transfers
+fetch_valid_o           out    1     Fetch request valid
+fetch_hart_o            out    1     Hart of the request
+fetch_ftq_idx_o         out    6     FTQ entry of the block
+fetch_pc_o              out    48    Block PC
+fetch_end_o             out    4     Offset of the last halfword to fetch
+fetch_cross_o           out    1     Also fetch halfword 0 of the next region
+fetch_slot_valid_o      out    2     Predicted branch slot reached, per slot
+fetch_slot_offset_o     out    8     Slot offsets, slot s at bits 4s+3:4s
+fetch_slot_taken_o      out    2     Slot predicted taken, per slot
+fetch_next_pc_o         out    48    Predicted PC of the next block of the hart
+fetch_stall_i           in     1     Fetch cannot take the request this cycle
+dec_valid_i             in     1     Decode redirect valid
+dec_hart_i              in     1     Hart
+dec_ftq_idx_i           in     6     FTQ entry holding the instruction
+dec_offset_i            in     4     Halfword offset of the instruction
+dec_kind_i              in     1     0 NOT_BRANCH, 1 JUMP
+dec_next_pc_i           in     48    Correct next PC
+dec_call_i              in     1     JUMP is a call (rd x1 or x5)
+dec_compressed_i        in     1     Instruction is 2 bytes long
+exe_valid_i             in     1     Execute redirect valid
+exe_hart_i              in     1     Hart
+exe_ftq_idx_i           in     6     FTQ entry holding the instruction
+exe_offset_i            in     4     Halfword offset of the instruction
+exe_taken_i             in     1     Resolved direction
+exe_next_pc_i           in     48    Correct next PC
+exe_type_i              in     3     Branch type, 0 flush, 7 flush-all
+exe_compressed_i        in     1     Instruction is 2 bytes long
+ret_valid_i             in     1     Retire valid
+ret_hart_i              in     1     Hart
+ret_ftq_idx_i           in     6     Retiring FTQ entry
+ret_outcome_i           in     4     Outcome per slot, slot s at bits 2s+1:2s
+psel_i                  in     1     APB select
+penable_i               in     1     APB enable
+pwrite_i                in     1     APB write
+paddr_i                 in     12    APB byte address
+pwdata_i                in     32    APB write data
+pstrb_i                 in     4     APB write strobes
+pprot_i                 in     3     APB protection, bit 0 privileged
+prdata_o                out    32    APB read data
+pready_o                out    1     APB ready
+pslverr_o               out    1     APB error
+pmu_event_o             out    16    One pulse per event per cycle
+======================  =====  ====  ==============================================
+
+Fetch request
+=============
+
+The FTQ issues one request per cycle in FTQ order per hart, alternating
+between harts in two-hart mode. A request with ``fetch_stall_i`` high is held
+unchanged in the next cycle. A request is accepted in a cycle in which
+``fetch_valid_o`` is high and ``fetch_stall_i`` is low. A held request whose
+entry is discarded by a redirect is withdrawn, and the next request is that
+of the redirect's first new block.
+
+Fetch must supply the halfwords from ``fetch_pc_o[4:1]`` to ``fetch_end_o``
+of the region, and halfword 0 of the next region when ``fetch_cross_o`` is
+set. The cross flag is set when the block ends at a 4-byte instruction that
+starts at offset 15. The slot fields list the reached predicted branches.
+A block ends at its first taken slot, after slot 1 when the BTB entry ends
+it there, or at the region end. The first request of a hart after reset
+follows the hart's first flush-all.
+
+Redirects
+=========
+
+Decode redirect
+---------------
+
+Decode raises ``dec_valid_i`` for one cycle in two cases:
+
+* kind NOT_BRANCH: the instruction at the offset was predicted taken but is
+  not a branch. The next PC is the following instruction.
+* kind JUMP: the instruction at the offset is a direct ``jal`` (a call when
+  ``dec_call_i`` is set) that was not predicted taken. The next PC is its
+  target.
+
+Execute redirect
+----------------
+
+The back end raises ``exe_valid_i`` for one cycle when a resolved branch
+differs from the prediction in direction or target, or when a branch was not
+predicted at all. ``exe_type_i`` gives the branch type. Type 0 (flush)
+restarts the hart at the next PC after a trap, an xRET or a fence.i at the
+named instruction. Type 7 (flush-all) discards every in-flight block of the
+hart and restarts it at the next PC. The index and offset of a flush-all are
+ignored. The back end starts each hart with a flush-all after ``ready_o``
+rises.
+
+A redirect is taken in the cycle after it is valid at the port. It is
+dropped when the named entry is not held by the hart (except for a
+flush-all), and in the window after an accepted redirect of the hart (until
+the hart's next fetch request), unless it is a flush-all or names an
+instruction older than the accepted one. The restart block is predicted at
+most 6 cycles after an execute redirect is valid at the port, at any FTQ
+occupancy and in either hart mode. The value measured by ``make test`` is in
+the README.
+
+Retire
+======
+
+The back end retires blocks of each hart in FTQ order, at most one block per
+cycle on the port. The outcome of each slot refers to the entry as it stands
+after its last redirect:
+
+======  ============  ===================================================
+Code    Name          Meaning
+======  ============  ===================================================
+0       UNREACHED     The slot was not reached or is not in the entry
+1       NOT_BRANCH    The slot's instruction is not a branch
+2       NOT_TAKEN     The branch was not taken
+3       TAKEN         The branch was taken
+======  ============  ===================================================
+
+When a trap interrupts a block, the back end retires the block with the slots
+after the trapping instruction as UNREACHED, and then sends a flush-all. A
+retire must name the head entry of its hart. Any other retire is ignored.
+
+Ready and reset
+===============
+
+``rst_n`` resets the whole block, which is one clock domain. The reset is
+synchronized inside akb_top, so it takes effect at once and ends two cycles
+after ``rst_n`` rises. A reset clears every control register, the FTQ, the
+histories, the L0, the loop table, the threshold, the return-stack pointers
+and every register of the APB block. Settings return to their reset values
+(LOOP level, one hart, shared isolation, keys zero). The RAMs keep their
+contents and are cleared by the initialization sweep that follows every
+reset.
+
+``ready_o`` rises in the cycle after the internal reset ends and stays high
+until the next reset. No port accepts a transfer while ``ready_o`` is low:
+redirects and retires are ignored and APB accesses wait with ``pready_o``
+low. The back end must not drive a redirect or retire before ``ready_o``
+rises. A transfer in the first cycle in which ``ready_o`` is high is
+accepted. The sweep runs for 256 cycles after reset. Meanwhile every
+predicted block is blank (sequential, with no slots), and redirects and
+retires work.
+
+APB4 port
+=========
+
+The APB port runs on ``clk``. Every access completes with no wait state once
+``ready_o`` is high. ``pslverr_o`` is set, with no effect on any register,
+for an unmapped address, a write of a reserved field value, a write to a
+read-only register and a write with ``pprot_i[0]`` low. Byte lanes with their
+strobe low keep their value. Reads ignore ``pprot_i``.
+
+Registers
+=========
+
+The table gives the register map. The C header ``sw/include/akb_regs.h``
+defines the same offsets and fields.
+
+======  ==========  ====  ==========================================================
+Offset  Name        Type  Fields
+======  ==========  ====  ==========================================================
+0x000   ID          RO    31:0 identifier 0x414B4201
+0x004   CTRL        RW    1:0 level (0 BASE, 1 NEURAL, 2 LOOP, 3 reserved),
+                          4 two-hart mode, 8 keyed isolation,
+                          16 re-initialize (write 1, reads 0)
+0x008   STATUS      RO    0 drain active, 1 sweep active, 3:2 applied level,
+                          4 applied two-hart mode, 5 applied keyed, 8 ready
+0x00C   KEY0        WO    31:0 domain key of hart 0, reads zero
+0x010   KEY1        WO    31:0 domain key of hart 1, reads zero
+0x014   THRESHOLD   RO    7:0 adaptive training threshold
+0x018   DROPPED     RO    31:0 dropped training jobs, saturating
+======  ==========  ====  ==========================================================
+
+CTRL reads return the requested settings, and STATUS gives the applied ones.
+A write that changes the level, the isolation mode or a key, or that sets
+re-initialize, starts a drain. During the drain every predicted block is
+blank, and the drain ends when no block predicted under the old settings is
+held or in flight and no training work remains. The new settings then apply,
+and a re-initialize runs the 256-cycle sweep. A change of the hart mode also
+waits until both FTQ halves are empty. Software ends that change with a
+flush-all of each active hart, and a hart that receives a redirect while the
+change is pending issues nothing until it is applied. Tables are not cleared
+by a key change.
+
+PMU events
+==========
+
+Each bit of ``pmu_event_o`` pulses for one cycle per occurrence, one cycle
+after the event.
+
+====  ==============  ==========================================================
+Bit   Event           Occurrence
+====  ==============  ==========================================================
+0     P1_OVERRIDE     P1 corrected the L0 next PC
+1     P3_OVERRIDE     P3 corrected the P1 next PC
+2     DEC_REDIRECT    Decode redirect taken
+3     EXE_REDIRECT    Execute redirect taken (not a flush)
+4     FLUSH           Flush or flush-all taken
+5     REPAIR_CYCLE    A hart is repairing its histories
+6     FTQ_FULL        The FTQ half of a hart is full
+7     JOB_CREATED     A training job was created
+8     JOB_DROPPED     A training job was dropped
+9     TRAIN_SLOT      A P0 cycle was given to training
+10    LOOP_OVERRIDE   A committed slot took its direction from the loop
+                      predictor
+11    IND_HIT         A committed block hit in the indirect predictor
+12    FETCH           A fetch request was accepted
+13    RETIRE          A block retired
+14    BLANK           A blank block was predicted
+15    L0_HIT          A predicted block hit in the L0
+====  ==============  ==========================================================
+
+Meeting requests
+================
+
+The table gives the outcome wherever requests meet on one resource.
+
+=======================================  ===========================================
+Case                                     Outcome
+=======================================  ===========================================
+Decode and execute redirect, one hart,   Flush-all wins, otherwise the older
+one cycle                                instruction by FTQ order and offset,
+                                         execute on a tie. The other is dropped
+Redirects for both harts in one cycle    Both taken, each repaired by its own
+                                         engine within the same limit
+Redirect during a repair                 Taken under the window rule, and the
+                                         repair restarts from its base
+Redirect and retire naming one entry     The redirect is applied first. The
+in one cycle                             retire reports the corrected entry one
+                                         cycle later
+Training write and prediction read of    The read returns the new data
+one row in one cycle
+Training and prediction on one           Prediction wins. Training waits for an
+RAM port                                 idle cycle, and at 12 queued jobs every
+                                         fourth P0 cycle is left to training
+Update buffer full                       The oldest job that has not committed
+                                         is dropped and counted in DROPPED
+APB write during a drain or sweep        Accepted. The requested values are
+                                         applied at the end of the drain in
+                                         progress or of a new one
+Settings change with the FTQ full and    The drain waits for the redirect's
+a redirect pending                       repair and the retires that empty the
+                                         old entries. Blank blocks keep fetch
+                                         fed, so a block ending in an
+                                         instruction that crosses into the next
+                                         region still retires
+Redirect at the youngest entry of a      The restart block is admitted and waits
+full FTQ half                            in a park register for a free entry, so
+                                         the restart limit holds
+=======================================  ===========================================
