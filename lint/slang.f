@@ -1,0 +1,4 @@
+// ============================================================================
+// slang.f
+// slang lint waivers, one reason per line
+// ============================================================================

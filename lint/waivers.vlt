@@ -1,0 +1,6 @@
+// ============================================================================
+// waivers.vlt
+// Lint waivers for Verilator, with a reason on each line
+// ============================================================================
+
+`verilator_config

@@ -1,0 +1,59 @@
+# ============================================================================
+# config.mk
+# OpenROAD-flow-scripts settings for akb_top on ASAP7
+# ============================================================================
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = akb_top
+export DESIGN_NICKNAME  = akb
+
+SYN_HOME  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_HOME := $(patsubst %/,%,$(dir $(SYN_HOME)))
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+
+# Expands a file list, nested -f lists included, into repository paths
+akb_list_words = $(shell sed -e 's|//.*||' -e 's|^[[:space:]]*-f[[:space:]]*|-f:|' $(REPO_HOME)/$(1))
+akb_list_files = $(foreach word,$(call akb_list_words,$(1)), \
+                   $(if $(filter -f:%,$(word)), \
+                     $(call akb_list_files,$(patsubst -f:%,%,$(word))), \
+                     $(if $(filter +%,$(word)),,$(REPO_HOME)/$(word))))
+
+export VERILOG_FILES       := $(strip $(call akb_list_files,rtl/akb.f))
+
+# The flow exports every variable to its shell calls, so the helpers go once
+# they have been used.
+undefine akb_list_words
+undefine akb_list_files
+
+export VERILOG_INCLUDE_DIRS = $(REPO_HOME)/rtl/include
+export VERILOG_DEFINES      = -D AKB_ASAP7_CELLS
+export SDC_FILE             = $(SYN_HOME)/akb_top.sdc
+
+# ----------------------------------------------------------------------------
+# Macros and corners
+# ----------------------------------------------------------------------------
+
+AKB_MACROS = fakeram_256x64 fakeram7_256x34 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(AKB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(AKB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+export SYNTH_HIERARCHICAL = 1
+export CORE_UTILIZATION   = 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY      = 0.60
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
