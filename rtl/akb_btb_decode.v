@@ -1,0 +1,85 @@
+// =============================================================================
+// akb_btb_decode.v : slot target decode of one BTB way
+// =============================================================================
+
+module akb_btb_decode (
+    input  wire [ 63:0] btb_entry_p1,
+    input  wire [ 42:0] btb_region_p1,
+    input  wire [ 26:0] btb_upper_inc_p1,
+    input  wire [ 26:0] btb_upper_dec_p1,
+    input  wire [495:0] btb_far_table,
+    output wire [ 46:0] btb_s0_target_p1,
+    output wire [ 46:0] btb_s1_target_p1
+);
+
+  // The shared definitions hold names for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "akb_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NEAR_W = AKB_BTB_S1_TGT_W;
+  localparam integer UPPER_W = AKB_PC_W - NEAR_W;
+  localparam integer REGION_LSB = AKB_PC_W - AKB_FAR_W;
+  localparam integer PAD_W = NEAR_W - AKB_BTB_S0_TGT_W;
+
+  // ---------------------------------------------------------------------------
+  // Entry fields
+  // ---------------------------------------------------------------------------
+  wire [AKB_OFF_W-1:0] btb_s0_off_p1 = btb_entry_p1[AKB_BE_S0OFF_LSB+:AKB_OFF_W];
+  wire [AKB_BTB_S0_TGT_W-1:0] btb_s0_disp_p1 = btb_entry_p1[AKB_BE_S0TGT_LSB+:AKB_BTB_S0_TGT_W];
+  wire [AKB_OFF_W-1:0] btb_s1_off_p1 = btb_entry_p1[AKB_BE_S1OFF_LSB+:AKB_OFF_W];
+  wire [NEAR_W-1:0] btb_s1_disp_p1 = btb_entry_p1[AKB_BE_S1TGT_LSB+:NEAR_W];
+  wire btb_s1_far_p1 = btb_entry_p1[AKB_BE_S1FAR_BIT];
+  wire [NEAR_W-1:0] btb_s0_disp_ext_p1 = {
+    {PAD_W{btb_s0_disp_p1[AKB_BTB_S0_TGT_W-1]}}, btb_s0_disp_p1
+  };
+
+  // ---------------------------------------------------------------------------
+  // Near targets
+  // ---------------------------------------------------------------------------
+  // Only the low 20 bits are added. The carry out and the offset sign pick the
+  // upper bits unchanged, incremented or decremented, which keeps the P1 path
+  // to a 20-bit adder.
+  wire [NEAR_W:0] btb_s0_low_p1 = {1'b0, btb_region_p1[NEAR_W-1-AKB_OFF_W:0], btb_s0_off_p1}
+                                + {1'b0, btb_s0_disp_ext_p1};
+  wire [NEAR_W:0] btb_s1_low_p1 = {1'b0, btb_region_p1[NEAR_W-1-AKB_OFF_W:0], btb_s1_off_p1}
+                                + {1'b0, btb_s1_disp_p1};
+
+  reg [UPPER_W-1:0] btb_s0_upper_p1;
+  reg [UPPER_W-1:0] btb_s1_upper_p1;
+
+  always @* begin
+    case ({
+      btb_s0_low_p1[NEAR_W], btb_s0_disp_ext_p1[NEAR_W-1]
+    })
+      2'b10:   btb_s0_upper_p1 = btb_upper_inc_p1;
+      2'b01:   btb_s0_upper_p1 = btb_upper_dec_p1;
+      default: btb_s0_upper_p1 = btb_region_p1[AKB_REGION_W-1:NEAR_W-AKB_OFF_W];
+    endcase
+  end
+
+  always @* begin
+    case ({
+      btb_s1_low_p1[NEAR_W], btb_s1_disp_p1[NEAR_W-1]
+    })
+      2'b10:   btb_s1_upper_p1 = btb_upper_inc_p1;
+      2'b01:   btb_s1_upper_p1 = btb_upper_dec_p1;
+      default: btb_s1_upper_p1 = btb_region_p1[AKB_REGION_W-1:NEAR_W-AKB_OFF_W];
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Far target
+  // ---------------------------------------------------------------------------
+  wire [AKB_FAR_IDX_W-1:0] btb_far_idx_p1 = btb_s1_disp_p1[NEAR_W-1-:AKB_FAR_IDX_W];
+  wire [AKB_FAR_W-1:0] btb_far_region_p1 = btb_far_table[btb_far_idx_p1*AKB_FAR_W+:AKB_FAR_W];
+  wire [AKB_PC_W-1:0] btb_s1_far_target_p1 = {btb_far_region_p1, btb_s1_disp_p1[REGION_LSB-1:0]};
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign btb_s0_target_p1 = {btb_s0_upper_p1, btb_s0_low_p1[NEAR_W-1:0]};
+  assign btb_s1_target_p1 = btb_s1_far_p1 ? btb_s1_far_target_p1
+                                          : {btb_s1_upper_p1, btb_s1_low_p1[NEAR_W-1:0]};
+
+endmodule

@@ -1,0 +1,172 @@
+// =============================================================================
+// akb_btb_chk.sv : bound checker of the main BTB
+// =============================================================================
+
+module akb_btb_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ctl_sweep,
+    input logic         pipe_valid_p0,
+    input logic         pipe_blank_p0,
+    input logic         trn_btb_valid,
+    input logic         trn_btb_alloc,
+    input logic [  3:0] trn_btb_valid_ways,
+    input logic [ 63:0] trn_btb_entry,
+    input logic [ 46:0] trn_btb_pc,
+    input logic         trn_btb_s1_new,
+    input logic [ 46:0] trn_btb_s1_target,
+    input logic         btb_wr_ready,
+    input logic         btb_rd_p0,
+    input logic         btb_wr_go_tr,
+    input logic [  1:0] btb_wr_way_tr,
+    input logic [ 63:0] btb_wdata_tr,
+    input logic [  7:0] btb_ram_en,
+    input logic         btb_ram_we,
+    input logic [ 15:0] btb_lfsr_q,
+    input logic [495:0] btb_far_table,
+    input logic [  3:0] btb_way_match_p1,
+    input logic         btb_hit_p1,
+    input logic [  1:0] btb_way_p1,
+    input logic [  3:0] btb_valid_ways_p1,
+    input logic [ 63:0] btb_entry_p1,
+    input logic         btb_s0_valid_p1,
+    input logic [  2:0] btb_s1_type_p1
+);
+
+  default clocking chk_cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  localparam int PC_W = 47;
+  localparam int S1_TGT_LSB = 4;
+  localparam int S1_FAR_BIT = 3;
+  localparam int S1_OFF_LSB = 24;
+
+  logic chk_pred_read;
+  logic chk_alloc_free;
+  logic [46:0] chk_s1_pc;
+  logic [46:0] chk_near_target;
+  logic [3:0] chk_far_idx;
+
+  assign chk_pred_read = pipe_valid_p0 && !pipe_blank_p0;
+  assign chk_alloc_free = trn_btb_alloc && (trn_btb_valid_ways != 4'hF);
+  assign chk_s1_pc = {trn_btb_pc[46:4], trn_btb_entry[S1_OFF_LSB+:4]};
+  assign chk_near_target = chk_s1_pc + {{27{btb_wdata_tr[S1_TGT_LSB+19]}},
+                                        btb_wdata_tr[S1_TGT_LSB+:20]};
+  assign chk_far_idx = btb_wdata_tr[S1_TGT_LSB+16+:4];
+
+  // ---------------------------------------------------------------------------
+  // Write port
+  // ---------------------------------------------------------------------------
+  ap_ready_exact :
+  assert property (btb_wr_ready == (!chk_pred_read && !ctl_sweep))
+  else
+    $error("btb_wr_ready %0d with P0 read %0d sweep %0d", btb_wr_ready, chk_pred_read, ctl_sweep);
+
+  ap_write_when_ready :
+  assert property (btb_wr_go_tr == (trn_btb_valid && btb_wr_ready))
+  else $error("BTB write performed without the handshake");
+
+  ap_no_read_in_sweep :
+  assert property (ctl_sweep |-> !chk_pred_read)
+  else $error("non-blank P0 block during the sweep");
+
+  ap_alloc_lowest_invalid :
+  assert property (btb_wr_go_tr && chk_alloc_free |-> !trn_btb_valid_ways[btb_wr_way_tr]
+                   && ((~trn_btb_valid_ways & ((4'd1 << btb_wr_way_tr) - 4'd1)) == 4'd0))
+  else $error("allocation took way %0d of valid ways %b", btb_wr_way_tr, trn_btb_valid_ways);
+
+  ap_lfsr_nonzero :
+  assert property (btb_lfsr_q != 16'd0)
+  else $error("LFSR reached zero");
+
+  ap_lfsr_steps_on_alloc :
+  assert property (!(btb_wr_go_tr && trn_btb_alloc) |=> $stable(btb_lfsr_q))
+  else $error("LFSR moved without an allocation");
+
+  // ---------------------------------------------------------------------------
+  // Slot 1 target encode
+  // ---------------------------------------------------------------------------
+  ap_s1_near_roundtrip :
+  assert property (btb_wr_go_tr && trn_btb_s1_new && !btb_wdata_tr[S1_FAR_BIT] |->
+                   chk_near_target == trn_btb_s1_target)
+  else $error("near slot 1 decodes to %h, not %h", chk_near_target, trn_btb_s1_target);
+
+  ap_s1_far_low :
+  assert property (btb_wr_go_tr && trn_btb_s1_new && btb_wdata_tr[S1_FAR_BIT] |->
+                   btb_wdata_tr[S1_TGT_LSB+:16] == trn_btb_s1_target[15:0])
+  else $error("far slot 1 low bits differ from the target");
+
+  ap_s1_far_region :
+  assert property (btb_wr_go_tr && trn_btb_s1_new && btb_wdata_tr[S1_FAR_BIT] |=>
+                   btb_far_table[$past(
+      chk_far_idx
+  )*31+:31] == $past(
+      trn_btb_s1_target[46:16]
+  ))
+  else $error("far-region entry does not hold the written target region");
+
+  // ---------------------------------------------------------------------------
+  // RAM ports
+  // ---------------------------------------------------------------------------
+  ap_read_one_per_way :
+  assert property (btb_rd_p0 |-> !btb_ram_we
+                   && ((btb_ram_en[0] ^ btb_ram_en[1]) && (btb_ram_en[2] ^ btb_ram_en[3])
+                       && (btb_ram_en[4] ^ btb_ram_en[5]) && (btb_ram_en[6] ^ btb_ram_en[7])))
+  else $error("P0 read enables %b", btb_ram_en);
+
+  ap_write_one_ram :
+  assert property (btb_wr_go_tr |-> btb_ram_we && $onehot(btb_ram_en))
+  else $error("training write enables %b", btb_ram_en);
+
+  ap_sweep_all :
+  assert property (ctl_sweep |-> btb_ram_we && (&btb_ram_en))
+  else $error("sweep leaves a BTB RAM idle");
+
+  ap_idle :
+  assert property (!btb_rd_p0 && !btb_wr_go_tr && !ctl_sweep |-> btb_ram_en == 8'd0)
+  else $error("BTB RAM enabled in an idle cycle");
+
+  // ---------------------------------------------------------------------------
+  // Lookup
+  // ---------------------------------------------------------------------------
+  ap_hit_after_read :
+  assert property (btb_hit_p1 |-> $past(btb_rd_p0))
+  else $error("BTB hit without a P0 read");
+
+  ap_hit_lowest_way :
+  assert property (btb_hit_p1 |-> btb_way_match_p1[btb_way_p1]
+                   && ((btb_way_match_p1 & ((4'd1 << btb_way_p1) - 4'd1)) == 4'd0))
+  else $error("hit way %0d of matches %b", btb_way_p1, btb_way_match_p1);
+
+  ap_match_valid :
+  assert property ((btb_way_match_p1 & ~btb_valid_ways_p1) == 4'd0)
+  else $error("tag match on an invalid way");
+
+  ap_miss_empty :
+  assert property (!btb_hit_p1 |-> btb_entry_p1 == 64'd0 && !btb_s0_valid_p1
+                   && btb_s1_type_p1 == 3'd0)
+  else $error("BTB miss drives slot fields");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  cp_hit :
+  cover property (btb_hit_p1);
+  cp_hit_way3 :
+  cover property (btb_hit_p1 && btb_way_p1 == 2'd3);
+  cp_write_after_read :
+  cover property (btb_rd_p0 ##1 btb_wr_go_tr);
+  cp_write_blocked :
+  cover property (trn_btb_valid && !btb_wr_ready);
+  cp_alloc_free :
+  cover property (btb_wr_go_tr && chk_alloc_free);
+  cp_alloc_lfsr :
+  cover property (btb_wr_go_tr && trn_btb_alloc && !chk_alloc_free);
+  cp_s1_near :
+  cover property (btb_wr_go_tr && trn_btb_s1_new && !btb_wdata_tr[S1_FAR_BIT]);
+  cp_s1_far :
+  cover property (btb_wr_go_tr && trn_btb_s1_new && btb_wdata_tr[S1_FAR_BIT]);
+
+endmodule
