@@ -1,0 +1,35 @@
+// =============================================================================
+// akb_l0_bind.sv : binds the checker into the L0 predictor
+// =============================================================================
+
+bind akb_l0 akb_l0_chk #(
+    .LE_W        (LE_W),
+    .LE_PC_LSB   (LE_PC_LSB),
+    .LE_END_BIT  (LE_END_BIT),
+    .LE_S0V_BIT  (LE_S0V_BIT),
+    .LE_S0CTR_LSB(LE_S0CTR_LSB),
+    .LE_S0TGT_LSB(LE_S0TGT_LSB),
+    .LE_S1TYP_LSB(LE_S1TYP_LSB),
+    .LE_S1OFF_LSB(LE_S1OFF_LSB),
+    .LE_S1CMP_BIT(LE_S1CMP_BIT),
+    .LE_S1CTR_LSB(LE_S1CTR_LSB),
+    .LE_S1TGT_LSB(LE_S1TGT_LSB),
+    .LE_NEXT_LSB (LE_NEXT_LSB)
+) u_akb_l0_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctl_sweep      (ctl_sweep),
+    .pipe_valid_p0  (pipe_valid_p0),
+    .pipe_blank_p0  (pipe_blank_p0),
+    .l0_match_p0    (l0_match_p0),
+    .l0_hit_p0      (l0_hit_p0),
+    .l0_next_pc_p0  (l0_next_pc_p0),
+    .l0_hit_entry_p0(l0_hit_entry_p0),
+    .l0_cmt_p3      (l0_cmt_p3),
+    .l0_cmt_match_p3(l0_cmt_match_p3),
+    .l0_wr_p3       (l0_wr_p3),
+    .l0_wr_idx_p3   (l0_wr_idx_p3),
+    .l0_victim_p3   (l0_victim_p3),
+    .l0_valid_q     (l0_valid_q),
+    .l0_lru_q       (l0_lru_q)
+);
