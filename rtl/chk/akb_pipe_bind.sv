@@ -1,0 +1,56 @@
+// ============================================================================
+// akb_pipe_bind.sv
+// Binds the checker into the pipeline control
+// ============================================================================
+
+bind akb_pipe akb_pipe_chk #(
+    .FTQ_DEPTH(FTQ_DEPTH)
+) u_akb_pipe_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctl_two_hart      (ctl_two_hart),
+    .ctl_sweep         (ctl_sweep),
+    .ctl_drain         (ctl_drain),
+    .ctl_hart_hold     (ctl_hart_hold),
+    .ftq_free          (ftq_free),
+    .ftq_tail_idx      (ftq_tail_idx),
+    .ftq_rd_valid_rd   (ftq_rd_valid_rd),
+    .ftq_rd_next_pc_rd (ftq_rd_next_pc_rd),
+    .hist_repairing    (hist_repairing),
+    .trn_level_high    (trn_level_high),
+    .pipe_valid_p0     (pipe_valid_p0),
+    .pipe_hart_p0      (pipe_hart_p0),
+    .pipe_pc_p0        (pipe_pc_p0),
+    .pipe_blank_p0     (pipe_blank_p0),
+    .pipe_valid_p1     (pipe_valid_p1),
+    .pipe_hart_p1      (pipe_hart_p1),
+    .pipe_pc_p1        (pipe_pc_p1),
+    .pipe_blank_p1     (pipe_blank_p1),
+    .pipe_valid_p2     (pipe_valid_p2),
+    .pipe_hart_p2      (pipe_hart_p2),
+    .pipe_blank_p2     (pipe_blank_p2),
+    .pipe_valid_p3     (pipe_valid_p3),
+    .pipe_hart_p3      (pipe_hart_p3),
+    .pipe_blank_p3     (pipe_blank_p3),
+    .pipe_slot_valid_p1(pipe_slot_valid_p1),
+    .pipe_reach_p1     (pipe_reach_p1),
+    .pipe_taken_p1     (pipe_taken_p1),
+    .pipe_p1_override  (pipe_p1_override),
+    .pipe_p3_override  (pipe_p3_override),
+    .pipe_blk_p3       (pipe_blk_p3),
+    .pipe_cmt_valid    (pipe_cmt_valid),
+    .pipe_cmt_hart     (pipe_cmt_hart),
+    .pipe_cmt_idx      (pipe_cmt_idx),
+    .pipe_cmt_entry    (pipe_cmt_entry),
+    .pipe_nonblank_busy(pipe_nonblank_busy),
+    .pipe_events       (pipe_events),
+    .pipe_pc_valid_p0  (pipe_pc_valid_p0),
+    .pipe_first_p0     (pipe_first_p0),
+    .pipe_eligible_p0  (pipe_eligible_p0),
+    .pipe_train_take_p0(pipe_train_take_p0),
+    .pipe_park_valid   (pipe_park_valid),
+    .pipe_park_ready   (pipe_park_ready),
+    .pipe_park_load    (pipe_park_load),
+    .pipe_park_commit  (pipe_park_commit),
+    .pipe_p3_commit    (pipe_p3_commit)
+);
