@@ -282,8 +282,13 @@ The BTB set and tag are ``akb_btb_set`` and ``akb_btb_tag`` of the block PC
 whose tag matches. A way is valid when slot 0 is valid or slot 1 is not NONE.
 A training write names a way, or asks for allocation. Allocation takes the
 lowest invalid way among the valid-way bits recorded at prediction, else the
-way given by bits 1:0 of a 16-bit Fibonacci LFSR (taps 16, 14, 13, 11, reset to
-``16'hACE1``) that advances once per allocation.
+way given by bits 1:0 of a 16-bit LFSR. The LFSR is reset to ``16'hACE1``
+and advances once per performed allocation, also one that takes an invalid
+way: it shifts right and the new bit 15 is ``bit0^bit2^bit3^bit5`` of the old
+value. The way is taken from the value before the advance. The far-region
+table and its pointer are reset to zero and are not swept. Several entries
+can then match, and the search takes the lowest matching index. On a BTB
+miss every P1 slot output is zero.
 
 L0 entry
 --------
@@ -301,18 +306,26 @@ successor.
 
 At commit of a non-blank block the L0 searches for the block's tag again.
 
-* On a hit whose L0 next PC equals the final next PC, the counters of the
-  reached conditional slots move one step toward their final directions.
+* On a hit whose L0 next PC equals the final next PC, the counter of L0 slot
+  s moves one step toward the final direction for each block slot s that is
+  valid, reached and conditional. Offsets are not compared.
 * On a hit whose L0 next PC differs, the entry is rewritten from the block.
 * On a miss, and only when the block has a final taken slot, the
   pseudo-LRU victim is written from the block.
 
 Writing an entry from a block copies the BTB slots (valid or present slots,
-offsets, types, compressed bits) and the end flag from the commit bus, the
+offsets, types, compressed bits) and the end flag (BTB hit and bit 51 of the
+recorded entry) from the commit bus, the
 slot targets from ``pipe_cmt_target``, and sets each counter to 2 for a slot
-that is reached and taken, else to 1. The pseudo-LRU is a 31-bit tree over
-the 32 entries. Every commit hit or write marks the entry as most recent.
-Reset and the start of a sweep clear every valid bit and the tree.
+that is reached and taken, else to 1. The L0 P1 outputs give bit 1 of each
+slot counter as its direction, for slot 1 of any type.
+
+The pseudo-LRU is a 31-bit tree over the 32 entries. Node n has children
+2n+1 and 2n+2, and the leaves 31 to 62 are entries 0 to 31. The victim walk
+starts at node 0 and goes to the lower-numbered child when the node bit is
+0. A touch sets every node on the path to point away from the touched entry.
+Every commit hit or write touches the entry. Reset and every sweep cycle
+clear the valid bits and the tree, so the first victim is entry 0.
 
 Branch status table
 -------------------
@@ -361,7 +374,9 @@ An indirect entry holds an 11-bit tag (bits 33:23), target bits 21:1
 (bits 22:2) and a two-bit counter (bits 1:0). Entry i is row ``i[7:0]`` of RAM
 ``i[8]``. The index is ``akb_ind_idx`` of the block PC and the path history
 before the block, read in P1. The tag is ``akb_ind_tag`` of the block PC,
-compared in P2. The predicted target is ``{pc[47:22], target}``.
+compared in P2. The predicted target is ``{pc[47:22], target}``. An entry has
+no valid bit, so a swept entry hits a block whose tag is zero. This costs
+only a misprediction.
 
 Return stack
 ------------
