@@ -1,1 +1,2 @@
+rtl/akb_loop_rule.v
 rtl/akb_loop.v

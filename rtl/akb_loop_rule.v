@@ -1,0 +1,103 @@
+// =============================================================================
+// akb_loop_rule.v
+// Loop training rule for one slot
+// =============================================================================
+
+module akb_loop_rule (
+    input  wire       loop_on,
+    input  wire       loop_hit,
+    input  wire       loop_alloc,
+    input  wire       loop_taken,
+    input  wire [9:0] loop_cnt,
+    input  wire [9:0] loop_tag,
+    input  wire [3:0] loop_set,
+    input  wire [5:0] loop_id,
+    input  wire       loop_entry_valid,
+    input  wire [9:0] loop_entry_tag,
+    input  wire       loop_entry_dir,
+    input  wire [9:0] loop_entry_trip,
+    input  wire [1:0] loop_entry_conf,
+    input  wire [3:0] loop_way_free,
+    input  wire [3:0] loop_way_weak,
+    output wire       loop_we,
+    output wire       loop_new,
+    output wire [5:0] loop_wid,
+    output wire       loop_wdir,
+    output wire [9:0] loop_wtrip,
+    output wire [1:0] loop_wconf
+);
+
+  // Shared definitions, not all of which are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "akb_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer WAYS = AKB_LOOP_WAYS;
+  localparam integer WAY_W = AKB_LOOP_ID_W - AKB_LOOP_SET_W;
+  localparam [AKB_LOOP_CONF_W-1:0] CONF_MAX = {AKB_LOOP_CONF_W{1'b1}};
+
+  // ---------------------------------------------------------------------------
+  // Recorded hit
+  // ---------------------------------------------------------------------------
+
+  wire loop_update = loop_on & loop_hit & loop_entry_valid & (loop_entry_tag == loop_tag);
+  wire loop_other = (loop_taken != loop_entry_dir);
+  wire loop_at_trip = (loop_cnt == loop_entry_trip);
+
+  reg [AKB_LOOP_CNT_W-1:0] loop_next_trip;
+  reg [AKB_LOOP_CONF_W-1:0] loop_next_conf;
+
+  always @(*) begin
+    loop_next_trip = loop_entry_trip;
+    loop_next_conf = loop_entry_conf;
+    if (loop_other && loop_at_trip) begin
+      if (loop_entry_conf != CONF_MAX) begin
+        loop_next_conf = loop_entry_conf + 1'b1;
+      end
+    end else if (loop_other) begin
+      loop_next_trip = loop_cnt;
+      loop_next_conf = {AKB_LOOP_CONF_W{1'b0}};
+    end else if (loop_cnt >= loop_entry_trip) begin
+      loop_next_conf = {AKB_LOOP_CONF_W{1'b0}};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocation way
+  // ---------------------------------------------------------------------------
+
+  reg     [WAY_W-1:0] loop_free_way;
+  reg     [WAY_W-1:0] loop_weak_way;
+  integer             way;
+
+  always @(*) begin
+    loop_free_way = {WAY_W{1'b0}};
+    loop_weak_way = {WAY_W{1'b0}};
+    for (way = WAYS - 1; way >= 0; way = way - 1) begin
+      if (loop_way_free[way]) begin
+        loop_free_way = way[WAY_W-1:0];
+      end
+      if (loop_way_weak[way]) begin
+        loop_weak_way = way[WAY_W-1:0];
+      end
+    end
+  end
+
+  wire             loop_found = (|loop_way_free) | (|loop_way_weak);
+  wire [WAY_W-1:0] loop_way = (|loop_way_free) ? loop_free_way : loop_weak_way;
+  wire             loop_allocate = loop_on & ~loop_hit & loop_alloc & loop_found;
+
+  // ---------------------------------------------------------------------------
+  // Entry write
+  // ---------------------------------------------------------------------------
+  // An allocation writes the new tag, so the caller takes the tag from
+  // loop_tag and sets valid for every write.
+
+  assign loop_we    = loop_update | loop_allocate;
+  assign loop_new   = loop_allocate;
+  assign loop_wid   = loop_update ? loop_id : {loop_set, loop_way};
+  assign loop_wdir  = loop_update ? loop_entry_dir : ~loop_taken;
+  assign loop_wtrip = loop_update ? loop_next_trip : {AKB_LOOP_CNT_W{1'b0}};
+  assign loop_wconf = loop_update ? loop_next_conf : {AKB_LOOP_CONF_W{1'b0}};
+
+endmodule

@@ -1,0 +1,117 @@
+// =============================================================================
+// akb_loop_chk.sv
+// Bound checker for the loop predictor
+// =============================================================================
+
+module akb_loop_chk (
+    input logic         clk,
+    input logic         clk_tables,
+    input logic         rst_n,
+    input logic [  1:0] ctl_level,
+    input logic         ctl_sweep,
+    input logic         trn_loop_valid,
+    input logic [  1:0] trn_loop_slot_valid,
+    input logic [  1:0] loop_look_p2,
+    input logic [ 63:0] loop_valid,
+    input logic [639:0] loop_trip,
+    input logic [127:0] loop_conf,
+    input logic         loop_s0_we_tr,
+    input logic         loop_s0_new_tr,
+    input logic [  5:0] loop_s0_wid_tr,
+    input logic         loop_s1_we_tr,
+    input logic         loop_s1_new_tr,
+    input logic [  5:0] loop_s1_wid_tr,
+    input logic [  1:0] loop_hit_p3,
+    input logic [ 11:0] loop_id_p3,
+    input logic [  1:0] loop_dir_p3,
+    input logic [  1:0] loop_use_p3,
+    input logic [  1:0] loop_pred_p3
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "akb_defs.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDPARAM */
+
+  default clocking chk_cb @(posedge clk);
+  endclocking
+
+  // Reset enters the checker as a sampled disable as well as an async reset
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Invalid entries keep trip count and confidence at zero
+  logic chk_clean;
+
+  always_comb begin
+    chk_clean = 1'b1;
+    for (int entry = 0; entry < AKB_LOOP_ENTRIES; entry++) begin
+      if (!loop_valid[entry] && ((loop_trip[entry*AKB_LOOP_CNT_W+:AKB_LOOP_CNT_W] != '0) ||
+                                 (loop_conf[entry*AKB_LOOP_CONF_W+:AKB_LOOP_CONF_W] != '0))) begin
+        chk_clean = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Training inputs
+  // ---------------------------------------------------------------------------
+
+  ap_train_sweep :
+  assert property (ctl_sweep |-> !trn_loop_valid)
+  else $error("loop training during the sweep");
+
+  ap_train_level :
+  assert property (trn_loop_valid && (|trn_loop_slot_valid) |-> ctl_level == AKB_LVL_LOOP)
+  else $error("loop training while the table clock is gated");
+
+  // ---------------------------------------------------------------------------
+  // Table writes
+  // ---------------------------------------------------------------------------
+
+  ap_alloc_ways :
+  assert property (loop_s0_new_tr && loop_s1_new_tr |-> loop_s0_wid_tr != loop_s1_wid_tr)
+  else $error("both slots allocated one way");
+
+  ap_write_train :
+  assert property (loop_s0_we_tr || loop_s1_we_tr |-> trn_loop_valid)
+  else $error("table write outside a commit");
+
+  ap_table_clean :
+  assert property (chk_clean)
+  else $error("invalid entry with a trip count or confidence");
+
+  ap_sweep_clear :
+  assert property (@(posedge clk_tables) ctl_sweep |=> loop_valid == '0)
+  else $error("sweep left a valid entry");
+
+  // ---------------------------------------------------------------------------
+  // Prediction
+  // ---------------------------------------------------------------------------
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    ap_hit_looked :
+    assert property (loop_hit_p3[slot] |-> $past(loop_look_p2[slot]))
+    else $error("slot %0d: hit without a lookup", slot);
+
+    ap_use_hit :
+    assert property (loop_use_p3[slot] |-> loop_hit_p3[slot] && ctl_level == AKB_LVL_LOOP)
+    else $error("slot %0d: loop used without a hit in LOOP level", slot);
+
+    ap_miss_zero :
+    assert property (!loop_hit_p3[slot] |->
+        loop_id_p3[6*slot+:6] == '0 && !loop_dir_p3[slot] && !loop_pred_p3[slot])
+    else $error("slot %0d: fields of a miss not zero", slot);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Known outputs
+  // ---------------------------------------------------------------------------
+
+  ap_known :
+  assert property (!$isunknown({loop_hit_p3, loop_use_p3, loop_pred_p3, loop_dir_p3}))
+  else $error("control output unknown");
+
+endmodule
