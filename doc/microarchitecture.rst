@@ -105,7 +105,9 @@ A hart is eligible in a cycle when all of these hold:
 
 In one-hart mode only hart 0 is used. In two-hart mode P0 alternates between
 the harts. It picks the hart that was not picked last when that hart is
-eligible, else the other. The picked block is issued with
+eligible, else the other. Hart 0 is picked first after reset. PC-valid bits
+are never cleared, so software starts every active hart with a flush-all after
+a hart-mode change. The picked block is issued with
 ``pipe_valid_p0``, ``pipe_hart_p0`` and ``pipe_pc_p0``. Its reads of the BTB,
 the branch status table and the 2D weights are issued in the same cycle.
 An override or repair in the same cycle may kill the block, and its reads
@@ -215,11 +217,22 @@ commit bus ``pipe_cmt_*`` and by nothing else. The bus carries the block in
 the commit entry layout of ``akb_defs.vh`` (``AKB_CE_*`` and ``AKB_CS_*``)
 and the final target of each slot in ``pipe_cmt_target``.
 
+In the commit entry, a slot's valid bit means usable as defined for P1, its
+taken bit means reached and taken, and every field of an invalid slot is zero,
+as is its half of ``pipe_cmt_target``. A non-conditional slot 1 has source
+COUNTER and zero loop fields. A blank block's entry is zero except the blank
+bit, the PC, the sequential next PC, end 15 and the RAS checkpoint.
+``pipe_p1_override`` and ``pipe_p3_override`` do not include same-cycle kills.
+
 The first block after a redirect may reach P3 when the hart has no free
 entry. This happens when a redirect names the youngest entry of a full half.
 The block then moves into the hart's park register and commits in the first
 cycle in which an entry is free. The hart issues nothing while its park
-register is full, and a redirect of the hart empties it. The park register
+register is full, and a redirect of the hart empties it. The commit bus takes
+the P3 block first. A park register commits in a cycle with a free entry and
+no P3 commit, hart 0 first when both wait. To bound the wait, a hart is not
+eligible while the other hart's park register is full and that hart has a free
+entry. The park register
 lets a second redirect at the youngest entry restart at once.
 
 Tables

@@ -182,9 +182,9 @@ localparam integer AKB_SWEEP_ROW_W  = 8;
 // Commit bus and FTQ entry (one predicted block)
 // -----------------------------------------------------------------------------
 // Per-slot field group, AKB_CS_W bits, slot s at AKB_CE_SLOT_LSB + s * AKB_CS_W
-localparam integer AKB_CS_VALID_BIT = 0;     // slot present in the BTB entry
+localparam integer AKB_CS_VALID_BIT = 0;     // slot usable: BTB hit, present, at or after the start
 localparam integer AKB_CS_REACH_BIT = 1;     // reached by the final prediction
-localparam integer AKB_CS_TAKEN_BIT = 2;     // final direction
+localparam integer AKB_CS_TAKEN_BIT = 2;     // reached and taken in the final prediction
 localparam integer AKB_CS_CMP_BIT   = 3;     // compressed instruction
 localparam integer AKB_CS_OFF_LSB   = 4;     // 4 bits
 localparam integer AKB_CS_TYPE_LSB  = 8;     // 3 bits
