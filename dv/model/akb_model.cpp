@@ -1,0 +1,1822 @@
+// =============================================================================
+// akb_model.cpp : fetch-block reference model of the prediction unit
+// =============================================================================
+#include "akb_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <sstream>
+
+namespace akb {
+
+// =============================================================================
+// Formatting
+// =============================================================================
+std::string hex64(uint64_t v) {
+    char buf[32];
+    std::snprintf(buf, sizeof buf, "0x%llx", (unsigned long long)v);
+    return buf;
+}
+
+std::string hexw(uint64_t v, int digits) {
+    char buf[40];
+    std::snprintf(buf, sizeof buf, "%0*llx", digits, (unsigned long long)v);
+    return buf;
+}
+
+std::string Bits::hex() const {
+    std::string s;
+    for (int i = (int)words.size() - 1; i >= 0; i--) s += hexw(words[i], 8);
+    return s;
+}
+
+// =============================================================================
+// Histories
+// =============================================================================
+void Hist::pack(Bits& v, int lsb) const {
+    v.set(lsb, 16, ghist);
+    v.set(lsb + 16, 32, path);
+    for (int d = 0; d < RS_DEPTH; d++) {
+        const StackEntry& e = stack[d];
+        uint64_t x = (uint64_t)e.pos | ((uint64_t)e.out << 8) | ((uint64_t)e.tag << 9) | ((uint64_t)e.valid << 21);
+        v.set(lsb + 48 + 22 * d, 22, x);
+    }
+}
+
+void Hist::unpack(const Bits& v, int lsb) {
+    ghist = (uint32_t)v.get(lsb, 16);
+    path  = (uint32_t)v.get(lsb + 16, 32);
+    for (int d = 0; d < RS_DEPTH; d++) {
+        uint64_t x = v.get(lsb + 48 + 22 * d, 22);
+        stack[d].pos   = (uint32_t)(x & 0xff);
+        stack[d].out   = (x >> 8) & 1;
+        stack[d].tag   = (uint32_t)((x >> 9) & 0xfff);
+        stack[d].valid = (x >> 21) & 1;
+    }
+}
+
+std::string Hist::describe() const {
+    std::ostringstream os;
+    os << "ghist=" << hexw(ghist, 4) << " path=" << hexw(path, 8) << " stack=[";
+    for (int d = 0; d < RS_DEPTH; d++) {
+        if (!stack[d].valid) continue;
+        os << " " << (d + 1) << ":" << hexw(stack[d].tag, 3) << "/" << stack[d].out << "/" << stack[d].pos;
+    }
+    os << " ]";
+    return os.str();
+}
+
+void hist_update(Hist& h, LoopCounts* counts, const UpdateSlot& s) {
+    if (!s.reach) return;
+
+    // Conditional part
+    if (s.cond) {
+        h.ghist = ((h.ghist << 1) | (s.taken ? 1u : 0u)) & 0xffffu;
+        for (auto& e : h.stack)
+            if (e.valid && e.pos < 255) e.pos++;
+        if (s.stat == ST_NON_BIASED) {
+            uint32_t tag = rs_tag(s.q);
+            int m = RS_DEPTH - 1;
+            for (int d = 0; d < RS_DEPTH; d++) {
+                if (h.stack[d].valid && h.stack[d].tag == tag) {
+                    m = d;
+                    break;
+                }
+            }
+            for (int d = m; d > 0; d--) h.stack[d] = h.stack[d - 1];
+            h.stack[0] = StackEntry{true, tag, s.taken, 0};
+        }
+    }
+
+    // Path
+    h.path = (h.path << 2) | path_bits(s.q);
+
+    // Loop count
+    if (counts && s.lhit) {
+        uint32_t& c = (*counts)[s.lid];
+        c = (s.taken == s.ldir) ? std::min<uint32_t>(c + 1, LOOP_CNT_MAX) : 0;
+    }
+}
+
+// =============================================================================
+// Construction and reset
+// =============================================================================
+Model::Model() : w1d_(RS_DEPTH) {
+    for (auto& bank : w1d_)
+        for (auto& row : bank) row = {0, 0};
+    do_reset();
+}
+
+void Model::force_settings(int level, bool two_hart, bool keyed, uint32_t key0, uint32_t key1) {
+    level_ = req_level_ = level;
+    two_hart_ = req_two_hart_ = two_hart;
+    keyed_ = req_keyed_ = keyed;
+    key_[0] = req_key_[0] = key0;
+    key_[1] = req_key_[1] = key1;
+    for (int h = 0; h < HARTS; h++) head_[h] = tail_[h] = half_base(h);
+}
+
+void Model::clear_tables_for_sweep() {
+    for (auto& set : btb_) set.fill(0);
+    bst_.fill(0);
+    for (auto& row : w2d_)
+        for (auto& s : row) s.fill(0);
+    for (auto& bank : w1d_)
+        for (auto& row : bank) row = {0, 0};
+    ind_.fill(0);
+    for (auto& e : l0_) e = L0Entry{};
+    plru_ = 0;
+    for (auto& e : loop_) e = LoopEntry{};
+    theta_ = THETA_INIT;
+    tcount_ = 0;
+}
+
+void Model::do_reset() {
+    in_reset_ = true;
+    reset_release_ = 0;
+    ready_ = false;
+    sweep_ = false;
+    drain_ = false;
+    reinit_pending_ = false;
+    level_ = req_level_ = LVL_LOOP;
+    two_hart_ = req_two_hart_ = false;
+    keyed_ = req_keyed_ = false;
+    key_[0] = key_[1] = req_key_[0] = req_key_[1] = 0;
+    hart_hold_ = false;
+
+    clear_tables_for_sweep();
+    lfsr_ = 0xACE1;
+    far_ptr_ = 0;
+    ras_ptr_.fill(0);
+
+    for (int h = 0; h < HARTS; h++) {
+        spec_[h] = final_[h] = rep_[h] = Hist{};
+        final_cnt_[h].fill(0);
+        rep_cnt_[h].fill(0);
+        pc_valid_[h] = false;
+        pcreg_[h] = 0;
+        park_[h].reset();
+        first_after_redirect_[h] = false;
+        repair_until_[h] = 0;
+        repairing_[h] = false;
+        window_[h] = Window{};
+        head_[h] = tail_[h] = half_base(h);
+        count_[h] = 0;
+    }
+    for (auto& s : snap_) s = Hist{};
+    for (auto& s : snap_cnt_) s.fill(0);
+    for (auto& e : ftq_) e = FtqEntry{};
+    p1_.reset();
+    p2_.reset();
+    p3_.reset();
+    last_pick_ = 1;
+    prev_in_ = PortIn{};
+    held_retire_valid_ = false;
+    jobs_.clear();
+    dropped_ = 0;
+    train_phase_ = -1;
+    apb_setup_ = false;
+    pmu_expect_ = 0;
+    pmu_mask_ = 0;
+}
+
+// =============================================================================
+// Small helpers
+// =============================================================================
+void Model::fail(const std::string& event, const std::string& fld, const std::string& exp, const std::string& seen) {
+    if (failed_) return;
+    failed_ = true;
+    std::ostringstream os;
+    os << "MISMATCH cycle " << cyc_ << ", event " << event << ", field " << fld << ", expected " << exp
+       << ", seen " << seen;
+    failure_ = os.str();
+}
+
+int Model::pos_in_ftq(int hart, int idx) const {
+    int n = half_size();
+    return ((idx - head_[hart]) % n + n) % n;
+}
+
+int Model::next_idx(int hart, int idx) const {
+    int base = half_base(hart), n = half_size();
+    return base + ((idx - base + 1) % n);
+}
+
+bool Model::entry_held(int hart, int idx) const {
+    int base = half_base(hart), n = half_size();
+    if (idx < base || idx >= base + n) return false;
+    return pos_in_ftq(hart, idx) < count_[hart];
+}
+
+int Model::held_inflight(int hart) const {
+    int n = 0;
+    if (p1_ && p1_->hart == hart) n++;
+    if (p2_ && p2_->hart == hart) n++;
+    if (p3_ && p3_->hart == hart) n++;
+    return n;
+}
+
+bool Model::level_high() const { return (int)jobs_.size() >= TRAIN_SLOT_LEVEL; }
+
+// =============================================================================
+// Pseudo-LRU, LFSR, BTB targets
+// =============================================================================
+// Node bit 0 sends the victim search left, so a touch points every node on
+// the entry's path away from it.
+void Model::plru_touch(uint32_t& tree, int entry) {
+    int node = 0;
+    for (int d = 0; d < 5; d++) {
+        int right = (entry >> (4 - d)) & 1;
+        if (right) tree &= ~(1u << node);
+        else tree |= (1u << node);
+        node = 2 * node + 1 + right;
+    }
+}
+
+int Model::plru_victim(uint32_t tree) {
+    int node = 0, entry = 0;
+    for (int d = 0; d < 5; d++) {
+        int right = (tree >> node) & 1;
+        entry = (entry << 1) | right;
+        node = 2 * node + 1 + right;
+    }
+    return entry;
+}
+
+uint32_t Model::lfsr_step(uint32_t v) {
+    uint32_t bit = (v ^ (v >> 2) ^ (v >> 3) ^ (v >> 5)) & 1u;
+    return ((v >> 1) | (bit << 15)) & 0xffffu;
+}
+
+uint64_t Model::btb_s0_target(uint64_t bent, uint64_t p) {
+    uint64_t q = slot_pc(p, (int)field(bent, BE_S0OFF_LSB, 4));
+    return (uint64_t)(q + sext(field(bent, BE_S0TGT_LSB, 12), 12)) & PC_MASK;
+}
+
+uint64_t Model::btb_s1_target(uint64_t bent, uint64_t p) const {
+    uint64_t q = slot_pc(p, (int)field(bent, BE_S1OFF_LSB, 4));
+    uint64_t t = field(bent, BE_S1TGT_LSB, 20);
+    if (field(bent, BE_S1FAR_BIT, 1)) {
+        uint64_t hi = far_[(t >> 16) & 0xf];
+        return ((hi << 16) | (t & 0xffff)) & PC_MASK;
+    }
+    return (uint64_t)(q + sext(t, 20)) & PC_MASK;
+}
+
+uint64_t Model::l0_next(const L0Entry& e) const {
+    if (e.s0v && (e.s0ctr & 2)) return e.s0tgt;
+    if (e.s1typ != BR_NONE && (e.s1typ != BR_COND || (e.s1ctr & 2))) return e.s1tgt;
+    if (e.end && e.s1typ != BR_NONE) return fall_through(slot_pc(e.pc, e.s1off), e.s1cmp);
+    return seq_next(e.pc);
+}
+
+// =============================================================================
+// Prediction reads
+// =============================================================================
+void Model::read_p0(Block& b) {
+    b.p0_next = seq_next(b.pc);
+    if (b.blank) return;
+    int h = b.hart;
+    uint32_t k = key(h);
+
+    // BTB
+    uint32_t set = btb_set(b.pc, k, h), tag = btb_tag(b.pc, k);
+    b.bvld = 0;
+    b.bhit = false;
+    for (int w = 0; w < BTB_WAYS; w++) {
+        uint64_t e = btb_[set][w];
+        bool v = field(e, BE_S0V_BIT, 1) || field(e, BE_S1TYP_LSB, 3) != BR_NONE;
+        if (v) b.bvld |= 1 << w;
+        if (v && !b.bhit && field(e, BE_TAG_LSB, 12) == tag) {
+            b.bhit = true;
+            b.bway = w;
+            b.bent = e;
+        }
+    }
+
+    // Status and 2D rows
+    b.bst = level_ == LVL_BASE ? 0u : bst_[bst_row(b.pc, k, h)];
+    b.w2d = w2d_[w2d_row(b.pc, k, h)];
+
+    // L0
+    uint32_t kf = key_fold8(k);
+    b.l0hit = false;
+    for (int i = 0; i < L0_ENTRIES; i++) {
+        const L0Entry& e = l0_[i];
+        if (e.valid && e.hart == h && e.keyf == kf && e.pc == b.pc) {
+            b.l0hit = true;
+            b.l0idx = i;
+            b.l0e = e;
+            break;
+        }
+    }
+    if (b.l0hit) b.p0_next = l0_next(b.l0e);
+}
+
+void Model::read_p1(Block& b) {
+    int h = b.hart;
+    uint32_t k = key(h);
+    b.hist_before = spec_[h];
+    b.rptr = ras_ptr_[h];
+    b.rtop = ras_[h][ras_ptr_[h]];
+    b.ras_top = b.rtop;
+    if (b.blank) return;
+
+    uint32_t w2 = w2d_row(b.pc, k, h);
+    for (int d = 0; d < RS_DEPTH; d++) {
+        const StackEntry& e = b.hist_before.stack[d];
+        uint32_t row = w1d_row(w2, e.tag, e.pos, d + 1, b.hist_before.path);
+        b.w1d[d] = w1d_[d][row];
+    }
+    b.ind_index = ind_idx(b.pc, b.hist_before.path, k, h);
+    b.ient = ind_[b.ind_index];
+}
+
+void Model::read_loop(Block& b) {
+    b.loop_read = true;
+    if (b.blank || level_ != LVL_LOOP) return;
+    uint32_t k = key(b.hart);
+    for (int s = 0; s < SLOTS; s++) {
+        SlotPred& sp = b.slot[s];
+        sp.lhit = false;
+        if (!sp.valid || sp.type != BR_COND) continue;
+        uint64_t q = slot_pc(b.pc, sp.off);
+        uint32_t set = loop_set(q, k, b.hart), tag = loop_tag(q, k);
+        for (int w = 0; w < LOOP_WAYS; w++) {
+            const LoopEntry& e = loop_[set * LOOP_WAYS + w];
+            if (e.valid && e.tag == tag) {
+                sp.lhit = true;
+                sp.ldir = e.dir;
+                sp.lid = (int)(set * LOOP_WAYS + w);
+                sp.lconf = e.conf == 3 && e.trip != 0;
+                sp.ltrip = e.trip;
+                break;
+            }
+        }
+    }
+}
+
+// =============================================================================
+// P1 and P3 decisions
+// =============================================================================
+void Model::decide_p1(Block& b) {
+    uint64_t p = b.pc;
+    int o = (int)(p & 0xf);
+    uint64_t e = b.bent;
+    SlotPred& s0 = b.slot[0];
+    SlotPred& s1 = b.slot[1];
+    s0 = SlotPred{};
+    s1 = SlotPred{};
+
+    // Usable slots
+    if (b.bhit && field(e, BE_S0V_BIT, 1) && (int)field(e, BE_S0OFF_LSB, 4) >= o) {
+        s0.valid = true;
+        s0.off = (int)field(e, BE_S0OFF_LSB, 4);
+        s0.type = BR_COND;
+        s0.cmp = field(e, BE_S0CMP_BIT, 1);
+        s0.ctr = (int)field(e, BE_S0CTR_LSB, 2);
+        s0.btb_target = btb_s0_target(e, p);
+        if (b.l0hit && b.l0e.s0v && b.l0e.s0off == s0.off) {
+            s0.l0same = true;
+            s0.l0ctr = b.l0e.s0ctr;
+            s0.l0tgt = b.l0e.s0tgt;
+        }
+    }
+    if (b.bhit && field(e, BE_S1TYP_LSB, 3) != BR_NONE && (int)field(e, BE_S1OFF_LSB, 4) >= o) {
+        s1.valid = true;
+        s1.off = (int)field(e, BE_S1OFF_LSB, 4);
+        s1.type = (int)field(e, BE_S1TYP_LSB, 3);
+        s1.cmp = field(e, BE_S1CMP_BIT, 1);
+        s1.ctr = (int)field(e, BE_S1CTR_LSB, 2);
+        s1.btb_target = btb_s1_target(e, p);
+        if (b.l0hit && b.l0e.s1typ != BR_NONE && b.l0e.s1off == s1.off) {
+            s1.l0same = true;
+            s1.l0ctr = b.l0e.s1ctr;
+            s1.l0tgt = b.l0e.s1tgt;
+        }
+    }
+
+    // Statuses read in P0 for the slot offsets
+    for (int s = 0; s < SLOTS; s++)
+        b.slot[s].stat = b.slot[s].valid ? (int)((b.bst >> (2 * b.slot[s].off)) & 3) : ST_UNSEEN;
+
+    // Directions and targets
+    for (int s = 0; s < SLOTS; s++) {
+        SlotPred& sp = b.slot[s];
+        if (!sp.valid) continue;
+        bool dir;
+        if (sp.type != BR_COND) dir = true;
+        else if (level_ == LVL_BASE) dir = (sp.ctr >> 1) & 1;
+        else dir = sp.l0same ? ((sp.l0ctr >> 1) & 1) : ((sp.ctr >> 1) & 1);
+        sp.p1_taken = dir;
+        sp.p1_target = sp.btb_target;
+    }
+    if (s1.valid) {
+        if (s1.type == BR_RET) s1.p1_target = b.ras_top;
+        else if ((s1.type == BR_IJUMP || s1.type == BR_ICALL) && s1.l0same) s1.p1_target = s1.l0tgt;
+    }
+    s0.p1_reach = s0.valid;
+    s1.p1_reach = s1.valid && !(s0.p1_reach && s0.p1_taken);
+    if (!s0.p1_reach) s0.p1_taken = false;
+    if (!s1.p1_reach) s1.p1_taken = false;
+
+    // Next PC
+    if (s0.p1_taken) b.p1_next = s0.p1_target;
+    else if (s1.p1_taken) b.p1_next = s1.p1_target;
+    else if (s1.p1_reach && field(e, BE_END_BIT, 1)) b.p1_next = fall_through(slot_pc(p, s1.off), s1.cmp);
+    else b.p1_next = seq_next(p);
+}
+
+void Model::decide_p3(Block& b) {
+    uint64_t p = b.pc;
+    int h = b.hart;
+
+    // Neural sums, both slots on the history before the block
+    for (int s = 0; s < SLOTS; s++) {
+        int sum = b.w2d[s][0];
+        for (int i = 1; i <= UNFILT; i++) sum += ((b.hist_before.ghist >> (i - 1)) & 1) ? b.w2d[s][i] : -b.w2d[s][i];
+        for (int d = 0; d < RS_DEPTH; d++) {
+            const StackEntry& e = b.hist_before.stack[d];
+            if (!e.valid) continue;
+            sum += e.out ? b.w1d[d][s] : -b.w1d[d][s];
+        }
+        b.slot[s].sum = sum;
+    }
+
+    // Directions
+    for (int s = 0; s < SLOTS; s++) {
+        SlotPred& sp = b.slot[s];
+        if (!sp.valid) continue;
+        if (sp.type != BR_COND) {
+            sp.taken = true;
+            sp.src = SRC_COUNTER;
+            continue;
+        }
+        int st = sp.stat;
+        if (level_ == LVL_BASE || st == ST_UNSEEN) {
+            sp.taken = (sp.ctr >> 1) & 1;
+            sp.src = SRC_COUNTER;
+        } else if (st == ST_BIASED_NT || st == ST_BIASED_T) {
+            sp.taken = st == ST_BIASED_T;
+            sp.src = SRC_BIASED;
+        } else if (level_ == LVL_LOOP && sp.lhit && sp.lconf) {
+            uint32_t c = final_cnt_[h][sp.lid];
+            sp.taken = (c == sp.ltrip) ? !sp.ldir : sp.ldir;
+            sp.src = SRC_LOOP;
+        } else {
+            sp.taken = sp.sum >= 0;
+            sp.src = SRC_NEURAL;
+        }
+    }
+
+    // Targets
+    b.ihit = field(b.ient, IE_TAG_LSB, 11) == ind_tag(p, key(h));
+    for (int s = 0; s < SLOTS; s++) b.slot[s].target = b.slot[s].p1_target;
+    SlotPred& s0 = b.slot[0];
+    SlotPred& s1 = b.slot[1];
+    if (s1.valid && (s1.type == BR_IJUMP || s1.type == BR_ICALL) && b.ihit)
+        s1.target = ((p >> 21) << 21) | field(b.ient, IE_TGT_LSB, 21);
+    if (s1.valid && s1.type == BR_RET) s1.target = b.ras_top;
+
+    // Reach, next PC, end and cross
+    s0.reach = s0.valid;
+    s1.reach = s1.valid && !(s0.reach && s0.taken);
+    if (!s0.reach) s0.taken = false;
+    if (!s1.reach) s1.taken = false;
+    bool endf = field(b.bent, BE_END_BIT, 1);
+    int ender = -1;
+    if (s0.taken) {
+        b.next = s0.target;
+        ender = 0;
+    } else if (s1.taken) {
+        b.next = s1.target;
+        ender = 1;
+    } else if (s1.reach && endf) {
+        b.next = fall_through(slot_pc(p, s1.off), s1.cmp);
+        ender = 1;
+    } else {
+        b.next = seq_next(p);
+    }
+    b.end = 15;
+    b.cross = false;
+    if (ender >= 0) {
+        const SlotPred& sp = b.slot[ender];
+        if (sp.cmp) b.end = sp.off;
+        else if (sp.off < 15) b.end = sp.off + 1;
+        else b.cross = true;
+    }
+}
+
+// =============================================================================
+// Update-function inputs
+// =============================================================================
+void Model::block_update_slots(const Block& b, bool final_dirs, std::array<UpdateSlot, SLOTS>& out) const {
+    for (int s = 0; s < SLOTS; s++) {
+        const SlotPred& sp = b.slot[s];
+        UpdateSlot u;
+        u.reach = !b.blank && sp.valid && (final_dirs ? sp.reach : sp.p1_reach);
+        u.cond = sp.type == BR_COND;
+        u.taken = final_dirs ? sp.taken : sp.p1_taken;
+        u.stat = sp.stat;
+        u.q = slot_pc(b.pc, sp.off);
+        u.lhit = final_dirs && sp.lhit;
+        u.ldir = sp.ldir;
+        u.lid = sp.lid;
+        out[s] = u;
+    }
+}
+
+void Model::entry_update_slots(const FtqEntry& e, std::array<UpdateSlot, SLOTS>& out) const {
+    block_update_slots(e.blk, true, out);
+    for (int s = 0; s < SLOTS; s++) {
+        out[s].reach = !e.blk.blank && e.blk.slot[s].valid && e.reach[s];
+        out[s].taken = e.taken[s];
+    }
+}
+
+// =============================================================================
+// Return stack
+// =============================================================================
+void Model::ras_op(int hart, int type, bool taken, uint64_t ret_addr) {
+    if (!taken) return;
+    if (type == BR_CALL || type == BR_ICALL) {
+        ras_ptr_[hart] = (ras_ptr_[hart] + 1) % RAS_DEPTH;
+        ras_[hart][ras_ptr_[hart]] = ret_addr & PC_MASK;
+    } else if (type == BR_RET) {
+        ras_ptr_[hart] = (ras_ptr_[hart] + RAS_DEPTH - 1) % RAS_DEPTH;
+    }
+}
+
+void Model::ras_restore(int hart, uint32_t ptr, uint64_t top) {
+    ras_[hart][ptr] = top;
+    ras_ptr_[hart] = ptr;
+}
+
+// =============================================================================
+// Commit
+// =============================================================================
+void Model::check_commit_bus(const Block& b, int idx, const Probe& pr) {
+    std::string ev = "commit hart " + std::to_string(b.hart) + " pc " + hex64(b.pc << 1);
+    if (!pr.cmt_valid) return fail(ev, "pipe_cmt_valid", "1", "0");
+    if (pr.cmt_hart != b.hart) return fail(ev, "pipe_cmt_hart", std::to_string(b.hart), std::to_string(pr.cmt_hart));
+    if (pr.cmt_idx != idx) return fail(ev, "pipe_cmt_idx", std::to_string(idx), std::to_string(pr.cmt_idx));
+    const Bits& ce = pr.cmt_entry;
+    auto cmp = [&](const char* name, int lsb, int n, uint64_t exp) {
+        if (failed_) return;
+        uint64_t seen = ce.get(lsb, n);
+        if (seen != (exp & (n >= 64 ? ~0ull : ((1ull << n) - 1)))) fail(ev, name, hex64(exp), hex64(seen));
+    };
+    cmp("blank", CE_BLANK_BIT, 1, b.blank);
+    cmp("pc", CE_PC_LSB, 47, b.pc);
+    cmp("next", CE_NEXT_LSB, 47, b.next);
+    if (b.blank) return;
+    cmp("cross", CE_CROSS_BIT, 1, b.cross);
+    cmp("end", CE_END_LSB, 4, (uint64_t)b.end);
+    cmp("bhit", CE_BHIT_BIT, 1, b.bhit);
+    cmp("bvld", CE_BVLD_LSB, 4, (uint64_t)b.bvld);
+    if (b.bhit) {
+        cmp("bway", CE_BWAY_LSB, 2, (uint64_t)b.bway);
+        cmp("bent", CE_BENT_LSB, 64, b.bent);
+    }
+    cmp("ihit", CE_IHIT_BIT, 1, b.ihit);
+    cmp("ient", CE_IENT_LSB, 34, b.ient);
+    cmp("rptr", CE_RPTR_LSB, 5, b.rptr);
+    cmp("rtop", CE_RTOP_LSB, 47, b.rtop);
+    cmp("l0hit", CE_L0HIT_BIT, 1, b.l0hit);
+    if (b.l0hit) cmp("l0idx", CE_L0IDX_LSB, 5, (uint64_t)b.l0idx);
+    for (int s = 0; s < SLOTS; s++) {
+        const SlotPred& sp = b.slot[s];
+        int base = CE_SLOT_LSB + s * CS_W;
+        std::string pre = "slot" + std::to_string(s) + ".";
+        auto cs = [&](const std::string& name, int lsb, int n, uint64_t exp) {
+            cmp((pre + name).c_str(), base + lsb, n, exp);
+        };
+        cs("valid", CS_VALID_BIT, 1, sp.valid);
+        if (!sp.valid) continue;
+        cs("reach", CS_REACH_BIT, 1, sp.reach);
+        if (sp.reach) cs("taken", CS_TAKEN_BIT, 1, sp.taken);
+        cs("cmp", CS_CMP_BIT, 1, sp.cmp);
+        cs("off", CS_OFF_LSB, 4, (uint64_t)sp.off);
+        cs("type", CS_TYPE_LSB, 3, (uint64_t)sp.type);
+        cs("stat", CS_STAT_LSB, 2, (uint64_t)sp.stat);
+        if (sp.type == BR_COND) {
+            cs("src", CS_SRC_LSB, 2, (uint64_t)sp.src);
+            if (level_ != LVL_BASE) cs("sum", CS_SUM_LSB, 13, (uint64_t)(sp.sum & 0x1fff));
+            if (level_ == LVL_LOOP) {
+                cs("lhit", CS_LHIT_BIT, 1, sp.lhit);
+                if (sp.lhit) {
+                    cs("ldir", CS_LDIR_BIT, 1, sp.ldir);
+                    cs("lid", CS_LID_LSB, 6, (uint64_t)sp.lid);
+                }
+            }
+        }
+        if (!failed_ && pr.cmt_target.get(s * PC_W, PC_W) != sp.target)
+            fail(ev, pre + "target", hex64(sp.target << 1), hex64(pr.cmt_target.get(s * PC_W, PC_W) << 1));
+    }
+}
+
+void Model::l0_commit(const Block& b) {
+    int h = b.hart;
+    uint32_t kf = key_fold8(key(h));
+    int hit = -1;
+    for (int i = 0; i < L0_ENTRIES; i++) {
+        const L0Entry& e = l0_[i];
+        if (e.valid && e.hart == h && e.keyf == kf && e.pc == b.pc) {
+            hit = i;
+            break;
+        }
+    }
+    auto write_from_block = [&](int i) {
+        L0Entry e;
+        e.valid = true;
+        e.hart = h;
+        e.keyf = kf;
+        e.pc = b.pc;
+        e.end = b.bhit && field(b.bent, BE_END_BIT, 1);
+        const SlotPred& s0 = b.slot[0];
+        const SlotPred& s1 = b.slot[1];
+        e.s0v = s0.valid;
+        e.s0off = s0.off;
+        e.s0cmp = s0.cmp;
+        e.s0ctr = (s0.reach && s0.taken) ? 2 : 1;
+        e.s0tgt = s0.target;
+        e.s1typ = s1.valid ? s1.type : BR_NONE;
+        e.s1off = s1.off;
+        e.s1cmp = s1.cmp;
+        e.s1ctr = (s1.reach && s1.taken) ? 2 : 1;
+        e.s1tgt = s1.target;
+        l0_[i] = e;
+        plru_touch(plru_, i);
+    };
+    bool any_taken = (b.slot[0].reach && b.slot[0].taken) || (b.slot[1].reach && b.slot[1].taken);
+    if (hit >= 0) {
+        L0Entry& e = l0_[hit];
+        if (l0_next(e) == b.next) {
+            for (int s = 0; s < SLOTS; s++) {
+                const SlotPred& sp = b.slot[s];
+                if (!sp.valid || !sp.reach || sp.type != BR_COND) continue;
+                int& c = s == 0 ? e.s0ctr : e.s1ctr;
+                c = sp.taken ? std::min(c + 1, 3) : std::max(c - 1, 0);
+            }
+            plru_touch(plru_, hit);
+        } else {
+            write_from_block(hit);
+        }
+    } else if (any_taken) {
+        write_from_block(plru_victim(plru_));
+    }
+}
+
+void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
+    (void)from_park;
+    int h = b.hart;
+    int idx = tail_[h];
+    check_commit_bus(b, idx, pr);
+    stats_.commits++;
+    if (b.blank) stats_.blank_commits++;
+
+    if (idx % SNAP_INTERVAL == 0) {
+        snap_[idx / SNAP_INTERVAL] = final_[h];
+        snap_cnt_[idx / SNAP_INTERVAL] = final_cnt_[h];
+    }
+    if (!b.blank) {
+        std::array<UpdateSlot, SLOTS> u;
+        block_update_slots(b, true, u);
+        for (auto& s : u) hist_update(final_[h], &final_cnt_[h], s);
+        l0_commit(b);
+        for (int s = 0; s < SLOTS; s++)
+            if (b.slot[s].valid && b.slot[s].reach && b.slot[s].src == SRC_LOOP && b.slot[s].type == BR_COND)
+                pmu_expect_ |= 1u << EV_LOOP_OVERRIDE;
+    }
+
+    FtqEntry& e = ftq_[idx];
+    e = FtqEntry{};
+    e.held = true;
+    e.blk = b;
+    e.next = b.next;
+    for (int s = 0; s < SLOTS; s++) {
+        e.reach[s] = b.slot[s].reach;
+        e.taken[s] = b.slot[s].taken;
+    }
+    e.commit_serial = b.serial;
+    tail_[h] = next_idx(h, idx);
+    count_[h]++;
+}
+
+// =============================================================================
+// Redirects
+// =============================================================================
+bool Model::redirect_older(int hart, int idx_a, int off_a, int idx_b, int off_b) const {
+    int pa = pos_in_ftq(hart, idx_a), pb = pos_in_ftq(hart, idx_b);
+    if (pa != pb) return pa < pb;
+    return off_a < off_b;
+}
+
+void Model::kill_hart(int hart) {
+    if (p1_ && p1_->hart == hart) p1_.reset();
+    if (p2_ && p2_->hart == hart) p2_.reset();
+    if (p3_ && p3_->hart == hart) p3_.reset();
+    park_[hart].reset();
+}
+
+void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEvent& ev) {
+    bool flush_all = from_exe && in.exe_type == RD_FLUSH_ALL;
+    uint64_t next = ((from_exe ? in.exe_next : in.dec_next) >> 1) & PC_MASK;
+    int k = from_exe ? in.exe_idx : in.dec_idx;
+    int o = from_exe ? in.exe_off : in.dec_off;
+    ev.accepted = true;
+    ev.flush_all = flush_all;
+
+    // Checkpoint of the oldest discarded block, taken before the kill
+    bool have_cp = false;
+    uint32_t cp_ptr = 0;
+    uint64_t cp_top = 0;
+    if (flush_all) {
+        if (count_[h] > 0) {
+            const Block& hb = ftq_[head_[h]].blk;
+            have_cp = true;
+            cp_ptr = hb.rptr;
+            cp_top = hb.rtop;
+        } else if (p3_ && p3_->hart == h) {
+            have_cp = true;
+            cp_ptr = p3_->rptr;
+            cp_top = p3_->rtop;
+        } else if (p2_ && p2_->hart == h) {
+            have_cp = true;
+            cp_ptr = p2_->rptr;
+            cp_top = p2_->rtop;
+        }
+    }
+    kill_hart(h);
+
+    if (flush_all) {
+        for (int i = 0; i < count_[h]; i++) {
+            int idx = (head_[h] - half_base(h) + i) % half_size() + half_base(h);
+            ftq_[idx].held = false;
+            ev.discarded.push_back(idx);
+        }
+        tail_[h] = head_[h];
+        count_[h] = 0;
+        if (have_cp) ras_restore(h, cp_ptr, cp_top);
+        final_[h] = rep_[h];
+        final_cnt_[h] = rep_cnt_[h];
+        spec_[h] = rep_[h];
+        repair_until_[h] = cyc_ + 1;
+    } else {
+        // Discard younger entries
+        int pk = pos_in_ftq(h, k);
+        for (int i = pk + 1; i < count_[h]; i++) {
+            int idx = (head_[h] - half_base(h) + i) % half_size() + half_base(h);
+            ftq_[idx].held = false;
+            ev.discarded.push_back(idx);
+        }
+        count_[h] = pk + 1;
+        tail_[h] = next_idx(h, k);
+
+        // Correct entry k
+        FtqEntry& e = ftq_[k];
+        e.next = next;
+        bool no_branch = from_exe ? in.exe_type == RD_FLUSH : in.dec_kind == DEC_NOT_BRANCH;
+        bool dir = from_exe ? in.exe_taken : true;
+        int type = from_exe ? in.exe_type : (in.dec_kind == DEC_JUMP ? (in.dec_call ? BR_CALL : BR_JUMP) : BR_NONE);
+        bool cmpb = from_exe ? in.exe_cmp : in.dec_cmp;
+        bool slot_at_o = false;
+        for (int s = 0; s < SLOTS; s++) {
+            const SlotPred& sp = e.blk.slot[s];
+            if (!sp.valid) continue;
+            if (sp.off > o) {
+                e.reach[s] = false;
+                e.taken[s] = false;
+            } else if (sp.off == o) {
+                slot_at_o = true;
+                if (no_branch) {
+                    e.reach[s] = false;
+                    e.taken[s] = false;
+                } else {
+                    e.reach[s] = true;
+                    e.taken[s] = dir;
+                }
+            }
+        }
+        if (e.disc.valid && e.disc.off >= o) e.disc = Discovered{};
+        if (!slot_at_o && !no_branch && type != BR_NONE) e.disc = Discovered{true, o, type, cmpb, dir};
+
+        // Return stack: checkpoint of entry k, then the corrected operation
+        ras_restore(h, e.blk.rptr, e.blk.rtop);
+        if (!no_branch) ras_op(h, type, dir, fall_through(slot_pc(e.blk.pc, o), cmpb));
+
+        // History repair from a snapshot or the replica
+        int b = k - (k % SNAP_INTERVAL);
+        int hd = head_[h];
+        bool use_snap = !(b < hd && hd <= k);
+        Hist hist = use_snap ? snap_[b / SNAP_INTERVAL] : rep_[h];
+        LoopCounts cnt = use_snap ? snap_cnt_[b / SNAP_INTERVAL] : rep_cnt_[h];
+        int first = use_snap ? b : hd;
+        int n = 0;
+        for (int idx = first;; idx = next_idx(h, idx)) {
+            const FtqEntry& r = ftq_[idx];
+            if (!r.blk.blank) {
+                std::array<UpdateSlot, SLOTS> u;
+                entry_update_slots(r, u);
+                for (auto& s : u) hist_update(hist, &cnt, s);
+            }
+            n++;
+            if (idx == k || n > SNAP_INTERVAL) break;
+        }
+        if (n > SNAP_INTERVAL) fail("redirect", "replay length", "<= 8", std::to_string(n));
+        final_[h] = hist;
+        final_cnt_[h] = cnt;
+        spec_[h] = hist;
+        int steps = (n + 1) / 2;
+        repair_until_[h] = cyc_ + std::max(1, steps);
+        stats_.repairs++;
+    }
+
+    pcreg_[h] = next;
+    pc_valid_[h] = true;
+    window_[h] = Window{true, flush_all, k, o, cyc_};
+    first_after_redirect_[h] = true;
+    last_redirect_cycle_[h] = cyc_;
+    if (from_exe && (in.exe_type == RD_FLUSH || in.exe_type == RD_FLUSH_ALL)) pmu_expect_ |= 1u << EV_FLUSH;
+    else if (from_exe) pmu_expect_ |= 1u << EV_EXE_REDIRECT;
+    else pmu_expect_ |= 1u << EV_DEC_REDIRECT;
+}
+
+void Model::process_redirects(const PortIn& in) {
+    for (int h = 0; h < HARTS; h++) {
+        struct Cand {
+            bool valid = false;
+            bool exe = false;
+            bool flush_all = false;
+            int  idx = 0;
+            int  off = 0;
+        };
+        Cand d, x;
+        if (in.dec_valid && in.dec_hart == h) d = Cand{true, false, false, in.dec_idx, in.dec_off};
+        if (in.exe_valid && in.exe_hart == h) x = Cand{true, true, in.exe_type == RD_FLUSH_ALL, in.exe_idx, in.exe_off};
+        if (!d.valid && !x.valid) continue;
+
+        auto held_ok = [&](const Cand& c) { return c.flush_all || entry_held(h, c.idx); };
+        auto report = [&](const Cand& c, bool accepted) {
+            RedirectEvent ev;
+            ev.accepted = accepted;
+            ev.from_exe = c.exe;
+            ev.hart = h;
+            ev.idx = c.idx;
+            ev.off = c.off;
+            ev.type = c.exe ? in.exe_type : in.dec_kind;
+            ev.flush_all = c.flush_all;
+            ev.next = c.exe ? in.exe_next : in.dec_next;
+            ev.cycle = cyc_;
+            return ev;
+        };
+
+        bool dv = d.valid && held_ok(d), xv = x.valid && held_ok(x);
+        Cand win;
+        Cand lose;
+        if (dv && xv) {
+            if (x.flush_all || !redirect_older(h, d.idx, d.off, x.idx, x.off)) {
+                win = x;
+                lose = d;
+            } else {
+                win = d;
+                lose = x;
+            }
+        } else if (dv) {
+            win = d;
+            lose = x;
+        } else if (xv) {
+            win = x;
+            lose = d;
+        } else {
+            if (d.valid) redirect_events.push_back(report(d, false));
+            if (x.valid) redirect_events.push_back(report(x, false));
+            continue;
+        }
+        if (lose.valid) redirect_events.push_back(report(lose, false));
+
+        // Window of the last accepted redirect
+        const Window& w = window_[h];
+        bool ok = true;
+        if (w.open && !win.flush_all && !w.flush_all) ok = redirect_older(h, win.idx, win.off, w.idx, w.off);
+        if (w.open && !win.flush_all && w.flush_all) ok = false;
+        RedirectEvent ev = report(win, ok);
+        if (ok) {
+            accepted_[h] = true;
+            accept_redirect(h, win.exe, in, ev);
+        }
+        redirect_events.push_back(ev);
+    }
+}
+
+// =============================================================================
+// Retire and training jobs
+// =============================================================================
+void Model::process_retire(const PortIn& in_now) {
+    PortIn in = in_now;
+    if (held_retire_valid_) {
+        in = held_retire_;
+        held_retire_valid_ = false;
+    } else if (!in.ret_valid) {
+        return;
+    }
+    int h = in.ret_hart, idx = in.ret_idx;
+
+    // A redirect of the same entry in this cycle goes first
+    for (const auto& ev : redirect_events) {
+        if (ev.accepted && !ev.flush_all && ev.hart == h && ev.idx == idx && !held_retire_valid_) {
+            held_retire_ = in;
+            held_retire_valid_ = true;
+            return;
+        }
+    }
+    if (count_[h] == 0 || idx != head_[h]) {
+        fail("retire hart " + std::to_string(h), "ret_ftq_idx", "head " + std::to_string(head_[h]) +
+             (count_[h] ? "" : " (empty)"), std::to_string(idx));
+        return;
+    }
+    FtqEntry& e = ftq_[idx];
+    if (!e.fetched) fail("retire hart " + std::to_string(h), "entry fetched", "1", "0");
+    if (!e.blk.blank) {
+        create_job(h, e, in.ret_outcome);
+        for (int s = 0; s < SLOTS; s++) {
+            int o = (in.ret_outcome >> (2 * s)) & 3;
+            const SlotPred& sp = e.blk.slot[s];
+            if (o != OUT_NOT_TAKEN && o != OUT_TAKEN) continue;
+            if (!sp.valid) {
+                fail("retire hart " + std::to_string(h) + " idx " + std::to_string(idx), "outcome of absent slot",
+                     "UNREACHED or NOT_BRANCH", std::to_string(o));
+                continue;
+            }
+            UpdateSlot u;
+            u.reach = true;
+            u.cond = sp.type == BR_COND;
+            u.taken = o == OUT_TAKEN;
+            u.stat = sp.stat;
+            u.q = slot_pc(e.blk.pc, sp.off);
+            u.lhit = sp.lhit;
+            u.ldir = sp.ldir;
+            u.lid = sp.lid;
+            hist_update(rep_[h], &rep_cnt_[h], u);
+        }
+    }
+    e.held = false;
+    head_[h] = next_idx(h, idx);
+    count_[h]--;
+    stats_.retires++;
+    pmu_expect_ |= 1u << EV_RETIRE;
+}
+
+void Model::create_job(int h, const FtqEntry& e, int outcome) {
+    if (sweep_) return;
+    Job j;
+    j.e = e;
+    j.hart = h;
+    j.key = key(h);
+    j.level = level_;
+    j.outcome[0] = outcome & 3;
+    j.outcome[1] = (outcome >> 2) & 3;
+    const Block& b = e.blk;
+
+    bool neural = false;
+    for (int s = 0; s < SLOTS; s++)
+        if (b.slot[s].valid && b.slot[s].type == BR_COND && j.outcome[s] >= OUT_NOT_TAKEN) neural = true;
+    if (e.disc.valid && e.disc.type == BR_COND) neural = true;
+    j.neural_work = level_ != LVL_BASE && neural;
+
+    // Replica inputs before its update
+    const Hist& r = rep_[h];
+    uint32_t w2 = w2d_row(b.pc, j.key, h);
+    for (int d = 0; d < RS_DEPTH; d++) {
+        j.rows[d] = w1d_row(w2, r.stack[d].tag, r.stack[d].pos, d + 1, r.path);
+        j.rs_valid[d] = r.stack[d].valid;
+        j.rs_out[d] = r.stack[d].out;
+    }
+    j.ghist = r.ghist & 0x7ff;
+    j.ind_index = ind_idx(b.pc, r.path, j.key, h);
+    for (int s = 0; s < SLOTS; s++) j.loop_count[s] = b.slot[s].lhit ? rep_cnt_[h][b.slot[s].lid] : 0;
+
+    build_btb(j);
+    build_ind(j);
+    if (!j.neural_work && !j.btb_write && !j.ind_write) return;
+
+    j.serial = ++job_serial_;
+    stats_.jobs_created++;
+    pmu_expect_ |= 1u << EV_JOB_CREATED;
+    if ((int)jobs_.size() >= UPDATE_BUFFER) {
+        drop_expected_ = true;
+        pmu_expect_ |= 1u << EV_JOB_DROPPED;
+        dropped_++;
+        stats_.jobs_dropped++;
+        auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
+        if (it == jobs_.end()) return;
+        jobs_.erase(it);
+    }
+    jobs_.push_back(j);
+}
+
+void Model::build_btb(Job& j) {
+    const Block& b = j.e.blk;
+    uint64_t p = b.pc;
+    j.btb_hit = b.bhit;
+    j.btb_way = b.bway;
+    j.btb_vld = b.bvld;
+    j.btb_set = btb_set(p, j.key, j.hart);
+    j.btb_tag = btb_tag(p, j.key);
+
+    // Start from the recorded entry
+    uint64_t e = b.bhit ? b.bent : 0;
+    j.new_end = b.bhit && field(e, BE_END_BIT, 1);
+    j.s0v = b.bhit && field(e, BE_S0V_BIT, 1);
+    j.s0off = (int)field(e, BE_S0OFF_LSB, 4);
+    j.s0cmp = field(e, BE_S0CMP_BIT, 1);
+    j.s0ctr = (int)field(e, BE_S0CTR_LSB, 2);
+    j.s0target = btb_s0_target(e, p);
+    j.s1 = Job::Slot1{};
+    j.s1.typ = b.bhit ? (int)field(e, BE_S1TYP_LSB, 3) : BR_NONE;
+    j.s1.off = (int)field(e, BE_S1OFF_LSB, 4);
+    j.s1.cmp = field(e, BE_S1CMP_BIT, 1);
+    j.s1.ctr = (int)field(e, BE_S1CTR_LSB, 2);
+    j.s1.target = btb_s1_target(e, p);
+    j.s1.keep_raw = true;
+    j.s1.raw = (uint32_t)field(e, BE_S1TGT_LSB, 20);
+    j.s1.far = field(e, BE_S1FAR_BIT, 1);
+    const int end0 = j.new_end, s0v0 = j.s0v, s0ctr0 = j.s0ctr, s1typ0 = j.s1.typ, s1ctr0 = j.s1.ctr;
+    const int s0off0 = j.s0off, s1off0 = j.s1.off;
+
+    // 1. Counters of reached conditional slots
+    for (int s = 0; s < SLOTS; s++) {
+        const SlotPred& sp = b.slot[s];
+        int o = j.outcome[s];
+        if (!sp.valid || sp.type != BR_COND || (o != OUT_TAKEN && o != OUT_NOT_TAKEN)) continue;
+        int& c = s == 0 ? j.s0ctr : j.s1.ctr;
+        c = o == OUT_TAKEN ? std::min(c + 1, 3) : std::max(c - 1, 0);
+    }
+
+    // 2. Indirect target
+    bool s1_retarget = false;
+    if (b.slot[1].valid && (b.slot[1].type == BR_IJUMP || b.slot[1].type == BR_ICALL) && j.outcome[1] == OUT_TAKEN &&
+        j.s1.target != j.e.next) {
+        j.s1.target = j.e.next;
+        j.s1.keep_raw = false;
+        s1_retarget = true;
+    }
+
+    // 3. Slots that are no branch
+    if (b.slot[0].valid && j.outcome[0] == OUT_NOT_BRANCH) j.s0v = false;
+    if (b.slot[1].valid && j.outcome[1] == OUT_NOT_BRANCH) {
+        j.s1.typ = BR_NONE;
+        j.new_end = false;
+    }
+
+    // 4. Discovered branch
+    bool inserted = false;
+    if (j.e.disc.valid) {
+        struct Item {
+            int off, type;
+            bool cmp;
+            int ctr;
+            uint64_t target;
+            int from;   // 0 slot 0, 1 slot 1, 2 discovered
+        };
+        std::vector<Item> items;
+        const Discovered& d = j.e.disc;
+        if (j.s0v && j.s0off != d.off) items.push_back({j.s0off, BR_COND, j.s0cmp, j.s0ctr, j.s0target, 0});
+        if (j.s1.typ != BR_NONE && j.s1.off != d.off)
+            items.push_back({j.s1.off, j.s1.typ, j.s1.cmp, j.s1.ctr, j.s1.target, 1});
+        items.push_back({d.off, d.type, d.cmp, 2, j.e.next, 2});
+        std::sort(items.begin(), items.end(), [](const Item& a, const Item& c) { return a.off < c.off; });
+        const Item& f = items[0];
+        bool ok = true;
+        if (f.type == BR_COND) {
+            int64_t diff = sext((f.target - slot_pc(p, f.off)) & PC_MASK, 47);
+            if (diff < -2048 || diff > 2047) ok = false;
+        }
+        if (ok) {
+            inserted = true;
+            if (f.type == BR_COND) {
+                j.s0v = true;
+                j.s0off = f.off;
+                j.s0cmp = f.cmp;
+                j.s0ctr = f.ctr;
+                j.s0target = f.target;
+                if (items.size() > 1) {
+                    const Item& g = items[1];
+                    bool stays = g.from == 1;
+                    j.s1.typ = g.type;
+                    j.s1.off = g.off;
+                    j.s1.cmp = g.cmp;
+                    j.s1.ctr = g.ctr;
+                    j.s1.target = g.target;
+                    if (!stays) j.s1.keep_raw = false;
+                } else {
+                    j.s1.typ = BR_NONE;
+                }
+                j.new_end = items.size() > 2;
+            } else {
+                j.s0v = false;
+                bool stays = f.from == 1;
+                j.s1.typ = f.type;
+                j.s1.off = f.off;
+                j.s1.cmp = f.cmp;
+                j.s1.ctr = f.ctr;
+                j.s1.target = f.target;
+                if (!stays) j.s1.keep_raw = false;
+                j.new_end = false;
+            }
+        }
+    }
+
+    // Written when it differs from the recorded entry; a miss needs a slot
+    bool any_slot = j.s0v || j.s1.typ != BR_NONE;
+    bool differs;
+    if (!b.bhit) {
+        differs = any_slot;
+    } else {
+        differs = j.new_end != (bool)end0 || j.s0v != (bool)s0v0 || j.s1.typ != s1typ0 || inserted || s1_retarget;
+        if (j.s0v && (j.s0ctr != s0ctr0 || j.s0off != s0off0)) differs = true;
+        if (j.s1.typ != BR_NONE && (j.s1.ctr != s1ctr0 || j.s1.off != s1off0)) differs = true;
+    }
+    j.btb_write = differs;
+}
+
+uint64_t Model::encode_btb(Job& j) {
+    uint64_t p = j.e.blk.pc;
+    uint64_t r = 0;
+    r = put(r, BE_TAG_LSB, 12, j.btb_tag);
+    r = put(r, BE_END_BIT, 1, j.new_end);
+    r = put(r, BE_S0V_BIT, 1, j.s0v);
+    if (j.s0v) {
+        r = put(r, BE_S0OFF_LSB, 4, (uint64_t)j.s0off);
+        r = put(r, BE_S0TGT_LSB, 12, (uint64_t)(j.s0target - slot_pc(p, j.s0off)) & 0xfff);
+        r = put(r, BE_S0CTR_LSB, 2, (uint64_t)j.s0ctr);
+        r = put(r, BE_S0CMP_BIT, 1, j.s0cmp);
+    }
+    r = put(r, BE_S1TYP_LSB, 3, (uint64_t)j.s1.typ);
+    if (j.s1.typ != BR_NONE) {
+        r = put(r, BE_S1OFF_LSB, 4, (uint64_t)j.s1.off);
+        r = put(r, BE_S1CMP_BIT, 1, j.s1.cmp);
+        r = put(r, BE_S1CTR_LSB, 2, (uint64_t)j.s1.ctr);
+        uint32_t tgt;
+        bool far;
+        if (j.s1.keep_raw) {
+            tgt = j.s1.raw;
+            far = j.s1.far;
+        } else {
+            int64_t diff = sext((j.s1.target - slot_pc(p, j.s1.off)) & PC_MASK, 47);
+            if (diff >= -(1 << 19) && diff < (1 << 19)) {
+                tgt = (uint32_t)diff & 0xfffff;
+                far = false;
+            } else {
+                uint64_t hi = j.s1.target >> 16;
+                int idx = -1;
+                for (int i = 0; i < FAR_ENTRIES; i++)
+                    if (far_[i] == hi) {
+                        idx = i;
+                        break;
+                    }
+                if (idx < 0) {
+                    idx = far_ptr_;
+                    far_[idx] = hi;
+                    far_ptr_ = (far_ptr_ + 1) % FAR_ENTRIES;
+                }
+                tgt = ((uint32_t)idx << 16) | (uint32_t)(j.s1.target & 0xffff);
+                far = true;
+            }
+        }
+        r = put(r, BE_S1TGT_LSB, 20, tgt);
+        r = put(r, BE_S1FAR_BIT, 1, far);
+    }
+    return r;
+}
+
+void Model::build_ind(Job& j) {
+    const Block& b = j.e.blk;
+    j.ind_write = false;
+    j.ind_entry = b.ient;
+    const SlotPred& s1 = b.slot[1];
+    if (!s1.valid || (s1.type != BR_IJUMP && s1.type != BR_ICALL) || j.outcome[1] != OUT_TAKEN) return;
+    uint64_t t = j.e.next;
+    if ((t >> 21) != (b.pc >> 21)) return;
+    uint64_t e = b.ient;
+    uint64_t tgt = t & 0x1fffff;
+    int ctr = (int)field(e, IE_CTR_LSB, 2);
+    if (b.ihit) {
+        if (field(e, IE_TGT_LSB, 21) == tgt) e = put(e, IE_CTR_LSB, 2, (uint64_t)std::min(ctr + 1, 3));
+        else if (ctr == 0) e = put(e, IE_TGT_LSB, 21, tgt);
+        else e = put(e, IE_CTR_LSB, 2, (uint64_t)(ctr - 1));
+    } else {
+        if (ctr == 0) {
+            e = 0;
+            e = put(e, IE_TAG_LSB, 11, ind_tag(b.pc, j.key));
+            e = put(e, IE_TGT_LSB, 21, tgt);
+        } else {
+            e = put(e, IE_CTR_LSB, 2, (uint64_t)(ctr - 1));
+        }
+    }
+    j.ind_entry = e;
+    j.ind_write = e != b.ient;
+}
+
+static int sat_weight(int w) { return std::max(W_MIN, std::min(W_MAX, w)); }
+
+void Model::train_bfn(Job& j) {
+    const Block& b = j.e.blk;
+    uint64_t p = b.pc;
+
+    // Status rule on the row as it is now
+    uint32_t row = bst_row(p, j.key, j.hart);
+    uint32_t st = bst_[row];
+    auto transition = [&](int off, bool taken) {
+        uint32_t cur = (st >> (2 * off)) & 3, nxt = cur;
+        if (cur == ST_UNSEEN) nxt = taken ? ST_BIASED_T : ST_BIASED_NT;
+        else if (cur == ST_BIASED_NT && taken) nxt = ST_NON_BIASED;
+        else if (cur == ST_BIASED_T && !taken) nxt = ST_NON_BIASED;
+        st = (st & ~(3u << (2 * off))) | (nxt << (2 * off));
+    };
+    for (int s = 0; s < SLOTS; s++) {
+        const SlotPred& sp = b.slot[s];
+        int o = j.outcome[s];
+        if (sp.valid && sp.type == BR_COND && (o == OUT_TAKEN || o == OUT_NOT_TAKEN)) transition(sp.off, o == OUT_TAKEN);
+    }
+    if (j.e.disc.valid && j.e.disc.type == BR_COND) transition(j.e.disc.off, true);
+    bst_[row] = st;
+
+    // Weights and threshold
+    int theta = (int)theta_;
+    uint32_t wrow = w2d_row(p, j.key, j.hart);
+    for (int s = 0; s < SLOTS; s++) {
+        const SlotPred& sp = b.slot[s];
+        int o = j.outcome[s];
+        if (!sp.valid || sp.type != BR_COND || sp.stat != ST_NON_BIASED) continue;
+        if (o != OUT_TAKEN && o != OUT_NOT_TAKEN) continue;
+        bool t = o == OUT_TAKEN;
+        bool pred = sp.sum >= 0;
+        int mag = std::abs(sp.sum);
+        if (pred != t || mag <= theta) {
+            int tv = t ? 1 : -1;
+            auto& w = w2d_[wrow][s];
+            w[0] = sat_weight(w[0] + tv);
+            for (int i = 1; i <= UNFILT; i++) {
+                int x = ((j.ghist >> (i - 1)) & 1) ? 1 : -1;
+                w[i] = sat_weight(w[i] + tv * x);
+            }
+            for (int d = 0; d < RS_DEPTH; d++) {
+                if (!j.rs_valid[d]) continue;
+                int y = j.rs_out[d] ? 1 : -1;
+                int& wd = w1d_[d][j.rows[d]][s];
+                wd = sat_weight(wd + tv * y);
+            }
+        }
+        if (pred != t) {
+            tcount_++;
+            if (tcount_ == 31) {
+                theta_ = std::min<uint32_t>(theta_ + 1, 255);
+                tcount_ = 0;
+            }
+        } else if (mag <= theta) {
+            tcount_--;
+            if (tcount_ == -32) {
+                theta_ = theta_ > 0 ? theta_ - 1 : 0;
+                tcount_ = 0;
+            }
+        }
+    }
+}
+
+void Model::train_loop(Job& j) {
+    const Block& b = j.e.blk;
+    for (int s = 0; s < SLOTS; s++) {
+        const SlotPred& sp = b.slot[s];
+        int o = j.outcome[s];
+        if (!sp.valid || sp.type != BR_COND || sp.stat != ST_NON_BIASED) continue;
+        if (o != OUT_TAKEN && o != OUT_NOT_TAKEN) continue;
+        bool t = o == OUT_TAKEN;
+        uint64_t q = slot_pc(b.pc, sp.off);
+        uint32_t tag = loop_tag(q, j.key);
+        if (sp.lhit) {
+            LoopEntry& e = loop_[sp.lid];
+            if (!e.valid || e.tag != tag) continue;
+            uint32_t c = j.loop_count[s];
+            if (t != e.dir && c == e.trip) e.conf = std::min<uint32_t>(e.conf + 1, 3);
+            else if (t != e.dir) {
+                e.trip = c;
+                e.conf = 0;
+            } else if (c >= e.trip) {
+                e.conf = 0;
+            }
+        } else if (sp.taken != t) {
+            uint32_t set = loop_set(q, j.key, j.hart);
+            int way = -1;
+            for (int w = 0; w < LOOP_WAYS && way < 0; w++)
+                if (!loop_[set * LOOP_WAYS + w].valid) way = w;
+            for (int w = 0; w < LOOP_WAYS && way < 0; w++)
+                if (loop_[set * LOOP_WAYS + w].conf == 0) way = w;
+            if (way >= 0) loop_[set * LOOP_WAYS + way] = LoopEntry{true, tag, !t, 0, 0};
+        }
+    }
+}
+
+void Model::apply_job_commit(const Probe& pr) {
+    (void)pr;
+    auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
+    if (it == jobs_.end()) return fail("job commit", "trn_commit_valid", "0 (no job waiting)", "1");
+    Job& j = *it;
+    if (j.neural_work) train_bfn(j);
+    if (j.level == LVL_LOOP) train_loop(j);
+    j.committed = true;
+    stats_.jobs_committed++;
+    if (!j.btb_write && !j.ind_write) jobs_.erase(it);
+}
+
+void Model::apply_btb_write() {
+    auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return x.btb_write && !x.btb_done; });
+    if (it == jobs_.end() || !it->committed) return fail("BTB write", "trn_btb_valid", "0 (no committed job)", "1");
+    Job& j = *it;
+    uint64_t raw = encode_btb(j);
+    int way = j.btb_way;
+    if (!j.btb_hit) {
+        way = -1;
+        for (int w = 0; w < BTB_WAYS; w++)
+            if (!((j.btb_vld >> w) & 1)) {
+                way = w;
+                break;
+            }
+        if (way < 0) way = (int)(lfsr_ & 3);
+        lfsr_ = lfsr_step(lfsr_);
+    }
+    btb_[j.btb_set][way] = raw;
+    j.btb_done = true;
+    stats_.btb_writes++;
+    if (!j.ind_write || j.ind_done) jobs_.erase(it);
+}
+
+void Model::apply_ind_write() {
+    auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return x.ind_write && !x.ind_done; });
+    if (it == jobs_.end() || !it->committed || (it->btb_write && !it->btb_done))
+        return fail("indirect write", "trn_ind_valid", "0 (no job ready)", "1");
+    Job& j = *it;
+    ind_[j.ind_index] = j.ind_entry;
+    j.ind_done = true;
+    stats_.ind_writes++;
+    jobs_.erase(it);
+}
+
+// =============================================================================
+// State, fetch, APB and PMU checks
+// =============================================================================
+void Model::check_state(const Probe& pr) {
+    for (int h = 0; h < HARTS && !failed_; h++) {
+        std::string hs = "hart " + std::to_string(h);
+        Hist seen;
+        seen.unpack(pr.hist_rep, h * HST_W);
+        if (!(seen == rep_[h])) return fail("state " + hs, "hist_rep_q", rep_[h].describe(), seen.describe());
+        for (int e = 0; e < LOOP_ENTRIES; e++) {
+            uint64_t v = pr.rep_cnt.get((h * LOOP_ENTRIES + e) * 10, 10);
+            if (v != rep_cnt_[h][e])
+                return fail("state " + hs, "hist_rep_cnt_q[" + std::to_string(e) + "]", std::to_string(rep_cnt_[h][e]),
+                            std::to_string(v));
+        }
+        if (cyc_ >= repair_until_[h]) {
+            seen.unpack(pr.hist_final, h * HST_W);
+            if (!(seen == final_[h])) return fail("state " + hs, "hist_final_q", final_[h].describe(), seen.describe());
+            seen.unpack(pr.hist_spec, h * HST_W);
+            if (!(seen == spec_[h])) return fail("state " + hs, "hist_spec_q", spec_[h].describe(), seen.describe());
+            for (int e = 0; e < LOOP_ENTRIES; e++) {
+                uint64_t v = pr.final_cnt.get((h * LOOP_ENTRIES + e) * 10, 10);
+                if (v != final_cnt_[h][e])
+                    return fail("state " + hs, "hist_final_cnt_q[" + std::to_string(e) + "]",
+                                std::to_string(final_cnt_[h][e]), std::to_string(v));
+            }
+        }
+        uint64_t ptr = pr.ras_ptr.get(h * 5, 5);
+        if (ptr != ras_ptr_[h]) return fail("state " + hs, "ras_ptr_q", std::to_string(ras_ptr_[h]), std::to_string(ptr));
+        for (int i = 0; i < RAS_DEPTH; i++) {
+            uint64_t v = pr.ras_stack.get((h * RAS_DEPTH + i) * PC_W, PC_W);
+            if (v != ras_[h][i])
+                return fail("state " + hs, "ras_stack_q[" + std::to_string(i) + "]", hex64(ras_[h][i] << 1),
+                            hex64(v << 1));
+        }
+        stats_.checks++;
+    }
+}
+
+void Model::check_fetch(const PortIn& in, const Probe& pr) {
+    if (!pr.fetch_valid) return;
+    int h = pr.fetch_hart;
+    std::string ev = "fetch hart " + std::to_string(h) + " idx " + std::to_string(pr.fetch_idx);
+
+    // Oldest held entry not yet fetched
+    int want = -1;
+    for (int i = 0; i < count_[h]; i++) {
+        int idx = (head_[h] - half_base(h) + i) % half_size() + half_base(h);
+        if (!ftq_[idx].fetched) {
+            want = idx;
+            break;
+        }
+    }
+    if (want < 0) return fail(ev, "fetch_valid_o", "0 (nothing to fetch)", "1");
+    if (pr.fetch_idx != want) return fail(ev, "fetch_ftq_idx_o", std::to_string(want), std::to_string(pr.fetch_idx));
+    FtqEntry& e = ftq_[want];
+    const Block& b = e.blk;
+    auto cmp = [&](const char* name, uint64_t exp, uint64_t seen) {
+        if (!failed_ && exp != seen) fail(ev, name, hex64(exp), hex64(seen));
+    };
+    cmp("fetch_pc_o", b.pc << 1, pr.fetch_pc);
+    cmp("fetch_next_pc_o", e.next << 1, pr.fetch_next);
+    cmp("fetch_end_o", (uint64_t)b.end, (uint64_t)pr.fetch_end);
+    cmp("fetch_cross_o", b.cross, pr.fetch_cross);
+    int sv = 0, st = 0;
+    for (int s = 0; s < SLOTS; s++) {
+        bool r = !b.blank && b.slot[s].valid && e.reach[s];
+        if (r) {
+            sv |= 1 << s;
+            if (e.taken[s]) st |= 1 << s;
+            cmp(s ? "fetch_slot_offset_o[7:4]" : "fetch_slot_offset_o[3:0]", (uint64_t)b.slot[s].off,
+                (uint64_t)((pr.fetch_slot_offset >> (4 * s)) & 0xf));
+        }
+    }
+    cmp("fetch_slot_valid_o", (uint64_t)sv, (uint64_t)pr.fetch_slot_valid);
+    cmp("fetch_slot_taken_o", (uint64_t)st, (uint64_t)(pr.fetch_slot_taken & pr.fetch_slot_valid));
+    if (!in.fetch_stall) {
+        e.fetched = true;
+        stats_.fetches++;
+        pmu_expect_ |= 1u << EV_FETCH;
+    }
+    if (window_[h].open && window_[h].accept_cycle < cyc_) window_[h].open = false;
+}
+
+bool Model::drain_condition() const {
+    for (int h = 0; h < HARTS; h++) {
+        for (int i = 0; i < count_[h]; i++) {
+            int idx = (head_[h] - half_base(h) + i) % half_size() + half_base(h);
+            if (!ftq_[idx].blk.blank) return false;
+        }
+        if (park_[h] && !park_[h]->blank) return false;
+    }
+    if (p1_ && !p1_->blank) return false;
+    if (p2_ && !p2_->blank) return false;
+    if (p3_ && !p3_->blank) return false;
+    return jobs_.empty();
+}
+
+void Model::apply_settings() {
+    level_ = req_level_;
+    keyed_ = req_keyed_;
+    key_[0] = req_key_[0];
+    key_[1] = req_key_[1];
+}
+
+void Model::process_apb(const PortIn& in, const Probe& pr, uint32_t theta_start, uint64_t dropped_start) {
+    if (!(in.psel && in.penable)) return;
+    std::string ev = "APB " + std::string(in.pwrite ? "write " : "read ") + hexw(in.paddr, 3);
+    if (!pr.ready) {
+        if (pr.pready) fail(ev, "pready_o", "0 (not ready)", "1");
+        return;
+    }
+    if (!pr.pready) return fail(ev, "pready_o", "1", "0");
+
+    uint32_t a = in.paddr & 0xfff;
+    bool mapped = a == 0x000 || a == 0x004 || a == 0x008 || a == 0x00C || a == 0x010 || a == 0x014 || a == 0x018;
+    auto merge = [&](uint32_t old) {
+        uint32_t v = old;
+        for (int i = 0; i < 4; i++)
+            if ((in.pstrb >> i) & 1) v = (v & ~(0xffu << (8 * i))) | (in.pwdata & (0xffu << (8 * i)));
+        return v;
+    };
+    uint32_t ctrl = (uint32_t)req_level_ | ((uint32_t)req_two_hart_ << 4) | ((uint32_t)req_keyed_ << 8);
+
+    if (!in.pwrite) {
+        if (pr.pslverr != !mapped) return fail(ev, "pslverr_o", std::to_string(!mapped), std::to_string(pr.pslverr));
+        if (!mapped) return;
+        uint32_t exp = 0;
+        bool check = true;
+        switch (a) {
+        case 0x000: exp = ID_VALUE; break;
+        case 0x004: exp = ctrl; break;
+        case 0x008: {
+            exp = ((uint32_t)level_ << 2) | ((uint32_t)two_hart_ << 4) | ((uint32_t)keyed_ << 5) | (1u << 8);
+            exp |= (drain_ ? 1u : 0u) | (sweep_ ? 2u : 0u);
+            check = !drain_ && !sweep_ && cyc_ > drain_end_cycle_ + 4 && cyc_ > drain_start_ + 4;
+            break;
+        }
+        case 0x00C:
+        case 0x010: exp = 0; break;
+        case 0x014: exp = theta_start; break;
+        case 0x018: exp = (uint32_t)std::min<uint64_t>(dropped_start, 0xffffffffu); break;
+        }
+        if (check && pr.prdata != exp) fail(ev, "prdata_o", hexw(exp, 8), hexw(pr.prdata, 8));
+        return;
+    }
+
+    // Writes
+    bool err = !mapped || !(in.pprot & 1) || a == 0x000 || a == 0x008 || a == 0x014 || a == 0x018;
+    uint32_t v = 0;
+    if (!err && a == 0x004) {
+        v = merge(ctrl);
+        if ((in.pstrb & 1) && (v & 3) == 3) err = true;
+    }
+    if (pr.pslverr != err) return fail(ev, "pslverr_o", std::to_string(err), std::to_string(pr.pslverr));
+    if (err) return;
+    bool start_drain = false;
+    if (a == 0x004) {
+        int lvl = (int)(v & 3);
+        bool th = (v >> 4) & 1, kd = (v >> 8) & 1, reinit = (v >> 16) & 1;
+        if (lvl != req_level_ || kd != req_keyed_) start_drain = true;
+        if (reinit) {
+            start_drain = true;
+            reinit_pending_ = true;
+        }
+        if (th != req_two_hart_) hart_change_pending_ = true;
+        req_level_ = lvl;
+        req_keyed_ = kd;
+        req_two_hart_ = th;
+    } else if (a == 0x00C || a == 0x010) {
+        int h = a == 0x00C ? 0 : 1;
+        uint32_t k = merge(req_key_[h]);
+        if (k != req_key_[h]) start_drain = true;
+        req_key_[h] = k;
+    }
+    if (start_drain && !drain_) {
+        drain_ = true;
+        drain_start_ = cyc_;
+    } else if (start_drain) {
+        drain_start_ = std::max<uint64_t>(drain_start_, 0);
+    }
+}
+
+void Model::check_pmu(const Probe& pr) {
+    uint32_t mask = pmu_checked_mask_;
+    uint32_t seen = pr.pmu & mask, exp = pmu_prev_ & mask;
+    if (seen != exp) fail("PMU events", "pmu_event_o", hexw(exp, 4), hexw(seen, 4));
+}
+
+// =============================================================================
+// P0 eligibility
+// =============================================================================
+bool Model::eligible(int h, bool ignore_train) const {
+    if (h == 1 && !two_hart_) return false;
+    if (!pc_valid_[h] || hart_hold_) return false;
+    if (accepted_[h]) return false;
+    if (cyc_ < repair_until_[h]) return false;
+    if (park_start_[h]) return false;
+    if (!first_after_redirect_[h]) {
+        int free_entries = half_size() - count_start_[h];
+        if (!(free_entries > inflight_start_[h] + 1)) return false;
+    }
+    if (!ignore_train && train_blocked_) return false;
+    return true;
+}
+
+// =============================================================================
+// One cycle
+// =============================================================================
+bool Model::cycle(const PortIn& in, const Probe& pr) {
+    if (failed_) return false;
+    cyc_++;
+    redirect_events.clear();
+
+    // Reset
+    if (!in.rst_n) {
+        do_reset();
+        if (pr.ready) fail("reset", "ready_o", "0", "1");
+        return !failed_;
+    }
+    if (in_reset_) {
+        reset_release_++;
+        if (!pr.ready) {
+            if (reset_release_ > 4) fail("reset release", "ready_o", "1 within 4 cycles", "0");
+            prev_in_ = PortIn{};
+            return !failed_;
+        }
+        if (reset_release_ < 2) fail("reset release", "ready_o", "0 for two cycles", "1");
+        in_reset_ = false;
+        ready_ = true;
+        ready_cycle_ = cyc_;
+        sweep_ = true;
+        if (!ras_seeded_) {
+            for (int h = 0; h < HARTS; h++)
+                for (int i = 0; i < RAS_DEPTH; i++) ras_[h][i] = pr.ras_stack.get((h * RAS_DEPTH + i) * PC_W, PC_W);
+            ras_seeded_ = true;
+        }
+        pmu_prev_ = 0;
+    } else if (!pr.ready) {
+        return fail("ready", "ready_o", "1", "0"), false;
+    }
+
+    // Registered state and last cycle's events
+    check_state(pr);
+    check_pmu(pr);
+    pmu_expect_ = 0;
+    drop_expected_ = false;
+    uint32_t theta_start = theta_;
+    uint64_t dropped_start = dropped_;
+    for (int h = 0; h < HARTS; h++) {
+        accepted_[h] = false;
+        count_start_[h] = count_[h];
+        inflight_start_[h] = held_inflight(h);
+        park_start_[h] = park_[h].has_value();
+        repairing_[h] = cyc_ > last_redirect_cycle_[h] && cyc_ < repair_until_[h];
+        if (repairing_[h]) pmu_expect_ |= 1u << EV_REPAIR_CYCLE;
+        if (count_[h] == half_size() && (h == 0 || two_hart_)) pmu_expect_ |= 1u << EV_FTQ_FULL;
+    }
+    bool lvl_high = level_high();
+    check_fetch(in, pr);
+
+    // Training writes of this cycle, seen by this cycle's reads
+    if (pr.trn_commit) apply_job_commit(pr);
+    if (pr.trn_btb_write) apply_btb_write();
+    if (pr.trn_ind_write) apply_ind_write();
+
+    // Redirects and retire registered last cycle
+    process_redirects(prev_in_);
+    process_retire(prev_in_);
+    if (pr.trn_drop != drop_expected_) fail("job creation", "trn_drop", std::to_string(drop_expected_), std::to_string(pr.trn_drop));
+
+    // P3 and park register
+    std::array<bool, HARTS> kill_p0{};
+    bool committed = false;
+    bool p3_override = false;
+    if (p3_) {
+        Block b = *p3_;
+        p3_.reset();
+        int h = b.hart;
+        if (!b.blank) {
+            if (!b.loop_read) read_loop(b);
+            decide_p3(b);
+            p3_override = b.next != b.p1_next;
+        } else {
+            b.next = seq_next(b.pc);
+            b.end = 15;
+            b.cross = false;
+        }
+        if (p3_override) {
+            stats_.p3_overrides++;
+            pmu_expect_ |= 1u << EV_P3_OVERRIDE;
+            pcreg_[h] = b.next;
+            if (p2_ && p2_->hart == h) p2_.reset();
+            if (p1_ && p1_->hart == h) p1_.reset();
+            kill_p0[h] = true;
+            Hist hs = final_[h];
+            std::array<UpdateSlot, SLOTS> u;
+            block_update_slots(b, true, u);
+            for (auto& s : u) hist_update(hs, nullptr, s);
+            spec_[h] = hs;
+            if (ras_fix_on_p3) {
+                ras_restore(h, b.rptr, b.rtop);
+                const SlotPred& s1 = b.slot[1];
+                if (s1.valid && s1.reach)
+                    ras_op(h, s1.type, s1.taken, fall_through(slot_pc(b.pc, s1.off), s1.cmp));
+            }
+        }
+        if (count_start_[h] >= half_size()) {
+            if (!b.first_after_redirect)
+                fail("P3 hart " + std::to_string(h), "FTQ credit", "free entry for a block that is not first", "FTQ full");
+            park_[h] = b;
+        } else {
+            commit_block(b, pr, false);
+            committed = true;
+        }
+    }
+    if (pr.p3_override != p3_override)
+        fail("P3", "pipe_p3_override", std::to_string(p3_override), std::to_string(pr.p3_override));
+    for (int h = 0; h < HARTS && !failed_; h++) {
+        if (park_start_[h] && park_[h] && count_start_[h] < half_size()) {
+            if (committed) {
+                fail("park hart " + std::to_string(h), "commit bus", "one commit per cycle", "park and P3 together");
+                break;
+            }
+            Block b = *park_[h];
+            park_[h].reset();
+            commit_block(b, pr, true);
+            committed = true;
+        }
+    }
+    if (!committed && pr.cmt_valid) fail("commit bus", "pipe_cmt_valid", "0", "1");
+
+    // P2 loop read
+    if (p2_ && loop_read_stage == 2) read_loop(*p2_);
+
+    // P1
+    bool p1_override = false;
+    if (p1_) {
+        Block& b = *p1_;
+        int h = b.hart;
+        read_p1(b);
+        if (!b.blank) {
+            decide_p1(b);
+            if (loop_read_stage == 1) read_loop(b);
+            p1_override = b.p1_next != b.p0_next;
+            std::array<UpdateSlot, SLOTS> u;
+            block_update_slots(b, false, u);
+            for (auto& s : u) hist_update(spec_[h], nullptr, s);
+            const SlotPred& s1 = b.slot[1];
+            if (s1.valid && s1.p1_reach)
+                ras_op(h, s1.type, s1.p1_taken, fall_through(slot_pc(b.pc, s1.off), s1.cmp));
+        } else {
+            b.p1_next = seq_next(b.pc);
+        }
+        if (p1_override) {
+            stats_.p1_overrides++;
+            pmu_expect_ |= 1u << EV_P1_OVERRIDE;
+            if (!kill_p0[h]) pcreg_[h] = b.p1_next;
+            kill_p0[h] = true;
+        }
+    }
+    if (pr.p1_override != p1_override)
+        fail("P1", "pipe_p1_override", std::to_string(p1_override), std::to_string(pr.p1_override));
+
+    // P0 issue
+    train_blocked_ = false;
+    bool elig[HARTS];
+    for (int h = 0; h < HARTS; h++) elig[h] = eligible(h, true);
+    bool any = elig[0] || elig[1];
+    if (any && lvl_high && train_phase_ >= 0 && (int)(cyc_ % 4) == train_phase_) train_blocked_ = true;
+    int pick = -1;
+    if (any && !train_blocked_) {
+        if (elig[0] && elig[1]) pick = 1 - last_pick_;
+        else pick = elig[0] ? 0 : 1;
+    }
+    std::optional<Block> p0;
+    if (!pr.p0_valid) {
+        if (pick >= 0) {
+            if (lvl_high && train_phase_ < 0) {
+                train_phase_ = (int)(cyc_ % 4);
+                train_blocked_ = true;
+            } else {
+                fail("P0", "pipe_valid_p0", "1 (hart " + std::to_string(pick) + " eligible)", "0");
+            }
+        }
+        if (train_blocked_) {
+            stats_.train_slots++;
+            pmu_expect_ |= 1u << EV_TRAIN_SLOT;
+        }
+    } else {
+        int h = pr.p0_hart;
+        if (pick < 0) {
+            fail("P0", "pipe_valid_p0", train_blocked_ ? "0 (training slot)" : "0 (no hart eligible)",
+                 "1 hart " + std::to_string(h));
+        } else if (h != pick) {
+            fail("P0", "pipe_hart_p0", std::to_string(pick), std::to_string(h));
+        } else if (pr.p0_pc != pcreg_[h]) {
+            fail("P0 hart " + std::to_string(h), "pipe_pc_p0", hex64(pcreg_[h] << 1), hex64(pr.p0_pc << 1));
+        }
+        // Blank blocks follow the sweep and the drain
+        bool blank = pr.p0_blank;
+        if (blank && !sweep_ && !drain_) fail("P0", "pipe_blank_p0", "0 (no sweep or drain)", "1");
+        if (!blank && sweep_) {
+            if (cyc_ < ready_cycle_ + SWEEP_ROWS - 1)
+                fail("P0", "pipe_blank_p0", "1 (sweep runs 256 cycles)", "0");
+            sweep_ = false;
+        }
+        if (!blank && drain_ && cyc_ > drain_start_ + 2) {
+            if (!drain_condition()) fail("P0", "pipe_blank_p0", "1 (drain not complete)", "0");
+            if (reinit_pending_ && cyc_ < drain_cond_cycle_ + SWEEP_ROWS)
+                fail("P0", "pipe_blank_p0", "1 (sweep after re-initialize)", "0");
+            apply_settings();
+            if (reinit_pending_) clear_tables_for_sweep();
+            reinit_pending_ = false;
+            drain_ = false;
+            drain_end_cycle_ = cyc_;
+        }
+        if (!failed_) {
+            Block b;
+            b.serial = ++serial_;
+            b.hart = h;
+            b.pc = pcreg_[h];
+            b.blank = blank;
+            b.first_after_redirect = first_after_redirect_[h];
+            b.issue_cycle = cyc_;
+            read_p0(b);
+            first_after_redirect_[h] = false;
+            last_pick_ = h;
+            if (!kill_p0[h]) pcreg_[h] = b.p0_next;
+            if (b.blank) pmu_expect_ |= 1u << EV_BLANK;
+            if (b.l0hit) pmu_expect_ |= 1u << EV_L0_HIT;
+            if (!kill_p0[h]) p0 = b;
+        }
+    }
+    if (drain_ && !drain_cond_seen_ && drain_condition()) {
+        drain_cond_seen_ = true;
+        drain_cond_cycle_ = cyc_;
+    }
+    if (!drain_) drain_cond_seen_ = false;
+
+    // APB
+    process_apb(in, pr, theta_start, dropped_start);
+
+    // Stage advance
+    if (!failed_) {
+        if (p3_) fail("pipeline", "P3", "empty after commit", "block left");
+        p3_ = p2_;
+        p2_ = p1_;
+        p1_ = p0;
+    }
+    pmu_prev_ = pmu_expect_;
+    prev_in_ = pr.ready ? in : PortIn{};
+    if (!prev_in_.rst_n) prev_in_.rst_n = true;
+    return !failed_;
+}
+
+}  // namespace akb

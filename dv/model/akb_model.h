@@ -1,0 +1,571 @@
+// =============================================================================
+// akb_model.h : fetch-block reference model of the prediction unit
+// =============================================================================
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <optional>
+#include <string>
+#include <vector>
+
+#include "akb_model_defs.h"
+
+namespace akb {
+
+// -----------------------------------------------------------------------------
+// Histories
+// -----------------------------------------------------------------------------
+struct StackEntry {
+    bool     valid = false;
+    uint32_t tag   = 0;
+    bool     out   = false;
+    uint32_t pos   = 0;
+    bool operator==(const StackEntry& o) const {
+        return valid == o.valid && tag == o.tag && out == o.out && pos == o.pos;
+    }
+};
+
+struct Hist {
+    uint32_t ghist = 0;
+    uint32_t path  = 0;
+    std::array<StackEntry, RS_DEPTH> stack{};   // index 0 is depth 1
+
+    bool operator==(const Hist& o) const { return ghist == o.ghist && path == o.path && stack == o.stack; }
+    void pack(Bits& v, int lsb) const;
+    void unpack(const Bits& v, int lsb);
+    std::string describe() const;
+};
+
+using LoopCounts = std::array<uint32_t, LOOP_ENTRIES>;
+
+// Inputs of the update function for one slot
+struct UpdateSlot {
+    bool     reach = false;
+    bool     cond  = false;
+    bool     taken = false;
+    int      stat  = ST_UNSEEN;
+    uint64_t q     = 0;
+    bool     lhit  = false;
+    bool     ldir  = false;
+    int      lid   = 0;
+};
+
+void hist_update(Hist& h, LoopCounts* counts, const UpdateSlot& s);
+
+// -----------------------------------------------------------------------------
+// Table entries
+// -----------------------------------------------------------------------------
+struct L0Entry {
+    bool     valid = false;
+    int      hart  = 0;
+    uint32_t keyf  = 0;
+    uint64_t pc    = 0;
+    bool     end   = false;
+    bool     s0v   = false;
+    int      s0off = 0;
+    bool     s0cmp = false;
+    int      s0ctr = 0;
+    uint64_t s0tgt = 0;
+    int      s1typ = BR_NONE;
+    int      s1off = 0;
+    bool     s1cmp = false;
+    int      s1ctr = 0;
+    uint64_t s1tgt = 0;
+};
+
+struct LoopEntry {
+    bool     valid = false;
+    uint32_t tag   = 0;
+    bool     dir   = false;
+    uint32_t trip  = 0;
+    uint32_t conf  = 0;
+};
+
+// Discovered branch of an FTQ entry
+struct Discovered {
+    bool     valid = false;
+    int      off   = 0;
+    int      type  = BR_NONE;
+    bool     cmp   = false;
+    bool     taken = false;
+};
+
+// -----------------------------------------------------------------------------
+// Predicted block
+// -----------------------------------------------------------------------------
+struct SlotPred {
+    bool     valid = false;   // usable slot of the BTB entry
+    int      off   = 0;
+    int      type  = BR_NONE;
+    bool     cmp   = false;
+    int      ctr   = 0;
+    bool     l0same = false;
+    int      l0ctr = 0;
+    uint64_t l0tgt = 0;
+    uint64_t btb_target = 0;
+    // P1
+    bool     p1_reach = false;
+    bool     p1_taken = false;
+    uint64_t p1_target = 0;
+    // P3
+    int      stat  = ST_UNSEEN;
+    int      src   = SRC_COUNTER;
+    int      sum   = 0;
+    bool     lhit  = false;
+    bool     ldir  = false;
+    int      lid   = 0;
+    bool     lconf = false;
+    uint32_t ltrip = 0;
+    bool     reach = false;
+    bool     taken = false;
+    uint64_t target = 0;
+};
+
+struct Block {
+    uint64_t serial = 0;
+    int      hart   = 0;
+    uint64_t pc     = 0;
+    bool     blank  = false;
+    bool     first_after_redirect = false;
+    uint64_t issue_cycle = 0;
+
+    // P0 reads
+    bool     bhit = false;
+    int      bway = 0;
+    int      bvld = 0;
+    uint64_t bent = 0;
+    uint32_t bst  = 0;
+    std::array<std::array<int, W2D_TERMS>, SLOTS> w2d{};
+    bool     l0hit = false;
+    int      l0idx = 0;
+    L0Entry  l0e;
+    uint64_t p0_next = 0;
+
+    // P1
+    Hist     hist_before;
+    std::array<std::array<int, SLOTS>, RS_DEPTH> w1d{};
+    uint32_t ind_index = 0;
+    uint64_t ient = 0;
+    bool     ihit = false;
+    uint32_t rptr = 0;
+    uint64_t rtop = 0;
+    uint64_t ras_top = 0;
+    uint64_t p1_next = 0;
+    bool     loop_read = false;
+
+    std::array<SlotPred, SLOTS> slot{};
+
+    // P3
+    uint64_t next  = 0;
+    int      end   = 15;
+    bool     cross = false;
+};
+
+// FTQ entry: block as committed, then corrected by redirects
+struct FtqEntry {
+    bool       held    = false;
+    bool       fetched = false;
+    Block      blk;
+    Discovered disc;
+    uint64_t   next = 0;
+    std::array<bool, SLOTS> reach{};
+    std::array<bool, SLOTS> taken{};
+    uint64_t   commit_serial = 0;
+};
+
+// -----------------------------------------------------------------------------
+// Training job
+// -----------------------------------------------------------------------------
+struct Job {
+    uint64_t serial = 0;
+    FtqEntry e;
+    int      hart = 0;
+    uint32_t key  = 0;
+    int      level = LVL_LOOP;
+    int      outcome[SLOTS] = {0, 0};
+    bool     neural_work = false;
+    std::array<uint32_t, RS_DEPTH> rows{};
+    std::array<bool, RS_DEPTH> rs_valid{};
+    std::array<bool, RS_DEPTH> rs_out{};
+    uint32_t ghist = 0;
+    uint32_t ind_index = 0;
+    uint32_t loop_count[SLOTS] = {0, 0};
+    bool     committed = false;
+    bool     btb_write = false;
+    bool     btb_done  = false;
+    bool     ind_write = false;
+    bool     ind_done  = false;
+    // Built entries
+    struct Slot1 {
+        int      typ = BR_NONE;
+        int      off = 0;
+        bool     cmp = false;
+        int      ctr = 0;
+        uint64_t target = 0;
+        bool     keep_raw = false;
+        uint32_t raw = 0;
+        bool     far = false;
+    };
+    bool     new_end = false;
+    bool     s0v = false;
+    int      s0off = 0;
+    bool     s0cmp = false;
+    int      s0ctr = 0;
+    uint64_t s0target = 0;
+    Slot1    s1;
+    uint32_t btb_tag = 0;
+    uint32_t btb_set = 0;
+    bool     btb_hit = false;
+    int      btb_way = 0;
+    int      btb_vld = 0;
+    uint64_t ind_entry = 0;
+};
+
+// -----------------------------------------------------------------------------
+// Ports and probes of one cycle
+// -----------------------------------------------------------------------------
+struct PortIn {
+    bool     rst_n = false;
+    bool     fetch_stall = false;
+    bool     dec_valid = false;
+    int      dec_hart = 0;
+    int      dec_idx = 0;
+    int      dec_off = 0;
+    int      dec_kind = 0;
+    uint64_t dec_next = 0;
+    bool     dec_call = false;
+    bool     dec_cmp = false;
+    bool     exe_valid = false;
+    int      exe_hart = 0;
+    int      exe_idx = 0;
+    int      exe_off = 0;
+    bool     exe_taken = false;
+    uint64_t exe_next = 0;
+    int      exe_type = 0;
+    bool     exe_cmp = false;
+    bool     ret_valid = false;
+    int      ret_hart = 0;
+    int      ret_idx = 0;
+    int      ret_outcome = 0;
+    bool     psel = false;
+    bool     penable = false;
+    bool     pwrite = false;
+    uint32_t paddr = 0;
+    uint32_t pwdata = 0;
+    uint32_t pstrb = 0;
+    uint32_t pprot = 0;
+};
+
+struct Probe {
+    bool     ready = false;
+    bool     fetch_valid = false;
+    int      fetch_hart = 0;
+    int      fetch_idx = 0;
+    uint64_t fetch_pc = 0;
+    int      fetch_end = 0;
+    bool     fetch_cross = false;
+    int      fetch_slot_valid = 0;
+    int      fetch_slot_offset = 0;
+    int      fetch_slot_taken = 0;
+    uint64_t fetch_next = 0;
+    uint32_t prdata = 0;
+    bool     pready = false;
+    bool     pslverr = false;
+    uint32_t pmu = 0;
+
+    bool     p0_valid = false;
+    int      p0_hart = 0;
+    uint64_t p0_pc = 0;
+    bool     p0_blank = false;
+    bool     p1_override = false;
+    bool     p3_override = false;
+    bool     cmt_valid = false;
+    int      cmt_hart = 0;
+    int      cmt_idx = 0;
+    Bits     cmt_entry{CE_W};
+    Bits     cmt_target{2 * PC_W};
+    Bits     hist_spec{2 * HST_W};
+    Bits     hist_final{2 * HST_W};
+    Bits     hist_rep{2 * HST_W};
+    Bits     final_cnt{2 * LOOP_ENTRIES * 10};
+    Bits     rep_cnt{2 * LOOP_ENTRIES * 10};
+    Bits     ras_ptr{2 * 5};
+    Bits     ras_stack{2 * RAS_DEPTH * PC_W};
+    bool     trn_commit = false;
+    bool     trn_btb_write = false;
+    bool     trn_ind_write = false;
+    bool     trn_drop = false;
+};
+
+// -----------------------------------------------------------------------------
+// Events for the testbench
+// -----------------------------------------------------------------------------
+struct RedirectEvent {
+    bool     accepted = false;
+    bool     from_exe = false;
+    int      hart = 0;
+    int      idx = 0;
+    int      off = 0;
+    int      type = 0;
+    bool     flush_all = false;
+    uint64_t next = 0;
+    uint64_t cycle = 0;
+    std::vector<int> discarded;
+};
+
+struct Stats {
+    uint64_t p1_overrides = 0;
+    uint64_t p3_overrides = 0;
+    uint64_t commits = 0;
+    uint64_t blank_commits = 0;
+    uint64_t jobs_created = 0;
+    uint64_t jobs_dropped = 0;
+    uint64_t jobs_committed = 0;
+    uint64_t btb_writes = 0;
+    uint64_t ind_writes = 0;
+    uint64_t train_slots = 0;
+    uint64_t repairs = 0;
+    uint64_t fetches = 0;
+    uint64_t retires = 0;
+    uint64_t checks = 0;
+};
+
+// -----------------------------------------------------------------------------
+// Model
+// -----------------------------------------------------------------------------
+class Model {
+public:
+    Model();
+
+    // Advance one cycle: in holds the port inputs sampled at the edge that
+    // ends the cycle, pr the outputs and probes seen during it.
+    bool cycle(const PortIn& in, const Probe& pr);
+
+    bool               failed() const { return failed_; }
+    const std::string& failure() const { return failure_; }
+    uint64_t           cycle_count() const { return cyc_; }
+
+    // Testbench queries
+    std::vector<RedirectEvent> redirect_events;       // filled each cycle
+    bool     ready() const { return ready_; }
+    bool     entry_held(int hart, int idx) const;
+    int      head(int hart) const { return head_[hart]; }
+    int      held_count(int hart) const { return count_[hart]; }
+    bool     pc_valid(int hart) const { return pc_valid_[hart]; }
+    uint64_t redirect_cycle(int hart) const { return last_redirect_cycle_[hart]; }
+    int      level() const { return level_; }
+    bool     two_hart() const { return two_hart_; }
+    uint32_t threshold() const { return theta_; }
+    uint64_t dropped() const { return dropped_; }
+    const Stats& stats() const { return stats_; }
+    int      half_size() const { return two_hart_ ? FTQ_DEPTH / 2 : FTQ_DEPTH; }
+    int      half_base(int hart) const { return two_hart_ && hart ? FTQ_DEPTH / 2 : 0; }
+    bool     in_sweep() const { return sweep_; }
+    bool     in_drain() const { return drain_; }
+
+    // Direct table access for unit tests
+    uint64_t btb_raw(int set, int way) const { return btb_[set][way]; }
+    void     set_btb_raw(int set, int way, uint64_t v) { btb_[set][way] = v; }
+    uint64_t far_entry(int i) const { return far_[i]; }
+    uint32_t lfsr() const { return lfsr_; }
+    uint32_t plru() const { return plru_; }
+    const L0Entry& l0(int i) const { return l0_[i]; }
+    uint32_t bst(int row) const { return bst_[row]; }
+    int      w2d(int row, int slot, int term) const { return w2d_[row][slot][term]; }
+    int      w1d(int bank, int row, int slot) const { return w1d_[bank][row][slot]; }
+    const LoopEntry& loop(int i) const { return loop_[i]; }
+    uint64_t ind(int i) const { return ind_[i]; }
+    int      tcount() const { return tcount_; }
+
+    // Pure rules, public for the unit tests
+    static void     plru_touch(uint32_t& tree, int entry);
+    static int      plru_victim(uint32_t tree);
+    static uint32_t lfsr_step(uint32_t v);
+    static uint64_t btb_s0_target(uint64_t bent, uint64_t p);
+    uint64_t        btb_s1_target(uint64_t bent, uint64_t p) const;
+    uint64_t        l0_next(const L0Entry& e) const;
+    uint64_t        encode_btb(Job& j);
+    void            build_btb(Job& j);
+    void            build_ind(Job& j);
+    void            train_bfn(Job& j);
+    void            train_loop(Job& j);
+
+    // Settings for unit tests
+    void force_settings(int level, bool two_hart, bool keyed, uint32_t key0, uint32_t key1);
+
+    // Options
+    bool ras_fix_on_p3 = true;     // restore the RAS of a P3 override from its checkpoint
+    int  loop_read_stage = 2;
+    bool verbose = false;
+
+private:
+    // State
+    uint64_t cyc_ = 0;
+    bool     failed_ = false;
+    std::string failure_;
+    Stats    stats_;
+
+    bool     in_reset_ = true;
+    int      reset_release_ = 0;
+    bool     ready_ = false;
+    uint64_t ready_cycle_ = 0;
+    bool     sweep_ = false;
+    bool     drain_ = false;
+    uint64_t drain_start_ = 0;
+    bool     reinit_pending_ = false;
+
+    // Settings
+    int      level_ = LVL_LOOP;
+    bool     two_hart_ = false;
+    bool     keyed_ = false;
+    uint32_t key_[HARTS] = {0, 0};
+    int      req_level_ = LVL_LOOP;
+    bool     req_two_hart_ = false;
+    bool     req_keyed_ = false;
+    uint32_t req_key_[HARTS] = {0, 0};
+    bool     hart_hold_ = false;
+
+    // Tables
+    std::array<std::array<uint64_t, BTB_WAYS>, BTB_SETS> btb_{};
+    std::array<uint64_t, FAR_ENTRIES> far_{};
+    int      far_ptr_ = 0;
+    uint32_t lfsr_ = 0xACE1;
+    std::array<L0Entry, L0_ENTRIES> l0_{};
+    uint32_t plru_ = 0;
+    std::array<uint32_t, BST_ROWS> bst_{};
+    std::array<std::array<std::array<int, W2D_TERMS>, SLOTS>, W2D_ROWS> w2d_{};
+    std::vector<std::array<std::array<int, SLOTS>, W1D_ROWS>> w1d_;
+    uint32_t theta_ = THETA_INIT;
+    int      tcount_ = 0;
+    std::array<LoopEntry, LOOP_ENTRIES> loop_{};
+    std::array<uint64_t, IND_ENTRIES> ind_{};
+    std::array<std::array<uint64_t, RAS_DEPTH>, HARTS> ras_{};
+    std::array<uint32_t, HARTS> ras_ptr_{};
+    bool     ras_seeded_ = false;
+
+    // Histories
+    std::array<Hist, HARTS> spec_{}, final_{}, rep_{};
+    std::array<LoopCounts, HARTS> final_cnt_{}, rep_cnt_{};
+    std::array<Hist, FTQ_DEPTH / SNAP_INTERVAL> snap_{};
+    std::array<LoopCounts, FTQ_DEPTH / SNAP_INTERVAL> snap_cnt_{};
+
+    // Pipeline
+    uint64_t serial_ = 0;
+    std::array<uint64_t, HARTS> pcreg_{};
+    std::array<bool, HARTS> pc_valid_{};
+    std::optional<Block> p1_, p2_, p3_;
+    std::array<std::optional<Block>, HARTS> park_;
+    std::array<bool, HARTS> first_after_redirect_{};
+    int      last_pick_ = 1;
+    std::array<uint64_t, HARTS> repair_until_{};     // first cycle the hart may issue
+    std::array<bool, HARTS> repairing_{};
+    std::array<uint64_t, HARTS> last_redirect_cycle_{};
+
+    // FTQ
+    std::array<FtqEntry, FTQ_DEPTH> ftq_{};
+    std::array<int, HARTS> head_{}, tail_{}, count_{}, fetch_ptr_{};
+
+    // Redirect windows and registered port inputs
+    struct Window {
+        bool open = false;
+        bool flush_all = false;
+        int  idx = 0;
+        int  off = 0;
+        uint64_t accept_cycle = 0;
+    };
+    std::array<Window, HARTS> window_{};
+    PortIn   prev_in_;
+    bool     held_retire_valid_ = false;
+    PortIn   held_retire_;
+
+    // Training
+    std::deque<Job> jobs_;
+    uint64_t job_serial_ = 0;
+    uint64_t dropped_ = 0;
+    int      train_phase_ = -1;
+    uint64_t reset_end_cycle_ = 0;
+
+    // APB
+    bool     apb_setup_ = false;
+
+    // Expected PMU bits, checked one cycle later
+    uint32_t pmu_expect_ = 0;
+    uint32_t pmu_mask_   = 0;
+    uint32_t pmu_prev_   = 0;
+    uint32_t pmu_checked_mask_ = (1u << EV_P1_OVERRIDE) | (1u << EV_P3_OVERRIDE) | (1u << EV_DEC_REDIRECT) |
+                                 (1u << EV_EXE_REDIRECT) | (1u << EV_FLUSH) | (1u << EV_FETCH) |
+                                 (1u << EV_RETIRE) | (1u << EV_JOB_CREATED) | (1u << EV_JOB_DROPPED) |
+                                 (1u << EV_REPAIR_CYCLE);
+
+    // Per-cycle scratch
+    std::array<bool, HARTS> accepted_{};
+    std::array<int, HARTS>  count_start_{};
+    std::array<int, HARTS>  inflight_start_{};
+    std::array<bool, HARTS> park_start_{};
+    bool     train_blocked_ = false;
+    bool     drop_expected_ = false;
+    bool     hart_change_pending_ = false;
+    uint64_t drain_end_cycle_ = 0;
+    uint64_t drain_cond_cycle_ = 0;
+    bool     drain_cond_seen_ = false;
+
+public:
+    // Prediction steps, public for the unit tests
+    void     read_p0(Block& b);
+    void     read_p1(Block& b);
+    void     read_loop(Block& b);
+    void     decide_p1(Block& b);
+    void     decide_p3(Block& b);
+    void     set_l0(int i, const L0Entry& e) { l0_[i] = e; }
+    void     set_loop(int i, const LoopEntry& e) { loop_[i] = e; }
+    void     set_ind(int i, uint64_t v) { ind_[i] = v; }
+    void     set_bst(int row, uint32_t v) { bst_[row] = v; }
+    void     set_w2d(int row, int slot, int term, int v) { w2d_[row][slot][term] = v; }
+    void     set_w1d(int bank, int row, int slot, int v) { w1d_[bank][row][slot] = v; }
+    void     set_final_count(int hart, int entry, uint32_t c) { final_cnt_[hart][entry] = c; }
+    void     set_spec(int hart, const Hist& h) { spec_[hart] = h; }
+    void     set_far(int i, uint64_t v) { far_[i] = v; }
+    int      far_pointer() const { return far_ptr_; }
+
+private:
+    // Helpers
+    uint32_t key(int hart) const { return keyed_ ? key_[hart] : 0u; }
+    int      pos_in_ftq(int hart, int idx) const;
+    int      next_idx(int hart, int idx) const;
+    void     fail(const std::string& event, const std::string& fld, const std::string& exp, const std::string& seen);
+    void     do_reset();
+    void     clear_tables_for_sweep();
+
+    void     block_update_slots(const Block& b, bool final_dirs, std::array<UpdateSlot, SLOTS>& s) const;
+    void     entry_update_slots(const FtqEntry& e, std::array<UpdateSlot, SLOTS>& s) const;
+    void     commit_block(Block& b, const Probe& pr, bool from_park);
+    void     check_commit_bus(const Block& b, int idx, const Probe& pr);
+    void     l0_commit(const Block& b);
+    void     ras_op(int hart, int type, bool taken, uint64_t ret_addr);
+    void     ras_restore(int hart, uint32_t ptr, uint64_t top);
+
+    void     process_redirects(const PortIn& in);
+    bool     redirect_older(int hart, int idx_a, int off_a, int idx_b, int off_b) const;
+    void     accept_redirect(int hart, bool from_exe, const PortIn& in, RedirectEvent& ev);
+    void     kill_hart(int hart);
+    void     process_retire(const PortIn& in);
+    void     create_job(int hart, const FtqEntry& e, int outcome);
+
+    void     apply_job_commit(const Probe& pr);
+    void     apply_btb_write();
+    void     apply_ind_write();
+    void     check_state(const Probe& pr);
+    void     check_fetch(const PortIn& in, const Probe& pr);
+    void     process_apb(const PortIn& in, const Probe& pr, uint32_t theta_start, uint64_t dropped_start);
+    void     check_pmu(const Probe& pr);
+    bool     drain_condition() const;
+    void     apply_settings();
+    bool     eligible(int hart, bool ignore_train) const;
+    int      held_inflight(int hart) const;
+    bool     level_high() const;
+};
+
+}  // namespace akb

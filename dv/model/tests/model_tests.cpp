@@ -1,0 +1,716 @@
+// =============================================================================
+// model_tests.cpp : unit tests of the reference model rules
+// =============================================================================
+#include <cstdio>
+#include <cstdlib>
+#include <set>
+#include <string>
+
+#include "akb_model.h"
+
+using namespace akb;
+
+static int passed = 0, failed = 0;
+static std::string current;
+
+#define CHECK(cond)                                                                  \
+    do {                                                                             \
+        if (cond) {                                                                  \
+            passed++;                                                                \
+        } else {                                                                     \
+            failed++;                                                                \
+            std::printf("FAIL %s: %s (line %d)\n", current.c_str(), #cond, __LINE__); \
+        }                                                                            \
+    } while (0)
+
+#define CHECK_EQ(a, b)                                                                           \
+    do {                                                                                         \
+        unsigned long long va_ = (unsigned long long)(a), vb_ = (unsigned long long)(b);         \
+        if (va_ == vb_) {                                                                        \
+            passed++;                                                                            \
+        } else {                                                                                 \
+            failed++;                                                                            \
+            std::printf("FAIL %s: %s == %s (0x%llx vs 0x%llx, line %d)\n", current.c_str(), #a, \
+                        #b, va_, vb_, __LINE__);                                                 \
+        }                                                                                        \
+    } while (0)
+
+// -----------------------------------------------------------------------------
+// Hashes
+// -----------------------------------------------------------------------------
+static void test_hashes() {
+    current = "hashes";
+    CHECK_EQ(key_fold8(0x12345678u), 0x08);
+    CHECK_EQ(key_fold9(0xffffffffu), 0x1e0);
+    CHECK_EQ(key_fold11(0xffffffffu), 0x3ff);
+    CHECK_EQ(key_fold12(0xffffffffu), 0x0ff);
+    CHECK_EQ(key_fold8(0), 0);
+
+    // pc_fold8 of a 47-bit all-ones value: five full bytes and one 7-bit chunk
+    CHECK_EQ(pc_fold8(PC_MASK), 0x80);
+    // pc_fold9: five 9-bit chunks and one 2-bit chunk
+    CHECK_EQ(pc_fold9(PC_MASK), 0x1fc);
+    CHECK_EQ(path_fold8(0x01020304u), 0x04);
+    CHECK_EQ(path_fold9(0xffffffffu), 0x1e0);
+
+    // BTB set: the hart flips bit 8
+    uint64_t p = 0x123456789abull;
+    CHECK_EQ(btb_set(p, 0, 1) ^ btb_set(p, 0, 0), 0x100);
+    CHECK_EQ(btb_set(p, 0, 0), ((p & 0x1ff) ^ ((p >> 9) & 0x1ff)));
+    CHECK_EQ(btb_tag(p, 0), (((p >> 9) & 0xfff) ^ ((p >> 21) & 0xfff) ^ ((p >> 33) & 0xfff) ^ ((p >> 45) & 3)));
+    CHECK_EQ(btb_tag(p, 0x1000u) ^ btb_tag(p, 0), 0x001);
+
+    // Status row depends only on the region
+    CHECK_EQ(bst_row(0x1230, 0, 0), bst_row(0x123f, 0, 0));
+    CHECK_EQ(bst_row(0x1230, 0, 1) ^ bst_row(0x1230, 0, 0), 0x80);
+    CHECK_EQ(bst_row(0x1230, 0, 0), 0x23 ^ 0x01);
+
+    // 2D row and depth term of the 1D row
+    CHECK_EQ(w2d_row(0x0102, 0, 0), 0x03);
+    CHECK_EQ(w1d_row(0, 0, 0, 7, 0), 3);
+    CHECK_EQ(w1d_row(0, 0, 0, 36, 0), (36 * 37) & 0xff);
+    CHECK_EQ(w1d_row(0, 0xabc, 0, 0, 0), 0xbc ^ 0xa0);
+    CHECK_EQ(w1d_row(0x11, 0, 0x22, 0, 0x33000000u), 0x11 ^ 0x22 ^ 0x33);
+
+    // Indirect, loop, recency-stack and path inputs
+    CHECK_EQ(ind_idx(0, 0, 0, 1), 0x100);
+    CHECK_EQ(ind_tag(1ull << 9, 0), 1);
+    CHECK_EQ(ind_tag(1ull << 42, 0), 1);
+    CHECK_EQ(loop_set(0x12, 0, 0), 0x3);
+    CHECK_EQ(loop_set(0x12, 0, 1), 0xb);
+    CHECK_EQ(loop_tag(0x3ff00, 0), 0x3ff);
+    CHECK_EQ(loop_tag(0, 0x01010101u), 0);
+    CHECK_EQ(rs_tag(0xabcdef), 0x753);
+    CHECK_EQ(path_bits(0xe), 0x1);
+
+    // PC arithmetic
+    CHECK_EQ(seq_next(0x1234), 0x1240);
+    CHECK_EQ(seq_next(PC_MASK), 0);
+    CHECK_EQ(slot_pc(0x1234, 9), 0x1239);
+    CHECK_EQ(fall_through(0x123f, false), 0x1241);
+}
+
+// -----------------------------------------------------------------------------
+// Update function
+// -----------------------------------------------------------------------------
+static UpdateSlot cond_slot(uint64_t q, bool taken, int stat) {
+    UpdateSlot s;
+    s.reach = true;
+    s.cond = true;
+    s.taken = taken;
+    s.stat = stat;
+    s.q = q;
+    return s;
+}
+
+static void test_update() {
+    current = "update";
+    Hist h;
+    LoopCounts c{};
+    c.fill(0);
+
+    // Unreached slots change nothing
+    UpdateSlot u = cond_slot(0x10, true, ST_NON_BIASED);
+    u.reach = false;
+    hist_update(h, &c, u);
+    CHECK(h == Hist{});
+
+    // First non-biased branch
+    hist_update(h, &c, cond_slot(0x10, true, ST_NON_BIASED));
+    CHECK_EQ(h.ghist, 1);
+    CHECK_EQ(h.path, path_bits(0x10));
+    CHECK(h.stack[0].valid && h.stack[0].tag == rs_tag(0x10) && h.stack[0].out && h.stack[0].pos == 0);
+    CHECK(!h.stack[1].valid);
+
+    // Biased branch: global shift and positions, no stack change
+    hist_update(h, &c, cond_slot(0x24, false, ST_BIASED_NT));
+    CHECK_EQ(h.ghist, 2);
+    CHECK_EQ(h.stack[0].pos, 1);
+    CHECK(!h.stack[1].valid);
+    CHECK_EQ(h.path, (path_bits(0x10) << 2) | path_bits(0x24));
+
+    // Second branch pushes the first one deeper
+    hist_update(h, &c, cond_slot(0x31, false, ST_NON_BIASED));
+    CHECK_EQ(h.stack[0].tag, rs_tag(0x31));
+    CHECK_EQ(h.stack[0].pos, 0);
+    CHECK(!h.stack[0].out);
+    CHECK_EQ(h.stack[1].tag, rs_tag(0x10));
+    CHECK_EQ(h.stack[1].pos, 2);
+
+    // Recurrence moves to the front without a duplicate
+    hist_update(h, &c, cond_slot(0x10, false, ST_NON_BIASED));
+    CHECK_EQ(h.stack[0].tag, rs_tag(0x10));
+    CHECK(!h.stack[0].out);
+    CHECK_EQ(h.stack[1].tag, rs_tag(0x31));
+    CHECK_EQ(h.stack[1].pos, 1);
+    CHECK(!h.stack[2].valid);
+
+    // Unconditional slots only extend the path
+    Hist before = h;
+    UpdateSlot j;
+    j.reach = true;
+    j.cond = false;
+    j.taken = true;
+    j.q = 0x7;
+    hist_update(h, &c, j);
+    CHECK_EQ(h.ghist, before.ghist);
+    CHECK(h.stack == before.stack);
+    CHECK_EQ(h.path, (before.path << 2) | path_bits(0x7));
+
+    // Full stack: the deepest entry falls out
+    Hist f;
+    for (int i = 0; i < RS_DEPTH; i++) hist_update(f, nullptr, cond_slot(0x100 + i, true, ST_NON_BIASED));
+    CHECK(f.stack[RS_DEPTH - 1].valid);
+    CHECK_EQ(f.stack[RS_DEPTH - 1].tag, rs_tag(0x100));
+    hist_update(f, nullptr, cond_slot(0x200, true, ST_NON_BIASED));
+    CHECK_EQ(f.stack[RS_DEPTH - 1].tag, rs_tag(0x101));
+    CHECK_EQ(f.stack[0].tag, rs_tag(0x200));
+    std::set<uint32_t> tags;
+    for (auto& e : f.stack) tags.insert(e.tag);
+    CHECK_EQ(tags.size(), RS_DEPTH);
+    // An existing entry in the middle: only the entries above it move
+    hist_update(f, nullptr, cond_slot(0x110, true, ST_NON_BIASED));
+    CHECK_EQ(f.stack[0].tag, rs_tag(0x110));
+    CHECK_EQ(f.stack[RS_DEPTH - 1].tag, rs_tag(0x101));
+
+    // Position saturates at 255
+    Hist s;
+    hist_update(s, nullptr, cond_slot(0x10, true, ST_NON_BIASED));
+    for (int i = 0; i < 300; i++) hist_update(s, nullptr, cond_slot(0x20, true, ST_BIASED_T));
+    CHECK_EQ(s.stack[0].pos, 255);
+
+    // Loop counts
+    UpdateSlot l = cond_slot(0x10, true, ST_NON_BIASED);
+    l.lhit = true;
+    l.ldir = true;
+    l.lid = 5;
+    c[5] = 1022;
+    hist_update(h, &c, l);
+    CHECK_EQ(c[5], 1023);
+    hist_update(h, &c, l);
+    CHECK_EQ(c[5], 1023);
+    l.taken = false;
+    hist_update(h, &c, l);
+    CHECK_EQ(c[5], 0);
+
+    // Packing round trip and layout
+    Bits v(2 * HST_W);
+    h.pack(v, HST_W);
+    Hist back;
+    back.unpack(v, HST_W);
+    CHECK(back == h);
+    CHECK_EQ(v.get(HST_W, 16), h.ghist);
+    CHECK_EQ(v.get(HST_W + 16, 32), h.path);
+    CHECK_EQ(v.get(HST_W + 48 + 21, 1), 1);
+    CHECK_EQ(v.get(HST_W + 48 + 9, 12), h.stack[0].tag);
+}
+
+// -----------------------------------------------------------------------------
+// Pseudo-LRU and LFSR
+// -----------------------------------------------------------------------------
+static void test_plru_lfsr() {
+    current = "plru";
+    uint32_t t = 0;
+    CHECK_EQ(Model::plru_victim(t), 0);
+    Model::plru_touch(t, 0);
+    CHECK_EQ(Model::plru_victim(t), 16);
+    // The most recent entry is never the victim, and a full round visits all
+    std::set<int> seen;
+    t = 0;
+    for (int i = 0; i < 32; i++) {
+        int v = Model::plru_victim(t);
+        seen.insert(v);
+        Model::plru_touch(t, v);
+        CHECK(Model::plru_victim(t) != v);
+    }
+    CHECK_EQ(seen.size(), 32);
+
+    current = "lfsr";
+    CHECK_EQ(Model::lfsr_step(0xACE1), 0x5670);
+    uint32_t x = 0xACE1;
+    int period = 0;
+    do {
+        x = Model::lfsr_step(x);
+        period++;
+    } while (x != 0xACE1 && period < 70000);
+    CHECK_EQ(period, 65535);
+}
+
+// -----------------------------------------------------------------------------
+// P1 and P3 decisions
+// -----------------------------------------------------------------------------
+static uint64_t btb_entry(uint32_t tag, bool end, bool s0v, int s0off, int s0tgt, int s0ctr, int s1typ, int s1off,
+                          uint32_t s1tgt, bool s1far, int s1ctr) {
+    uint64_t e = 0;
+    e = put(e, BE_TAG_LSB, 12, tag);
+    e = put(e, BE_END_BIT, 1, end);
+    e = put(e, BE_S0V_BIT, 1, s0v);
+    e = put(e, BE_S0OFF_LSB, 4, (uint64_t)s0off);
+    e = put(e, BE_S0TGT_LSB, 12, (uint64_t)s0tgt & 0xfff);
+    e = put(e, BE_S0CTR_LSB, 2, (uint64_t)s0ctr);
+    e = put(e, BE_S1TYP_LSB, 3, (uint64_t)s1typ);
+    e = put(e, BE_S1OFF_LSB, 4, (uint64_t)s1off);
+    e = put(e, BE_S1TGT_LSB, 20, s1tgt & 0xfffff);
+    e = put(e, BE_S1FAR_BIT, 1, s1far);
+    e = put(e, BE_S1CTR_LSB, 2, (uint64_t)s1ctr);
+    return e;
+}
+
+static void test_decisions() {
+    current = "p1";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    uint64_t pc = 0x40000012;   // offset 2
+    Block b;
+    b.pc = pc;
+    b.bhit = true;
+
+    // Slot 0 below the start offset is not usable; slot 1 CALL at offset 6
+    b.bent = btb_entry(0, false, true, 1, 10, 3, BR_CALL, 6, 0x100, false, 0);
+    m.decide_p1(b);
+    CHECK(!b.slot[0].valid);
+    CHECK(b.slot[1].valid && b.slot[1].p1_reach && b.slot[1].p1_taken);
+    CHECK_EQ(b.p1_next, slot_pc(pc, 6) + 0x100);
+
+    // Slot 0 taken by its counter hides slot 1
+    b.bent = btb_entry(0, false, true, 3, -4, 2, BR_JUMP, 6, 0x100, false, 0);
+    m.decide_p1(b);
+    CHECK(b.slot[0].p1_taken);
+    CHECK(!b.slot[1].p1_reach);
+    CHECK_EQ(b.p1_next, slot_pc(pc, 3) - 4);
+
+    // The L0 direction wins outside BASE mode
+    b.l0hit = true;
+    b.l0e = L0Entry{};
+    b.l0e.s0v = true;
+    b.l0e.s0off = 3;
+    b.l0e.s0ctr = 1;
+    m.decide_p1(b);
+    CHECK(!b.slot[0].p1_taken);
+    CHECK(b.slot[1].p1_reach);
+    m.force_settings(LVL_BASE, false, false, 0, 0);
+    m.decide_p1(b);
+    CHECK(b.slot[0].p1_taken);
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    b.l0hit = false;
+
+    // End flag: fall-through of a not-taken conditional slot 1
+    b.bent = btb_entry(0, true, true, 3, 8, 1, BR_COND, 9, 0x40, false, 0);
+    m.decide_p1(b);
+    CHECK(b.slot[1].p1_reach && !b.slot[1].p1_taken);
+    CHECK_EQ(b.p1_next, slot_pc(pc, 9) + 2);
+    // Without the end flag the block runs to the region end
+    b.bent = btb_entry(0, false, true, 3, 8, 1, BR_COND, 9, 0x40, false, 0);
+    m.decide_p1(b);
+    CHECK_EQ(b.p1_next, seq_next(pc));
+
+    // Far target
+    m.set_far(5, 0x1234567);
+    b.bent = btb_entry(0, false, false, 0, 0, 0, BR_JUMP, 4, (5u << 16) | 0xbeef, true, 0);
+    m.decide_p1(b);
+    CHECK_EQ(b.p1_next, (0x1234567ull << 16) | 0xbeef);
+
+    current = "p3";
+    // Status table order
+    b.bent = btb_entry(0, true, true, 3, 8, 2, BR_COND, 9, 0x40, false, 1);
+    b.bst = (ST_BIASED_NT << 6) | (ST_NON_BIASED << 18);
+    m.decide_p1(b);
+    b.w2d = {};
+    b.w2d[1][0] = -5;
+    b.hist_before = Hist{};
+    m.decide_p3(b);
+    CHECK_EQ(b.slot[0].src, SRC_BIASED);
+    CHECK(!b.slot[0].taken);
+    CHECK_EQ(b.slot[1].src, SRC_NEURAL);
+    CHECK_EQ(b.slot[1].sum, -5 + 0);
+    CHECK(!b.slot[1].taken);
+    CHECK_EQ(b.next, slot_pc(pc, 9) + 2);
+    CHECK_EQ(b.end, 10);
+    CHECK(!b.cross);
+
+    // Sum of 2D and 1D terms
+    b.w2d[1][0] = 0;
+    b.w2d[1][1] = 7;     // newest outcome, not taken: -7
+    b.w2d[1][2] = 3;     // taken: +3
+    b.hist_before.ghist = 0x2;
+    b.hist_before.stack[4] = StackEntry{true, 1, true, 3};
+    b.w1d[4][1] = 20;
+    m.decide_p3(b);
+    CHECK_EQ(b.slot[1].sum, -7 + 3 + 20);
+
+    // Loop override with the speculative count
+    b.slot[1].lhit = true;
+    b.slot[1].lconf = true;
+    b.slot[1].ldir = true;
+    b.slot[1].ltrip = 4;
+    b.slot[1].lid = 9;
+    b.loop_read = true;
+    m.set_final_count(0, 9, 3);
+    m.decide_p3(b);
+    CHECK_EQ(b.slot[1].src, SRC_LOOP);
+    CHECK(b.slot[1].taken);
+    m.set_final_count(0, 9, 4);
+    m.decide_p3(b);
+    CHECK(!b.slot[1].taken);
+
+    // Cross flag of a 4-byte taken slot at offset 15
+    b.bent = btb_entry(0, false, false, 0, 0, 0, BR_JUMP, 15, 0x80, false, 0);
+    b.bst = 0;
+    m.decide_p1(b);
+    m.decide_p3(b);
+    CHECK_EQ(b.end, 15);
+    CHECK(b.cross);
+
+    // Indirect hit replaces the target of an IJUMP slot
+    b.bent = btb_entry(0, false, false, 0, 0, 0, BR_IJUMP, 7, 0x80, false, 0);
+    m.decide_p1(b);
+    b.ient = put(put(0, IE_TAG_LSB, 11, ind_tag(pc, 0)), IE_TGT_LSB, 21, 0x1555);
+    m.decide_p3(b);
+    CHECK(b.ihit);
+    CHECK_EQ(b.next, ((pc >> 21) << 21) | 0x1555);
+    CHECK_EQ(b.end, 8);
+}
+
+// -----------------------------------------------------------------------------
+// Training rules
+// -----------------------------------------------------------------------------
+static Job make_job(Model& m, uint64_t pc, uint64_t bent, bool bhit, int out0, int out1) {
+    Job j;
+    j.e.blk.pc = pc;
+    j.e.blk.bhit = bhit;
+    j.e.blk.bent = bent;
+    j.e.blk.bvld = bhit ? 1 : 0;
+    j.e.blk.l0hit = false;
+    m.decide_p1(j.e.blk);
+    j.e.next = seq_next(pc);
+    j.hart = 0;
+    j.key = 0;
+    j.level = LVL_LOOP;
+    j.outcome[0] = out0;
+    j.outcome[1] = out1;
+    return j;
+}
+
+static void test_btb_rule() {
+    current = "btb rule";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    uint64_t pc = 0x40000010;
+    uint32_t tag = btb_tag(pc, 0);
+
+    // Counter step, no other change
+    uint64_t e = btb_entry(tag, false, true, 2, 6, 1, BR_NONE, 0, 0, false, 0);
+    Job j = make_job(m, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
+    m.build_btb(j);
+    CHECK(j.btb_write);
+    CHECK_EQ(field(m.encode_btb(j), BE_S0CTR_LSB, 2), 2);
+    CHECK_EQ(field(m.encode_btb(j), BE_S0TGT_LSB, 12), 6);
+    // Saturated counter in the outcome's direction: nothing to write
+    e = btb_entry(tag, false, true, 2, 6, 3, BR_NONE, 0, 0, false, 0);
+    j = make_job(m, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
+    m.build_btb(j);
+    CHECK(!j.btb_write);
+
+    // NOT_BRANCH removes slot 1 and clears the end flag
+    e = btb_entry(tag, true, true, 2, 6, 1, BR_COND, 8, 5, false, 1);
+    j = make_job(m, pc, e, true, OUT_NOT_TAKEN, OUT_NOT_BRANCH);
+    m.build_btb(j);
+    CHECK(j.btb_write);
+    uint64_t r = m.encode_btb(j);
+    CHECK_EQ(field(r, BE_S1TYP_LSB, 3), BR_NONE);
+    CHECK_EQ(field(r, BE_END_BIT, 1), 0);
+    CHECK_EQ(field(r, BE_S0CTR_LSB, 2), 0);
+
+    // Discovered conditional branch below slot 0 takes slot 0
+    e = btb_entry(tag, false, true, 6, 6, 2, BR_JUMP, 9, 0x30, false, 0);
+    j = make_job(m, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
+    j.e.disc = Discovered{true, 2, BR_COND, true, true};
+    j.e.next = slot_pc(pc, 2) + 20;
+    m.build_btb(j);
+    r = m.encode_btb(j);
+    CHECK(j.btb_write);
+    CHECK_EQ(field(r, BE_S0OFF_LSB, 4), 2);
+    CHECK_EQ(field(r, BE_S0CTR_LSB, 2), 2);
+    CHECK_EQ(field(r, BE_S0TGT_LSB, 12), 20);
+    CHECK_EQ(field(r, BE_S1TYP_LSB, 3), BR_COND);
+    CHECK_EQ(field(r, BE_S1OFF_LSB, 4), 6);
+    CHECK_EQ(field(r, BE_S1TGT_LSB, 20), 6);
+    CHECK_EQ(field(r, BE_S1CTR_LSB, 2), 1);
+    CHECK_EQ(field(r, BE_END_BIT, 1), 1);
+
+    // Discovered jump first: slot 1 only, end flag cleared
+    e = btb_entry(tag, false, true, 6, 6, 2, BR_NONE, 0, 0, false, 0);
+    j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_UNREACHED);
+    j.e.disc = Discovered{true, 1, BR_CALL, false, true};
+    j.e.next = (0x55ull << 16) | 0x1234;
+    m.build_btb(j);
+    r = m.encode_btb(j);
+    CHECK_EQ(field(r, BE_S0V_BIT, 1), 0);
+    CHECK_EQ(field(r, BE_S1TYP_LSB, 3), BR_CALL);
+    CHECK_EQ(field(r, BE_S1OFF_LSB, 4), 1);
+    CHECK_EQ(field(r, BE_S1CTR_LSB, 2), 2);
+    CHECK_EQ(field(r, BE_S1FAR_BIT, 1), 1);
+    CHECK_EQ(m.far_entry(0), 0x55);
+    CHECK_EQ(m.far_pointer(), 1);
+    CHECK_EQ(field(r, BE_S1TGT_LSB, 20) & 0xffff, 0x1234);
+
+    // A second far target in the same region reuses the far entry
+    j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_UNREACHED);
+    j.e.disc = Discovered{true, 1, BR_JUMP, false, true};
+    j.e.next = (0x55ull << 16) | 0x5678;
+    m.build_btb(j);
+    r = m.encode_btb(j);
+    CHECK_EQ(field(r, BE_S1TGT_LSB, 20) >> 16, 0);
+    CHECK_EQ(m.far_pointer(), 1);
+
+    // Slot 0 target out of the 12-bit range: not inserted
+    e = btb_entry(tag, false, false, 0, 0, 0, BR_NONE, 0, 0, false, 0);
+    j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_UNREACHED);
+    j.e.disc = Discovered{true, 3, BR_COND, false, true};
+    j.e.next = slot_pc(pc, 3) + 4096;
+    m.build_btb(j);
+    CHECK(!j.btb_write);
+
+    // Miss with a discovered branch writes; miss without one does not
+    j = make_job(m, pc, 0, false, OUT_UNREACHED, OUT_UNREACHED);
+    m.build_btb(j);
+    CHECK(!j.btb_write);
+    j.e.disc = Discovered{true, 3, BR_JUMP, true, true};
+    j.e.next = slot_pc(pc, 3) + 100;
+    m.build_btb(j);
+    CHECK(j.btb_write);
+    r = m.encode_btb(j);
+    CHECK_EQ(field(r, BE_TAG_LSB, 12), tag);
+    CHECK_EQ(field(r, BE_S1TGT_LSB, 20), 100);
+    CHECK_EQ(field(r, BE_S1CMP_BIT, 1), 1);
+
+    // Taken IJUMP stores the next PC
+    e = btb_entry(tag, false, false, 0, 0, 0, BR_IJUMP, 5, 16, false, 0);
+    j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_TAKEN);
+    j.e.next = slot_pc(pc, 5) + 64;
+    m.build_btb(j);
+    CHECK(j.btb_write);
+    CHECK_EQ(field(m.encode_btb(j), BE_S1TGT_LSB, 20), 64);
+}
+
+static void test_ind_rule() {
+    current = "indirect rule";
+    Model m;
+    uint64_t pc = 0x40000010;
+    uint64_t e = btb_entry(btb_tag(pc, 0), false, false, 0, 0, 0, BR_IJUMP, 5, 16, false, 0);
+    Job j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_TAKEN);
+    uint64_t t = (pc & ~0x1fffffull) | 0x777;
+    j.e.next = t;
+
+    // Miss with counter 0 replaces the entry
+    j.e.blk.ihit = false;
+    j.e.blk.ient = put(0, IE_CTR_LSB, 2, 0);
+    m.build_ind(j);
+    CHECK(j.ind_write);
+    CHECK_EQ(field(j.ind_entry, IE_TAG_LSB, 11), ind_tag(pc, 0));
+    CHECK_EQ(field(j.ind_entry, IE_TGT_LSB, 21), 0x777);
+    CHECK_EQ(field(j.ind_entry, IE_CTR_LSB, 2), 0);
+    // Miss with a counter lowers it
+    j.e.blk.ient = put(0, IE_CTR_LSB, 2, 2);
+    m.build_ind(j);
+    CHECK_EQ(j.ind_entry, 1);
+    // Hit with the same target raises the counter
+    j.e.blk.ihit = true;
+    j.e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x777), IE_CTR_LSB, 2, 3);
+    m.build_ind(j);
+    CHECK(!j.ind_write);
+    j.e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x777), IE_CTR_LSB, 2, 1);
+    m.build_ind(j);
+    CHECK_EQ(field(j.ind_entry, IE_CTR_LSB, 2), 2);
+    // Hit with another target: replace at 0, else lower
+    j.e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x123), IE_CTR_LSB, 2, 0);
+    m.build_ind(j);
+    CHECK_EQ(field(j.ind_entry, IE_TGT_LSB, 21), 0x777);
+    j.e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x123), IE_CTR_LSB, 2, 2);
+    m.build_ind(j);
+    CHECK_EQ(field(j.ind_entry, IE_TGT_LSB, 21), 0x123);
+    CHECK_EQ(field(j.ind_entry, IE_CTR_LSB, 2), 1);
+    // Target outside the block's 4 MiB region: no change
+    j.e.next = t + (1ull << 21);
+    j.e.blk.ihit = false;
+    j.e.blk.ient = 0;
+    m.build_ind(j);
+    CHECK(!j.ind_write);
+}
+
+static void test_bfn_rules() {
+    current = "status rule";
+    Model m;
+    m.force_settings(LVL_NEURAL, false, false, 0, 0);
+    uint64_t pc = 0x40000010;
+    uint32_t tag = btb_tag(pc, 0);
+    uint64_t e = btb_entry(tag, false, true, 2, 6, 1, BR_COND, 7, 8, false, 1);
+    Job j = make_job(m, pc, e, true, OUT_TAKEN, OUT_NOT_TAKEN);
+    uint32_t row = bst_row(pc, 0, 0);
+    m.set_bst(row, (uint32_t)ST_BIASED_T << 14);
+    j.e.disc = Discovered{true, 9, BR_COND, false, true};
+    m.train_bfn(j);
+    CHECK_EQ((m.bst(row) >> 4) & 3, ST_BIASED_T);
+    CHECK_EQ((m.bst(row) >> 14) & 3, ST_NON_BIASED);
+    CHECK_EQ((m.bst(row) >> 18) & 3, ST_BIASED_T);
+
+    current = "weight rule";
+    Model w;
+    w.force_settings(LVL_NEURAL, false, false, 0, 0);
+    j = make_job(w, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
+    j.e.blk.slot[0].stat = ST_NON_BIASED;
+    j.e.blk.slot[0].sum = -3;
+    j.ghist = 0x1;   // newest outcome taken
+    j.rs_valid[0] = true;
+    j.rs_out[0] = false;
+    j.rows[0] = 77;
+    j.rows[1] = 78;
+    uint32_t wrow = w2d_row(pc, 0, 0);
+    w.set_w2d(wrow, 0, 2, 63);
+    w.train_bfn(j);
+    CHECK_EQ(w.w2d(wrow, 0, 0), 1);
+    CHECK_EQ(w.w2d(wrow, 0, 1), 1);
+    CHECK_EQ((int)w.w2d(wrow, 0, 2), 62);
+    CHECK_EQ((int)w.w2d(wrow, 0, 3), -1);
+    CHECK_EQ((int)w.w1d(0, 77, 0), -1);
+    CHECK_EQ((int)w.w1d(1, 78, 0), 0);
+    CHECK_EQ((int)w.w2d(wrow, 1, 0), 0);
+    CHECK_EQ(w.tcount(), 1);
+
+    // Confident and correct: no weight change, count goes down only within theta
+    Model c;
+    c.force_settings(LVL_NEURAL, false, false, 0, 0);
+    j = make_job(c, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
+    j.e.blk.slot[0].stat = ST_NON_BIASED;
+    j.e.blk.slot[0].sum = 200;
+    c.train_bfn(j);
+    CHECK_EQ(c.w2d(wrow, 0, 0), 0);
+    CHECK_EQ(c.tcount(), 0);
+    j.e.blk.slot[0].sum = 105;
+    c.train_bfn(j);
+    CHECK_EQ(c.w2d(wrow, 0, 0), 1);
+    CHECK_EQ(c.tcount(), -1);
+
+    current = "threshold rule";
+    Model t;
+    t.force_settings(LVL_NEURAL, false, false, 0, 0);
+    j = make_job(t, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
+    j.e.blk.slot[0].stat = ST_NON_BIASED;
+    j.e.blk.slot[0].sum = 500;
+    for (int i = 0; i < 30; i++) t.train_bfn(j);
+    CHECK_EQ(t.threshold(), 105);
+    CHECK_EQ(t.tcount(), 30);
+    t.train_bfn(j);
+    CHECK_EQ(t.threshold(), 106);
+    CHECK_EQ(t.tcount(), 0);
+    j.outcome[0] = OUT_TAKEN;
+    j.e.blk.slot[0].sum = 0;
+    for (int i = 0; i < 32; i++) t.train_bfn(j);
+    CHECK_EQ(t.threshold(), 105);
+    CHECK_EQ(t.tcount(), 0);
+
+    // Saturation at -64
+    Model s;
+    s.force_settings(LVL_NEURAL, false, false, 0, 0);
+    j = make_job(s, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
+    j.e.blk.slot[0].stat = ST_NON_BIASED;
+    j.e.blk.slot[0].sum = 0;
+    for (int i = 0; i < 70; i++) s.train_bfn(j);
+    CHECK_EQ((int)s.w2d(wrow, 0, 0), -64);
+}
+
+static void test_loop_rule() {
+    current = "loop rule";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    uint64_t pc = 0x40000010;
+    uint64_t e = btb_entry(btb_tag(pc, 0), false, true, 2, 6, 1, BR_NONE, 0, 0, false, 0);
+    uint64_t q = slot_pc(pc, 2);
+    uint32_t set = loop_set(q, 0, 0), tag = loop_tag(q, 0);
+
+    // Allocation on a wrong final direction without a hit
+    Job j = make_job(m, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
+    j.e.blk.slot[0].stat = ST_NON_BIASED;
+    j.e.blk.slot[0].reach = true;
+    j.e.blk.slot[0].taken = true;
+    m.train_loop(j);
+    const LoopEntry& a = m.loop((int)set * 4);
+    CHECK(a.valid);
+    CHECK_EQ(a.tag, tag);
+    CHECK(a.dir);
+    CHECK_EQ(a.trip, 0);
+    CHECK_EQ(a.conf, 0);
+
+    // Exit with a new count sets the trip count
+    j.e.blk.slot[0].lhit = true;
+    j.e.blk.slot[0].lid = (int)set * 4;
+    j.loop_count[0] = 7;
+    m.train_loop(j);
+    CHECK_EQ(m.loop((int)set * 4).trip, 7);
+    CHECK_EQ(m.loop((int)set * 4).conf, 0);
+    // Exits at the trip count raise confidence to 3
+    for (int i = 0; i < 4; i++) m.train_loop(j);
+    CHECK_EQ(m.loop((int)set * 4).conf, 3);
+    // Continuing past the trip count clears it
+    j.outcome[0] = OUT_TAKEN;
+    j.loop_count[0] = 7;
+    m.train_loop(j);
+    CHECK_EQ(m.loop((int)set * 4).conf, 0);
+    // Continuing below the trip count changes nothing
+    m.set_loop((int)set * 4, LoopEntry{true, tag, true, 7, 2});
+    j.loop_count[0] = 3;
+    m.train_loop(j);
+    CHECK_EQ(m.loop((int)set * 4).conf, 2);
+
+    // Full set with confident ways: no allocation
+    for (int w = 0; w < 4; w++) m.set_loop((int)set * 4 + w, LoopEntry{true, (tag + 1 + w) & 0x3ff, true, 5, 1});
+    j.e.blk.slot[0].lhit = false;
+    j.outcome[0] = OUT_NOT_TAKEN;
+    m.train_loop(j);
+    for (int w = 0; w < 4; w++) CHECK(m.loop((int)set * 4 + w).tag != tag);
+    m.set_loop((int)set * 4 + 2, LoopEntry{true, 0, true, 5, 0});
+    m.train_loop(j);
+    CHECK_EQ(m.loop((int)set * 4 + 2).tag, tag);
+}
+
+// -----------------------------------------------------------------------------
+// L0 next PC
+// -----------------------------------------------------------------------------
+static void test_l0() {
+    current = "l0";
+    Model m;
+    L0Entry e;
+    e.valid = true;
+    e.pc = 0x1000;
+    CHECK_EQ(m.l0_next(e), 0x1010);
+    e.s1typ = BR_COND;
+    e.s1off = 5;
+    e.s1ctr = 1;
+    e.s1tgt = 0x2000;
+    e.end = true;
+    CHECK_EQ(m.l0_next(e), 0x1007);
+    e.s1ctr = 2;
+    CHECK_EQ(m.l0_next(e), 0x2000);
+    e.s0v = true;
+    e.s0ctr = 3;
+    e.s0tgt = 0x3000;
+    CHECK_EQ(m.l0_next(e), 0x3000);
+    e.s0ctr = 1;
+    e.s1typ = BR_RET;
+    e.s1ctr = 0;
+    CHECK_EQ(m.l0_next(e), 0x2000);
+}
+
+int main() {
+    test_hashes();
+    test_update();
+    test_plru_lfsr();
+    test_decisions();
+    test_btb_rule();
+    test_ind_rule();
+    test_bfn_rules();
+    test_loop_rule();
+    test_l0();
+    std::printf("model_tests: %d passed, %d failed\n", passed, failed);
+    return failed ? 1 : 0;
+}
