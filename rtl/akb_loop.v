@@ -70,7 +70,8 @@ module akb_loop (
 
   wire [      AKB_KEY_W-1:0] loop_key_p1 = pipe_hart_p1 ? ctl_key1 : ctl_key0;
   wire [      AKB_OFF_W-1:0] loop_start_p1 = pipe_pc_p1[AKB_OFF_W-1:0];
-  wire                       loop_block_p1 = pipe_valid_p1 & ~pipe_blank_p1;
+  wire                       loop_level = (ctl_level == AKB_LVL_LOOP);
+  wire                       loop_block_p1 = pipe_valid_p1 & ~pipe_blank_p1 & loop_level;
   wire [       AKB_PC_W-1:0] loop_s0_pc_p1 = {pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W], btb_s0_off_p1};
   wire [       AKB_PC_W-1:0] loop_s1_pc_p1 = {pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W], btb_s1_off_p1};
   wire [      AKB_SLOTS-1:0] loop_look_p1;
@@ -196,8 +197,6 @@ module akb_loop (
   // ===========================================================================
   // P3 prediction
   // ===========================================================================
-
-  wire loop_level = (ctl_level == AKB_LVL_LOOP);
 
   generate
     for (slot = 0; slot < AKB_SLOTS; slot = slot + 1) begin : g_pred
