@@ -366,7 +366,7 @@ when the outcome stored at recency-stack depth j is taken and -1 otherwise.
 An empty depth contributes zero. Both slots use the history as it was before
 the block, so one row read per bank serves the block. The sum is a 13-bit
 signed value. It is formed as a carry-save tree of the 48 terms split across
-P2 and P3. The threshold starts at 105 and its training count at 0.
+P2 and P3. A block that read no weights (BASE level or blank) has sum zero. The threshold starts at 105 and its training count at 0.
 
 Loop entry
 ----------
@@ -374,7 +374,8 @@ Loop entry
 A loop entry holds valid, a 10-bit tag, the loop direction (dir), a 10-bit
 trip count and a two-bit confidence. Entry id = 4 x set + way. Set and tag are
 ``akb_loop_set`` and ``akb_loop_tag`` of the slot PC. A lookup hits on the
-lowest valid way with a matching tag. The entry is confident when the
+lowest valid way with a matching tag. Lookups happen only in LOOP level, and a miss gives zero
+entry, direction and prediction. The entry is confident when the
 confidence is 3 and the trip count is not zero. The prediction uses the
 hart's speculative count c of the entry from H_final: the loop exits
 (direction not dir) when c equals the trip count, and continues (dir)
@@ -689,7 +690,9 @@ NOT_TAKEN outcome, with c the replica count of its recorded entry:
 * Without a hit, when the final direction was wrong: the first invalid way of
   the set, else the first way with confidence 0, is written with valid, the
   tag, dir set to the opposite of the outcome, trip count 0 and
-  confidence 0. With no such way nothing is written.
+  confidence 0. With no such way nothing is written. Slot 0 is applied
+  before slot 1, and an allocation for slot 1 never takes the way that
+  slot 0 allocated in the same job.
 
 BTB rule
 --------
