@@ -1,1 +1,5 @@
+rtl/akb_train_build.v
+rtl/akb_train_buffer.v
+rtl/akb_train_rmw.v
+rtl/akb_train_post.v
 rtl/akb_train.v

@@ -1,0 +1,284 @@
+// =============================================================================
+// akb_train.v
+// Commit-time training of the predictor tables
+// =============================================================================
+
+module akb_train #(
+    parameter integer RS_DEPTH = 36
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [ 1:0] ctl_level,
+    input wire [31:0] ctl_key0,
+    input wire [31:0] ctl_key1,
+    input wire        ctl_sweep,
+
+    // Retire
+    input wire         ftq_rt_valid,
+    input wire         ftq_rt_hart,
+    input wire [  3:0] ftq_rt_outcome,
+    input wire [335:0] ftq_rt_entry,
+    input wire [ 46:0] ftq_rt_next_pc,
+    input wire         ftq_rt_disc_valid,
+    input wire [  3:0] ftq_rt_disc_off,
+    input wire [  2:0] ftq_rt_disc_type,
+    input wire         ftq_rt_disc_cmp,
+    input wire         ftq_rt_disc_taken,
+
+    // Replica
+    input wire [RS_DEPTH*8-1:0] hist_w1d_row_rt,
+    input wire [  RS_DEPTH-1:0] hist_rs_valid_rt,
+    input wire [  RS_DEPTH-1:0] hist_rs_out_rt,
+    input wire [          10:0] hist_ghist_rt,
+    input wire [          31:0] hist_path_rt,
+    input wire [          19:0] hist_loop_cnt_rt,
+
+    // Neural tables
+    input wire [            7:0] bfn_theta,
+    input wire [            5:0] bfn_tc,
+    input wire                   bfn_rd0_grant,
+    input wire [           31:0] bfn_bst_rdata_tr,
+    input wire [          167:0] bfn_w2d_rdata_tr,
+    input wire                   bfn_rd1_grant,
+    input wire [RS_DEPTH*14-1:0] bfn_w1d_rdata_tr,
+
+    input wire btb_wr_ready,
+    input wire ind_wr_ready,
+
+    // Buffer state
+    output wire trn_level_high,
+    output wire trn_empty,
+    output wire trn_drop,
+
+    // Neural table reads and writes
+    output wire                   trn_bfn_rd0_valid,
+    output wire [            7:0] trn_bfn_bst_row,
+    output wire [            7:0] trn_bfn_w2d_row,
+    output wire                   trn_bfn_rd1_valid,
+    output wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_row,
+    output wire                   trn_bfn_bst_we,
+    output wire [            7:0] trn_bfn_bst_wrow,
+    output wire [           31:0] trn_bfn_bst_wdata,
+    output wire [           31:0] trn_bfn_bst_wmask,
+    output wire                   trn_bfn_w2d_we,
+    output wire [            7:0] trn_bfn_w2d_wrow,
+    output wire [          167:0] trn_bfn_w2d_wdata,
+    output wire [   RS_DEPTH-1:0] trn_bfn_w1d_we,
+    output wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_wrow,
+    output wire [RS_DEPTH*14-1:0] trn_bfn_w1d_wdata,
+    output wire                   trn_bfn_theta_we,
+    output wire [            7:0] trn_bfn_theta,
+    output wire [            5:0] trn_bfn_tc,
+
+    // Loop table
+    output wire        trn_loop_valid,
+    output wire        trn_loop_hart,
+    output wire [ 1:0] trn_loop_slot_valid,
+    output wire [93:0] trn_loop_pc,
+    output wire [ 1:0] trn_loop_taken,
+    output wire [ 1:0] trn_loop_hit,
+    output wire [11:0] trn_loop_id,
+    output wire [19:0] trn_loop_cnt,
+    output wire [ 1:0] trn_loop_alloc,
+
+    // BTB and indirect tables
+    output wire        trn_btb_valid,
+    output wire [ 8:0] trn_btb_set,
+    output wire [ 1:0] trn_btb_way,
+    output wire        trn_btb_alloc,
+    output wire [ 3:0] trn_btb_valid_ways,
+    output wire [63:0] trn_btb_entry,
+    output wire [46:0] trn_btb_pc,
+    output wire        trn_btb_s1_new,
+    output wire [46:0] trn_btb_s1_target,
+    output wire        trn_ind_valid,
+    output wire [ 8:0] trn_ind_idx,
+    output wire [33:0] trn_ind_entry,
+
+    output wire [15:0] trn_events
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "akb_defs.vh"
+  `include "akb_train_job.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer JOB_W = AKB_TJ_W;
+
+  // ===========================================================================
+  // Job creation
+  // ===========================================================================
+  wire             trn_bld_valid_b2;
+  wire [JOB_W-1:0] trn_bld_job_b2;
+  wire             trn_bld_busy;
+
+  akb_train_build #(
+      .RS_DEPTH(RS_DEPTH)
+  ) u_build (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_level        (ctl_level),
+      .ctl_key0         (ctl_key0),
+      .ctl_key1         (ctl_key1),
+      .ctl_sweep        (ctl_sweep),
+      .ftq_rt_valid     (ftq_rt_valid),
+      .ftq_rt_hart      (ftq_rt_hart),
+      .ftq_rt_outcome   (ftq_rt_outcome),
+      .ftq_rt_entry     (ftq_rt_entry),
+      .ftq_rt_next_pc   (ftq_rt_next_pc),
+      .ftq_rt_disc_valid(ftq_rt_disc_valid),
+      .ftq_rt_disc_off  (ftq_rt_disc_off),
+      .ftq_rt_disc_type (ftq_rt_disc_type),
+      .ftq_rt_disc_cmp  (ftq_rt_disc_cmp),
+      .ftq_rt_disc_taken(ftq_rt_disc_taken),
+      .hist_w1d_row_rt  (hist_w1d_row_rt),
+      .hist_rs_valid_rt (hist_rs_valid_rt),
+      .hist_rs_out_rt   (hist_rs_out_rt),
+      .hist_ghist_rt    (hist_ghist_rt),
+      .hist_path_rt     (hist_path_rt),
+      .hist_loop_cnt_rt (hist_loop_cnt_rt),
+      .trn_bld_valid_b2 (trn_bld_valid_b2),
+      .trn_bld_job_b2   (trn_bld_job_b2),
+      .trn_bld_busy     (trn_bld_busy)
+  );
+
+  // ===========================================================================
+  // Update buffer
+  // ===========================================================================
+  wire             trn_a_valid;
+  wire [JOB_W-1:0] trn_a_job;
+  wire             trn_b_valid;
+  wire [JOB_W-1:0] trn_b_job;
+  wire             trn_commit_valid;
+  wire             trn_a_pop;
+  wire             trn_b_pop;
+  wire             trn_post_valid;
+  wire [JOB_W-1:0] trn_post_job;
+  wire             trn_post_btb_pend;
+  wire             trn_post_ind_pend;
+  wire             trn_post_btb_done;
+  wire             trn_post_ind_done;
+  wire             trn_post_leave;
+
+  akb_train_buffer #(
+      .RS_DEPTH(RS_DEPTH)
+  ) u_buffer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trn_bld_valid_b2 (trn_bld_valid_b2),
+      .trn_bld_job_b2   (trn_bld_job_b2),
+      .trn_bld_busy     (trn_bld_busy),
+      .trn_a_valid      (trn_a_valid),
+      .trn_a_job        (trn_a_job),
+      .trn_b_valid      (trn_b_valid),
+      .trn_b_job        (trn_b_job),
+      .trn_commit       (trn_commit_valid),
+      .trn_a_pop        (trn_a_pop),
+      .trn_b_pop        (trn_b_pop),
+      .trn_post_valid   (trn_post_valid),
+      .trn_post_job     (trn_post_job),
+      .trn_post_btb_pend(trn_post_btb_pend),
+      .trn_post_ind_pend(trn_post_ind_pend),
+      .trn_post_btb_done(trn_post_btb_done),
+      .trn_post_ind_done(trn_post_ind_done),
+      .trn_post_leave   (trn_post_leave),
+      .trn_drop         (trn_drop),
+      .trn_level_high   (trn_level_high),
+      .trn_empty        (trn_empty)
+  );
+
+  // ===========================================================================
+  // Read-modify-write and commit
+  // ===========================================================================
+  akb_train_rmw #(
+      .RS_DEPTH(RS_DEPTH)
+  ) u_rmw (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .trn_a_valid        (trn_a_valid),
+      .trn_a_job          (trn_a_job),
+      .trn_b_valid        (trn_b_valid),
+      .trn_b_job          (trn_b_job),
+      .trn_a_pop          (trn_a_pop),
+      .trn_b_pop          (trn_b_pop),
+      .trn_commit         (trn_commit_valid),
+      .bfn_theta          (bfn_theta),
+      .bfn_tc             (bfn_tc),
+      .bfn_rd0_grant      (bfn_rd0_grant),
+      .bfn_bst_rdata_tr   (bfn_bst_rdata_tr),
+      .bfn_w2d_rdata_tr   (bfn_w2d_rdata_tr),
+      .bfn_rd1_grant      (bfn_rd1_grant),
+      .bfn_w1d_rdata_tr   (bfn_w1d_rdata_tr),
+      .trn_bfn_rd0_valid  (trn_bfn_rd0_valid),
+      .trn_bfn_bst_row    (trn_bfn_bst_row),
+      .trn_bfn_w2d_row    (trn_bfn_w2d_row),
+      .trn_bfn_rd1_valid  (trn_bfn_rd1_valid),
+      .trn_bfn_w1d_row    (trn_bfn_w1d_row),
+      .trn_bfn_bst_we     (trn_bfn_bst_we),
+      .trn_bfn_bst_wrow   (trn_bfn_bst_wrow),
+      .trn_bfn_bst_wdata  (trn_bfn_bst_wdata),
+      .trn_bfn_bst_wmask  (trn_bfn_bst_wmask),
+      .trn_bfn_w2d_we     (trn_bfn_w2d_we),
+      .trn_bfn_w2d_wrow   (trn_bfn_w2d_wrow),
+      .trn_bfn_w2d_wdata  (trn_bfn_w2d_wdata),
+      .trn_bfn_w1d_we     (trn_bfn_w1d_we),
+      .trn_bfn_w1d_wrow   (trn_bfn_w1d_wrow),
+      .trn_bfn_w1d_wdata  (trn_bfn_w1d_wdata),
+      .trn_bfn_theta_we   (trn_bfn_theta_we),
+      .trn_bfn_theta      (trn_bfn_theta),
+      .trn_bfn_tc         (trn_bfn_tc),
+      .trn_loop_valid     (trn_loop_valid),
+      .trn_loop_hart      (trn_loop_hart),
+      .trn_loop_slot_valid(trn_loop_slot_valid),
+      .trn_loop_pc        (trn_loop_pc),
+      .trn_loop_taken     (trn_loop_taken),
+      .trn_loop_hit       (trn_loop_hit),
+      .trn_loop_id        (trn_loop_id),
+      .trn_loop_cnt       (trn_loop_cnt),
+      .trn_loop_alloc     (trn_loop_alloc)
+  );
+
+  // ===========================================================================
+  // BTB and indirect writes
+  // ===========================================================================
+  akb_train_post #(
+      .RS_DEPTH(RS_DEPTH)
+  ) u_post (
+      .trn_post_valid    (trn_post_valid),
+      .trn_post_job      (trn_post_job),
+      .trn_post_btb_pend (trn_post_btb_pend),
+      .trn_post_ind_pend (trn_post_ind_pend),
+      .btb_wr_ready      (btb_wr_ready),
+      .ind_wr_ready      (ind_wr_ready),
+      .trn_btb_valid     (trn_btb_valid),
+      .trn_btb_set       (trn_btb_set),
+      .trn_btb_way       (trn_btb_way),
+      .trn_btb_alloc     (trn_btb_alloc),
+      .trn_btb_valid_ways(trn_btb_valid_ways),
+      .trn_btb_entry     (trn_btb_entry),
+      .trn_btb_pc        (trn_btb_pc),
+      .trn_btb_s1_new    (trn_btb_s1_new),
+      .trn_btb_s1_target (trn_btb_s1_target),
+      .trn_ind_valid     (trn_ind_valid),
+      .trn_ind_idx       (trn_ind_idx),
+      .trn_ind_entry     (trn_ind_entry),
+      .trn_post_btb_done (trn_post_btb_done),
+      .trn_post_ind_done (trn_post_ind_done),
+      .trn_post_leave    (trn_post_leave)
+  );
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+  reg [AKB_EV_W-1:0] trn_ev;
+
+  always @* begin
+    trn_ev                     = {AKB_EV_W{1'b0}};
+    trn_ev[AKB_EV_JOB_CREATED] = trn_bld_valid_b2;
+    trn_ev[AKB_EV_JOB_DROPPED] = trn_drop;
+  end
+
+  assign trn_events = trn_ev;
+
+endmodule

@@ -1,0 +1,207 @@
+// =============================================================================
+// akb_train_buffer.v
+// Sixteen-entry training update buffer
+// =============================================================================
+
+module akb_train_buffer #(
+    parameter integer RS_DEPTH = 36
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // New job
+    input wire                       trn_bld_valid_b2,
+    input wire [10*RS_DEPTH+334-1:0] trn_bld_job_b2,
+    input wire                       trn_bld_busy,
+
+    // Oldest uncommitted job and the one behind it
+    output wire                       trn_a_valid,
+    output wire [10*RS_DEPTH+334-1:0] trn_a_job,
+    output wire                       trn_b_valid,
+    output wire [10*RS_DEPTH+334-1:0] trn_b_job,
+    input  wire                       trn_commit,
+    output wire                       trn_a_pop,
+    output wire                       trn_b_pop,
+
+    // Oldest committed job with BTB or indirect writes left
+    output wire                       trn_post_valid,
+    output wire [10*RS_DEPTH+334-1:0] trn_post_job,
+    output wire                       trn_post_btb_pend,
+    output wire                       trn_post_ind_pend,
+    input  wire                       trn_post_btb_done,
+    input  wire                       trn_post_ind_done,
+    input  wire                       trn_post_leave,
+
+    output wire trn_drop,
+    output wire trn_level_high,
+    output wire trn_empty
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "akb_defs.vh"
+  `include "akb_train_job.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer JOBS = AKB_TJ_JOBS;
+  localparam integer IDX_W = AKB_TJ_JOB_IDX_W;
+  localparam integer CNT_W = AKB_TJ_CNT_W;
+  localparam [CNT_W-1:0] CNT_FULL = JOBS[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_HIGH = AKB_TRAIN_SLOT_LEVEL[CNT_W-1:0];
+
+  integer                slot;
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+  reg     [AKB_TJ_W-1:0] trn_job_q                                  [0:JOBS-1];
+  reg     [    JOBS-1:0] trn_used_q;
+  reg     [    JOBS-1:0] trn_btb_pend_q;
+  reg     [    JOBS-1:0] trn_ind_pend_q;
+
+  // Uncommitted jobs in creation order
+  reg     [   IDX_W-1:0] trn_pend_q                                 [0:JOBS-1];
+  reg     [   IDX_W-1:0] trn_pend_rd_q;
+  reg     [   IDX_W-1:0] trn_pend_wr_q;
+  reg     [   CNT_W-1:0] trn_pend_cnt_q;
+
+  // Committed jobs in commit order
+  reg     [   IDX_W-1:0] trn_post_q                                 [0:JOBS-1];
+  reg     [   IDX_W-1:0] trn_post_rd_q;
+  reg     [   IDX_W-1:0] trn_post_wr_q;
+  reg     [   CNT_W-1:0] trn_post_cnt_q;
+
+  wire    [   CNT_W-1:0] trn_held = trn_pend_cnt_q + trn_post_cnt_q;
+
+  // ===========================================================================
+  // Window and post heads
+  // ===========================================================================
+  wire    [   IDX_W-1:0] trn_pend_rd_next = trn_pend_rd_q + 1'b1;
+  wire    [   IDX_W-1:0] trn_a_idx = trn_pend_q[trn_pend_rd_q];
+  wire    [   IDX_W-1:0] trn_b_idx = trn_pend_q[trn_pend_rd_next];
+  wire    [   IDX_W-1:0] trn_post_idx = trn_post_q[trn_post_rd_q];
+
+  assign trn_a_valid = (trn_pend_cnt_q != {CNT_W{1'b0}});
+  assign trn_b_valid = (trn_pend_cnt_q > {{(CNT_W - 1) {1'b0}}, 1'b1});
+  assign trn_a_job = trn_job_q[trn_a_idx];
+  assign trn_b_job = trn_job_q[trn_b_idx];
+
+  assign trn_post_valid = (trn_post_cnt_q != {CNT_W{1'b0}});
+  assign trn_post_job = trn_job_q[trn_post_idx];
+  assign trn_post_btb_pend = trn_btb_pend_q[trn_post_idx];
+  assign trn_post_ind_pend = trn_ind_pend_q[trn_post_idx];
+
+  // ===========================================================================
+  // Drop
+  // ===========================================================================
+  // Fullness is the occupancy at the start of the cycle. The commit of the
+  // cycle goes first, so the victim is the oldest job still uncommitted after
+  // it, or the new job.
+  wire trn_full = (trn_held == CNT_FULL);
+  assign trn_drop = trn_bld_valid_b2 & trn_full;
+
+  wire trn_drop_a = trn_drop & ~trn_commit & trn_a_valid;
+  wire trn_drop_b = trn_drop & trn_commit & trn_b_valid;
+  wire trn_drop_new = trn_drop & ~trn_drop_a & ~trn_drop_b;
+
+  assign trn_a_pop = trn_commit | trn_drop_a;
+  assign trn_b_pop = trn_drop_b;
+
+  wire trn_push = trn_bld_valid_b2 & ~trn_drop_new;
+  wire trn_to_post = trn_commit & (trn_btb_pend_q[trn_a_idx] | trn_ind_pend_q[trn_a_idx]);
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+  reg [IDX_W-1:0] trn_free_idx;
+
+  always @* begin
+    trn_free_idx = {IDX_W{1'b0}};
+    for (slot = JOBS - 1; slot >= 0; slot = slot - 1) begin
+      if (!trn_used_q[slot]) begin
+        trn_free_idx = slot[IDX_W-1:0];
+      end
+    end
+  end
+
+  wire [IDX_W-1:0] trn_new_idx = trn_drop_a ? trn_a_idx : (trn_drop_b ? trn_b_idx : trn_free_idx);
+
+  always @(posedge clk) begin
+    if (trn_push) begin
+      trn_job_q[trn_new_idx] <= trn_bld_job_b2;
+    end
+  end
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+  wire [JOBS-1:0] trn_new_dec = {{(JOBS - 1) {1'b0}}, trn_push} << trn_new_idx;
+  wire [JOBS-1:0] trn_a_dec = {{(JOBS - 1) {1'b0}}, 1'b1} << trn_a_idx;
+  wire [JOBS-1:0] trn_b_dec = {{(JOBS - 1) {1'b0}}, 1'b1} << trn_b_idx;
+  wire [JOBS-1:0] trn_post_dec = {{(JOBS - 1) {1'b0}}, 1'b1} << trn_post_idx;
+
+  wire [JOBS-1:0] trn_release = (trn_a_dec & {JOBS{(trn_commit & ~trn_to_post) | trn_drop_a}})
+                              | (trn_b_dec & {JOBS{trn_drop_b}})
+                              | (trn_post_dec & {JOBS{trn_post_leave}});
+
+  wire trn_new_btb = trn_bld_job_b2[AKB_TJ_BTB_WE_BIT];
+  wire trn_new_ind = trn_bld_job_b2[AKB_TJ_IND_WE_BIT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trn_used_q     <= {JOBS{1'b0}};
+      trn_btb_pend_q <= {JOBS{1'b0}};
+      trn_ind_pend_q <= {JOBS{1'b0}};
+    end else begin
+      trn_used_q <= (trn_used_q & ~trn_release) | trn_new_dec;
+      trn_btb_pend_q <= (trn_btb_pend_q & ~(trn_post_dec & {JOBS{trn_post_btb_done}}) & ~trn_new_dec)
+                      | (trn_new_dec & {JOBS{trn_new_btb}});
+      trn_ind_pend_q <= (trn_ind_pend_q & ~(trn_post_dec & {JOBS{trn_post_ind_done}}) & ~trn_new_dec)
+                      | (trn_new_dec & {JOBS{trn_new_ind}});
+    end
+  end
+
+  // ===========================================================================
+  // Order queues
+  // ===========================================================================
+  wire [CNT_W-1:0] trn_pend_pops = {{(CNT_W - 1) {1'b0}}, trn_a_pop}
+                                 + {{(CNT_W - 1) {1'b0}}, trn_b_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trn_pend_rd_q  <= {IDX_W{1'b0}};
+      trn_pend_wr_q  <= {IDX_W{1'b0}};
+      trn_pend_cnt_q <= {CNT_W{1'b0}};
+      trn_post_rd_q  <= {IDX_W{1'b0}};
+      trn_post_wr_q  <= {IDX_W{1'b0}};
+      trn_post_cnt_q <= {CNT_W{1'b0}};
+      for (slot = 0; slot < JOBS; slot = slot + 1) begin
+        trn_pend_q[slot] <= {IDX_W{1'b0}};
+        trn_post_q[slot] <= {IDX_W{1'b0}};
+      end
+    end else begin
+      if (trn_push) begin
+        trn_pend_q[trn_pend_wr_q] <= trn_new_idx;
+        trn_pend_wr_q <= trn_pend_wr_q + 1'b1;
+      end
+      trn_pend_rd_q  <= trn_pend_rd_q + trn_pend_pops[IDX_W-1:0];
+      trn_pend_cnt_q <= trn_pend_cnt_q - trn_pend_pops + {{(CNT_W - 1) {1'b0}}, trn_push};
+
+      if (trn_to_post) begin
+        trn_post_q[trn_post_wr_q] <= trn_a_idx;
+        trn_post_wr_q <= trn_post_wr_q + 1'b1;
+      end
+      if (trn_post_leave) begin
+        trn_post_rd_q <= trn_post_rd_q + 1'b1;
+      end
+      trn_post_cnt_q <= trn_post_cnt_q + {{(CNT_W - 1) {1'b0}}, trn_to_post}
+                      - {{(CNT_W - 1) {1'b0}}, trn_post_leave};
+    end
+  end
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+  assign trn_level_high = (trn_held >= CNT_HIGH);
+  assign trn_empty = (trn_held == {CNT_W{1'b0}}) & ~trn_bld_busy;
+
+endmodule

@@ -1,0 +1,55 @@
+// ============================================================================
+// akb_train_bind.sv
+// Binds the training unit checker
+// ============================================================================
+
+bind akb_train akb_train_chk #(
+    .RS_DEPTH(RS_DEPTH)
+) u_akb_train_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctl_sweep          (ctl_sweep),
+    .ftq_rt_valid       (ftq_rt_valid),
+    .bfn_rd0_grant      (bfn_rd0_grant),
+    .bfn_rd1_grant      (bfn_rd1_grant),
+    .btb_wr_ready       (btb_wr_ready),
+    .ind_wr_ready       (ind_wr_ready),
+    .trn_level_high     (trn_level_high),
+    .trn_empty          (trn_empty),
+    .trn_drop           (trn_drop),
+    .trn_bfn_rd0_valid  (trn_bfn_rd0_valid),
+    .trn_bfn_bst_row    (trn_bfn_bst_row),
+    .trn_bfn_w2d_row    (trn_bfn_w2d_row),
+    .trn_bfn_rd1_valid  (trn_bfn_rd1_valid),
+    .trn_bfn_bst_we     (trn_bfn_bst_we),
+    .trn_bfn_w2d_we     (trn_bfn_w2d_we),
+    .trn_bfn_w1d_we     (trn_bfn_w1d_we),
+    .trn_bfn_theta_we   (trn_bfn_theta_we),
+    .trn_loop_valid     (trn_loop_valid),
+    .trn_loop_slot_valid(trn_loop_slot_valid),
+    .trn_btb_valid      (trn_btb_valid),
+    .trn_btb_set        (trn_btb_set),
+    .trn_btb_way        (trn_btb_way),
+    .trn_btb_alloc      (trn_btb_alloc),
+    .trn_btb_entry      (trn_btb_entry),
+    .trn_btb_s1_new     (trn_btb_s1_new),
+    .trn_btb_s1_target  (trn_btb_s1_target),
+    .trn_ind_valid      (trn_ind_valid),
+    .trn_ind_idx        (trn_ind_idx),
+    .trn_ind_entry      (trn_ind_entry),
+    .trn_events         (trn_events),
+    .trn_commit_valid   (trn_commit_valid),
+    .trn_bld_valid_b2   (trn_bld_valid_b2),
+    .trn_a_valid        (trn_a_valid),
+    .trn_b_valid        (trn_b_valid),
+    .trn_a_pop          (trn_a_pop),
+    .trn_b_pop          (trn_b_pop),
+    .trn_post_valid     (trn_post_valid),
+    .trn_post_leave     (trn_post_leave),
+    .trn_valid_b1       (u_build.trn_valid_b1),
+    .trn_pend_cnt       (u_buffer.trn_pend_cnt_q),
+    .trn_post_cnt       (u_buffer.trn_post_cnt_q),
+    .trn_used           (u_buffer.trn_used_q),
+    .trn_fly0           (u_rmw.trn_fly0_q),
+    .trn_fly1           (u_rmw.trn_fly1_q)
+);

@@ -1,0 +1,65 @@
+// =============================================================================
+// akb_train_job.vh : training job record layout
+// =============================================================================
+// Include inside a module body after RS_DEPTH is declared.
+
+// -----------------------------------------------------------------------------
+// Control and addresses
+// -----------------------------------------------------------------------------
+localparam integer AKB_TJ_HART_BIT       = 0;
+localparam integer AKB_TJ_NEED0_BIT      = 1;   // status and 2D rows must be read
+localparam integer AKB_TJ_NEED1_BIT      = 2;   // 1D rows must be read
+localparam integer AKB_TJ_BTB_WE_BIT     = 3;
+localparam integer AKB_TJ_IND_WE_BIT     = 4;
+localparam integer AKB_TJ_PC_LSB         = 5;   // 47 bits, block PC
+localparam integer AKB_TJ_BST_ROW_LSB    = 52;  // 8 bits
+localparam integer AKB_TJ_W2D_ROW_LSB    = 60;  // 8 bits
+
+// -----------------------------------------------------------------------------
+// Status, weight and threshold work
+// -----------------------------------------------------------------------------
+// Sources 0 and 1 are the slots, source 2 the discovered branch
+localparam integer AKB_TJ_SRC_LSB        = 68;  // 3 bits, status update per source
+localparam integer AKB_TJ_OFF_LSB        = 71;  // 3 x 4 bits, offset per source
+localparam integer AKB_TJ_TAKEN_LSB      = 83;  // 3 bits, outcome per source
+localparam integer AKB_TJ_NB_LSB         = 86;  // 2 bits, recorded NON_BIASED slot
+localparam integer AKB_TJ_NEG_LSB        = 88;  // 2 bits, recorded sum below zero
+localparam integer AKB_TJ_MAG_LSB        = 90;  // 2 x 13 bits, recorded sum magnitude
+localparam integer AKB_TJ_GHIST_LSB      = 116; // 11 bits, bit 0 newest
+
+// -----------------------------------------------------------------------------
+// Loop work
+// -----------------------------------------------------------------------------
+localparam integer AKB_TJ_LOOP_SV_LSB    = 127; // 2 bits
+localparam integer AKB_TJ_LOOP_HIT_LSB   = 129; // 2 bits
+localparam integer AKB_TJ_LOOP_ID_LSB    = 131; // 2 x 6 bits
+localparam integer AKB_TJ_LOOP_CNT_LSB   = 143; // 2 x 10 bits
+
+// -----------------------------------------------------------------------------
+// BTB and indirect writes
+// -----------------------------------------------------------------------------
+localparam integer AKB_TJ_BTB_SET_LSB    = 163; // 9 bits
+localparam integer AKB_TJ_BTB_WAY_LSB    = 172; // 2 bits
+localparam integer AKB_TJ_BTB_ALLOC_BIT  = 174;
+localparam integer AKB_TJ_BTB_VWAYS_LSB  = 175; // 4 bits
+localparam integer AKB_TJ_BTB_ENTRY_LSB  = 179; // 64 bits
+localparam integer AKB_TJ_BTB_S1NEW_BIT  = 243;
+localparam integer AKB_TJ_BTB_S1TGT_LSB  = 244; // 47 bits
+localparam integer AKB_TJ_IND_IDX_LSB    = 291; // 9 bits
+localparam integer AKB_TJ_IND_ENTRY_LSB  = 300; // 34 bits
+
+// -----------------------------------------------------------------------------
+// Replica history, sized by the stack depth
+// -----------------------------------------------------------------------------
+localparam integer AKB_TJ_FIXED_W        = 334;
+localparam integer AKB_TJ_RS_VALID_LSB   = AKB_TJ_FIXED_W;
+localparam integer AKB_TJ_RS_OUT_LSB     = AKB_TJ_FIXED_W + RS_DEPTH;
+localparam integer AKB_TJ_W1D_ROW_LSB    = AKB_TJ_FIXED_W + 2 * RS_DEPTH;  // 8 bits per depth
+localparam integer AKB_TJ_W              = AKB_TJ_FIXED_W + 10 * RS_DEPTH;
+
+// -----------------------------------------------------------------------------
+// Update buffer
+// -----------------------------------------------------------------------------
+localparam integer AKB_TJ_JOBS           = 16;
+localparam integer AKB_TJ_JOB_IDX_W      = 4;
+localparam integer AKB_TJ_CNT_W          = 5;
