@@ -1,0 +1,1504 @@
+// =============================================================================
+// tb_train.cpp
+// Self-checking testbench for the training unit
+// =============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vakb_train.h"
+#include "Vakb_train___024root.h"
+#include "verilated.h"
+
+#ifndef RS_DEPTH
+#define RS_DEPTH 36
+#endif
+
+// -----------------------------------------------------------------------------
+// Encodings and sizes from the specification
+// -----------------------------------------------------------------------------
+
+enum BranchType { kNone = 0, kCond = 1, kJump = 2, kCall = 3, kRet = 4, kIjump = 5, kIcall = 6 };
+enum Outcome { kUnreached = 0, kNotBranch = 1, kNotTaken = 2, kTaken = 3 };
+enum Status { kUnseen = 0, kBiasedNt = 1, kBiasedT = 2, kNonBiased = 3 };
+enum Level { kBase = 0, kNeural = 1, kLoop = 2 };
+
+static const int kJobs = 16;
+static const int kLevelHigh = 12;
+static const int kRows = 256;
+static const int kTerms2d = 12;
+static const int kThetaInit = 105;
+static const int kEvJobCreated = 7;
+static const int kEvJobDropped = 8;
+static const uint64_t kPcMask = (1ULL << 47) - 1;
+
+// Commit entry fields
+static const int kCeBlank = 0;
+static const int kCePc = 6;
+static const int kCeNext = 53;
+static const int kCeBhit = 100;
+static const int kCeBway = 101;
+static const int kCeBvld = 103;
+static const int kCeBent = 107;
+static const int kCeIhit = 171;
+static const int kCeIent = 172;
+static const int kCeSlot = 264;
+static const int kCsW = 36;
+static const int kCsValid = 0;
+static const int kCsReach = 1;
+static const int kCsTaken = 2;
+static const int kCsCmp = 3;
+static const int kCsOff = 4;
+static const int kCsType = 8;
+static const int kCsStat = 11;
+static const int kCsSrc = 13;
+static const int kCsSum = 15;
+static const int kCsLhit = 28;
+static const int kCsLdir = 29;
+static const int kCsLid = 30;
+
+// BTB entry fields
+static const int kBeTag = 52;
+static const int kBeEnd = 51;
+static const int kBeS0v = 50;
+static const int kBeS0off = 46;
+static const int kBeS0tgt = 34;
+static const int kBeS0ctr = 32;
+static const int kBeS0cmp = 31;
+static const int kBeS1typ = 28;
+static const int kBeS1off = 24;
+static const int kBeS1tgt = 4;
+static const int kBeS1far = 3;
+static const int kBeS1cmp = 2;
+static const int kBeS1ctr = 0;
+
+// -----------------------------------------------------------------------------
+// Bit helpers and port access
+// -----------------------------------------------------------------------------
+
+static uint64_t field(uint64_t value, int lsb, int width) {
+  return (value >> lsb) & (width >= 64 ? ~0ULL : ((1ULL << width) - 1));
+}
+
+static uint64_t with_field(uint64_t value, int lsb, int width, uint64_t part) {
+  const uint64_t mask = ((width >= 64) ? ~0ULL : ((1ULL << width) - 1)) << lsb;
+  return (value & ~mask) | ((part << lsb) & mask);
+}
+
+static int64_t sext(uint64_t value, int width) {
+  const uint64_t sign = 1ULL << (width - 1);
+  value &= (sign << 1) - 1;
+  return static_cast<int64_t>(value ^ sign) - static_cast<int64_t>(sign);
+}
+
+// Little-endian bit vector of any width
+struct Bits {
+  std::vector<uint32_t> word;
+  int width = 0;
+  explicit Bits(int bits = 0) : word((bits + 31) / 32, 0), width(bits) {}
+  uint64_t get(int lsb, int count) const {
+    uint64_t value = 0;
+    for (int i = 0; i < count; i++) {
+      const int bit = lsb + i;
+      value |= static_cast<uint64_t>((word[bit / 32] >> (bit % 32)) & 1) << i;
+    }
+    return value;
+  }
+  void set(int lsb, int count, uint64_t value) {
+    for (int i = 0; i < count; i++) {
+      const int bit = lsb + i;
+      const uint32_t mask = 1u << (bit % 32);
+      word[bit / 32] = ((value >> i) & 1) ? (word[bit / 32] | mask) : (word[bit / 32] & ~mask);
+    }
+  }
+  bool operator==(const Bits& other) const { return word == other.word; }
+  bool operator!=(const Bits& other) const { return word != other.word; }
+  std::string hex() const {
+    std::string text;
+    char part[16];
+    for (int i = static_cast<int>(word.size()) - 1; i >= 0; i--) {
+      snprintf(part, sizeof part, "%08x", word[i]);
+      text += part;
+    }
+    return text;
+  }
+};
+
+template <typename T>
+static void put(T& port, const Bits& value) {
+  if constexpr (std::is_integral_v<T>) {
+    port = static_cast<T>(value.get(0, value.width));
+  } else {
+    for (size_t i = 0; i < value.word.size(); i++) port[i] = value.word[i];
+  }
+}
+
+template <typename T>
+static Bits take(const T& port, int width) {
+  Bits value(width);
+  if constexpr (std::is_integral_v<T>) {
+    value.set(0, width, static_cast<uint64_t>(port));
+  } else {
+    for (size_t i = 0; i < value.word.size(); i++) value.word[i] = port[i];
+  }
+  return value;
+}
+
+// -----------------------------------------------------------------------------
+// Hashes, written from the specification's hash table
+// -----------------------------------------------------------------------------
+
+static uint64_t key_fold8(uint32_t k) {
+  return field(k, 0, 8) ^ field(k, 8, 8) ^ field(k, 16, 8) ^ field(k, 24, 8);
+}
+static uint64_t key_fold9(uint32_t k) {
+  return field(k, 0, 9) ^ field(k, 9, 9) ^ field(k, 18, 9) ^ field(k, 27, 5);
+}
+static uint64_t key_fold11(uint32_t k) {
+  return field(k, 0, 11) ^ field(k, 11, 11) ^ field(k, 22, 10);
+}
+static uint64_t key_fold12(uint32_t k) {
+  return field(k, 0, 12) ^ field(k, 12, 12) ^ field(k, 24, 8);
+}
+static uint64_t pc_fold8(uint64_t p) {
+  return field(p, 0, 8) ^ field(p, 8, 8) ^ field(p, 16, 8) ^ field(p, 24, 8) ^ field(p, 32, 8) ^
+         field(p, 40, 7);
+}
+static uint64_t pc_fold9(uint64_t p) {
+  return field(p, 0, 9) ^ field(p, 9, 9) ^ field(p, 18, 9) ^ field(p, 27, 9) ^ field(p, 36, 9) ^
+         field(p, 45, 2);
+}
+static uint64_t path_fold9(uint32_t h) {
+  return field(h, 0, 9) ^ field(h, 9, 9) ^ field(h, 18, 9) ^ field(h, 27, 5);
+}
+static int btb_set(uint64_t p, uint32_t k, int hart) {
+  return static_cast<int>(field(p, 0, 9) ^ field(p, 9, 9) ^ key_fold9(k) ^ (uint64_t(hart) << 8));
+}
+static int btb_tag(uint64_t p, uint32_t k) {
+  return static_cast<int>(field(p, 9, 12) ^ field(p, 21, 12) ^ field(p, 33, 12) ^ field(p, 45, 2) ^
+                          key_fold12(k));
+}
+static int bst_row(uint64_t p, uint32_t k, int hart) {
+  const uint64_t r = p >> 4;
+  return static_cast<int>(field(r, 0, 8) ^ field(r, 8, 8) ^ field(r, 16, 8) ^ field(r, 24, 8) ^
+                          field(r, 32, 8) ^ field(r, 40, 3) ^ key_fold8(k) ^ (uint64_t(hart) << 7));
+}
+static int w2d_row(uint64_t p, uint32_t k, int hart) {
+  return static_cast<int>(pc_fold8(p) ^ key_fold8(k) ^ (uint64_t(hart) << 7));
+}
+static int ind_idx(uint64_t p, uint32_t path, uint32_t k, int hart) {
+  return static_cast<int>(pc_fold9(p) ^ path_fold9(path) ^ key_fold9(k) ^ (uint64_t(hart) << 8));
+}
+static int ind_tag(uint64_t p, uint32_t k) {
+  return static_cast<int>(field(p, 9, 11) ^ field(p, 20, 11) ^ field(p, 31, 11) ^ field(p, 42, 5) ^
+                          key_fold11(k));
+}
+
+// -----------------------------------------------------------------------------
+// Retire and job as the specification describes them
+// -----------------------------------------------------------------------------
+
+struct SlotRec {
+  bool valid = false;
+  bool reach = false;
+  bool taken = false;
+  bool cmp = false;
+  int off = 0;
+  int type = kNone;
+  int stat = kUnseen;
+  int src = 0;
+  int sum = 0;
+  bool lhit = false;
+  bool ldir = false;
+  int lid = 0;
+};
+
+struct Retire {
+  int hart = 0;
+  bool blank = false;
+  uint64_t pc = 0;
+  uint64_t next_pc = 0;
+  int outcome[2] = {0, 0};
+  bool bhit = false;
+  int bway = 0;
+  int bvld = 0;
+  uint64_t bent = 0;
+  bool ihit = false;
+  uint64_t ient = 0;
+  SlotRec slot[2];
+  bool disc_valid = false;
+  int disc_off = 0;
+  int disc_type = 0;
+  bool disc_cmp = false;
+  bool disc_taken = false;
+  int w1d_row[RS_DEPTH] = {};
+  bool rs_valid[RS_DEPTH] = {};
+  bool rs_out[RS_DEPTH] = {};
+  int ghist = 0;
+  uint32_t path = 0;
+  int loop_cnt[2] = {0, 0};
+};
+
+struct BtbWrite {
+  int set = 0;
+  int way = 0;
+  bool alloc = false;
+  int valid_ways = 0;
+  uint64_t entry = 0;
+  uint64_t pc = 0;
+  bool s1_new = false;
+  uint64_t s1_target = 0;
+};
+
+struct IndWrite {
+  int idx = 0;
+  uint64_t entry = 0;
+};
+
+struct Job {
+  uint64_t serial = 0;
+  int hart = 0;
+  uint64_t pc = 0;
+  bool need_status = false;
+  bool need_1d = false;
+  int bst_row = 0;
+  int w2d_row = 0;
+  int w1d_row[RS_DEPTH] = {};
+  bool src[3] = {false, false, false};
+  int off[3] = {0, 0, 0};
+  bool taken[3] = {false, false, false};
+  bool nb[2] = {false, false};
+  int sum[2] = {0, 0};
+  int ghist = 0;
+  bool rs_valid[RS_DEPTH] = {};
+  bool rs_out[RS_DEPTH] = {};
+  bool loop_slot[2] = {false, false};
+  bool loop_hit[2] = {false, false};
+  int loop_id[2] = {0, 0};
+  int loop_cnt[2] = {0, 0};
+  bool btb_we = false;
+  BtbWrite btb;
+  bool ind_we = false;
+  IndWrite ind;
+  // Buffer state
+  bool committed = false;
+  bool btb_done = false;
+  bool ind_done = false;
+  uint64_t commit_cycle = 0;
+};
+
+struct Created {
+  uint64_t cycle = 0;
+  bool create = false;
+  Job job;
+};
+
+// BTB entry in fields
+struct Entry {
+  int tag = 0;
+  bool end = false;
+  bool v0 = false;
+  int off0 = 0;
+  int tgt0 = 0;
+  int ctr0 = 0;
+  bool cmp0 = false;
+  int typ1 = kNone;
+  int off1 = 0;
+  int tgt1 = 0;
+  bool far1 = false;
+  bool cmp1 = false;
+  int ctr1 = 0;
+  bool new1 = false;
+};
+
+static Entry decode(uint64_t e) {
+  Entry x;
+  x.tag = static_cast<int>(field(e, kBeTag, 12));
+  x.end = field(e, kBeEnd, 1);
+  x.v0 = field(e, kBeS0v, 1);
+  x.off0 = static_cast<int>(field(e, kBeS0off, 4));
+  x.tgt0 = static_cast<int>(field(e, kBeS0tgt, 12));
+  x.ctr0 = static_cast<int>(field(e, kBeS0ctr, 2));
+  x.cmp0 = field(e, kBeS0cmp, 1);
+  x.typ1 = static_cast<int>(field(e, kBeS1typ, 3));
+  x.off1 = static_cast<int>(field(e, kBeS1off, 4));
+  x.tgt1 = static_cast<int>(field(e, kBeS1tgt, 20));
+  x.far1 = field(e, kBeS1far, 1);
+  x.cmp1 = field(e, kBeS1cmp, 1);
+  x.ctr1 = static_cast<int>(field(e, kBeS1ctr, 2));
+  return x;
+}
+
+static uint64_t encode(const Entry& x) {
+  uint64_t e = 0;
+  e = with_field(e, kBeTag, 12, x.tag);
+  e = with_field(e, kBeEnd, 1, x.end);
+  e = with_field(e, kBeS0v, 1, x.v0);
+  e = with_field(e, kBeS0off, 4, x.off0);
+  e = with_field(e, kBeS0tgt, 12, x.tgt0);
+  e = with_field(e, kBeS0ctr, 2, x.ctr0);
+  e = with_field(e, kBeS0cmp, 1, x.cmp0);
+  e = with_field(e, kBeS1typ, 3, x.typ1);
+  e = with_field(e, kBeS1off, 4, x.off1);
+  e = with_field(e, kBeS1tgt, 20, x.new1 ? 0 : x.tgt1);
+  e = with_field(e, kBeS1far, 1, x.new1 ? 0 : x.far1);
+  e = with_field(e, kBeS1cmp, 1, x.cmp1);
+  e = with_field(e, kBeS1ctr, 2, x.ctr1);
+  return e;
+}
+
+static int counter_step(int ctr, bool taken) {
+  if (taken) return ctr == 3 ? 3 : ctr + 1;
+  return ctr == 0 ? 0 : ctr - 1;
+}
+
+static uint64_t slot_pc(uint64_t pc, int off) { return (pc & ~0xFULL) | static_cast<uint64_t>(off); }
+
+// Signed halfword distance from a slot PC to a target, within the 47-bit space
+static int64_t distance(uint64_t target, uint64_t from) {
+  return sext((target - from) & kPcMask, 47);
+}
+
+// One item of the merged slot list of the BTB rule
+struct Item {
+  int off = 0;
+  int type = kNone;
+  int kind = 0;  // 0 recorded slot 0, 1 recorded slot 1, 2 discovered branch
+};
+
+// -----------------------------------------------------------------------------
+// Job creation rules
+// -----------------------------------------------------------------------------
+
+struct Settings {
+  int level = kLoop;
+  uint32_t key[2] = {0, 0};
+};
+
+static Created build_job(const Retire& r, const Settings& s, uint64_t serial, uint64_t cycle) {
+  Created out;
+  out.cycle = cycle;
+  Job& j = out.job;
+  j.serial = serial;
+  j.hart = r.hart;
+  j.pc = r.pc;
+  const uint32_t key = s.key[r.hart];
+
+  int eo[2];
+  for (int i = 0; i < 2; i++) eo[i] = r.slot[i].valid ? r.outcome[i] : kUnreached;
+  auto resolved = [&](int i) { return eo[i] == kNotTaken || eo[i] == kTaken; };
+
+  // Status, weights and loop
+  const bool neural = s.level != kBase;
+  for (int i = 0; i < 2; i++) {
+    j.src[i] = neural && resolved(i) && r.slot[i].type == kCond;
+    j.off[i] = r.slot[i].off;
+    j.taken[i] = eo[i] == kTaken;
+    j.nb[i] = j.src[i] && r.slot[i].stat == kNonBiased;
+    j.sum[i] = r.slot[i].sum;
+    j.loop_slot[i] = s.level == kLoop && j.nb[i];
+    j.loop_hit[i] = r.slot[i].lhit;
+    j.loop_id[i] = r.slot[i].lid;
+    j.loop_cnt[i] = r.loop_cnt[i];
+  }
+  j.src[2] = neural && r.disc_valid && r.disc_type == kCond;
+  j.off[2] = r.disc_off;
+  j.taken[2] = true;
+  j.need_status = j.src[0] || j.src[1] || j.src[2];
+  j.need_1d = j.nb[0] || j.nb[1];
+  j.bst_row = bst_row(r.pc, key, r.hart);
+  j.w2d_row = w2d_row(r.pc, key, r.hart);
+  j.ghist = r.ghist;
+  for (int d = 0; d < RS_DEPTH; d++) {
+    j.w1d_row[d] = r.w1d_row[d];
+    j.rs_valid[d] = r.rs_valid[d];
+    j.rs_out[d] = r.rs_out[d];
+  }
+
+  // BTB rule
+  Entry e;
+  if (r.bhit) {
+    e = decode(r.bent);
+  } else {
+    e.tag = btb_tag(r.pc, key);
+  }
+  if (e.v0 && resolved(0)) e.ctr0 = counter_step(e.ctr0, eo[0] == kTaken);
+  if (e.typ1 == kCond && resolved(1)) e.ctr1 = counter_step(e.ctr1, eo[1] == kTaken);
+  if ((e.typ1 == kIjump || e.typ1 == kIcall) && eo[1] == kTaken) {
+    const bool same =
+        !e.far1 && ((slot_pc(r.pc, e.off1) + static_cast<uint64_t>(sext(e.tgt1, 20))) & kPcMask) ==
+                       r.next_pc;
+    if (!same) e.new1 = true;
+  }
+  if (e.v0 && eo[0] == kNotBranch) {
+    Entry cleared = e;
+    cleared.v0 = false;
+    cleared.off0 = cleared.tgt0 = cleared.ctr0 = 0;
+    cleared.cmp0 = false;
+    e = cleared;
+  }
+  if (e.typ1 != kNone && eo[1] == kNotBranch) {
+    e.typ1 = kNone;
+    e.off1 = e.tgt1 = e.ctr1 = 0;
+    e.far1 = e.cmp1 = false;
+    e.end = false;
+    e.new1 = false;
+  }
+  if (r.disc_valid && r.disc_type >= kCond && r.disc_type <= kIcall) {
+    std::vector<Item> list;
+    if (e.v0 && e.off0 != r.disc_off) list.push_back({e.off0, kCond, 0});
+    if (e.typ1 != kNone && e.off1 != r.disc_off) list.push_back({e.off1, e.typ1, 1});
+    list.push_back({r.disc_off, r.disc_type, 2});
+    for (size_t a = 1; a < list.size(); a++) {
+      for (size_t b = a; b > 0 && list[b].off < list[b - 1].off; b--) std::swap(list[b], list[b - 1]);
+    }
+    Entry f;
+    f.tag = e.tag;
+    const Item* first = nullptr;
+    const Item* second = nullptr;
+    if (list[0].type == kCond) {
+      first = &list[0];
+      if (list.size() > 1) second = &list[1];
+      f.end = list.size() == 3;
+    } else {
+      second = &list[0];
+      f.end = false;
+    }
+    bool fit = true;
+    if (first) {
+      f.v0 = true;
+      if (first->kind == 0) {
+        f.off0 = e.off0;
+        f.tgt0 = e.tgt0;
+        f.ctr0 = e.ctr0;
+        f.cmp0 = e.cmp0;
+      } else if (first->kind == 1) {
+        const int64_t t = sext(e.tgt1, 20);
+        fit = !e.far1 && t >= -2048 && t <= 2047;
+        f.off0 = e.off1;
+        f.tgt0 = static_cast<int>(field(static_cast<uint64_t>(t), 0, 12));
+        f.ctr0 = e.ctr1;
+        f.cmp0 = e.cmp1;
+      } else {
+        const int64_t t = distance(r.next_pc, slot_pc(r.pc, r.disc_off));
+        fit = t >= -2048 && t <= 2047;
+        f.off0 = r.disc_off;
+        f.tgt0 = static_cast<int>(field(static_cast<uint64_t>(t), 0, 12));
+        f.ctr0 = 2;
+        f.cmp0 = r.disc_cmp;
+      }
+    }
+    if (second) {
+      if (second->kind == 0) {
+        f.typ1 = kCond;
+        f.off1 = e.off0;
+        f.tgt1 = static_cast<int>(field(static_cast<uint64_t>(sext(e.tgt0, 12)), 0, 20));
+        f.far1 = false;
+        f.cmp1 = e.cmp0;
+        f.ctr1 = e.ctr0;
+      } else if (second->kind == 1) {
+        f.typ1 = e.typ1;
+        f.off1 = e.off1;
+        f.tgt1 = e.tgt1;
+        f.far1 = e.far1;
+        f.cmp1 = e.cmp1;
+        f.ctr1 = e.ctr1;
+        f.new1 = e.new1;
+      } else {
+        f.typ1 = r.disc_type;
+        f.off1 = r.disc_off;
+        f.cmp1 = r.disc_cmp;
+        f.ctr1 = 2;
+        f.new1 = true;
+      }
+    }
+    if (fit) e = f;
+  }
+  const uint64_t built = encode(e);
+  j.btb_we = r.bhit ? (built != r.bent || e.new1) : (e.v0 || e.typ1 != kNone);
+  j.btb.set = btb_set(r.pc, key, r.hart);
+  j.btb.way = r.bway;
+  j.btb.alloc = !r.bhit;
+  j.btb.valid_ways = r.bvld;
+  j.btb.entry = built;
+  j.btb.pc = r.pc;
+  j.btb.s1_new = e.new1;
+  j.btb.s1_target = e.new1 ? r.next_pc : 0;
+
+  // Indirect rule
+  const int type1 = r.slot[1].type;
+  const bool ind_go = (type1 == kIjump || type1 == kIcall) && eo[1] == kTaken &&
+                      (r.next_pc >> 21) == (r.pc >> 21);
+  uint64_t ie = r.ient;
+  const uint64_t target = field(r.next_pc, 0, 21);
+  const int ctr = static_cast<int>(field(ie, 0, 2));
+  if (r.ihit) {
+    if (field(ie, 2, 21) == target) {
+      ie = with_field(ie, 0, 2, ctr == 3 ? 3 : ctr + 1);
+    } else if (ctr == 0) {
+      ie = with_field(ie, 2, 21, target);
+    } else {
+      ie = with_field(ie, 0, 2, ctr - 1);
+    }
+  } else if (ctr == 0) {
+    ie = (static_cast<uint64_t>(ind_tag(r.pc, key)) << 23) | (target << 2);
+  } else {
+    ie = with_field(ie, 0, 2, ctr - 1);
+  }
+  j.ind_we = ind_go && ie != r.ient;
+  j.ind.idx = ind_idx(r.pc, r.path, key, r.hart);
+  j.ind.entry = ie;
+
+  out.create = j.need_status || j.btb_we || j.ind_we;
+  return out;
+}
+
+// -----------------------------------------------------------------------------
+// Neural tables kept by the testbench
+// -----------------------------------------------------------------------------
+
+struct Tables {
+  uint32_t bst[kRows] = {};
+  Bits w2d[kRows];
+  uint16_t w1d[RS_DEPTH][kRows] = {};
+  int theta = kThetaInit;
+  int tc = 0;
+  Tables() {
+    for (auto& row : w2d) row = Bits(168);
+  }
+};
+
+struct Expected {
+  bool bst_we = false;
+  uint32_t bst_data = 0;
+  uint32_t bst_mask = 0;
+  bool w2d_we = false;
+  Bits w2d_data = Bits(168);
+  bool w1d_we[RS_DEPTH] = {};
+  uint16_t w1d_data[RS_DEPTH] = {};
+  bool theta_we = false;
+  int theta = 0;
+  int tc = 0;
+};
+
+static int weight_step(int w, bool up) {
+  if (up) return w == 63 ? 63 : w + 1;
+  return w == -64 ? -64 : w - 1;
+}
+
+// Status, weight and threshold rules applied to the tables as they stand
+static Expected commit_rule(const Job& j, const Tables& t) {
+  Expected x;
+  uint32_t row = t.bst[j.bst_row];
+  for (int s = 0; s < 3; s++) {
+    if (!j.src[s]) continue;
+    const int shift = 2 * j.off[s];
+    int st = static_cast<int>((row >> shift) & 3);
+    if (st == kUnseen) {
+      st = j.taken[s] ? kBiasedT : kBiasedNt;
+    } else if (st == kBiasedNt && j.taken[s]) {
+      st = kNonBiased;
+    } else if (st == kBiasedT && !j.taken[s]) {
+      st = kNonBiased;
+    }
+    row = (row & ~(3u << shift)) | (static_cast<uint32_t>(st) << shift);
+    x.bst_mask |= 3u << shift;
+  }
+  x.bst_we = j.need_status;
+  x.bst_data = row;
+
+  bool train[2];
+  bool wrong[2];
+  bool small[2];
+  for (int s = 0; s < 2; s++) {
+    wrong[s] = (j.sum[s] >= 0) != j.taken[s];
+    small[s] = (j.sum[s] < 0 ? -j.sum[s] : j.sum[s]) <= t.theta;
+    train[s] = j.nb[s] && (wrong[s] || small[s]);
+  }
+  const bool any = train[0] || train[1];
+
+  x.w2d_data = t.w2d[j.w2d_row];
+  for (int s = 0; s < 2; s++) {
+    if (!train[s]) continue;
+    for (int i = 0; i < kTerms2d; i++) {
+      const bool x_taken = i == 0 ? true : ((j.ghist >> (i - 1)) & 1);
+      const int lsb = 84 * s + 7 * i;
+      const int w = static_cast<int>(sext(x.w2d_data.get(lsb, 7), 7));
+      x.w2d_data.set(lsb, 7, static_cast<uint64_t>(weight_step(w, x_taken == j.taken[s])) & 0x7f);
+    }
+  }
+  x.w2d_we = any;
+
+  for (int d = 0; d < RS_DEPTH; d++) {
+    uint16_t value = t.w1d[d][j.w1d_row[d]];
+    x.w1d_we[d] = any && j.rs_valid[d];
+    for (int s = 0; s < 2; s++) {
+      if (!train[s] || !j.rs_valid[d]) continue;
+      const int w = static_cast<int>(sext((value >> (7 * s)) & 0x7f, 7));
+      const int n = weight_step(w, j.rs_out[d] == j.taken[s]);
+      value = static_cast<uint16_t>((value & ~(0x7f << (7 * s))) | ((n & 0x7f) << (7 * s)));
+    }
+    x.w1d_data[d] = value;
+  }
+
+  int theta = t.theta;
+  int tc = t.tc;
+  for (int s = 0; s < 2; s++) {
+    if (!j.nb[s]) continue;
+    if (wrong[s]) {
+      tc++;
+      if (tc >= 31) {
+        theta = theta == 255 ? 255 : theta + 1;
+        tc = 0;
+      }
+    } else if (small[s]) {
+      tc--;
+      if (tc <= -32) {
+        theta = theta == 0 ? 0 : theta - 1;
+        tc = 0;
+      }
+    }
+  }
+  x.theta_we = j.nb[0] || j.nb[1];
+  x.theta = theta;
+  x.tc = tc;
+  return x;
+}
+
+// -----------------------------------------------------------------------------
+// Testbench
+// -----------------------------------------------------------------------------
+
+struct Knobs {
+  int retire_pct = 60;
+  int grant0_pct = 60;
+  int grant1_pct = 60;
+  int btb_ready_pct = 70;
+  int ind_ready_pct = 70;
+  int blank_pct = 5;
+  int neural_pct = 70;   // retires with a resolved conditional slot
+  int disc_pct = 25;
+  int agree_pct = 0;     // resolved slots whose outcome follows the sign of the sum
+  bool sweep = false;
+};
+
+struct Counts {
+  uint64_t created = 0;
+  uint64_t committed = 0;
+  uint64_t dropped_old = 0;
+  uint64_t dropped_new = 0;
+  uint64_t btb_writes = 0;
+  uint64_t ind_writes = 0;
+  uint64_t overlap = 0;        // commit of a job whose rows the previous commit wrote a cycle before
+  uint64_t same_cycle_read = 0;  // read granted in the cycle of a commit to the same row
+  uint64_t trained = 0;
+  uint64_t theta_moves = 0;
+  uint64_t full_cycles = 0;
+  uint64_t sweep_retires = 0;
+  uint64_t resets = 0;
+};
+
+class Bench {
+ public:
+  Bench(uint64_t seed, VerilatedContext* context)
+      : rng_(seed), dut_(new Vakb_train(context)), seed_(seed) {}
+
+  int run();
+
+ private:
+  uint64_t rnd(uint64_t n) { return n ? rng_() % n : 0; }
+  bool pct(int p) { return static_cast<int>(rnd(100)) < p; }
+
+  void fail(const char* what, const std::string& detail = "") {
+    if (errors_ < 20) {
+      printf("ERROR cycle %llu phase %s: %s %s\n", static_cast<unsigned long long>(cycle_),
+             phase_.c_str(), what, detail.c_str());
+    }
+    errors_++;
+  }
+
+  void reset(int cycles);
+  void step(const Knobs& k);
+  Retire make_retire(const Knobs& k);
+  void drive_retire(const Retire* r);
+  void drive_reads();
+  void check_cycle(const Knobs& k, bool retire_live, const Retire& r);
+  void phase(const char* name, const Knobs& k, int cycles);
+  bool drain(int limit);
+  int held() const { return static_cast<int>(jobs_.size()); }
+  void fill_tables();
+
+  std::mt19937_64 rng_;
+  std::unique_ptr<Vakb_train> dut_;
+  uint64_t seed_;
+  uint64_t cycle_ = 0;
+  uint64_t errors_ = 0;
+  std::string phase_ = "reset";
+  Settings set_;
+  Tables tab_;
+  Counts cnt_;
+
+  // Model state
+  std::deque<Job> jobs_;  // held jobs in creation order
+  std::deque<Created> retired_;
+  uint64_t serial_ = 0;
+  int64_t latency_ = -1;
+
+  // Read data for the next cycle
+  bool rd0_next_ = false;
+  bool rd1_next_ = false;
+  uint32_t bst_next_ = 0;
+  Bits w2d_next_ = Bits(168);
+  Bits w1d_next_ = Bits(RS_DEPTH * 14);
+
+  // Rows written by the last commit, for the coverage of forwarding
+  uint64_t last_commit_cycle_ = 0;
+  int last_bst_row_ = -1;
+  int last_w2d_row_ = -1;
+
+  // Small pools so that jobs meet on rows
+  std::vector<uint64_t> pcs_;
+  std::vector<int> rows_;
+  int failed_phases_ = 0;
+  int passed_phases_ = 0;
+};
+
+void Bench::fill_tables() {
+  for (int r = 0; r < kRows; r++) {
+    tab_.bst[r] = static_cast<uint32_t>(rng_());
+    for (int b = 0; b < 168; b += 7) {
+      const int pick = static_cast<int>(rnd(8));
+      const int w = pick == 0 ? 63 : (pick == 1 ? -64 : static_cast<int>(rnd(128)) - 64);
+      tab_.w2d[r].set(b, 7, static_cast<uint64_t>(w) & 0x7f);
+    }
+    for (int d = 0; d < RS_DEPTH; d++) {
+      uint16_t v = 0;
+      for (int s = 0; s < 2; s++) {
+        const int pick = static_cast<int>(rnd(8));
+        const int w = pick == 0 ? 63 : (pick == 1 ? -64 : static_cast<int>(rnd(128)) - 64);
+        v = static_cast<uint16_t>(v | ((w & 0x7f) << (7 * s)));
+      }
+      tab_.w1d[d][r] = v;
+    }
+  }
+}
+
+Retire Bench::make_retire(const Knobs& k) {
+  Retire r;
+  r.hart = static_cast<int>(rnd(2));
+  r.blank = pct(k.blank_pct);
+  r.pc = (pcs_[rnd(pcs_.size())] & ~0xFULL) | rnd(16);
+  const uint32_t key = set_.key[r.hart];
+
+  // Recorded BTB entry, kept to the BTB's own invariants
+  r.bhit = pct(75);
+  r.bway = static_cast<int>(rnd(4));
+  r.bvld = static_cast<int>(rnd(16));
+  Entry e;
+  e.tag = pct(80) ? btb_tag(r.pc, key) : static_cast<int>(rnd(4096));
+  e.v0 = pct(60);
+  static const int types[] = {kNone, kCond, kCond, kJump, kCall, kRet, kIjump, kIcall, kIjump};
+  e.typ1 = types[rnd(9)];
+  if (e.v0 && e.typ1 != kNone) {
+    e.off0 = static_cast<int>(rnd(15));
+    e.off1 = e.off0 + 1 + static_cast<int>(rnd(15 - e.off0));
+  } else {
+    e.off0 = static_cast<int>(rnd(16));
+    e.off1 = static_cast<int>(rnd(16));
+  }
+  if (e.v0) {
+    e.tgt0 = static_cast<int>(rnd(4096));
+    e.ctr0 = static_cast<int>(rnd(4));
+    e.cmp0 = pct(50);
+  } else {
+    e.off0 = 0;
+  }
+  if (e.typ1 != kNone) {
+    e.far1 = pct(20);
+    e.tgt1 = pct(50) ? static_cast<int>(field(static_cast<uint64_t>(static_cast<int>(rnd(4096)) - 2048), 0, 20))
+                     : static_cast<int>(rnd(1 << 20));
+    e.ctr1 = static_cast<int>(rnd(4));
+    e.cmp1 = pct(50);
+    e.end = pct(40);
+  } else {
+    e.off1 = 0;
+  }
+  r.bent = r.bhit ? encode(e) : rng_();
+
+  // Slots as the prediction recorded them
+  for (int s = 0; s < 2; s++) {
+    SlotRec& slot = r.slot[s];
+    slot.valid = r.bhit && (s == 0 ? e.v0 : e.typ1 != kNone);
+    slot.type = slot.valid ? (s == 0 ? kCond : e.typ1) : static_cast<int>(rnd(8));
+    slot.off = slot.valid ? (s == 0 ? e.off0 : e.off1) : static_cast<int>(rnd(16));
+    slot.reach = pct(80);
+    slot.taken = pct(50);
+    slot.cmp = pct(50);
+    slot.stat = pct(50) ? kNonBiased : static_cast<int>(rnd(4));
+    slot.src = static_cast<int>(rnd(4));
+    const int spread = static_cast<int>(rnd(100));
+    slot.sum = spread < 5    ? static_cast<int>(rnd(3)) - 1
+               : spread < 65 ? static_cast<int>(rnd(601)) - 300
+                             : static_cast<int>(rnd(8192)) - 4096;
+    slot.lhit = pct(40);
+    slot.ldir = pct(50);
+    slot.lid = static_cast<int>(rnd(64));
+  }
+  for (int s = 0; s < 2; s++) {
+    const int roll = static_cast<int>(rnd(100));
+    if (roll < 100 - k.neural_pct) {
+      r.outcome[s] = roll < 10 ? kNotBranch : kUnreached;
+    } else {
+      r.outcome[s] = pct(50) ? kTaken : kNotTaken;
+      if (pct(k.agree_pct)) r.outcome[s] = r.slot[s].sum >= 0 ? kTaken : kNotTaken;
+    }
+  }
+
+  // Next PC: the stored target, a near one, or one far away
+  const int pick = static_cast<int>(rnd(10));
+  if (pick < 3 && e.typ1 != kNone) {
+    r.next_pc = (slot_pc(r.pc, e.off1) + static_cast<uint64_t>(sext(e.tgt1, 20))) & kPcMask;
+  } else if (pick < 8) {
+    r.next_pc = (r.pc + static_cast<uint64_t>(static_cast<int>(rnd(8192)) - 4096)) & kPcMask;
+  } else {
+    r.next_pc = rng_() & kPcMask;
+  }
+
+  // Discovered branch
+  r.disc_valid = pct(k.disc_pct);
+  static const int disc_types[] = {kCond, kCond, kJump, kCall, kIjump, kIcall, kRet, kNone};
+  r.disc_type = disc_types[rnd(8)];
+  r.disc_off = static_cast<int>(rnd(16));
+  r.disc_cmp = pct(50);
+  r.disc_taken = pct(90);
+
+  // Indirect entry as read
+  r.ihit = pct(50);
+  r.ient = rng_() & ((1ULL << 34) - 1);
+  if (pct(40)) r.ient = with_field(r.ient, 2, 21, field(r.next_pc, 0, 21));
+  if (pct(30)) r.ient = with_field(r.ient, 0, 2, 0);
+
+  // Replica
+  for (int d = 0; d < RS_DEPTH; d++) {
+    r.w1d_row[d] = rows_[rnd(rows_.size())];
+    r.rs_valid[d] = pct(70);
+    r.rs_out[d] = pct(50);
+  }
+  r.ghist = static_cast<int>(rnd(2048));
+  r.path = static_cast<uint32_t>(rng_());
+  r.loop_cnt[0] = static_cast<int>(rnd(1024));
+  r.loop_cnt[1] = static_cast<int>(rnd(1024));
+  return r;
+}
+
+void Bench::drive_retire(const Retire* r) {
+  Bits entry(336);
+  for (auto& w : entry.word) w = static_cast<uint32_t>(rng_());
+  if (!r) {
+    dut_->ftq_rt_valid = 0;
+    put(dut_->ftq_rt_entry, entry);
+    return;
+  }
+  entry.set(kCeBlank, 1, r->blank);
+  entry.set(kCePc, 47, r->pc);
+  entry.set(kCeNext, 47, r->next_pc);
+  entry.set(kCeBhit, 1, r->bhit);
+  entry.set(kCeBway, 2, r->bway);
+  entry.set(kCeBvld, 4, r->bvld);
+  entry.set(kCeBent, 64, r->bent);
+  entry.set(kCeIhit, 1, r->ihit);
+  entry.set(kCeIent, 34, r->ient);
+  for (int s = 0; s < 2; s++) {
+    const int base = kCeSlot + s * kCsW;
+    const SlotRec& slot = r->slot[s];
+    entry.set(base + kCsValid, 1, slot.valid);
+    entry.set(base + kCsReach, 1, slot.reach);
+    entry.set(base + kCsTaken, 1, slot.taken);
+    entry.set(base + kCsCmp, 1, slot.cmp);
+    entry.set(base + kCsOff, 4, slot.off);
+    entry.set(base + kCsType, 3, slot.type);
+    entry.set(base + kCsStat, 2, slot.stat);
+    entry.set(base + kCsSrc, 2, slot.src);
+    entry.set(base + kCsSum, 13, static_cast<uint64_t>(slot.sum) & 0x1fff);
+    entry.set(base + kCsLhit, 1, slot.lhit);
+    entry.set(base + kCsLdir, 1, slot.ldir);
+    entry.set(base + kCsLid, 6, slot.lid);
+  }
+  dut_->ftq_rt_valid = 1;
+  dut_->ftq_rt_hart = r->hart;
+  dut_->ftq_rt_outcome = static_cast<uint8_t>(r->outcome[0] | (r->outcome[1] << 2));
+  put(dut_->ftq_rt_entry, entry);
+  dut_->ftq_rt_next_pc = r->next_pc;
+  dut_->ftq_rt_disc_valid = r->disc_valid;
+  dut_->ftq_rt_disc_off = static_cast<uint8_t>(r->disc_off);
+  dut_->ftq_rt_disc_type = static_cast<uint8_t>(r->disc_type);
+  dut_->ftq_rt_disc_cmp = r->disc_cmp;
+  dut_->ftq_rt_disc_taken = r->disc_taken;
+  Bits rows(RS_DEPTH * 8);
+  Bits valid(RS_DEPTH);
+  Bits out(RS_DEPTH);
+  for (int d = 0; d < RS_DEPTH; d++) {
+    rows.set(8 * d, 8, r->w1d_row[d]);
+    valid.set(d, 1, r->rs_valid[d]);
+    out.set(d, 1, r->rs_out[d]);
+  }
+  put(dut_->hist_w1d_row_rt, rows);
+  put(dut_->hist_rs_valid_rt, valid);
+  put(dut_->hist_rs_out_rt, out);
+  dut_->hist_ghist_rt = static_cast<uint16_t>(r->ghist);
+  dut_->hist_path_rt = r->path;
+  dut_->hist_loop_cnt_rt = static_cast<uint32_t>(r->loop_cnt[0] | (r->loop_cnt[1] << 10));
+}
+
+// Read data of last cycle's grants, or another reader's data
+void Bench::drive_reads() {
+  Bits junk0(168);
+  for (auto& w : junk0.word) w = static_cast<uint32_t>(rng_());
+  Bits junk1(RS_DEPTH * 14);
+  for (auto& w : junk1.word) w = static_cast<uint32_t>(rng_());
+  dut_->bfn_bst_rdata_tr = rd0_next_ ? bst_next_ : static_cast<uint32_t>(rng_());
+  put(dut_->bfn_w2d_rdata_tr, rd0_next_ ? w2d_next_ : junk0);
+  put(dut_->bfn_w1d_rdata_tr, rd1_next_ ? w1d_next_ : junk1);
+  dut_->bfn_theta = static_cast<uint8_t>(tab_.theta);
+  dut_->bfn_tc = static_cast<uint8_t>(tab_.tc & 0x3f);
+}
+
+void Bench::reset(int cycles) {
+  dut_->rst_n = 0;
+  dut_->clk = 0;
+  drive_retire(nullptr);
+  dut_->bfn_rd0_grant = 0;
+  dut_->bfn_rd1_grant = 0;
+  dut_->btb_wr_ready = 0;
+  dut_->ind_wr_ready = 0;
+  dut_->ctl_sweep = 0;
+  for (int i = 0; i < cycles; i++) {
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+    cycle_++;
+  }
+  dut_->rst_n = 1;
+  dut_->eval();
+  jobs_.clear();
+  retired_.clear();
+  latency_ = -1;
+  rd0_next_ = rd1_next_ = false;
+  tab_.theta = kThetaInit;
+  tab_.tc = 0;
+  cnt_.resets++;
+}
+
+void Bench::step(const Knobs& k) {
+  // Inputs that do not depend on the outputs
+  Retire r;
+  const bool retire = pct(k.retire_pct);
+  if (retire) {
+    r = make_retire(k);
+    drive_retire(&r);
+  } else {
+    drive_retire(nullptr);
+  }
+  dut_->ctl_level = static_cast<uint8_t>(set_.level);
+  dut_->ctl_key0 = set_.key[0];
+  dut_->ctl_key1 = set_.key[1];
+  dut_->ctl_sweep = k.sweep;
+  drive_reads();
+  dut_->bfn_rd0_grant = 0;
+  dut_->bfn_rd1_grant = 0;
+  dut_->btb_wr_ready = !k.sweep && pct(k.btb_ready_pct);
+  dut_->ind_wr_ready = pct(k.ind_ready_pct);
+  dut_->eval();
+
+  // Grants answer this cycle's requests
+  const bool grant0 = dut_->trn_bfn_rd0_valid && !k.sweep && pct(k.grant0_pct);
+  const bool grant1 = dut_->trn_bfn_rd1_valid && !k.sweep && pct(k.grant1_pct);
+  dut_->bfn_rd0_grant = grant0;
+  dut_->bfn_rd1_grant = grant1;
+  dut_->eval();
+
+  check_cycle(k, retire, r);
+
+  // Writes land at the edge, and a read of the same row returns the new data
+  if (dut_->trn_bfn_bst_we) {
+    const uint32_t mask = dut_->trn_bfn_bst_wmask;
+    uint32_t& row = tab_.bst[dut_->trn_bfn_bst_wrow];
+    row = (row & ~mask) | (dut_->trn_bfn_bst_wdata & mask);
+  }
+  if (dut_->trn_bfn_w2d_we) tab_.w2d[dut_->trn_bfn_w2d_wrow] = take(dut_->trn_bfn_w2d_wdata, 168);
+  const Bits w1d_we = take(dut_->trn_bfn_w1d_we, RS_DEPTH);
+  const Bits w1d_wrow = take(dut_->trn_bfn_w1d_wrow, RS_DEPTH * 8);
+  const Bits w1d_wdata = take(dut_->trn_bfn_w1d_wdata, RS_DEPTH * 14);
+  for (int d = 0; d < RS_DEPTH; d++) {
+    if (w1d_we.get(d, 1)) {
+      tab_.w1d[d][w1d_wrow.get(8 * d, 8)] = static_cast<uint16_t>(w1d_wdata.get(14 * d, 14));
+    }
+  }
+  if (dut_->trn_bfn_theta_we) {
+    tab_.theta = dut_->trn_bfn_theta;
+    tab_.tc = static_cast<int>(sext(dut_->trn_bfn_tc, 6));
+  }
+
+  rd0_next_ = grant0;
+  rd1_next_ = grant1;
+  if (grant0) {
+    bst_next_ = tab_.bst[dut_->trn_bfn_bst_row];
+    w2d_next_ = tab_.w2d[dut_->trn_bfn_w2d_row];
+    if (dut_->trn_bfn_bst_we && dut_->trn_bfn_bst_wrow == dut_->trn_bfn_bst_row) cnt_.same_cycle_read++;
+  }
+  if (grant1) {
+    const Bits rows = take(dut_->trn_bfn_w1d_row, RS_DEPTH * 8);
+    for (int d = 0; d < RS_DEPTH; d++) {
+      w1d_next_.set(14 * d, 14, tab_.w1d[d][rows.get(8 * d, 8)]);
+    }
+  }
+
+  dut_->clk = 1;
+  dut_->eval();
+  dut_->clk = 0;
+  dut_->eval();
+  cycle_++;
+}
+
+void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
+  const int held_start = held();
+  const bool commit = dut_->rootp->akb_train__DOT__trn_commit_valid;
+  char text[256];
+
+  // Level and empty
+  if (dut_->trn_level_high != (held_start >= kLevelHigh)) {
+    snprintf(text, sizeof text, "held %d level_high %d", held_start, dut_->trn_level_high);
+    fail("trn_level_high", text);
+  }
+  bool outstanding = false;
+  for (const auto& c : retired_) outstanding |= c.create;
+  if (dut_->trn_empty && (held_start != 0 || outstanding)) fail("trn_empty high with work held");
+  if (held_start == kJobs) cnt_.full_cycles++;
+
+  // Requested rows belong to a held uncommitted job
+  if (dut_->trn_bfn_rd0_valid) {
+    bool found = false;
+    for (const auto& j : jobs_) {
+      found |= !j.committed && j.need_status && j.bst_row == dut_->trn_bfn_bst_row &&
+               j.w2d_row == dut_->trn_bfn_w2d_row;
+    }
+    if (!found) fail("status read of rows no uncommitted job needs");
+  }
+  if (dut_->trn_bfn_rd1_valid) {
+    const Bits rows = take(dut_->trn_bfn_w1d_row, RS_DEPTH * 8);
+    bool found = false;
+    for (const auto& j : jobs_) {
+      if (j.committed || !j.need_1d) continue;
+      bool same = true;
+      for (int d = 0; d < RS_DEPTH; d++) same &= rows.get(8 * d, 8) == uint64_t(j.w1d_row[d]);
+      found |= same;
+    }
+    if (!found) fail("1D read of rows no uncommitted job needs");
+  }
+
+  // Commit of the oldest uncommitted job, all of its writes in this cycle
+  const Bits w1d_we = take(dut_->trn_bfn_w1d_we, RS_DEPTH);
+  const bool any_w1d = w1d_we != Bits(RS_DEPTH);
+  Job* oldest = nullptr;
+  for (auto& j : jobs_) {
+    if (!j.committed) {
+      oldest = &j;
+      break;
+    }
+  }
+  if (commit) {
+    if (!oldest) {
+      fail("commit with no uncommitted job");
+    } else {
+      Job& j = *oldest;
+      const Expected x = commit_rule(j, tab_);
+      if (dut_->trn_bfn_bst_we != x.bst_we) fail("status write enable");
+      if (x.bst_we) {
+        if (dut_->trn_bfn_bst_wrow != j.bst_row) fail("status row");
+        if (dut_->trn_bfn_bst_wmask != x.bst_mask) fail("status mask");
+        if ((dut_->trn_bfn_bst_wdata & x.bst_mask) != (x.bst_data & x.bst_mask)) {
+          snprintf(text, sizeof text, "job %llu row %d got %08x want %08x mask %08x",
+                   static_cast<unsigned long long>(j.serial), j.bst_row, dut_->trn_bfn_bst_wdata,
+                   x.bst_data, x.bst_mask);
+          fail("status data", text);
+        }
+      }
+      if (dut_->trn_bfn_w2d_we != x.w2d_we) fail("2D write enable");
+      if (x.w2d_we) {
+        cnt_.trained++;
+        if (dut_->trn_bfn_w2d_wrow != j.w2d_row) fail("2D row");
+        const Bits got = take(dut_->trn_bfn_w2d_wdata, 168);
+        if (got != x.w2d_data) {
+          fail("2D data", "job " + std::to_string(j.serial) + " got " + got.hex() + " want " +
+                              x.w2d_data.hex());
+        }
+      }
+      const Bits wrow = take(dut_->trn_bfn_w1d_wrow, RS_DEPTH * 8);
+      const Bits wdata = take(dut_->trn_bfn_w1d_wdata, RS_DEPTH * 14);
+      for (int d = 0; d < RS_DEPTH; d++) {
+        if (static_cast<bool>(w1d_we.get(d, 1)) != x.w1d_we[d]) {
+          fail("1D write enable", "depth " + std::to_string(d + 1));
+          continue;
+        }
+        if (!x.w1d_we[d]) continue;
+        if (wrow.get(8 * d, 8) != uint64_t(j.w1d_row[d])) fail("1D row", std::to_string(d + 1));
+        if (wdata.get(14 * d, 14) != x.w1d_data[d]) {
+          snprintf(text, sizeof text, "job %llu depth %d got %04llx want %04x",
+                   static_cast<unsigned long long>(j.serial), d + 1,
+                   static_cast<unsigned long long>(wdata.get(14 * d, 14)), x.w1d_data[d]);
+          fail("1D data", text);
+        }
+      }
+      if (dut_->trn_bfn_theta_we != x.theta_we) fail("threshold write enable");
+      if (x.theta_we) {
+        if (dut_->trn_bfn_theta != x.theta || sext(dut_->trn_bfn_tc, 6) != x.tc) {
+          snprintf(text, sizeof text, "got %d/%d want %d/%d from %d/%d", dut_->trn_bfn_theta,
+                   static_cast<int>(sext(dut_->trn_bfn_tc, 6)), x.theta, x.tc, tab_.theta, tab_.tc);
+          fail("threshold", text);
+        }
+        if (x.theta != tab_.theta) cnt_.theta_moves++;
+      }
+
+      // Loop updates
+      const bool loop_any = j.loop_slot[0] || j.loop_slot[1];
+      if (dut_->trn_loop_valid != loop_any) fail("loop valid");
+      if (dut_->trn_loop_slot_valid != ((j.loop_slot[1] << 1) | j.loop_slot[0])) fail("loop slots");
+      if (loop_any && dut_->trn_loop_hart != j.hart) fail("loop hart");
+      const Bits loop_pc = take(dut_->trn_loop_pc, 94);
+      for (int s = 0; s < 2; s++) {
+        if (!j.loop_slot[s]) continue;
+        const bool alloc = (j.sum[s] >= 0) != j.taken[s];
+        if (loop_pc.get(47 * s, 47) != slot_pc(j.pc, j.off[s])) fail("loop slot PC");
+        if (((dut_->trn_loop_taken >> s) & 1) != j.taken[s]) fail("loop taken");
+        if (((dut_->trn_loop_hit >> s) & 1) != j.loop_hit[s]) fail("loop hit");
+        if (static_cast<int>(field(dut_->trn_loop_id, 6 * s, 6)) != j.loop_id[s]) fail("loop id");
+        if (static_cast<int>(field(dut_->trn_loop_cnt, 10 * s, 10)) != j.loop_cnt[s]) fail("loop count");
+        if (((dut_->trn_loop_alloc >> s) & 1) != alloc) fail("loop allocation");
+      }
+
+      if (x.bst_we && last_commit_cycle_ + 1 == cycle_ &&
+          (j.bst_row == last_bst_row_ || j.w2d_row == last_w2d_row_)) {
+        cnt_.overlap++;
+      }
+      last_commit_cycle_ = cycle_;
+      last_bst_row_ = x.bst_we ? j.bst_row : -1;
+      last_w2d_row_ = x.w2d_we ? j.w2d_row : -1;
+
+      j.committed = true;
+      j.commit_cycle = cycle_;
+      cnt_.committed++;
+    }
+  } else if (dut_->trn_bfn_bst_we || dut_->trn_bfn_w2d_we || any_w1d || dut_->trn_bfn_theta_we ||
+             dut_->trn_loop_valid) {
+    fail("table write outside a commit");
+  }
+
+  // BTB and indirect writes, each kind in job order after the commit
+  Job* btb_next = nullptr;
+  Job* ind_next = nullptr;
+  for (auto& j : jobs_) {
+    if (!btb_next && j.btb_we && !j.btb_done) btb_next = &j;
+    if (!ind_next && j.ind_we && !j.ind_done) ind_next = &j;
+  }
+  if (dut_->trn_btb_valid) {
+    if (!btb_next || !btb_next->committed) {
+      fail("BTB write of no committed job");
+    } else {
+      const BtbWrite& w = btb_next->btb;
+      const bool same = dut_->trn_btb_set == w.set && dut_->trn_btb_alloc == w.alloc &&
+                        (w.alloc ? dut_->trn_btb_valid_ways == w.valid_ways
+                                 : dut_->trn_btb_way == w.way) &&
+                        dut_->trn_btb_entry == w.entry && dut_->trn_btb_pc == w.pc &&
+                        dut_->trn_btb_s1_new == w.s1_new &&
+                        (!w.s1_new || dut_->trn_btb_s1_target == w.s1_target);
+      if (!same) {
+        snprintf(text, sizeof text, "job %llu entry got %016llx want %016llx new %d/%d",
+                 static_cast<unsigned long long>(btb_next->serial),
+                 static_cast<unsigned long long>(dut_->trn_btb_entry),
+                 static_cast<unsigned long long>(w.entry), dut_->trn_btb_s1_new, w.s1_new);
+        fail("BTB write", text);
+      }
+      if (dut_->btb_wr_ready) {
+        btb_next->btb_done = true;
+        cnt_.btb_writes++;
+      }
+    }
+  }
+  if (dut_->trn_ind_valid) {
+    if (!ind_next || !ind_next->committed) {
+      fail("indirect write of no committed job");
+    } else {
+      if (dut_->trn_ind_idx != ind_next->ind.idx || dut_->trn_ind_entry != ind_next->ind.entry) {
+        snprintf(text, sizeof text, "job %llu got %03x/%09llx want %03x/%09llx",
+                 static_cast<unsigned long long>(ind_next->serial), dut_->trn_ind_idx,
+                 static_cast<unsigned long long>(dut_->trn_ind_entry), ind_next->ind.idx,
+                 static_cast<unsigned long long>(ind_next->ind.entry));
+        fail("indirect write", text);
+      }
+      if (dut_->ind_wr_ready) {
+        ind_next->ind_done = true;
+        cnt_.ind_writes++;
+      }
+    }
+  }
+
+  // Creation, matched to its retire at a fixed latency
+  const bool created = (dut_->trn_events >> kEvJobCreated) & 1;
+  const bool dropped = (dut_->trn_events >> kEvJobDropped) & 1;
+  if (dropped != static_cast<bool>(dut_->trn_drop)) fail("drop event differs from trn_drop");
+  if (dut_->trn_events & ~((1u << kEvJobCreated) | (1u << kEvJobDropped))) fail("stray event");
+  if (latency_ > 0) {
+    while (!retired_.empty() && retired_.front().cycle + latency_ < cycle_) {
+      if (retired_.front().create) fail("job expected from a retire was not created");
+      retired_.pop_front();
+    }
+  }
+  Job fresh;
+  bool have_fresh = false;
+  if (created) {
+    while (!retired_.empty() && !retired_.front().create &&
+           (latency_ < 0 || retired_.front().cycle + latency_ < cycle_)) {
+      retired_.pop_front();
+    }
+    if (retired_.empty() || !retired_.front().create) {
+      fail("job created without a retire that makes one");
+    } else {
+      const int64_t lat = static_cast<int64_t>(cycle_ - retired_.front().cycle);
+      if (latency_ < 0) latency_ = lat;
+      if (lat != latency_) fail("creation latency changed", std::to_string(lat));
+      fresh = retired_.front().job;
+      have_fresh = true;
+      retired_.pop_front();
+      cnt_.created++;
+    }
+  } else if (latency_ > 0 && !retired_.empty() && retired_.front().create &&
+             retired_.front().cycle + latency_ == cycle_) {
+    fail("job not created");
+    retired_.pop_front();
+  }
+
+  // Drop rule: full at the start of the cycle, commit first
+  const bool expect_drop = have_fresh && held_start == kJobs;
+  if (static_cast<bool>(dut_->trn_drop) != expect_drop) {
+    snprintf(text, sizeof text, "held %d created %d drop %d", held_start, created, dut_->trn_drop);
+    fail("drop", text);
+  }
+  if (have_fresh) {
+    if (expect_drop) {
+      auto victim = jobs_.end();
+      for (auto it = jobs_.begin(); it != jobs_.end(); ++it) {
+        if (!it->committed) {
+          victim = it;
+          break;
+        }
+      }
+      if (victim != jobs_.end()) {
+        jobs_.erase(victim);
+        jobs_.push_back(fresh);
+        cnt_.dropped_old++;
+      } else {
+        cnt_.dropped_new++;
+      }
+    } else {
+      jobs_.push_back(fresh);
+    }
+  }
+
+  // Jobs leave once committed and written
+  for (auto it = jobs_.begin(); it != jobs_.end();) {
+    const bool done = it->committed && (!it->btb_we || it->btb_done) && (!it->ind_we || it->ind_done);
+    it = done ? jobs_.erase(it) : it + 1;
+  }
+
+  // This cycle's retire
+  if (retire_live && !r.blank) {
+    if (k.sweep) {
+      cnt_.sweep_retires++;
+    } else {
+      retired_.push_back(build_job(r, set_, ++serial_, cycle_));
+    }
+  }
+}
+
+void Bench::phase(const char* name, const Knobs& k, int cycles) {
+  phase_ = name;
+  const uint64_t before = errors_;
+  for (int i = 0; i < cycles && errors_ < 20; i++) step(k);
+  const bool ok = errors_ == before;
+  printf("  phase %-14s %s  created %llu committed %llu dropped %llu/%llu btb %llu ind %llu\n", name,
+         ok ? "ok  " : "FAIL", static_cast<unsigned long long>(cnt_.created),
+         static_cast<unsigned long long>(cnt_.committed),
+         static_cast<unsigned long long>(cnt_.dropped_old),
+         static_cast<unsigned long long>(cnt_.dropped_new),
+         static_cast<unsigned long long>(cnt_.btb_writes),
+         static_cast<unsigned long long>(cnt_.ind_writes));
+  ok ? passed_phases_++ : failed_phases_++;
+}
+
+// Cycle watchdog: the buffer must empty with every port free
+bool Bench::drain(int limit) {
+  Knobs k;
+  k.retire_pct = 0;
+  k.grant0_pct = k.grant1_pct = 100;
+  k.btb_ready_pct = k.ind_ready_pct = 100;
+  phase_ = "drain";
+  for (int i = 0; i < limit; i++) {
+    step(k);
+    bool outstanding = false;
+    for (const auto& c : retired_) outstanding |= c.create;
+    if (jobs_.empty() && !outstanding && dut_->trn_empty) return true;
+  }
+  fail("watchdog: buffer did not empty");
+  return false;
+}
+
+int Bench::run() {
+  // Pools small enough that jobs share rows
+  for (int i = 0; i < 6; i++) pcs_.push_back(rng_() & kPcMask);
+  for (int i = 0; i < 5; i++) rows_.push_back(static_cast<int>(rnd(kRows)));
+  fill_tables();
+  reset(4);
+
+  // Each round starts from a threshold near one of its limits
+  struct Round {
+    int level;
+    int theta;
+    int tc;
+    int agree;
+  } rounds[] = {{kLoop, kThetaInit, 0, 0}, {kNeural, 254, 29, 0}, {kLoop, 200, -30, 90},
+                {kNeural, 0, -31, 95}, {kBase, kThetaInit, 0, 0}};
+  for (const auto& round : rounds) {
+    // Settings change only with the buffer empty
+    set_.level = round.level;
+    set_.key[0] = pct(50) ? 0 : static_cast<uint32_t>(rng_());
+    set_.key[1] = pct(50) ? 0 : static_cast<uint32_t>(rng_());
+    tab_.theta = round.theta;
+    tab_.tc = round.tc;
+
+    Knobs normal;
+    normal.agree_pct = round.agree;
+    phase("random", normal, 3000);
+
+    Knobs starve = normal;
+    starve.retire_pct = 100;
+    starve.neural_pct = 95;
+    starve.grant0_pct = 0;
+    starve.grant1_pct = 0;
+    phase("starved-reads", starve, 400);
+
+    Knobs post = normal;
+    post.retire_pct = 100;
+    post.disc_pct = 90;
+    post.grant0_pct = post.grant1_pct = 100;
+    post.btb_ready_pct = 0;
+    post.ind_ready_pct = 0;
+    phase("starved-writes", post, 300);
+
+    Knobs sparse = normal;
+    sparse.grant0_pct = 15;
+    sparse.grant1_pct = 15;
+    sparse.retire_pct = 40;
+    phase("sparse-reads", sparse, 1500);
+
+    // One retire per cycle with free ports must never drop
+    Knobs full = normal;
+    full.retire_pct = 100;
+    full.grant0_pct = full.grant1_pct = 100;
+    full.btb_ready_pct = full.ind_ready_pct = 100;
+    drain(2000);
+    const uint64_t drops = cnt_.dropped_old + cnt_.dropped_new;
+    phase("full-rate", full, 1000);
+    if (cnt_.dropped_old + cnt_.dropped_new != drops) {
+      fail("drop at full rate with free ports");
+      failed_phases_++;
+    }
+    drain(2000);
+
+    Knobs sweep = normal;
+    sweep.sweep = true;
+    sweep.retire_pct = 80;
+    phase("sweep", sweep, 200);
+    drain(2000);
+  }
+
+  // Reset in mid-traffic, then a retire in the first cycle after it
+  {
+    Knobs busy;
+    busy.retire_pct = 100;
+    busy.grant0_pct = busy.grant1_pct = 30;
+    phase("before-reset", busy, 300);
+    reset(3);
+    phase_ = "after-reset";
+    if (!dut_->trn_empty) fail("not empty after reset");
+    Knobs first;
+    first.retire_pct = 100;
+    first.blank_pct = 0;
+    first.neural_pct = 100;
+    phase("after-reset", first, 1);
+    phase("after-reset2", busy, 500);
+  }
+  drain(4000);
+
+  printf("  created %llu committed %llu dropped %llu oldest, %llu new, btb %llu ind %llu\n",
+         static_cast<unsigned long long>(cnt_.created),
+         static_cast<unsigned long long>(cnt_.committed),
+         static_cast<unsigned long long>(cnt_.dropped_old),
+         static_cast<unsigned long long>(cnt_.dropped_new),
+         static_cast<unsigned long long>(cnt_.btb_writes),
+         static_cast<unsigned long long>(cnt_.ind_writes));
+  printf("  trained %llu, threshold moves %llu, back-to-back commits on one row %llu, "
+         "reads beside a commit of their row %llu, full cycles %llu, retires in the sweep %llu\n",
+         static_cast<unsigned long long>(cnt_.trained),
+         static_cast<unsigned long long>(cnt_.theta_moves),
+         static_cast<unsigned long long>(cnt_.overlap),
+         static_cast<unsigned long long>(cnt_.same_cycle_read),
+         static_cast<unsigned long long>(cnt_.full_cycles),
+         static_cast<unsigned long long>(cnt_.sweep_retires));
+
+  // The stimulus must have reached the cases it is for
+  struct Goal {
+    const char* name;
+    uint64_t value;
+  } goals[] = {{"drops of the oldest uncommitted job", cnt_.dropped_old},
+               {"drops of the new job", cnt_.dropped_new},
+               {"back-to-back commits on one row", cnt_.overlap},
+               {"reads beside a commit of their row", cnt_.same_cycle_read},
+               {"threshold moves", cnt_.theta_moves},
+               {"indirect writes", cnt_.ind_writes},
+               {"retires in the sweep", cnt_.sweep_retires}};
+  for (const auto& g : goals) {
+    if (g.value == 0) {
+      printf("  stimulus never reached: %s\n", g.name);
+      failed_phases_++;
+    }
+  }
+  if (errors_) printf("  %llu errors\n", static_cast<unsigned long long>(errors_));
+  if (errors_ && failed_phases_ == 0) failed_phases_ = 1;
+  printf("tb_train seed %llu: %d passed, %d failed\n", static_cast<unsigned long long>(seed_),
+         passed_phases_, failed_phases_);
+  return failed_phases_ ? 1 : 0;
+}
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  uint64_t seed = 1;
+  const char* arg = context->commandArgsPlusMatch("seed=");
+  if (arg && *arg) seed = strtoull(arg + 6, nullptr, 10);
+  Bench bench(seed, context.get());
+  const int status = bench.run();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
+  return status;
+}
