@@ -48,45 +48,45 @@ module akb_train_buffer #(
   localparam [CNT_W-1:0] CNT_FULL = JOBS[CNT_W-1:0];
   localparam [CNT_W-1:0] CNT_HIGH = AKB_TRAIN_SLOT_LEVEL[CNT_W-1:0];
 
-  integer                slot;
+  integer                     slot;
 
   // ===========================================================================
   // Storage
   // ===========================================================================
-  reg     [AKB_TJ_W-1:0] trn_job_q                                  [0:JOBS-1];
-  reg     [    JOBS-1:0] trn_used_q;
-  reg     [    JOBS-1:0] trn_btb_pend_q;
-  reg     [    JOBS-1:0] trn_ind_pend_q;
+  wire    [JOBS*AKB_TJ_W-1:0] trn_job_flat;
+  reg     [         JOBS-1:0] trn_used_q;
+  reg     [         JOBS-1:0] trn_btb_pend_q;
+  reg     [         JOBS-1:0] trn_ind_pend_q;
 
   // Uncommitted jobs in creation order
-  reg     [   IDX_W-1:0] trn_pend_q                                 [0:JOBS-1];
-  reg     [   IDX_W-1:0] trn_pend_rd_q;
-  reg     [   IDX_W-1:0] trn_pend_wr_q;
-  reg     [   CNT_W-1:0] trn_pend_cnt_q;
+  reg     [        IDX_W-1:0] trn_pend_q                                 [0:JOBS-1];
+  reg     [        IDX_W-1:0] trn_pend_rd_q;
+  reg     [        IDX_W-1:0] trn_pend_wr_q;
+  reg     [        CNT_W-1:0] trn_pend_cnt_q;
 
   // Committed jobs in commit order
-  reg     [   IDX_W-1:0] trn_post_q                                 [0:JOBS-1];
-  reg     [   IDX_W-1:0] trn_post_rd_q;
-  reg     [   IDX_W-1:0] trn_post_wr_q;
-  reg     [   CNT_W-1:0] trn_post_cnt_q;
+  reg     [        IDX_W-1:0] trn_post_q                                 [0:JOBS-1];
+  reg     [        IDX_W-1:0] trn_post_rd_q;
+  reg     [        IDX_W-1:0] trn_post_wr_q;
+  reg     [        CNT_W-1:0] trn_post_cnt_q;
 
-  wire    [   CNT_W-1:0] trn_held = trn_pend_cnt_q + trn_post_cnt_q;
+  wire    [        CNT_W-1:0] trn_held = trn_pend_cnt_q + trn_post_cnt_q;
 
   // ===========================================================================
   // Window and post heads
   // ===========================================================================
-  wire    [   IDX_W-1:0] trn_pend_rd_next = trn_pend_rd_q + 1'b1;
-  wire    [   IDX_W-1:0] trn_a_idx = trn_pend_q[trn_pend_rd_q];
-  wire    [   IDX_W-1:0] trn_b_idx = trn_pend_q[trn_pend_rd_next];
-  wire    [   IDX_W-1:0] trn_post_idx = trn_post_q[trn_post_rd_q];
+  wire    [        IDX_W-1:0] trn_pend_rd_next = trn_pend_rd_q + 1'b1;
+  wire    [        IDX_W-1:0] trn_a_idx = trn_pend_q[trn_pend_rd_q];
+  wire    [        IDX_W-1:0] trn_b_idx = trn_pend_q[trn_pend_rd_next];
+  wire    [        IDX_W-1:0] trn_post_idx = trn_post_q[trn_post_rd_q];
 
   assign trn_a_valid = (trn_pend_cnt_q != {CNT_W{1'b0}});
   assign trn_b_valid = (trn_pend_cnt_q > {{(CNT_W - 1) {1'b0}}, 1'b1});
-  assign trn_a_job = trn_job_q[trn_a_idx];
-  assign trn_b_job = trn_job_q[trn_b_idx];
+  assign trn_a_job = trn_job_flat[trn_a_idx*AKB_TJ_W+:AKB_TJ_W];
+  assign trn_b_job = trn_job_flat[trn_b_idx*AKB_TJ_W+:AKB_TJ_W];
 
   assign trn_post_valid = (trn_post_cnt_q != {CNT_W{1'b0}});
-  assign trn_post_job = trn_job_q[trn_post_idx];
+  assign trn_post_job = trn_job_flat[trn_post_idx*AKB_TJ_W+:AKB_TJ_W];
   assign trn_post_btb_pend = trn_btb_pend_q[trn_post_idx];
   assign trn_post_ind_pend = trn_ind_pend_q[trn_post_idx];
 
@@ -125,11 +125,21 @@ module akb_train_buffer #(
 
   wire [IDX_W-1:0] trn_new_idx = trn_drop_a ? trn_a_idx : (trn_drop_b ? trn_b_idx : trn_free_idx);
 
-  always @(posedge clk) begin
-    if (trn_push) begin
-      trn_job_q[trn_new_idx] <= trn_bld_job_b2;
+  // One register per entry keeps the records in flops, not an inferred memory
+  genvar entry;
+  generate
+    for (entry = 0; entry < JOBS; entry = entry + 1) begin : g_job
+      reg [AKB_TJ_W-1:0] trn_job_q;
+
+      always @(posedge clk) begin
+        if (trn_push && (trn_new_idx == entry[IDX_W-1:0])) begin
+          trn_job_q <= trn_bld_job_b2;
+        end
+      end
+
+      assign trn_job_flat[entry*AKB_TJ_W+:AKB_TJ_W] = trn_job_q;
     end
-  end
+  endgenerate
 
   // ===========================================================================
   // Entry state
