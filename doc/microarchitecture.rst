@@ -629,7 +629,9 @@ any of these holds:
 * the BTB entry built by the rules below differs from the recorded one,
 * the indirect entry built by the rules below differs from the recorded one.
 
-The job captures the entry, the outcomes, the discovered branch, and from the
+A slot takes part in training when its valid bit is set and its outcome is
+NOT_TAKEN or TAKEN. The reach bit is not used. The job captures the entry,
+the outcomes, the discovered branch, and from the
 replica before its update: the 36 1D rows, the stack valid and outcome bits,
 the 11 newest global outcomes, the indirect index and the loop counts of the
 recorded loop entries.
@@ -647,8 +649,15 @@ follow, in order, in cycles in which prediction leaves the BTB (P0) or the
 indirect RAMs (P1) idle. A job without status or weight work commits without
 reads. A job leaves the buffer when its last write is done.
 
-When a job arrives at a full buffer, the oldest job that has not committed is
-dropped, or the new job when every held job has committed. A drop raises
+The buffer is full when it holds 16 jobs at the start of the cycle. When a
+job arrives at a full buffer, the oldest job that is still uncommitted after
+that cycle's commit is dropped, or the new job when every held job has
+committed. A job enters the buffer two cycles after its retire is processed.
+
+Every job with status work writes its status row, with the mask set at the
+offsets it trains. The 2D row is written when either slot trains, and 1D bank
+j when a slot trains and depth j is valid. The threshold and its count are
+written by every job that has a NON_BIASED slot with a resolved outcome. A drop raises
 ``trn_drop`` and the JOB_DROPPED event. ``trn_level_high`` is set while the
 buffer holds 12 or more jobs.
 
@@ -687,7 +696,8 @@ NOT_TAKEN outcome, with c the replica count of its recorded entry:
   (at most 3); an outcome other than dir with another count sets the trip
   count to c and clears the confidence; an outcome equal to dir with c at or
   above the trip count clears the confidence.
-* Without a hit, when the final direction was wrong: the first invalid way of
+* Without a hit, when the final direction (the sign of the recorded sum) was
+  wrong: the first invalid way of
   the set, else the first way with confidence 0, is written with valid, the
   tag, dir set to the opposite of the outcome, trip count 0 and
   confidence 0. With no such way nothing is written. Slot 0 is applied
@@ -713,8 +723,16 @@ entry with the block's tag on a miss. Then:
    flag cleared. A new slot's counter is 2. A slot 0 target must fit the
    12-bit offset, otherwise the discovered branch is not inserted.
 
-The entry is written when it differs from the recorded entry or the lookup
-missed. A miss allocates a way by the BTB rule of section 4.1.
+A discovered branch of type 0 or 7 is not inserted. A slot 1 that moves
+into slot 0 must fit the 12-bit offset, otherwise the discovered branch is not
+inserted. After an insertion the end flag is set exactly when a third branch
+exists. Empty slots are written as zeros. A recorded far target of a taken
+IJUMP or ICALL counts as changed, because training cannot read the far-region
+table.
+
+The entry is written when it differs from the recorded entry, or when the
+lookup missed and the new entry holds a branch. A miss allocates a way by the
+BTB rule of section 4.1.
 
 Indirect rule
 -------------
