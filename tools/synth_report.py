@@ -30,7 +30,7 @@ WRAPPER_TABLE_UNITS = ("akb_btb", "akb_bfn", "akb_loop", "akb_ind", "akb_ras")
 # These units keep flop tables outside the wrappers. Hierarchy does not
 # separate those tables from the units' other flops, so every flop of the
 # unit outside a wrapper is counted as table state.
-FLOP_TABLE_UNITS = ("akb_l0", "akb_loop")
+FLOP_TABLE_UNITS = ("akb_l0", "akb_loop", "akb_ras")
 
 WRAPPER_STORE = re.compile(r"\.g_flops\.ram_mem\[")
 WRAPPER_PORT = re.compile(r"\.g_(flops|macros)\.ram_")
@@ -249,7 +249,7 @@ def main():
         ("akb_bfn and akb_loop", neural_total <= NEURAL_LIMIT),
     ]
 
-    print(f"Synthesis of {args.top} at the ASAP7 slow corner")
+    print(f"Synthesis of {args.top} at the ASAP7 slow corner (make synth)")
     print()
     print(f"  {'Clock ' + clock + ' period':<40} {period:>12.0f} ps")
     print(f"  {'Worst setup slack':<40} {slack:>12.1f} ps")
@@ -274,8 +274,8 @@ def main():
     print()
     print(f"  {'Whole design':<53} {table_total + other_total:>9} bits {kib(table_total + other_total)}")
     print()
-    print("Flops of akb_l0 and akb_loop outside RAM wrappers count as table state whole,")
-    print("because the hierarchy does not separate their tables from their control.")
+    print("Flops of " + ", ".join(FLOP_TABLE_UNITS) + " outside RAM wrappers count as table state")
+    print("whole, because the hierarchy does not separate their tables from their control.")
     print()
     for name, ok in checks:
         print(f"  {name:<40} {'met' if ok else 'MISSED'}")
