@@ -2,3 +2,19 @@ rtl/chk/akb_ram_sp_chk.sv
 rtl/chk/akb_ram_1r1w_chk.sv
 rtl/chk/akb_rst_sync_chk.sv
 rtl/chk/akb_lib_bind.sv
+rtl/chk/akb_pipe_chk.sv
+rtl/chk/akb_pipe_bind.sv
+rtl/chk/akb_l0_chk.sv
+rtl/chk/akb_l0_bind.sv
+rtl/chk/akb_btb_chk.sv
+rtl/chk/akb_btb_bind.sv
+rtl/chk/akb_bfn_chk.sv
+rtl/chk/akb_bfn_bind.sv
+rtl/chk/akb_loop_chk.sv
+rtl/chk/akb_loop_bind.sv
+rtl/chk/akb_ind_chk.sv
+rtl/chk/akb_ind_bind.sv
+rtl/chk/akb_ras_chk.sv
+rtl/chk/akb_ras_bind.sv
+rtl/chk/akb_train_chk.sv
+rtl/chk/akb_train_bind.sv
