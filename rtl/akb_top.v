@@ -115,18 +115,27 @@ module akb_top #(
   wire                  pipe_valid_p2;
   wire                  pipe_hart_p2;
   wire [PC_W-1:0]       pipe_pc_p2;
+  // Probe for the testbench, no unit reads it
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                  pipe_blank_p2;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                  pipe_valid_p3;
   wire                  pipe_hart_p3;
   wire [PC_W-1:0]       pipe_pc_p3;
+  // Probe for the testbench, no unit reads it
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                  pipe_blank_p3;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0]            pipe_slot_valid_p1;
   wire [7:0]            pipe_slot_off_p1;
   wire [5:0]            pipe_slot_type_p1;
   wire [1:0]            pipe_slot_cmp_p1;
   wire [1:0]            pipe_reach_p1;
   wire [1:0]            pipe_taken_p1;
+  // Probe for the testbench, no unit reads it
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                  pipe_p1_override;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0]            pipe_btb_dir_p3;
   wire                  pipe_p3_override;
   wire [CE_W-1:0]       pipe_blk_p3;
