@@ -22,11 +22,11 @@ module akb_bfn_csa #(
 
   function integer level_size;
     input integer size;
-    input integer level;
+    input integer tree_level;
     integer step;
     begin
       level_size = size;
-      for (step = 0; step < level; step = step + 1) begin
+      for (step = 0; step < tree_level; step = step + 1) begin
         level_size = 2 * (level_size / 3) + level_size % 3;
       end
     end
@@ -48,11 +48,11 @@ module akb_bfn_csa #(
 
   function integer vector_base;
     input integer size;
-    input integer level;
+    input integer tree_level;
     integer step;
     begin
       vector_base = 0;
-      for (step = 0; step < level; step = step + 1) begin
+      for (step = 0; step < tree_level; step = step + 1) begin
         vector_base = vector_base + level_size(size, step);
       end
     end
@@ -60,11 +60,11 @@ module akb_bfn_csa #(
 
   function integer group_base;
     input integer size;
-    input integer level;
+    input integer tree_level;
     integer step;
     begin
       group_base = 0;
-      for (step = 0; step < level; step = step + 1) begin
+      for (step = 0; step < tree_level; step = step + 1) begin
         group_base = group_base + level_size(size, step) / 3;
       end
     end
