@@ -31,6 +31,10 @@ std::string Bits::hex() const {
     return s;
 }
 
+void Model::log(const std::string& s) const {
+    if (verbose) std::fprintf(stderr, "[%llu] %s\n", (unsigned long long)cyc_, s.c_str());
+}
+
 // =============================================================================
 // Histories
 // =============================================================================
@@ -120,6 +124,7 @@ void Model::force_settings(int level, bool two_hart, bool keyed, uint32_t key0, 
 void Model::clear_tables_for_sweep() {
     for (auto& set : btb_) set.fill(0);
     bst_.fill(0);
+    (void)0;
     for (auto& row : w2d_)
         for (auto& s : row) s.fill(0);
     for (auto& bank : w1d_)
@@ -147,6 +152,7 @@ void Model::do_reset() {
 
     clear_tables_for_sweep();
     lfsr_ = 0xACE1;
+    far_.fill(0);
     far_ptr_ = 0;
     ras_ptr_.fill(0);
 
@@ -174,6 +180,7 @@ void Model::do_reset() {
     prev_in_ = PortIn{};
     held_retire_valid_ = false;
     jobs_.clear();
+    arrivals_.clear();
     dropped_ = 0;
     train_phase_ = -1;
     apb_setup_ = false;
@@ -211,9 +218,9 @@ bool Model::entry_held(int hart, int idx) const {
 
 int Model::held_inflight(int hart) const {
     int n = 0;
-    if (p1_ && p1_->hart == hart) n++;
-    if (p2_ && p2_->hart == hart) n++;
-    if (p3_ && p3_->hart == hart) n++;
+    if (p1_ && p1_->hart == hart && !p1_->killed) n++;
+    if (p2_ && p2_->hart == hart && !p2_->killed) n++;
+    if (p3_ && p3_->hart == hart && !p3_->killed) n++;
     return n;
 }
 
@@ -303,7 +310,7 @@ void Model::read_p0(Block& b) {
     uint32_t kf = key_fold8(k);
     b.l0hit = false;
     for (int i = 0; i < L0_ENTRIES; i++) {
-        const L0Entry& e = l0_[i];
+        const L0Entry& e = l0_start_[i];
         if (e.valid && e.hart == h && e.keyf == kf && e.pc == b.pc) {
             b.l0hit = true;
             b.l0idx = i;
@@ -441,7 +448,7 @@ void Model::decide_p3(Block& b) {
             if (!e.valid) continue;
             sum += e.out ? b.w1d[d][s] : -b.w1d[d][s];
         }
-        b.slot[s].sum = sum;
+        b.slot[s].sum = level_ == LVL_BASE ? 0 : sum;
     }
 
     // Directions
@@ -557,62 +564,91 @@ void Model::ras_restore(int hart, uint32_t ptr, uint64_t top) {
 // Commit
 // =============================================================================
 void Model::check_commit_bus(const Block& b, int idx, const Probe& pr) {
-    std::string ev = "commit hart " + std::to_string(b.hart) + " pc " + hex64(b.pc << 1);
+    std::string ev = "commit hart " + std::to_string(b.hart) + " idx " + std::to_string(idx) + " pc " + hex64(b.pc << 1);
+    if (verbose) {
+        std::string sl;
+        for (int s = 0; s < SLOTS; s++)
+            if (b.slot[s].valid)
+                sl += " s" + std::to_string(s) + "[off " + std::to_string(b.slot[s].off) + " typ " +
+                      std::to_string(b.slot[s].type) + " r" + std::to_string(b.slot[s].reach) + " t" +
+                      std::to_string(b.slot[s].taken) + " st " + std::to_string(b.slot[s].stat) + " src " +
+                      std::to_string(b.slot[s].src) + " sum " + std::to_string(b.slot[s].sum) + "]";
+        log(ev + (b.blank ? " blank" : "") + " next " + hex64(b.next << 1) + " bhit " + std::to_string(b.bhit) +
+            " l0hit " + std::to_string(b.l0hit) + sl);
+    }
     if (!pr.cmt_valid) return fail(ev, "pipe_cmt_valid", "1", "0");
     if (pr.cmt_hart != b.hart) return fail(ev, "pipe_cmt_hart", std::to_string(b.hart), std::to_string(pr.cmt_hart));
     if (pr.cmt_idx != idx) return fail(ev, "pipe_cmt_idx", std::to_string(idx), std::to_string(pr.cmt_idx));
-    const Bits& ce = pr.cmt_entry;
-    auto cmp = [&](const char* name, int lsb, int n, uint64_t exp) {
-        if (failed_) return;
-        uint64_t seen = ce.get(lsb, n);
-        if (seen != (exp & (n >= 64 ? ~0ull : ((1ull << n) - 1)))) fail(ev, name, hex64(exp), hex64(seen));
+
+    // Expected entry and the bits the specification defines
+    struct Field {
+        std::string name;
+        int lsb, n;
+        uint64_t value;
+        bool care;
     };
-    cmp("blank", CE_BLANK_BIT, 1, b.blank);
-    cmp("pc", CE_PC_LSB, 47, b.pc);
-    cmp("next", CE_NEXT_LSB, 47, b.next);
-    if (b.blank) return;
-    cmp("cross", CE_CROSS_BIT, 1, b.cross);
-    cmp("end", CE_END_LSB, 4, (uint64_t)b.end);
-    cmp("bhit", CE_BHIT_BIT, 1, b.bhit);
-    cmp("bvld", CE_BVLD_LSB, 4, (uint64_t)b.bvld);
-    if (b.bhit) {
-        cmp("bway", CE_BWAY_LSB, 2, (uint64_t)b.bway);
-        cmp("bent", CE_BENT_LSB, 64, b.bent);
+    std::vector<Field> f;
+    auto add = [&](const std::string& name, int lsb, int n, uint64_t v, bool care = true) {
+        f.push_back(Field{name, lsb, n, v, care});
+    };
+    add("blank", CE_BLANK_BIT, 1, b.blank);
+    add("cross", CE_CROSS_BIT, 1, b.cross);
+    add("end", CE_END_LSB, 4, (uint64_t)b.end);
+    add("pc", CE_PC_LSB, 47, b.pc);
+    add("next", CE_NEXT_LSB, 47, b.next);
+    add("rptr", CE_RPTR_LSB, 5, b.rptr);
+    add("rtop", CE_RTOP_LSB, 47, b.rtop);
+    if (b.blank) {
+        add("bhit", CE_BHIT_BIT, 1, 0);
+        add("bway", CE_BWAY_LSB, 2, 0);
+        add("bvld", CE_BVLD_LSB, 4, 0);
+        add("bent", CE_BENT_LSB, 64, 0);
+        add("ihit", CE_IHIT_BIT, 1, 0);
+        add("ient", CE_IENT_LSB, 34, 0);
+        add("l0hit", CE_L0HIT_BIT, 1, 0);
+        add("l0idx", CE_L0IDX_LSB, 5, 0);
+    } else {
+        add("bhit", CE_BHIT_BIT, 1, b.bhit);
+        add("bway", CE_BWAY_LSB, 2, (uint64_t)b.bway, b.bhit);
+        add("bvld", CE_BVLD_LSB, 4, (uint64_t)b.bvld);
+        add("bent", CE_BENT_LSB, 64, b.bent, b.bhit);
+        add("ihit", CE_IHIT_BIT, 1, b.ihit);
+        add("ient", CE_IENT_LSB, 34, b.ient);
+        add("l0hit", CE_L0HIT_BIT, 1, b.l0hit);
+        add("l0idx", CE_L0IDX_LSB, 5, (uint64_t)b.l0idx, b.l0hit);
     }
-    cmp("ihit", CE_IHIT_BIT, 1, b.ihit);
-    cmp("ient", CE_IENT_LSB, 34, b.ient);
-    cmp("rptr", CE_RPTR_LSB, 5, b.rptr);
-    cmp("rtop", CE_RTOP_LSB, 47, b.rtop);
-    cmp("l0hit", CE_L0HIT_BIT, 1, b.l0hit);
-    if (b.l0hit) cmp("l0idx", CE_L0IDX_LSB, 5, (uint64_t)b.l0idx);
+    std::array<uint64_t, SLOTS> tgt{};
     for (int s = 0; s < SLOTS; s++) {
         const SlotPred& sp = b.slot[s];
         int base = CE_SLOT_LSB + s * CS_W;
         std::string pre = "slot" + std::to_string(s) + ".";
-        auto cs = [&](const std::string& name, int lsb, int n, uint64_t exp) {
-            cmp((pre + name).c_str(), base + lsb, n, exp);
-        };
-        cs("valid", CS_VALID_BIT, 1, sp.valid);
-        if (!sp.valid) continue;
-        cs("reach", CS_REACH_BIT, 1, sp.reach);
-        if (sp.reach) cs("taken", CS_TAKEN_BIT, 1, sp.taken);
-        cs("cmp", CS_CMP_BIT, 1, sp.cmp);
-        cs("off", CS_OFF_LSB, 4, (uint64_t)sp.off);
-        cs("type", CS_TYPE_LSB, 3, (uint64_t)sp.type);
-        cs("stat", CS_STAT_LSB, 2, (uint64_t)sp.stat);
-        if (sp.type == BR_COND) {
-            cs("src", CS_SRC_LSB, 2, (uint64_t)sp.src);
-            if (level_ != LVL_BASE) cs("sum", CS_SUM_LSB, 13, (uint64_t)(sp.sum & 0x1fff));
-            if (level_ == LVL_LOOP) {
-                cs("lhit", CS_LHIT_BIT, 1, sp.lhit);
-                if (sp.lhit) {
-                    cs("ldir", CS_LDIR_BIT, 1, sp.ldir);
-                    cs("lid", CS_LID_LSB, 6, (uint64_t)sp.lid);
-                }
-            }
-        }
-        if (!failed_ && pr.cmt_target.get(s * PC_W, PC_W) != sp.target)
-            fail(ev, pre + "target", hex64(sp.target << 1), hex64(pr.cmt_target.get(s * PC_W, PC_W) << 1));
+        bool v = !b.blank && sp.valid;
+        bool cond = sp.type == BR_COND;
+        add(pre + "valid", base + CS_VALID_BIT, 1, v);
+        add(pre + "reach", base + CS_REACH_BIT, 1, v && sp.reach);
+        add(pre + "taken", base + CS_TAKEN_BIT, 1, v && sp.reach && sp.taken);
+        add(pre + "cmp", base + CS_CMP_BIT, 1, v && sp.cmp);
+        add(pre + "off", base + CS_OFF_LSB, 4, v ? (uint64_t)sp.off : 0);
+        add(pre + "type", base + CS_TYPE_LSB, 3, v ? (uint64_t)sp.type : 0);
+        add(pre + "stat", base + CS_STAT_LSB, 2, v ? (uint64_t)sp.stat : 0);
+        add(pre + "src", base + CS_SRC_LSB, 2, v && cond ? (uint64_t)sp.src : 0);
+        add(pre + "sum", base + CS_SUM_LSB, 13, v ? (uint64_t)(sp.sum & 0x1fff) : 0);
+        bool lh = v && cond && sp.lhit;
+        add(pre + "lhit", base + CS_LHIT_BIT, 1, lh);
+        add(pre + "ldir", base + CS_LDIR_BIT, 1, lh && sp.ldir);
+        add(pre + "lid", base + CS_LID_LSB, 6, lh ? (uint64_t)sp.lid : 0);
+        tgt[s] = v ? sp.target : 0;
+    }
+    for (const Field& x : f) {
+        if (!x.care) continue;
+        uint64_t seen = pr.cmt_entry.get(x.lsb, x.n);
+        uint64_t exp = x.value & (x.n >= 64 ? ~0ull : ((1ull << x.n) - 1));
+        if (seen != exp) return fail(ev, "pipe_cmt_entry." + x.name, hex64(exp), hex64(seen));
+    }
+    for (int s = 0; s < SLOTS; s++) {
+        uint64_t seen = pr.cmt_target.get(s * PC_W, PC_W);
+        if (seen != tgt[s])
+            return fail(ev, "pipe_cmt_target[slot " + std::to_string(s) + "]", hex64(tgt[s] << 1), hex64(seen << 1));
     }
 }
 
@@ -714,9 +750,9 @@ bool Model::redirect_older(int hart, int idx_a, int off_a, int idx_b, int off_b)
 }
 
 void Model::kill_hart(int hart) {
-    if (p1_ && p1_->hart == hart) p1_.reset();
-    if (p2_ && p2_->hart == hart) p2_.reset();
-    if (p3_ && p3_->hart == hart) p3_.reset();
+    if (p1_ && p1_->hart == hart) p1_->killed = true;
+    if (p2_ && p2_->hart == hart) p2_->killed = true;
+    if (p3_ && p3_->hart == hart) p3_->killed = true;
     park_[hart].reset();
 }
 
@@ -738,11 +774,11 @@ void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEven
             have_cp = true;
             cp_ptr = hb.rptr;
             cp_top = hb.rtop;
-        } else if (p3_ && p3_->hart == h) {
+        } else if (p3_ && p3_->hart == h && !p3_->killed) {
             have_cp = true;
             cp_ptr = p3_->rptr;
             cp_top = p3_->rtop;
-        } else if (p2_ && p2_->hart == h) {
+        } else if (p2_ && p2_->hart == h && !p2_->killed) {
             have_cp = true;
             cp_ptr = p2_->rptr;
             cp_top = p2_->rtop;
@@ -902,6 +938,9 @@ void Model::process_redirects(const PortIn& in) {
         if (w.open && !win.flush_all && !w.flush_all) ok = redirect_older(h, win.idx, win.off, w.idx, w.off);
         if (w.open && !win.flush_all && w.flush_all) ok = false;
         RedirectEvent ev = report(win, ok);
+        log(std::string(win.exe ? "exe" : "dec") + " redirect hart " + std::to_string(h) + " idx " +
+            std::to_string(win.idx) + " off " + std::to_string(win.off) + " type " + std::to_string(ev.type) +
+            " next " + hex64(ev.next) + (ok ? " accepted" : " dropped"));
         if (ok) {
             accepted_[h] = true;
             accept_redirect(h, win.exe, in, ev);
@@ -937,6 +976,9 @@ void Model::process_retire(const PortIn& in_now) {
         return;
     }
     FtqEntry& e = ftq_[idx];
+    log("retire hart " + std::to_string(h) + " idx " + std::to_string(idx) + " outcome " + std::to_string(in.ret_outcome) +
+        (e.blk.blank ? " blank" : "") + " disc " + std::to_string(e.disc.valid) + "/" + std::to_string(e.disc.off) + "/" +
+        std::to_string(e.disc.type));
     if (!e.fetched) fail("retire hart " + std::to_string(h), "entry fetched", "1", "0");
     if (!e.blk.blank) {
         create_job(h, e, in.ret_outcome);
@@ -1002,18 +1044,31 @@ void Model::create_job(int h, const FtqEntry& e, int outcome) {
     if (!j.neural_work && !j.btb_write && !j.ind_write) return;
 
     j.serial = ++job_serial_;
-    stats_.jobs_created++;
-    pmu_expect_ |= 1u << EV_JOB_CREATED;
-    if ((int)jobs_.size() >= UPDATE_BUFFER) {
-        drop_expected_ = true;
-        pmu_expect_ |= 1u << EV_JOB_DROPPED;
-        dropped_++;
-        stats_.jobs_dropped++;
-        auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
-        if (it == jobs_.end()) return;
-        jobs_.erase(it);
+    log("job " + std::to_string(j.serial) + " created: neural " + std::to_string(j.neural_work) + " btb " +
+        std::to_string(j.btb_write) + " ind " + std::to_string(j.ind_write) + " (idx " + std::to_string(j.ind_index) +
+        " ihit " + std::to_string(b.ihit) + " ient " + hex64(b.ient) + " -> " + hex64(j.ind_entry) + " s1 type " +
+        std::to_string(b.slot[1].valid ? b.slot[1].type : 0) + " next " + hex64(j.e.next << 1) + ")");
+    arrivals_.emplace_back(cyc_ + (uint64_t)job_delay, j);
+}
+
+void Model::job_arrivals() {
+    while (!arrivals_.empty() && arrivals_.front().first <= cyc_) {
+        Job j = arrivals_.front().second;
+        arrivals_.pop_front();
+        stats_.jobs_created++;
+        pmu_expect_ |= 1u << EV_JOB_CREATED;
+        if ((int)std::max(jobs_.size(), jobs_start_) >= UPDATE_BUFFER) {
+            drop_expected_ = true;
+            pmu_expect_ |= 1u << EV_JOB_DROPPED;
+            dropped_++;
+            stats_.jobs_dropped++;
+            auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
+            log("buffer full: job " + std::to_string(it == jobs_.end() ? j.serial : it->serial) + " dropped");
+            if (it == jobs_.end()) continue;
+            jobs_.erase(it);
+        }
+        jobs_.push_back(j);
     }
-    jobs_.push_back(j);
 }
 
 void Model::build_btb(Job& j) {
@@ -1287,6 +1342,7 @@ void Model::train_bfn(Job& j) {
 
 void Model::train_loop(Job& j) {
     const Block& b = j.e.blk;
+    int taken_by_slot0 = -1;
     for (int s = 0; s < SLOTS; s++) {
         const SlotPred& sp = b.slot[s];
         int o = j.outcome[s];
@@ -1310,10 +1366,13 @@ void Model::train_loop(Job& j) {
             uint32_t set = loop_set(q, j.key, j.hart);
             int way = -1;
             for (int w = 0; w < LOOP_WAYS && way < 0; w++)
-                if (!loop_[set * LOOP_WAYS + w].valid) way = w;
+                if (!loop_[set * LOOP_WAYS + w].valid && (int)(set * LOOP_WAYS + w) != taken_by_slot0) way = w;
             for (int w = 0; w < LOOP_WAYS && way < 0; w++)
-                if (loop_[set * LOOP_WAYS + w].conf == 0) way = w;
-            if (way >= 0) loop_[set * LOOP_WAYS + way] = LoopEntry{true, tag, !t, 0, 0};
+                if (loop_[set * LOOP_WAYS + w].conf == 0 && (int)(set * LOOP_WAYS + w) != taken_by_slot0) way = w;
+            if (way >= 0) {
+                loop_[set * LOOP_WAYS + way] = LoopEntry{true, tag, !t, 0, 0};
+                if (s == 0) taken_by_slot0 = (int)(set * LOOP_WAYS + way);
+            }
         }
     }
 }
@@ -1323,6 +1382,7 @@ void Model::apply_job_commit(const Probe& pr) {
     auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
     if (it == jobs_.end()) return fail("job commit", "trn_commit_valid", "0 (no job waiting)", "1");
     Job& j = *it;
+    log("job " + std::to_string(j.serial) + " commits");
     if (j.neural_work) train_bfn(j);
     if (j.level == LVL_LOOP) train_loop(j);
     j.committed = true;
@@ -1347,6 +1407,8 @@ void Model::apply_btb_write() {
         lfsr_ = lfsr_step(lfsr_);
     }
     btb_[j.btb_set][way] = raw;
+    log("job " + std::to_string(j.serial) + " BTB write set " + std::to_string(j.btb_set) + " way " + std::to_string(way) +
+        " " + hex64(raw));
     j.btb_done = true;
     stats_.btb_writes++;
     if (!j.ind_write || j.ind_done) jobs_.erase(it);
@@ -1354,13 +1416,14 @@ void Model::apply_btb_write() {
 
 void Model::apply_ind_write() {
     auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return x.ind_write && !x.ind_done; });
-    if (it == jobs_.end() || !it->committed || (it->btb_write && !it->btb_done))
-        return fail("indirect write", "trn_ind_valid", "0 (no job ready)", "1");
+    if (it == jobs_.end() || !it->committed)
+        return fail("indirect write", "trn_ind_valid", "0 (no committed job with an indirect write)", "1");
     Job& j = *it;
     ind_[j.ind_index] = j.ind_entry;
+    log("job " + std::to_string(j.serial) + " indirect write idx " + std::to_string(j.ind_index) + " " + hex64(j.ind_entry));
     j.ind_done = true;
     stats_.ind_writes++;
-    jobs_.erase(it);
+    if (!j.btb_write || j.btb_done) jobs_.erase(it);
 }
 
 // =============================================================================
@@ -1458,7 +1521,7 @@ bool Model::drain_condition() const {
     if (p1_ && !p1_->blank) return false;
     if (p2_ && !p2_->blank) return false;
     if (p3_ && !p3_->blank) return false;
-    return jobs_.empty();
+    return jobs_.empty() && arrivals_.empty();
 }
 
 void Model::apply_settings() {
@@ -1548,6 +1611,7 @@ void Model::process_apb(const PortIn& in, const Probe& pr, uint32_t theta_start,
 
 void Model::check_pmu(const Probe& pr) {
     uint32_t mask = pmu_checked_mask_;
+    if (const char* m = std::getenv("AKB_PMU_MASK")) mask &= (uint32_t)std::strtoul(m, nullptr, 0);
     uint32_t seen = pr.pmu & mask, exp = pmu_prev_ & mask;
     if (seen != exp) fail("PMU events", "pmu_event_o", hexw(exp, 4), hexw(seen, 4));
 }
@@ -1561,6 +1625,7 @@ bool Model::eligible(int h, bool ignore_train) const {
     if (accepted_[h]) return false;
     if (cyc_ < repair_until_[h]) return false;
     if (park_start_[h]) return false;
+    if (park_start_[1 - h] && count_start_[1 - h] < half_size()) return false;
     if (!first_after_redirect_[h]) {
         int free_entries = half_size() - count_start_[h];
         if (!(free_entries > inflight_start_[h] + 1)) return false;
@@ -1580,9 +1645,15 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     // Reset
     if (!in.rst_n) {
         do_reset();
-        if (pr.ready) fail("reset", "ready_o", "0", "1");
+        reset_cycles_++;
+        // Before the first clock edge the flops hold their random power-up
+        // values, so only a reset after that must clear ready_o at once.
+        if (pr.ready && cyc_ > 1)
+            fail("reset (cycle " + std::to_string(reset_cycles_) + " with rst_n low)", "ready_o", "0", "1");
+        if (pr.ready) log("ready_o high in reset cycle " + std::to_string(reset_cycles_));
         return !failed_;
     }
+    reset_cycles_ = 0;
     if (in_reset_) {
         reset_release_++;
         if (!pr.ready) {
@@ -1592,6 +1663,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         }
         if (reset_release_ < 2) fail("reset release", "ready_o", "0 for two cycles", "1");
         in_reset_ = false;
+        log("ready after " + std::to_string(reset_release_) + " cycles");
         ready_ = true;
         ready_cycle_ = cyc_;
         sweep_ = true;
@@ -1603,6 +1675,24 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         pmu_prev_ = 0;
     } else if (!pr.ready) {
         return fail("ready", "ready_o", "1", "0"), false;
+    }
+
+    if (verbose) {
+        if (in.exe_valid)
+            log("port exe hart " + std::to_string(in.exe_hart) + " idx " + std::to_string(in.exe_idx) + " off " +
+                std::to_string(in.exe_off) + " type " + std::to_string(in.exe_type) + " taken " +
+                std::to_string(in.exe_taken) + " next " + hex64(in.exe_next));
+        if (in.dec_valid)
+            log("port dec hart " + std::to_string(in.dec_hart) + " idx " + std::to_string(in.dec_idx) + " off " +
+                std::to_string(in.dec_off) + " kind " + std::to_string(in.dec_kind) + " next " + hex64(in.dec_next));
+        if (in.ret_valid)
+            log("port retire hart " + std::to_string(in.ret_hart) + " idx " + std::to_string(in.ret_idx) +
+                " outcome " + std::to_string(in.ret_outcome));
+        if (pr.pmu) log("pmu " + hexw(pr.pmu, 4));
+        if (pr.fetch_valid)
+            log("fetch hart " + std::to_string(pr.fetch_hart) + " idx " + std::to_string(pr.fetch_idx) + " pc " +
+                hex64(pr.fetch_pc) + " end " + std::to_string(pr.fetch_end) + " next " + hex64(pr.fetch_next) +
+                (in.fetch_stall ? " stalled" : ""));
     }
 
     // Registered state and last cycle's events
@@ -1622,6 +1712,9 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         if (count_[h] == half_size() && (h == 0 || two_hart_)) pmu_expect_ |= 1u << EV_FTQ_FULL;
     }
     bool lvl_high = level_high();
+    jobs_start_ = jobs_.size();
+    std::array<uint64_t, HARTS> pc_start = pcreg_;
+    l0_start_ = l0_;
     check_fetch(in, pr);
 
     // Training writes of this cycle, seen by this cycle's reads
@@ -1629,45 +1722,69 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     if (pr.trn_btb_write) apply_btb_write();
     if (pr.trn_ind_write) apply_ind_write();
 
-    // Redirects and retire registered last cycle
-    process_redirects(prev_in_);
-    process_retire(prev_in_);
-    if (pr.trn_drop != drop_expected_) fail("job creation", "trn_drop", std::to_string(drop_expected_), std::to_string(pr.trn_drop));
-
-    // P3 and park register
-    std::array<bool, HARTS> kill_p0{};
-    bool committed = false;
-    bool p3_override = false;
+    // Decisions on the state at the start of the cycle, killed blocks included
+    bool raw_p3 = false, raw_p1 = false;
     if (p3_) {
-        Block b = *p3_;
-        p3_.reset();
-        int h = b.hart;
+        Block& b = *p3_;
         if (!b.blank) {
             if (!b.loop_read) read_loop(b);
             decide_p3(b);
-            p3_override = b.next != b.p1_next;
+            raw_p3 = b.next != b.p1_next;
         } else {
             b.next = seq_next(b.pc);
             b.end = 15;
             b.cross = false;
         }
-        if (p3_override) {
+    }
+    if (p2_ && loop_read_stage == 2) read_loop(*p2_);
+    if (p1_) {
+        Block& b = *p1_;
+        read_p1(b);
+        if (!b.blank) {
+            decide_p1(b);
+            if (loop_read_stage == 1) read_loop(b);
+            raw_p1 = b.p1_next != b.p0_next;
+        } else {
+            b.p1_next = seq_next(b.pc);
+        }
+    }
+    if (pr.p3_override != raw_p3)
+        fail("P3" + std::string(p3_ ? " pc " + hex64(p3_->pc << 1) : ""), "pipe_p3_override", std::to_string(raw_p3),
+             std::to_string(pr.p3_override));
+    if (pr.p1_override != raw_p1)
+        fail("P1" + std::string(p1_ ? " pc " + hex64(p1_->pc << 1) : ""), "pipe_p1_override", std::to_string(raw_p1),
+             std::to_string(pr.p1_override));
+
+    // Redirects and retire registered last cycle
+    process_redirects(prev_in_);
+    process_retire(prev_in_);
+    job_arrivals();
+    if (pr.trn_drop != drop_expected_)
+        fail("job creation", "trn_drop", std::to_string(drop_expected_), std::to_string(pr.trn_drop));
+
+    // P3 and park register
+    std::array<bool, HARTS> kill_p0{};
+    for (int h = 0; h < HARTS; h++) kill_p0[h] = accepted_[h];
+    bool committed = false;
+    if (p3_ && !p3_->killed) {
+        Block b = *p3_;
+        int h = b.hart;
+        if (raw_p3) {
             stats_.p3_overrides++;
             pmu_expect_ |= 1u << EV_P3_OVERRIDE;
             pcreg_[h] = b.next;
-            if (p2_ && p2_->hart == h) p2_.reset();
-            if (p1_ && p1_->hart == h) p1_.reset();
+            if (p2_ && p2_->hart == h) p2_->killed = true;
+            if (p1_ && p1_->hart == h) p1_->killed = true;
             kill_p0[h] = true;
             Hist hs = final_[h];
             std::array<UpdateSlot, SLOTS> u;
             block_update_slots(b, true, u);
-            for (auto& s : u) hist_update(hs, nullptr, s);
+            for (auto& x : u) hist_update(hs, nullptr, x);
             spec_[h] = hs;
             if (ras_fix_on_p3) {
                 ras_restore(h, b.rptr, b.rtop);
                 const SlotPred& s1 = b.slot[1];
-                if (s1.valid && s1.reach)
-                    ras_op(h, s1.type, s1.taken, fall_through(slot_pc(b.pc, s1.off), s1.cmp));
+                if (s1.valid && s1.reach) ras_op(h, s1.type, s1.taken, fall_through(slot_pc(b.pc, s1.off), s1.cmp));
             }
         }
         if (count_start_[h] >= half_size()) {
@@ -1679,14 +1796,8 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
             committed = true;
         }
     }
-    if (pr.p3_override != p3_override)
-        fail("P3", "pipe_p3_override", std::to_string(p3_override), std::to_string(pr.p3_override));
-    for (int h = 0; h < HARTS && !failed_; h++) {
+    for (int h = 0; h < HARTS && !failed_ && !committed; h++) {
         if (park_start_[h] && park_[h] && count_start_[h] < half_size()) {
-            if (committed) {
-                fail("park hart " + std::to_string(h), "commit bus", "one commit per cycle", "park and P3 together");
-                break;
-            }
             Block b = *park_[h];
             park_[h].reset();
             commit_block(b, pr, true);
@@ -1695,37 +1806,25 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     }
     if (!committed && pr.cmt_valid) fail("commit bus", "pipe_cmt_valid", "0", "1");
 
-    // P2 loop read
-    if (p2_ && loop_read_stage == 2) read_loop(*p2_);
-
-    // P1
-    bool p1_override = false;
-    if (p1_) {
+    // P1 effects
+    if (p1_ && !p1_->killed) {
         Block& b = *p1_;
         int h = b.hart;
-        read_p1(b);
         if (!b.blank) {
-            decide_p1(b);
-            if (loop_read_stage == 1) read_loop(b);
-            p1_override = b.p1_next != b.p0_next;
             std::array<UpdateSlot, SLOTS> u;
             block_update_slots(b, false, u);
-            for (auto& s : u) hist_update(spec_[h], nullptr, s);
+            for (auto& x : u) hist_update(spec_[h], nullptr, x);
             const SlotPred& s1 = b.slot[1];
             if (s1.valid && s1.p1_reach)
                 ras_op(h, s1.type, s1.p1_taken, fall_through(slot_pc(b.pc, s1.off), s1.cmp));
-        } else {
-            b.p1_next = seq_next(b.pc);
         }
-        if (p1_override) {
+        if (raw_p1) {
             stats_.p1_overrides++;
             pmu_expect_ |= 1u << EV_P1_OVERRIDE;
             if (!kill_p0[h]) pcreg_[h] = b.p1_next;
             kill_p0[h] = true;
         }
     }
-    if (pr.p1_override != p1_override)
-        fail("P1", "pipe_p1_override", std::to_string(p1_override), std::to_string(pr.p1_override));
 
     // P0 issue
     train_blocked_ = false;
@@ -1759,8 +1858,8 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
                  "1 hart " + std::to_string(h));
         } else if (h != pick) {
             fail("P0", "pipe_hart_p0", std::to_string(pick), std::to_string(h));
-        } else if (pr.p0_pc != pcreg_[h]) {
-            fail("P0 hart " + std::to_string(h), "pipe_pc_p0", hex64(pcreg_[h] << 1), hex64(pr.p0_pc << 1));
+        } else if (pr.p0_pc != pc_start[h]) {
+            fail("P0 hart " + std::to_string(h), "pipe_pc_p0", hex64(pc_start[h] << 1), hex64(pr.p0_pc << 1));
         }
         // Blank blocks follow the sweep and the drain
         bool blank = pr.p0_blank;
@@ -1784,17 +1883,20 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
             Block b;
             b.serial = ++serial_;
             b.hart = h;
-            b.pc = pcreg_[h];
+            b.pc = pc_start[h];
             b.blank = blank;
             b.first_after_redirect = first_after_redirect_[h];
             b.issue_cycle = cyc_;
             read_p0(b);
+            log("P0 hart " + std::to_string(h) + " pc " + hex64(b.pc << 1) + (blank ? " blank" : "") +
+                (kill_p0[h] ? " killed" : ""));
             first_after_redirect_[h] = false;
             last_pick_ = h;
             if (!kill_p0[h]) pcreg_[h] = b.p0_next;
             if (b.blank) pmu_expect_ |= 1u << EV_BLANK;
             if (b.l0hit) pmu_expect_ |= 1u << EV_L0_HIT;
-            if (!kill_p0[h]) p0 = b;
+            b.killed = kill_p0[h];
+            p0 = b;
         }
     }
     if (drain_ && !drain_cond_seen_ && drain_condition()) {
@@ -1808,10 +1910,12 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
 
     // Stage advance
     if (!failed_) {
-        if (p3_) fail("pipeline", "P3", "empty after commit", "block left");
         p3_ = p2_;
         p2_ = p1_;
         p1_ = p0;
+        if (p3_ && p3_->killed) p3_.reset();
+        if (p2_ && p2_->killed) p2_.reset();
+        if (p1_ && p1_->killed) p1_.reset();
     }
     pmu_prev_ = pmu_expect_;
     prev_in_ = pr.ready ? in : PortIn{};

@@ -130,6 +130,7 @@ struct Block {
     uint64_t pc     = 0;
     bool     blank  = false;
     bool     first_after_redirect = false;
+    bool     killed = false;
     uint64_t issue_cycle = 0;
 
     // P0 reads
@@ -399,7 +400,9 @@ public:
     // Options
     bool ras_fix_on_p3 = true;     // restore the RAS of a P3 override from its checkpoint
     int  loop_read_stage = 2;
+    int  job_delay = 2;            // cycles from retire processing to the job's arrival in the buffer
     bool verbose = false;
+    void log(const std::string& s) const;
 
 private:
     // State
@@ -409,6 +412,7 @@ private:
     Stats    stats_;
 
     bool     in_reset_ = true;
+    int      reset_cycles_ = 0;
     int      reset_release_ = 0;
     bool     ready_ = false;
     uint64_t ready_cycle_ = 0;
@@ -434,6 +438,7 @@ private:
     int      far_ptr_ = 0;
     uint32_t lfsr_ = 0xACE1;
     std::array<L0Entry, L0_ENTRIES> l0_{};
+    std::array<L0Entry, L0_ENTRIES> l0_start_{};
     uint32_t plru_ = 0;
     std::array<uint32_t, BST_ROWS> bst_{};
     std::array<std::array<std::array<int, W2D_TERMS>, SLOTS>, W2D_ROWS> w2d_{};
@@ -483,6 +488,7 @@ private:
 
     // Training
     std::deque<Job> jobs_;
+    std::deque<std::pair<uint64_t, Job>> arrivals_;
     uint64_t job_serial_ = 0;
     uint64_t dropped_ = 0;
     int      train_phase_ = -1;
@@ -507,6 +513,7 @@ private:
     std::array<bool, HARTS> park_start_{};
     bool     train_blocked_ = false;
     bool     drop_expected_ = false;
+    size_t   jobs_start_ = 0;
     bool     hart_change_pending_ = false;
     uint64_t drain_end_cycle_ = 0;
     uint64_t drain_cond_cycle_ = 0;
@@ -553,6 +560,7 @@ private:
     void     kill_hart(int hart);
     void     process_retire(const PortIn& in);
     void     create_job(int hart, const FtqEntry& e, int outcome);
+    void     job_arrivals();
 
     void     apply_job_commit(const Probe& pr);
     void     apply_btb_write();

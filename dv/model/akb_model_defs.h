@@ -3,6 +3,7 @@
 // =============================================================================
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -175,10 +176,17 @@ struct Bits {
 
     uint64_t get(int lsb, int n) const {
         uint64_t v = 0;
-        for (int i = 0; i < n; i++) {
-            int b = lsb + i;
-            if (b < width && ((words[b >> 5] >> (b & 31)) & 1u)) v |= 1ull << i;
+        int done = 0;
+        while (done < n) {
+            int b = lsb + done;
+            if (b >= width) break;
+            int sh = b & 31;
+            int take = std::min(32 - sh, n - done);
+            uint64_t w = (words[b >> 5] >> sh) & (take == 32 ? 0xffffffffull : ((1ull << take) - 1));
+            v |= w << done;
+            done += take;
         }
+        if (lsb + n > width && width > lsb) v &= (1ull << (width - lsb)) - 1;
         return v;
     }
     void set(int lsb, int n, uint64_t v) {
