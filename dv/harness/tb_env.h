@@ -1,0 +1,227 @@
+// =============================================================================
+// tb_env.h : program image, decode, fetch and back-end models
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "akb_model.h"
+
+namespace tb {
+
+// -----------------------------------------------------------------------------
+// Program image and committed path
+// -----------------------------------------------------------------------------
+struct TraceInsn {
+    uint64_t pc;
+    uint32_t bits;
+    int      len;
+};
+
+class Program {
+public:
+    bool load(const std::string& stem, std::string& err);
+    uint16_t half(uint64_t addr) const;
+
+    std::string            name;
+    uint64_t               base = 0;
+    std::vector<uint8_t>   image;
+    std::vector<TraceInsn> trace;
+};
+
+// One decoded instruction
+struct DecInsn {
+    uint64_t pc     = 0;
+    int      len    = 4;
+    int      type   = akb::BR_NONE;
+    bool     direct = false;
+    uint64_t target = 0;
+};
+
+DecInsn decode_at(const Program& prog, uint64_t pc);
+
+// -----------------------------------------------------------------------------
+// Fetched block as seen by decode and the back end
+// -----------------------------------------------------------------------------
+struct ExecInsn {
+    int  off;
+    int  type;
+    bool taken;
+};
+
+struct FetchedBlock {
+    bool     valid = false;
+    int      hart = 0;
+    int      idx = 0;
+    uint64_t pc = 0;
+    int      end = 15;
+    bool     cross = false;
+    int      slot_valid = 0;
+    int      slot_off[2] = {0, 0};
+    int      slot_taken = 0;
+    uint64_t next = 0;
+    uint64_t fetch_cycle = 0;
+    uint64_t serial = 0;
+
+    std::vector<DecInsn> insns;
+    bool     carry_in = false;
+
+    // Corrections applied by accepted redirects
+    bool     corrected = false;
+    int      cut_off = 15;
+    int      cut_kind = 0;        // 0 branch, 1 no branch
+    uint64_t last_redirect_cycle = 0;
+
+    // Decode and back end
+    int      pending = 0;         // redirects scheduled or in flight for this block
+    bool     walked = false;
+    bool     wrong_path = false;
+    bool     final_block = false;
+    int      final_off = 15;
+    std::vector<ExecInsn> exec;
+    uint64_t resolve_cycle = 0;
+    int      trace_insns = 0;
+};
+
+// Scheduled redirect
+struct Redirect {
+    bool     exe = true;
+    int      hart = 0;
+    int      idx = 0;
+    int      off = 0;
+    bool     taken = false;
+    uint64_t next = 0;
+    int      type = 0;            // execute type, or decode kind
+    bool     call = false;
+    bool     cmp = false;
+    uint64_t due = 0;
+    uint64_t serial = 0;          // block serial, to drop stale ones
+    bool     correct_path = false;
+    bool     stale = false;           // wrong-path redirect already in flight, driven at due or never
+};
+
+// APB transaction
+struct ApbOp {
+    bool     write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    uint32_t strb = 0xf;
+    uint32_t prot = 1;
+    bool     expect_error = false;
+    std::string what;
+};
+
+// -----------------------------------------------------------------------------
+// Run options and results
+// -----------------------------------------------------------------------------
+struct Options {
+    std::string name;
+    int         level = akb::LVL_LOOP;
+    uint32_t    seed = 1;
+    int         stall_percent = 10;
+    int         resolve_min = 3;
+    int         resolve_max = 30;
+    int         decode_min = 2;
+    int         decode_max = 4;
+    uint64_t    reset_at = 0;           // mid-traffic reset cycle, 0 for none
+    uint64_t    max_cycles = 20000000;
+    uint64_t    watchdog = 10000;
+    bool        late_wrong_path = true; // drive some stale decode redirects into the window
+};
+
+struct Results {
+    uint64_t instructions = 0;
+    uint64_t cycles = 0;
+    uint64_t mispredictions = 0;
+    uint64_t exe_redirects = 0;
+    uint64_t dec_redirects = 0;
+    uint64_t worst_repair = 0;
+    uint64_t repairs_measured = 0;
+    uint64_t train_slots = 0;
+    uint64_t dropped = 0;
+    uint64_t blocks = 0;
+    bool     passed = false;
+    std::string failure;
+};
+
+// -----------------------------------------------------------------------------
+// Environment
+// -----------------------------------------------------------------------------
+class Env {
+public:
+    Env(const Program& prog, const Options& opt);
+
+    // Inputs for the coming edge
+    void drive(akb::PortIn& in, bool ready);
+    // Observation of the cycle, after the model has checked it
+    void observe(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model);
+    void restart();
+
+    bool done() const { return done_; }
+    bool error() const { return !error_.empty(); }
+    const std::string& error_text() const { return error_; }
+    Results& results() { return res_; }
+
+private:
+    const Program& prog_;
+    Options        opt_;
+    std::mt19937   rng_;
+    uint64_t       cyc_ = 0;
+    Results        res_;
+    std::string    error_;
+    bool           done_ = false;
+
+    // Start and end of the run
+    bool     started_ = false;
+    bool     first_ready_seen_ = false;
+    int      end_state_ = 0;          // 0 running, 1 final block retired, 2 flush-all sent
+    uint64_t end_cycle_ = 0;
+    uint64_t last_retire_cycle_ = 0;
+
+    // Fetched blocks in FTQ order, per hart
+    std::map<int, FetchedBlock> blocks_;
+    std::deque<int>             order_;
+    uint64_t                    serial_ = 0;
+
+    // Back end
+    size_t   tpos_ = 0;
+    bool     wrong_path_ = false;
+    int      pending_block_ = -1;
+    uint64_t pending_serial_ = 0;
+
+    // Redirect queues and port state
+    std::vector<Redirect> dec_queue_, exe_queue_;
+    bool     exe_driven_ = false, dec_driven_ = false;
+    Redirect exe_last_, dec_last_;
+    bool     prev_exe_valid_ = false, prev_dec_valid_ = false;
+    Redirect prev_exe_, prev_dec_;
+    uint64_t prev_exe_cycle_ = 0;
+    bool     ret_driven_ = false;
+    int      ret_idx_ = 0;
+    uint64_t exe_port_cycle_ = 0;
+    bool     repair_timing_ = false;
+    uint64_t repair_start_ = 0;
+    int      repair_hart_ = 0;
+
+    // APB
+    std::deque<ApbOp> apb_queue_;
+    int      apb_phase_ = 0;
+    ApbOp    apb_cur_;
+
+    void     fail(const std::string& s);
+    void     on_fetch(const akb::Probe& pr);
+    void     decode_block(FetchedBlock& b);
+    void     walk(FetchedBlock& b);
+    void     schedule(Redirect r);
+    void     on_redirect(const akb::RedirectEvent& ev, const akb::Model& model);
+    int      outcome(const FetchedBlock& b) const;
+    FetchedBlock* find(int idx);
+    int      rnd(int lo, int hi) { return lo + (int)(rng_() % (uint32_t)(hi - lo + 1)); }
+};
+
+}  // namespace tb

@@ -1,0 +1,239 @@
+// =============================================================================
+// tb_main.cpp : top-level harness of akb_top under Verilator
+// =============================================================================
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+
+#include "Vakb_top.h"
+#include "Vakb_top___024root.h"
+#include "verilated.h"
+
+#include "akb_model.h"
+#include "tb_env.h"
+
+using namespace akb;
+
+// -----------------------------------------------------------------------------
+// Probe loading, whatever width Verilator chose
+// -----------------------------------------------------------------------------
+static void load(Bits& b, uint64_t v) {
+    std::fill(b.words.begin(), b.words.end(), 0u);
+    b.set(0, std::min(64, b.width), v);
+}
+
+template <std::size_t N>
+static void load(Bits& b, const VlWide<N>& v) {
+    for (std::size_t i = 0; i < b.words.size(); i++) b.words[i] = i < N ? v[i] : 0u;
+}
+
+template <class T, std::size_t N>
+static void load_array(Bits& b, const VlUnpacked<T, N>& v, int elem_width) {
+    for (std::size_t i = 0; i < N; i++) b.set((int)i * elem_width, elem_width, (uint64_t)v[i]);
+}
+
+static uint64_t val(uint64_t v) { return v; }
+template <std::size_t N>
+static uint64_t val(const VlWide<N>& v) {
+    return (uint64_t)v[0] | ((uint64_t)v[1] << 32);
+}
+
+#define SIG(name) (top->rootp->akb_top__DOT__##name)
+
+static void read_probes(Vakb_top* top, Probe& pr) {
+    pr.ready = top->ready_o;
+    pr.fetch_valid = top->fetch_valid_o;
+    pr.fetch_hart = top->fetch_hart_o;
+    pr.fetch_idx = top->fetch_ftq_idx_o;
+    pr.fetch_pc = top->fetch_pc_o;
+    pr.fetch_end = top->fetch_end_o;
+    pr.fetch_cross = top->fetch_cross_o;
+    pr.fetch_slot_valid = top->fetch_slot_valid_o;
+    pr.fetch_slot_offset = top->fetch_slot_offset_o;
+    pr.fetch_slot_taken = top->fetch_slot_taken_o;
+    pr.fetch_next = top->fetch_next_pc_o;
+    pr.prdata = top->prdata_o;
+    pr.pready = top->pready_o;
+    pr.pslverr = top->pslverr_o;
+    pr.pmu = top->pmu_event_o;
+
+    pr.p0_valid = SIG(u_pipe__DOT__pipe_valid_p0);
+    pr.p0_hart = SIG(u_pipe__DOT__pipe_hart_p0);
+    pr.p0_pc = val(SIG(u_pipe__DOT__pipe_pc_p0));
+    pr.p0_blank = SIG(u_pipe__DOT__pipe_blank_p0);
+    pr.p1_override = SIG(u_pipe__DOT__pipe_p1_override);
+    pr.p3_override = SIG(u_pipe__DOT__pipe_p3_override);
+    pr.cmt_valid = SIG(u_pipe__DOT__pipe_cmt_valid);
+    pr.cmt_hart = SIG(u_pipe__DOT__pipe_cmt_hart);
+    pr.cmt_idx = SIG(u_pipe__DOT__pipe_cmt_idx);
+    load(pr.cmt_entry, SIG(u_pipe__DOT__pipe_cmt_entry));
+    load(pr.cmt_target, SIG(u_pipe__DOT__pipe_cmt_target));
+    load(pr.hist_spec, SIG(u_hist__DOT__hist_spec_q));
+    load(pr.hist_final, SIG(u_hist__DOT__hist_final_q));
+    load(pr.hist_rep, SIG(u_hist__DOT__hist_rep_q));
+    load(pr.final_cnt, SIG(u_hist__DOT__hist_final_cnt_q));
+    load(pr.rep_cnt, SIG(u_hist__DOT__hist_rep_cnt_q));
+    load(pr.ras_ptr, SIG(u_ras__DOT__ras_ptr_q));
+    load(pr.ras_stack, SIG(u_ras__DOT__ras_stack_q));
+    pr.trn_commit = SIG(u_train__DOT__trn_commit_valid);
+    pr.trn_btb_write = SIG(u_train__DOT__trn_btb_valid) && SIG(u_train__DOT__btb_wr_ready);
+    pr.trn_ind_write = SIG(u_train__DOT__trn_ind_valid) && SIG(u_train__DOT__ind_wr_ready);
+    pr.trn_drop = SIG(u_train__DOT__trn_drop);
+}
+
+static void apply_inputs(Vakb_top* top, const PortIn& in) {
+    top->rst_n = in.rst_n;
+    top->fetch_stall_i = in.fetch_stall;
+    top->dec_valid_i = in.dec_valid;
+    top->dec_hart_i = in.dec_hart;
+    top->dec_ftq_idx_i = in.dec_idx;
+    top->dec_offset_i = in.dec_off;
+    top->dec_kind_i = in.dec_kind;
+    top->dec_next_pc_i = in.dec_next;
+    top->dec_call_i = in.dec_call;
+    top->dec_compressed_i = in.dec_cmp;
+    top->exe_valid_i = in.exe_valid;
+    top->exe_hart_i = in.exe_hart;
+    top->exe_ftq_idx_i = in.exe_idx;
+    top->exe_offset_i = in.exe_off;
+    top->exe_taken_i = in.exe_taken;
+    top->exe_next_pc_i = in.exe_next;
+    top->exe_type_i = in.exe_type;
+    top->exe_compressed_i = in.exe_cmp;
+    top->ret_valid_i = in.ret_valid;
+    top->ret_hart_i = in.ret_hart;
+    top->ret_ftq_idx_i = in.ret_idx;
+    top->ret_outcome_i = in.ret_outcome;
+    top->psel_i = in.psel;
+    top->penable_i = in.penable;
+    top->pwrite_i = in.pwrite;
+    top->paddr_i = in.paddr;
+    top->pwdata_i = in.pwdata;
+    top->pstrb_i = in.pstrb;
+    top->pprot_i = in.pprot;
+}
+
+// -----------------------------------------------------------------------------
+// Main
+// -----------------------------------------------------------------------------
+static void usage() {
+    std::fprintf(stderr,
+                 "usage: akb_tb --program STEM [--name NAME] [--level 0|1|2] [--seed N] [--stall PERCENT]\n"
+                 "              [--reset-at CYCLE] [--max-cycles N] [+verilator+rand+reset+2]\n");
+}
+
+int main(int argc, char** argv) {
+    tb::Options opt;
+    std::string stem;
+    uint64_t verbose_from = ~0ull;
+    for (int i = 1; i < argc; i++) {
+        std::string a = argv[i];
+        auto next = [&]() -> std::string {
+            if (i + 1 >= argc) {
+                usage();
+                std::exit(2);
+            }
+            return argv[++i];
+        };
+        if (a == "--program") stem = next();
+        else if (a == "--name") opt.name = next();
+        else if (a == "--level") opt.level = std::stoi(next());
+        else if (a == "--seed") opt.seed = (uint32_t)std::stoul(next());
+        else if (a == "--stall") opt.stall_percent = std::stoi(next());
+        else if (a == "--reset-at") opt.reset_at = std::stoull(next());
+        else if (a == "--max-cycles") opt.max_cycles = std::stoull(next());
+        else if (a == "--verbose") verbose_from = std::stoull(next());
+        else if (a.rfind("+", 0) == 0) continue;
+        else {
+            usage();
+            return 2;
+        }
+    }
+    if (stem.empty()) {
+        usage();
+        return 2;
+    }
+
+    tb::Program prog;
+    std::string err;
+    if (!prog.load(stem, err)) {
+        std::printf("RESULT %s FAIL setup: %s\n", opt.name.c_str(), err.c_str());
+        return 1;
+    }
+    if (opt.name.empty()) opt.name = prog.name;
+
+    auto ctx = std::make_unique<VerilatedContext>();
+    ctx->commandArgs(argc, argv);
+    ctx->fatalOnError(false);
+    auto top = std::make_unique<Vakb_top>(ctx.get(), "TOP");
+
+    Model model;
+    tb::Env env(prog, opt);
+    std::string failure;
+    Probe pr;
+    uint64_t cyc = 0;
+    const uint64_t reset_cycles = 4;
+
+    // Reset with the clock low, through a falling edge of rst_n
+    top->clk = 0;
+    top->rst_n = 1;
+    top->eval();
+    top->rst_n = 0;
+    top->eval();
+
+    for (cyc = 0; cyc < opt.max_cycles; cyc++) {
+        PortIn in;
+        bool in_reset = cyc < reset_cycles || (opt.reset_at && cyc >= opt.reset_at && cyc < opt.reset_at + reset_cycles);
+        in.rst_n = !in_reset;
+        if (opt.reset_at && cyc == opt.reset_at) env.restart();
+
+        // Registered outputs of the cycle decide the stimulus
+        bool ready = top->ready_o && in.rst_n;
+        env.drive(in, ready);
+        apply_inputs(top.get(), in);
+        top->clk = 0;
+        top->eval();
+        read_probes(top.get(), pr);
+
+        model.verbose = cyc + 1 >= verbose_from;
+        if (!model.cycle(in, pr)) {
+            failure = model.failure();
+            break;
+        }
+        env.observe(in, pr, model);
+        if (env.error()) {
+            failure = "harness: " + env.error_text();
+            break;
+        }
+        if (ctx->gotError()) {
+            failure = "simulation error (assertion)";
+            break;
+        }
+        if (env.done()) break;
+
+        top->clk = 1;
+        top->eval();
+        ctx->timeInc(1);
+        if (ctx->gotError() || ctx->gotFinish()) {
+            failure = "simulation error or $finish (assertion) after cycle " + std::to_string(cyc);
+            break;
+        }
+    }
+    if (failure.empty() && !env.done()) failure = "cycle limit " + std::to_string(opt.max_cycles) + " reached";
+    top->final();
+
+    tb::Results& r = env.results();
+    const Stats& ms = model.stats();
+    double mpki = r.instructions ? 1000.0 * (double)(r.exe_redirects + r.dec_redirects) / (double)r.instructions : 0.0;
+    std::printf("RESULT %s level=%d insns=%llu cycles=%llu mispredicts=%llu mpki=%.3f worst_repair=%llu "
+                "lost_slots=%llu dropped=%llu blocks=%llu jobs=%llu p1ovr=%llu p3ovr=%llu %s\n",
+                opt.name.c_str(), opt.level, (unsigned long long)r.instructions, (unsigned long long)cyc,
+                (unsigned long long)(r.exe_redirects + r.dec_redirects), mpki, (unsigned long long)r.worst_repair,
+                (unsigned long long)r.train_slots, (unsigned long long)r.dropped, (unsigned long long)r.blocks,
+                (unsigned long long)ms.jobs_created, (unsigned long long)ms.p1_overrides,
+                (unsigned long long)ms.p3_overrides, failure.empty() ? "PASS" : "FAIL");
+    if (!failure.empty()) std::printf("  %s\n", failure.c_str());
+    return failure.empty() ? 0 : 1;
+}
