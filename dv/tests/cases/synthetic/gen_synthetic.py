@@ -1,0 +1,499 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_synthetic.py : synthetic programs with their committed paths
+# =============================================================================
+#
+# Each program is assembled here into a flat image and run by a small RV64I
+# interpreter. The outputs match the Spike-derived traces: NAME.bin, NAME.base
+# and NAME.trace with lines "<pc hex> <insn hex> <length>", ending with the
+# store to tohost.
+
+import argparse
+import os
+import sys
+
+BASE = 0x80000000
+MASK64 = (1 << 64) - 1
+
+REGS = {f"x{i}": i for i in range(32)}
+REGS.update({"zero": 0, "ra": 1, "sp": 2, "gp": 3, "tp": 4, "t0": 5, "t1": 6, "t2": 7,
+             "s0": 8, "s1": 9, "a0": 10, "a1": 11, "a2": 12, "a3": 13, "a4": 14, "a5": 15,
+             "a6": 16, "a7": 17, "s2": 18, "s3": 19, "s4": 20, "s5": 21, "s6": 22, "s7": 23,
+             "s8": 24, "s9": 25, "s10": 26, "s11": 27, "t3": 28, "t4": 29, "t5": 30, "t6": 31})
+
+
+# -----------------------------------------------------------------------------
+# Assembler
+# -----------------------------------------------------------------------------
+class Asm:
+    def __init__(self):
+        self.items = []     # (kind, payload)
+        self.labels = {}
+
+    def label(self, name):
+        self.items.append(("label", name))
+
+    def align(self, n):
+        self.items.append(("align", n))
+
+    def word(self, value):
+        self.items.append(("word", value))
+
+    def dword(self, value):
+        self.items.append(("dword", value))
+
+    def __call__(self, op, *args):
+        self.items.append(("insn", (op, args)))
+
+    def assemble(self):
+        # Pass 1: addresses
+        pc = BASE
+        for kind, payload in self.items:
+            if kind == "label":
+                self.labels[payload] = pc
+            elif kind == "align":
+                while pc % payload:
+                    pc += 4
+            elif kind == "word" or kind == "insn":
+                pc += 4
+            elif kind == "dword":
+                pc += 8
+        # Pass 2: encode
+        image = bytearray()
+        pc = BASE
+        for kind, payload in self.items:
+            if kind == "align":
+                while pc % payload:
+                    image += enc_i(0x13, 0, 0, 0, 0).to_bytes(4, "little")
+                    pc += 4
+            elif kind == "word":
+                image += (payload & 0xffffffff).to_bytes(4, "little")
+                pc += 4
+            elif kind == "dword":
+                value = self.labels[payload] if isinstance(payload, str) else payload
+                image += (value & MASK64).to_bytes(8, "little")
+                pc += 8
+            elif kind == "insn":
+                image += self.encode(pc, *payload).to_bytes(4, "little")
+                pc += 4
+        return bytes(image)
+
+    def target(self, pc, arg):
+        return self.labels[arg] - pc if isinstance(arg, str) else arg
+
+    def encode(self, pc, op, args):
+        r = lambda a: REGS[a]
+        if op in ALU_I:
+            rd, rs1, imm = args
+            return enc_i(0x13, r(rd), ALU_I[op], r(rs1), imm)
+        if op in SHIFT_I:
+            rd, rs1, sh = args
+            f7 = 0x10 if op == "srai" else 0
+            return enc_i(0x13, r(rd), SHIFT_I[op], r(rs1), (f7 << 6) | sh)
+        if op in ALU_R:
+            rd, rs1, rs2 = args
+            f3, f7 = ALU_R[op]
+            return (f7 << 25) | (r(rs2) << 20) | (r(rs1) << 15) | (f3 << 12) | (r(rd) << 7) | 0x33
+        if op in LOADS:
+            rd, imm, rs1 = args
+            return enc_i(0x03, r(rd), LOADS[op], r(rs1), imm)
+        if op in STORES:
+            rs2, imm, rs1 = args
+            imm &= 0xfff
+            return ((imm >> 5) << 25) | (r(rs2) << 20) | (r(rs1) << 15) | (STORES[op] << 12) | \
+                   ((imm & 0x1f) << 7) | 0x23
+        if op in BRANCHES:
+            rs1, rs2, tgt = args
+            off = self.target(pc, tgt)
+            assert -4096 <= off < 4096 and off % 2 == 0, (op, off)
+            o = off & 0x1fff
+            return (((o >> 12) & 1) << 31) | (((o >> 5) & 0x3f) << 25) | (r(rs2) << 20) | \
+                   (r(rs1) << 15) | (BRANCHES[op] << 12) | (((o >> 1) & 0xf) << 8) | \
+                   (((o >> 11) & 1) << 7) | 0x63
+        if op == "jal":
+            rd, tgt = args
+            off = self.target(pc, tgt) & 0x1fffff
+            return (((off >> 20) & 1) << 31) | (((off >> 1) & 0x3ff) << 21) | \
+                   (((off >> 11) & 1) << 20) | (((off >> 12) & 0xff) << 12) | (r(rd) << 7) | 0x6f
+        if op == "jalr":
+            rd, imm, rs1 = args
+            return enc_i(0x67, r(rd), 0, r(rs1), imm)
+        if op == "lui":
+            rd, imm = args
+            return ((imm & 0xfffff) << 12) | (r(rd) << 7) | 0x37
+        if op == "auipc":
+            rd, imm = args
+            return ((imm & 0xfffff) << 12) | (r(rd) << 7) | 0x17
+        raise ValueError(op)
+
+    # Pseudo instructions
+    def li(self, rd, value):
+        hi = (value + 0x800) >> 12
+        lo = value - (hi << 12)
+        assert -(1 << 31) <= value < (1 << 31)
+        if hi:
+            self("lui", rd, hi & 0xfffff)
+            self("addiw" if False else "addi", rd, rd, lo)
+        else:
+            self("addi", rd, "zero", lo)
+
+    def la(self, rd, label):
+        self.items.append(("la", (rd, label)))
+
+
+ALU_I = {"addi": 0, "slti": 2, "sltiu": 3, "xori": 4, "ori": 6, "andi": 7}
+SHIFT_I = {"slli": 1, "srli": 5, "srai": 5}
+ALU_R = {"add": (0, 0), "sub": (0, 0x20), "xor": (4, 0), "or": (6, 0), "and": (7, 0),
+         "sll": (1, 0), "srl": (5, 0), "slt": (2, 0), "sltu": (3, 0)}
+LOADS = {"lb": 0, "lh": 1, "lw": 2, "ld": 3, "lbu": 4}
+STORES = {"sb": 0, "sh": 1, "sw": 2, "sd": 3}
+BRANCHES = {"beq": 0, "bne": 1, "blt": 4, "bge": 5, "bltu": 6, "bgeu": 7}
+
+
+def enc_i(opcode, rd, f3, rs1, imm):
+    return ((imm & 0xfff) << 20) | (rs1 << 15) | (f3 << 12) | (rd << 7) | opcode
+
+
+def expand_la(asm):
+    # la becomes auipc and addi; label addresses are fixed in pass 1 by
+    # counting two instructions
+    items = []
+    for kind, payload in asm.items:
+        if kind == "la":
+            rd, label = payload
+            items.append(("la_hi", (rd, label)))
+            items.append(("la_lo", (rd, label)))
+        else:
+            items.append((kind, payload))
+    asm.items = items
+    pc = BASE
+    for kind, payload in asm.items:
+        if kind == "label":
+            asm.labels[payload] = pc
+        elif kind == "align":
+            while pc % payload:
+                pc += 4
+        elif kind in ("word", "insn", "la_hi", "la_lo"):
+            pc += 4
+        elif kind == "dword":
+            pc += 8
+    final = []
+    pc = BASE
+    for kind, payload in asm.items:
+        if kind == "la_hi":
+            rd, label = payload
+            off = asm.labels[label] - pc
+            hi = (off + 0x800) >> 12
+            final.append(("insn", ("auipc", (rd, hi & 0xfffff))))
+            la_pc = pc
+        elif kind == "la_lo":
+            rd, label = payload
+            off = asm.labels[label] - la_pc
+            hi = (off + 0x800) >> 12
+            final.append(("insn", ("addi", (rd, rd, off - (hi << 12)))))
+        else:
+            final.append((kind, payload))
+        if kind == "label":
+            pass
+        elif kind == "align":
+            while pc % payload:
+                pc += 4
+        elif kind in ("word", "insn", "la_hi", "la_lo"):
+            pc += 4
+        elif kind == "dword":
+            pc += 8
+    asm.items = final
+
+
+# -----------------------------------------------------------------------------
+# Interpreter
+# -----------------------------------------------------------------------------
+def sext(v, bits):
+    v &= (1 << bits) - 1
+    return v - (1 << bits) if v >> (bits - 1) else v
+
+
+def run(image, tohost, limit):
+    mem = bytearray(image)
+    regs = [0] * 32
+    pc = BASE
+    trace = []
+
+    def load(addr, n, signed):
+        o = addr - BASE
+        v = int.from_bytes(mem[o:o + n], "little")
+        return sext(v, 8 * n) & MASK64 if signed else v
+
+    def store(addr, n, v):
+        o = addr - BASE
+        mem[o:o + n] = (v & ((1 << (8 * n)) - 1)).to_bytes(n, "little")
+
+    while len(trace) < limit:
+        o = pc - BASE
+        insn = int.from_bytes(mem[o:o + 4], "little")
+        trace.append((pc, insn))
+        opc = insn & 0x7f
+        rd = (insn >> 7) & 31
+        f3 = (insn >> 12) & 7
+        rs1 = (insn >> 15) & 31
+        rs2 = (insn >> 20) & 31
+        a, b = regs[rs1], regs[rs2]
+        imm_i = sext(insn >> 20, 12)
+        nxt = pc + 4
+        val = None
+        if opc == 0x13:
+            if f3 == 0:
+                val = a + imm_i
+            elif f3 == 4:
+                val = a ^ (imm_i & MASK64)
+            elif f3 == 6:
+                val = a | (imm_i & MASK64)
+            elif f3 == 7:
+                val = a & (imm_i & MASK64)
+            elif f3 == 1:
+                val = a << (imm_i & 63)
+            elif f3 == 5:
+                val = (sext(a, 64) >> (imm_i & 63)) if (insn >> 30) & 1 else a >> (imm_i & 63)
+            elif f3 == 2:
+                val = int(sext(a, 64) < imm_i)
+            elif f3 == 3:
+                val = int(a < (imm_i & MASK64))
+        elif opc == 0x33:
+            f7 = insn >> 25
+            val = {(0, 0): a + b, (0, 0x20): a - b, (4, 0): a ^ b, (6, 0): a | b, (7, 0): a & b,
+                   (1, 0): a << (b & 63), (5, 0): a >> (b & 63), (2, 0): int(sext(a, 64) < sext(b, 64)),
+                   (3, 0): int(a < b)}[(f3, f7)]
+        elif opc == 0x37:
+            val = sext(insn & 0xfffff000, 32)
+        elif opc == 0x17:
+            val = pc + sext(insn & 0xfffff000, 32)
+        elif opc == 0x03:
+            n = {0: 1, 1: 2, 2: 4, 3: 8, 4: 1}[f3]
+            val = load((a + imm_i) & MASK64, n, f3 != 4)
+        elif opc == 0x23:
+            imm_s = sext(((insn >> 25) << 5) | ((insn >> 7) & 31), 12)
+            addr = (a + imm_s) & MASK64
+            store(addr, {0: 1, 1: 2, 2: 4, 3: 8}[f3], b)
+            if addr == tohost:
+                return trace
+        elif opc == 0x63:
+            imm_b = sext((((insn >> 31) & 1) << 12) | (((insn >> 7) & 1) << 11) |
+                         (((insn >> 25) & 0x3f) << 5) | (((insn >> 8) & 0xf) << 1), 13)
+            sa, sb = sext(a, 64), sext(b, 64)
+            take = {0: a == b, 1: a != b, 4: sa < sb, 5: sa >= sb, 6: a < b, 7: a >= b}[f3]
+            if take:
+                nxt = pc + imm_b
+        elif opc == 0x6f:
+            imm_j = sext((((insn >> 31) & 1) << 20) | (((insn >> 12) & 0xff) << 12) |
+                         (((insn >> 20) & 1) << 11) | (((insn >> 21) & 0x3ff) << 1), 21)
+            val = pc + 4
+            nxt = pc + imm_j
+        elif opc == 0x67:
+            val = pc + 4
+            nxt = (a + imm_i) & ~1 & MASK64
+        else:
+            raise RuntimeError(f"unsupported instruction {insn:08x} at {pc:x}")
+        if val is not None and rd:
+            regs[rd] = val & MASK64
+        pc = nxt & MASK64
+    raise RuntimeError("instruction limit reached before the store to tohost")
+
+
+# -----------------------------------------------------------------------------
+# Programs
+# -----------------------------------------------------------------------------
+def xorshift(a, reg, tmp):
+    a("slli", tmp, reg, 13)
+    a("xor", reg, reg, tmp)
+    a("srli", tmp, reg, 7)
+    a("xor", reg, reg, tmp)
+    a("slli", tmp, reg, 17)
+    a("xor", reg, reg, tmp)
+
+
+def finish(a):
+    a.la("t5", "tohost")
+    a.li("t6", 1)
+    a("sd", "t6", 0, "t5")
+    a.label("halt")
+    a("jal", "zero", "halt")
+    a.align(64)
+    a.label("tohost")
+    a.dword(0)
+    a.label("flag")
+    a.dword(0)
+
+
+def positional(outer):
+    # One store before a 100-iteration loop; one branch inside the loop
+    # (iteration 37) repeats the stored random bit.
+    a = Asm()
+    a.li("s0", 0x2545F491)
+    a.li("s2", outer)
+    a.la("t4", "flag")
+    a.label("outer")
+    xorshift(a, "s0", "t0")
+    a("andi", "t0", "s0", 1)
+    a("sb", "t0", 0, "t4")
+    a("beq", "t0", "zero", "skip")
+    a("addi", "s3", "s3", 1)
+    a.label("skip")
+    a("addi", "t1", "zero", 0)
+    a.label("inner")
+    a("addi", "t2", "zero", 37)
+    a("bne", "t1", "t2", "next")
+    a("lb", "t3", 0, "t4")
+    a("beq", "t3", "zero", "next")
+    a("addi", "s1", "s1", 1)
+    a.label("next")
+    a("addi", "t1", "t1", 1)
+    a("addi", "t2", "zero", 100)
+    a("blt", "t1", "t2", "inner")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "outer")
+    finish(a)
+    return a
+
+
+def region(iterations):
+    # Regions holding three and four conditional branches with mixed bias
+    a = Asm()
+    a.li("s0", 0x1D872B41)
+    a.li("s2", iterations)
+    a.label("top")
+    xorshift(a, "s0", "t0")
+    a("andi", "a0", "s0", 3)
+    a("srli", "a2", "s0", 8)
+    a("andi", "a2", "a2", 1)
+    a("srli", "a3", "s0", 16)
+    a("andi", "a3", "a3", 7)
+    a("addi", "a4", "zero", 6)
+    a.align(32)
+    a.label("r3")
+    a("beq", "a0", "zero", "r3a")
+    a("addi", "a1", "a1", 1)
+    a.label("r3a")
+    a("bne", "a2", "zero", "r3b")
+    a("addi", "a1", "a1", 2)
+    a.label("r3b")
+    a("blt", "a3", "a4", "r3c")
+    a("addi", "a1", "a1", 3)
+    a.label("r3c")
+    a("addi", "a5", "a5", 1)
+    a("addi", "a6", "a6", 1)
+    a.align(32)
+    a.label("r4")
+    a("bne", "a0", "zero", "r4a")
+    a.label("r4a")
+    a("beq", "a2", "zero", "r4b")
+    a.label("r4b")
+    a("bge", "a3", "a4", "r4c")
+    a.label("r4c")
+    a("andi", "t1", "s2", 1)
+    a("bne", "t1", "zero", "r4d")
+    a("addi", "a1", "a1", 5)
+    a.label("r4d")
+    a("jal", "ra", "leaf")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    a("jal", "zero", "done")
+    a.label("leaf")
+    a("addi", "a7", "a7", 1)
+    a("jalr", "zero", 0, "ra")
+    a.label("done")
+    finish(a)
+    return a
+
+
+def dispatch(steps):
+    # Bytecode loop dispatching through a handler table by an indirect jump;
+    # every 64 steps the table is rotated so each opcode gets a new target.
+    a = Asm()
+    a.li("s0", 0x6C8E9CF5)
+    a.li("s2", steps)
+    a.la("s4", "table")
+    a.la("s5", "code")
+    a("addi", "s6", "zero", 0)      # bytecode index
+    a.label("dispatch")
+    a("add", "t0", "s5", "s6")
+    a("lbu", "t1", 0, "t0")
+    a("slli", "t1", "t1", 3)
+    a("add", "t1", "s4", "t1")
+    a("ld", "t2", 0, "t1")
+    a("jalr", "zero", 0, "t2")
+    for n in range(4):
+        a.label(f"h{n}")
+        a("addi", "a1", "a1", n + 1)
+        if n == 2:
+            a("jal", "ra", "helper")
+        a("jal", "zero", "back")
+    a.label("helper")
+    a("addi", "a2", "a2", 1)
+    a("jalr", "zero", 0, "ra")
+    a.label("back")
+    a("addi", "s6", "s6", 1)
+    a("andi", "s6", "s6", 15)
+    a("addi", "s2", "s2", -1)
+    a("andi", "t3", "s2", 63)
+    a("bne", "t3", "zero", "norot")
+    # Rotate the table by one entry
+    a("ld", "t4", 0, "s4")
+    a("ld", "t5", 8, "s4")
+    a("sd", "t5", 0, "s4")
+    a("ld", "t5", 16, "s4")
+    a("sd", "t5", 8, "s4")
+    a("ld", "t5", 24, "s4")
+    a("sd", "t5", 16, "s4")
+    a("sd", "t4", 24, "s4")
+    a.label("norot")
+    a("bne", "s2", "zero", "dispatch")
+    finish(a)
+    a.align(64)
+    a.label("table")
+    for n in range(4):
+        a.dword(f"h{n}")
+    a.label("code")
+    program = [0, 1, 2, 1, 3, 0, 2, 2, 1, 0, 3, 3, 1, 2, 0, 1]
+    for i in range(0, 16, 4):
+        a.word(program[i] | (program[i + 1] << 8) | (program[i + 2] << 16) | (program[i + 3] << 24))
+    return a
+
+
+PROGRAMS = {
+    "syn_positional": lambda: positional(300),
+    "syn_region": lambda: region(6000),
+    "syn_dispatch": lambda: dispatch(8000),
+}
+
+
+def write(name, out):
+    a = PROGRAMS[name]()
+    expand_la(a)
+    image = a.assemble()
+    trace = run(image, a.labels["tohost"], 2_000_000)
+    stem = os.path.join(out, name)
+    with open(stem + ".bin", "wb") as f:
+        f.write(image)
+    with open(stem + ".base", "w") as f:
+        f.write(f"{BASE:x}\n")
+    with open(stem + ".trace", "w") as f:
+        for pc, insn in trace:
+            f.write(f"{pc:x} {insn:08x} 4\n")
+    return len(trace)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-o", "--out", required=True, help="output folder")
+    parser.add_argument("names", nargs="*", help="programs (default: all)")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    for name in args.names or sorted(PROGRAMS):
+        if name not in PROGRAMS:
+            sys.exit(f"unknown program {name}")
+        n = write(name, args.out)
+        print(f"{name}: {n} instructions")
+
+
+if __name__ == "__main__":
+    main()
