@@ -1,0 +1,89 @@
+# =============================================================================
+# dv.mk : reference model, top-level harness and tests
+# =============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+VERILATOR ?= verilator
+PYTHON    ?= python3
+CXX       ?= g++
+
+include dv/programs.mk
+
+# -----------------------------------------------------------------------------
+# Sources and folders
+# -----------------------------------------------------------------------------
+DV_BUILD      := $(BUILD)/dv
+DV_SIM_DIR    := $(DV_BUILD)/sim
+DV_SIM        := $(DV_SIM_DIR)/akb_tb
+DV_UNIT       := $(DV_BUILD)/model_tests
+DV_SYN_DIR    := $(BUILD)/synthetic
+DV_SYN_GEN    := dv/tests/cases/synthetic/gen_synthetic.py
+DV_SYN_NAMES  := syn_positional syn_region syn_dispatch
+DV_SYN_TRACES := $(DV_SYN_NAMES:%=$(DV_SYN_DIR)/%.trace)
+DV_KNOWN      := dv/tests/known_issues.txt
+DV_RUNNER     := dv/scripts/run_tests.py
+
+MODEL_SRC   := dv/model/akb_model.cpp
+MODEL_HDR   := dv/model/akb_model.h dv/model/akb_model_defs.h
+HARNESS_SRC := dv/harness/tb_main.cpp dv/harness/tb_env.cpp
+HARNESS_HDR := dv/harness/tb_env.h
+PROBES_VLT  := dv/harness/akb_probes.vlt
+RTL_FILES   := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f')
+
+DV_FLISTS := -f rtl/akb.f \
+             $(if $(wildcard rtl/akb_macros.f),-f rtl/akb_macros.f) \
+             $(if $(wildcard rtl/akb_chk.f),-f rtl/akb_chk.f)
+
+DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
+DV_VFLAGS   := --cc --exe --build -j $(JOBS) --top-module akb_top --assert \
+               --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+               --output-split 4000 --output-split-cfuncs 4000
+
+.PHONY: sim model-tests synthetic test dv-clean
+
+# -----------------------------------------------------------------------------
+# Model unit tests
+# -----------------------------------------------------------------------------
+model-tests: $(DV_UNIT)
+	$(DV_UNIT)
+
+$(DV_UNIT): $(MODEL_SRC) $(MODEL_HDR) dv/model/tests/model_tests.cpp
+	@mkdir -p $(@D)
+	$(CXX) $(DV_CXXFLAGS) -Idv/model -o $@ $(MODEL_SRC) dv/model/tests/model_tests.cpp
+
+# -----------------------------------------------------------------------------
+# Verilated top level with bound checkers, harness and model
+# -----------------------------------------------------------------------------
+sim: $(DV_SIM)
+
+$(DV_SIM): $(RTL_FILES) $(MODEL_SRC) $(MODEL_HDR) $(HARNESS_SRC) $(HARNESS_HDR) $(PROBES_VLT)
+	@mkdir -p $(DV_SIM_DIR)
+	$(VERILATOR) $(DV_VFLAGS) $(PROBES_VLT) $(DV_FLISTS) --Mdir $(DV_SIM_DIR) -o akb_tb \
+	    -CFLAGS "$(DV_CXXFLAGS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
+	    $(HARNESS_SRC) $(MODEL_SRC) > $(DV_BUILD)/sim-build.log 2>&1 || \
+	    { tail -40 $(DV_BUILD)/sim-build.log; exit 1; }
+	@echo "sim: $@"
+
+# -----------------------------------------------------------------------------
+# Synthetic programs and committed paths
+# -----------------------------------------------------------------------------
+synthetic: $(DV_SYN_TRACES)
+
+$(DV_SYN_TRACES) &: $(DV_SYN_GEN)
+	$(PYTHON) $(DV_SYN_GEN) -o $(DV_SYN_DIR) $(DV_SYN_NAMES)
+
+# -----------------------------------------------------------------------------
+# Top-level tests
+# -----------------------------------------------------------------------------
+test: $(DV_SIM) $(DV_UNIT) programs $(DV_SYN_TRACES)
+	$(PYTHON) $(DV_RUNNER) --sim $(DV_SIM) --model-tests $(DV_UNIT) \
+	    --programs $(PROGRAMS_OUT) --program-names "$(PROGRAMS)" \
+	    --synthetic $(DV_SYN_DIR) --synthetic-names "$(DV_SYN_NAMES)" \
+	    --known $(DV_KNOWN) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+
+dv-clean:
+	rm -rf $(DV_BUILD) $(DV_SYN_DIR)
