@@ -141,6 +141,7 @@ void Env::restart() {
     order_.clear();
     tpos_ = 0;
     wrong_path_ = false;
+    carry_ = false;
     pending_block_ = -1;
     dec_queue_.clear();
     exe_queue_.clear();
@@ -375,17 +376,18 @@ void Env::on_fetch(const Probe& pr) {
     b.fetch_cycle = cyc_;
     b.serial = ++serial_;
 
-    // A 4-byte instruction at offset 15 of a sequential predecessor
-    if (!order_.empty()) {
-        const FetchedBlock* p = find(order_.back());
-        if (p && !p->corrected && p->end == 15 && !p->cross && p->next == b.pc && !p->insns.empty()) {
-            const DecInsn& last = p->insns.back();
-            if (((last.pc >> 1) & 0xf) == 15 && last.len == 4) b.carry_in = true;
-        }
-    }
+    // A 4-byte instruction at offset 15 of the sequential predecessor
+    b.carry_in = carry_ && carry_pc_ == b.pc;
     blocks_[b.idx] = b;
     order_.push_back(b.idx);
-    decode_block(blocks_[b.idx]);
+    FetchedBlock& f = blocks_[b.idx];
+    decode_block(f);
+    carry_ = false;
+    if (f.end == 15 && !f.cross && f.next == (f.pc & ~0x1full) + 32 && !f.insns.empty()) {
+        const DecInsn& last = f.insns.back();
+        carry_ = ((last.pc >> 1) & 0xf) == 15 && last.len == 4;
+        carry_pc_ = f.next;
+    }
 }
 
 void Env::decode_block(FetchedBlock& b) {
@@ -525,6 +527,7 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         std::fprintf(stderr, "env %llu event %s idx %d accepted %d r %d b %d pending %d\n", (unsigned long long)cyc_,
                      ev.from_exe ? "exe" : "dec", ev.idx, ev.accepted, r != nullptr, b != nullptr, b ? b->pending : -1);
 
+    if (ev.accepted) carry_ = false;
     if (!ev.accepted) {
         if (r && r->correct_path) fail("correct-path execute redirect at idx " + std::to_string(ev.idx) + " was dropped");
         return;

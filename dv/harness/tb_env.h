@@ -187,6 +187,8 @@ private:
     std::map<int, FetchedBlock> blocks_;
     std::deque<int>             order_;
     uint64_t                    serial_ = 0;
+    bool                        carry_ = false;     // last fetched block ends inside a 4-byte instruction
+    uint64_t                    carry_pc_ = 0;
 
     // Back end
     size_t   tpos_ = 0;

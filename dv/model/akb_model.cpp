@@ -107,6 +107,7 @@ void hist_update(Hist& h, LoopCounts* counts, const UpdateSlot& s) {
 // Construction and reset
 // =============================================================================
 Model::Model() : w1d_(RS_DEPTH) {
+    if (const char* v = std::getenv("AKB_LOOP_STAGE")) loop_read_stage = std::atoi(v);
     for (auto& bank : w1d_)
         for (auto& row : bank) row = {0, 0};
     do_reset();
@@ -1112,7 +1113,7 @@ void Model::build_btb(Job& j) {
     // 2. Indirect target
     bool s1_retarget = false;
     if (b.slot[1].valid && (b.slot[1].type == BR_IJUMP || b.slot[1].type == BR_ICALL) && j.outcome[1] == OUT_TAKEN &&
-        j.s1.target != j.e.next) {
+        (j.s1.far || j.s1.target != j.e.next)) {
         j.s1.target = j.e.next;
         j.s1.keep_raw = false;
         s1_retarget = true;
@@ -1362,7 +1363,7 @@ void Model::train_loop(Job& j) {
             } else if (c >= e.trip) {
                 e.conf = 0;
             }
-        } else if (sp.taken != t) {
+        } else if ((sp.sum >= 0) != t) {
             uint32_t set = loop_set(q, j.key, j.hart);
             int way = -1;
             for (int w = 0; w < LOOP_WAYS && way < 0; w++)

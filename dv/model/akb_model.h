@@ -399,7 +399,7 @@ public:
 
     // Options
     bool ras_fix_on_p3 = true;     // restore the RAS of a P3 override from its checkpoint
-    int  loop_read_stage = 2;
+    int  loop_read_stage = 1;
     int  job_delay = 2;            // cycles from retire processing to the job's arrival in the buffer
     bool verbose = false;
     void log(const std::string& s) const;

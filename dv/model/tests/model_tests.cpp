@@ -484,6 +484,15 @@ static void test_btb_rule() {
     CHECK_EQ(field(r, BE_S1TGT_LSB, 20), 100);
     CHECK_EQ(field(r, BE_S1CMP_BIT, 1), 1);
 
+    // A taken IJUMP with a far target is always rewritten
+    m.set_far(2, (slot_pc(pc, 5) + 64) >> 16);
+    e = btb_entry(tag, false, false, 0, 0, 0, BR_IJUMP, 5, (2u << 16) | ((slot_pc(pc, 5) + 64) & 0xffff), true, 0);
+    j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_TAKEN);
+    j.e.next = slot_pc(pc, 5) + 64;
+    m.build_btb(j);
+    CHECK(j.btb_write);
+    CHECK_EQ(field(m.encode_btb(j), BE_S1FAR_BIT, 1), 0);
+
     // Taken IJUMP stores the next PC
     e = btb_entry(tag, false, false, 0, 0, 0, BR_IJUMP, 5, 16, false, 0);
     j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_TAKEN);
@@ -632,7 +641,8 @@ static void test_loop_rule() {
     Job j = make_job(m, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
     j.e.blk.slot[0].stat = ST_NON_BIASED;
     j.e.blk.slot[0].reach = true;
-    j.e.blk.slot[0].taken = true;
+    j.e.blk.slot[0].taken = false;
+    j.e.blk.slot[0].sum = 4;
     m.train_loop(j);
     const LoopEntry& a = m.loop((int)set * 4);
     CHECK(a.valid);
