@@ -621,16 +621,27 @@ cycle and reports the corrected entry.
 Training job
 ------------
 
-At retire of a non-blank entry, outside the sweep, one job is created when
-any of these holds:
-
-* the level is not BASE and the entry has a reached conditional slot with
-  outcome NOT_TAKEN or TAKEN, or a conditional discovered branch,
-* the BTB entry built by the rules below differs from the recorded one,
-* the indirect entry built by the rules below differs from the recorded one.
-
 A slot takes part in training when its valid bit is set and its outcome is
-NOT_TAKEN or TAKEN. The reach bit is not used. The job captures the entry,
+NOT_TAKEN or TAKEN (a resolved slot). The reach bit is not used. At retire of
+a non-blank entry, outside the sweep, one job is created when it has work of
+at least one of these kinds, each decided when the job is created:
+
+* status work, when the level is not BASE and a resolved conditional slot has
+  a recorded status of UNSEEN, or a biased status opposite to its outcome, or
+  the entry has a conditional discovered branch,
+* weight work, when the level is not BASE and a resolved slot trains by the
+  weight rule below, with the threshold as it is at creation,
+* loop work, in LOOP level, for a resolved slot with a NON_BIASED recorded
+  status that has a recorded loop hit, or no hit and a wrong final direction,
+* a BTB write, when the BTB entry built by the rules below differs from the
+  recorded one,
+* an indirect write, when the indirect entry built by the rules below differs
+  from the recorded one.
+
+A resolved slot whose recorded status is NON_BIASED, whose sign was right and
+whose magnitude was above the threshold, or whose recorded status was biased
+in the direction of its outcome, changes nothing and creates no work. This
+keeps the read ports free for the few jobs that change a row. The job captures the entry,
 the outcomes, the discovered branch, and from the
 replica before its update: the 36 1D rows, the stack valid and outcome bits,
 the 11 newest global outcomes, the indirect index and the loop counts of the
@@ -641,8 +652,8 @@ Update buffer
 
 Jobs wait in a 16-entry buffer and complete in creation order. A job with
 status or weight work first reads the status and 2D rows (when the P0 read
-port is idle, ``bfn_rd0_grant``) and the 36 1D rows (when the P1 read port
-is idle, ``bfn_rd1_grant``). It then commits: in one cycle it writes the
+port is idle, ``bfn_rd0_grant``), and a job with weight work also reads the
+36 1D rows (when the P1 read port is idle, ``bfn_rd1_grant``). It then commits: in one cycle it writes the
 status row, the 2D row, the 1D rows, its loop updates and the threshold. A
 job's reads see every earlier job's writes. Its BTB and indirect writes
 follow, in order, in cycles in which prediction leaves the BTB (P0) or the
@@ -655,17 +666,17 @@ that cycle's commit is dropped, or the new job when every held job has
 committed. A job enters the buffer two cycles after its retire is processed.
 
 Every job with status work writes its status row, with the mask set at the
-offsets it trains. The 2D row is written when either slot trains, and 1D bank
-j when a slot trains and depth j is valid. The threshold and its count are
-written by every job that has a NON_BIASED slot with a resolved outcome. A drop raises
+offsets of its status work. The 2D row is written when either slot trains,
+and 1D bank j when a slot trains and depth j is valid. The threshold and its
+count are written by every job in which a slot trains. A drop raises
 ``trn_drop`` and the JOB_DROPPED event. ``trn_level_high`` is set while the
 buffer holds 12 or more jobs.
 
 Status rule
 -----------
 
-For each reached conditional slot with a NOT_TAKEN or TAKEN outcome, and for a
-conditional discovered branch (taken), the status at its offset changes:
+For each slot with status work, and for a conditional discovered branch
+(taken), the status at its offset changes:
 UNSEEN becomes BIASED_T or BIASED_NT by the outcome, a biased status with the
 opposite outcome becomes NON_BIASED, and NON_BIASED stays. This uses the
 status read at training, not the recorded one.
@@ -676,14 +687,15 @@ Weight and threshold rules
 A slot trains when its recorded status is NON_BIASED, its outcome is TAKEN or
 NOT_TAKEN, and either the sign of its recorded sum (taken when sum >= 0)
 differs from the outcome or the magnitude of the sum is at most the
-threshold. Training adds t = +1 for TAKEN and -1 for NOT_TAKEN to the bias,
-t * x_i to each 2D weight and t * y_j to each 1D weight of a valid depth, all
-saturating. The threshold decision of both slots uses the threshold as it was
-before the job. Then, for each slot with a NON_BIASED status and a TAKEN or
-NOT_TAKEN outcome, in slot order: a wrong sign adds one to the count, and at
-+31 the threshold rises by one (at most 255) and the count clears; a correct
-sign with a magnitude at most the threshold subtracts one, and at -32 the
-threshold falls by one (at least 0) and the count clears.
+threshold. The decision is made when the job is created, with the threshold
+of that cycle. Training adds t = +1 for TAKEN and -1 for NOT_TAKEN to the
+bias, t * x_i to each 2D weight and t * y_j to each 1D weight of a valid
+depth, all saturating. At commit, for each training slot in slot order,
+starting from the threshold and count of that cycle: a wrong sign adds one to
+the count, and at +31 the threshold rises by one (at most 255) and the count
+clears; a right sign (so the slot trained for its small magnitude) subtracts
+one, and at -32 the threshold falls by one (at least 0) and the count
+clears.
 
 Loop rule
 ---------
