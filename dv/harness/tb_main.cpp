@@ -81,6 +81,40 @@ static void read_probes(Vakb_top* top, Probe& pr) {
     pr.trn_btb_write = SIG(u_train__DOT__trn_btb_valid) && SIG(u_train__DOT__btb_wr_ready);
     pr.trn_ind_write = SIG(u_train__DOT__trn_ind_valid) && SIG(u_train__DOT__ind_wr_ready);
     pr.trn_drop = SIG(u_train__DOT__trn_drop);
+
+    pr.have_writes = true;
+    pr.bst_we = SIG(u_train__DOT__trn_bfn_bst_we);
+    pr.bst_wrow = SIG(u_train__DOT__trn_bfn_bst_wrow);
+    pr.bst_wdata = SIG(u_train__DOT__trn_bfn_bst_wdata);
+    pr.bst_wmask = SIG(u_train__DOT__trn_bfn_bst_wmask);
+    pr.w2d_we = SIG(u_train__DOT__trn_bfn_w2d_we);
+    pr.w2d_wrow = SIG(u_train__DOT__trn_bfn_w2d_wrow);
+    load(pr.w2d_wdata, SIG(u_train__DOT__trn_bfn_w2d_wdata));
+    pr.w1d_we = SIG(u_train__DOT__trn_bfn_w1d_we);
+    load(pr.w1d_wrow, SIG(u_train__DOT__trn_bfn_w1d_wrow));
+    load(pr.w1d_wdata, SIG(u_train__DOT__trn_bfn_w1d_wdata));
+    pr.theta_we = SIG(u_train__DOT__trn_bfn_theta_we);
+    pr.theta = SIG(u_train__DOT__trn_bfn_theta);
+    pr.tc = SIG(u_train__DOT__trn_bfn_tc);
+    pr.btb_set = SIG(u_train__DOT__trn_btb_set);
+    pr.btb_way = SIG(u_train__DOT__trn_btb_way);
+    pr.btb_valid_ways = SIG(u_train__DOT__trn_btb_valid_ways);
+    pr.btb_alloc = SIG(u_train__DOT__trn_btb_alloc);
+    pr.btb_s1_new = SIG(u_train__DOT__trn_btb_s1_new);
+    pr.btb_entry = SIG(u_train__DOT__trn_btb_entry);
+    pr.btb_s1_target = SIG(u_train__DOT__trn_btb_s1_target);
+    pr.btb_pc = SIG(u_train__DOT__trn_btb_pc);
+    pr.ind_idx = SIG(u_train__DOT__trn_ind_idx);
+    pr.ind_entry = SIG(u_train__DOT__trn_ind_entry);
+    pr.loop_valid = SIG(u_train__DOT__trn_loop_valid);
+    pr.loop_hart = SIG(u_train__DOT__trn_loop_hart);
+    pr.loop_slot_valid = SIG(u_train__DOT__trn_loop_slot_valid);
+    pr.loop_hit = SIG(u_train__DOT__trn_loop_hit);
+    pr.loop_alloc = SIG(u_train__DOT__trn_loop_alloc);
+    pr.loop_taken = SIG(u_train__DOT__trn_loop_taken);
+    pr.loop_id = SIG(u_train__DOT__trn_loop_id);
+    pr.loop_cnt = SIG(u_train__DOT__trn_loop_cnt);
+    load(pr.loop_pc, SIG(u_train__DOT__trn_loop_pc));
 }
 
 static void apply_inputs(Vakb_top* top, const PortIn& in) {

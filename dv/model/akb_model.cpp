@@ -1379,23 +1379,143 @@ void Model::train_loop(Job& j) {
 }
 
 void Model::apply_job_commit(const Probe& pr) {
-    (void)pr;
     auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
     if (it == jobs_.end()) return fail("job commit", "trn_commit_valid", "0 (no job waiting)", "1");
     Job& j = *it;
     log("job " + std::to_string(j.serial) + " commits");
-    if (j.neural_work) train_bfn(j);
+    const Block& b = j.e.blk;
+    std::string ev = "job commit (block pc " + hex64(b.pc << 1) + ")";
+    auto cmp = [&](const std::string& name, uint64_t exp, uint64_t seen) {
+        if (!failed_ && exp != seen) fail(ev, name, hex64(exp), hex64(seen));
+    };
+
+    // Expected writes from the tables as they are now
+    uint32_t theta_before = theta_;
+    int tc_before = tcount_;
+    uint32_t bst_row_idx = bst_row(b.pc, j.key, j.hart), w2_row = w2d_row(b.pc, j.key, j.hart);
+    uint32_t bst_mask = 0;
+    bool trains[SLOTS] = {false, false};
+    bool nb_resolved = false;
+    if (j.neural_work) {
+        for (int s = 0; s < SLOTS; s++) {
+            const SlotPred& sp = b.slot[s];
+            int o = j.outcome[s];
+            bool res = sp.valid && sp.type == BR_COND && (o == OUT_TAKEN || o == OUT_NOT_TAKEN);
+            if (res) bst_mask |= 3u << (2 * sp.off);
+            if (res && sp.stat == ST_NON_BIASED) {
+                nb_resolved = true;
+                trains[s] = ((sp.sum >= 0) != (o == OUT_TAKEN)) || std::abs(sp.sum) <= (int)theta_before;
+            }
+        }
+        if (j.e.disc.valid && j.e.disc.type == BR_COND) bst_mask |= 3u << (2 * j.e.disc.off);
+        train_bfn(j);
+    }
+    (void)tc_before;
+
+    // Loop rule inputs of the commit
+    uint32_t lp_valid = 0, lp_hit = 0, lp_alloc = 0, lp_taken = 0;
+    if (j.level == LVL_LOOP) {
+        for (int s = 0; s < SLOTS; s++) {
+            const SlotPred& sp = b.slot[s];
+            int o = j.outcome[s];
+            if (!sp.valid || sp.type != BR_COND || sp.stat != ST_NON_BIASED) continue;
+            if (o != OUT_TAKEN && o != OUT_NOT_TAKEN) continue;
+            lp_valid |= 1u << s;
+            if (sp.lhit) lp_hit |= 1u << s;
+            if ((sp.sum >= 0) != (o == OUT_TAKEN)) lp_alloc |= 1u << s;
+            if (o == OUT_TAKEN) lp_taken |= 1u << s;
+        }
+    }
+    if (pr.have_writes && !failed_) {
+        cmp("trn_loop_valid", lp_valid != 0, pr.loop_valid);
+        if (lp_valid) {
+            cmp("trn_loop_hart", (uint64_t)j.hart, pr.loop_hart);
+            cmp("trn_loop_slot_valid", lp_valid, pr.loop_slot_valid);
+            cmp("trn_loop_hit", lp_hit, pr.loop_hit & lp_valid);
+            if (verbose)
+                for (int s = 0; s < SLOTS; s++)
+                    log("loop inputs slot " + std::to_string(s) + ": lhit " + std::to_string(b.slot[s].lhit) + " sum " +
+                        std::to_string(b.slot[s].sum) + " taken " + std::to_string(b.slot[s].taken) + " src " +
+                        std::to_string(b.slot[s].src) + " outcome " + std::to_string(j.outcome[s]) + " rtl alloc " +
+                        std::to_string((pr.loop_alloc >> s) & 1) + " rtl hit " + std::to_string((pr.loop_hit >> s) & 1));
+            cmp("trn_loop_alloc", lp_alloc, pr.loop_alloc & lp_valid);
+            cmp("trn_loop_taken", lp_taken, pr.loop_taken & lp_valid);
+            for (int s = 0; s < SLOTS; s++) {
+                if (!((lp_valid >> s) & 1)) continue;
+                std::string sl = " slot " + std::to_string(s);
+                cmp("trn_loop_pc" + sl, slot_pc(b.pc, b.slot[s].off), pr.loop_pc.get(47 * s, 47));
+                if ((lp_hit >> s) & 1) {
+                    cmp("trn_loop_id" + sl, (uint64_t)b.slot[s].lid, (pr.loop_id >> (6 * s)) & 0x3f);
+                    cmp("trn_loop_cnt" + sl, j.loop_count[s], (pr.loop_cnt >> (10 * s)) & 0x3ff);
+                }
+            }
+        }
+    }
     if (j.level == LVL_LOOP) train_loop(j);
+
+    if (pr.have_writes && !failed_) {
+        cmp("trn_bfn_bst_we", j.neural_work, pr.bst_we);
+        if (j.neural_work) {
+            cmp("trn_bfn_bst_wrow", bst_row_idx, pr.bst_wrow);
+            cmp("trn_bfn_bst_wmask", bst_mask, pr.bst_wmask);
+            cmp("trn_bfn_bst_wdata (masked)", bst_[bst_row_idx] & bst_mask, pr.bst_wdata & bst_mask);
+        }
+        bool w2 = trains[0] || trains[1];
+        cmp("trn_bfn_w2d_we", w2, pr.w2d_we);
+        if (w2) {
+            cmp("trn_bfn_w2d_wrow", w2_row, pr.w2d_wrow);
+            for (int s = 0; s < SLOTS; s++)
+                for (int t = 0; t < W2D_TERMS; t++)
+                    cmp("trn_bfn_w2d_wdata slot " + std::to_string(s) + " term " + std::to_string(t),
+                        (uint64_t)(w2d_[w2_row][s][t] & 0x7f), pr.w2d_wdata.get(84 * s + 7 * t, 7));
+        }
+        uint64_t we1 = 0;
+        for (int d = 0; d < RS_DEPTH; d++)
+            if ((trains[0] || trains[1]) && j.rs_valid[d]) we1 |= 1ull << d;
+        cmp("trn_bfn_w1d_we", we1, pr.w1d_we);
+        for (int d = 0; d < RS_DEPTH; d++) {
+            if (!((we1 >> d) & 1)) continue;
+            cmp("trn_bfn_w1d_wrow bank " + std::to_string(d + 1), j.rows[d], pr.w1d_wrow.get(8 * d, 8));
+            for (int s = 0; s < SLOTS; s++)
+                cmp("trn_bfn_w1d_wdata bank " + std::to_string(d + 1) + " slot " + std::to_string(s),
+                    (uint64_t)(w1d_[d][j.rows[d]][s] & 0x7f), pr.w1d_wdata.get(14 * d + 7 * s, 7));
+        }
+        cmp("trn_bfn_theta_we", nb_resolved, pr.theta_we);
+        if (nb_resolved) {
+            cmp("trn_bfn_theta", theta_, pr.theta);
+            cmp("trn_bfn_tc", (uint64_t)(tcount_ & 0x3f), pr.tc);
+        }
+    }
     j.committed = true;
     stats_.jobs_committed++;
     if (!j.btb_write && !j.ind_write) jobs_.erase(it);
 }
 
-void Model::apply_btb_write() {
+void Model::apply_btb_write(const Probe& pr) {
     auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return x.btb_write && !x.btb_done; });
     if (it == jobs_.end() || !it->committed) return fail("BTB write", "trn_btb_valid", "0 (no committed job)", "1");
     Job& j = *it;
+    bool s1_new = j.s1.typ != BR_NONE && !j.s1.keep_raw;
     uint64_t raw = encode_btb(j);
+    if (pr.have_writes) {
+        std::string ev = "BTB write (block pc " + hex64(j.e.blk.pc << 1) + ")";
+        auto cmp = [&](const std::string& name, uint64_t exp, uint64_t seen) {
+            if (!failed_ && exp != seen) fail(ev, name, hex64(exp), hex64(seen));
+        };
+        cmp("trn_btb_set", j.btb_set, pr.btb_set);
+        cmp("trn_btb_alloc", !j.btb_hit, pr.btb_alloc);
+        if (j.btb_hit) cmp("trn_btb_way", (uint64_t)j.btb_way, pr.btb_way);
+        else cmp("trn_btb_valid_ways", (uint64_t)j.btb_vld, pr.btb_valid_ways);
+        cmp("trn_btb_pc", j.e.blk.pc, pr.btb_pc);
+        // A new slot 1 target goes out either encoded in the entry or as a full
+        // target for the far-region search, so compare whichever form is sent.
+        uint64_t mask = ~0ull;
+        if (s1_new && pr.btb_s1_new) {
+            mask &= ~(((1ull << 21) - 1) << BE_S1FAR_BIT);
+            cmp("trn_btb_s1_target", j.s1.target, pr.btb_s1_target);
+        }
+        cmp("trn_btb_entry", raw & mask, pr.btb_entry & mask);
+    }
     int way = j.btb_way;
     if (!j.btb_hit) {
         way = -1;
@@ -1415,11 +1535,16 @@ void Model::apply_btb_write() {
     if (!j.ind_write || j.ind_done) jobs_.erase(it);
 }
 
-void Model::apply_ind_write() {
+void Model::apply_ind_write(const Probe& pr) {
     auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return x.ind_write && !x.ind_done; });
     if (it == jobs_.end() || !it->committed)
         return fail("indirect write", "trn_ind_valid", "0 (no committed job with an indirect write)", "1");
     Job& j = *it;
+    if (pr.have_writes) {
+        std::string ev = "indirect write (block pc " + hex64(j.e.blk.pc << 1) + ")";
+        if (pr.ind_idx != j.ind_index) return fail(ev, "trn_ind_idx", hex64(j.ind_index), hex64(pr.ind_idx));
+        if (pr.ind_entry != j.ind_entry) return fail(ev, "trn_ind_entry", hex64(j.ind_entry), hex64(pr.ind_entry));
+    }
     ind_[j.ind_index] = j.ind_entry;
     log("job " + std::to_string(j.serial) + " indirect write idx " + std::to_string(j.ind_index) + " " + hex64(j.ind_entry));
     j.ind_done = true;
@@ -1720,8 +1845,8 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
 
     // Training writes of this cycle, seen by this cycle's reads
     if (pr.trn_commit) apply_job_commit(pr);
-    if (pr.trn_btb_write) apply_btb_write();
-    if (pr.trn_ind_write) apply_ind_write();
+    if (pr.trn_btb_write) apply_btb_write(pr);
+    if (pr.trn_ind_write) apply_ind_write(pr);
 
     // Decisions on the state at the start of the cycle, killed blocks included
     bool raw_p3 = false, raw_p1 = false;

@@ -299,6 +299,27 @@ struct Probe {
     bool     trn_btb_write = false;
     bool     trn_ind_write = false;
     bool     trn_drop = false;
+
+    // Write ports of the training unit
+    bool     have_writes = false;
+    bool     bst_we = false;
+    uint32_t bst_wrow = 0, bst_wdata = 0, bst_wmask = 0;
+    bool     w2d_we = false;
+    uint32_t w2d_wrow = 0;
+    Bits     w2d_wdata{168};
+    uint64_t w1d_we = 0;
+    Bits     w1d_wrow{36 * 8};
+    Bits     w1d_wdata{36 * 14};
+    bool     theta_we = false;
+    uint32_t theta = 0, tc = 0;
+    uint32_t btb_set = 0, btb_way = 0, btb_valid_ways = 0;
+    bool     btb_alloc = false, btb_s1_new = false;
+    uint64_t btb_entry = 0, btb_s1_target = 0, btb_pc = 0;
+    uint32_t ind_idx = 0;
+    uint64_t ind_entry = 0;
+    bool     loop_valid = false;
+    uint32_t loop_hart = 0, loop_slot_valid = 0, loop_hit = 0, loop_alloc = 0, loop_taken = 0, loop_id = 0, loop_cnt = 0;
+    Bits     loop_pc{94};
 };
 
 // -----------------------------------------------------------------------------
@@ -563,8 +584,8 @@ private:
     void     job_arrivals();
 
     void     apply_job_commit(const Probe& pr);
-    void     apply_btb_write();
-    void     apply_ind_write();
+    void     apply_btb_write(const Probe& pr);
+    void     apply_ind_write(const Probe& pr);
     void     check_state(const Probe& pr);
     void     check_fetch(const PortIn& in, const Probe& pr);
     void     process_apb(const PortIn& in, const Probe& pr, uint32_t theta_start, uint64_t dropped_start);
