@@ -1,1 +1,2 @@
+rtl/akb_ctl_apb.v
 rtl/akb_ctl.v

@@ -1,0 +1,207 @@
+// =============================================================================
+// akb_ctl_chk.sv : Bound checker for the APB slave and mode control
+// =============================================================================
+
+module akb_ctl_chk (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input logic        psel_i,
+    input logic        penable_i,
+    input logic        pwrite_i,
+    input logic [11:0] paddr_i,
+    input logic [31:0] pwdata_i,
+    input logic [ 3:0] pstrb_i,
+    input logic [ 2:0] pprot_i,
+    input logic [31:0] prdata_o,
+    input logic        pready_o,
+    input logic        pslverr_o,
+
+    // Unit status
+    input logic ftq_nonblank,
+    input logic ftq_empty,
+    input logic pipe_nonblank_busy,
+    input logic trn_empty,
+
+    // Settings and control
+    input logic        ctl_ready,
+    input logic [ 1:0] ctl_level,
+    input logic        ctl_two_hart,
+    input logic        ctl_keyed_q,
+    input logic [31:0] ctl_key0,
+    input logic [31:0] ctl_key1,
+    input logic        ctl_sweep,
+    input logic [ 7:0] ctl_sweep_row,
+    input logic        ctl_drain,
+    input logic        ctl_hart_hold,
+    input logic        ctl_clk_en_neural,
+    input logic        ctl_clk_en_loop
+);
+
+  default clocking chk_cb @(posedge clk);
+  endclocking
+
+  logic [66:0] chk_settings;
+  logic        chk_sweep_d;
+  logic [ 7:0] chk_row_d;
+  logic [66:0] chk_settings_d;
+  logic        chk_drain_end_d;
+
+  assign chk_settings = {ctl_level, ctl_two_hart, ctl_key0, ctl_key1};
+
+  // Previous-cycle state, cleared in reset because the sweep flag itself
+  // resets high
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_sweep_d     <= 1'b0;
+      chk_row_d       <= 8'd0;
+      chk_settings_d  <= {2'd2, 65'd0};
+      chk_drain_end_d <= 1'b0;
+    end else begin
+      chk_sweep_d     <= ctl_sweep;
+      chk_row_d       <= ctl_sweep_row;
+      chk_settings_d  <= chk_settings;
+      chk_drain_end_d <= ctl_drain & ~ftq_nonblank & ~pipe_nonblank_busy & trn_empty;
+    end
+  end
+
+  // ===========================================================================
+  // Reset and ready
+  // ===========================================================================
+  ap_no_ready_in_reset :
+  assert property (!rst_n |-> !ctl_ready && !pready_o)
+  else $error("ready while in reset");
+
+  ap_pready_before_ready :
+  assert property (!ctl_ready |-> !pready_o)
+  else $error("pready_o high before ready");
+
+  ap_ready_stays :
+  assert property (disable iff (!rst_n) ctl_ready |=> ctl_ready)
+  else $error("ctl_ready fell without a reset");
+
+  ap_ready_rises :
+  assert property (disable iff (!rst_n) $past(rst_n) |-> ctl_ready)
+  else $error("ctl_ready low one cycle after reset release");
+
+  // ===========================================================================
+  // APB4 slave
+  // ===========================================================================
+  ap_slverr_with_ready :
+  assert property (pslverr_o |-> pready_o && psel_i && penable_i)
+  else $error("pslverr_o outside the last cycle of a transfer");
+
+  ap_rdata_idle :
+  assert property (disable iff (!rst_n) !(psel_i && penable_i && pready_o) |-> prdata_o == '0)
+  else $error("prdata_o driven outside a read");
+
+  ap_unprivileged_write :
+  assert property (disable iff (!rst_n)
+                   psel_i && penable_i && pready_o && pwrite_i && !pprot_i[0] |-> pslverr_o)
+  else $error("unprivileged write accepted");
+
+  ap_known :
+  assert property (disable iff (!rst_n) !$isunknown({pready_o, pslverr_o}))
+  else $error("APB response unknown");
+
+  // Bus rules the master must keep. A failure here is a testbench fault.
+  ap_bus_enable_with_select :
+  assert property (disable iff (!rst_n) penable_i |-> psel_i)
+  else $error("bus: penable without psel");
+
+  ap_bus_setup_then_access :
+  assert property (disable iff (!rst_n) psel_i && !penable_i |=> psel_i && penable_i)
+  else $error("bus: setup phase not followed by an access phase");
+
+  ap_bus_stable :
+  assert property (disable iff (!rst_n) psel_i && penable_i |-> $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && $stable(
+      pwdata_i
+  ) && $stable(
+      pstrb_i
+  ) && $stable(
+      pprot_i
+  ))
+  else $error("bus: address, data or controls changed in the access phase");
+
+  ap_bus_end :
+  assert property (disable iff (!rst_n) psel_i && penable_i && pready_o |=> !penable_i)
+  else $error("bus: penable held after a completed transfer");
+
+  // ===========================================================================
+  // Settings, drain and sweep
+  // ===========================================================================
+  ap_level_legal :
+  assert property (disable iff (!rst_n) ctl_level != 2'd3)
+  else $error("reserved level applied");
+
+  ap_apply_after_drain :
+  assert property (disable iff (!rst_n) chk_settings != chk_settings_d |-> chk_drain_end_d)
+  else $error("settings changed outside the end of a drain");
+
+  ap_hart_mode_empty :
+  assert property (disable iff (!rst_n) !$stable(ctl_two_hart) |-> $past(ftq_empty))
+  else $error("hart mode changed with entries held");
+
+  ap_hold_in_drain :
+  assert property (disable iff (!rst_n) ctl_hart_hold |-> ctl_drain)
+  else $error("hart hold outside a drain");
+
+  ap_shared_keys :
+  assert property (disable iff (!rst_n) !ctl_keyed_q |-> ctl_key0 == '0 && ctl_key1 == '0)
+  else $error("nonzero effective key in shared mode");
+
+  ap_sweep_row :
+  assert property (disable iff (!rst_n)
+                   ctl_sweep && chk_sweep_d |-> ctl_sweep_row == chk_row_d + 8'd1)
+  else $error("sweep row skipped");
+
+  ap_sweep_start :
+  assert property (disable iff (!rst_n) ctl_sweep && !chk_sweep_d |-> ctl_sweep_row == 8'd0)
+  else $error("sweep started past row 0");
+
+  ap_sweep_stable_settings :
+  assert property (disable iff (!rst_n) ctl_sweep && chk_sweep_d |-> $stable(chk_settings))
+  else $error("settings changed during the sweep");
+
+  ap_sweep_no_drain_end :
+  assert property (disable iff (!rst_n) $fell(ctl_drain) |-> !$past(ctl_sweep))
+  else $error("drain ended during the sweep");
+
+  ap_clk_en_sweep :
+  assert property (disable iff (!rst_n) ctl_sweep |-> ctl_clk_en_neural && ctl_clk_en_loop)
+  else $error("table clocks gated during the sweep");
+
+  ap_clk_en_base :
+  assert property (disable iff (!rst_n)
+                   !ctl_sweep && ctl_level == 2'd0 |-> !ctl_clk_en_neural && !ctl_clk_en_loop)
+  else $error("table clocks running in BASE level");
+
+  ap_clk_en_neural :
+  assert property (disable iff (!rst_n)
+                   !ctl_sweep && ctl_level == 2'd1 |-> ctl_clk_en_neural && !ctl_clk_en_loop)
+  else $error("table clocks wrong in NEURAL level");
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+  cp_error :
+  cover property (disable iff (!rst_n) pslverr_o);
+
+  cp_drain_end :
+  cover property (disable iff (!rst_n) $fell(ctl_drain));
+
+  cp_hart_change :
+  cover property (disable iff (!rst_n) !$stable(ctl_two_hart));
+
+  cp_reinit_sweep :
+  cover property (disable iff (!rst_n) $rose(ctl_sweep));
+
+  cp_write_in_drain :
+  cover property (disable iff (!rst_n) ctl_drain && psel_i && penable_i && pwrite_i && pready_o);
+
+endmodule
