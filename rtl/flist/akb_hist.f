@@ -1,1 +1,6 @@
 rtl/akb_hist.v
+rtl/akb_hist_update.v
+rtl/akb_hist_loop.v
+rtl/akb_hist_hash.v
+rtl/akb_hist_rec.v
+rtl/akb_hist_replay.v

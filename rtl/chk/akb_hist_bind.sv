@@ -1,0 +1,32 @@
+// ============================================================================
+// akb_hist_bind.sv
+// Binds the history unit checker
+// ============================================================================
+
+bind akb_hist akb_hist_chk #(
+    .FTQ_DEPTH    (FTQ_DEPTH),
+    .RS_DEPTH     (RS_DEPTH),
+    .SNAP_INTERVAL(SNAP_INTERVAL)
+) u_akb_hist_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctl_two_hart   (ctl_two_hart),
+    .pipe_valid_p1  (pipe_valid_p1),
+    .pipe_hart_p1   (pipe_hart_p1),
+    .pipe_blank_p1  (pipe_blank_p1),
+    .pipe_cmt_valid (pipe_cmt_valid),
+    .pipe_cmt_hart  (pipe_cmt_hart),
+    .pipe_cmt_idx   (pipe_cmt_idx),
+    .ftq_head_idx   (ftq_head_idx),
+    .ftq_rd_valid_rd(ftq_rd_valid_rd),
+    .ftq_rd_all_rd  (ftq_rd_all_rd),
+    .ftq_rd_idx_rd  (ftq_rd_idx_rd),
+    .ftq_rt_valid   (ftq_rt_valid),
+    .ftq_rt_hart    (ftq_rt_hart),
+    .ftq_rt_idx     (ftq_rt_idx),
+    .hist_repairing (hist_repairing),
+    .hist_events    (hist_events),
+    .hist_spec_q    (hist_spec_q),
+    .hist_final_q   (hist_final_q),
+    .hist_rep_q     (hist_rep_q)
+);
