@@ -138,6 +138,7 @@ module akb_train #(
       .hist_ghist_rt    (hist_ghist_rt),
       .hist_path_rt     (hist_path_rt),
       .hist_loop_cnt_rt (hist_loop_cnt_rt),
+      .bfn_theta        (bfn_theta),
       .trn_bld_valid_b2 (trn_bld_valid_b2),
       .trn_bld_job_b2   (trn_bld_job_b2),
       .trn_bld_busy     (trn_bld_busy)

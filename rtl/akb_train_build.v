@@ -40,9 +40,12 @@ module akb_train_build #(
     input wire [          31:0] hist_path_rt,
     input wire [          19:0] hist_loop_cnt_rt,
 
+    // Threshold of the creation cycle
+    input wire [7:0] bfn_theta,
+
     // New job
     output wire                       trn_bld_valid_b2,
-    output wire [10*RS_DEPTH+334-1:0] trn_bld_job_b2,
+    output wire [10*RS_DEPTH+308-1:0] trn_bld_job_b2,
     output wire                       trn_bld_busy
 );
 
@@ -287,24 +290,49 @@ module akb_train_build #(
 
   wire [1:0] trn_taken_b2 = {trn_eo1_b2 == AKB_OUT_TAKEN, trn_eo0_b2 == AKB_OUT_TAKEN};
 
-  wire trn_neural_b2 = (trn_level_b2 != AKB_LVL_BASE);
+  wire       trn_neural_b2 = (trn_level_b2 != AKB_LVL_BASE);
+  wire       trn_loop_lvl_b2 = (trn_level_b2 == AKB_LVL_LOOP);
+
+  wire [1:0] trn_cond_b2 = {trn_stype_b2[5:3] == AKB_BR_COND, trn_stype_b2[2:0] == AKB_BR_COND};
+  wire [1:0] trn_live_b2 = {2{trn_neural_b2}} & trn_resolved_b2 & trn_cond_b2;
+
+  // Status work where the recorded status can still move
+  function trn_stat_moves;
+    input [1:0] status;
+    input taken;
+    begin
+      trn_stat_moves = (status == AKB_ST_UNSEEN) | ((status == AKB_ST_BIASED_NT) & taken)
+                     | ((status == AKB_ST_BIASED_T) & ~taken);
+    end
+  endfunction
 
   wire [2:0] trn_src_b2;
-  assign trn_src_b2[0] = trn_neural_b2 & trn_resolved_b2[0] & (trn_stype_b2[2:0] == AKB_BR_COND);
-  assign trn_src_b2[1] = trn_neural_b2 & trn_resolved_b2[1] & (trn_stype_b2[5:3] == AKB_BR_COND);
+  assign trn_src_b2[0] = trn_live_b2[0] & trn_stat_moves(trn_sstat_b2[1:0], trn_taken_b2[0]);
+  assign trn_src_b2[1] = trn_live_b2[1] & trn_stat_moves(trn_sstat_b2[3:2], trn_taken_b2[1]);
   assign trn_src_b2[2] = trn_neural_b2 & trn_disc_valid_b2 & (trn_disc_type_b2 == AKB_BR_COND);
 
   wire [1:0] trn_nb_b2;
-  assign trn_nb_b2[0] = trn_src_b2[0] & (trn_sstat_b2[1:0] == AKB_ST_NON_BIASED);
-  assign trn_nb_b2[1] = trn_src_b2[1] & (trn_sstat_b2[3:2] == AKB_ST_NON_BIASED);
+  assign trn_nb_b2[0] = trn_live_b2[0] & (trn_sstat_b2[1:0] == AKB_ST_NON_BIASED);
+  assign trn_nb_b2[1] = trn_live_b2[1] & (trn_sstat_b2[3:2] == AKB_ST_NON_BIASED);
 
-  wire [           SUM_W-1:0] trn_sum0_b2 = trn_ssum_b2[0+:SUM_W];
-  wire [           SUM_W-1:0] trn_sum1_b2 = trn_ssum_b2[SUM_W+:SUM_W];
-  wire [                 1:0] trn_neg_b2 = {trn_sum1_b2[SUM_W-1], trn_sum0_b2[SUM_W-1]};
-  wire [           SUM_W-1:0] trn_mag0_b2 = trn_neg_b2[0] ? (~trn_sum0_b2 + 1'b1) : trn_sum0_b2;
-  wire [           SUM_W-1:0] trn_mag1_b2 = trn_neg_b2[1] ? (~trn_sum1_b2 + 1'b1) : trn_sum1_b2;
+  // Weight work
+  wire [SUM_W-1:0] trn_sum0_b2 = trn_ssum_b2[0+:SUM_W];
+  wire [SUM_W-1:0] trn_sum1_b2 = trn_ssum_b2[SUM_W+:SUM_W];
+  wire [      1:0] trn_neg_b2 = {trn_sum1_b2[SUM_W-1], trn_sum0_b2[SUM_W-1]};
+  wire [SUM_W-1:0] trn_mag0_b2 = trn_neg_b2[0] ? (~trn_sum0_b2 + 1'b1) : trn_sum0_b2;
+  wire [SUM_W-1:0] trn_mag1_b2 = trn_neg_b2[1] ? (~trn_sum1_b2 + 1'b1) : trn_sum1_b2;
+  wire [SUM_W-1:0] trn_theta_b2 = {{(SUM_W - AKB_THETA_W) {1'b0}}, bfn_theta};
+  wire [      1:0] trn_wrong_b2 = ~trn_neg_b2 ^ trn_taken_b2;
 
-  wire [                 1:0] trn_loop_sv_b2 = trn_nb_b2 & {2{trn_level_b2 == AKB_LVL_LOOP}};
+  wire [      1:0] trn_small_b2;
+  assign trn_small_b2[0] = (trn_mag0_b2 <= trn_theta_b2);
+  assign trn_small_b2[1] = (trn_mag1_b2 <= trn_theta_b2);
+
+  wire [1:0] trn_train_b2 = trn_nb_b2 & (trn_wrong_b2 | trn_small_b2);
+
+  // Loop work
+  wire [1:0] trn_loop_sv_b2;
+  assign trn_loop_sv_b2 = trn_nb_b2 & {2{trn_loop_lvl_b2}} & (trn_slhit_b2 | trn_wrong_b2);
 
   // ===========================================================================
   // B2: BTB rule
@@ -566,8 +594,8 @@ module akb_train_build #(
   // ===========================================================================
   // B2: job record
   // ===========================================================================
-  wire trn_need0_b2 = |trn_src_b2;
-  wire trn_need1_b2 = |trn_nb_b2;
+  wire trn_need0_b2 = (|trn_src_b2) | (|trn_train_b2);
+  wire trn_need1_b2 = |trn_train_b2;
 
   reg [AKB_TJ_W-1:0] trn_job_b2;
 
@@ -584,9 +612,8 @@ module akb_train_build #(
     trn_job_b2[AKB_TJ_SRC_LSB+:3] = trn_src_b2;
     trn_job_b2[AKB_TJ_OFF_LSB+:12] = {trn_disc_off_b2, trn_soff_b2};
     trn_job_b2[AKB_TJ_TAKEN_LSB+:3] = {1'b1, trn_taken_b2};
-    trn_job_b2[AKB_TJ_NB_LSB+:2] = trn_nb_b2;
-    trn_job_b2[AKB_TJ_NEG_LSB+:2] = trn_neg_b2;
-    trn_job_b2[AKB_TJ_MAG_LSB+:2*SUM_W] = {trn_mag1_b2, trn_mag0_b2};
+    trn_job_b2[AKB_TJ_TRAIN_LSB+:2] = trn_train_b2;
+    trn_job_b2[AKB_TJ_WRONG_LSB+:2] = trn_wrong_b2;
     trn_job_b2[AKB_TJ_GHIST_LSB+:11] = trn_ghist_b2;
     trn_job_b2[AKB_TJ_LOOP_SV_LSB+:2] = trn_loop_sv_b2;
     trn_job_b2[AKB_TJ_LOOP_HIT_LSB+:2] = trn_slhit_b2;
@@ -606,8 +633,9 @@ module akb_train_build #(
     trn_job_b2[AKB_TJ_W1D_ROW_LSB+:RS_W] = trn_w1d_row_b2;
   end
 
-  assign trn_bld_valid_b2 = trn_valid_b2 & (trn_need0_b2 | trn_btb_we_b2 | trn_ind_we_b2);
-  assign trn_bld_job_b2   = trn_job_b2;
-  assign trn_bld_busy     = trn_valid_b1 | trn_valid_b2;
+  assign trn_bld_valid_b2 = trn_valid_b2
+                          & (trn_need0_b2 | (|trn_loop_sv_b2) | trn_btb_we_b2 | trn_ind_we_b2);
+  assign trn_bld_job_b2 = trn_job_b2;
+  assign trn_bld_busy = trn_valid_b1 | trn_valid_b2;
 
 endmodule

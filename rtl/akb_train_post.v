@@ -10,7 +10,7 @@ module akb_train_post #(
     input wire                       trn_post_valid,
     // Only the BTB and indirect fields are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [10*RS_DEPTH+334-1:0] trn_post_job,
+    input wire [10*RS_DEPTH+308-1:0] trn_post_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                       trn_post_btb_pend,
     input wire                       trn_post_ind_pend,

@@ -11,17 +11,17 @@ module akb_train_rmw #(
 
     // Window from the update buffer
     input  wire                       trn_a_valid,
-    input  wire [10*RS_DEPTH+334-1:0] trn_a_job,
+    input  wire [10*RS_DEPTH+308-1:0] trn_a_job,
     input  wire                       trn_b_valid,
     // Only the read rows and read needs of the second job are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [10*RS_DEPTH+334-1:0] trn_b_job,
+    input  wire [10*RS_DEPTH+308-1:0] trn_b_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       trn_a_pop,
     input  wire                       trn_b_pop,
     output wire                       trn_commit,
 
-    // Threshold before the job
+    // Threshold and count of the commit cycle
     input wire [7:0] bfn_theta,
     input wire [5:0] bfn_tc,
 
@@ -70,7 +70,6 @@ module akb_train_rmw #(
 
   localparam integer PC_W = AKB_PC_W;
   localparam integer W_W = AKB_W_W;
-  localparam integer SUM_W = AKB_SUM_W;
   localparam integer RS_W = RS_DEPTH * AKB_W1D_ROW_W;
   localparam integer ROW0_W = AKB_BST_ROW_BITS + AKB_W2D_ROW_BITS;
   localparam integer ROW1_W = RS_DEPTH * AKB_W1D_ROW_BITS;
@@ -174,9 +173,8 @@ module akb_train_rmw #(
   wire [                 2:0] trn_a_src = trn_a_job[AKB_TJ_SRC_LSB+:3];
   wire [                11:0] trn_a_off = trn_a_job[AKB_TJ_OFF_LSB+:12];
   wire [                 2:0] trn_a_taken = trn_a_job[AKB_TJ_TAKEN_LSB+:3];
-  wire [                 1:0] trn_a_nb = trn_a_job[AKB_TJ_NB_LSB+:2];
-  wire [                 1:0] trn_a_neg = trn_a_job[AKB_TJ_NEG_LSB+:2];
-  wire [         2*SUM_W-1:0] trn_a_mag = trn_a_job[AKB_TJ_MAG_LSB+:2*SUM_W];
+  wire [                 1:0] trn_train = trn_a_job[AKB_TJ_TRAIN_LSB+:2];
+  wire [                 1:0] trn_wrong = trn_a_job[AKB_TJ_WRONG_LSB+:2];
   wire [    AKB_UNFILT_W-1:0] trn_a_ghist = trn_a_job[AKB_TJ_GHIST_LSB+:AKB_UNFILT_W];
   wire [        RS_DEPTH-1:0] trn_a_rs_valid = trn_a_job[AKB_TJ_RS_VALID_LSB+:RS_DEPTH];
   wire [        RS_DEPTH-1:0] trn_a_rs_out = trn_a_job[AKB_TJ_RS_OUT_LSB+:RS_DEPTH];
@@ -209,20 +207,11 @@ module akb_train_rmw #(
   end
 
   // ---------------------------------------------------------------------------
-  // Training decision, threshold as it stood before the job
-  // ---------------------------------------------------------------------------
-  wire [1:0] trn_wrong = ~trn_a_neg ^ trn_a_taken[1:0];
-  wire [1:0] trn_small;
-  assign trn_small[0] = (trn_a_mag[0+:SUM_W] <= {{(SUM_W - AKB_THETA_W) {1'b0}}, bfn_theta});
-  assign trn_small[1] = (trn_a_mag[SUM_W+:SUM_W] <= {{(SUM_W - AKB_THETA_W) {1'b0}}, bfn_theta});
-  wire [                 1:0] trn_train = trn_a_nb & (trn_wrong | trn_small);
-
-  // ---------------------------------------------------------------------------
   // Weight rule
   // ---------------------------------------------------------------------------
-  reg  [AKB_W2D_ROW_BITS-1:0] trn_w2d_new;
-  reg  [          ROW1_W-1:0] trn_w1d_new;
-  reg                         trn_x;
+  reg [AKB_W2D_ROW_BITS-1:0] trn_w2d_new;
+  reg [          ROW1_W-1:0] trn_w1d_new;
+  reg                        trn_x;
 
   always @* begin
     trn_x       = 1'b1;
@@ -253,6 +242,8 @@ module akb_train_rmw #(
   // ---------------------------------------------------------------------------
   // Threshold rule, slot 0 first
   // ---------------------------------------------------------------------------
+  // A training slot with the right sign was small against the threshold of
+  // its creation cycle, so it counts down whatever the threshold is now.
   reg        [AKB_THETA_W-1:0] trn_theta_new;
   reg signed [   AKB_TC_W-1:0] trn_tc_new;
   reg signed [     AKB_TC_W:0] trn_tc_step;
@@ -262,7 +253,7 @@ module akb_train_rmw #(
     trn_tc_new    = bfn_tc;
     for (slot = 0; slot < 2; slot = slot + 1) begin
       trn_tc_step = {trn_tc_new[AKB_TC_W-1], trn_tc_new};
-      if (trn_a_nb[slot] && trn_wrong[slot]) begin
+      if (trn_train[slot] && trn_wrong[slot]) begin
         trn_tc_step = trn_tc_step + 7'sd1;
         if (trn_tc_step >= TC_RISE) begin
           if (trn_theta_new != THETA_MAX) begin
@@ -270,7 +261,7 @@ module akb_train_rmw #(
           end
           trn_tc_step = 7'sd0;
         end
-      end else if (trn_a_nb[slot] && trn_small[slot]) begin
+      end else if (trn_train[slot]) begin
         trn_tc_step = trn_tc_step - 7'sd1;
         if (trn_tc_step <= TC_FALL) begin
           if (trn_theta_new != {AKB_THETA_W{1'b0}}) begin
@@ -288,7 +279,7 @@ module akb_train_rmw #(
   // ---------------------------------------------------------------------------
   wire trn_any_train = |trn_train;
 
-  assign trn_bfn_bst_we    = trn_commit & trn_a_need0;
+  assign trn_bfn_bst_we    = trn_commit & (|trn_a_src);
   assign trn_bfn_bst_wrow  = trn_a_bst_row;
   assign trn_bfn_bst_wdata = trn_bst_new;
   assign trn_bfn_bst_wmask = trn_bst_mask;
@@ -298,7 +289,7 @@ module akb_train_rmw #(
   assign trn_bfn_w1d_we    = {RS_DEPTH{trn_commit & trn_any_train}} & trn_a_rs_valid;
   assign trn_bfn_w1d_wrow  = trn_a_w1d_row;
   assign trn_bfn_w1d_wdata = trn_w1d_new;
-  assign trn_bfn_theta_we  = trn_commit & (|trn_a_nb);
+  assign trn_bfn_theta_we  = trn_commit & trn_any_train;
   assign trn_bfn_theta     = trn_theta_new;
   assign trn_bfn_tc        = trn_tc_new;
 

@@ -156,12 +156,12 @@ module akb_train_chk #(
   else $error("table write outside a commit");
 
   ap_w1d_with_w2d :
-  assert property ((|trn_bfn_w1d_we) |-> trn_bfn_w2d_we && trn_bfn_bst_we && trn_bfn_theta_we)
+  assert property ((|trn_bfn_w1d_we) |-> trn_bfn_w2d_we && trn_bfn_theta_we)
   else $error("1D write without the rest of its job");
 
-  ap_w2d_with_bst :
-  assert property (trn_bfn_w2d_we |-> trn_bfn_bst_we && trn_bfn_theta_we)
-  else $error("2D write without the status write");
+  ap_w2d_with_theta :
+  assert property (trn_bfn_w2d_we == trn_bfn_theta_we)
+  else $error("2D and threshold writes differ");
 
   ap_loop_slots :
   assert property (trn_loop_valid == (trn_loop_slot_valid != 2'b00))
@@ -235,5 +235,11 @@ module akb_train_chk #(
 
   cp_full :
   cover property (chk_held == 6'(JOBS));
+
+  cp_weight_only :
+  cover property (trn_bfn_w2d_we && !trn_bfn_bst_we);
+
+  cp_loop_only :
+  cover property (trn_loop_valid && !trn_bfn_bst_we && !trn_bfn_w2d_we);
 
 endmodule
