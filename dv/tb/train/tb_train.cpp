@@ -267,8 +267,8 @@ struct Job {
   uint64_t serial = 0;
   int hart = 0;
   uint64_t pc = 0;
-  bool need_status = false;
-  bool need_1d = false;
+  bool need_rd0 = false;  // status and 2D rows
+  bool need_rd1 = false;  // 1D rows
   int bst_row = 0;
   int w2d_row = 0;
   int w1d_row[RS_DEPTH] = {};
@@ -276,6 +276,8 @@ struct Job {
   int off[3] = {0, 0, 0};
   bool taken[3] = {false, false, false};
   bool nb[2] = {false, false};
+  bool wrong[2] = {false, false};
+  bool train[2] = {false, false};
   int sum[2] = {0, 0};
   int ghist = 0;
   bool rs_valid[RS_DEPTH] = {};
@@ -297,6 +299,7 @@ struct Job {
 
 struct Created {
   uint64_t cycle = 0;
+  bool decided = false;  // training and creation settled in the creation cycle
   bool create = false;
   Job job;
 };
@@ -396,24 +399,26 @@ static Created build_job(const Retire& r, const Settings& s, uint64_t serial, ui
   for (int i = 0; i < 2; i++) eo[i] = r.slot[i].valid ? r.outcome[i] : kUnreached;
   auto resolved = [&](int i) { return eo[i] == kNotTaken || eo[i] == kTaken; };
 
-  // Status, weights and loop
+  // Status and loop work. Weight work waits for the creation cycle's threshold.
   const bool neural = s.level != kBase;
   for (int i = 0; i < 2; i++) {
-    j.src[i] = neural && resolved(i) && r.slot[i].type == kCond;
+    const bool live = neural && resolved(i) && r.slot[i].type == kCond;
+    const int stat = r.slot[i].stat;
     j.off[i] = r.slot[i].off;
     j.taken[i] = eo[i] == kTaken;
-    j.nb[i] = j.src[i] && r.slot[i].stat == kNonBiased;
+    j.src[i] = live && (stat == kUnseen || (stat == kBiasedNt && j.taken[i]) ||
+                        (stat == kBiasedT && !j.taken[i]));
+    j.nb[i] = live && stat == kNonBiased;
     j.sum[i] = r.slot[i].sum;
-    j.loop_slot[i] = s.level == kLoop && j.nb[i];
+    j.wrong[i] = (j.sum[i] >= 0) != j.taken[i];
     j.loop_hit[i] = r.slot[i].lhit;
+    j.loop_slot[i] = s.level == kLoop && j.nb[i] && (j.loop_hit[i] || j.wrong[i]);
     j.loop_id[i] = r.slot[i].lid;
     j.loop_cnt[i] = r.loop_cnt[i];
   }
   j.src[2] = neural && r.disc_valid && r.disc_type == kCond;
   j.off[2] = r.disc_off;
   j.taken[2] = true;
-  j.need_status = j.src[0] || j.src[1] || j.src[2];
-  j.need_1d = j.nb[0] || j.nb[1];
   j.bst_row = bst_row(r.pc, key, r.hart);
   j.w2d_row = w2d_row(r.pc, key, r.hart);
   j.ghist = r.ghist;
@@ -557,8 +562,20 @@ static Created build_job(const Retire& r, const Settings& s, uint64_t serial, ui
   j.ind.idx = ind_idx(r.pc, r.path, key, r.hart);
   j.ind.entry = ie;
 
-  out.create = j.need_status || j.btb_we || j.ind_we;
   return out;
+}
+
+// Weight work and creation, with the threshold of the creation cycle
+static void decide(Created& c, int theta) {
+  Job& j = c.job;
+  for (int i = 0; i < 2; i++) {
+    const bool small = (j.sum[i] < 0 ? -j.sum[i] : j.sum[i]) <= theta;
+    j.train[i] = j.nb[i] && (j.wrong[i] || small);
+  }
+  j.need_rd1 = j.train[0] || j.train[1];
+  j.need_rd0 = j.src[0] || j.src[1] || j.src[2] || j.need_rd1;
+  c.create = j.need_rd0 || j.loop_slot[0] || j.loop_slot[1] || j.btb_we || j.ind_we;
+  c.decided = true;
 }
 
 // -----------------------------------------------------------------------------
@@ -612,17 +629,10 @@ static Expected commit_rule(const Job& j, const Tables& t) {
     row = (row & ~(3u << shift)) | (static_cast<uint32_t>(st) << shift);
     x.bst_mask |= 3u << shift;
   }
-  x.bst_we = j.need_status;
+  x.bst_we = j.src[0] || j.src[1] || j.src[2];
   x.bst_data = row;
 
-  bool train[2];
-  bool wrong[2];
-  bool small[2];
-  for (int s = 0; s < 2; s++) {
-    wrong[s] = (j.sum[s] >= 0) != j.taken[s];
-    small[s] = (j.sum[s] < 0 ? -j.sum[s] : j.sum[s]) <= t.theta;
-    train[s] = j.nb[s] && (wrong[s] || small[s]);
-  }
+  const bool* train = j.train;
   const bool any = train[0] || train[1];
 
   x.w2d_data = t.w2d[j.w2d_row];
@@ -649,17 +659,19 @@ static Expected commit_rule(const Job& j, const Tables& t) {
     x.w1d_data[d] = value;
   }
 
+  // Threshold and count of the commit cycle. A right sign trained for its
+  // small magnitude at creation.
   int theta = t.theta;
   int tc = t.tc;
   for (int s = 0; s < 2; s++) {
-    if (!j.nb[s]) continue;
-    if (wrong[s]) {
+    if (!train[s]) continue;
+    if (j.wrong[s]) {
       tc++;
       if (tc >= 31) {
         theta = theta == 255 ? 255 : theta + 1;
         tc = 0;
       }
-    } else if (small[s]) {
+    } else {
       tc--;
       if (tc <= -32) {
         theta = theta == 0 ? 0 : theta - 1;
@@ -667,7 +679,7 @@ static Expected commit_rule(const Job& j, const Tables& t) {
       }
     }
   }
-  x.theta_we = j.nb[0] || j.nb[1];
+  x.theta_we = any;
   x.theta = theta;
   x.tc = tc;
   return x;
@@ -687,6 +699,8 @@ struct Knobs {
   int neural_pct = 70;   // retires with a resolved conditional slot
   int disc_pct = 25;
   int agree_pct = 0;     // resolved slots whose outcome follows the sign of the sum
+  int edge_pct = 10;     // sums on the boundary that the next threshold move shifts
+  int brink_every = 0;   // cycles between pushes of the count to a limit, 0 for none
   bool sweep = false;
 };
 
@@ -701,6 +715,10 @@ struct Counts {
   uint64_t same_cycle_read = 0;  // read granted in the cycle of a commit to the same row
   uint64_t trained = 0;
   uint64_t theta_moves = 0;
+  uint64_t no_read = 0;         // commits of jobs without status or weight work
+  uint64_t weight_only = 0;     // weight writes without a status write
+  uint64_t loop_only = 0;       // loop updates of jobs without reads
+  uint64_t late_theta = 0;      // slots the commit cycle's threshold would decide otherwise
   uint64_t full_cycles = 0;
   uint64_t sweep_retires = 0;
   uint64_t resets = 0;
@@ -844,10 +862,15 @@ Retire Bench::make_retire(const Knobs& k) {
     slot.cmp = pct(50);
     slot.stat = pct(50) ? kNonBiased : static_cast<int>(rnd(4));
     slot.src = static_cast<int>(rnd(4));
+    // A magnitude one above the threshold becomes small when it rises, and
+    // one on it stops being small when it falls. The count's sign says which
+    // move comes next.
     const int spread = static_cast<int>(rnd(100));
-    slot.sum = spread < 5    ? static_cast<int>(rnd(3)) - 1
-               : spread < 65 ? static_cast<int>(rnd(601)) - 300
-                             : static_cast<int>(rnd(8192)) - 4096;
+    const int edge = (tab_.theta + (tab_.tc > 0 ? 1 : 0)) * (pct(50) ? 1 : -1);
+    slot.sum = spread < 5                ? static_cast<int>(rnd(3)) - 1
+               : spread < 5 + k.edge_pct ? edge
+               : spread < 65             ? static_cast<int>(rnd(601)) - 300
+                                         : static_cast<int>(rnd(8192)) - 4096;
     slot.lhit = pct(40);
     slot.ldir = pct(50);
     slot.lid = static_cast<int>(rnd(64));
@@ -1075,13 +1098,20 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
   const bool commit = dut_->rootp->akb_train__DOT__trn_commit_valid;
   char text[256];
 
+  // Retires reach their creation cycle. Before the first creation after reset
+  // the latency is not known yet, but nothing has committed either, so the
+  // threshold is still the one of their creation cycle.
+  for (auto& c : retired_) {
+    if (!c.decided && (latency_ < 0 || c.cycle + latency_ <= cycle_)) decide(c, tab_.theta);
+  }
+
   // Level and empty
   if (dut_->trn_level_high != (held_start >= kLevelHigh)) {
     snprintf(text, sizeof text, "held %d level_high %d", held_start, dut_->trn_level_high);
     fail("trn_level_high", text);
   }
   bool outstanding = false;
-  for (const auto& c : retired_) outstanding |= c.create;
+  for (const auto& c : retired_) outstanding |= c.create || !c.decided;
   if (dut_->trn_empty && (held_start != 0 || outstanding)) fail("trn_empty high with work held");
   if (held_start == kJobs) cnt_.full_cycles++;
 
@@ -1089,7 +1119,7 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
   if (dut_->trn_bfn_rd0_valid) {
     bool found = false;
     for (const auto& j : jobs_) {
-      found |= !j.committed && j.need_status && j.bst_row == dut_->trn_bfn_bst_row &&
+      found |= !j.committed && j.need_rd0 && j.bst_row == dut_->trn_bfn_bst_row &&
                j.w2d_row == dut_->trn_bfn_w2d_row;
     }
     if (!found) fail("status read of rows no uncommitted job needs");
@@ -1098,7 +1128,7 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
     const Bits rows = take(dut_->trn_bfn_w1d_row, RS_DEPTH * 8);
     bool found = false;
     for (const auto& j : jobs_) {
-      if (j.committed || !j.need_1d) continue;
+      if (j.committed || !j.need_rd1) continue;
       bool same = true;
       for (int d = 0; d < RS_DEPTH; d++) same &= rows.get(8 * d, 8) == uint64_t(j.w1d_row[d]);
       found |= same;
@@ -1186,7 +1216,15 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
         if (((dut_->trn_loop_alloc >> s) & 1) != alloc) fail("loop allocation");
       }
 
-      if (x.bst_we && last_commit_cycle_ + 1 == cycle_ &&
+      if (!j.need_rd0 && !j.need_rd1) cnt_.no_read++;
+      if (x.w2d_we && !x.bst_we) cnt_.weight_only++;
+      if (loop_any && !j.need_rd0) cnt_.loop_only++;
+      for (int s = 0; s < 2; s++) {
+        const bool small_now = (j.sum[s] < 0 ? -j.sum[s] : j.sum[s]) <= tab_.theta;
+        if (j.nb[s] && (j.wrong[s] || small_now) != j.train[s]) cnt_.late_theta++;
+      }
+
+      if (j.need_rd0 && last_commit_cycle_ + 1 == cycle_ &&
           (j.bst_row == last_bst_row_ || j.w2d_row == last_w2d_row_)) {
         cnt_.overlap++;
       }
@@ -1333,7 +1371,11 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
 void Bench::phase(const char* name, const Knobs& k, int cycles) {
   phase_ = name;
   const uint64_t before = errors_;
-  for (int i = 0; i < cycles && errors_ < 20; i++) step(k);
+  for (int i = 0; i < cycles && errors_ < 20; i++) {
+    // The unit keeps no copy of the count, so it can be moved at any cycle
+    if (k.brink_every && i % k.brink_every == 0) tab_.tc = (i / k.brink_every) % 2 ? -31 : 30;
+    step(k);
+  }
   const bool ok = errors_ == before;
   printf("  phase %-14s %s  created %llu committed %llu dropped %llu/%llu btb %llu ind %llu\n", name,
          ok ? "ok  " : "FAIL", static_cast<unsigned long long>(cnt_.created),
@@ -1355,7 +1397,7 @@ bool Bench::drain(int limit) {
   for (int i = 0; i < limit; i++) {
     step(k);
     bool outstanding = false;
-    for (const auto& c : retired_) outstanding |= c.create;
+    for (const auto& c : retired_) outstanding |= c.create || !c.decided;
     if (jobs_.empty() && !outstanding && dut_->trn_empty) return true;
   }
   fail("watchdog: buffer did not empty");
@@ -1410,6 +1452,14 @@ int Bench::run() {
     sparse.retire_pct = 40;
     phase("sparse-reads", sparse, 1500);
 
+    // Threshold moves under held jobs whose sums sit on it
+    Knobs edge = normal;
+    edge.edge_pct = 60;
+    edge.neural_pct = 95;
+    edge.grant0_pct = edge.grant1_pct = 30;
+    edge.brink_every = 100;
+    phase("threshold-edge", edge, 2000);
+
     // One retire per cycle with free ports must never drop
     Knobs full = normal;
     full.retire_pct = 100;
@@ -1456,6 +1506,12 @@ int Bench::run() {
          static_cast<unsigned long long>(cnt_.dropped_new),
          static_cast<unsigned long long>(cnt_.btb_writes),
          static_cast<unsigned long long>(cnt_.ind_writes));
+  printf("  commits without reads %llu, weight writes without a status write %llu, loop updates "
+         "without reads %llu, decisions the commit threshold would change %llu\n",
+         static_cast<unsigned long long>(cnt_.no_read),
+         static_cast<unsigned long long>(cnt_.weight_only),
+         static_cast<unsigned long long>(cnt_.loop_only),
+         static_cast<unsigned long long>(cnt_.late_theta));
   printf("  trained %llu, threshold moves %llu, back-to-back commits on one row %llu, "
          "reads beside a commit of their row %llu, full cycles %llu, retires in the sweep %llu\n",
          static_cast<unsigned long long>(cnt_.trained),
@@ -1474,6 +1530,10 @@ int Bench::run() {
                {"back-to-back commits on one row", cnt_.overlap},
                {"reads beside a commit of their row", cnt_.same_cycle_read},
                {"threshold moves", cnt_.theta_moves},
+               {"commits without reads", cnt_.no_read},
+               {"weight writes without a status write", cnt_.weight_only},
+               {"loop updates without reads", cnt_.loop_only},
+               {"decisions the commit threshold would change", cnt_.late_theta},
                {"indirect writes", cnt_.ind_writes},
                {"retires in the sweep", cnt_.sweep_retires}};
   for (const auto& g : goals) {
