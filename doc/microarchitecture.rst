@@ -629,10 +629,11 @@ at least one of these kinds, each decided when the job is created:
 * status work, when the level is not BASE and a resolved conditional slot has
   a recorded status of UNSEEN, or a biased status opposite to its outcome, or
   the entry has a conditional discovered branch,
-* weight work, when the level is not BASE and a resolved slot trains by the
+* weight work, when the level is not BASE and a resolved conditional slot
+  trains by the
   weight rule below, with the threshold as it is at creation,
-* loop work, in LOOP level, for a resolved slot with a NON_BIASED recorded
-  status that has a recorded loop hit, or no hit and a wrong final direction,
+* loop work, in LOOP level, for a resolved conditional slot with a NON_BIASED
+  recorded status that has a recorded loop hit, or no hit and a wrong final direction,
 * a BTB write, when the BTB entry built by the rules below differs from the
   recorded one,
 * an indirect write, when the indirect entry built by the rules below differs
@@ -684,7 +685,7 @@ status read at training, not the recorded one.
 Weight and threshold rules
 --------------------------
 
-A slot trains when its recorded status is NON_BIASED, its outcome is TAKEN or
+A conditional slot trains when its recorded status is NON_BIASED, its outcome is TAKEN or
 NOT_TAKEN, and either the sign of its recorded sum (taken when sum >= 0)
 differs from the outcome or the magnitude of the sum is at most the
 threshold. The decision is made when the job is created, with the threshold
