@@ -1,0 +1,64 @@
+# =============================================================================
+# hist.mk
+# History unit testbench
+# =============================================================================
+
+BUILD     ?= build
+VERILATOR ?= verilator
+
+HIST_TB_DIR := dv/tb/hist
+HIST_OUT    := $(BUILD)/hist
+HIST_CYCLES := 100000
+
+# Runs as size:seed:hart. The full size runs both harts, the proof size one.
+HIST_SIZES  := full proof
+HIST_RUNS   := full:1:0 full:2:0 full:3:1 proof:4:0 proof:5:1
+
+HIST_PARAMS_full  := 48 36 8
+HIST_PARAMS_proof := 4 4 2
+
+HIST_RTL := $(shell cat rtl/flist/akb_hist.f)
+HIST_CHK := rtl/chk/akb_hist_chk.sv rtl/chk/akb_hist_bind.sv
+HIST_SRC := $(HIST_TB_DIR)/hist_tb.cpp $(HIST_TB_DIR)/hist_model.h $(HIST_TB_DIR)/hist.vlt
+
+HIST_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+               -Irtl/include --top-module akb_hist
+
+hist_word = $(word $(2),$(HIST_PARAMS_$(1)))
+
+# -----------------------------------------------------------------------------
+# Build, one model per size
+# -----------------------------------------------------------------------------
+
+$(HIST_OUT)/%/Vakb_hist: $(HIST_SRC) $(HIST_RTL) $(HIST_CHK) rtl/include/akb_defs.vh \
+                         rtl/include/akb_hash.vh
+	@mkdir -p $(@D)
+	$(VERILATOR) $(HIST_VFLAGS) -Mdir $(@D) -o Vakb_hist \
+	  -GFTQ_DEPTH=$(call hist_word,$*,1) -GRS_DEPTH=$(call hist_word,$*,2) \
+	  -GSNAP_INTERVAL=$(call hist_word,$*,3) \
+	  -CFLAGS "-O1 -std=c++17 -I$(abspath $(HIST_TB_DIR)) -DTB_FTQ_DEPTH=$(call hist_word,$*,1) \
+	           -DTB_RS_DEPTH=$(call hist_word,$*,2) -DTB_SNAP_INTERVAL=$(call hist_word,$*,3)" \
+	  $(HIST_TB_DIR)/hist.vlt $(HIST_RTL) $(HIST_CHK) $(abspath $(HIST_TB_DIR)/hist_tb.cpp) > $(@D)/build.log 2>&1 || \
+	  { tail -40 $(@D)/build.log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Run every seed from a random start state
+# -----------------------------------------------------------------------------
+
+.PHONY: test-hist
+test-hist: $(foreach size,$(HIST_SIZES),$(HIST_OUT)/$(size)/Vakb_hist)
+	@passed=0; failed=0; \
+	for run in $(HIST_RUNS); do \
+	  size=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; hart=$${rest#*:}; \
+	  log=$(HIST_OUT)/$$size/seed$$seed.log; \
+	  if $(HIST_OUT)/$$size/Vakb_hist +seed=$$seed +hart=$$hart +cycles=$(HIST_CYCLES) \
+	       +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 && \
+	     grep -q ': 1 passed, 0 failed' $$log; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "FAIL $$size seed $$seed hart $$hart"; tail -20 $$log; \
+	  fi; \
+	done; \
+	echo "test-hist: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
