@@ -1,0 +1,913 @@
+// =============================================================================
+// akb_ftq_tb.sv : Self-checking FTQ testbench with a queue model
+// =============================================================================
+
+module akb_ftq_tb #(
+    parameter int FTQ_DEPTH = 48
+);
+
+  `include "akb_defs.vh"
+
+  localparam int CE_W = AKB_CE_W;
+  localparam int PC_W = AKB_PC_W;
+  localparam int HALF = FTQ_DEPTH / 2;
+  localparam int PHASE_CYCLES = 6000;
+  localparam int MAX_ERRORS = 20;
+
+  typedef struct packed {
+    logic        valid;
+    logic        hart;
+    logic [5:0]  idx;
+    logic [3:0]  off;
+    logic        all;
+    logic        branch;
+    logic        taken;
+    logic [2:0]  btype;
+    logic        cmp;
+    logic [46:0] next;
+  } redirect_t;
+
+  typedef struct packed {
+    logic       hart;
+    logic [5:0] idx;
+    logic [3:0] outcome;
+  } retire_t;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  logic         ctl_ready;
+  logic         ctl_two_hart;
+  logic         fetch_valid_o;
+  logic         fetch_hart_o;
+  logic [  5:0] fetch_ftq_idx_o;
+  logic [ 47:0] fetch_pc_o;
+  logic [  3:0] fetch_end_o;
+  logic         fetch_cross_o;
+  logic [  1:0] fetch_slot_valid_o;
+  logic [  7:0] fetch_slot_offset_o;
+  logic [  1:0] fetch_slot_taken_o;
+  logic [ 47:0] fetch_next_pc_o;
+  logic         fetch_stall_i;
+  logic         dec_valid_i;
+  logic         dec_hart_i;
+  logic [  5:0] dec_ftq_idx_i;
+  logic [  3:0] dec_offset_i;
+  logic         dec_kind_i;
+  logic [ 47:0] dec_next_pc_i;
+  logic         dec_call_i;
+  logic         dec_compressed_i;
+  logic         exe_valid_i;
+  logic         exe_hart_i;
+  logic [  5:0] exe_ftq_idx_i;
+  logic [  3:0] exe_offset_i;
+  logic         exe_taken_i;
+  logic [ 47:0] exe_next_pc_i;
+  logic [  2:0] exe_type_i;
+  logic         exe_compressed_i;
+  logic         ret_valid_i;
+  logic         ret_hart_i;
+  logic [  5:0] ret_ftq_idx_i;
+  logic [  3:0] ret_outcome_i;
+  logic         pipe_cmt_valid;
+  logic         pipe_cmt_hart;
+  logic [335:0] pipe_cmt_entry;
+  logic [ 11:0] ftq_free;
+  logic [ 11:0] ftq_tail_idx;
+  logic [ 11:0] ftq_head_idx;
+  logic         ftq_nonblank;
+  logic         ftq_empty;
+  logic [  1:0] ftq_rd_valid_rd;
+  logic [  1:0] ftq_rd_all_rd;
+  logic [ 11:0] ftq_rd_idx_rd;
+  logic [  7:0] ftq_rd_off_rd;
+  logic [  1:0] ftq_rd_taken_rd;
+  logic [  5:0] ftq_rd_type_rd;
+  logic [ 93:0] ftq_rd_next_pc_rd;
+  logic [  1:0] ftq_rd_ckpt_valid_rd;
+  logic [  9:0] ftq_rd_ras_ptr_rd;
+  logic [ 93:0] ftq_rd_ras_top_rd;
+  logic [  3:0] ftq_rd_ras_op_rd;
+  logic [ 93:0] ftq_rd_ras_push_rd;
+  logic         ftq_rt_valid;
+  logic         ftq_rt_hart;
+  logic [  5:0] ftq_rt_idx;
+  logic [  3:0] ftq_rt_outcome;
+  logic [335:0] ftq_rt_entry;
+  logic [ 46:0] ftq_rt_next_pc;
+  logic         ftq_rt_disc_valid;
+  logic [  3:0] ftq_rt_disc_off;
+  logic [  2:0] ftq_rt_disc_type;
+  logic         ftq_rt_disc_cmp;
+  logic         ftq_rt_disc_taken;
+  logic [ 15:0] ftq_events;
+
+  akb_ftq #(
+      .FTQ_DEPTH(FTQ_DEPTH)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_ready           (ctl_ready),
+      .ctl_two_hart        (ctl_two_hart),
+      .fetch_valid_o       (fetch_valid_o),
+      .fetch_hart_o        (fetch_hart_o),
+      .fetch_ftq_idx_o     (fetch_ftq_idx_o),
+      .fetch_pc_o          (fetch_pc_o),
+      .fetch_end_o         (fetch_end_o),
+      .fetch_cross_o       (fetch_cross_o),
+      .fetch_slot_valid_o  (fetch_slot_valid_o),
+      .fetch_slot_offset_o (fetch_slot_offset_o),
+      .fetch_slot_taken_o  (fetch_slot_taken_o),
+      .fetch_next_pc_o     (fetch_next_pc_o),
+      .fetch_stall_i       (fetch_stall_i),
+      .dec_valid_i         (dec_valid_i),
+      .dec_hart_i          (dec_hart_i),
+      .dec_ftq_idx_i       (dec_ftq_idx_i),
+      .dec_offset_i        (dec_offset_i),
+      .dec_kind_i          (dec_kind_i),
+      .dec_next_pc_i       (dec_next_pc_i),
+      .dec_call_i          (dec_call_i),
+      .dec_compressed_i    (dec_compressed_i),
+      .exe_valid_i         (exe_valid_i),
+      .exe_hart_i          (exe_hart_i),
+      .exe_ftq_idx_i       (exe_ftq_idx_i),
+      .exe_offset_i        (exe_offset_i),
+      .exe_taken_i         (exe_taken_i),
+      .exe_next_pc_i       (exe_next_pc_i),
+      .exe_type_i          (exe_type_i),
+      .exe_compressed_i    (exe_compressed_i),
+      .ret_valid_i         (ret_valid_i),
+      .ret_hart_i          (ret_hart_i),
+      .ret_ftq_idx_i       (ret_ftq_idx_i),
+      .ret_outcome_i       (ret_outcome_i),
+      .pipe_cmt_valid      (pipe_cmt_valid),
+      .pipe_cmt_hart       (pipe_cmt_hart),
+      .pipe_cmt_entry      (pipe_cmt_entry),
+      .hist_repairing      (2'b00),
+      .ftq_free            (ftq_free),
+      .ftq_tail_idx        (ftq_tail_idx),
+      .ftq_head_idx        (ftq_head_idx),
+      .ftq_nonblank        (ftq_nonblank),
+      .ftq_empty           (ftq_empty),
+      .ftq_rd_valid_rd     (ftq_rd_valid_rd),
+      .ftq_rd_all_rd       (ftq_rd_all_rd),
+      .ftq_rd_idx_rd       (ftq_rd_idx_rd),
+      .ftq_rd_off_rd       (ftq_rd_off_rd),
+      .ftq_rd_taken_rd     (ftq_rd_taken_rd),
+      .ftq_rd_type_rd      (ftq_rd_type_rd),
+      .ftq_rd_next_pc_rd   (ftq_rd_next_pc_rd),
+      .ftq_rd_ckpt_valid_rd(ftq_rd_ckpt_valid_rd),
+      .ftq_rd_ras_ptr_rd   (ftq_rd_ras_ptr_rd),
+      .ftq_rd_ras_top_rd   (ftq_rd_ras_top_rd),
+      .ftq_rd_ras_op_rd    (ftq_rd_ras_op_rd),
+      .ftq_rd_ras_push_rd  (ftq_rd_ras_push_rd),
+      .ftq_rt_valid        (ftq_rt_valid),
+      .ftq_rt_hart         (ftq_rt_hart),
+      .ftq_rt_idx          (ftq_rt_idx),
+      .ftq_rt_outcome      (ftq_rt_outcome),
+      .ftq_rt_entry        (ftq_rt_entry),
+      .ftq_rt_next_pc      (ftq_rt_next_pc),
+      .ftq_rt_disc_valid   (ftq_rt_disc_valid),
+      .ftq_rt_disc_off     (ftq_rt_disc_off),
+      .ftq_rt_disc_type    (ftq_rt_disc_type),
+      .ftq_rt_disc_cmp     (ftq_rt_disc_cmp),
+      .ftq_rt_disc_taken   (ftq_rt_disc_taken),
+      .ftq_events          (ftq_events)
+  );
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+  logic      [CE_W-1:0] m_ce              [64];
+  logic      [     9:0] m_disc            [64];
+  bit                   m_two;
+  int                   m_head            [ 2];
+  int                   m_count           [ 2];
+  int                   m_fetched         [ 2];
+  bit                   m_win_open        [ 2];
+  bit                   m_win_none        [ 2];
+  int                   m_win_idx         [ 2];
+  int                   m_win_off         [ 2];
+  redirect_t            m_dec_q;
+  redirect_t            m_exe_q;
+  bit                   m_ret_valid_q;
+  retire_t              m_ret_q;
+  retire_t              m_rq              [ $];
+  int                   m_sent_rt         [ 2];
+
+  // Results of the current cycle
+  bit                   x_acc_dec;
+  bit                   x_acc_exe;
+  bit                   x_rd_valid        [ 2];
+  redirect_t            x_rd              [ 2];
+  int                   x_pos_k           [ 2];
+  bit                   x_rt_proc;
+  bit                   x_rt_hold;
+  bit                   x_rt_ok;
+  retire_t              x_rt;
+
+  // Statistics
+  int                   errors;
+  int                   checks;
+  int                   n_cycles;
+  int                   n_acc_dec;
+  int                   n_acc_exe;
+  int                   n_acc_all;
+  int                   n_both_same_hart;
+  int                   n_dec_wins;
+  int                   n_exe_wins;
+  int                   n_window_drop;
+  int                   n_not_held_drop;
+  int                   n_hold;
+  int                   n_all_with_retire;
+  int                   n_fetch;
+  int                   n_retire;
+  int                   n_withdrawn;
+  int                   n_full;
+  int                   n_disc;
+  int                   n_push;
+  int                   n_pop;
+
+  // ===========================================================================
+  // Model helpers
+  // ===========================================================================
+  function automatic int half_size(int h);
+    if (m_two) return HALF;
+    return (h == 0) ? FTQ_DEPTH : 0;
+  endfunction
+
+  function automatic int half_base(int h);
+    return (h == 0) ? 0 : HALF;
+  endfunction
+
+  function automatic int idx_at(int h, int pos);
+    int size = half_size(h);
+    return half_base(h) + ((m_head[h] - half_base(h) + pos) % size);
+  endfunction
+
+  // Position from the head, or -1 when the index is not held by the hart
+  function automatic int held_pos(int h, int idx);
+    int size = half_size(h);
+    int pos;
+    if (size == 0) return -1;
+    if (idx < half_base(h) || idx >= half_base(h) + size) return -1;
+    pos = (idx - m_head[h] + size) % size;
+    return (pos < m_count[h]) ? pos : -1;
+  endfunction
+
+  function automatic int win_pos(int h);
+    int size = half_size(h);
+    if (size == 0) return 0;
+    return (m_win_idx[h] - m_head[h] + size) % size;
+  endfunction
+
+  function automatic bit window_ok(int h, int pos, int off);
+    if (!m_win_open[h]) return 1'b1;
+    if (m_win_none[h]) return 1'b0;
+    return (pos < win_pos(h)) || ((pos == win_pos(h)) && (off < m_win_off[h]));
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= MAX_ERRORS) $display("ERROR cycle %0d: %s", n_cycles, what);
+  endtask
+
+  task automatic check_eq(string what, logic [383:0] got, logic [383:0] exp);
+    checks++;
+    if (got !== exp) fail($sformatf("%s got %0h expected %0h", what, got, exp));
+  endtask
+
+  // ===========================================================================
+  // Expected redirect of this cycle
+  // ===========================================================================
+  function automatic void model_redirect(bit stats);
+    int pd;
+    int pe;
+    bit ok_d;
+    bit ok_e;
+    bit exe_wins;
+    x_acc_dec = 1'b0;
+    x_acc_exe = 1'b0;
+    x_rd_valid = '{default: 1'b0};
+    pd = m_dec_q.valid ? held_pos(m_dec_q.hart, m_dec_q.idx) : -1;
+    pe = m_exe_q.valid ? held_pos(m_exe_q.hart, m_exe_q.idx) : -1;
+    ok_d = m_dec_q.valid && (pd >= 0) && window_ok(m_dec_q.hart, pd, m_dec_q.off);
+    ok_e = m_exe_q.valid &&
+        (m_exe_q.all || ((pe >= 0) && window_ok(m_exe_q.hart, pe, m_exe_q.off)));
+    if (stats && m_dec_q.valid && !ok_d) begin
+      if (pd < 0) n_not_held_drop++;
+      else n_window_drop++;
+    end
+    if (stats && m_exe_q.valid && !ok_e) begin
+      if (pe < 0) n_not_held_drop++;
+      else n_window_drop++;
+    end
+    if (ok_d && ok_e && (m_dec_q.hart == m_exe_q.hart)) begin
+      exe_wins  = m_exe_q.all || !((pd < pe) || ((pd == pe) && (m_dec_q.off < m_exe_q.off)));
+      x_acc_dec = !exe_wins;
+      x_acc_exe = exe_wins;
+      if (stats) begin
+        n_both_same_hart++;
+        if (exe_wins) n_exe_wins++;
+        else n_dec_wins++;
+      end
+    end else begin
+      x_acc_dec = ok_d;
+      x_acc_exe = ok_e;
+    end
+    if (x_acc_dec) begin
+      x_rd_valid[m_dec_q.hart] = 1'b1;
+      x_rd[m_dec_q.hart] = m_dec_q;
+      x_pos_k[m_dec_q.hart] = pd;
+    end
+    if (x_acc_exe) begin
+      x_rd_valid[m_exe_q.hart] = 1'b1;
+      x_rd[m_exe_q.hart] = m_exe_q;
+      x_pos_k[m_exe_q.hart] = pe;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Expected retire of this cycle
+  // ===========================================================================
+  task automatic model_retire();
+    x_rt_proc = 1'b0;
+    x_rt_hold = 1'b0;
+    x_rt_ok   = 1'b0;
+    if (m_rq.size() != 0) begin
+      x_rt = m_rq[0];
+      x_rt_proc = 1'b1;
+    end else if (m_ret_valid_q) begin
+      x_rt = m_ret_q;
+      x_rt_proc = 1'b1;
+    end
+    if (x_rt_proc && x_rd_valid[x_rt.hart] && !x_rd[x_rt.hart].all &&
+        (x_rd[x_rt.hart].idx == x_rt.idx)) begin
+      x_rt_hold = 1'b1;
+      x_rt_proc = 1'b0;
+    end
+    if (x_rt_proc) begin
+      x_rt_ok = (m_count[x_rt.hart] != 0) && (x_rt.idx == m_head[x_rt.hart]);
+      if (!x_rt_ok) fail($sformatf("testbench sent a retire of entry %0d off the head", x_rt.idx));
+    end
+  endtask
+
+  // ===========================================================================
+  // Output checks
+  // ===========================================================================
+  task automatic check_outputs();
+    int h;
+    int idx;
+    int pos;
+    logic [46:0] ipc;
+    logic [1:0] op;
+    int ck_idx;
+    bit ck_valid;
+
+    // Queue state
+    for (h = 0; h < 2; h++) begin
+      check_eq($sformatf("free[%0d]", h), ftq_free[h*6+:6], half_size(h) - m_count[h]);
+      check_eq($sformatf("head[%0d]", h), ftq_head_idx[h*6+:6],
+               (h == 0 || m_two) ? m_head[h] : ftq_head_idx[h*6+:6]);
+      if (h == 0 || m_two)
+        check_eq($sformatf("tail[%0d]", h), ftq_tail_idx[h*6+:6], idx_at(h, m_count[h]));
+    end
+    check_eq("empty", ftq_empty, (m_count[0] == 0) && (m_count[1] == 0));
+    begin
+      bit nb = 1'b0;
+      for (h = 0; h < 2; h++)
+      for (pos = 0; pos < m_count[h]; pos++) if (!m_ce[idx_at(h, pos)][AKB_CE_BLANK_BIT]) nb = 1'b1;
+      check_eq("nonblank", ftq_nonblank, nb);
+    end
+
+    // Redirects
+    if (x_acc_dec) n_acc_dec++;
+    if (x_acc_exe) n_acc_exe++;
+    for (h = 0; h < 2; h++) begin
+      check_eq($sformatf("rd_valid[%0d]", h), ftq_rd_valid_rd[h], x_rd_valid[h]);
+      if (!x_rd_valid[h] || ftq_rd_valid_rd[h] !== 1'b1) continue;
+      check_eq($sformatf("rd_all[%0d]", h), ftq_rd_all_rd[h], x_rd[h].all);
+      check_eq($sformatf("rd_next[%0d]", h), ftq_rd_next_pc_rd[h*47+:47], x_rd[h].next);
+      if (x_rd[h].all) begin
+        n_acc_all++;
+        check_eq($sformatf("rd_type[%0d]", h), ftq_rd_type_rd[h*3+:3], AKB_RD_FLUSH_ALL);
+        check_eq($sformatf("rd_op[%0d]", h), ftq_rd_ras_op_rd[h*2+:2], 2'd0);
+        ck_valid = 1'b0;
+        ck_idx   = 0;
+        if (x_rt_ok && (x_rt.hart == h)) begin
+          n_all_with_retire++;
+          if (m_count[h] > 1) begin
+            ck_valid = 1'b1;
+            ck_idx   = idx_at(h, 1);
+          end
+        end else if (m_count[h] > 0) begin
+          ck_valid = 1'b1;
+          ck_idx   = m_head[h];
+        end
+        check_eq($sformatf("rd_ckpt_valid[%0d]", h), ftq_rd_ckpt_valid_rd[h], ck_valid);
+        if (ck_valid) begin
+          check_eq($sformatf("rd_ras_ptr[%0d]", h), ftq_rd_ras_ptr_rd[h*5+:5],
+                   m_ce[ck_idx][AKB_CE_RPTR_LSB+:5]);
+          check_eq($sformatf("rd_ras_top[%0d]", h), ftq_rd_ras_top_rd[h*47+:47],
+                   m_ce[ck_idx][AKB_CE_RTOP_LSB+:47]);
+        end
+        continue;
+      end
+      idx = x_rd[h].idx;
+      check_eq($sformatf("rd_idx[%0d]", h), ftq_rd_idx_rd[h*6+:6], idx);
+      check_eq($sformatf("rd_off[%0d]", h), ftq_rd_off_rd[h*4+:4], x_rd[h].off);
+      check_eq($sformatf("rd_type[%0d]", h), ftq_rd_type_rd[h*3+:3], x_rd[h].btype);
+      if (x_rd[h].branch)
+        check_eq($sformatf("rd_taken[%0d]", h), ftq_rd_taken_rd[h], x_rd[h].taken);
+      check_eq($sformatf("rd_ckpt_valid[%0d]", h), ftq_rd_ckpt_valid_rd[h], 1'b1);
+      check_eq($sformatf("rd_ras_ptr[%0d]", h), ftq_rd_ras_ptr_rd[h*5+:5],
+               m_ce[idx][AKB_CE_RPTR_LSB+:5]);
+      check_eq($sformatf("rd_ras_top[%0d]", h), ftq_rd_ras_top_rd[h*47+:47],
+               m_ce[idx][AKB_CE_RTOP_LSB+:47]);
+      op = 2'd0;
+      if (x_rd[h].branch && x_rd[h].taken &&
+          (x_rd[h].btype == AKB_BR_CALL || x_rd[h].btype == AKB_BR_ICALL))
+        op = 2'd1;
+      if (x_rd[h].branch && x_rd[h].taken && x_rd[h].btype == AKB_BR_RET) op = 2'd2;
+      check_eq($sformatf("rd_op[%0d]", h), ftq_rd_ras_op_rd[h*2+:2], op);
+      if (op == 2'd1) begin
+        n_push++;
+        ipc = {m_ce[idx][AKB_CE_PC_LSB+4+:43], x_rd[h].off};
+        check_eq($sformatf("rd_push[%0d]", h), ftq_rd_ras_push_rd[h*47+:47],
+                 ipc + (x_rd[h].cmp ? 47'd1 : 47'd2));
+      end
+      if (op == 2'd2) n_pop++;
+    end
+
+    // Retire
+    check_eq("rt_valid", ftq_rt_valid, x_rt_ok);
+    if (x_rt_ok && ftq_rt_valid === 1'b1) begin
+      idx = x_rt.idx;
+      check_eq("rt_hart", ftq_rt_hart, x_rt.hart);
+      check_eq("rt_idx", ftq_rt_idx, idx);
+      check_eq("rt_outcome", ftq_rt_outcome, x_rt.outcome);
+      check_eq("rt_entry", ftq_rt_entry, m_ce[idx]);
+      check_eq("rt_next", ftq_rt_next_pc, m_ce[idx][AKB_CE_NEXT_LSB+:47]);
+      check_eq(
+          "rt_disc", {
+          ftq_rt_disc_taken, ftq_rt_disc_cmp, ftq_rt_disc_type, ftq_rt_disc_off, ftq_rt_disc_valid},
+          m_disc[idx]);
+    end
+
+    // Fetch acceptance, in order per hart and never a discarded entry
+    if (fetch_valid_o === 1'b1 && !fetch_stall_i) begin
+      h = fetch_hart_o;
+      n_fetch++;
+      if (!m_two && h == 1) fail("fetch of hart 1 in one-hart mode");
+      else if (m_fetched[h] >= m_count[h])
+        fail($sformatf("fetch of hart %0d past its held entries", h));
+      else begin
+        idx = idx_at(h, m_fetched[h]);
+        check_eq("fetch_idx", fetch_ftq_idx_o, idx);
+        if (x_rd_valid[h] && (x_rd[h].all || m_fetched[h] > x_pos_k[h]))
+          fail("fetch of an entry discarded in this cycle");
+        check_eq("fetch_pc", fetch_pc_o, {m_ce[idx][AKB_CE_PC_LSB+:47], 1'b0});
+        check_eq("fetch_end", fetch_end_o, m_ce[idx][AKB_CE_END_LSB+:4]);
+        check_eq("fetch_cross", fetch_cross_o, m_ce[idx][AKB_CE_CROSS_BIT]);
+        check_eq("fetch_next", fetch_next_pc_o, {m_ce[idx][AKB_CE_NEXT_LSB+:47], 1'b0});
+        for (int s = 0; s < 2; s++) begin
+          logic reach = m_ce[idx][AKB_CE_SLOT_LSB+s*AKB_CS_W+AKB_CS_REACH_BIT];
+          logic taken = m_ce[idx][AKB_CE_SLOT_LSB+s*AKB_CS_W+AKB_CS_TAKEN_BIT];
+          check_eq("fetch_slot_valid", fetch_slot_valid_o[s], reach);
+          check_eq("fetch_slot_taken", fetch_slot_taken_o[s], reach & taken);
+          check_eq("fetch_slot_off", fetch_slot_offset_o[s*4+:4],
+                   m_ce[idx][AKB_CE_SLOT_LSB+s*AKB_CS_W+AKB_CS_OFF_LSB+:4]);
+        end
+      end
+    end
+
+    // Events
+    check_eq("ev_dec", ftq_events[AKB_EV_DEC_REDIRECT], x_acc_dec);
+    check_eq("ev_exe", ftq_events[AKB_EV_EXE_REDIRECT],
+             x_acc_exe && !m_exe_q.all && m_exe_q.btype != AKB_RD_FLUSH);
+    check_eq("ev_flush", ftq_events[AKB_EV_FLUSH],
+             x_acc_exe && (m_exe_q.all || m_exe_q.btype == AKB_RD_FLUSH));
+    check_eq("ev_fetch", ftq_events[AKB_EV_FETCH], fetch_valid_o && !fetch_stall_i);
+    check_eq("ev_retire", ftq_events[AKB_EV_RETIRE], x_rt_ok);
+    begin
+      bit full = (m_count[0] == half_size(0)) || (m_two && m_count[1] == half_size(1));
+      if (full) n_full++;
+      check_eq("ev_full", ftq_events[AKB_EV_FTQ_FULL], full);
+    end
+    check_eq("ev_other",
+             ftq_events & ~(16'd1 << AKB_EV_DEC_REDIRECT) &
+             ~(16'd1 << AKB_EV_EXE_REDIRECT) & ~(16'd1 << AKB_EV_FLUSH) &
+             ~(16'd1 << AKB_EV_FTQ_FULL) & ~(16'd1 << AKB_EV_FETCH) &
+             ~(16'd1 << AKB_EV_RETIRE),
+             16'd0);
+  endtask
+
+  // ===========================================================================
+  // Model update at the clock edge
+  // ===========================================================================
+  task automatic correct_entry(int idx, redirect_t rd);
+    bit at_off = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      int base = AKB_CE_SLOT_LSB + s * AKB_CS_W;
+      bit present = m_ce[idx][base+AKB_CS_VALID_BIT];
+      int off = m_ce[idx][base+AKB_CS_OFF_LSB+:4];
+      if (present && off > rd.off) begin
+        m_ce[idx][base+AKB_CS_REACH_BIT] = 1'b0;
+        m_ce[idx][base+AKB_CS_TAKEN_BIT] = 1'b0;
+      end else if (present && off == rd.off) begin
+        at_off = 1'b1;
+        m_ce[idx][base+AKB_CS_REACH_BIT] = rd.branch;
+        m_ce[idx][base+AKB_CS_TAKEN_BIT] = rd.branch && rd.taken;
+      end
+    end
+    if (rd.branch && !at_off) begin
+      m_disc[idx] = {rd.taken, rd.cmp, rd.btype, rd.off, 1'b1};
+      n_disc++;
+    end else if (!(m_disc[idx][0] && m_disc[idx][4:1] < rd.off)) begin
+      m_disc[idx] = '0;
+    end
+    m_ce[idx][AKB_CE_NEXT_LSB+:47] = rd.next;
+  endtask
+
+  task automatic model_update();
+    int h;
+    int k_pos;
+    // Retire first when it is not held, then the redirect
+    if (x_rt_ok) begin
+      h = x_rt.hart;
+      n_retire++;
+      m_head[h] = idx_at(h, 1);
+      m_count[h]--;
+      m_fetched[h]--;
+      m_sent_rt[h]--;
+      if (m_win_idx[h] == x_rt.idx) m_win_none[h] = 1'b1;
+    end else if (x_rt_proc) begin
+      m_sent_rt[x_rt.hart]--;
+    end
+    if (x_rt_hold) n_hold++;
+
+    // Fetch accepted in this cycle
+    if (fetch_valid_o === 1'b1 && !fetch_stall_i) begin
+      m_fetched[fetch_hart_o]++;
+      if (!x_rd_valid[fetch_hart_o]) m_win_open[fetch_hart_o] = 1'b0;
+    end
+
+    for (h = 0; h < 2; h++) begin
+      if (!x_rd_valid[h]) continue;
+      m_win_open[h] = 1'b1;
+      if (x_rd[h].all) begin
+        m_win_none[h] = 1'b1;
+        m_count[h] = 0;
+        m_fetched[h] = 0;
+      end else begin
+        // Positions were taken before the retire of this cycle
+        k_pos = x_pos_k[h] - ((x_rt_ok && x_rt.hart == h) ? 1 : 0);
+        m_win_none[h] = 1'b0;
+        m_win_idx[h] = x_rd[h].idx;
+        m_win_off[h] = x_rd[h].off;
+        m_count[h] = k_pos + 1;
+        if (m_fetched[h] > k_pos + 1) m_fetched[h] = k_pos + 1;
+        correct_entry(x_rd[h].idx, x_rd[h]);
+      end
+    end
+
+    // Commit
+    if (pipe_cmt_valid) begin
+      h = pipe_cmt_hart;
+      if (x_rd_valid[h]) fail("testbench committed in the cycle of a redirect");
+      m_ce[idx_at(h, m_count[h])]   = pipe_cmt_entry & ~(336'h3F << AKB_CE_L0HIT_BIT);
+      m_disc[idx_at(h, m_count[h])] = '0;
+      m_count[h]++;
+    end
+
+    // Retire queue
+    if (m_rq.size() != 0) begin
+      if (!x_rt_hold) void'(m_rq.pop_front());
+      if (m_ret_valid_q) m_rq.push_back(m_ret_q);
+    end else if (x_rt_hold) begin
+      m_rq.push_back(m_ret_q);
+    end
+
+    // Port registers
+    m_dec_q = '0;
+    m_exe_q = '0;
+    m_ret_valid_q = 1'b0;
+    if (ctl_ready) begin
+      if (dec_valid_i) begin
+        m_dec_q.valid = 1'b1;
+        m_dec_q.hart = dec_hart_i;
+        m_dec_q.idx = dec_ftq_idx_i;
+        m_dec_q.off = dec_offset_i;
+        m_dec_q.all = 1'b0;
+        m_dec_q.branch = (dec_kind_i == AKB_DEC_JUMP);
+        m_dec_q.taken = (dec_kind_i == AKB_DEC_JUMP);
+        m_dec_q.btype  = (dec_kind_i == AKB_DEC_JUMP) ? (dec_call_i ? AKB_BR_CALL : AKB_BR_JUMP) :
+                                                        AKB_RD_FLUSH;
+        m_dec_q.cmp = dec_compressed_i;
+        m_dec_q.next = dec_next_pc_i[47:1];
+      end
+      if (exe_valid_i) begin
+        m_exe_q.valid  = 1'b1;
+        m_exe_q.hart   = exe_hart_i;
+        m_exe_q.idx    = exe_ftq_idx_i;
+        m_exe_q.off    = exe_offset_i;
+        m_exe_q.all    = (exe_type_i == AKB_RD_FLUSH_ALL);
+        m_exe_q.branch = (exe_type_i != AKB_RD_FLUSH_ALL) && (exe_type_i != AKB_RD_FLUSH);
+        m_exe_q.taken  = exe_taken_i;
+        m_exe_q.btype  = exe_type_i;
+        m_exe_q.cmp    = exe_compressed_i;
+        m_exe_q.next   = exe_next_pc_i[47:1];
+      end
+      if (ret_valid_i) begin
+        m_ret_valid_q = 1'b1;
+        m_ret_q = '{hart: ret_hart_i, idx: ret_ftq_idx_i, outcome: ret_outcome_i};
+      end
+    end
+
+    // Hart mode, applied only with the queue empty
+    if (ctl_two_hart != m_two) begin
+      if (m_count[0] != 0 || m_count[1] != 0)
+        fail("testbench changed the hart mode with entries held");
+      m_two = ctl_two_hart;
+      m_head[0] = 0;
+      m_head[1] = HALF;
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  bit run_traffic;
+  bit want_two;
+  bit allow_commit;
+  bit allow_redirect;
+  int stall_pct;
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic logic [CE_W-1:0] random_entry(int h);
+    logic [CE_W-1:0] ce;
+    for (int w = 0; w < CE_W; w += 32) ce[w+:32] = $urandom();
+    ce[AKB_CE_BLANK_BIT] = chance(15);
+    return ce;
+  endfunction
+
+  // A redirect picks a fetched entry at or after every retire in flight, so
+  // retires sent by the testbench always name the head when processed.
+  task automatic drive_inputs();
+    int h;
+    int lo;
+    int pos;
+    int act;
+    int lo_rd;
+    bit quiet_rt;
+    bit pending_rd[2];
+    ctl_two_hart = want_two;
+    dec_valid_i = 1'b0;
+    exe_valid_i = 1'b0;
+    ret_valid_i = 1'b0;
+    pipe_cmt_valid = 1'b0;
+    fetch_stall_i = chance(stall_pct);
+    if (!run_traffic) return;
+
+    pending_rd[0] = (m_dec_q.valid && m_dec_q.hart == 0) || (m_exe_q.valid && m_exe_q.hart == 0);
+    pending_rd[1] = (m_dec_q.valid && m_dec_q.hart == 1) || (m_exe_q.valid && m_exe_q.hart == 1);
+    act = m_two ? 2 : 1;
+    quiet_rt = (m_sent_rt[0] == 0) && (m_sent_rt[1] == 0) && (m_rq.size() == 0);
+
+    // Retire of the next fetched entry
+    h = $urandom_range(act - 1);
+    if (chance(45) && !pending_rd[h] && (m_sent_rt[h] < m_fetched[h]) && ctl_ready) begin
+      ret_valid_i = 1'b1;
+      ret_hart_i = h;
+      ret_ftq_idx_i = idx_at(h, m_sent_rt[h]);
+      ret_outcome_i = $urandom_range(15);
+      m_sent_rt[h]++;
+    end
+
+    // Redirects
+    // A flush-all goes out only with no retire in flight, or with one sent in
+    // the same cycle, which is applied first.
+    if (allow_redirect && chance(25)) begin
+      h = $urandom_range(act - 1);
+      lo = (m_sent_rt[h] > 0) ? m_sent_rt[h] - 1 : 0;
+      dec_hart_i = h;
+      dec_offset_i = $urandom_range(15);
+      dec_kind_i = $urandom_range(1);
+      dec_next_pc_i = {$urandom(), $urandom_range(65535), 1'b0};
+      dec_call_i = $urandom_range(1);
+      dec_compressed_i = $urandom_range(1);
+      if (chance(8)) begin
+        dec_ftq_idx_i = $urandom_range(63);
+        dec_valid_i   = never_held(h, dec_ftq_idx_i);
+      end else if (m_fetched[h] > lo) begin
+        pos = $urandom_range(m_fetched[h] - 1, lo);
+        dec_ftq_idx_i = idx_at(h, pos);
+        dec_valid_i = 1'b1;
+      end
+    end
+    if (allow_redirect && chance(dec_valid_i ? 50 : 25)) begin
+      h = (dec_valid_i && chance(70)) ? dec_hart_i : $urandom_range(act - 1);
+      lo = (m_sent_rt[h] > 0) ? m_sent_rt[h] - 1 : 0;
+      exe_hart_i = h;
+      exe_offset_i = $urandom_range(15);
+      exe_taken_i = $urandom_range(1);
+      exe_type_i = $urandom_range(6);
+      exe_next_pc_i = {$urandom(), $urandom_range(65535), 1'b0};
+      exe_compressed_i = $urandom_range(1);
+      if (chance(8) && quiet_rt) begin
+        exe_type_i = AKB_RD_FLUSH_ALL;
+        exe_ftq_idx_i = $urandom_range(63);
+        exe_valid_i = 1'b1;
+      end else if (chance(8)) begin
+        exe_ftq_idx_i = $urandom_range(63);
+        exe_valid_i   = never_held(h, exe_ftq_idx_i);
+      end else if (m_fetched[h] > lo) begin
+        // Often the entry of the decode redirect, to exercise the tie rules
+        if (dec_valid_i && dec_hart_i == h && chance(50)) exe_ftq_idx_i = dec_ftq_idx_i;
+        else exe_ftq_idx_i = idx_at(h, $urandom_range(m_fetched[h] - 1, lo));
+        if (held_pos(h, exe_ftq_idx_i) >= lo) exe_valid_i = 1'b1;
+        if (dec_valid_i && dec_hart_i == h && exe_ftq_idx_i == dec_ftq_idx_i && chance(30))
+          exe_offset_i = dec_offset_i;
+      end
+    end
+
+    // Commit, never into the cycle of a redirect of the same hart
+    if (allow_commit && chance(60)) begin
+      h = $urandom_range(act - 1);
+      if ((m_count[h] < half_size(h)) && !x_next_redirect(h)) begin
+        pipe_cmt_valid = 1'b1;
+        pipe_cmt_hart  = h;
+        pipe_cmt_entry = random_entry(h);
+      end
+    end
+  endtask
+
+  // An index that is not held now and that no commit of this cycle can fill
+  function automatic bit never_held(int h, int idx);
+    if (held_pos(h, idx) >= 0) return 1'b0;
+    if (half_size(h) != 0 && m_count[h] < half_size(h) && idx == idx_at(h, m_count[h])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Whether a redirect of hart h is taken in the coming cycle
+  function automatic bit x_next_redirect(int h);
+    model_redirect(1'b0);
+    return x_rd_valid[h];
+  endfunction
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+  task automatic cycle();
+    @(posedge clk);
+    #1;
+    drive_inputs();
+    @(negedge clk);
+    n_cycles++;
+    model_redirect(1'b1);
+    model_retire();
+    check_outputs();
+    model_update();
+  endtask
+
+  task automatic flush_all(int h);
+    @(posedge clk);
+    #1;
+    fetch_stall_i = 1'b0;
+    dec_valid_i = 1'b0;
+    ret_valid_i = 1'b0;
+    pipe_cmt_valid = 1'b0;
+    exe_valid_i = 1'b1;
+    exe_hart_i = h;
+    exe_type_i = AKB_RD_FLUSH_ALL;
+    exe_ftq_idx_i = 6'd0;
+    exe_next_pc_i = 48'h1000;
+    @(negedge clk);
+    n_cycles++;
+    model_redirect(1'b1);
+    model_retire();
+    check_outputs();
+    model_update();
+  endtask
+
+  task automatic run_phase(bit two, int cycles);
+    // Empty both halves with flush-alls before the mode changes
+    run_traffic = 1'b0;
+    repeat (8) cycle();
+    while (m_rq.size() != 0 || m_ret_valid_q) cycle();
+    flush_all(0);
+    flush_all(1);
+    repeat (2) cycle();
+    if (m_sent_rt[0] != 0 || m_sent_rt[1] != 0) fail("retires still in flight at a mode change");
+    want_two = two;
+    repeat (2) cycle();
+    run_traffic = 1'b1;
+    allow_commit = 1'b1;
+    allow_redirect = 1'b1;
+    for (int c = 0; c < cycles; c++) begin
+      // Bursts of stall fill the queue, bursts without drain it
+      stall_pct = ((c / 500) % 3 == 0) ? 90 : ((c / 500) % 3 == 1) ? 10 : 40;
+      cycle();
+    end
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    n_cycles = 0;
+    m_two = 1'b0;
+    m_head = '{0, HALF};
+    m_count = '{0, 0};
+    m_fetched = '{0, 0};
+    m_win_open = '{0, 0};
+    m_win_none = '{0, 0};
+    m_win_idx = '{0, 0};
+    m_win_off = '{0, 0};
+    m_sent_rt = '{0, 0};
+    m_dec_q = '0;
+    m_exe_q = '0;
+    m_ret_valid_q = 1'b0;
+    run_traffic = 1'b0;
+    want_two = 1'b0;
+    allow_commit = 1'b0;
+    allow_redirect = 1'b0;
+    stall_pct = 20;
+
+    rst_n = 1'b0;
+    ctl_ready = 1'b0;
+    ctl_two_hart = 1'b0;
+    fetch_stall_i = 1'b0;
+    dec_valid_i = 1'b0;
+    exe_valid_i = 1'b0;
+    ret_valid_i = 1'b0;
+    pipe_cmt_valid = 1'b0;
+    pipe_cmt_hart = 1'b0;
+    pipe_cmt_entry = '0;
+    {dec_hart_i, dec_ftq_idx_i, dec_offset_i, dec_kind_i, dec_next_pc_i, dec_call_i,
+     dec_compressed_i} = '0;
+    {exe_hart_i, exe_ftq_idx_i, exe_offset_i, exe_taken_i, exe_next_pc_i, exe_type_i,
+     exe_compressed_i} = '0;
+    {ret_hart_i, ret_ftq_idx_i, ret_outcome_i} = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Redirects and retires before ready are ignored
+    @(posedge clk);
+    #1;
+    exe_valid_i = 1'b1;
+    exe_type_i  = AKB_RD_FLUSH_ALL;
+    ret_valid_i = 1'b1;
+    @(negedge clk);
+    n_cycles++;
+    model_redirect(1'b1);
+    model_retire();
+    check_outputs();
+    model_update();
+    exe_valid_i = 1'b0;
+    ret_valid_i = 1'b0;
+    ctl_ready   = 1'b1;
+    cycle();
+
+    run_phase(1'b0, PHASE_CYCLES);
+    run_phase(1'b1, PHASE_CYCLES);
+    run_phase(1'b0, PHASE_CYCLES / 2);
+
+    $display("cycles %0d checks %0d", n_cycles, checks);
+    $display("taken: dec %0d exe %0d flush-all %0d; same-hart pairs %0d (dec won %0d, exe won %0d)",
+             n_acc_dec, n_acc_exe, n_acc_all, n_both_same_hart, n_dec_wins, n_exe_wins);
+    $display("dropped: window %0d not held %0d; retires %0d held %0d; flush-all with retire %0d",
+             n_window_drop, n_not_held_drop, n_retire, n_hold, n_all_with_retire);
+    $display("fetches %0d; full cycles %0d; discovered %0d; push %0d pop %0d", n_fetch, n_full,
+             n_disc, n_push, n_pop);
+
+    // Every arbitration case must have been reached
+    if (n_dec_wins == 0 || n_exe_wins == 0) fail("an arbitration winner was never seen");
+    if (n_window_drop == 0 || n_not_held_drop == 0) fail("a drop rule was never exercised");
+    if (n_hold == 0) fail("no retire was held behind a redirect");
+    if (n_all_with_retire == 0) fail("no flush-all met a retire");
+    if (n_full == 0) fail("the queue never filled");
+    if (n_push == 0 || n_pop == 0) fail("no return-stack operation was corrected");
+
+    $display("test-ftq depth %0d seed %0d: %0d passed, %0d failed", FTQ_DEPTH, seed,
+             (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);
+    $finish;
+  end
+
+endmodule

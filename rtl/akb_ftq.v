@@ -1,0 +1,533 @@
+// =============================================================================
+// akb_ftq.v : Fetch target queue
+// =============================================================================
+
+module akb_ftq #(
+    parameter integer FTQ_DEPTH = 48
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ctl_ready,
+    input wire ctl_two_hart,
+
+    // Fetch request
+    output wire        fetch_valid_o,
+    output wire        fetch_hart_o,
+    output wire [ 5:0] fetch_ftq_idx_o,
+    output wire [47:0] fetch_pc_o,
+    output wire [ 3:0] fetch_end_o,
+    output wire        fetch_cross_o,
+    output wire [ 1:0] fetch_slot_valid_o,
+    output wire [ 7:0] fetch_slot_offset_o,
+    output wire [ 1:0] fetch_slot_taken_o,
+    output wire [47:0] fetch_next_pc_o,
+    input  wire        fetch_stall_i,
+
+    // Decode redirect
+    input wire        dec_valid_i,
+    input wire        dec_hart_i,
+    input wire [ 5:0] dec_ftq_idx_i,
+    input wire [ 3:0] dec_offset_i,
+    input wire        dec_kind_i,
+    input wire [47:0] dec_next_pc_i,
+    input wire        dec_call_i,
+    input wire        dec_compressed_i,
+
+    // Execute redirect
+    input wire        exe_valid_i,
+    input wire        exe_hart_i,
+    input wire [ 5:0] exe_ftq_idx_i,
+    input wire [ 3:0] exe_offset_i,
+    input wire        exe_taken_i,
+    input wire [47:0] exe_next_pc_i,
+    input wire [ 2:0] exe_type_i,
+    input wire        exe_compressed_i,
+
+    // Retire
+    input wire       ret_valid_i,
+    input wire       ret_hart_i,
+    input wire [5:0] ret_ftq_idx_i,
+    input wire [3:0] ret_outcome_i,
+
+    // Commit bus
+    input wire         pipe_cmt_valid,
+    input wire         pipe_cmt_hart,
+    input wire [335:0] pipe_cmt_entry,
+
+    // The FTQ takes nothing from the repair state, since the window closes on
+    // the hart's first fetch request whether or not it is repairing.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [1:0] hist_repairing,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Queue state
+    output wire [11:0] ftq_free,
+    output wire [11:0] ftq_tail_idx,
+    output wire [11:0] ftq_head_idx,
+    output wire        ftq_nonblank,
+    output wire        ftq_empty,
+
+    // Redirect, hart h at field h
+    output wire [ 1:0] ftq_rd_valid_rd,
+    output wire [ 1:0] ftq_rd_all_rd,
+    output wire [11:0] ftq_rd_idx_rd,
+    output wire [ 7:0] ftq_rd_off_rd,
+    output wire [ 1:0] ftq_rd_taken_rd,
+    output wire [ 5:0] ftq_rd_type_rd,
+    output wire [93:0] ftq_rd_next_pc_rd,
+    output wire [ 1:0] ftq_rd_ckpt_valid_rd,
+    output wire [ 9:0] ftq_rd_ras_ptr_rd,
+    output wire [93:0] ftq_rd_ras_top_rd,
+    output wire [ 3:0] ftq_rd_ras_op_rd,
+    output wire [93:0] ftq_rd_ras_push_rd,
+
+    // Retire
+    output wire         ftq_rt_valid,
+    output wire         ftq_rt_hart,
+    output wire [  5:0] ftq_rt_idx,
+    output wire [  3:0] ftq_rt_outcome,
+    output wire [335:0] ftq_rt_entry,
+    output wire [ 46:0] ftq_rt_next_pc,
+    output wire         ftq_rt_disc_valid,
+    output wire [  3:0] ftq_rt_disc_off,
+    output wire [  2:0] ftq_rt_disc_type,
+    output wire         ftq_rt_disc_cmp,
+    output wire         ftq_rt_disc_taken,
+
+    // PMU
+    output wire [15:0] ftq_events
+);
+
+  // Shared definitions, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "akb_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer IDX_W = AKB_FTQ_IDX_W;
+  localparam integer CNT_W = AKB_FTQ_IDX_W + 1;
+  localparam integer HALF = FTQ_DEPTH / 2;
+  localparam integer VIEW_W = AKB_CE_W + 10;
+  localparam integer RD_PORTS = 7;
+  localparam integer CKPT_W = AKB_RAS_PTR_W + AKB_PC_W;
+
+  localparam integer LAST = FTQ_DEPTH - 1;
+  localparam integer HLAST = HALF - 1;
+
+  localparam [IDX_W-1:0] HALF_IDX = HALF[IDX_W-1:0];
+  localparam [IDX_W-1:0] LAST_IDX = LAST[IDX_W-1:0];
+  localparam [IDX_W-1:0] HLAST_IDX = HLAST[IDX_W-1:0];
+  localparam [CNT_W-1:0] HALF_CNT = HALF[CNT_W-1:0];
+  localparam [CNT_W-1:0] FULL_CNT = FTQ_DEPTH[CNT_W-1:0];
+
+  // ===========================================================================
+  // Queue state
+  // ===========================================================================
+  reg ftq_two_hart_q;
+  reg [2*IDX_W-1:0] ftq_head_q;
+  reg [2*IDX_W-1:0] ftq_tail_q;
+  reg [2*IDX_W-1:0] ftq_fptr_q;
+  reg [2*CNT_W-1:0] ftq_count_q;
+  reg [2*CNT_W-1:0] ftq_pend_q;
+  reg [FTQ_DEPTH-1:0] ftq_vld_q;
+  reg [FTQ_DEPTH-1:0] ftq_blank_q;
+
+  // Halves of the current mode
+  wire [2*IDX_W-1:0] ftq_base = {HALF_IDX, {IDX_W{1'b0}}};
+  wire [2*IDX_W-1:0] ftq_last = {LAST_IDX, ftq_two_hart_q ? HLAST_IDX : LAST_IDX};
+  wire [2*CNT_W-1:0] ftq_size = {
+    ftq_two_hart_q ? HALF_CNT : {CNT_W{1'b0}}, ftq_two_hart_q ? HALF_CNT : FULL_CNT
+  };
+
+  function [IDX_W-1:0] next_idx;
+    input [IDX_W-1:0] idx;
+    input [IDX_W-1:0] base;
+    input [IDX_W-1:0] last;
+    begin
+      next_idx = (idx == last) ? base : idx + 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Submodules
+  // ===========================================================================
+  wire [1:0] ftq_rd_valid;
+  wire [1:0] ftq_rd_all;
+  wire [2*IDX_W-1:0] ftq_rd_idx;
+  wire [2*CNT_W-1:0] ftq_rd_pos;
+  wire [1:0] ftq_rd_pend;
+  wire [1:0] ftq_cor_we;
+  wire [2*IDX_W-1:0] ftq_cor_idx;
+  wire [93:0] ftq_cor_next;
+  wire [3:0] ftq_cor_reach;
+  wire [3:0] ftq_cor_taken;
+  wire [19:0] ftq_cor_disc;
+  wire ftq_ev_dec;
+  wire ftq_ev_exe;
+  wire ftq_ev_flush;
+  wire [IDX_W-1:0] ftq_dec_idx;
+  wire [IDX_W-1:0] ftq_exe_idx;
+  wire [IDX_W-1:0] ftq_fetch_idx;
+  wire [1:0] ftq_rt_ok;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ftq_rt_ignored;
+  wire ftq_rt_held;
+  wire ftq_rq_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] ftq_fetch_load;
+  wire [1:0] ftq_fetch_acc;
+  wire [63:0] ftq_discard;
+  wire [RD_PORTS*IDX_W-1:0] ftq_port_idx;
+  // The fetch port reads no discovered branch
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RD_PORTS*VIEW_W-1:0] ftq_port_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire ftq_cmt_we;
+  wire [IDX_W-1:0] ftq_cmt_idx;
+
+  wire [IDX_W-1:0] ftq_head0 = ftq_head_q[0+:IDX_W];
+  wire [IDX_W-1:0] ftq_head1 = ftq_head_q[IDX_W+:IDX_W];
+  wire [IDX_W-1:0] ftq_head0_next = next_idx(ftq_head0, ftq_base[0+:IDX_W], ftq_last[0+:IDX_W]);
+  wire [IDX_W-1:0] ftq_head1_next = next_idx(
+      ftq_head1, ftq_base[IDX_W+:IDX_W], ftq_last[IDX_W+:IDX_W]
+  );
+
+  assign ftq_port_idx = {
+    ftq_fetch_idx, ftq_head1_next, ftq_head1, ftq_head0_next, ftq_head0, ftq_exe_idx, ftq_dec_idx
+  };
+
+  wire [  VIEW_W-1:0] ftq_dec_view = ftq_port_view[0*VIEW_W+:VIEW_W];
+  wire [  VIEW_W-1:0] ftq_exe_view = ftq_port_view[1*VIEW_W+:VIEW_W];
+  wire [  VIEW_W-1:0] ftq_head0_view = ftq_port_view[2*VIEW_W+:VIEW_W];
+  wire [  CKPT_W-1:0] ftq_next0_ckpt = ftq_port_view[3*VIEW_W+AKB_CE_RPTR_LSB+:CKPT_W];
+  wire [  VIEW_W-1:0] ftq_head1_view = ftq_port_view[4*VIEW_W+:VIEW_W];
+  wire [  CKPT_W-1:0] ftq_next1_ckpt = ftq_port_view[5*VIEW_W+AKB_CE_RPTR_LSB+:CKPT_W];
+  wire [AKB_CE_W-1:0] ftq_fetch_view = ftq_port_view[6*VIEW_W+:AKB_CE_W];
+
+  akb_ftq_store #(
+      .FTQ_DEPTH(FTQ_DEPTH),
+      .RD_PORTS (RD_PORTS)
+  ) u_store (
+      .clk             (clk),
+      .ftq_cmt_we      (ftq_cmt_we),
+      .ftq_cmt_idx     (ftq_cmt_idx),
+      .ftq_cmt_entry   (pipe_cmt_entry),
+      .ftq_cor_we      (ftq_cor_we),
+      .ftq_cor_idx     (ftq_cor_idx),
+      .ftq_cor_next    (ftq_cor_next),
+      .ftq_cor_reach   (ftq_cor_reach),
+      .ftq_cor_taken   (ftq_cor_taken),
+      .ftq_cor_disc    (ftq_cor_disc),
+      .ftq_rd_port_idx (ftq_port_idx),
+      .ftq_rd_port_view(ftq_port_view)
+  );
+
+  akb_ftq_redirect u_redirect (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_ready           (ctl_ready),
+      .dec_valid_i         (dec_valid_i),
+      .dec_hart_i          (dec_hart_i),
+      .dec_ftq_idx_i       (dec_ftq_idx_i),
+      .dec_offset_i        (dec_offset_i),
+      .dec_kind_i          (dec_kind_i),
+      .dec_next_pc_i       (dec_next_pc_i),
+      .dec_call_i          (dec_call_i),
+      .dec_compressed_i    (dec_compressed_i),
+      .exe_valid_i         (exe_valid_i),
+      .exe_hart_i          (exe_hart_i),
+      .exe_ftq_idx_i       (exe_ftq_idx_i),
+      .exe_offset_i        (exe_offset_i),
+      .exe_taken_i         (exe_taken_i),
+      .exe_next_pc_i       (exe_next_pc_i),
+      .exe_type_i          (exe_type_i),
+      .exe_compressed_i    (exe_compressed_i),
+      .ftq_head_q          (ftq_head_q),
+      .ftq_count_q         (ftq_count_q),
+      .ftq_size            (ftq_size),
+      .ftq_base            (ftq_base),
+      .ftq_last            (ftq_last),
+      .ftq_rt_ok           (ftq_rt_ok),
+      .ftq_fetch_acc       (ftq_fetch_acc),
+      .ftq_dec_idx_q       (ftq_dec_idx),
+      .ftq_exe_idx_q       (ftq_exe_idx),
+      .ftq_dec_view        (ftq_dec_view),
+      .ftq_exe_view        (ftq_exe_view),
+      .ftq_head0_ckpt      (ftq_head0_view[AKB_CE_RPTR_LSB+:CKPT_W]),
+      .ftq_next0_ckpt      (ftq_next0_ckpt),
+      .ftq_head1_ckpt      (ftq_head1_view[AKB_CE_RPTR_LSB+:CKPT_W]),
+      .ftq_next1_ckpt      (ftq_next1_ckpt),
+      .ftq_rd_valid_rd     (ftq_rd_valid),
+      .ftq_rd_all_rd       (ftq_rd_all),
+      .ftq_rd_idx_rd       (ftq_rd_idx),
+      .ftq_rd_off_rd       (ftq_rd_off_rd),
+      .ftq_rd_taken_rd     (ftq_rd_taken_rd),
+      .ftq_rd_type_rd      (ftq_rd_type_rd),
+      .ftq_rd_next_pc_rd   (ftq_rd_next_pc_rd),
+      .ftq_rd_ckpt_valid_rd(ftq_rd_ckpt_valid_rd),
+      .ftq_rd_ras_ptr_rd   (ftq_rd_ras_ptr_rd),
+      .ftq_rd_ras_top_rd   (ftq_rd_ras_top_rd),
+      .ftq_rd_ras_op_rd    (ftq_rd_ras_op_rd),
+      .ftq_rd_ras_push_rd  (ftq_rd_ras_push_rd),
+      .ftq_rd_pos_rd       (ftq_rd_pos),
+      .ftq_rd_pend         (ftq_rd_pend),
+      .ftq_cor_we          (ftq_cor_we),
+      .ftq_cor_idx         (ftq_cor_idx),
+      .ftq_cor_next        (ftq_cor_next),
+      .ftq_cor_reach       (ftq_cor_reach),
+      .ftq_cor_taken       (ftq_cor_taken),
+      .ftq_cor_disc        (ftq_cor_disc),
+      .ftq_ev_dec_rd       (ftq_ev_dec),
+      .ftq_ev_exe_rd       (ftq_ev_exe),
+      .ftq_ev_flush_rd     (ftq_ev_flush)
+  );
+
+  akb_ftq_retire u_retire (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_ready        (ctl_ready),
+      .ret_valid_i      (ret_valid_i),
+      .ret_hart_i       (ret_hart_i),
+      .ret_ftq_idx_i    (ret_ftq_idx_i),
+      .ret_outcome_i    (ret_outcome_i),
+      .ftq_head_q       (ftq_head_q),
+      .ftq_count_q      (ftq_count_q),
+      .ftq_head0_view   (ftq_head0_view),
+      .ftq_head1_view   (ftq_head1_view),
+      .ftq_rd_valid_rd  (ftq_rd_valid),
+      .ftq_rd_all_rd    (ftq_rd_all),
+      .ftq_rd_idx_rd    (ftq_rd_idx),
+      .ftq_rt_valid     (ftq_rt_valid),
+      .ftq_rt_hart      (ftq_rt_hart),
+      .ftq_rt_idx       (ftq_rt_idx),
+      .ftq_rt_outcome   (ftq_rt_outcome),
+      .ftq_rt_entry     (ftq_rt_entry),
+      .ftq_rt_next_pc   (ftq_rt_next_pc),
+      .ftq_rt_disc_valid(ftq_rt_disc_valid),
+      .ftq_rt_disc_off  (ftq_rt_disc_off),
+      .ftq_rt_disc_type (ftq_rt_disc_type),
+      .ftq_rt_disc_cmp  (ftq_rt_disc_cmp),
+      .ftq_rt_disc_taken(ftq_rt_disc_taken),
+      .ftq_rt_ok        (ftq_rt_ok),
+      .ftq_rt_ignored   (ftq_rt_ignored),
+      .ftq_rt_held      (ftq_rt_held),
+      .ftq_rq_overflow  (ftq_rq_overflow)
+  );
+
+  akb_ftq_fetch u_fetch (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ftq_two_hart_q     (ftq_two_hart_q),
+      .fetch_valid_o      (fetch_valid_o),
+      .fetch_hart_o       (fetch_hart_o),
+      .fetch_ftq_idx_o    (fetch_ftq_idx_o),
+      .fetch_pc_o         (fetch_pc_o),
+      .fetch_end_o        (fetch_end_o),
+      .fetch_cross_o      (fetch_cross_o),
+      .fetch_slot_valid_o (fetch_slot_valid_o),
+      .fetch_slot_offset_o(fetch_slot_offset_o),
+      .fetch_slot_taken_o (fetch_slot_taken_o),
+      .fetch_next_pc_o    (fetch_next_pc_o),
+      .fetch_stall_i      (fetch_stall_i),
+      .ftq_fptr_q         (ftq_fptr_q),
+      .ftq_pend_q         (ftq_pend_q),
+      .ftq_rd_pend        (ftq_rd_pend),
+      .ftq_discard_rd     (ftq_discard),
+      .pipe_cmt_valid     (pipe_cmt_valid),
+      .pipe_cmt_hart      (pipe_cmt_hart),
+      .pipe_cmt_entry     (pipe_cmt_entry),
+      .ftq_fetch_rd_idx   (ftq_fetch_idx),
+      .ftq_fetch_view     (ftq_fetch_view),
+      .ftq_fetch_load     (ftq_fetch_load),
+      .ftq_fetch_acc      (ftq_fetch_acc)
+  );
+
+  // ===========================================================================
+  // Commit write
+  // ===========================================================================
+  // The commit bus excludes blocks killed by a redirect, so a commit and a
+  // taken redirect of one hart never meet. The redirect wins if they do.
+  assign ftq_cmt_we  = pipe_cmt_valid & ~ftq_rd_valid[pipe_cmt_hart];
+  assign ftq_cmt_idx = ftq_tail_q[pipe_cmt_hart*IDX_W+:IDX_W];
+
+  // ===========================================================================
+  // Discard mask
+  // ===========================================================================
+  reg [63:0] ftq_discard_mask;
+
+  integer mh;
+  integer me;
+  always @(*) begin
+    ftq_discard_mask = 64'd0;
+    for (mh = 0; mh < 2; mh = mh + 1) begin
+      for (me = 0; me < FTQ_DEPTH; me = me + 1) begin : mask_entry
+        reg [IDX_W-1:0] idx;
+        reg [IDX_W-1:0] k;
+        reg [IDX_W-1:0] tail;
+        reg             in_half;
+        reg             younger;
+        idx = me[IDX_W-1:0];
+        k = ftq_rd_idx[mh*IDX_W+:IDX_W];
+        tail = ftq_tail_q[mh*IDX_W+:IDX_W];
+        in_half = (mh == 0) ? (idx <= ftq_last[0+:IDX_W]) : (ftq_two_hart_q && (idx >= HALF_IDX));
+        younger = (k < tail) ? ((idx > k) && (idx < tail)) : ((idx > k) || (idx < tail));
+        if (ftq_rd_valid[mh] && in_half && (ftq_rd_all[mh] || younger)) begin
+          ftq_discard_mask[me] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ftq_discard = ftq_discard_mask;
+
+  // ===========================================================================
+  // Pointers and counts
+  // ===========================================================================
+  reg [2*IDX_W-1:0] ftq_head_d;
+  reg [2*IDX_W-1:0] ftq_tail_d;
+  reg [2*IDX_W-1:0] ftq_fptr_d;
+  reg [2*CNT_W-1:0] ftq_count_d;
+  reg [2*CNT_W-1:0] ftq_pend_d;
+
+  integer nh;
+  always @(*) begin
+    for (nh = 0; nh < 2; nh = nh + 1) begin : hart_next
+      reg [IDX_W-1:0] base;
+      reg [IDX_W-1:0] last;
+      reg [IDX_W-1:0] head;
+      reg [IDX_W-1:0] tail;
+      reg [IDX_W-1:0] fptr;
+      reg [CNT_W-1:0] count;
+      reg [CNT_W-1:0] pend;
+      reg [CNT_W-1:0] pos_k;
+      reg [CNT_W-1:0] pos_f;
+      reg [IDX_W-1:0] head_n;
+      reg [IDX_W-1:0] k_next;
+      reg             cmt;
+      base   = ftq_base[nh*IDX_W+:IDX_W];
+      last   = ftq_last[nh*IDX_W+:IDX_W];
+      head   = ftq_head_q[nh*IDX_W+:IDX_W];
+      tail   = ftq_tail_q[nh*IDX_W+:IDX_W];
+      fptr   = ftq_fptr_q[nh*IDX_W+:IDX_W];
+      count  = ftq_count_q[nh*CNT_W+:CNT_W];
+      pend   = ftq_pend_q[nh*CNT_W+:CNT_W];
+      pos_k  = ftq_rd_pos[nh*CNT_W+:CNT_W];
+      pos_f  = count - pend;
+      head_n = ftq_rt_ok[nh] ? next_idx(head, base, last) : head;
+      k_next = next_idx(ftq_rd_idx[nh*IDX_W+:IDX_W], base, last);
+      cmt    = ftq_cmt_we & (pipe_cmt_hart == nh[0]);
+
+      ftq_head_d[nh*IDX_W+:IDX_W] = head_n;
+      if (ftq_rd_valid[nh] && ftq_rd_all[nh]) begin
+        ftq_tail_d[nh*IDX_W+:IDX_W]  = head_n;
+        ftq_fptr_d[nh*IDX_W+:IDX_W]  = head_n;
+        ftq_count_d[nh*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+        ftq_pend_d[nh*CNT_W+:CNT_W]  = {CNT_W{1'b0}};
+      end else if (ftq_rd_valid[nh]) begin
+        ftq_tail_d[nh*IDX_W+:IDX_W]  = k_next;
+        ftq_count_d[nh*CNT_W+:CNT_W] = pos_k + 1'b1 - {{(CNT_W - 1) {1'b0}}, ftq_rt_ok[nh]};
+        if (pos_f > pos_k) begin
+          ftq_fptr_d[nh*IDX_W+:IDX_W] = k_next;
+          ftq_pend_d[nh*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+        end else begin
+          ftq_fptr_d[nh*IDX_W+:IDX_W] = fptr;
+          ftq_pend_d[nh*CNT_W+:CNT_W] = pos_k + 1'b1 - pos_f;
+        end
+      end else begin
+        ftq_tail_d[nh*IDX_W+:IDX_W] = cmt ? next_idx(tail, base, last) : tail;
+        ftq_fptr_d[nh*IDX_W+:IDX_W] = ftq_fetch_load[nh] ? next_idx(fptr, base, last) : fptr;
+        ftq_count_d[nh*CNT_W+:CNT_W] = count + {{(CNT_W - 1) {1'b0}}, cmt} -
+                                      {{(CNT_W - 1) {1'b0}}, ftq_rt_ok[nh]};
+        ftq_pend_d[nh*CNT_W+:CNT_W] = pend + {{(CNT_W - 1) {1'b0}}, cmt} -
+                                     {{(CNT_W - 1) {1'b0}}, ftq_fetch_load[nh]};
+      end
+    end
+  end
+
+  // A hart-mode change is applied only with both halves empty, so the
+  // pointers restart at the bases of the new halves.
+  wire ftq_mode_change = (ctl_two_hart != ftq_two_hart_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftq_two_hart_q <= 1'b0;
+      ftq_head_q     <= {HALF_IDX, {IDX_W{1'b0}}};
+      ftq_tail_q     <= {HALF_IDX, {IDX_W{1'b0}}};
+      ftq_fptr_q     <= {HALF_IDX, {IDX_W{1'b0}}};
+      ftq_count_q    <= {2 * CNT_W{1'b0}};
+      ftq_pend_q     <= {2 * CNT_W{1'b0}};
+    end else if (ftq_mode_change) begin
+      ftq_two_hart_q <= ctl_two_hart;
+      ftq_head_q     <= {HALF_IDX, {IDX_W{1'b0}}};
+      ftq_tail_q     <= {HALF_IDX, {IDX_W{1'b0}}};
+      ftq_fptr_q     <= {HALF_IDX, {IDX_W{1'b0}}};
+      ftq_count_q    <= {2 * CNT_W{1'b0}};
+      ftq_pend_q     <= {2 * CNT_W{1'b0}};
+    end else begin
+      ftq_head_q  <= ftq_head_d;
+      ftq_tail_q  <= ftq_tail_d;
+      ftq_fptr_q  <= ftq_fptr_d;
+      ftq_count_q <= ftq_count_d;
+      ftq_pend_q  <= ftq_pend_d;
+    end
+  end
+
+  // ===========================================================================
+  // Held and blank entries
+  // ===========================================================================
+  integer ve;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftq_vld_q   <= {FTQ_DEPTH{1'b0}};
+      ftq_blank_q <= {FTQ_DEPTH{1'b0}};
+    end else begin
+      for (ve = 0; ve < FTQ_DEPTH; ve = ve + 1) begin
+        if (ftq_mode_change) begin
+          ftq_vld_q[ve] <= 1'b0;
+        end else if (ftq_cmt_we && (ftq_cmt_idx == ve[IDX_W-1:0])) begin
+          ftq_vld_q[ve]   <= 1'b1;
+          ftq_blank_q[ve] <= pipe_cmt_entry[AKB_CE_BLANK_BIT];
+        end else if (ftq_discard_mask[ve] ||
+                     (ftq_rt_ok[0] && (ftq_head0 == ve[IDX_W-1:0])) ||
+                     (ftq_rt_ok[1] && (ftq_head1 == ve[IDX_W-1:0]))) begin
+          ftq_vld_q[ve] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  // A half holds at most 48 entries, so the free count fits the port
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CNT_W-1:0] ftq_free0 = ftq_size[0+:CNT_W] - ftq_count_q[0+:CNT_W];
+  wire [CNT_W-1:0] ftq_free1 = ftq_size[CNT_W+:CNT_W] - ftq_count_q[CNT_W+:CNT_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ftq_full0 = (ftq_count_q[0+:CNT_W] == ftq_size[0+:CNT_W]);
+  wire ftq_full1 = ftq_two_hart_q & (ftq_count_q[CNT_W+:CNT_W] == ftq_size[CNT_W+:CNT_W]);
+
+  assign ftq_free        = {ftq_free1[IDX_W-1:0], ftq_free0[IDX_W-1:0]};
+  assign ftq_tail_idx    = ftq_tail_q;
+  assign ftq_head_idx    = ftq_head_q;
+  assign ftq_nonblank    = |(ftq_vld_q & ~ftq_blank_q);
+  assign ftq_empty       = (ftq_count_q == {2 * CNT_W{1'b0}});
+  assign ftq_rd_valid_rd = ftq_rd_valid;
+  assign ftq_rd_all_rd   = ftq_rd_all;
+  assign ftq_rd_idx_rd   = ftq_rd_idx;
+
+  reg [AKB_EV_W-1:0] ftq_ev;
+  always @(*) begin
+    ftq_ev                      = {AKB_EV_W{1'b0}};
+    ftq_ev[AKB_EV_DEC_REDIRECT] = ftq_ev_dec;
+    ftq_ev[AKB_EV_EXE_REDIRECT] = ftq_ev_exe;
+    ftq_ev[AKB_EV_FLUSH]        = ftq_ev_flush;
+    ftq_ev[AKB_EV_FTQ_FULL]     = ftq_full0 | ftq_full1;
+    ftq_ev[AKB_EV_FETCH]        = |ftq_fetch_acc;
+    ftq_ev[AKB_EV_RETIRE]       = ftq_rt_valid;
+  end
+
+  assign ftq_events = ftq_ev;
+
+endmodule
