@@ -341,16 +341,16 @@ module akb_hist #(
     ftq_rd_type_rd[5:3] != AKB_RD_FLUSH, ftq_rd_type_rd[2:0] != AKB_RD_FLUSH
   };
 
-  wire [23:0] hist_lane_idx;
-  wire [7:0] hist_lane_reach;
-  wire [7:0] hist_lane_cond;
-  wire [7:0] hist_lane_taken;
-  wire [7:0] hist_lane_nb;
-  wire [95:0] hist_lane_tag;
-  wire [15:0] hist_lane_path;
-  wire [7:0] hist_lane_lhit;
-  wire [7:0] hist_lane_ldir;
-  wire [47:0] hist_lane_lid;
+  wire [47:0] hist_lane_idx;
+  wire [15:0] hist_lane_reach;
+  wire [15:0] hist_lane_cond;
+  wire [15:0] hist_lane_taken;
+  wire [15:0] hist_lane_nb;
+  wire [191:0] hist_lane_tag;
+  wire [31:0] hist_lane_path;
+  wire [15:0] hist_lane_lhit;
+  wire [15:0] hist_lane_ldir;
+  wire [95:0] hist_lane_lid;
 
   akb_hist_rec #(
       .FTQ_DEPTH(FTQ_DEPTH)
@@ -495,16 +495,16 @@ module akb_hist #(
           .hist_rep_cnt_in   (hist_rep_cnt_cur),
           .hist_final_in     (hist_final_cur),
           .hist_final_cnt_in (hist_final_cnt_cur),
-          .hist_lane_idx     (hist_lane_idx[hart*12+:12]),
-          .hist_lane_reach   (hist_lane_reach[hart*4+:4]),
-          .hist_lane_cond    (hist_lane_cond[hart*4+:4]),
-          .hist_lane_taken   (hist_lane_taken[hart*4+:4]),
-          .hist_lane_nb      (hist_lane_nb[hart*4+:4]),
-          .hist_lane_tag     (hist_lane_tag[hart*48+:48]),
-          .hist_lane_path    (hist_lane_path[hart*8+:8]),
-          .hist_lane_lhit    (hist_lane_lhit[hart*4+:4]),
-          .hist_lane_ldir    (hist_lane_ldir[hart*4+:4]),
-          .hist_lane_lid     (hist_lane_lid[hart*24+:24]),
+          .hist_lane_idx     (hist_lane_idx[hart*24+:24]),
+          .hist_lane_reach   (hist_lane_reach[hart*8+:8]),
+          .hist_lane_cond    (hist_lane_cond[hart*8+:8]),
+          .hist_lane_taken   (hist_lane_taken[hart*8+:8]),
+          .hist_lane_nb      (hist_lane_nb[hart*8+:8]),
+          .hist_lane_tag     (hist_lane_tag[hart*96+:96]),
+          .hist_lane_path    (hist_lane_path[hart*16+:16]),
+          .hist_lane_lhit    (hist_lane_lhit[hart*8+:8]),
+          .hist_lane_ldir    (hist_lane_ldir[hart*8+:8]),
+          .hist_lane_lid     (hist_lane_lid[hart*48+:48]),
           .hist_final_we     (hist_final_we),
           .hist_final_out    (hist_final_out),
           .hist_final_cnt_out(hist_final_cnt_out),

@@ -29,17 +29,18 @@ module akb_hist_rec #(
     input wire [ 1:0] hist_fix_taken,
     input wire [ 1:0] hist_fix_branch,
 
-    // Replay lanes, lane l of hart h at h * 2 + l
-    input  wire [23:0] hist_rd_idx,
-    output wire [ 7:0] hist_rd_reach,
-    output wire [ 7:0] hist_rd_cond,
-    output wire [ 7:0] hist_rd_taken,
-    output wire [ 7:0] hist_rd_nb,
-    output wire [95:0] hist_rd_tag,
-    output wire [15:0] hist_rd_path,
-    output wire [ 7:0] hist_rd_lhit,
-    output wire [ 7:0] hist_rd_ldir,
-    output wire [47:0] hist_rd_lid
+    // Replay lanes, lane l of hart h at h * 4 + l. Lanes 0 and 1 start a
+    // repair and see the correction of this cycle, lanes 2 and 3 go on with it.
+    input  wire [ 47:0] hist_rd_idx,
+    output wire [ 15:0] hist_rd_reach,
+    output wire [ 15:0] hist_rd_cond,
+    output wire [ 15:0] hist_rd_taken,
+    output wire [ 15:0] hist_rd_nb,
+    output wire [191:0] hist_rd_tag,
+    output wire [ 31:0] hist_rd_path,
+    output wire [ 15:0] hist_rd_lhit,
+    output wire [ 15:0] hist_rd_ldir,
+    output wire [ 95:0] hist_rd_lid
 );
 
   // Shared definitions, most of them unused here
@@ -68,7 +69,7 @@ module akb_hist_rec #(
   localparam integer RS_W = 30;
   localparam integer REC_W = 2 * RS_W;
   localparam integer IDX_W = AKB_FTQ_IDX_W;
-  localparam integer LANES = 4;
+  localparam integer LANES = 8;
 
   // ==========================================================================
   // Correction
@@ -156,7 +157,8 @@ module akb_hist_rec #(
     // ========================================================================
 
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      localparam integer HART = lane / 2;
+      localparam integer HART = lane / 4;
+      localparam FRESH = ((lane % 4) < 2) ? 1'b1 : 1'b0;
 
       wire [IDX_W-1:0] hist_idx = hist_rd_idx[lane*IDX_W+:IDX_W];
 
@@ -172,8 +174,10 @@ module akb_hist_rec #(
         end
       end
 
-      // The entry corrected in this cycle is read with its correction applied
-      wire hist_bypass = hist_fix_en[HART] & (hist_fix_idx[HART*IDX_W+:IDX_W] == hist_idx);
+      // A starting lane reads the redirected entry with its correction. The
+      // redirect valid is left out because it arrives late and the engine
+      // uses these lanes only when it starts.
+      wire hist_bypass = FRESH & (hist_fix_idx[HART*IDX_W+:IDX_W] == hist_idx);
       wire [REC_W-1:0] hist_rec = hist_bypass ? hist_fix(
           hist_raw, hist_fix_off[HART*4+:4], hist_fix_taken[HART], hist_fix_branch[HART]
       ) : hist_raw;

@@ -25,17 +25,17 @@ module akb_hist_replay #(
     input  wire [      16+32+RS_DEPTH*22-1:0] hist_final_in,
     input  wire [                  64*10-1:0] hist_final_cnt_in,
 
-    // Replay lanes
-    output wire [11:0] hist_lane_idx,
-    input  wire [ 3:0] hist_lane_reach,
-    input  wire [ 3:0] hist_lane_cond,
-    input  wire [ 3:0] hist_lane_taken,
-    input  wire [ 3:0] hist_lane_nb,
-    input  wire [47:0] hist_lane_tag,
-    input  wire [ 7:0] hist_lane_path,
-    input  wire [ 3:0] hist_lane_lhit,
-    input  wire [ 3:0] hist_lane_ldir,
-    input  wire [23:0] hist_lane_lid,
+    // Replay lanes, two to start and two to go on
+    output wire [23:0] hist_lane_idx,
+    input  wire [ 7:0] hist_lane_reach,
+    input  wire [ 7:0] hist_lane_cond,
+    input  wire [ 7:0] hist_lane_taken,
+    input  wire [ 7:0] hist_lane_nb,
+    input  wire [95:0] hist_lane_tag,
+    input  wire [15:0] hist_lane_path,
+    input  wire [ 7:0] hist_lane_lhit,
+    input  wire [ 7:0] hist_lane_ldir,
+    input  wire [47:0] hist_lane_lid,
 
     // Results
     output wire                         hist_final_we,
@@ -91,6 +91,8 @@ module akb_hist_replay #(
   // Lanes
   // ==========================================================================
 
+  // Both lane pairs are read every cycle, so the late redirect valid selects
+  // between them after the record reads and not before.
   wire hist_replay = hist_start | hist_replay_busy_q;
   wire [IDX_W-1:0] hist_cur = hist_start ? hist_first : hist_replay_next_q;
   wire [IDX_W-1:0] hist_last = hist_start ? hist_rd_idx : hist_replay_last_q;
@@ -98,11 +100,21 @@ module akb_hist_replay #(
   wire hist_lane1_ok = (hist_cur_up <= {1'b0, hist_last});
   wire hist_done = hist_replay & ~(hist_cur_up < {1'b0, hist_last});
 
-  assign hist_lane_idx = {hist_cur_up[IDX_W-1:0], hist_cur};
+  wire [IDX_W-1:0] hist_first_up = hist_first + 1'b1;
+  wire [IDX_W-1:0] hist_next_up = hist_replay_next_q + 1'b1;
+
+  assign hist_lane_idx = {hist_next_up, hist_replay_next_q, hist_first_up, hist_first};
 
   wire [3:0] hist_lane_on = {{2{hist_lane1_ok}}, 2'b11};
-
-  wire [3:0] hist_reach = hist_lane_reach & hist_lane_on;
+  wire [3:0] hist_reach = (hist_start ? hist_lane_reach[3:0] : hist_lane_reach[7:4]) & hist_lane_on;
+  wire [3:0] hist_cond = hist_start ? hist_lane_cond[3:0] : hist_lane_cond[7:4];
+  wire [3:0] hist_taken = hist_start ? hist_lane_taken[3:0] : hist_lane_taken[7:4];
+  wire [3:0] hist_nb = hist_start ? hist_lane_nb[3:0] : hist_lane_nb[7:4];
+  wire [47:0] hist_tag = hist_start ? hist_lane_tag[47:0] : hist_lane_tag[95:48];
+  wire [7:0] hist_path = hist_start ? hist_lane_path[7:0] : hist_lane_path[15:8];
+  wire [3:0] hist_lhit = hist_start ? hist_lane_lhit[3:0] : hist_lane_lhit[7:4];
+  wire [3:0] hist_ldir = hist_start ? hist_lane_ldir[3:0] : hist_lane_ldir[7:4];
+  wire [23:0] hist_lid = hist_start ? hist_lane_lid[23:0] : hist_lane_lid[47:24];
 
   // ==========================================================================
   // Update
@@ -114,11 +126,11 @@ module akb_hist_replay #(
   ) u_update (
       .hist_in        (hist_base),
       .hist_slot_reach(hist_reach),
-      .hist_slot_cond (hist_lane_cond),
-      .hist_slot_taken(hist_lane_taken),
-      .hist_slot_nb   (hist_lane_nb),
-      .hist_slot_tag  (hist_lane_tag),
-      .hist_slot_path (hist_lane_path),
+      .hist_slot_cond (hist_cond),
+      .hist_slot_taken(hist_taken),
+      .hist_slot_nb   (hist_nb),
+      .hist_slot_tag  (hist_tag),
+      .hist_slot_path (hist_path),
       .hist_out       (hist_final_out)
   );
 
@@ -126,9 +138,9 @@ module akb_hist_replay #(
       .SLOTS(4)
   ) u_loop (
       .hist_cnt_in   (hist_base_cnt),
-      .hist_slot_hit (hist_reach & hist_lane_lhit),
-      .hist_slot_id  (hist_lane_lid),
-      .hist_slot_cont(~(hist_lane_taken ^ hist_lane_ldir)),
+      .hist_slot_hit (hist_reach & hist_lhit),
+      .hist_slot_id  (hist_lid),
+      .hist_slot_cont(~(hist_taken ^ hist_ldir)),
       .hist_cnt_out  (hist_final_cnt_out)
   );
 
