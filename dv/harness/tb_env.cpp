@@ -189,6 +189,8 @@ void Env::schedule(Redirect r) {
 // -----------------------------------------------------------------------------
 void Env::drive(PortIn& in, bool ready) {
     in.fetch_stall = rnd(0, 99) < opt_.stall_percent;
+    for (size_t i = 0; i < opt_.apb_writes.size(); i++)
+        if (opt_.apb_cycles[i] == cyc_) apb_queue_.push_back(opt_.apb_writes[i]);
 
     // APB: setup, then access held until ready
     if (apb_phase_ == 0 && !apb_queue_.empty()) {

@@ -132,6 +132,8 @@ struct Options {
     uint64_t    max_cycles = 20000000;
     uint64_t    watchdog = 10000;
     bool        late_wrong_path = true; // drive some stale decode redirects into the window
+    std::vector<ApbOp> apb_writes;      // extra register writes, the cycle in ApbOp::data2
+    std::vector<uint64_t> apb_cycles;
 };
 
 struct Results {

@@ -155,7 +155,8 @@ static void apply_inputs(Vakb_top* top, const PortIn& in) {
 static void usage() {
     std::fprintf(stderr,
                  "usage: akb_tb --program STEM [--name NAME] [--level 0|1|2] [--seed N] [--stall PERCENT]\n"
-                 "              [--reset-at CYCLE] [--max-cycles N] [+verilator+rand+reset+2]\n");
+                 "              [--reset-at CYCLE] [--max-cycles N] [--apb CYCLE:ADDR:DATA]... [--verbose CYCLE]\n"
+                 "              [+verilator+rand+reset+2]\n");
 }
 
 int main(int argc, char** argv) {
@@ -179,6 +180,19 @@ int main(int argc, char** argv) {
         else if (a == "--reset-at") opt.reset_at = std::stoull(next());
         else if (a == "--max-cycles") opt.max_cycles = std::stoull(next());
         else if (a == "--verbose") verbose_from = std::stoull(next());
+        else if (a == "--apb") {
+            // CYCLE:ADDR:DATA, a register write queued at that cycle
+            std::string v = next();
+            size_t c1 = v.find(':'), c2 = v.find(':', c1 + 1);
+            if (c1 == std::string::npos || c2 == std::string::npos) {
+                usage();
+                return 2;
+            }
+            tb::ApbOp op{true, (uint32_t)std::stoul(v.substr(c1 + 1, c2 - c1 - 1), nullptr, 0),
+                         (uint32_t)std::stoul(v.substr(c2 + 1), nullptr, 0), 0xf, 1, false, "option"};
+            opt.apb_writes.push_back(op);
+            opt.apb_cycles.push_back(std::stoull(v.substr(0, c1)));
+        }
         else if (a.rfind("+", 0) == 0) continue;
         else {
             usage();

@@ -1022,11 +1022,7 @@ void Model::create_job(int h, const FtqEntry& e, int outcome) {
     j.outcome[1] = (outcome >> 2) & 3;
     const Block& b = e.blk;
 
-    bool neural = false;
-    for (int s = 0; s < SLOTS; s++)
-        if (b.slot[s].valid && b.slot[s].type == BR_COND && j.outcome[s] >= OUT_NOT_TAKEN) neural = true;
-    if (e.disc.valid && e.disc.type == BR_COND) neural = true;
-    j.neural_work = level_ != LVL_BASE && neural;
+    decide_work(j);
 
     // Replica inputs before its update
     const Hist& r = rep_[h];
@@ -1042,10 +1038,11 @@ void Model::create_job(int h, const FtqEntry& e, int outcome) {
 
     build_btb(j);
     build_ind(j);
-    if (!j.neural_work && !j.btb_write && !j.ind_write) return;
+    if (!j.status_work && !j.weight_work && !j.loop_work && !j.btb_write && !j.ind_write) return;
 
     j.serial = ++job_serial_;
-    log("job " + std::to_string(j.serial) + " created: neural " + std::to_string(j.neural_work) + " btb " +
+    log("job " + std::to_string(j.serial) + " created: status " + std::to_string(j.status_work) + " weight " +
+        std::to_string(j.weight_work) + " loop " + std::to_string(j.loop_work) + " btb " +
         std::to_string(j.btb_write) + " ind " + std::to_string(j.ind_write) + " (idx " + std::to_string(j.ind_index) +
         " ihit " + std::to_string(b.ihit) + " ient " + hex64(b.ient) + " -> " + hex64(j.ind_entry) + " s1 type " +
         std::to_string(b.slot[1].valid ? b.slot[1].type : 0) + " next " + hex64(j.e.next << 1) + ")");
@@ -1070,6 +1067,29 @@ void Model::job_arrivals() {
         }
         jobs_.push_back(j);
     }
+}
+
+void Model::decide_work(Job& j) const {
+    const Block& b = j.e.blk;
+    bool neural = j.level != LVL_BASE;
+    j.status_work = j.weight_work = j.loop_work = false;
+    for (int s = 0; s < SLOTS; s++) {
+        const SlotPred& sp = b.slot[s];
+        int o = j.outcome[s];
+        bool resolved = sp.valid && sp.type == BR_COND && (o == OUT_TAKEN || o == OUT_NOT_TAKEN);
+        bool t = o == OUT_TAKEN;
+        bool wrong = (sp.sum >= 0) != t;
+        j.status_slot[s] = neural && resolved &&
+                           (sp.stat == ST_UNSEEN || (sp.stat == ST_BIASED_NT && t) || (sp.stat == ST_BIASED_T && !t));
+        j.train[s] = neural && resolved && sp.stat == ST_NON_BIASED && (wrong || std::abs(sp.sum) <= (int)theta_);
+        j.loop_slot[s] = j.level == LVL_LOOP && resolved && sp.stat == ST_NON_BIASED && (sp.lhit || wrong);
+        j.status_work |= j.status_slot[s];
+        j.weight_work |= j.train[s];
+        j.loop_work |= j.loop_slot[s];
+    }
+    j.disc_status = neural && j.e.disc.valid && j.e.disc.type == BR_COND;
+    j.status_work |= j.disc_status;
+    j.neural_work = j.status_work || j.weight_work;
 }
 
 void Model::build_btb(Job& j) {
@@ -1282,56 +1302,50 @@ void Model::train_bfn(Job& j) {
     uint64_t p = b.pc;
 
     // Status rule on the row as it is now
-    uint32_t row = bst_row(p, j.key, j.hart);
-    uint32_t st = bst_[row];
-    auto transition = [&](int off, bool taken) {
-        uint32_t cur = (st >> (2 * off)) & 3, nxt = cur;
-        if (cur == ST_UNSEEN) nxt = taken ? ST_BIASED_T : ST_BIASED_NT;
-        else if (cur == ST_BIASED_NT && taken) nxt = ST_NON_BIASED;
-        else if (cur == ST_BIASED_T && !taken) nxt = ST_NON_BIASED;
-        st = (st & ~(3u << (2 * off))) | (nxt << (2 * off));
-    };
-    for (int s = 0; s < SLOTS; s++) {
-        const SlotPred& sp = b.slot[s];
-        int o = j.outcome[s];
-        if (sp.valid && sp.type == BR_COND && (o == OUT_TAKEN || o == OUT_NOT_TAKEN)) transition(sp.off, o == OUT_TAKEN);
+    if (j.status_work) {
+        uint32_t row = bst_row(p, j.key, j.hart);
+        uint32_t st = bst_[row];
+        auto transition = [&](int off, bool taken) {
+            uint32_t cur = (st >> (2 * off)) & 3, nxt = cur;
+            if (cur == ST_UNSEEN) nxt = taken ? ST_BIASED_T : ST_BIASED_NT;
+            else if (cur == ST_BIASED_NT && taken) nxt = ST_NON_BIASED;
+            else if (cur == ST_BIASED_T && !taken) nxt = ST_NON_BIASED;
+            st = (st & ~(3u << (2 * off))) | (nxt << (2 * off));
+        };
+        for (int s = 0; s < SLOTS; s++)
+            if (j.status_slot[s]) transition(b.slot[s].off, j.outcome[s] == OUT_TAKEN);
+        if (j.disc_status) transition(j.e.disc.off, true);
+        bst_[row] = st;
     }
-    if (j.e.disc.valid && j.e.disc.type == BR_COND) transition(j.e.disc.off, true);
-    bst_[row] = st;
 
-    // Weights and threshold
-    int theta = (int)theta_;
+    // Weights of the slots that train
     uint32_t wrow = w2d_row(p, j.key, j.hart);
     for (int s = 0; s < SLOTS; s++) {
+        if (!j.train[s]) continue;
         const SlotPred& sp = b.slot[s];
-        int o = j.outcome[s];
-        if (!sp.valid || sp.type != BR_COND || sp.stat != ST_NON_BIASED) continue;
-        if (o != OUT_TAKEN && o != OUT_NOT_TAKEN) continue;
-        bool t = o == OUT_TAKEN;
-        bool pred = sp.sum >= 0;
-        int mag = std::abs(sp.sum);
-        if (pred != t || mag <= theta) {
-            int tv = t ? 1 : -1;
-            auto& w = w2d_[wrow][s];
-            w[0] = sat_weight(w[0] + tv);
-            for (int i = 1; i <= UNFILT; i++) {
-                int x = ((j.ghist >> (i - 1)) & 1) ? 1 : -1;
-                w[i] = sat_weight(w[i] + tv * x);
-            }
-            for (int d = 0; d < RS_DEPTH; d++) {
-                if (!j.rs_valid[d]) continue;
-                int y = j.rs_out[d] ? 1 : -1;
-                int& wd = w1d_[d][j.rows[d]][s];
-                wd = sat_weight(wd + tv * y);
-            }
+        bool t = j.outcome[s] == OUT_TAKEN;
+        int tv = t ? 1 : -1;
+        auto& w = w2d_[wrow][s];
+        w[0] = sat_weight(w[0] + tv);
+        for (int i = 1; i <= UNFILT; i++) {
+            int x = ((j.ghist >> (i - 1)) & 1) ? 1 : -1;
+            w[i] = sat_weight(w[i] + tv * x);
         }
-        if (pred != t) {
+        for (int d = 0; d < RS_DEPTH; d++) {
+            if (!j.rs_valid[d]) continue;
+            int y = j.rs_out[d] ? 1 : -1;
+            int& wd = w1d_[d][j.rows[d]][s];
+            wd = sat_weight(wd + tv * y);
+        }
+
+        // Threshold count from the values of this cycle
+        if ((sp.sum >= 0) != t) {
             tcount_++;
             if (tcount_ == 31) {
                 theta_ = std::min<uint32_t>(theta_ + 1, 255);
                 tcount_ = 0;
             }
-        } else if (mag <= theta) {
+        } else {
             tcount_--;
             if (tcount_ == -32) {
                 theta_ = theta_ > 0 ? theta_ - 1 : 0;
@@ -1347,8 +1361,7 @@ void Model::train_loop(Job& j) {
     for (int s = 0; s < SLOTS; s++) {
         const SlotPred& sp = b.slot[s];
         int o = j.outcome[s];
-        if (!sp.valid || sp.type != BR_COND || sp.stat != ST_NON_BIASED) continue;
-        if (o != OUT_TAKEN && o != OUT_NOT_TAKEN) continue;
+        if (!j.loop_slot[s]) continue;
         bool t = o == OUT_TAKEN;
         uint64_t q = slot_pc(b.pc, sp.off);
         uint32_t tag = loop_tag(q, j.key);
@@ -1390,27 +1403,13 @@ void Model::apply_job_commit(const Probe& pr) {
     };
 
     // Expected writes from the tables as they are now
-    uint32_t theta_before = theta_;
-    int tc_before = tcount_;
     uint32_t bst_row_idx = bst_row(b.pc, j.key, j.hart), w2_row = w2d_row(b.pc, j.key, j.hart);
     uint32_t bst_mask = 0;
-    bool trains[SLOTS] = {false, false};
-    bool nb_resolved = false;
-    if (j.neural_work) {
-        for (int s = 0; s < SLOTS; s++) {
-            const SlotPred& sp = b.slot[s];
-            int o = j.outcome[s];
-            bool res = sp.valid && sp.type == BR_COND && (o == OUT_TAKEN || o == OUT_NOT_TAKEN);
-            if (res) bst_mask |= 3u << (2 * sp.off);
-            if (res && sp.stat == ST_NON_BIASED) {
-                nb_resolved = true;
-                trains[s] = ((sp.sum >= 0) != (o == OUT_TAKEN)) || std::abs(sp.sum) <= (int)theta_before;
-            }
-        }
-        if (j.e.disc.valid && j.e.disc.type == BR_COND) bst_mask |= 3u << (2 * j.e.disc.off);
-        train_bfn(j);
-    }
-    (void)tc_before;
+    for (int s = 0; s < SLOTS; s++)
+        if (j.status_slot[s]) bst_mask |= 3u << (2 * b.slot[s].off);
+    if (j.disc_status) bst_mask |= 3u << (2 * j.e.disc.off);
+    bool trains[SLOTS] = {j.train[0], j.train[1]};
+    train_bfn(j);
 
     // Loop rule inputs of the commit
     uint32_t lp_valid = 0, lp_hit = 0, lp_alloc = 0, lp_taken = 0;
@@ -1418,8 +1417,7 @@ void Model::apply_job_commit(const Probe& pr) {
         for (int s = 0; s < SLOTS; s++) {
             const SlotPred& sp = b.slot[s];
             int o = j.outcome[s];
-            if (!sp.valid || sp.type != BR_COND || sp.stat != ST_NON_BIASED) continue;
-            if (o != OUT_TAKEN && o != OUT_NOT_TAKEN) continue;
+            if (!j.loop_slot[s]) continue;
             lp_valid |= 1u << s;
             if (sp.lhit) lp_hit |= 1u << s;
             if ((sp.sum >= 0) != (o == OUT_TAKEN)) lp_alloc |= 1u << s;
@@ -1451,11 +1449,11 @@ void Model::apply_job_commit(const Probe& pr) {
             }
         }
     }
-    if (j.level == LVL_LOOP) train_loop(j);
+    train_loop(j);
 
     if (pr.have_writes && !failed_) {
-        cmp("trn_bfn_bst_we", j.neural_work, pr.bst_we);
-        if (j.neural_work) {
+        cmp("trn_bfn_bst_we", j.status_work, pr.bst_we);
+        if (j.status_work) {
             cmp("trn_bfn_bst_wrow", bst_row_idx, pr.bst_wrow);
             cmp("trn_bfn_bst_wmask", bst_mask, pr.bst_wmask);
             cmp("trn_bfn_bst_wdata (masked)", bst_[bst_row_idx] & bst_mask, pr.bst_wdata & bst_mask);
@@ -1480,8 +1478,8 @@ void Model::apply_job_commit(const Probe& pr) {
                 cmp("trn_bfn_w1d_wdata bank " + std::to_string(d + 1) + " slot " + std::to_string(s),
                     (uint64_t)(w1d_[d][j.rows[d]][s] & 0x7f), pr.w1d_wdata.get(14 * d + 7 * s, 7));
         }
-        cmp("trn_bfn_theta_we", nb_resolved, pr.theta_we);
-        if (nb_resolved) {
+        cmp("trn_bfn_theta_we", w2, pr.theta_we);
+        if (w2) {
             cmp("trn_bfn_theta", theta_, pr.theta);
             cmp("trn_bfn_tc", (uint64_t)(tcount_ & 0x3f), pr.tc);
         }
@@ -1815,6 +1813,10 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
             log("port retire hart " + std::to_string(in.ret_hart) + " idx " + std::to_string(in.ret_idx) +
                 " outcome " + std::to_string(in.ret_outcome));
         if (pr.pmu) log("pmu " + hexw(pr.pmu, 4));
+        if (pr.trn_commit || pr.bst_we || pr.w2d_we || pr.theta_we || pr.loop_valid || pr.w1d_we)
+            log("training ports: commit " + std::to_string(pr.trn_commit) + " bst_we " + std::to_string(pr.bst_we) +
+                " w2d_we " + std::to_string(pr.w2d_we) + " w1d_we " + hex64(pr.w1d_we) + " theta_we " +
+                std::to_string(pr.theta_we) + " loop_valid " + std::to_string(pr.loop_valid));
         if (pr.fetch_valid)
             log("fetch hart " + std::to_string(pr.fetch_hart) + " idx " + std::to_string(pr.fetch_idx) + " pc " +
                 hex64(pr.fetch_pc) + " end " + std::to_string(pr.fetch_end) + " next " + hex64(pr.fetch_next) +

@@ -187,7 +187,14 @@ struct Job {
     uint32_t key  = 0;
     int      level = LVL_LOOP;
     int      outcome[SLOTS] = {0, 0};
-    bool     neural_work = false;
+    bool     neural_work = false;      // status or weight work: reads of the status and 2D rows
+    bool     status_work = false;
+    bool     weight_work = false;
+    bool     loop_work = false;
+    bool     status_slot[SLOTS] = {false, false};
+    bool     disc_status = false;
+    bool     train[SLOTS] = {false, false};
+    bool     loop_slot[SLOTS] = {false, false};
     std::array<uint32_t, RS_DEPTH> rows{};
     std::array<bool, RS_DEPTH> rs_valid{};
     std::array<bool, RS_DEPTH> rs_out{};
@@ -412,6 +419,7 @@ public:
     uint64_t        encode_btb(Job& j);
     void            build_btb(Job& j);
     void            build_ind(Job& j);
+    void            decide_work(Job& j) const;
     void            train_bfn(Job& j);
     void            train_loop(Job& j);
 

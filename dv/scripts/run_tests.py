@@ -100,9 +100,21 @@ def main():
         for level in (0, 2):
             tests.append({"name": f"{name}.{LEVELS[level]}", "stem": os.path.join(args.synthetic, name),
                           "level": level, "program": name, "suite": False})
-    if programs:
-        tests.append({"name": f"{programs[0]}.reset_mid", "stem": os.path.join(args.programs, programs[0]),
-                      "level": 2, "program": programs[0], "suite": False, "extra": ["--reset-at", "30000"]})
+    # Directed runs: reset, level change, keyed mode with a key change and a
+    # re-initialize, all under traffic, and the NEURAL level
+    directed = [
+        ("interp_switch", "reset_mid", 2, ["--reset-at", "30000"]),
+        ("quicksort", "level_change", 2, ["--apb", "20000:0x004:0x0", "--apb", "60000:0x004:0x2"]),
+        ("hash_open", "keyed", 2, ["--apb", "0:0x00C:0x5a17c3e9", "--apb", "0:0x004:0x102",
+                                   "--apb", "40000:0x00C:0x0badf00d"]),
+        ("heapsort", "reinit", 2, ["--apb", "30000:0x004:0x10002"]),
+        ("bst", "NEURAL", 1, []),
+        ("trie", "NEURAL", 1, []),
+    ]
+    for prog, tag, level, extra in directed:
+        if prog in programs:
+            tests.append({"name": f"{prog}.{tag}", "stem": os.path.join(args.programs, prog), "level": level,
+                          "program": prog, "suite": False, "extra": extra})
     for t in tests:
         t["seed"] = zlib.crc32(t["name"].encode()) & 0xffff
     if args.only:

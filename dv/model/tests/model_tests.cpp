@@ -558,7 +558,7 @@ static void test_bfn_rules() {
     uint32_t row = bst_row(pc, 0, 0);
     m.set_bst(row, (uint32_t)ST_BIASED_T << 14);
     j.e.disc = Discovered{true, 9, BR_COND, false, true};
-    m.train_bfn(j);
+    { m.decide_work(j); m.train_bfn(j); }
     CHECK_EQ((m.bst(row) >> 4) & 3, ST_BIASED_T);
     CHECK_EQ((m.bst(row) >> 14) & 3, ST_NON_BIASED);
     CHECK_EQ((m.bst(row) >> 18) & 3, ST_BIASED_T);
@@ -576,7 +576,7 @@ static void test_bfn_rules() {
     j.rows[1] = 78;
     uint32_t wrow = w2d_row(pc, 0, 0);
     w.set_w2d(wrow, 0, 2, 63);
-    w.train_bfn(j);
+    { w.decide_work(j); w.train_bfn(j); }
     CHECK_EQ(w.w2d(wrow, 0, 0), 1);
     CHECK_EQ(w.w2d(wrow, 0, 1), 1);
     CHECK_EQ((int)w.w2d(wrow, 0, 2), 62);
@@ -592,11 +592,11 @@ static void test_bfn_rules() {
     j = make_job(c, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
     j.e.blk.slot[0].stat = ST_NON_BIASED;
     j.e.blk.slot[0].sum = 200;
-    c.train_bfn(j);
+    { c.decide_work(j); c.train_bfn(j); }
     CHECK_EQ(c.w2d(wrow, 0, 0), 0);
     CHECK_EQ(c.tcount(), 0);
     j.e.blk.slot[0].sum = 105;
-    c.train_bfn(j);
+    { c.decide_work(j); c.train_bfn(j); }
     CHECK_EQ(c.w2d(wrow, 0, 0), 1);
     CHECK_EQ(c.tcount(), -1);
 
@@ -606,15 +606,15 @@ static void test_bfn_rules() {
     j = make_job(t, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
     j.e.blk.slot[0].stat = ST_NON_BIASED;
     j.e.blk.slot[0].sum = 500;
-    for (int i = 0; i < 30; i++) t.train_bfn(j);
+    for (int i = 0; i < 30; i++) { t.decide_work(j); t.train_bfn(j); }
     CHECK_EQ(t.threshold(), 105);
     CHECK_EQ(t.tcount(), 30);
-    t.train_bfn(j);
+    { t.decide_work(j); t.train_bfn(j); }
     CHECK_EQ(t.threshold(), 106);
     CHECK_EQ(t.tcount(), 0);
     j.outcome[0] = OUT_TAKEN;
     j.e.blk.slot[0].sum = 0;
-    for (int i = 0; i < 32; i++) t.train_bfn(j);
+    for (int i = 0; i < 32; i++) { t.decide_work(j); t.train_bfn(j); }
     CHECK_EQ(t.threshold(), 105);
     CHECK_EQ(t.tcount(), 0);
 
@@ -624,8 +624,35 @@ static void test_bfn_rules() {
     j = make_job(s, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
     j.e.blk.slot[0].stat = ST_NON_BIASED;
     j.e.blk.slot[0].sum = 0;
-    for (int i = 0; i < 70; i++) s.train_bfn(j);
+    for (int i = 0; i < 70; i++) { s.decide_work(j); s.train_bfn(j); }
     CHECK_EQ((int)s.w2d(wrow, 0, 0), -64);
+}
+
+static void test_job_work() {
+    current = "job work";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    uint64_t pc = 0x40000010;
+    uint64_t e = btb_entry(btb_tag(pc, 0), false, true, 2, 6, 1, BR_COND, 7, 8, false, 1);
+    Job j = make_job(m, pc, e, true, OUT_TAKEN, OUT_NOT_TAKEN);
+    j.e.blk.slot[0].stat = ST_BIASED_T;
+    j.e.blk.slot[1].stat = ST_NON_BIASED;
+    j.e.blk.slot[1].sum = -200;
+    m.decide_work(j);
+    CHECK(!j.status_work && !j.weight_work && !j.loop_work);
+    j.e.blk.slot[1].sum = -50;
+    m.decide_work(j);
+    CHECK(!j.status_work && j.weight_work && !j.loop_work);
+    CHECK(!j.train[0] && j.train[1]);
+    j.outcome[0] = OUT_NOT_TAKEN;
+    j.e.blk.slot[1].sum = 3;
+    m.decide_work(j);
+    CHECK(j.status_work && j.status_slot[0] && !j.status_slot[1]);
+    CHECK(j.loop_work && j.loop_slot[1] && !j.loop_slot[0]);
+    m.force_settings(LVL_BASE, false, false, 0, 0);
+    j.level = LVL_BASE;
+    m.decide_work(j);
+    CHECK(!j.status_work && !j.weight_work && !j.loop_work);
 }
 
 static void test_loop_rule() {
@@ -643,7 +670,7 @@ static void test_loop_rule() {
     j.e.blk.slot[0].reach = true;
     j.e.blk.slot[0].taken = false;
     j.e.blk.slot[0].sum = 4;
-    m.train_loop(j);
+    { m.decide_work(j); m.train_loop(j); }
     const LoopEntry& a = m.loop((int)set * 4);
     CHECK(a.valid);
     CHECK_EQ(a.tag, tag);
@@ -655,31 +682,31 @@ static void test_loop_rule() {
     j.e.blk.slot[0].lhit = true;
     j.e.blk.slot[0].lid = (int)set * 4;
     j.loop_count[0] = 7;
-    m.train_loop(j);
+    { m.decide_work(j); m.train_loop(j); }
     CHECK_EQ(m.loop((int)set * 4).trip, 7);
     CHECK_EQ(m.loop((int)set * 4).conf, 0);
     // Exits at the trip count raise confidence to 3
-    for (int i = 0; i < 4; i++) m.train_loop(j);
+    for (int i = 0; i < 4; i++) { m.decide_work(j); m.train_loop(j); }
     CHECK_EQ(m.loop((int)set * 4).conf, 3);
     // Continuing past the trip count clears it
     j.outcome[0] = OUT_TAKEN;
     j.loop_count[0] = 7;
-    m.train_loop(j);
+    { m.decide_work(j); m.train_loop(j); }
     CHECK_EQ(m.loop((int)set * 4).conf, 0);
     // Continuing below the trip count changes nothing
     m.set_loop((int)set * 4, LoopEntry{true, tag, true, 7, 2});
     j.loop_count[0] = 3;
-    m.train_loop(j);
+    { m.decide_work(j); m.train_loop(j); }
     CHECK_EQ(m.loop((int)set * 4).conf, 2);
 
     // Full set with confident ways: no allocation
     for (int w = 0; w < 4; w++) m.set_loop((int)set * 4 + w, LoopEntry{true, (tag + 1 + w) & 0x3ff, true, 5, 1});
     j.e.blk.slot[0].lhit = false;
     j.outcome[0] = OUT_NOT_TAKEN;
-    m.train_loop(j);
+    { m.decide_work(j); m.train_loop(j); }
     for (int w = 0; w < 4; w++) CHECK(m.loop((int)set * 4 + w).tag != tag);
     m.set_loop((int)set * 4 + 2, LoopEntry{true, 0, true, 5, 0});
-    m.train_loop(j);
+    { m.decide_work(j); m.train_loop(j); }
     CHECK_EQ(m.loop((int)set * 4 + 2).tag, tag);
 }
 
@@ -719,6 +746,7 @@ int main() {
     test_btb_rule();
     test_ind_rule();
     test_bfn_rules();
+    test_job_work();
     test_loop_rule();
     test_l0();
     std::printf("model_tests: %d passed, %d failed\n", passed, failed);
