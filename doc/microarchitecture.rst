@@ -577,9 +577,11 @@ Cycle       Action
 0           Redirect valid at the port
 1           Redirect accepted. Stages, park register and younger entries of
             the hart discarded. Entry k corrected. RAS restored from entry k's
-            checkpoint and the corrected operation applied. Base selected and
-            the first two entries replayed
-2 to 4      Two entries (at most four branch updates) replayed per cycle
+            checkpoint and the corrected operation applied. The redirect is
+            registered in akb_hist
+2           Base selected with the head and replica of this cycle and the
+            first two entries replayed
+3 to 5      Two entries (at most four branch updates) replayed per cycle
             into H_final, loop counts included. The last step also loads
             H_spec
 next        The redirect target is selected in P0
@@ -587,11 +589,14 @@ next        The redirect target is selected in P0
 
 ``hist_repairing[h]`` is high from cycle 2 until the cycle of the last replay
 step. The target enters P0 in the first cycle after the accepting cycle in
-which the hart is not repairing, so at most 5 cycles after cycle 0 with 8
-entries. The specification's limit is 6 cycles at any FTQ occupancy.
+which the hart is not repairing, so at most 6 cycles after cycle 0 with 8
+entries and 3 cycles with one or two. The specification's limit is 6 cycles
+at any FTQ occupancy. Replay starts in cycle 2 rather than in the accepting
+cycle because redirect arbitration, base selection and four branch updates do
+not fit in one 2.604 ns cycle.
 
-A flush-all loads H_spec, H_final and the loop counts from the replica and
-replays nothing.
+A flush-all loads H_spec, H_final and the loop counts from the replica in
+cycle 2, after any retire of cycle 1, and replays nothing.
 
 The corrected RAS operation of entry k is a push of the instruction PC plus
 its length for a taken CALL or ICALL (or a decode JUMP with the call flag), a
