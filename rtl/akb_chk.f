@@ -18,3 +18,9 @@ rtl/chk/akb_ras_chk.sv
 rtl/chk/akb_ras_bind.sv
 rtl/chk/akb_train_chk.sv
 rtl/chk/akb_train_bind.sv
+rtl/chk/akb_hist_chk.sv
+rtl/chk/akb_hist_bind.sv
+rtl/chk/akb_ftq_chk.sv
+rtl/chk/akb_ftq_bind.sv
+rtl/chk/akb_ctl_chk.sv
+rtl/chk/akb_ctl_bind.sv
