@@ -524,7 +524,9 @@ offset. It is accepted when all of these hold:
   flush-all, or it is older than the accepted one.
 
 The window of an accepted redirect stays open until the first fetch request
-of the hart after it. This drops a late redirect from the wrong path. When
+of the hart that is accepted (valid and not stalled) in a later cycle. The
+acceptance rules are applied to each port before the same-hart arbitration,
+so a dropped redirect never blocks the other one. This drops a late redirect from the wrong path. When
 decode and execute name the same hart in one cycle, a flush-all wins,
 otherwise the older instruction wins by FTQ order from the head and then by
 offset, and execute wins a tie. Redirects of different harts are independent.
@@ -598,6 +600,7 @@ not fit in one 2.604 ns cycle.
 A flush-all loads H_spec, H_final and the loop counts from the replica in
 cycle 2, after any retire of cycle 1, and replays nothing.
 
+The FTQ gives the RAS operation as 0 (none), 1 (push) or 2 (pop).
 The corrected RAS operation of entry k is a push of the instruction PC plus
 its length for a taken CALL or ICALL (or a decode JUMP with the call flag), a
 pop for a taken RET, and none otherwise. A flush-all restores the checkpoint
@@ -619,7 +622,10 @@ outcome of each slot of the entry as it stands after its last redirect. A
 retire of a blank entry frees it and does nothing else. For other entries the
 replica is updated with the recorded slots, using the retire outcomes as
 directions and skipping UNREACHED and NOT_BRANCH slots. A retire that names
-another entry is ignored and fires an assertion. A redirect and a retire that
+another entry is ignored and fires an assertion. A flush-all and a retire of
+the same hart in one cycle are applied retire first, so the flush-all's
+checkpoint is that of the entry after the retired head, if any. A retire held
+behind a redirect waits in a queue of four. A redirect and a retire that
 name one entry in one cycle are applied in that order: the retire is held one
 cycle and reports the corrected entry.
 
