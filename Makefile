@@ -30,6 +30,11 @@ LIB_TB_DIR   := $(BUILD)/infra/test-lib
 LIB_TB_FLIST := dv/tb/lib/lib_tb.f
 
 include tools/flow.mk
+include dv/tb/bfn/bfn.mk
+include dv/tb/train/train.mk
+include dv/tb/hist/hist.mk
+include dv/tb/ftq/ftq.mk
+include dv/tb/ctl/ctl.mk
 
 .PHONY: all lint test test-dv test-lib test-lib-2state $(addprefix lint-,$(BUILDS)) lint-chk
 
@@ -62,7 +67,14 @@ lint-chk:
 # Tests
 # ----------------------------------------------------------------------------
 
-test: test-lib test-dv
+# Unit testbenches of the units that have their own
+UNIT_TESTS := test-bfn test-train test-hist test-ftq test-ctl
+
+.PHONY: test-units
+
+test: test-lib test-units test-dv
+
+test-units: $(UNIT_TESTS)
 
 test-dv:
 	@test -f dv/dv.mk || { echo "test: dv/dv.mk is missing"; exit 1; }
