@@ -1,0 +1,401 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py
+# Runs each mutant against its catching test
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join('dv', 'mutants', 'mutants.tsv')
+OUT = os.path.join('build', 'mutants')
+RESULTS = os.path.join(OUT, 'results.tsv')
+
+COLUMNS = ['id', 'unit', 'file', 'line', 'class', 'operator', 'old', 'new', 'test', 'status']
+RESULT_COLUMNS = ['id', 'unit', 'test', 'file', 'line', 'class', 'operator', 'status',
+                  'seconds', 'note']
+MAX_WAIVERS = 2
+
+# Hist runs last, because its RTL changes most often
+TEST_ORDER = ['test-lib', 'test-bfn', 'test-train', 'test-ctl', 'test-ftq', 'test-hist']
+
+# What each copy holds besides the RTL
+COPIED = ['rtl', os.path.join('dv', 'tb'), 'tools', 'lint', 'Makefile']
+
+# The wrapper test has no separate build target, so its two steps run one by
+# one and the 2-state binary tells a build error from a failed check.
+LIB_STEPS = ['test-lib-2state', 'test-lib-4state']
+LIB_BINARY = os.path.join('build', 'infra', 'test-lib', 'obj', 'akb_lib_tb')
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+# =============================================================================
+# Table
+# =============================================================================
+
+def read_table():
+    header = []
+    rows = []
+    with open(TABLE) as handle:
+        for text in handle:
+            text = text.rstrip('\n')
+            if text.startswith('#') or not text:
+                header.append(text)
+                continue
+            fields = text.split('\t')
+            if fields == COLUMNS:
+                continue
+            if len(fields) != len(COLUMNS):
+                sys.exit('run.py: bad table row: %s' % text)
+            rows.append(dict(zip(COLUMNS, fields)))
+    return header, rows
+
+
+def write_table(header, rows):
+    with open(TABLE, 'w') as handle:
+        for text in header:
+            handle.write(text + '\n')
+        handle.write('\t'.join(COLUMNS) + '\n')
+        for row in rows:
+            handle.write('\t'.join(row[column] for column in COLUMNS) + '\n')
+
+
+def waived(row):
+    return row['status'].startswith('waived')
+
+
+# =============================================================================
+# Copies and commands
+# =============================================================================
+
+source_commit = None
+
+
+def make_copy(folder):
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    if source_commit:
+        archive = subprocess.Popen(['git', 'archive', source_commit] + COPIED,
+                                   stdout=subprocess.PIPE)
+        subprocess.run(['tar', '-x', '-C', folder], stdin=archive.stdout, check=True)
+        if archive.wait() != 0:
+            raise RuntimeError('git archive of %s failed' % source_commit)
+        return
+    for item in COPIED:
+        source = os.path.join(ROOT, item)
+        target = os.path.join(folder, item)
+        if not os.path.exists(source):
+            raise RuntimeError('%s is missing' % item)
+        if os.path.isdir(source):
+            shutil.copytree(source, target)
+        else:
+            os.makedirs(os.path.dirname(target) or folder, exist_ok=True)
+            shutil.copy2(source, target)
+
+
+def run_command(command, folder, log, deadline):
+    # Runs in its own process group so a time-out stops the whole build
+    remaining = deadline - time.time()
+    if remaining <= 0:
+        return 'timeout'
+    with open(log, 'a') as handle:
+        handle.write('$ %s\n' % ' '.join(command))
+        handle.flush()
+        process = subprocess.Popen(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=remaining)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.wait(timeout=30)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            return 'timeout'
+
+
+def makefile_of(test):
+    if test == 'test-lib':
+        return 'Makefile'
+    unit = test[len('test-'):]
+    return os.path.join('dv', 'tb', unit, unit + '.mk')
+
+
+def build_targets(test, folder):
+    # The make database names the build products the test target needs
+    makefile = makefile_of(test)
+    result = subprocess.run(['make', '-f', makefile, '-pq', test], cwd=folder,
+                            capture_output=True, text=True)
+    for text in result.stdout.splitlines():
+        match = re.match(r'^%s:(.*)$' % re.escape(test), text)
+        if match and match.group(1).strip():
+            return match.group(1).split()
+    raise RuntimeError('no build targets found for %s in %s' % (test, makefile))
+
+
+def run_test(test, folder, log, deadline):
+    """Returns (outcome, note) with outcome pass, fail, no-build or timeout."""
+    makefile = makefile_of(test)
+    if not os.path.exists(os.path.join(folder, makefile)):
+        return 'no-run', '%s is missing' % makefile
+
+    if test == 'test-lib':
+        for step in LIB_STEPS:
+            status = run_command(['make', '-f', makefile, step], folder, log, deadline)
+            if status == 'timeout':
+                return 'timeout', step
+            if status != 0:
+                if step == LIB_STEPS[0] and not os.path.exists(os.path.join(folder, LIB_BINARY)):
+                    return 'no-build', step
+                return 'fail', first_failure(log) or step
+        return 'pass', ''
+
+    targets = build_targets(test, folder)
+    status = run_command(['make', '-f', makefile] + targets, folder, log, deadline)
+    if status == 'timeout':
+        return 'timeout', 'build'
+    if status != 0:
+        return 'no-build', 'build'
+    status = run_command(['make', '-f', makefile, test], folder, log, deadline)
+    if status == 'timeout':
+        return 'timeout', 'run'
+    if status != 0:
+        return 'fail', first_failure(log)
+    return 'pass', ''
+
+
+def first_failure(log):
+    with open(log, errors='replace') as handle:
+        for text in handle:
+            if text.startswith('FAIL '):
+                return text.strip()
+    return ''
+
+
+# =============================================================================
+# One mutant
+# =============================================================================
+
+def apply_mutant(row, folder):
+    """Edits the copy; returns the line used, or None where the line is gone."""
+    path = os.path.join(folder, row['file'])
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        lines = handle.read().split('\n')
+    number = int(row['line'])
+    if not (1 <= number <= len(lines) and lines[number - 1].strip() == row['old']):
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row['old']]
+        if len(matches) != 1:
+            return None
+        number = matches[0]
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row['new']
+    with open(path, 'w') as handle:
+        handle.write('\n'.join(lines))
+    return number
+
+
+def run_mutant(row, timeout):
+    folder = os.path.join(OUT, row['id'])
+    log = os.path.abspath(os.path.join(folder + '.log'))
+    if os.path.exists(log):
+        os.remove(log)
+    start = time.time()
+    make_copy(folder)
+    line = apply_mutant(row, folder)
+    if line is None:
+        shutil.rmtree(folder)
+        return 'gone', 0, 'old text not found in %s' % row['file']
+    note = '' if line == int(row['line']) else 'applied at line %d' % line
+    outcome, detail = run_test(row['test'], folder, log, start + timeout)
+    seconds = int(time.time() - start)
+    status = {'pass': 'survived', 'fail': 'killed', 'no-build': 'no-build',
+              'timeout': 'timeout', 'no-run': 'not run'}[outcome]
+    if detail:
+        note = '; '.join(part for part in (note, detail) if part)
+    return status, seconds, note
+
+
+def run_baseline(test, timeout):
+    folder = os.path.join(OUT, 'base-' + test[len('test-'):])
+    log = os.path.abspath(folder + '.log')
+    if os.path.exists(log):
+        os.remove(log)
+    start = time.time()
+    make_copy(folder)
+    outcome, detail = run_test(test, folder, log, start + timeout)
+    return outcome, int(time.time() - start), detail
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def write_results(results):
+    with open(RESULTS, 'w') as handle:
+        handle.write('\t'.join(RESULT_COLUMNS) + '\n')
+        for result in results:
+            handle.write('\t'.join(str(result[column]) for column in RESULT_COLUMNS) + '\n')
+
+
+def record(header, rows):
+    # Copies the outcomes of the last run into the table's status column
+    if not os.path.exists(RESULTS):
+        sys.exit('run.py: %s is missing, so there is nothing to record' % RESULTS)
+    outcome = {}
+    with open(RESULTS) as handle:
+        names = handle.readline().rstrip('\n').split('\t')
+        for text in handle:
+            result = dict(zip(names, text.rstrip('\n').split('\t')))
+            outcome[result['id']] = result['status']
+    changed = 0
+    for row in rows:
+        status = outcome.get(row['id'])
+        if status is None or status == 'not run':
+            continue
+        if waived(row) and status == 'survived':
+            continue
+        if row['status'] != status:
+            row['status'] = status
+            changed += 1
+    write_table(header, rows)
+    print('run.py: %d statuses recorded in %s' % (changed, TABLE))
+
+
+def main():
+    parser = argparse.ArgumentParser(description='Run the mutants of the table.')
+    parser.add_argument('--units', nargs='+', help='run only the rows of these units')
+    parser.add_argument('--ids', nargs='+', help='run only these rows')
+    parser.add_argument('--jobs', type=int, default=2, help='mutants run at once')
+    parser.add_argument('--factor', type=float, default=4.0,
+                        help='time-out as a multiple of the unmutated run')
+    parser.add_argument('--min-timeout', type=int, default=1200,
+                        help='shortest time-out in seconds')
+    parser.add_argument('--keep', action='store_true', help='keep the build folders')
+    parser.add_argument('--commit', help='copy the tree of this commit, not the work tree')
+    parser.add_argument('--record', action='store_true',
+                        help='write the last results into the table and run nothing')
+    args = parser.parse_args()
+
+    os.chdir(ROOT)
+    header, rows = read_table()
+
+    global source_commit
+    if args.commit:
+        source_commit = subprocess.run(['git', 'rev-parse', '--verify', args.commit + '^{commit}'],
+                                       capture_output=True, text=True, check=True).stdout.strip()
+        say('copies are taken from commit %s' % source_commit)
+
+    if args.record:
+        record(header, rows)
+        return 0
+
+    waivers = [row for row in rows if waived(row)]
+    for row in waivers:
+        if not re.match(r'^waived:\s*\S', row['status']):
+            sys.exit('run.py: waiver of %s has no reason' % row['id'])
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit('run.py: %d waivers, at most %d are allowed' % (len(waivers), MAX_WAIVERS))
+
+    chosen = [row for row in rows
+              if (not args.units or row['unit'] in args.units)
+              and (not args.ids or row['id'] in args.ids)]
+    pending = [row for row in chosen if row['test'] == 'top']
+    to_run = [row for row in chosen if row['test'] != 'top']
+    unknown = [row for row in to_run if row['test'] not in TEST_ORDER]
+    if unknown:
+        sys.exit('run.py: unknown catching test in %s' % ', '.join(row['id'] for row in unknown))
+    to_run.sort(key=lambda row: (TEST_ORDER.index(row['test']), row['id']))
+
+    for row in pending:
+        say('%s %-5s %s:%s pending top-level test, not run' % (row['id'], row['unit'],
+                                                             row['file'], row['line']))
+
+    os.makedirs(OUT, exist_ok=True)
+    tests = [test for test in TEST_ORDER if any(row['test'] == test for row in to_run)]
+    baseline = {}
+    results = {}
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        # Unmutated runs first, so a failing test can't count as a kill
+        futures = {pool.submit(run_baseline, test, 4 * 3600): test for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            outcome, seconds, detail = future.result()
+            baseline[test] = (outcome, seconds)
+            say('baseline %-10s %s in %d s %s' % (test, outcome, seconds, detail))
+
+        def job(row):
+            outcome, seconds = baseline[row['test']]
+            if outcome != 'pass':
+                return 'not run', 0, 'unmutated %s: %s' % (row['test'], outcome)
+            timeout = max(args.min_timeout, int(args.factor * seconds))
+            status, spent, note = run_mutant(row, timeout)
+            if status == 'killed' and not args.keep:
+                shutil.rmtree(os.path.join(OUT, row['id'], 'build'), ignore_errors=True)
+            return status, spent, note
+
+        futures = {pool.submit(job, row): row for row in to_run}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            try:
+                status, seconds, note = future.result()
+            except Exception as error:
+                status, seconds, note = 'not run', 0, 'runner error: %s' % error
+            results[row['id']] = {'id': row['id'], 'unit': row['unit'], 'test': row['test'],
+                                  'file': row['file'], 'line': row['line'],
+                                  'class': row['class'], 'operator': row['operator'],
+                                  'status': status, 'seconds': seconds, 'note': note}
+            say('%s %-5s %-10s %-9s %5d s %s' % (row['id'], row['unit'], row['test'], status,
+                                                 seconds, note))
+
+    ordered = [results[row['id']] for row in to_run]
+    write_results(ordered)
+
+    counts = {}
+    for result in ordered:
+        counts[result['status']] = counts.get(result['status'], 0) + 1
+    killed = counts.get('killed', 0)
+    survived = [result for result in ordered if result['status'] == 'survived']
+    open_survivors = [result for result in survived
+                      if not waived(next(row for row in rows if row['id'] == result['id']))]
+    unresolved = counts.get('timeout', 0) + counts.get('not run', 0)
+
+    print()
+    print('mutants: %d run, %d killed, %d survived (%d waived), %d timeout, %d not run, '
+          '%d no-build, %d gone, %d pending top-level test'
+          % (len(ordered), killed, len(survived), len(survived) - len(open_survivors),
+             counts.get('timeout', 0), counts.get('not run', 0), counts.get('no-build', 0),
+             counts.get('gone', 0), len(pending)))
+    for result in survived:
+        print('survived %s %s:%s' % (result['id'], result['file'], result['line']))
+    out_of_count = counts.get('no-build', 0) + counts.get('gone', 0)
+    if out_of_count:
+        print('%d rows leave the count (no-build or gone); draw.py --add draws their '
+              'replacements' % out_of_count)
+    print('results in %s' % RESULTS)
+    print('%d passed, %d failed' % (killed, len(survived) + unresolved))
+    return 1 if open_survivors or unresolved else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
