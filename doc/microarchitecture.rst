@@ -126,7 +126,9 @@ Training slot
 
 A free-running two-bit counter counts cycles from reset. While the update
 buffer holds 12 or more jobs (``trn_level_high``), P0 issues no block in the
-cycles in which the counter is 3. The cycle counts as a prediction lost to
+cycles in which the counter is 3, unless a hart whose next block is the first
+after a redirect is eligible. The restart block is never held back, so the
+repair limit holds. The cycle counts as a prediction lost to
 training (event TRAIN_SLOT) when a hart was eligible otherwise.
 
 Blank blocks

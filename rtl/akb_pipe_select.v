@@ -73,7 +73,9 @@ module akb_pipe_select (
     end
   end
 
-  assign pipe_train_take_p0 = trn_level_high & (pipe_slot_cnt_q == 2'd3);
+  // A restart block is never held back, to keep the repair within its limit
+  assign pipe_train_take_p0 = trn_level_high & (pipe_slot_cnt_q == 2'd3)
+                            & ~|(pipe_ready_p0 & pipe_first_p0);
   assign pipe_train_lost_p0 = pipe_train_take_p0 & (|pipe_ready_p0);
 
   // --------------------------------------------------------------------------
