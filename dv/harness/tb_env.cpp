@@ -322,14 +322,31 @@ void Env::drive(PortIn& in, bool ready) {
             res_.blocks++;
             last_retire_cycle_ = cyc_;
             if (b->final_block) {
+                // The flush-all after the trap goes out with the retire when
+                // the execute port is free in this cycle
                 end_state_ = 1;
                 Redirect r;
                 r.exe = true;
+                r.hart = b->hart;
                 r.type = RD_FLUSH_ALL;
                 r.next = prog_.trace.back().pc + (uint64_t)prog_.trace.back().len;
                 r.due = cyc_ + 1;
                 r.serial = 0;
-                exe_queue_.push_back(r);
+                if (!exe_driven_) {
+                    exe_last_ = r;
+                    exe_driven_ = true;
+                    in.exe_valid = true;
+                    in.exe_hart = r.hart;
+                    in.exe_idx = 0;
+                    in.exe_off = 0;
+                    in.exe_taken = false;
+                    in.exe_next = r.next;
+                    in.exe_type = RD_FLUSH_ALL;
+                    in.exe_cmp = false;
+                    exe_port_cycle_ = cyc_;
+                } else {
+                    exe_queue_.push_back(r);
+                }
             }
             blocks_.erase(b->idx);
             order_.pop_front();
@@ -586,6 +603,9 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
     // Repair latency to the first issue of the hart
     if (repair_timing_ && pr.p0_valid && pr.p0_hart == repair_hart_ && cyc_ > repair_start_ + 1) {
         res_.worst_repair = std::max<uint64_t>(res_.worst_repair, cyc_ - repair_start_);
+        if (cyc_ - repair_start_ > 6 && std::getenv("AKB_DEBUG_ENV"))
+            std::fprintf(stderr, "env: repair from port cycle %llu to issue cycle %llu\n",
+                         (unsigned long long)repair_start_, (unsigned long long)cyc_);
         res_.repairs_measured++;
         repair_timing_ = false;
     }

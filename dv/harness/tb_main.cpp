@@ -224,7 +224,10 @@ int main(int argc, char** argv) {
     uint64_t cyc = 0;
     const uint64_t reset_cycles = 4;
 
-    // Reset with the clock low, through a falling edge of rst_n
+    // Reset with the clock low, through a falling edge of rst_n. Flops start
+    // from random values, and a reset net that powers up low sees no falling
+    // edge, so assertions are held off for the first clock edge only.
+    ctx->assertOn(false);
     top->clk = 0;
     top->rst_n = 1;
     top->eval();
@@ -264,6 +267,7 @@ int main(int argc, char** argv) {
         top->clk = 1;
         top->eval();
         ctx->timeInc(1);
+        if (cyc == 0) ctx->assertOn(true);
         if (ctx->gotError() || ctx->gotFinish()) {
             failure = "simulation error or $finish (assertion) after cycle " + std::to_string(cyc);
             break;

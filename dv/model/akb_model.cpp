@@ -167,6 +167,7 @@ void Model::do_reset() {
         first_after_redirect_[h] = false;
         repair_until_[h] = 0;
         repairing_[h] = false;
+        pending_repair_[h] = PendingRepair{};
         window_[h] = Window{};
         head_[h] = tail_[h] = half_base(h);
         count_[h] = 0;
@@ -179,7 +180,7 @@ void Model::do_reset() {
     p3_.reset();
     last_pick_ = 1;
     prev_in_ = PortIn{};
-    held_retire_valid_ = false;
+    held_retires_.clear();
     jobs_.clear();
     arrivals_.clear();
     dropped_ = 0;
@@ -796,10 +797,8 @@ void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEven
         tail_[h] = head_[h];
         count_[h] = 0;
         if (have_cp) ras_restore(h, cp_ptr, cp_top);
-        final_[h] = rep_[h];
-        final_cnt_[h] = rep_cnt_[h];
-        spec_[h] = rep_[h];
-        repair_until_[h] = cyc_ + 1;
+        pending_repair_[h] = PendingRepair{true, true, 0, cyc_};
+        repair_until_[h] = cyc_ + 2;
     } else {
         // Discard younger entries
         int pk = pos_in_ftq(h, k);
@@ -843,30 +842,9 @@ void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEven
         ras_restore(h, e.blk.rptr, e.blk.rtop);
         if (!no_branch) ras_op(h, type, dir, fall_through(slot_pc(e.blk.pc, o), cmpb));
 
-        // History repair from a snapshot or the replica
-        int b = k - (k % SNAP_INTERVAL);
-        int hd = head_[h];
-        bool use_snap = !(b < hd && hd <= k);
-        Hist hist = use_snap ? snap_[b / SNAP_INTERVAL] : rep_[h];
-        LoopCounts cnt = use_snap ? snap_cnt_[b / SNAP_INTERVAL] : rep_cnt_[h];
-        int first = use_snap ? b : hd;
-        int n = 0;
-        for (int idx = first;; idx = next_idx(h, idx)) {
-            const FtqEntry& r = ftq_[idx];
-            if (!r.blk.blank) {
-                std::array<UpdateSlot, SLOTS> u;
-                entry_update_slots(r, u);
-                for (auto& s : u) hist_update(hist, &cnt, s);
-            }
-            n++;
-            if (idx == k || n > SNAP_INTERVAL) break;
-        }
-        if (n > SNAP_INTERVAL) fail("redirect", "replay length", "<= 8", std::to_string(n));
-        final_[h] = hist;
-        final_cnt_[h] = cnt;
-        spec_[h] = hist;
-        int steps = (n + 1) / 2;
-        repair_until_[h] = cyc_ + std::max(1, steps);
+        // History repair starts in the next cycle
+        pending_repair_[h] = PendingRepair{true, false, k, cyc_};
+        repair_until_[h] = cyc_ + 1 + SNAP_INTERVAL;
         stats_.repairs++;
     }
 
@@ -878,6 +856,45 @@ void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEven
     if (from_exe && (in.exe_type == RD_FLUSH || in.exe_type == RD_FLUSH_ALL)) pmu_expect_ |= 1u << EV_FLUSH;
     else if (from_exe) pmu_expect_ |= 1u << EV_EXE_REDIRECT;
     else pmu_expect_ |= 1u << EV_DEC_REDIRECT;
+}
+
+// Cycle 2 of a repair: base from the head and replica of this cycle
+void Model::start_repair(int h) {
+    PendingRepair pr = pending_repair_[h];
+    pending_repair_[h].valid = false;
+    if (pr.flush_all) {
+        final_[h] = rep_[h];
+        final_cnt_[h] = rep_cnt_[h];
+        spec_[h] = rep_[h];
+        return;
+    }
+    int k = pr.k;
+    int b = k - (k % SNAP_INTERVAL);
+    int hd = head_[h];
+    bool use_snap = !(b < hd && hd <= k);
+    Hist hist = use_snap ? snap_[b / SNAP_INTERVAL] : rep_[h];
+    LoopCounts cnt = use_snap ? snap_cnt_[b / SNAP_INTERVAL] : rep_cnt_[h];
+    int first = use_snap ? b : hd;
+    int n = 0;
+    for (int idx = first;; idx = next_idx(h, idx)) {
+        const FtqEntry& r = ftq_[idx];
+        if (!r.blk.blank) {
+            std::array<UpdateSlot, SLOTS> u;
+            entry_update_slots(r, u);
+            for (auto& x : u) hist_update(hist, &cnt, x);
+        }
+        n++;
+        if (idx == k || n > SNAP_INTERVAL) break;
+    }
+    if (n > SNAP_INTERVAL) fail("repair", "replay length", "<= 8", std::to_string(n));
+    if (!entry_held(h, k)) fail("repair", "entry " + std::to_string(k), "held in cycle 2", "retired");
+    final_[h] = hist;
+    final_cnt_[h] = cnt;
+    spec_[h] = hist;
+    int steps = (n + 1) / 2;
+    repair_until_[h] = pr.accept_cycle + 1 + (uint64_t)std::max(1, steps);
+    log("repair hart " + std::to_string(h) + " from " + (use_snap ? "snapshot" : "replica") + ", " +
+        std::to_string(n) + " entries, issue from cycle " + std::to_string(repair_until_[h]));
 }
 
 void Model::process_redirects(const PortIn& in) {
@@ -909,7 +926,14 @@ void Model::process_redirects(const PortIn& in) {
             return ev;
         };
 
-        bool dv = d.valid && held_ok(d), xv = x.valid && held_ok(x);
+        // Acceptance of each port, then the same-hart arbitration
+        const Window& w = window_[h];
+        auto window_ok = [&](const Cand& c) {
+            if (!w.open || c.flush_all) return true;
+            if (w.flush_all) return false;
+            return redirect_older(h, c.idx, c.off, w.idx, w.off);
+        };
+        bool dv = d.valid && held_ok(d) && window_ok(d), xv = x.valid && held_ok(x) && window_ok(x);
         Cand win;
         Cand lose;
         if (dv && xv) {
@@ -932,12 +956,7 @@ void Model::process_redirects(const PortIn& in) {
             continue;
         }
         if (lose.valid) redirect_events.push_back(report(lose, false));
-
-        // Window of the last accepted redirect
-        const Window& w = window_[h];
         bool ok = true;
-        if (w.open && !win.flush_all && !w.flush_all) ok = redirect_older(h, win.idx, win.off, w.idx, w.off);
-        if (w.open && !win.flush_all && w.flush_all) ok = false;
         RedirectEvent ev = report(win, ok);
         log(std::string(win.exe ? "exe" : "dec") + " redirect hart " + std::to_string(h) + " idx " +
             std::to_string(win.idx) + " off " + std::to_string(win.off) + " type " + std::to_string(ev.type) +
@@ -954,23 +973,15 @@ void Model::process_redirects(const PortIn& in) {
 // Retire and training jobs
 // =============================================================================
 void Model::process_retire(const PortIn& in_now) {
-    PortIn in = in_now;
-    if (held_retire_valid_) {
-        in = held_retire_;
-        held_retire_valid_ = false;
-    } else if (!in.ret_valid) {
-        return;
-    }
+    // Retires held behind a redirect of their entry wait in order
+    if (in_now.ret_valid) held_retires_.push_back(in_now);
+    if (held_retires_.size() > 4) fail("retire", "held retire queue", "at most 4", std::to_string(held_retires_.size()));
+    if (held_retires_.empty()) return;
+    PortIn in = held_retires_.front();
     int h = in.ret_hart, idx = in.ret_idx;
-
-    // A redirect of the same entry in this cycle goes first
-    for (const auto& ev : redirect_events) {
-        if (ev.accepted && !ev.flush_all && ev.hart == h && ev.idx == idx && !held_retire_valid_) {
-            held_retire_ = in;
-            held_retire_valid_ = true;
-            return;
-        }
-    }
+    for (const auto& ev : redirect_events)
+        if (ev.accepted && !ev.flush_all && ev.hart == h && ev.idx == idx) return;
+    held_retires_.pop_front();
     if (count_[h] == 0 || idx != head_[h]) {
         fail("retire hart " + std::to_string(h), "ret_ftq_idx", "head " + std::to_string(head_[h]) +
              (count_[h] ? "" : " (empty)"), std::to_string(idx));
@@ -1631,7 +1642,7 @@ void Model::check_fetch(const PortIn& in, const Probe& pr) {
         stats_.fetches++;
         pmu_expect_ |= 1u << EV_FETCH;
     }
-    if (window_[h].open && window_[h].accept_cycle < cyc_) window_[h].open = false;
+    if (!in.fetch_stall && window_[h].open && window_[h].accept_cycle < cyc_) window_[h].open = false;
 }
 
 bool Model::drain_condition() const {
@@ -1884,8 +1895,21 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
              std::to_string(pr.p1_override));
 
     // Redirects and retire registered last cycle
-    process_redirects(prev_in_);
-    process_retire(prev_in_);
+    for (int h = 0; h < HARTS; h++)
+        if (pending_repair_[h].valid && pending_repair_[h].accept_cycle + 1 == cyc_) start_repair(h);
+    bool fa_first = false;
+    PortIn ret_in = prev_in_;
+    if (prev_in_.exe_valid && prev_in_.exe_type == RD_FLUSH_ALL) {
+        int rh = held_retires_.empty() ? (prev_in_.ret_valid ? prev_in_.ret_hart : -1) : held_retires_.front().ret_hart;
+        fa_first = rh == prev_in_.exe_hart;
+    }
+    if (fa_first) {
+        process_retire(ret_in);
+        process_redirects(prev_in_);
+    } else {
+        process_redirects(prev_in_);
+        process_retire(ret_in);
+    }
     job_arrivals();
     if (pr.trn_drop != drop_expected_)
         fail("job creation", "trn_drop", std::to_string(drop_expected_), std::to_string(pr.trn_drop));

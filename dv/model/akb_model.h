@@ -495,6 +495,14 @@ private:
     std::array<bool, HARTS> first_after_redirect_{};
     int      last_pick_ = 1;
     std::array<uint64_t, HARTS> repair_until_{};     // first cycle the hart may issue
+    struct PendingRepair {
+        bool     valid = false;
+        bool     flush_all = false;
+        int      k = 0;
+        uint64_t accept_cycle = 0;
+    };
+    std::array<PendingRepair, HARTS> pending_repair_{};
+    void     start_repair(int hart);
     std::array<bool, HARTS> repairing_{};
     std::array<uint64_t, HARTS> last_redirect_cycle_{};
 
@@ -512,8 +520,7 @@ private:
     };
     std::array<Window, HARTS> window_{};
     PortIn   prev_in_;
-    bool     held_retire_valid_ = false;
-    PortIn   held_retire_;
+    std::deque<PortIn> held_retires_;
 
     // Training
     std::deque<Job> jobs_;
