@@ -341,16 +341,16 @@ module akb_hist #(
     ftq_rd_type_rd[5:3] != AKB_RD_FLUSH, ftq_rd_type_rd[2:0] != AKB_RD_FLUSH
   };
 
-  wire [47:0] hist_lane_idx;
-  wire [15:0] hist_lane_reach;
-  wire [15:0] hist_lane_cond;
-  wire [15:0] hist_lane_taken;
-  wire [15:0] hist_lane_nb;
-  wire [191:0] hist_lane_tag;
-  wire [31:0] hist_lane_path;
-  wire [15:0] hist_lane_lhit;
-  wire [15:0] hist_lane_ldir;
-  wire [95:0] hist_lane_lid;
+  wire [23:0] hist_lane_idx;
+  wire [7:0] hist_lane_reach;
+  wire [7:0] hist_lane_cond;
+  wire [7:0] hist_lane_taken;
+  wire [7:0] hist_lane_nb;
+  wire [95:0] hist_lane_tag;
+  wire [15:0] hist_lane_path;
+  wire [7:0] hist_lane_lhit;
+  wire [7:0] hist_lane_ldir;
+  wire [47:0] hist_lane_lid;
 
   akb_hist_rec #(
       .FTQ_DEPTH(FTQ_DEPTH)
@@ -456,6 +456,7 @@ module akb_hist #(
 
       // Replay engine
       wire [SNAP_SEL_W-1:0] hist_snap_sel;
+      wire hist_flush;
       wire hist_final_we;
       wire [HST_W-1:0] hist_final_out;
       wire [CNT_ALL-1:0] hist_final_cnt_out;
@@ -488,6 +489,7 @@ module akb_hist #(
           .hist_rd_all       (ftq_rd_all_rd[hart]),
           .hist_rd_idx       (ftq_rd_idx_rd[hart*IDX_W+:IDX_W]),
           .hist_head_idx     (ftq_head_idx[hart*IDX_W+:IDX_W]),
+          .hist_rt_own       (ftq_rt_valid & (ftq_rt_hart == hart)),
           .hist_snap_sel     (hist_snap_sel),
           .hist_snap_in      (hist_snap_rd),
           .hist_snap_cnt_in  (hist_snap_cnt_rd),
@@ -495,16 +497,17 @@ module akb_hist #(
           .hist_rep_cnt_in   (hist_rep_cnt_cur),
           .hist_final_in     (hist_final_cur),
           .hist_final_cnt_in (hist_final_cnt_cur),
-          .hist_lane_idx     (hist_lane_idx[hart*24+:24]),
-          .hist_lane_reach   (hist_lane_reach[hart*8+:8]),
-          .hist_lane_cond    (hist_lane_cond[hart*8+:8]),
-          .hist_lane_taken   (hist_lane_taken[hart*8+:8]),
-          .hist_lane_nb      (hist_lane_nb[hart*8+:8]),
-          .hist_lane_tag     (hist_lane_tag[hart*96+:96]),
-          .hist_lane_path    (hist_lane_path[hart*16+:16]),
-          .hist_lane_lhit    (hist_lane_lhit[hart*8+:8]),
-          .hist_lane_ldir    (hist_lane_ldir[hart*8+:8]),
-          .hist_lane_lid     (hist_lane_lid[hart*48+:48]),
+          .hist_lane_idx     (hist_lane_idx[hart*12+:12]),
+          .hist_lane_reach   (hist_lane_reach[hart*4+:4]),
+          .hist_lane_cond    (hist_lane_cond[hart*4+:4]),
+          .hist_lane_taken   (hist_lane_taken[hart*4+:4]),
+          .hist_lane_nb      (hist_lane_nb[hart*4+:4]),
+          .hist_lane_tag     (hist_lane_tag[hart*48+:48]),
+          .hist_lane_path    (hist_lane_path[hart*8+:8]),
+          .hist_lane_lhit    (hist_lane_lhit[hart*4+:4]),
+          .hist_lane_ldir    (hist_lane_ldir[hart*4+:4]),
+          .hist_lane_lid     (hist_lane_lid[hart*24+:24]),
+          .hist_flush        (hist_flush),
           .hist_final_we     (hist_final_we),
           .hist_final_out    (hist_final_out),
           .hist_final_cnt_out(hist_final_cnt_out),
@@ -514,13 +517,12 @@ module akb_hist #(
 
       assign hist_repairing[hart] = hist_busy;
 
-      // Replica after this cycle's retire, which a flush-all loads
       wire hist_rep_we = hist_live_rt & (ftq_rt_hart == hart);
       wire [HST_W-1:0] hist_rep_next = hist_rep_we ? hist_rep_upd_rt : hist_rep_cur;
       wire [CNT_ALL-1:0] hist_rep_cnt_next = hist_rep_we ? hist_rep_cnt_upd_rt : hist_rep_cnt_cur;
 
-      // Sources in priority order
-      wire hist_flush = ftq_rd_valid_rd[hart] & ftq_rd_all_rd[hart];
+      // Sources in priority order. A flush-all loads the replica in the cycle
+      // after it is accepted, when the hart holds no entry that could retire.
       wire hist_ovr_own = pipe_p3_override & (pipe_hart_p3 == hart) & ~ftq_rd_valid_rd[hart];
       wire hist_p1_own = pipe_valid_p1 & ~pipe_blank_p1 & (pipe_hart_p1 == hart)
           & ~ftq_rd_valid_rd[hart] & ~(pipe_p3_override & (pipe_hart_p3 == hart));
@@ -537,8 +539,8 @@ module akb_hist #(
           hist_rep_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_rep_cnt_next;
 
           if (hist_flush) begin
-            hist_final_q[hart*HST_W+:HST_W]         <= hist_rep_next;
-            hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_rep_cnt_next;
+            hist_final_q[hart*HST_W+:HST_W]         <= hist_rep_cur;
+            hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_rep_cnt_cur;
           end else if (hist_final_we) begin
             hist_final_q[hart*HST_W+:HST_W]         <= hist_final_out;
             hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_final_cnt_out;
@@ -548,7 +550,7 @@ module akb_hist #(
           end
 
           if (hist_flush) begin
-            hist_spec_q[hart*HST_W+:HST_W] <= hist_rep_next;
+            hist_spec_q[hart*HST_W+:HST_W] <= hist_rep_cur;
           end else if (hist_spec_we) begin
             hist_spec_q[hart*HST_W+:HST_W] <= hist_final_out;
           end else if (hist_ovr_own) begin

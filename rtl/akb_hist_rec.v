@@ -29,18 +29,17 @@ module akb_hist_rec #(
     input wire [ 1:0] hist_fix_taken,
     input wire [ 1:0] hist_fix_branch,
 
-    // Replay lanes, lane l of hart h at h * 4 + l. Lanes 0 and 1 start a
-    // repair and see the correction of this cycle, lanes 2 and 3 go on with it.
-    input  wire [ 47:0] hist_rd_idx,
-    output wire [ 15:0] hist_rd_reach,
-    output wire [ 15:0] hist_rd_cond,
-    output wire [ 15:0] hist_rd_taken,
-    output wire [ 15:0] hist_rd_nb,
-    output wire [191:0] hist_rd_tag,
-    output wire [ 31:0] hist_rd_path,
-    output wire [ 15:0] hist_rd_lhit,
-    output wire [ 15:0] hist_rd_ldir,
-    output wire [ 95:0] hist_rd_lid
+    // Replay lanes, lane l of hart h at h * 2 + l
+    input  wire [23:0] hist_rd_idx,
+    output wire [ 7:0] hist_rd_reach,
+    output wire [ 7:0] hist_rd_cond,
+    output wire [ 7:0] hist_rd_taken,
+    output wire [ 7:0] hist_rd_nb,
+    output wire [95:0] hist_rd_tag,
+    output wire [15:0] hist_rd_path,
+    output wire [ 7:0] hist_rd_lhit,
+    output wire [ 7:0] hist_rd_ldir,
+    output wire [47:0] hist_rd_lid
 );
 
   // Shared definitions, most of them unused here
@@ -69,7 +68,7 @@ module akb_hist_rec #(
   localparam integer RS_W = 30;
   localparam integer REC_W = 2 * RS_W;
   localparam integer IDX_W = AKB_FTQ_IDX_W;
-  localparam integer LANES = 8;
+  localparam integer LANES = 4;
 
   // ==========================================================================
   // Correction
@@ -157,30 +156,19 @@ module akb_hist_rec #(
     // ========================================================================
 
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      localparam integer HART = lane / 4;
-      localparam FRESH = ((lane % 4) < 2) ? 1'b1 : 1'b0;
-
       wire [IDX_W-1:0] hist_idx = hist_rd_idx[lane*IDX_W+:IDX_W];
 
       // AND-OR read, zero for an index past the last entry
-      reg [REC_W-1:0] hist_raw;
+      reg [REC_W-1:0] hist_rec;
       integer rd_entry;
       always @(*) begin
-        hist_raw = {REC_W{1'b0}};
+        hist_rec = {REC_W{1'b0}};
         for (rd_entry = 0; rd_entry < FTQ_DEPTH; rd_entry = rd_entry + 1) begin
           if ({{(32 - IDX_W) {1'b0}}, hist_idx} == rd_entry) begin
-            hist_raw = hist_raw | hist_rec_q[rd_entry*REC_W+:REC_W];
+            hist_rec = hist_rec | hist_rec_q[rd_entry*REC_W+:REC_W];
           end
         end
       end
-
-      // A starting lane reads the redirected entry with its correction. The
-      // redirect valid is left out because it arrives late and the engine
-      // uses these lanes only when it starts.
-      wire hist_bypass = FRESH & (hist_fix_idx[HART*IDX_W+:IDX_W] == hist_idx);
-      wire [REC_W-1:0] hist_rec = hist_bypass ? hist_fix(
-          hist_raw, hist_fix_off[HART*4+:4], hist_fix_taken[HART], hist_fix_branch[HART]
-      ) : hist_raw;
 
       genvar slot;
       for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot

@@ -10,11 +10,12 @@ module akb_hist_replay #(
     input wire clk,
     input wire rst_n,
 
-    // Redirect of this hart
+    // Redirect of this hart and the head it sees
     input wire       hist_rd_valid,
     input wire       hist_rd_all,
     input wire [5:0] hist_rd_idx,
     input wire [5:0] hist_head_idx,
+    input wire       hist_rt_own,
 
     // Bases
     output wire [6-$clog2(SNAP_INTERVAL)-1:0] hist_snap_sel,
@@ -25,19 +26,20 @@ module akb_hist_replay #(
     input  wire [      16+32+RS_DEPTH*22-1:0] hist_final_in,
     input  wire [                  64*10-1:0] hist_final_cnt_in,
 
-    // Replay lanes, two to start and two to go on
-    output wire [23:0] hist_lane_idx,
-    input  wire [ 7:0] hist_lane_reach,
-    input  wire [ 7:0] hist_lane_cond,
-    input  wire [ 7:0] hist_lane_taken,
-    input  wire [ 7:0] hist_lane_nb,
-    input  wire [95:0] hist_lane_tag,
-    input  wire [15:0] hist_lane_path,
-    input  wire [ 7:0] hist_lane_lhit,
-    input  wire [ 7:0] hist_lane_ldir,
-    input  wire [47:0] hist_lane_lid,
+    // Replay lanes
+    output wire [11:0] hist_lane_idx,
+    input  wire [ 3:0] hist_lane_reach,
+    input  wire [ 3:0] hist_lane_cond,
+    input  wire [ 3:0] hist_lane_taken,
+    input  wire [ 3:0] hist_lane_nb,
+    input  wire [47:0] hist_lane_tag,
+    input  wire [ 7:0] hist_lane_path,
+    input  wire [ 3:0] hist_lane_lhit,
+    input  wire [ 3:0] hist_lane_ldir,
+    input  wire [23:0] hist_lane_lid,
 
     // Results
+    output wire                         hist_flush,
     output wire                         hist_final_we,
     output wire [16+32+RS_DEPTH*22-1:0] hist_final_out,
     output wire [            64*10-1:0] hist_final_cnt_out,
@@ -64,57 +66,50 @@ module akb_hist_replay #(
   // Engine state
   // ==========================================================================
 
-  reg              hist_replay_busy_q;
-  reg  [IDX_W-1:0] hist_replay_next_q;
-  reg  [IDX_W-1:0] hist_replay_last_q;
+  reg hist_replay_flush_q;
+  reg hist_replay_start_q;
+  reg hist_replay_from_rep_q;
+  reg hist_replay_busy_q;
+  reg [IDX_W-1:0] hist_replay_next_q;
+  reg [IDX_W-1:0] hist_replay_last_q;
 
   // ==========================================================================
-  // Base selection
+  // Base rule
   // ==========================================================================
 
+  // The rule is decided in the accepting cycle to keep the late head port out
+  // of the base select. It must hold for the head of the next cycle, in which
+  // the base is loaded, so a retire of the hart in this cycle advances the
+  // head first. The index past the last one is left unwrapped because a
+  // wrapped head lies at or below the group start and fails the rule either way.
+  //
   // The snapshot of the group is valid only while the group's first entry is
   // held. Once it has retired its index can be written again in the next lap,
   // so the replica is the base and replay starts at the head.
-  wire             hist_start = hist_rd_valid & ~hist_rd_all;
+  wire [IDX_W:0] hist_head_next = {1'b0, hist_head_idx} + {{IDX_W{1'b0}}, hist_rt_own};
   wire [IDX_W-1:0] hist_group = hist_rd_idx & GROUP_MASK;
-  wire             hist_from_rep = (hist_group < hist_head_idx) & (hist_head_idx <= hist_rd_idx);
-  wire [IDX_W-1:0] hist_first = hist_from_rep ? hist_head_idx : hist_group;
+  wire hist_from_rep = ({1'b0, hist_group} < hist_head_next)
+      & (hist_head_next <= {1'b0, hist_rd_idx});
+  wire [IDX_W-1:0] hist_first = hist_from_rep ? hist_head_next[IDX_W-1:0] : hist_group;
 
-  assign hist_snap_sel = hist_rd_idx[IDX_W-1:SNAP_SHIFT];
+  assign hist_snap_sel = hist_replay_last_q[IDX_W-1:SNAP_SHIFT];
 
-  wire [HST_W-1:0] hist_start_base = hist_from_rep ? hist_rep_in : hist_snap_in;
-  wire [CNT_ALL-1:0] hist_start_cnt = hist_from_rep ? hist_rep_cnt_in : hist_snap_cnt_in;
-  wire [HST_W-1:0] hist_base = hist_start ? hist_start_base : hist_final_in;
-  wire [CNT_ALL-1:0] hist_base_cnt = hist_start ? hist_start_cnt : hist_final_cnt_in;
+  wire [HST_W-1:0] hist_start_base = hist_replay_from_rep_q ? hist_rep_in : hist_snap_in;
+  wire [CNT_ALL-1:0] hist_start_cnt = hist_replay_from_rep_q ? hist_rep_cnt_in : hist_snap_cnt_in;
+  wire [HST_W-1:0] hist_base = hist_replay_start_q ? hist_start_base : hist_final_in;
+  wire [CNT_ALL-1:0] hist_base_cnt = hist_replay_start_q ? hist_start_cnt : hist_final_cnt_in;
 
   // ==========================================================================
   // Lanes
   // ==========================================================================
 
-  // Both lane pairs are read every cycle, so the late redirect valid selects
-  // between them after the record reads and not before.
-  wire hist_replay = hist_start | hist_replay_busy_q;
-  wire [IDX_W-1:0] hist_cur = hist_start ? hist_first : hist_replay_next_q;
-  wire [IDX_W-1:0] hist_last = hist_start ? hist_rd_idx : hist_replay_last_q;
-  wire [IDX_W:0] hist_cur_up = {1'b0, hist_cur} + 1'b1;
-  wire hist_lane1_ok = (hist_cur_up <= {1'b0, hist_last});
-  wire hist_done = hist_replay & ~(hist_cur_up < {1'b0, hist_last});
-
-  wire [IDX_W-1:0] hist_first_up = hist_first + 1'b1;
   wire [IDX_W-1:0] hist_next_up = hist_replay_next_q + 1'b1;
+  wire hist_lane1_ok = (hist_next_up <= hist_replay_last_q);
+  wire hist_done = ~(hist_next_up < hist_replay_last_q);
 
-  assign hist_lane_idx = {hist_next_up, hist_replay_next_q, hist_first_up, hist_first};
+  assign hist_lane_idx = {hist_next_up, hist_replay_next_q};
 
-  wire [3:0] hist_lane_on = {{2{hist_lane1_ok}}, 2'b11};
-  wire [3:0] hist_reach = (hist_start ? hist_lane_reach[3:0] : hist_lane_reach[7:4]) & hist_lane_on;
-  wire [3:0] hist_cond = hist_start ? hist_lane_cond[3:0] : hist_lane_cond[7:4];
-  wire [3:0] hist_taken = hist_start ? hist_lane_taken[3:0] : hist_lane_taken[7:4];
-  wire [3:0] hist_nb = hist_start ? hist_lane_nb[3:0] : hist_lane_nb[7:4];
-  wire [47:0] hist_tag = hist_start ? hist_lane_tag[47:0] : hist_lane_tag[95:48];
-  wire [7:0] hist_path = hist_start ? hist_lane_path[7:0] : hist_lane_path[15:8];
-  wire [3:0] hist_lhit = hist_start ? hist_lane_lhit[3:0] : hist_lane_lhit[7:4];
-  wire [3:0] hist_ldir = hist_start ? hist_lane_ldir[3:0] : hist_lane_ldir[7:4];
-  wire [23:0] hist_lid = hist_start ? hist_lane_lid[23:0] : hist_lane_lid[47:24];
+  wire [3:0] hist_reach = hist_lane_reach & {{2{hist_lane1_ok}}, 2'b11};
 
   // ==========================================================================
   // Update
@@ -126,11 +121,11 @@ module akb_hist_replay #(
   ) u_update (
       .hist_in        (hist_base),
       .hist_slot_reach(hist_reach),
-      .hist_slot_cond (hist_cond),
-      .hist_slot_taken(hist_taken),
-      .hist_slot_nb   (hist_nb),
-      .hist_slot_tag  (hist_tag),
-      .hist_slot_path (hist_path),
+      .hist_slot_cond (hist_lane_cond),
+      .hist_slot_taken(hist_lane_taken),
+      .hist_slot_nb   (hist_lane_nb),
+      .hist_slot_tag  (hist_lane_tag),
+      .hist_slot_path (hist_lane_path),
       .hist_out       (hist_final_out)
   );
 
@@ -138,32 +133,43 @@ module akb_hist_replay #(
       .SLOTS(4)
   ) u_loop (
       .hist_cnt_in   (hist_base_cnt),
-      .hist_slot_hit (hist_reach & hist_lhit),
-      .hist_slot_id  (hist_lid),
-      .hist_slot_cont(~(hist_taken ^ hist_ldir)),
+      .hist_slot_hit (hist_reach & hist_lane_lhit),
+      .hist_slot_id  (hist_lane_lid),
+      .hist_slot_cont(~(hist_lane_taken ^ hist_lane_ldir)),
       .hist_cnt_out  (hist_final_cnt_out)
   );
 
-  assign hist_final_we = hist_replay;
-  assign hist_spec_we  = hist_done;
-  assign hist_busy     = hist_replay_busy_q;
+  assign hist_flush    = hist_replay_flush_q;
+  assign hist_final_we = hist_replay_busy_q;
+  assign hist_spec_we  = hist_replay_busy_q & hist_done;
+  assign hist_busy     = hist_replay_busy_q | hist_replay_flush_q;
 
   // ==========================================================================
   // Engine registers
   // ==========================================================================
 
+  // An accepted redirect is only registered here. A step of a repair that it
+  // restarts still runs in the accepting cycle, and the new base overwrites
+  // its result in the next one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hist_replay_busy_q <= 1'b0;
-      hist_replay_next_q <= {IDX_W{1'b0}};
-      hist_replay_last_q <= {IDX_W{1'b0}};
+      hist_replay_flush_q    <= 1'b0;
+      hist_replay_start_q    <= 1'b0;
+      hist_replay_from_rep_q <= 1'b0;
+      hist_replay_busy_q     <= 1'b0;
+      hist_replay_next_q     <= {IDX_W{1'b0}};
+      hist_replay_last_q     <= {IDX_W{1'b0}};
     end else begin
-      if (hist_rd_valid & hist_rd_all) begin
-        hist_replay_busy_q <= 1'b0;
-      end else if (hist_replay) begin
+      hist_replay_flush_q <= hist_rd_valid & hist_rd_all;
+      hist_replay_start_q <= hist_rd_valid & ~hist_rd_all;
+      if (hist_rd_valid) begin
+        hist_replay_from_rep_q <= hist_from_rep;
+        hist_replay_busy_q     <= ~hist_rd_all;
+        hist_replay_next_q     <= hist_first;
+        hist_replay_last_q     <= hist_rd_idx;
+      end else if (hist_replay_busy_q) begin
         hist_replay_busy_q <= ~hist_done;
-        hist_replay_next_q <= hist_cur_up[IDX_W-1:0] + 1'b1;
-        hist_replay_last_q <= hist_last;
+        hist_replay_next_q <= hist_next_up + 1'b1;
       end
     end
   end

@@ -89,6 +89,13 @@ module akb_hist_chk #(
     return ok;
   endfunction
 
+  // Base rule of a repair, true when the replica is the base
+  function automatic bit chk_from_rep(input logic [6:0] head, input logic [5:0] idx);
+    logic [6:0] group;
+    group = {1'b0, idx & 6'(~(SNAP_INTERVAL - 1))};
+    return (group < head) && (head <= {1'b0, idx});
+  endfunction
+
   // --------------------------------------------------------------------------
   // Port rules
   // --------------------------------------------------------------------------
@@ -109,11 +116,22 @@ module akb_hist_chk #(
 
     logic [5:0] rd_idx;
     logic [5:0] head_idx;
-    logic [1:0] busy_run_q;
-    logic       busy_long;
+    logic       rd_repair;
+    logic       rt_own;
+    logic [2:0] age_q;
+    logic       rd_repair_q;
+    logic       rd_flush_q;
+    logic [5:0] rd_idx_q;
+    logic [6:0] head_next_q;
+    logic       rt_own_q;
+    logic       repairing_q;
+    logic       base_rep;
+    logic       base_rep_decided;
 
-    assign rd_idx   = ftq_rd_idx_rd[hart*6+:6];
+    assign rd_idx = ftq_rd_idx_rd[hart*6+:6];
     assign head_idx = ftq_head_idx[hart*6+:6];
+    assign rd_repair = ftq_rd_valid_rd[hart] && !ftq_rd_all_rd[hart];
+    assign rt_own = ftq_rt_valid && (ftq_rt_hart == hart);
 
     ap_spec_order :
     assert property (chk_rs_ok(hist_spec_q[hart*HST_W+:HST_W]))
@@ -128,12 +146,11 @@ module akb_hist_chk #(
     else $error("hart %0d replica recency stack out of order", hart);
 
     ap_rd_idx :
-    assert property (ftq_rd_valid_rd[hart] && !ftq_rd_all_rd[hart] |-> (32'(rd_idx) < FTQ_DEPTH))
+    assert property (rd_repair |-> (32'(rd_idx) < FTQ_DEPTH))
     else $error("hart %0d redirect index %0d past the FTQ", hart, rd_idx);
 
     ap_rd_half :
-    assert property (ftq_rd_valid_rd[hart] && !ftq_rd_all_rd[hart] && ctl_two_hart
-                     |-> (32'(rd_idx) / HALF == hart))
+    assert property (rd_repair && ctl_two_hart |-> (32'(rd_idx) / HALF == hart))
     else $error("hart %0d redirect index %0d outside its half", hart, rd_idx);
 
     ap_head_idx :
@@ -144,39 +161,87 @@ module akb_hist_chk #(
     assert property (pipe_cmt_valid && (pipe_cmt_hart == hart) |-> !hist_repairing[hart])
     else $error("hart %0d commit during repair", hart);
 
+    ap_no_cmt_accept :
+    assert property (pipe_cmt_valid && (pipe_cmt_hart == hart) |-> !ftq_rd_valid_rd[hart])
+    else $error("hart %0d commit in the cycle of its redirect", hart);
+
     ap_no_p1_repair :
     assert property (pipe_valid_p1 && !pipe_blank_p1 && (pipe_hart_p1 == hart)
                      |-> !hist_repairing[hart])
     else $error("hart %0d P1 block during repair", hart);
 
-    // Repair replays at most eight entries, so it is busy for at most three
-    // cycles after the accepting one unless a new redirect restarts it.
+    // --------------------------------------------------------------------------
+    // Repair timing
+    // --------------------------------------------------------------------------
+
+    // Previous cycle
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        busy_run_q <= 2'd0;
-      end else if (!hist_repairing[hart] || ftq_rd_valid_rd[hart]) begin
-        busy_run_q <= 2'd0;
-      end else if (busy_run_q != 2'd3) begin
-        busy_run_q <= busy_run_q + 2'd1;
+        rd_repair_q <= 1'b0;
+        rd_flush_q  <= 1'b0;
+        rd_idx_q    <= 6'd0;
+        head_next_q <= 7'd0;
+        rt_own_q    <= 1'b0;
+        repairing_q <= 1'b0;
+      end else begin
+        rd_repair_q <= rd_repair;
+        rd_flush_q  <= ftq_rd_valid_rd[hart] && ftq_rd_all_rd[hart];
+        rd_idx_q    <= rd_idx;
+        head_next_q <= {1'b0, head_idx} + 7'(rt_own);
+        rt_own_q    <= rt_own;
+        repairing_q <= hist_repairing[hart];
       end
     end
 
-    assign busy_long = (busy_run_q == 2'd3) && hist_repairing[hart] && !ftq_rd_valid_rd[hart];
+    // The engine decides the base rule in the accepting cycle on the head
+    // that a retire of that cycle leaves, so the head must not move otherwise.
+    assign base_rep = chk_from_rep({1'b0, head_idx}, rd_idx_q);
+    assign base_rep_decided = chk_from_rep(head_next_q, rd_idx_q);
+
+    ap_head_base :
+    assert property (rd_repair_q |-> (base_rep == base_rep_decided))
+    else $error("hart %0d head %0d moved other than by a retire before the base", hart, head_idx);
+
+    ap_no_rt_flush :
+    assert property (rt_own |-> !rd_flush_q)
+    else $error("hart %0d retire in the cycle after a flush-all", hart);
+
+    // Cycles since the last accepted redirect, saturating at seven
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q <= 3'd7;
+      end else if (ftq_rd_valid_rd[hart]) begin
+        age_q <= 3'd1;
+      end else if (age_q != 3'd7) begin
+        age_q <= age_q + 3'd1;
+      end
+    end
+
+    // Repairing starts in the cycle after the accepting one and ends after at
+    // most four replay steps.
+    ap_repair_start :
+    assert property (age_q == 3'd1 |-> hist_repairing[hart])
+    else $error("hart %0d not repairing in the cycle after a redirect", hart);
 
     ap_repair_bound :
-    assert property (!busy_long)
-    else $error("hart %0d repairing for more than three cycles", hart);
+    assert property (hist_repairing[hart] |-> (age_q >= 3'd1) && (age_q <= 3'd4))
+    else $error("hart %0d repairing %0d cycles after its redirect", hart, age_q);
+
+    ap_repair_run :
+    assert property (hist_repairing[hart] && (age_q > 3'd1) |-> repairing_q)
+    else $error("hart %0d repair resumed after it ended", hart);
 
     cp_repair_snapshot :
-    cover property (ftq_rd_valid_rd[hart] && !ftq_rd_all_rd[hart]
-                    && !(((rd_idx & 6'(~(SNAP_INTERVAL - 1))) < head_idx) && (head_idx <= rd_idx)));
+    cover property (rd_repair_q && !base_rep);
 
     cp_repair_replica :
-    cover property (ftq_rd_valid_rd[hart] && !ftq_rd_all_rd[hart]
-                    && ((rd_idx & 6'(~(SNAP_INTERVAL - 1))) < head_idx) && (head_idx <= rd_idx));
+    cover property (rd_repair_q && base_rep);
+
+    cp_repair_head_moved :
+    cover property (rd_repair_q && rt_own_q && base_rep);
 
     cp_repair_long :
-    cover property (busy_run_q == 2'd2 && hist_repairing[hart]);
+    cover property (age_q == 3'd4 && hist_repairing[hart]);
 
     cp_restart :
     cover property (hist_repairing[hart] && ftq_rd_valid_rd[hart]);
