@@ -124,6 +124,8 @@ struct Coverage {
   long base_snapshot = 0;
   long base_replica = 0;
   long base_replica_wrapped = 0;
+  long base_head_moved = 0;
+  long retire_at_base = 0;
   long replay_max = 0;
   long full_redirect = 0;
   long restarts = 0;
@@ -194,8 +196,9 @@ class HistTb {
   bool spec_known_ = true;
   bool final_known_ = true;
 
-  // Repair in progress
+  // Repair in progress, counted in cycles that the hart still repairs
   int steps_left_ = 0;
+  bool base_next_ = false;
   State target_;
 
   // FTQ of the hart
@@ -303,6 +306,7 @@ void HistTb::reset_model() {
   spec_known_ = true;
   final_known_ = true;
   steps_left_ = 0;
+  base_next_ = false;
   head_ = 0;
   count_ = 0;
   p1_.reset();
@@ -666,6 +670,10 @@ bool HistTb::cycle(long now) {
   const State final_before = final_;
   bool complete = false;
 
+  const bool base_cycle = base_next_;
+  base_next_ = false;
+  if (base_cycle && retire) cov_.retire_at_base++;
+
   if (redirect && !flush_all) {
     cov_.repairs++;
     if (busy) cov_.restarts++;
@@ -695,18 +703,6 @@ bool HistTb::cycle(long now) {
     target_ = rep_before;
     for (int age = 0; age < count_; age++) update_block(target_, ftq_[size_t((head_ + age) % FTQ_DEPTH)].blk, true);
 
-    // Replay length by the snapshot rule
-    const int group = rd_idx & ~(SNAP_INTERVAL - 1);
-    const bool from_replica = group < head_ && head_ <= rd_idx;
-    const int replayed = rd_idx - (from_replica ? head_ : group) + 1;
-    if (from_replica) {
-      cov_.base_replica++;
-      if (wraps_ > 0) cov_.base_replica_wrapped++;
-    } else {
-      cov_.base_snapshot++;
-    }
-    if (replayed == SNAP_INTERVAL) cov_.replay_max++;
-
     // An evicted entry that the repair must bring back
     if (spec_known_) {
       bool full = true;
@@ -735,16 +731,35 @@ bool HistTb::cycle(long now) {
         std::printf("\n");
       }
     }
-    steps_left_ = (replayed + 1) / 2 - 1;
-    spec_known_ = false;
-    final_known_ = false;
-    complete = (steps_left_ == 0);
   }
 
+  const int head_before = head_;
   if (retire) {
     update_retired(rep_, retired, outcome);
     head_ = (head_ + 1) % FTQ_DEPTH;
     count_--;
+  }
+
+  if (redirect && !flush_all) {
+    // Replay length by the snapshot rule on the head of the next cycle, in
+    // which the base is loaded
+    const int group = rd_idx & ~(SNAP_INTERVAL - 1);
+    const bool from_replica = group < head_ && head_ <= rd_idx;
+    const bool from_replica_before = group < head_before && head_before <= rd_idx;
+    const int replayed = rd_idx - (from_replica ? head_ : group) + 1;
+    if (from_replica) {
+      cov_.base_replica++;
+      if (wraps_ > 0) cov_.base_replica_wrapped++;
+    } else {
+      cov_.base_snapshot++;
+    }
+    if (from_replica != from_replica_before) cov_.base_head_moved++;
+    if (replayed == SNAP_INTERVAL) cov_.replay_max++;
+
+    steps_left_ = (replayed + 1) / 2;
+    base_next_ = true;
+    spec_known_ = false;
+    final_known_ = false;
   }
 
   if (redirect && flush_all) {
@@ -752,8 +767,10 @@ bool HistTb::cycle(long now) {
     if (retire) cov_.flush_with_retire++;
     target_ = rep_;
     count_ = 0;
-    steps_left_ = 0;
-    complete = true;
+    steps_left_ = 1;
+    base_next_ = true;
+    spec_known_ = false;
+    final_known_ = false;
     pc_valid_ = true;
   }
 
@@ -842,7 +859,7 @@ bool HistTb::cycle(long now) {
   const int in_flight = (p2_ ? 1 : 0) + (p3_ ? 1 : 0) + (park_ ? 1 : 0);
   const int free_entries = FTQ_DEPTH - count_;
   const bool credit = first_after_redirect_ || (free_entries > in_flight + 1);
-  const bool eligible = pc_valid_ && !redirect && !override_p3 && !park_ && steps_left_ == 0 && credit;
+  const bool eligible = pc_valid_ && !redirect && !busy && !override_p3 && !park_ && credit;
   if (eligible && chance(85)) {
     p1_ = make_block();
     first_after_redirect_ = false;
@@ -883,6 +900,8 @@ bool HistTb::run() {
 
   std::printf("repairs %ld (snapshot %ld, replica %ld, replica after wrap %ld, whole group %ld)\n", cov_.repairs,
               cov_.base_snapshot, cov_.base_replica, cov_.base_replica_wrapped, cov_.replay_max);
+  std::printf("base rule changed by a retire in the accepting cycle %ld, retires in the base cycle %ld\n",
+              cov_.base_head_moved, cov_.retire_at_base);
   std::printf("full-FTQ redirects %ld, restarts %ld, flush-alls %ld (with retire %ld), parks %ld\n",
               cov_.full_redirect, cov_.restarts, cov_.flush_alls, cov_.flush_with_retire, cov_.parks);
   std::printf("P3 overrides %ld, killed P1 blocks %ld, full-stack cycles %ld, evicted entries restored %ld\n",
@@ -897,10 +916,11 @@ bool HistTb::run() {
       {"repair from a snapshot", cov_.base_snapshot},
       {"repair from the replica", cov_.base_replica},
       {"repair from the replica after a wrap", cov_.base_replica_wrapped},
+      {"base rule changed by a retire in the accepting cycle", cov_.base_head_moved},
+      {"retire in the cycle the base is loaded", cov_.retire_at_base},
       {"replay of a whole snapshot group", cov_.replay_max},
       {"redirect with a full FTQ", cov_.full_redirect},
-      // Groups of two replay in the accepting cycle, so nothing can restart them
-      {"repair restarted", SNAP_INTERVAL > 2 ? cov_.restarts : 1},
+      {"repair restarted", cov_.restarts},
       {"flush-all with a retire", cov_.flush_with_retire},
       {"park register", cov_.parks},
       {"P3 override", cov_.overrides},
