@@ -37,6 +37,8 @@ LIB_STEPS = ['test-lib-2state', 'test-lib-4state']
 LIB_BINARY = os.path.join('build', 'infra', 'test-lib', 'obj', 'akb_lib_tb')
 
 print_lock = threading.Lock()
+running = set()
+stopping = threading.Event()
 
 
 def say(text):
@@ -112,23 +114,39 @@ def make_copy(folder):
 def run_command(command, folder, log, deadline):
     # Runs in its own process group so a time-out stops the whole build
     remaining = deadline - time.time()
-    if remaining <= 0:
+    if remaining <= 0 or stopping.is_set():
         return 'timeout'
     with open(log, 'a') as handle:
         handle.write('$ %s\n' % ' '.join(command))
         handle.flush()
         process = subprocess.Popen(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
+        running.add(process.pid)
         try:
             return process.wait(timeout=remaining)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGTERM)
-            try:
-                process.wait(timeout=30)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+            stop_group(process.pid)
+            process.wait()
             return 'timeout'
+        finally:
+            running.discard(process.pid)
+
+
+def stop_group(pid):
+    try:
+        os.killpg(pid, signal.SIGTERM)
+        time.sleep(5)
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def stop_all(number, frame):
+    # Builds run in groups of their own, so they are stopped here by id
+    stopping.set()
+    for pid in list(running):
+        stop_group(pid)
+    sys.exit(128 + number)
 
 
 def makefile_of(test):
@@ -298,6 +316,8 @@ def main():
 
     os.chdir(ROOT)
     header, rows = read_table()
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
 
     global source_commit
     if args.commit:
