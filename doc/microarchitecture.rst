@@ -319,7 +319,9 @@ is non-conditional or has counter bit 1 set, else the fall-through of slot 1
 when the end flag is set and slot 1 is not NONE, else the sequential
 successor.
 
-At commit of a non-blank block the L0 searches for the block's tag again.
+The L0 registers the commit bus and applies a commit one cycle later, so a P0
+lookup in the cycle after a commit does not see it. At that point the L0
+searches for the block's tag again.
 
 * On a hit whose L0 next PC equals the final next PC, the counter of L0 slot
   s moves one step toward the final direction for each block slot s that is

@@ -209,153 +209,178 @@ module akb_l0 (
   assign l0_idx_p3       = l0_idx_p3_q;
 
   // ===========================================================================
+  // Commit register
+  // ===========================================================================
+  // The commit bus is registered before the search, so the update lands one
+  // cycle after the commit. This keeps the redirect kill of the commit out of
+  // the 32-entry search and entry write.
+  reg         l0_cmt_valid_q;
+  reg         l0_cmt_hart_q;
+  reg [335:0] l0_cmt_entry_q;
+  reg [ 93:0] l0_cmt_target_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l0_cmt_valid_q <= 1'b0;
+    end else begin
+      l0_cmt_valid_q <= pipe_cmt_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    l0_cmt_hart_q   <= pipe_cmt_hart;
+    l0_cmt_entry_q  <= pipe_cmt_entry;
+    l0_cmt_target_q <= pipe_cmt_target;
+  end
+
+  // ===========================================================================
   // Commit search
   // ===========================================================================
-  wire l0_cmt_p3 = pipe_cmt_valid & ~pipe_cmt_entry[AKB_CE_BLANK_BIT] & ~ctl_sweep;
-  wire [PC_W-1:0] l0_cmt_pc_p3 = pipe_cmt_entry[AKB_CE_PC_LSB+:PC_W];
-  wire [PC_W-1:0] l0_cmt_next_p3 = pipe_cmt_entry[AKB_CE_NEXT_LSB+:PC_W];
-  wire [KEY_W-1:0] l0_cmt_key_p3 = pipe_cmt_hart ? l0_key_fold1 : l0_key_fold0;
+  wire l0_cmt_p4 = l0_cmt_valid_q & ~l0_cmt_entry_q[AKB_CE_BLANK_BIT] & ~ctl_sweep;
+  wire [PC_W-1:0] l0_cmt_pc_p4 = l0_cmt_entry_q[AKB_CE_PC_LSB+:PC_W];
+  wire [PC_W-1:0] l0_cmt_next_p4 = l0_cmt_entry_q[AKB_CE_NEXT_LSB+:PC_W];
+  wire [KEY_W-1:0] l0_cmt_key_p4 = l0_cmt_hart_q ? l0_key_fold1 : l0_key_fold0;
 
-  reg [ENTRIES-1:0] l0_cmt_match_p3;
-  reg [LE_W-1:0] l0_cmt_entry_p3;
-  reg [IDX_W-1:0] l0_cmt_idx_p3;
+  reg [ENTRIES-1:0] l0_cmt_match_p4;
+  reg [LE_W-1:0] l0_cmt_entry_p4;
+  reg [IDX_W-1:0] l0_cmt_idx_p4;
 
   always @* begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      l0_cmt_match_p3[i] = (pipe_cmt_hart ? l0_ctx1[i] : l0_ctx0[i])
-                         & (l0_entry_q[i][LE_PC_LSB+:PC_W] == l0_cmt_pc_p3);
+      l0_cmt_match_p4[i] = (l0_cmt_hart_q ? l0_ctx1[i] : l0_ctx0[i])
+                         & (l0_entry_q[i][LE_PC_LSB+:PC_W] == l0_cmt_pc_p4);
     end
   end
 
   always @* begin
-    l0_cmt_entry_p3 = {LE_W{1'b0}};
-    l0_cmt_idx_p3   = {IDX_W{1'b0}};
+    l0_cmt_entry_p4 = {LE_W{1'b0}};
+    l0_cmt_idx_p4   = {IDX_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      l0_cmt_entry_p3 = l0_cmt_entry_p3 | (l0_entry_q[i] & {LE_W{l0_cmt_match_p3[i]}});
-      l0_cmt_idx_p3   = l0_cmt_idx_p3 | (i[IDX_W-1:0] & {IDX_W{l0_cmt_match_p3[i]}});
+      l0_cmt_entry_p4 = l0_cmt_entry_p4 | (l0_entry_q[i] & {LE_W{l0_cmt_match_p4[i]}});
+      l0_cmt_idx_p4   = l0_cmt_idx_p4 | (i[IDX_W-1:0] & {IDX_W{l0_cmt_match_p4[i]}});
     end
   end
 
-  wire l0_cmt_hit_p3 = |l0_cmt_match_p3;
-  wire l0_cmt_same_p3 = l0_cmt_hit_p3 & (l0_cmt_entry_p3[LE_NEXT_LSB+:PC_W] == l0_cmt_next_p3);
+  wire l0_cmt_hit_p4 = |l0_cmt_match_p4;
+  wire l0_cmt_same_p4 = l0_cmt_hit_p4 & (l0_cmt_entry_p4[LE_NEXT_LSB+:PC_W] == l0_cmt_next_p4);
 
   // ---------------------------------------------------------------------------
   // Committed slots
   // ---------------------------------------------------------------------------
-  wire [AKB_CS_W-1:0] l0_cs0_p3 = pipe_cmt_entry[AKB_CE_SLOT_LSB+:AKB_CS_W];
-  wire [AKB_CS_W-1:0] l0_cs1_p3 = pipe_cmt_entry[AKB_CE_SLOT_LSB+AKB_CS_W+:AKB_CS_W];
+  wire [AKB_CS_W-1:0] l0_cs0_p4 = l0_cmt_entry_q[AKB_CE_SLOT_LSB+:AKB_CS_W];
+  wire [AKB_CS_W-1:0] l0_cs1_p4 = l0_cmt_entry_q[AKB_CE_SLOT_LSB+AKB_CS_W+:AKB_CS_W];
 
-  wire l0_s0_taken_p3 = l0_cs0_p3[AKB_CS_VALID_BIT] & l0_cs0_p3[AKB_CS_REACH_BIT]
-                      & l0_cs0_p3[AKB_CS_TAKEN_BIT];
-  wire l0_s1_taken_p3 = l0_cs1_p3[AKB_CS_VALID_BIT] & l0_cs1_p3[AKB_CS_REACH_BIT]
-                      & l0_cs1_p3[AKB_CS_TAKEN_BIT];
-  wire l0_s0_train_p3 = l0_cs0_p3[AKB_CS_VALID_BIT] & l0_cs0_p3[AKB_CS_REACH_BIT];
-  wire l0_s1_train_p3 = l0_cs1_p3[AKB_CS_VALID_BIT] & l0_cs1_p3[AKB_CS_REACH_BIT]
-                      & (l0_cs1_p3[AKB_CS_TYPE_LSB+:TYPE_W] == AKB_BR_COND);
+  wire l0_s0_taken_p4 = l0_cs0_p4[AKB_CS_VALID_BIT] & l0_cs0_p4[AKB_CS_REACH_BIT]
+                      & l0_cs0_p4[AKB_CS_TAKEN_BIT];
+  wire l0_s1_taken_p4 = l0_cs1_p4[AKB_CS_VALID_BIT] & l0_cs1_p4[AKB_CS_REACH_BIT]
+                      & l0_cs1_p4[AKB_CS_TAKEN_BIT];
+  wire l0_s0_train_p4 = l0_cs0_p4[AKB_CS_VALID_BIT] & l0_cs0_p4[AKB_CS_REACH_BIT];
+  wire l0_s1_train_p4 = l0_cs1_p4[AKB_CS_VALID_BIT] & l0_cs1_p4[AKB_CS_REACH_BIT]
+                      & (l0_cs1_p4[AKB_CS_TYPE_LSB+:TYPE_W] == AKB_BR_COND);
 
   // ---------------------------------------------------------------------------
   // Entry built from the block
   // ---------------------------------------------------------------------------
-  wire l0_blk_end_p3 = pipe_cmt_entry[AKB_CE_BHIT_BIT]
-                     & pipe_cmt_entry[AKB_CE_BENT_LSB+AKB_BE_END_BIT];
-  wire [TYPE_W-1:0] l0_blk_s1_type_p3 = l0_cs1_p3[AKB_CS_VALID_BIT]
-                                      ? l0_cs1_p3[AKB_CS_TYPE_LSB+:TYPE_W] : AKB_BR_NONE;
-  reg [LE_W-1:0] l0_blk_entry_p3;
+  wire l0_blk_end_p4 = l0_cmt_entry_q[AKB_CE_BHIT_BIT]
+                     & l0_cmt_entry_q[AKB_CE_BENT_LSB+AKB_BE_END_BIT];
+  wire [TYPE_W-1:0] l0_blk_s1_type_p4 = l0_cs1_p4[AKB_CS_VALID_BIT]
+                                      ? l0_cs1_p4[AKB_CS_TYPE_LSB+:TYPE_W] : AKB_BR_NONE;
+  reg [LE_W-1:0] l0_blk_entry_p4;
 
   always @* begin
-    l0_blk_entry_p3 = {LE_W{1'b0}};
-    l0_blk_entry_p3[LE_PC_LSB+:PC_W] = l0_cmt_pc_p3;
-    l0_blk_entry_p3[LE_KEY_LSB+:KEY_W] = l0_cmt_key_p3;
-    l0_blk_entry_p3[LE_HART_BIT] = pipe_cmt_hart;
-    l0_blk_entry_p3[LE_END_BIT] = l0_blk_end_p3;
-    l0_blk_entry_p3[LE_S0V_BIT] = l0_cs0_p3[AKB_CS_VALID_BIT];
-    l0_blk_entry_p3[LE_S0OFF_LSB+:AKB_OFF_W] = l0_cs0_p3[AKB_CS_OFF_LSB+:AKB_OFF_W];
-    l0_blk_entry_p3[LE_S0CTR_LSB+:AKB_CTR_W] = l0_s0_taken_p3 ? CTR_WEAK_T : CTR_WEAK_NT;
-    l0_blk_entry_p3[LE_S0TGT_LSB+:PC_W] = pipe_cmt_target[0+:PC_W];
-    l0_blk_entry_p3[LE_S1TYP_LSB+:TYPE_W] = l0_blk_s1_type_p3;
-    l0_blk_entry_p3[LE_S1OFF_LSB+:AKB_OFF_W] = l0_cs1_p3[AKB_CS_OFF_LSB+:AKB_OFF_W];
-    l0_blk_entry_p3[LE_S1CMP_BIT] = l0_cs1_p3[AKB_CS_CMP_BIT];
-    l0_blk_entry_p3[LE_S1CTR_LSB+:AKB_CTR_W] = l0_s1_taken_p3 ? CTR_WEAK_T : CTR_WEAK_NT;
-    l0_blk_entry_p3[LE_S1TGT_LSB+:PC_W] = pipe_cmt_target[PC_W+:PC_W];
+    l0_blk_entry_p4 = {LE_W{1'b0}};
+    l0_blk_entry_p4[LE_PC_LSB+:PC_W] = l0_cmt_pc_p4;
+    l0_blk_entry_p4[LE_KEY_LSB+:KEY_W] = l0_cmt_key_p4;
+    l0_blk_entry_p4[LE_HART_BIT] = l0_cmt_hart_q;
+    l0_blk_entry_p4[LE_END_BIT] = l0_blk_end_p4;
+    l0_blk_entry_p4[LE_S0V_BIT] = l0_cs0_p4[AKB_CS_VALID_BIT];
+    l0_blk_entry_p4[LE_S0OFF_LSB+:AKB_OFF_W] = l0_cs0_p4[AKB_CS_OFF_LSB+:AKB_OFF_W];
+    l0_blk_entry_p4[LE_S0CTR_LSB+:AKB_CTR_W] = l0_s0_taken_p4 ? CTR_WEAK_T : CTR_WEAK_NT;
+    l0_blk_entry_p4[LE_S0TGT_LSB+:PC_W] = l0_cmt_target_q[0+:PC_W];
+    l0_blk_entry_p4[LE_S1TYP_LSB+:TYPE_W] = l0_blk_s1_type_p4;
+    l0_blk_entry_p4[LE_S1OFF_LSB+:AKB_OFF_W] = l0_cs1_p4[AKB_CS_OFF_LSB+:AKB_OFF_W];
+    l0_blk_entry_p4[LE_S1CMP_BIT] = l0_cs1_p4[AKB_CS_CMP_BIT];
+    l0_blk_entry_p4[LE_S1CTR_LSB+:AKB_CTR_W] = l0_s1_taken_p4 ? CTR_WEAK_T : CTR_WEAK_NT;
+    l0_blk_entry_p4[LE_S1TGT_LSB+:PC_W] = l0_cmt_target_q[PC_W+:PC_W];
   end
 
   // ---------------------------------------------------------------------------
   // Counter update of a hit entry
   // ---------------------------------------------------------------------------
-  wire [AKB_CTR_W-1:0] l0_s0_ctr_p3 = l0_cmt_entry_p3[LE_S0CTR_LSB+:AKB_CTR_W];
-  wire [AKB_CTR_W-1:0] l0_s1_ctr_p3 = l0_cmt_entry_p3[LE_S1CTR_LSB+:AKB_CTR_W];
-  reg  [AKB_CTR_W-1:0] l0_s0_ctr_new_p3;
-  reg  [AKB_CTR_W-1:0] l0_s1_ctr_new_p3;
-  reg  [     LE_W-1:0] l0_upd_entry_p3;
+  wire [AKB_CTR_W-1:0] l0_s0_ctr_p4 = l0_cmt_entry_p4[LE_S0CTR_LSB+:AKB_CTR_W];
+  wire [AKB_CTR_W-1:0] l0_s1_ctr_p4 = l0_cmt_entry_p4[LE_S1CTR_LSB+:AKB_CTR_W];
+  reg  [AKB_CTR_W-1:0] l0_s0_ctr_new_p4;
+  reg  [AKB_CTR_W-1:0] l0_s1_ctr_new_p4;
+  reg  [     LE_W-1:0] l0_upd_entry_p4;
 
   always @* begin
-    l0_s0_ctr_new_p3 = l0_s0_ctr_p3;
-    if (l0_s0_train_p3) begin
-      if (l0_cs0_p3[AKB_CS_TAKEN_BIT] && (l0_s0_ctr_p3 != 2'd3)) begin
-        l0_s0_ctr_new_p3 = l0_s0_ctr_p3 + 2'd1;
-      end else if (!l0_cs0_p3[AKB_CS_TAKEN_BIT] && (l0_s0_ctr_p3 != 2'd0)) begin
-        l0_s0_ctr_new_p3 = l0_s0_ctr_p3 - 2'd1;
+    l0_s0_ctr_new_p4 = l0_s0_ctr_p4;
+    if (l0_s0_train_p4) begin
+      if (l0_cs0_p4[AKB_CS_TAKEN_BIT] && (l0_s0_ctr_p4 != 2'd3)) begin
+        l0_s0_ctr_new_p4 = l0_s0_ctr_p4 + 2'd1;
+      end else if (!l0_cs0_p4[AKB_CS_TAKEN_BIT] && (l0_s0_ctr_p4 != 2'd0)) begin
+        l0_s0_ctr_new_p4 = l0_s0_ctr_p4 - 2'd1;
       end
     end
   end
 
   always @* begin
-    l0_s1_ctr_new_p3 = l0_s1_ctr_p3;
-    if (l0_s1_train_p3) begin
-      if (l0_cs1_p3[AKB_CS_TAKEN_BIT] && (l0_s1_ctr_p3 != 2'd3)) begin
-        l0_s1_ctr_new_p3 = l0_s1_ctr_p3 + 2'd1;
-      end else if (!l0_cs1_p3[AKB_CS_TAKEN_BIT] && (l0_s1_ctr_p3 != 2'd0)) begin
-        l0_s1_ctr_new_p3 = l0_s1_ctr_p3 - 2'd1;
+    l0_s1_ctr_new_p4 = l0_s1_ctr_p4;
+    if (l0_s1_train_p4) begin
+      if (l0_cs1_p4[AKB_CS_TAKEN_BIT] && (l0_s1_ctr_p4 != 2'd3)) begin
+        l0_s1_ctr_new_p4 = l0_s1_ctr_p4 + 2'd1;
+      end else if (!l0_cs1_p4[AKB_CS_TAKEN_BIT] && (l0_s1_ctr_p4 != 2'd0)) begin
+        l0_s1_ctr_new_p4 = l0_s1_ctr_p4 - 2'd1;
       end
     end
   end
 
   always @* begin
-    l0_upd_entry_p3                          = l0_cmt_entry_p3;
-    l0_upd_entry_p3[LE_S0CTR_LSB+:AKB_CTR_W] = l0_s0_ctr_new_p3;
-    l0_upd_entry_p3[LE_S1CTR_LSB+:AKB_CTR_W] = l0_s1_ctr_new_p3;
+    l0_upd_entry_p4                          = l0_cmt_entry_p4;
+    l0_upd_entry_p4[LE_S0CTR_LSB+:AKB_CTR_W] = l0_s0_ctr_new_p4;
+    l0_upd_entry_p4[LE_S1CTR_LSB+:AKB_CTR_W] = l0_s1_ctr_new_p4;
   end
 
   // ---------------------------------------------------------------------------
   // Next PC of the written entry
   // ---------------------------------------------------------------------------
-  wire [LE_W-1:0] l0_new_base_p3 = l0_cmt_same_p3 ? l0_upd_entry_p3 : l0_blk_entry_p3;
+  wire [LE_W-1:0] l0_new_base_p4 = l0_cmt_same_p4 ? l0_upd_entry_p4 : l0_blk_entry_p4;
 
-  wire [REGION_W-1:0] l0_region_p3 = l0_cmt_pc_p3[PC_W-1:AKB_OFF_W];
-  wire [REGION_W-1:0] l0_region_inc_p3 = l0_region_p3 + 1'b1;
-  wire [AKB_OFF_W:0] l0_fall_off_p3 = {1'b0, l0_new_base_p3[LE_S1OFF_LSB+:AKB_OFF_W]}
-                                    + (l0_new_base_p3[LE_S1CMP_BIT] ? 5'd1 : 5'd2);
-  wire [PC_W-1:0] l0_fall_pc_p3 = {
-    l0_fall_off_p3[AKB_OFF_W] ? l0_region_inc_p3 : l0_region_p3, l0_fall_off_p3[AKB_OFF_W-1:0]
+  wire [REGION_W-1:0] l0_region_p4 = l0_cmt_pc_p4[PC_W-1:AKB_OFF_W];
+  wire [REGION_W-1:0] l0_region_inc_p4 = l0_region_p4 + 1'b1;
+  wire [AKB_OFF_W:0] l0_fall_off_p4 = {1'b0, l0_new_base_p4[LE_S1OFF_LSB+:AKB_OFF_W]}
+                                    + (l0_new_base_p4[LE_S1CMP_BIT] ? 5'd1 : 5'd2);
+  wire [PC_W-1:0] l0_fall_pc_p4 = {
+    l0_fall_off_p4[AKB_OFF_W] ? l0_region_inc_p4 : l0_region_p4, l0_fall_off_p4[AKB_OFF_W-1:0]
   };
-  wire [PC_W-1:0] l0_seq_pc_p3 = {l0_region_inc_p3, {AKB_OFF_W{1'b0}}};
+  wire [PC_W-1:0] l0_seq_pc_p4 = {l0_region_inc_p4, {AKB_OFF_W{1'b0}}};
 
-  wire [TYPE_W-1:0] l0_new_s1_type_p3 = l0_new_base_p3[LE_S1TYP_LSB+:TYPE_W];
-  wire l0_new_s1_present_p3 = (l0_new_s1_type_p3 != AKB_BR_NONE);
-  wire l0_new_s0_taken_p3 = l0_new_base_p3[LE_S0V_BIT] & l0_new_base_p3[LE_S0CTR_LSB+1];
-  wire l0_new_s1_taken_p3 = l0_new_s1_present_p3
-                          & ((l0_new_s1_type_p3 != AKB_BR_COND) | l0_new_base_p3[LE_S1CTR_LSB+1]);
-  wire l0_new_s1_end_p3 = l0_new_s1_present_p3 & l0_new_base_p3[LE_END_BIT];
+  wire [TYPE_W-1:0] l0_new_s1_type_p4 = l0_new_base_p4[LE_S1TYP_LSB+:TYPE_W];
+  wire l0_new_s1_present_p4 = (l0_new_s1_type_p4 != AKB_BR_NONE);
+  wire l0_new_s0_taken_p4 = l0_new_base_p4[LE_S0V_BIT] & l0_new_base_p4[LE_S0CTR_LSB+1];
+  wire l0_new_s1_taken_p4 = l0_new_s1_present_p4
+                          & ((l0_new_s1_type_p4 != AKB_BR_COND) | l0_new_base_p4[LE_S1CTR_LSB+1]);
+  wire l0_new_s1_end_p4 = l0_new_s1_present_p4 & l0_new_base_p4[LE_END_BIT];
 
-  reg [PC_W-1:0] l0_new_next_p3;
+  reg [PC_W-1:0] l0_new_next_p4;
 
   always @* begin
-    if (l0_new_s0_taken_p3) begin
-      l0_new_next_p3 = l0_new_base_p3[LE_S0TGT_LSB+:PC_W];
-    end else if (l0_new_s1_taken_p3) begin
-      l0_new_next_p3 = l0_new_base_p3[LE_S1TGT_LSB+:PC_W];
-    end else if (l0_new_s1_end_p3) begin
-      l0_new_next_p3 = l0_fall_pc_p3;
+    if (l0_new_s0_taken_p4) begin
+      l0_new_next_p4 = l0_new_base_p4[LE_S0TGT_LSB+:PC_W];
+    end else if (l0_new_s1_taken_p4) begin
+      l0_new_next_p4 = l0_new_base_p4[LE_S1TGT_LSB+:PC_W];
+    end else if (l0_new_s1_end_p4) begin
+      l0_new_next_p4 = l0_fall_pc_p4;
     end else begin
-      l0_new_next_p3 = l0_seq_pc_p3;
+      l0_new_next_p4 = l0_seq_pc_p4;
     end
   end
 
-  reg [LE_W-1:0] l0_new_entry_p3;
+  reg [LE_W-1:0] l0_new_entry_p4;
 
   always @* begin
-    l0_new_entry_p3                    = l0_new_base_p3;
-    l0_new_entry_p3[LE_NEXT_LSB+:PC_W] = l0_new_next_p3;
+    l0_new_entry_p4                    = l0_new_base_p4;
+    l0_new_entry_p4[LE_NEXT_LSB+:PC_W] = l0_new_next_p4;
   end
 
   // ===========================================================================
@@ -364,26 +389,26 @@ module akb_l0 (
   // Tree node n has children 2n+1 and 2n+2. A node bit of zero sends the
   // victim walk to the lower-numbered child, and a touch points every node on
   // its path away from the touched entry.
-  reg [IDX_W-1:0] l0_victim_p3;
-  reg [LRU_W-1:0] l0_lru_touch_p3;
+  reg [IDX_W-1:0] l0_victim_p4;
+  reg [LRU_W-1:0] l0_lru_touch_p4;
 
   always @* begin
     walk = 0;
     for (lvl = 0; lvl < IDX_W; lvl = lvl + 1) begin
-      l0_victim_p3[IDX_W-1-lvl] = l0_lru_q[walk];
+      l0_victim_p4[IDX_W-1-lvl] = l0_lru_q[walk];
       walk = 2 * walk + 1 + (l0_lru_q[walk] ? 1 : 0);
     end
   end
 
-  wire l0_wr_p3 = l0_cmt_p3 & (l0_cmt_hit_p3 | l0_s0_taken_p3 | l0_s1_taken_p3);
-  wire [IDX_W-1:0] l0_wr_idx_p3 = l0_cmt_hit_p3 ? l0_cmt_idx_p3 : l0_victim_p3;
+  wire l0_wr_p4 = l0_cmt_p4 & (l0_cmt_hit_p4 | l0_s0_taken_p4 | l0_s1_taken_p4);
+  wire [IDX_W-1:0] l0_wr_idx_p4 = l0_cmt_hit_p4 ? l0_cmt_idx_p4 : l0_victim_p4;
 
   always @* begin
-    l0_lru_touch_p3 = l0_lru_q;
+    l0_lru_touch_p4 = l0_lru_q;
     mark = 0;
     for (lvl = 0; lvl < IDX_W; lvl = lvl + 1) begin
-      l0_lru_touch_p3[mark] = ~l0_wr_idx_p3[IDX_W-1-lvl];
-      mark = 2 * mark + 1 + (l0_wr_idx_p3[IDX_W-1-lvl] ? 1 : 0);
+      l0_lru_touch_p4[mark] = ~l0_wr_idx_p4[IDX_W-1-lvl];
+      mark = 2 * mark + 1 + (l0_wr_idx_p4[IDX_W-1-lvl] ? 1 : 0);
     end
   end
 
@@ -397,17 +422,17 @@ module akb_l0 (
     end else if (ctl_sweep) begin
       l0_valid_q <= {ENTRIES{1'b0}};
       l0_lru_q   <= {LRU_W{1'b0}};
-    end else if (l0_wr_p3) begin
-      l0_valid_q[l0_wr_idx_p3] <= 1'b1;
-      l0_lru_q <= l0_lru_touch_p3;
+    end else if (l0_wr_p4) begin
+      l0_valid_q[l0_wr_idx_p4] <= 1'b1;
+      l0_lru_q <= l0_lru_touch_p4;
     end
   end
 
   // Entries are flops with no reset. Only the valid bits guard them.
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (l0_wr_p3 && (l0_wr_idx_p3 == i[IDX_W-1:0])) begin
-        l0_entries_q[i*LE_W+:LE_W] <= l0_new_entry_p3;
+      if (l0_wr_p4 && (l0_wr_idx_p4 == i[IDX_W-1:0])) begin
+        l0_entries_q[i*LE_W+:LE_W] <= l0_new_entry_p4;
       end
     end
   end

@@ -25,11 +25,11 @@ bind akb_l0 akb_l0_chk #(
     .l0_hit_p0      (l0_hit_p0),
     .l0_next_pc_p0  (l0_next_pc_p0),
     .l0_hit_entry_p0(l0_hit_entry_p0),
-    .l0_cmt_p3      (l0_cmt_p3),
-    .l0_cmt_match_p3(l0_cmt_match_p3),
-    .l0_wr_p3       (l0_wr_p3),
-    .l0_wr_idx_p3   (l0_wr_idx_p3),
-    .l0_victim_p3   (l0_victim_p3),
+    .l0_cmt_p4      (l0_cmt_p4),
+    .l0_cmt_match_p4(l0_cmt_match_p4),
+    .l0_wr_p4       (l0_wr_p4),
+    .l0_wr_idx_p4   (l0_wr_idx_p4),
+    .l0_victim_p4   (l0_victim_p4),
     .l0_valid_q     (l0_valid_q),
     .l0_lru_q       (l0_lru_q)
 );

@@ -25,11 +25,11 @@ module akb_l0_chk #(
     input logic            l0_hit_p0,
     input logic [    46:0] l0_next_pc_p0,
     input logic [LE_W-1:0] l0_hit_entry_p0,
-    input logic            l0_cmt_p3,
-    input logic [    31:0] l0_cmt_match_p3,
-    input logic            l0_wr_p3,
-    input logic [     4:0] l0_wr_idx_p3,
-    input logic [     4:0] l0_victim_p3,
+    input logic            l0_cmt_p4,
+    input logic [    31:0] l0_cmt_match_p4,
+    input logic            l0_wr_p4,
+    input logic [     4:0] l0_wr_idx_p4,
+    input logic [     4:0] l0_victim_p4,
     input logic [    31:0] l0_valid_q,
     input logic [    30:0] l0_lru_q
 );
@@ -93,20 +93,20 @@ module akb_l0_chk #(
   // Commit update
   // ---------------------------------------------------------------------------
   ap_one_match_cmt :
-  assert property ($onehot0(l0_cmt_match_p3))
-  else $error("several L0 entries match the commit tag: %b", l0_cmt_match_p3);
+  assert property ($onehot0(l0_cmt_match_p4))
+  else $error("several L0 entries match the commit tag: %b", l0_cmt_match_p4);
 
   ap_write_on_commit :
-  assert property (l0_wr_p3 |-> l0_cmt_p3 && !ctl_sweep)
+  assert property (l0_wr_p4 |-> l0_cmt_p4 && !ctl_sweep)
   else $error("L0 write without a non-blank commit");
 
   ap_written_valid :
-  assert property (l0_wr_p3 |=> l0_valid_q[$past(l0_wr_idx_p3)])
+  assert property (l0_wr_p4 |=> l0_valid_q[$past(l0_wr_idx_p4)])
   else $error("written L0 entry not valid");
 
   ap_victim_not_touched :
-  assert property (l0_wr_p3 |=> l0_victim_p3 != $past(l0_wr_idx_p3))
-  else $error("pseudo-LRU victim %0d is the entry just touched", l0_victim_p3);
+  assert property (l0_wr_p4 |=> l0_victim_p4 != $past(l0_wr_idx_p4))
+  else $error("pseudo-LRU victim %0d is the entry just touched", l0_victim_p4);
 
   ap_sweep_clears :
   assert property (ctl_sweep |=> l0_valid_q == 32'd0 && l0_lru_q == 31'd0)
@@ -118,12 +118,12 @@ module akb_l0_chk #(
   cp_hit :
   cover property (l0_hit_p0);
   cp_alloc :
-  cover property (l0_wr_p3 && l0_cmt_match_p3 == 32'd0);
+  cover property (l0_wr_p4 && l0_cmt_match_p4 == 32'd0);
   cp_update :
-  cover property (l0_wr_p3 && l0_cmt_match_p3 != 32'd0);
+  cover property (l0_wr_p4 && l0_cmt_match_p4 != 32'd0);
   cp_full :
   cover property (&l0_valid_q);
   cp_alloc_full :
-  cover property ((&l0_valid_q) && l0_wr_p3 && l0_cmt_match_p3 == 32'd0);
+  cover property ((&l0_valid_q) && l0_wr_p4 && l0_cmt_match_p4 == 32'd0);
 
 endmodule
