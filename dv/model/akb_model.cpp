@@ -132,6 +132,7 @@ void Model::clear_tables_for_sweep() {
         for (auto& row : bank) row = {0, 0};
     ind_.fill(0);
     for (auto& e : l0_) e = L0Entry{};
+    l0_pending_.reset();
     plru_ = 0;
     for (auto& e : loop_) e = LoopEntry{};
     theta_ = THETA_INIT;
@@ -722,7 +723,7 @@ void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
         std::array<UpdateSlot, SLOTS> u;
         block_update_slots(b, true, u);
         for (auto& s : u) hist_update(final_[h], &final_cnt_[h], s);
-        l0_commit(b);
+        l0_pending_ = b;
         for (int s = 0; s < SLOTS; s++)
             if (b.slot[s].valid && b.slot[s].reach && b.slot[s].src == SRC_LOOP && b.slot[s].type == BR_COND)
                 pmu_expect_ |= 1u << EV_LOOP_OVERRIDE;
@@ -1056,7 +1057,10 @@ void Model::create_job(int h, const FtqEntry& e, int outcome) {
         std::to_string(j.weight_work) + " loop " + std::to_string(j.loop_work) + " btb " +
         std::to_string(j.btb_write) + " ind " + std::to_string(j.ind_write) + " (idx " + std::to_string(j.ind_index) +
         " ihit " + std::to_string(b.ihit) + " ient " + hex64(b.ient) + " -> " + hex64(j.ind_entry) + " s1 type " +
-        std::to_string(b.slot[1].valid ? b.slot[1].type : 0) + " next " + hex64(j.e.next << 1) + ")");
+        std::to_string(b.slot[1].valid ? b.slot[1].type : 0) + " next " + hex64(j.e.next << 1) + ") theta " +
+        std::to_string(theta_) + " train " + std::to_string(j.train[0]) + std::to_string(j.train[1]) + " sums " +
+        std::to_string(b.slot[0].sum) + "/" + std::to_string(b.slot[1].sum) + " stat " + std::to_string(b.slot[0].stat) +
+        "/" + std::to_string(b.slot[1].stat) + " out " + std::to_string(j.outcome[0]) + "/" + std::to_string(j.outcome[1]));
     arrivals_.emplace_back(cyc_ + (uint64_t)job_delay, j);
 }
 
@@ -1825,7 +1829,8 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
                 " outcome " + std::to_string(in.ret_outcome));
         if (pr.pmu) log("pmu " + hexw(pr.pmu, 4));
         if (pr.trn_commit || pr.bst_we || pr.w2d_we || pr.theta_we || pr.loop_valid || pr.w1d_we)
-            log("training ports: commit " + std::to_string(pr.trn_commit) + " bst_we " + std::to_string(pr.bst_we) +
+            log("training ports: theta " + std::to_string(pr.theta) + " tc " + std::to_string(pr.tc) + " commit " +
+                std::to_string(pr.trn_commit) + " bst_we " + std::to_string(pr.bst_we) +
                 " w2d_we " + std::to_string(pr.w2d_we) + " w1d_we " + hex64(pr.w1d_we) + " theta_we " +
                 std::to_string(pr.theta_we) + " loop_valid " + std::to_string(pr.loop_valid));
         if (pr.fetch_valid)
@@ -1854,6 +1859,12 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     jobs_start_ = jobs_.size();
     std::array<uint64_t, HARTS> pc_start = pcreg_;
     l0_start_ = l0_;
+
+    // The L0 applies a commit one cycle after the commit bus
+    if (l0_pending_) {
+        l0_commit(*l0_pending_);
+        l0_pending_.reset();
+    }
     check_fetch(in, pr);
 
     // Training writes of this cycle, seen by this cycle's reads
@@ -1983,7 +1994,8 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     bool elig[HARTS];
     for (int h = 0; h < HARTS; h++) elig[h] = eligible(h, true);
     bool any = elig[0] || elig[1];
-    if (any && lvl_high && train_phase_ >= 0 && (int)(cyc_ % 4) == train_phase_) train_blocked_ = true;
+    bool restart = (elig[0] && first_after_redirect_[0]) || (elig[1] && first_after_redirect_[1]);
+    if (any && lvl_high && !restart && train_phase_ >= 0 && (int)(cyc_ % 4) == train_phase_) train_blocked_ = true;
     int pick = -1;
     if (any && !train_blocked_) {
         if (elig[0] && elig[1]) pick = 1 - last_pick_;
@@ -1992,7 +2004,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     std::optional<Block> p0;
     if (!pr.p0_valid) {
         if (pick >= 0) {
-            if (lvl_high && train_phase_ < 0) {
+            if (lvl_high && !restart && train_phase_ < 0) {
                 train_phase_ = (int)(cyc_ % 4);
                 train_blocked_ = true;
             } else {
@@ -2026,7 +2038,10 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
             if (reinit_pending_ && cyc_ < drain_cond_cycle_ + SWEEP_ROWS)
                 fail("P0", "pipe_blank_p0", "1 (sweep after re-initialize)", "0");
             apply_settings();
-            if (reinit_pending_) clear_tables_for_sweep();
+            if (reinit_pending_) {
+                clear_tables_for_sweep();
+                l0_start_ = l0_;
+            }
             reinit_pending_ = false;
             drain_ = false;
             drain_end_cycle_ = cyc_;

@@ -468,6 +468,7 @@ private:
     uint32_t lfsr_ = 0xACE1;
     std::array<L0Entry, L0_ENTRIES> l0_{};
     std::array<L0Entry, L0_ENTRIES> l0_start_{};
+    std::optional<Block> l0_pending_;
     uint32_t plru_ = 0;
     std::array<uint32_t, BST_ROWS> bst_{};
     std::array<std::array<std::array<int, W2D_TERMS>, SLOTS>, W2D_ROWS> w2d_{};
