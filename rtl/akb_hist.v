@@ -341,16 +341,16 @@ module akb_hist #(
     ftq_rd_type_rd[5:3] != AKB_RD_FLUSH, ftq_rd_type_rd[2:0] != AKB_RD_FLUSH
   };
 
-  wire [23:0] hist_lane_idx;
-  wire [7:0] hist_lane_reach;
-  wire [7:0] hist_lane_cond;
-  wire [7:0] hist_lane_taken;
-  wire [7:0] hist_lane_nb;
-  wire [95:0] hist_lane_tag;
-  wire [15:0] hist_lane_path;
-  wire [7:0] hist_lane_lhit;
-  wire [7:0] hist_lane_ldir;
-  wire [47:0] hist_lane_lid;
+  wire [23:0] hist_fetch_idx;
+  wire [7:0] hist_fetch_reach;
+  wire [7:0] hist_fetch_cond;
+  wire [7:0] hist_fetch_taken;
+  wire [7:0] hist_fetch_nb;
+  wire [95:0] hist_fetch_tag;
+  wire [15:0] hist_fetch_path;
+  wire [7:0] hist_fetch_lhit;
+  wire [7:0] hist_fetch_ldir;
+  wire [47:0] hist_fetch_lid;
 
   akb_hist_rec #(
       .FTQ_DEPTH(FTQ_DEPTH)
@@ -373,17 +373,52 @@ module akb_hist #(
       .hist_fix_off   (ftq_rd_off_rd),
       .hist_fix_taken (ftq_rd_taken_rd),
       .hist_fix_branch(hist_fix_branch),
-      .hist_rd_idx    (hist_lane_idx),
-      .hist_rd_reach  (hist_lane_reach),
-      .hist_rd_cond   (hist_lane_cond),
-      .hist_rd_taken  (hist_lane_taken),
-      .hist_rd_nb     (hist_lane_nb),
-      .hist_rd_tag    (hist_lane_tag),
-      .hist_rd_path   (hist_lane_path),
-      .hist_rd_lhit   (hist_lane_lhit),
-      .hist_rd_ldir   (hist_lane_ldir),
-      .hist_rd_lid    (hist_lane_lid)
+      .hist_rd_idx    (hist_fetch_idx),
+      .hist_rd_reach  (hist_fetch_reach),
+      .hist_rd_cond   (hist_fetch_cond),
+      .hist_rd_taken  (hist_fetch_taken),
+      .hist_rd_nb     (hist_fetch_nb),
+      .hist_rd_tag    (hist_fetch_tag),
+      .hist_rd_path   (hist_fetch_path),
+      .hist_rd_lhit   (hist_fetch_lhit),
+      .hist_rd_ldir   (hist_fetch_ldir),
+      .hist_rd_lid    (hist_fetch_lid)
   );
+
+  // Replay lanes of the next step
+  reg [ 7:0] hist_lane_reach_q;
+  reg [ 7:0] hist_lane_cond_q;
+  reg [ 7:0] hist_lane_taken_q;
+  reg [ 7:0] hist_lane_nb_q;
+  reg [95:0] hist_lane_tag_q;
+  reg [15:0] hist_lane_path_q;
+  reg [ 7:0] hist_lane_lhit_q;
+  reg [ 7:0] hist_lane_ldir_q;
+  reg [47:0] hist_lane_lid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_lane_reach_q <= 8'd0;
+      hist_lane_cond_q  <= 8'd0;
+      hist_lane_taken_q <= 8'd0;
+      hist_lane_nb_q    <= 8'd0;
+      hist_lane_tag_q   <= 96'd0;
+      hist_lane_path_q  <= 16'd0;
+      hist_lane_lhit_q  <= 8'd0;
+      hist_lane_ldir_q  <= 8'd0;
+      hist_lane_lid_q   <= 48'd0;
+    end else begin
+      hist_lane_reach_q <= hist_fetch_reach;
+      hist_lane_cond_q  <= hist_fetch_cond;
+      hist_lane_taken_q <= hist_fetch_taken;
+      hist_lane_nb_q    <= hist_fetch_nb;
+      hist_lane_tag_q   <= hist_fetch_tag;
+      hist_lane_path_q  <= hist_fetch_path;
+      hist_lane_lhit_q  <= hist_fetch_lhit;
+      hist_lane_ldir_q  <= hist_fetch_ldir;
+      hist_lane_lid_q   <= hist_fetch_lid;
+    end
+  end
 
   // ==========================================================================
   // Commit bus
@@ -497,16 +532,16 @@ module akb_hist #(
           .hist_rep_cnt_in   (hist_rep_cnt_cur),
           .hist_final_in     (hist_final_cur),
           .hist_final_cnt_in (hist_final_cnt_cur),
-          .hist_lane_idx     (hist_lane_idx[hart*12+:12]),
-          .hist_lane_reach   (hist_lane_reach[hart*4+:4]),
-          .hist_lane_cond    (hist_lane_cond[hart*4+:4]),
-          .hist_lane_taken   (hist_lane_taken[hart*4+:4]),
-          .hist_lane_nb      (hist_lane_nb[hart*4+:4]),
-          .hist_lane_tag     (hist_lane_tag[hart*48+:48]),
-          .hist_lane_path    (hist_lane_path[hart*8+:8]),
-          .hist_lane_lhit    (hist_lane_lhit[hart*4+:4]),
-          .hist_lane_ldir    (hist_lane_ldir[hart*4+:4]),
-          .hist_lane_lid     (hist_lane_lid[hart*24+:24]),
+          .hist_fetch_idx    (hist_fetch_idx[hart*12+:12]),
+          .hist_lane_reach   (hist_lane_reach_q[hart*4+:4]),
+          .hist_lane_cond    (hist_lane_cond_q[hart*4+:4]),
+          .hist_lane_taken   (hist_lane_taken_q[hart*4+:4]),
+          .hist_lane_nb      (hist_lane_nb_q[hart*4+:4]),
+          .hist_lane_tag     (hist_lane_tag_q[hart*48+:48]),
+          .hist_lane_path    (hist_lane_path_q[hart*8+:8]),
+          .hist_lane_lhit    (hist_lane_lhit_q[hart*4+:4]),
+          .hist_lane_ldir    (hist_lane_ldir_q[hart*4+:4]),
+          .hist_lane_lid     (hist_lane_lid_q[hart*24+:24]),
           .hist_flush        (hist_flush),
           .hist_final_we     (hist_final_we),
           .hist_final_out    (hist_final_out),

@@ -29,7 +29,7 @@ module akb_hist_rec #(
     input wire [ 1:0] hist_fix_taken,
     input wire [ 1:0] hist_fix_branch,
 
-    // Replay lanes, lane l of hart h at h * 2 + l
+    // Replay lane reads for the next cycle, lane l of hart h at h * 2 + l
     input  wire [23:0] hist_rd_idx,
     output wire [ 7:0] hist_rd_reach,
     output wire [ 7:0] hist_rd_cond,
@@ -104,6 +104,7 @@ module akb_hist_rec #(
   // ==========================================================================
 
   reg [FTQ_DEPTH*REC_W-1:0] hist_rec_q;
+  wire [FTQ_DEPTH*REC_W-1:0] hist_rec_d;
 
   wire [REC_W-1:0] hist_wr_rec = {
     hist_wr_lid[6+:6],
@@ -137,17 +138,19 @@ module akb_hist_rec #(
       wire hist_fix1 = hist_fix_en[1] & (hist_fix_idx[IDX_W+:IDX_W] == entry);
       wire hist_wr = hist_wr_en & (hist_wr_idx == entry);
 
+      wire [REC_W-1:0] hist_fixed0 = hist_fix(
+          hist_cur, hist_fix_off[0+:4], hist_fix_taken[0], hist_fix_branch[0]
+      );
+      wire [REC_W-1:0] hist_fixed1 = hist_fix(
+          hist_cur, hist_fix_off[4+:4], hist_fix_taken[1], hist_fix_branch[1]
+      );
+
+      assign hist_rec_d[entry*REC_W+:REC_W] = hist_fix0 ? hist_fixed0 :
+          (hist_fix1 ? hist_fixed1 : (hist_wr ? hist_wr_rec : hist_cur));
+
       // Records are storage and are not reset
       always @(posedge clk) begin
-        if (hist_fix0) begin
-          hist_rec_q[entry*REC_W+:REC_W] <=
-              hist_fix(hist_cur, hist_fix_off[0+:4], hist_fix_taken[0], hist_fix_branch[0]);
-        end else if (hist_fix1) begin
-          hist_rec_q[entry*REC_W+:REC_W] <=
-              hist_fix(hist_cur, hist_fix_off[4+:4], hist_fix_taken[1], hist_fix_branch[1]);
-        end else if (hist_wr) begin
-          hist_rec_q[entry*REC_W+:REC_W] <= hist_wr_rec;
-        end
+        hist_rec_q[entry*REC_W+:REC_W] <= hist_rec_d[entry*REC_W+:REC_W];
       end
     end
 
@@ -158,14 +161,16 @@ module akb_hist_rec #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [IDX_W-1:0] hist_idx = hist_rd_idx[lane*IDX_W+:IDX_W];
 
-      // AND-OR read, zero for an index past the last entry
+      // The lanes read the records as they stand after this cycle's correction
+      // and commit write, because akb_hist registers them for the next replay
+      // step. AND-OR read, zero for an index past the last entry.
       reg [REC_W-1:0] hist_rec;
       integer rd_entry;
       always @(*) begin
         hist_rec = {REC_W{1'b0}};
         for (rd_entry = 0; rd_entry < FTQ_DEPTH; rd_entry = rd_entry + 1) begin
           if ({{(32 - IDX_W) {1'b0}}, hist_idx} == rd_entry) begin
-            hist_rec = hist_rec | hist_rec_q[rd_entry*REC_W+:REC_W];
+            hist_rec = hist_rec | hist_rec_d[rd_entry*REC_W+:REC_W];
           end
         end
       end

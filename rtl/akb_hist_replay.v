@@ -26,8 +26,8 @@ module akb_hist_replay #(
     input  wire [      16+32+RS_DEPTH*22-1:0] hist_final_in,
     input  wire [                  64*10-1:0] hist_final_cnt_in,
 
-    // Replay lanes
-    output wire [11:0] hist_lane_idx,
+    // Replay lanes, read one cycle ahead
+    output wire [11:0] hist_fetch_idx,
     input  wire [ 3:0] hist_lane_reach,
     input  wire [ 3:0] hist_lane_cond,
     input  wire [ 3:0] hist_lane_taken,
@@ -107,7 +107,11 @@ module akb_hist_replay #(
   wire hist_lane1_ok = (hist_next_up <= hist_replay_last_q);
   wire hist_done = ~(hist_next_up < hist_replay_last_q);
 
-  assign hist_lane_idx = {hist_next_up, hist_replay_next_q};
+  // Lane pair of the next step
+  wire [IDX_W-1:0] hist_next_d = hist_rd_valid ? hist_first :
+      (hist_replay_busy_q ? hist_next_up + 1'b1 : hist_replay_next_q);
+
+  assign hist_fetch_idx = {hist_next_d + 1'b1, hist_next_d};
 
   wire [3:0] hist_reach = hist_lane_reach & {{2{hist_lane1_ok}}, 2'b11};
 
@@ -162,14 +166,13 @@ module akb_hist_replay #(
     end else begin
       hist_replay_flush_q <= hist_rd_valid & hist_rd_all;
       hist_replay_start_q <= hist_rd_valid & ~hist_rd_all;
+      hist_replay_next_q  <= hist_next_d;
       if (hist_rd_valid) begin
         hist_replay_from_rep_q <= hist_from_rep;
         hist_replay_busy_q     <= ~hist_rd_all;
-        hist_replay_next_q     <= hist_first;
         hist_replay_last_q     <= hist_rd_idx;
       end else if (hist_replay_busy_q) begin
         hist_replay_busy_q <= ~hist_done;
-        hist_replay_next_q <= hist_next_up + 1'b1;
       end
     end
   end
