@@ -143,6 +143,10 @@ Code    Name          Meaning
 3       TAKEN         The branch was taken
 ======  ============  ===================================================
 
+A slot that a NOT_BRANCH decode redirect found to be no branch is retired
+as NOT_BRANCH, so that training removes it from the BTB. A ``jalr`` whose rd
+is neither x0, x1 nor x5 is reported as IJUMP.
+
 When a trap interrupts a block, the back end retires the block with the slots
 after the trapping instruction as UNREACHED, and then sends a flush-all. A
 retire must name the head entry of its hart. Any other retire is ignored.

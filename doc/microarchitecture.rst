@@ -378,7 +378,8 @@ Loop entry
 A loop entry holds valid, a 10-bit tag, the loop direction (dir), a 10-bit
 trip count and a two-bit confidence. Entry id = 4 x set + way. Set and tag are
 ``akb_loop_set`` and ``akb_loop_tag`` of the slot PC. A lookup hits on the
-lowest valid way with a matching tag. Lookups happen only in LOOP level, and a miss gives zero
+lowest valid way with a matching tag. The table is read in P1 for the P1 block's
+usable conditional slots, after that cycle's training write. Lookups happen only in LOOP level, and a miss gives zero
 entry, direction and prediction. The entry is confident when the
 confidence is 3 and the trip count is not zero. The prediction uses the
 hart's speculative count c of the entry from H_final: the loop exits
@@ -604,7 +605,10 @@ not fit in one 2.604 ns cycle.
 A flush-all loads H_spec, H_final and the loop counts from the replica in
 cycle 2, after any retire of cycle 1, and replays nothing.
 
-The FTQ gives the RAS operation as 0 (none), 1 (push) or 2 (pop).
+A P3 override restores the return stack from the overriding block's
+checkpoint and then applies that block's final operation. After a flush-all
+the tail of the hart equals its head. The FTQ gives the RAS operation as 0
+(none), 1 (push) or 2 (pop).
 The corrected RAS operation of entry k is a push of the instruction PC plus
 its length for a taken CALL or ICALL (or a decode JUMP with the call flag), a
 pop for a taken RET, and none otherwise. A flush-all restores the checkpoint
@@ -639,7 +643,8 @@ Training job
 A slot takes part in training when its valid bit is set and its outcome is
 NOT_TAKEN or TAKEN (a resolved slot). The reach bit is not used. At retire of
 a non-blank entry, outside the sweep, one job is created when it has work of
-at least one of these kinds, each decided when the job is created:
+at least one of these kinds, each decided in the cycle in which the retire is
+processed (the job is created then and enters the buffer two cycles later):
 
 * status work, when the level is not BASE and a resolved conditional slot has
   a recorded status of UNSEEN, or a biased status opposite to its outcome, or
@@ -757,6 +762,12 @@ inserted. After an insertion the end flag is set exactly when a third branch
 exists. Empty slots are written as zeros. A recorded far target of a taken
 IJUMP or ICALL counts as changed, because training cannot read the far-region
 table.
+
+The BTB and indirect writes of one job are independent and may happen in
+either order. The BTB write port carries the new entry with slot 1's target
+field empty and, when ``trn_btb_s1_new`` is set, slot 1's full target for the
+BTB to encode. ``trn_loop_alloc`` marks a slot whose final direction was wrong,
+and the loop unit allocates only when the slot also had no recorded hit.
 
 The entry is written when it differs from the recorded entry, or when the
 lookup missed and the new entry holds a branch. A miss allocates a way by the
