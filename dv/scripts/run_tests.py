@@ -164,14 +164,18 @@ def main():
             "status": "PASS" if gain >= ACCURACY_GAIN else "FAIL",
             "detail": f"suite MPKI BASE {mb:.3f}, LOOP {ml:.3f}, reduction {100 * gain:.1f}% "
                       f"(target {100 * ACCURACY_GAIN:.0f}%)"}
-        rows = base + loop
-        lost = sum(int(r["fields"]["lost_slots"]) for r in rows)
-        cyc = sum(int(r["fields"]["cycles"]) for r in rows)
-        share = lost / cyc if cyc else 1.0
+        # Port conflicts are lost block slots plus dropped jobs, over the
+        # LOOP-level suite, where the neural tables train
+        lost = sum(int(r["fields"]["lost_slots"]) for r in loop)
+        dropped = sum(int(r["fields"]["dropped"]) for r in loop)
+        cyc = sum(int(r["fields"]["cycles"]) for r in loop)
+        share = (lost + dropped) / cyc if cyc else 1.0
         results["target_train_slots"] = {
             "status": "PASS" if share <= TRAIN_SLOT_SHARE else "FAIL",
-            "detail": f"predictions lost to training {100 * share:.3f}% of cycles "
-                      f"(target {100 * TRAIN_SLOT_SHARE:.0f}%)"}
+            "detail": f"port conflicts {100 * share:.3f}% of LOOP-level cycles "
+                      f"({100 * lost / cyc:.3f}% lost slots, {100 * dropped / cyc:.3f}% dropped jobs; "
+                      f"target {100 * TRAIN_SLOT_SHARE:.0f}%)"}
+        rows = base + loop
         worst = max(int(r["fields"]["worst_repair"]) for r in rows)
         results["target_repair"] = {
             "status": "PASS" if worst <= REPAIR_LIMIT else "FAIL",
