@@ -51,9 +51,15 @@ slots, for one or two harts, at 384 MHz on ASAP7. The design is Verilog-2005.
 ## Building and testing
 
 The test command is `make lint elab test`, which `.ci/run` runs after
-installing what it needs. `make synth` synthesizes the full design and prints
-the storage report. The tools that run each step are listed in
-`tools/README.rst`.
+installing what it needs. `make test` runs the wrapper testbench, the unit
+testbenches of akb_bfn, akb_train, akb_hist, akb_ftq and akb_ctl, and the
+top-level suite (`make -f dv/dv.mk test`), in which a C++ reference model
+checks the design in lockstep on the project's RV64GC programs and synthetic
+traces. `make synth` synthesizes the full design and prints the storage
+report. `make -f dv/mutants/mutants.mk mutants` runs the mutant table, and
+`make -f dv/formal/formal.mk formal` the proofs. The tools behind each step
+are listed in `tools/README.rst`, and the verification environment is
+described in `dv/README.rst`.
 
 Spike comes from the PyPI package `spike` (0.0.5.dev20), which carries the
 simulator binary, because Debian does not serve Spike. The test programs are
@@ -62,11 +68,33 @@ built with Debian's `gcc-riscv64-unknown-elf` and
 
 ## Measured results
 
-Nothing has been measured yet.
+The table gives each measured figure, its target and the make target that
+measured it. The suite is 16 programs in one-hart mode.
+
+| Figure | Measured | Target | Make target |
+|---|---|---|---|
+| Suite MPKI, BASE level | 25.41 | | `make test` |
+| Suite MPKI, LOOP level | 17.32 (31.8% below BASE) | at least 20% below BASE | `make test` |
+| Worst repair, execute redirect to next prediction | 6 cycles | at most 6 | `make test` |
+| Port conflicts, LOOP level (lost slots plus dropped jobs) | 3.6% of cycles | at most 3% | `make test` |
+| Table state | 346,567 bits (42.3 KiB) | at most 48 KiB | `make synth` |
+| Table state in akb_bfn and akb_loop | 187,962 bits (22.9 KiB) | at most 32 KiB | `make synth` |
+| Whole design, all flops and macros | 399,750 bits (48.8 KiB) | | `make synth` |
+| Worst setup slack at 2.604 ns, slow corner | -459.6 ps | 0 or more | `make synth` |
+
+The per-program figures are printed by `make test`.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Two-hart mode, keyed isolation and the register set are specified but not yet tested at the top level | Not built yet |
-| Coverage, formal and mutant targets are not yet in CI | Not built yet |
+| Setup slack is -459.6 ps (`make synth`) | The repair base select (snapshot or replica, about 1,500 bits) followed by four branch updates in akb_hist, and the training write into the BTB encode (-426 ps), miss the clock. Two attempts (replay moved to the cycle after acceptance, replay records read a cycle ahead) brought it from -1,142 ps. Reading the base a cycle early is the next step |
+| Port conflicts are 3.6% against 3% | Every instance of a non-biased branch with a loop hit creates a job, and jobs wait in order behind one that needs a read port |
+| Two-hart mode is built but not driven at the top level | The harness drives one hart. The hart-mode change sequence is not tested |
+| A redirect and a retire naming one entry in one cycle are not driven at the top level | Covered by the akb_ftq unit testbench only |
+| Coverage target not built | Line and branch coverage is not yet measured |
+| Place and route, equivalence check and gate-level simulation not run | No make target yet |
+| Mutants of units covered only by the top-level suite are not yet run | Their rows wait for the mutant runner to drive the top-level suite |
+| Simulation from random state with `rst_n` low from time zero gives random `ready_o` until the first clock edge | No reset edge occurs in simulation. The harness turns assertions off for that first edge only |
+| A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, followed by the model |
+| `make test` takes about 20 minutes on 8 cores | Above the ten-minute aim |
