@@ -212,24 +212,25 @@ def first_failure(log):
 # =============================================================================
 
 def apply_mutant(row, folder):
-    """Edits the copy; returns the line used, or None where the line is gone."""
+    """Edits the copy; returns the line used and the lines that hold the old text."""
     path = os.path.join(folder, row['file'])
     if not os.path.exists(path):
-        return None
+        return None, []
     with open(path) as handle:
         lines = handle.read().split('\n')
     number = int(row['line'])
     if not (1 <= number <= len(lines) and lines[number - 1].strip() == row['old']):
+        # A moved line is followed only where its text is unique in the file
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row['old']]
         if len(matches) != 1:
-            return None
+            return None, matches
         number = matches[0]
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row['new']
     with open(path, 'w') as handle:
         handle.write('\n'.join(lines))
-    return number
+    return number, [number]
 
 
 def run_mutant(row, timeout):
@@ -239,9 +240,12 @@ def run_mutant(row, timeout):
         os.remove(log)
     start = time.time()
     make_copy(folder)
-    line = apply_mutant(row, folder)
+    line, matches = apply_mutant(row, folder)
     if line is None:
         shutil.rmtree(folder)
+        if matches:
+            return 'not run', 0, 'line moved and old text found at lines %s' % ' '.join(
+                str(match) for match in matches)
         return 'gone', 0, 'old text not found in %s' % row['file']
     note = '' if line == int(row['line']) else 'applied at line %d' % line
     outcome, detail = run_test(row['test'], folder, log, start + timeout)
