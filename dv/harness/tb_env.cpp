@@ -286,6 +286,31 @@ void Env::drive(PortIn& in, bool ready) {
         in.exe_cmp = exe_last_.cmp;
         exe_port_cycle_ = cyc_;
         cancel_younger(exe_last_);
+
+        // Stale decode redirects for a discarded entry, one and two cycles on.
+        // The entry right after the redirect is skipped because its index is
+        // reused by the restart block.
+        if (opt_.late_decode && exe_last_.correct_path && !order_.empty()) {
+            FetchedBlock* y = find(order_.back());
+            if (y && y->serial > exe_last_.serial && y->idx != (exe_last_.idx + 1) % FTQ_DEPTH && !y->insns.empty()) {
+                const DecInsn& first = y->insns.front();
+                for (int delay = 1; delay <= 2; delay++) {
+                    Redirect late;
+                    late.exe = false;
+                    late.hart = y->hart;
+                    late.idx = y->idx;
+                    late.off = (int)((first.pc >> 1) & 0xf);
+                    late.type = DEC_NOT_BRANCH;
+                    late.next = first.pc + (uint64_t)first.len;
+                    late.cmp = first.len == 2;
+                    late.due = cyc_ + (uint64_t)delay;
+                    late.serial = exe_last_.serial + 1000000000ull;
+                    late.stale = true;
+                    late.late = true;
+                    dec_queue_.push_back(late);
+                }
+            }
+        }
     }
     if (d >= 0) {
         d = pick(dec_queue_);
@@ -302,6 +327,7 @@ void Env::drive(PortIn& in, bool ready) {
         in.dec_next = dec_last_.next;
         in.dec_call = dec_last_.call;
         in.dec_cmp = dec_last_.cmp;
+        if (dec_last_.late) res_.late_sent++;
         if (!dec_last_.stale) cancel_younger(dec_last_);
     }
 
@@ -309,7 +335,7 @@ void Env::drive(PortIn& in, bool ready) {
     (void)ret_last;
     if (!order_.empty()) {
         FetchedBlock* b = find(order_.front());
-        if (b && b->walked && !b->wrong_path && b->pending == 0 && cyc_ >= b->resolve_cycle &&
+        if (b && (!holding() || step_retire_) && b->walked && !b->wrong_path && b->pending == 0 && cyc_ >= b->resolve_cycle &&
             cyc_ > b->last_redirect_cycle && !(exe_driven_ && exe_last_.idx == b->idx) &&
             !(dec_driven_ && dec_last_.idx == b->idx)) {
             in.ret_valid = true;
@@ -321,6 +347,7 @@ void Env::drive(PortIn& in, bool ready) {
             res_.instructions += (uint64_t)b->trace_insns;
             res_.blocks++;
             last_retire_cycle_ = cyc_;
+            step_retire_ = false;
             if (b->final_block) {
                 // The flush-all after the trap goes out with the retire when
                 // the execute port is free in this cycle
@@ -417,6 +444,20 @@ void Env::decode_block(FetchedBlock& b) {
         b.insns.push_back(d);
         a += (uint64_t)d.len;
     }
+
+    // A taken 4-byte instruction at offset 15 needs the next region's first
+    // halfword, which only the cross flag requests
+    for (const DecInsn& d : b.insns) {
+        int off = (int)((d.pc >> 1) & 0xf);
+        bool taken_here = false;
+        for (int s = 0; s < 2; s++)
+            if (((b.slot_taken >> s) & 1) && b.slot_off[s] == off) taken_here = true;
+        if (off == 15 && d.len == 4 && (taken_here || b.next != region + 32) && !b.cross)
+            fail("block " + std::to_string(b.idx) + " at " + hex64(b.pc) + ": 4-byte instruction at " + hex64(d.pc) +
+                 " ends in a halfword that was not requested (cross flag low)");
+        if (taken_here) break;
+    }
+    if (b.cross) res_.cross_blocks++;
 
     // First predicted-taken non-branch or unpredicted direct jump
     for (const DecInsn& d : b.insns) {
@@ -547,6 +588,11 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
                      ev.from_exe ? "exe" : "dec", ev.idx, ev.accepted, r != nullptr, b != nullptr, b ? b->pending : -1);
 
     if (ev.accepted) carry_ = false;
+    if (r && r->forced) force_inflight_ = false;
+    if (r && r->late) {
+        if (ev.accepted) fail("stale decode redirect at discarded idx " + std::to_string(ev.idx) + " was accepted");
+        else res_.late_dropped++;
+    }
     if (!ev.accepted) {
         if (r && r->correct_path) fail("correct-path execute redirect at idx " + std::to_string(ev.idx) + " was dropped");
         return;
@@ -564,7 +610,8 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
     // Discards
     for (int idx : ev.discarded) {
         for (auto* q : {&exe_queue_, &dec_queue_})
-            q->erase(std::remove_if(q->begin(), q->end(), [&](const Redirect& x) { return x.hart == ev.hart && x.idx == idx; }),
+            q->erase(std::remove_if(q->begin(), q->end(),
+                                    [&](const Redirect& x) { return x.hart == ev.hart && x.idx == idx && !x.late; }),
                      q->end());
         blocks_.erase(idx);
         order_.erase(std::remove(order_.begin(), order_.end(), idx), order_.end());
@@ -577,8 +624,10 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
     b->cut_kind = ev.from_exe ? (ev.type == RD_FLUSH ? 1 : 0) : (ev.type == DEC_NOT_BRANCH ? 1 : 0);
     b->next = ev.next;
     b->last_redirect_cycle = cyc_;
-    if (ev.from_exe && ev.type >= BR_COND && ev.type <= BR_ICALL) {
-        res_.exe_redirects++;
+    if (ev.from_exe && ((ev.type >= BR_COND && ev.type <= BR_ICALL) || (r && r->forced))) {
+        if (ev.type >= BR_COND && ev.type <= BR_ICALL) res_.exe_redirects++;
+        repair_forced_ = r && r->forced;
+        if (repair_forced_) force_done_cycle_ = cyc_;
         repair_timing_ = true;
         repair_start_ = prev_exe_cycle_;
         repair_hart_ = ev.hart;
@@ -588,6 +637,73 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         wrong_path_ = false;
         pending_block_ = -1;
     }
+}
+
+// -----------------------------------------------------------------------------
+// Directed cases: held retire and forced redirects
+// -----------------------------------------------------------------------------
+bool Env::holding() const {
+    if (!opt_.hold_length || cyc_ < opt_.hold_start || cyc_ >= opt_.hold_start + opt_.hold_length) return false;
+
+    // The hold ends a little after the last forced redirect
+    if ((int)res_.forced >= opt_.force_redirects && !force_inflight_ && cyc_ > force_done_cycle_ + 40) return false;
+    return true;
+}
+
+void Env::try_force(const Probe& pr, const Model& model) {
+    if ((int)res_.forced >= opt_.force_redirects || force_inflight_ || !holding() || wrong_path_ || order_.empty())
+        return;
+    if (pr.fetch_valid || end_state_ != 0) return;
+    FetchedBlock* y = find(order_.back());
+    if (!y || !y->walked || y->wrong_path || y->pending || y->final_block || y->exec.empty() || y->insns.empty())
+        return;
+
+    // The first one needs a full FTQ, the next ones the restart block
+    if (res_.forced == 0 && model.held_count(y->hart) < FTQ_DEPTH - 1) return;
+    if (res_.forced > 0 && y->serial <= force_serial_) return;
+
+    // Last executed instruction of the block
+    const ExecInsn& x = y->exec.back();
+    const DecInsn* d = nullptr;
+    for (const DecInsn& i : y->insns)
+        if ((int)((i.pc >> 1) & 0xf) == x.off) d = &i;
+    if (!d || tpos_ >= prog_.trace.size()) return;
+    // Retire one block at a time until the youngest ends in a crossing
+    // instruction, because the youngest of a full FTQ never changes otherwise
+    if (opt_.force_apb && res_.forced == 0 && !(x.off == 15 && d->len == 4 && !x.taken)) {
+        step_retire_ = true;
+        return;
+    }
+
+    Redirect r;
+    r.exe = true;
+    r.hart = y->hart;
+    r.idx = y->idx;
+    r.off = x.off;
+    r.taken = x.taken;
+    r.next = prog_.trace[tpos_].pc;
+    r.type = d->type == BR_NONE ? RD_FLUSH : d->type;
+    r.cmp = d->len == 2;
+    r.serial = y->serial;
+    r.correct_path = true;
+    r.forced = true;
+    r.due = cyc_ + (opt_.force_apb && res_.forced == 0 ? 3 : 1);
+    schedule(r);
+    wrong_path_ = true;
+    pending_block_ = y->idx;
+    pending_serial_ = y->serial;
+    force_inflight_ = true;
+    force_serial_ = serial_;
+    if (res_.forced == 0) res_.forced_occupancy = (uint64_t)model.held_count(y->hart);
+    if (opt_.force_apb && res_.forced == 0) apb_queue_.push_back(opt_.force_apb_op);
+    res_.forced++;
+}
+
+void Env::finish() {
+    if ((int)res_.forced < opt_.force_redirects)
+        fail("only " + std::to_string(res_.forced) + " of " + std::to_string(opt_.force_redirects) +
+             " forced redirects found their condition");
+    if (opt_.late_decode && res_.late_sent == 0) fail("no stale decode redirect reached the port");
 }
 
 // -----------------------------------------------------------------------------
@@ -607,6 +723,12 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
             std::fprintf(stderr, "env: repair from port cycle %llu to issue cycle %llu\n",
                          (unsigned long long)repair_start_, (unsigned long long)cyc_);
         res_.repairs_measured++;
+        if (repair_forced_) {
+            res_.forced_worst_repair = std::max<uint64_t>(res_.forced_worst_repair, cyc_ - repair_start_);
+            if (opt_.repair_limit && cyc_ - repair_start_ > opt_.repair_limit)
+                fail("forced redirect repaired in " + std::to_string(cyc_ - repair_start_) + " cycles, limit " +
+                     std::to_string(opt_.repair_limit));
+        }
         repair_timing_ = false;
     }
     if ((pr.pmu >> EV_TRAIN_SLOT) & 1) res_.train_slots++;
@@ -621,6 +743,8 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
         walk(*b);
         if (error()) break;
     }
+
+    try_force(pr, model);
 
     // APB completion
     if (apb_phase_ == 2 && pr.ready && pr.pready) apb_phase_ = 0;

@@ -103,6 +103,8 @@ struct Redirect {
     uint64_t serial = 0;          // block serial, to drop stale ones
     bool     correct_path = false;
     bool     stale = false;           // wrong-path redirect already in flight, driven at due or never
+    bool     forced = false;
+    bool     late = false;
 };
 
 // APB transaction
@@ -134,6 +136,15 @@ struct Options {
     bool        late_wrong_path = true; // drive some stale decode redirects into the window
     std::vector<ApbOp> apb_writes;      // extra register writes, the cycle in ApbOp::data2
     std::vector<uint64_t> apb_cycles;
+
+    // Directed cases
+    uint64_t    hold_start = 0;         // retire held from this cycle, 0 for none
+    uint64_t    hold_length = 0;
+    int         force_redirects = 0;    // execute redirects at the youngest entry of a full FTQ
+    bool        force_apb = false;      // register write with the first forced redirect
+    ApbOp       force_apb_op;
+    bool        late_decode = false;    // stale decode redirects one and two cycles after each repair
+    uint64_t    repair_limit = 0;       // fails a forced redirect repaired later, 0 for none
 };
 
 struct Results {
@@ -147,6 +158,12 @@ struct Results {
     uint64_t train_slots = 0;
     uint64_t dropped = 0;
     uint64_t blocks = 0;
+    uint64_t forced = 0;
+    uint64_t forced_occupancy = 0;
+    uint64_t forced_worst_repair = 0;
+    uint64_t late_sent = 0;
+    uint64_t late_dropped = 0;
+    uint64_t cross_blocks = 0;
     bool     passed = false;
     std::string failure;
 };
@@ -163,6 +180,7 @@ public:
     // Observation of the cycle, after the model has checked it
     void observe(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model);
     void restart();
+    void finish();
 
     bool done() const { return done_; }
     bool error() const { return !error_.empty(); }
@@ -211,6 +229,13 @@ private:
     bool     repair_timing_ = false;
     uint64_t repair_start_ = 0;
     int      repair_hart_ = 0;
+    bool     repair_forced_ = false;
+
+    // Directed cases
+    uint64_t force_serial_ = 0;
+    bool     force_inflight_ = false;
+    bool     step_retire_ = false;
+    uint64_t force_done_cycle_ = 0;
 
     // APB
     std::deque<ApbOp> apb_queue_;
@@ -223,6 +248,8 @@ private:
     void     walk(FetchedBlock& b);
     void     schedule(Redirect r);
     void     on_redirect(const akb::RedirectEvent& ev, const akb::Model& model);
+    bool     holding() const;
+    void     try_force(const akb::Probe& pr, const akb::Model& model);
     int      outcome(const FetchedBlock& b) const;
     FetchedBlock* find(int idx);
     int      rnd(int lo, int hi) { return lo + (int)(rng_() % (uint32_t)(hi - lo + 1)); }

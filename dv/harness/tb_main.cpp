@@ -156,6 +156,8 @@ static void usage() {
     std::fprintf(stderr,
                  "usage: akb_tb --program STEM [--name NAME] [--level 0|1|2] [--seed N] [--stall PERCENT]\n"
                  "              [--reset-at CYCLE] [--max-cycles N] [--apb CYCLE:ADDR:DATA]... [--verbose CYCLE]\n"
+                 "              [--hold-retire START:LENGTH] [--force-redirect N] [--force-apb ADDR:DATA]\n"
+                 "              [--late-decode] [--repair-limit CYCLES]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
 
@@ -180,6 +182,32 @@ int main(int argc, char** argv) {
         else if (a == "--reset-at") opt.reset_at = std::stoull(next());
         else if (a == "--max-cycles") opt.max_cycles = std::stoull(next());
         else if (a == "--verbose") verbose_from = std::stoull(next());
+        else if (a == "--hold-retire") {
+            // START:LENGTH
+            std::string v = next();
+            size_t c = v.find(':');
+            if (c == std::string::npos) {
+                usage();
+                return 2;
+            }
+            opt.hold_start = std::stoull(v.substr(0, c));
+            opt.hold_length = std::stoull(v.substr(c + 1));
+        }
+        else if (a == "--force-redirect") opt.force_redirects = std::stoi(next());
+        else if (a == "--force-apb") {
+            // ADDR:DATA, written with the first forced redirect
+            std::string v = next();
+            size_t c = v.find(':');
+            if (c == std::string::npos) {
+                usage();
+                return 2;
+            }
+            opt.force_apb = true;
+            opt.force_apb_op = tb::ApbOp{true, (uint32_t)std::stoul(v.substr(0, c), nullptr, 0),
+                                         (uint32_t)std::stoul(v.substr(c + 1), nullptr, 0), 0xf, 1, false, "forced"};
+        }
+        else if (a == "--late-decode") opt.late_decode = true;
+        else if (a == "--repair-limit") opt.repair_limit = std::stoull(next());
         else if (a == "--apb") {
             // CYCLE:ADDR:DATA, a register write queued at that cycle
             std::string v = next();
@@ -274,18 +302,27 @@ int main(int argc, char** argv) {
         }
     }
     if (failure.empty() && !env.done()) failure = "cycle limit " + std::to_string(opt.max_cycles) + " reached";
+    if (failure.empty() && opt.reset_at && cyc < opt.reset_at + reset_cycles)
+        failure = "run ended before the reset at cycle " + std::to_string(opt.reset_at);
+    if (failure.empty()) {
+        env.finish();
+        if (env.error()) failure = "harness: " + env.error_text();
+    }
     top->final();
 
     tb::Results& r = env.results();
     const Stats& ms = model.stats();
     double mpki = r.instructions ? 1000.0 * (double)(r.exe_redirects + r.dec_redirects) / (double)r.instructions : 0.0;
     std::printf("RESULT %s level=%d insns=%llu cycles=%llu mispredicts=%llu mpki=%.3f worst_repair=%llu "
-                "lost_slots=%llu dropped=%llu blocks=%llu jobs=%llu p1ovr=%llu p3ovr=%llu %s\n",
+                "lost_slots=%llu dropped=%llu blocks=%llu jobs=%llu p1ovr=%llu p3ovr=%llu cross=%llu forced=%llu "
+                "forced_occupancy=%llu forced_repair=%llu late=%llu late_dropped=%llu %s\n",
                 opt.name.c_str(), opt.level, (unsigned long long)r.instructions, (unsigned long long)cyc,
                 (unsigned long long)(r.exe_redirects + r.dec_redirects), mpki, (unsigned long long)r.worst_repair,
                 (unsigned long long)r.train_slots, (unsigned long long)r.dropped, (unsigned long long)r.blocks,
                 (unsigned long long)ms.jobs_created, (unsigned long long)ms.p1_overrides,
-                (unsigned long long)ms.p3_overrides, failure.empty() ? "PASS" : "FAIL");
+                (unsigned long long)ms.p3_overrides, (unsigned long long)r.cross_blocks, (unsigned long long)r.forced,
+                (unsigned long long)r.forced_occupancy, (unsigned long long)r.forced_worst_repair,
+                (unsigned long long)r.late_sent, (unsigned long long)r.late_dropped, failure.empty() ? "PASS" : "FAIL");
     if (!failure.empty()) std::printf("  %s\n", failure.c_str());
     return failure.empty() ? 0 : 1;
 }

@@ -115,6 +115,23 @@ def main():
         if prog in programs:
             tests.append({"name": f"{prog}.{tag}", "stem": os.path.join(args.programs, prog), "level": level,
                           "program": prog, "suite": False, "extra": extra})
+    # Design-review cases on the region-crossing program, named as the review
+    # cites them
+    keyed = ["--apb", "0:0x00C:0x5a17c3e9", "--apb", "0:0x004:0x102"]
+    limit = ["--repair-limit", str(REPAIR_LIMIT)]
+    review = [
+        ("cross_branch", []),
+        ("repair_full", ["--hold-retire", "3000:2000", "--force-redirect", "1"] + limit),
+        ("repair_full_twice", ["--hold-retire", "3000:2000", "--force-redirect", "2"] + limit),
+        ("late_redirect", ["--late-decode"]),
+        ("drain_cross", keyed + ["--hold-retire", "3000:2000", "--force-redirect", "1",
+                                 "--force-apb", "0x00C:0x0badf00d"]),
+        ("reset_first_cycle", ["--reset-at", "8000"]),
+    ]
+    if "syn_cross" in args.synthetic_names.split():
+        for tag, extra in review:
+            tests.append({"name": tag, "stem": os.path.join(args.synthetic, "syn_cross"), "level": 2,
+                          "program": "syn_cross", "suite": False, "extra": extra})
     for t in tests:
         t["seed"] = zlib.crc32(t["name"].encode()) & 0xffff
     if args.only:

@@ -42,6 +42,9 @@ class Asm:
     def dword(self, value):
         self.items.append(("dword", value))
 
+    def cnop(self):
+        self.items.append(("half", 0x0001))
+
     def __call__(self, op, *args):
         self.items.append(("insn", (op, args)))
 
@@ -58,6 +61,8 @@ class Asm:
                 pc += 4
             elif kind == "dword":
                 pc += 8
+            elif kind == "half":
+                pc += 2
         # Pass 2: encode
         image = bytearray()
         pc = BASE
@@ -76,6 +81,9 @@ class Asm:
             elif kind == "insn":
                 image += self.encode(pc, *payload).to_bytes(4, "little")
                 pc += 4
+            elif kind == "half":
+                image += payload.to_bytes(2, "little")
+                pc += 2
         return bytes(image)
 
     def target(self, pc, arg):
@@ -177,6 +185,8 @@ def expand_la(asm):
             pc += 4
         elif kind == "dword":
             pc += 8
+        elif kind == "half":
+            pc += 2
     final = []
     pc = BASE
     for kind, payload in asm.items:
@@ -202,6 +212,8 @@ def expand_la(asm):
             pc += 4
         elif kind == "dword":
             pc += 8
+        elif kind == "half":
+            pc += 2
     asm.items = final
 
 
@@ -231,7 +243,14 @@ def run(image, tohost, limit):
     while len(trace) < limit:
         o = pc - BASE
         insn = int.from_bytes(mem[o:o + 4], "little")
-        trace.append((pc, insn))
+        if insn & 3 != 3:
+            # Only c.nop, used to place 4-byte instructions at odd halfwords
+            if insn & 0xffff != 0x0001:
+                raise RuntimeError(f"unsupported compressed instruction {insn & 0xffff:04x} at {pc:x}")
+            trace.append((pc, 0x0001, 2))
+            pc += 2
+            continue
+        trace.append((pc, insn, 4))
         opc = insn & 0x7f
         rd = (insn >> 7) & 31
         f3 = (insn >> 12) & 7
@@ -459,10 +478,40 @@ def dispatch(steps):
     return a
 
 
+def cross(iterations):
+    # Regions A, B and C each end in a 4-byte instruction at halfword 15: a
+    # random taken branch from A to C, a plain add from B and the loop branch
+    # from C. One c.nop at the start of A and one after the loop set the
+    # halfword parity.
+    a = Asm()
+    a.li("s0", 0x2B6E41D3)
+    a.li("s2", iterations)
+    a.label("top")
+    xorshift(a, "s0", "t0")
+    a("andi", "a0", "s0", 1)
+    a.align(32)
+    a.cnop()
+    for i in range(7):
+        a("addi", "a1", "a1", i + 1)
+    a("beq", "a0", "zero", "cross_c")
+    for i in range(7):
+        a("addi", "a2", "a2", i + 1)
+    a("addi", "a3", "a3", 1)
+    a.label("cross_c")
+    for i in range(6):
+        a("addi", "a4", "a4", i + 1)
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    a.cnop()
+    finish(a)
+    return a
+
+
 PROGRAMS = {
     "syn_positional": lambda: positional(300),
     "syn_region": lambda: region(6000),
     "syn_dispatch": lambda: dispatch(8000),
+    "syn_cross": lambda: cross(1500),
 }
 
 
@@ -477,8 +526,8 @@ def write(name, out):
     with open(stem + ".base", "w") as f:
         f.write(f"{BASE:x}\n")
     with open(stem + ".trace", "w") as f:
-        for pc, insn in trace:
-            f.write(f"{pc:x} {insn:08x} 4\n")
+        for pc, insn, length in trace:
+            f.write(f"{pc:x} {insn:0{2 * length}x} {length}\n")
     return len(trace)
 
 
