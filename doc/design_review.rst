@@ -12,7 +12,9 @@ worked concrete cases through it and reported only faults they could show.
 A second reading of the plan against the requirements added the last three
 rows. The table gives each failing case, its severity, the fix now in the
 specification or the reason for none, and the test that covers it. The
-status column says whether that test runs in ``make test`` today.
+status column says whether that test runs in ``make test`` and passes (Runs),
+covers the case only in part (Partly), fails (Fails) or does not exist yet
+(Not run).
 
 .. list-table::
    :header-rows: 1
@@ -29,95 +31,101 @@ status column says whether that test runs in ``make test`` today.
      - The replay base is the snapshot only while its own entry is held,
        otherwise the replica from the head. The interval divides the half
        size
-     - ``repair_wrap`` directed repairs at every group position with the base
-       retired, both hart modes. Replay proof at FTQ 4
-     - Planned
+     - ``test-hist`` goals for a replica base after the index wraps and a full
+       eight-entry replay. Every top-level run compares the histories after
+       each repair. Two-hart mode is not driven at the top level
+     - Runs
    * - A redirect at the youngest entry of a full FTQ cannot restart until
        the head retires
      - High
      - One entry per hart is kept in reserve for the first block after a
        redirect
-     - ``repair_full`` latency from every occupancy, both sources
-     - Planned
+     - ``repair_full`` and the repair latency of every top-level run. The
+       fix is now the park register of the last row
+     - Runs
    * - A drain deadlocks when the youngest block ends in an instruction that
        crosses into the next region
      - High
      - Blank blocks are predicted during a drain. The drain ends when no
        old-settings block and no job remain
-     - ``drain_cross`` key and mode change with the FTQ full and a redirect
-       pending
-     - Planned
+     - ``drain_cross`` key change with the FTQ full, a redirect pending and a
+       crossing block. A hart-mode change is not driven
+     - Runs
    * - A job dropped part-way leaves training half applied
      - High
      - A job reads first and commits all status, weight, loop and threshold
        writes in one cycle. Only uncommitted jobs are dropped
-     - akb_train unit testbench, full buffer with starved read ports.
-       Trains-once proof
-     - Planned
+     - ``test-train`` drop, exactly-once and atomic-commit checks with starved
+       read ports
+     - Runs
    * - The hart-start flush in the first cycle after reset is lost
      - High
      - ``ready_o`` rises when the ports accept transfers. APB waits until
        then
-     - ``reset_first_cycle`` redirect, retire and APB access in the first
-       ready cycle, reset alone and in mid-traffic
-     - Planned
+     - Every top-level run starts its hart with a flush-all and an APB access in
+       the first ready cycle. ``reset_first_cycle`` and ``reset_mid``
+       reset in mid-traffic. A retire cannot be legal in that cycle
+     - Runs
    * - A P3 override leaves the return stack wrong
      - High
      - Each block carries its RAS checkpoint to P3. An override restores it
        and applies the final operation
-     - ``override_ras`` call and return in each slot with a P3 override
-     - Planned
+     - The model compares both return stacks every cycle in every top-level
+       run. No directed case forces a P3 override on a call or return
+     - Partly
    * - A third branch in a region is never predicted
      - High
      - BTB entries are indexed by block PC, keep the first two branches and
        end the block after slot 1 with the end flag
-     - ``three_branch`` synthetic trace with three and four branches per
+     - ``syn_region`` synthetic program with three and four branches per
        region
-     - Planned
+     - Runs
    * - Training read ports starve in two-hart mode
      - High
      - At 12 queued jobs every fourth P0 cycle is left to training and
        counted as a lost prediction
-     - Port-conflict figure of the program suite, both hart modes
-     - Planned
+     - Port-conflict figure of the LOOP-level suite in one-hart mode. It misses
+       the target (known issue)
+     - Fails
    * - A correct L0 indirect target is overridden in P1
      - High
      - P1 keeps the L0 target of an indirect slot and P3 checks it against
        the indirect predictor. Returns take the RAS top
-     - Interpreter programs, P1 overrides on indirect slots counted
-     - Planned
+     - Interpreter programs in lockstep with the model. The P1 overrides on
+       indirect slots are not counted separately
+     - Partly
    * - A non-biased branch with a wrong counter pays a P3 override on every
        other instance
      - Medium
      - None. The structure is required. The L0 trains toward the final
        direction and the FTQ hides the bubbles
-     - P3 override rate printed per program
-     - Planned
+     - Not printed yet
+     - Not run
    * - The plan undercounted non-table flops
      - Medium
      - Table state is the learned tables. The storage report lists every other
        flop group and the whole-design total
-     - ``make synth`` storage report
-     - Planned
+     - ``make synth`` storage report, outside CI
+     - Runs
    * - A taken 4-byte branch at offset 15 loses its second halfword because
        the block stops at the region end
      - High
      - The fetch request carries a cross flag. Slot 0 stores its length in
        the spare BTB bit
-     - ``cross_branch`` synthetic trace. The decode model fails an
+     - ``cross_branch`` synthetic program. The decode model fails an
        instruction whose halfwords were not requested
-     - Planned
+     - Runs
    * - A late decode redirect from the wrong path replaces the correct
        execute redirect during repair
      - High
      - After an accepted redirect, until the hart's next fetch request, only
        a flush-all or an older redirect is taken
-     - ``late_redirect`` directed case
-     - Planned
+     - ``late_redirect`` and the window cases of ``test-ftq``
+     - Runs
    * - After a redirect at the youngest entry of a full FTQ, a second
        redirect at the restart block cannot restart
      - High
      - The first block after a redirect is always admitted and waits in a
        per-hart park register for a free entry
-     - ``repair_full_twice`` directed case
-     - Planned
+     - ``repair_full_twice`` and the park-register goal of ``test-hist``
+     - Runs
