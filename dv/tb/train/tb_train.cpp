@@ -292,6 +292,9 @@ struct Job {
   IndWrite ind;
   // Buffer state
   bool committed = false;
+  bool read0 = false;  // status and 2D read granted
+  bool read1 = false;  // 1D read granted
+  uint64_t read0_cycle = 0;
   bool btb_done = false;
   bool ind_done = false;
   uint64_t commit_cycle = 0;
@@ -722,6 +725,9 @@ struct Counts {
   uint64_t full_cycles = 0;
   uint64_t sweep_retires = 0;
   uint64_t resets = 0;
+  uint64_t read0_grants = 0;
+  uint64_t read1_grants = 0;
+  uint64_t split_reads = 0;  // 1D read granted two or more cycles after the status read
 };
 
 class Bench {
@@ -1116,24 +1122,31 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
   if (held_start == kJobs) cnt_.full_cycles++;
 
   // Requested rows belong to a held uncommitted job
+  Job* reader0 = nullptr;
+  Job* reader1 = nullptr;
   if (dut_->trn_bfn_rd0_valid) {
     bool found = false;
-    for (const auto& j : jobs_) {
-      found |= !j.committed && j.need_rd0 && j.bst_row == dut_->trn_bfn_bst_row &&
-               j.w2d_row == dut_->trn_bfn_w2d_row;
+    for (auto& j : jobs_) {
+      const bool same = !j.committed && j.need_rd0 && j.bst_row == dut_->trn_bfn_bst_row &&
+                        j.w2d_row == dut_->trn_bfn_w2d_row;
+      found |= same;
+      if (same && !j.read0 && !reader0) reader0 = &j;
     }
     if (!found) fail("status read of rows no uncommitted job needs");
+    if (found && !reader0) fail("status read of rows that every matching job has read");
   }
   if (dut_->trn_bfn_rd1_valid) {
     const Bits rows = take(dut_->trn_bfn_w1d_row, RS_DEPTH * 8);
     bool found = false;
-    for (const auto& j : jobs_) {
+    for (auto& j : jobs_) {
       if (j.committed || !j.need_rd1) continue;
       bool same = true;
       for (int d = 0; d < RS_DEPTH; d++) same &= rows.get(8 * d, 8) == uint64_t(j.w1d_row[d]);
       found |= same;
+      if (same && !j.read1 && !reader1) reader1 = &j;
     }
     if (!found) fail("1D read of rows no uncommitted job needs");
+    if (found && !reader1) fail("1D read of rows that every matching job has read");
   }
 
   // Commit of the oldest uncommitted job, all of its writes in this cycle
@@ -1152,6 +1165,8 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
     } else {
       Job& j = *oldest;
       const Expected x = commit_rule(j, tab_);
+      if (j.need_rd0 && !j.read0) fail("commit before the status read was granted");
+      if (j.need_rd1 && !j.read1) fail("commit before the 1D read was granted");
       if (dut_->trn_bfn_bst_we != x.bst_we) fail("status write enable");
       if (x.bst_we) {
         if (dut_->trn_bfn_bst_wrow != j.bst_row) fail("status row");
@@ -1240,6 +1255,18 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
              dut_->trn_loop_valid) {
     fail("table write outside a commit");
   }
+
+  // Each granted read belongs to the oldest matching job that has not read yet
+  if (dut_->bfn_rd0_grant && reader0) {
+    reader0->read0 = true;
+    reader0->read0_cycle = cycle_;
+  }
+  if (dut_->bfn_rd1_grant && reader1) {
+    reader1->read1 = true;
+    if (reader1->need_rd0 && reader1->read0 && reader1->read0_cycle + 2 <= cycle_) cnt_.split_reads++;
+  }
+  if (dut_->bfn_rd0_grant) cnt_.read0_grants++;
+  if (dut_->bfn_rd1_grant) cnt_.read1_grants++;
 
   // BTB and indirect writes, each kind in job order after the commit
   Job* btb_next = nullptr;
@@ -1452,6 +1479,14 @@ int Bench::run() {
     sparse.retire_pct = 40;
     phase("sparse-reads", sparse, 1500);
 
+    // 1D reads held back for cycles after the status read of their job
+    Knobs split = normal;
+    split.neural_pct = 95;
+    split.retire_pct = 50;
+    split.grant0_pct = 100;
+    split.grant1_pct = 10;
+    phase("split-reads", split, 1000);
+
     // Threshold moves under held jobs whose sums sit on it
     Knobs edge = normal;
     edge.edge_pct = 60;
@@ -1520,6 +1555,11 @@ int Bench::run() {
          static_cast<unsigned long long>(cnt_.same_cycle_read),
          static_cast<unsigned long long>(cnt_.full_cycles),
          static_cast<unsigned long long>(cnt_.sweep_retires));
+  printf("  status reads %llu, 1D reads %llu, 1D reads two or more cycles after the status read "
+         "%llu\n",
+         static_cast<unsigned long long>(cnt_.read0_grants),
+         static_cast<unsigned long long>(cnt_.read1_grants),
+         static_cast<unsigned long long>(cnt_.split_reads));
 
   // The stimulus must have reached the cases it is for
   struct Goal {
@@ -1529,6 +1569,7 @@ int Bench::run() {
                {"drops of the new job", cnt_.dropped_new},
                {"back-to-back commits on one row", cnt_.overlap},
                {"reads beside a commit of their row", cnt_.same_cycle_read},
+               {"1D reads two or more cycles after the status read", cnt_.split_reads},
                {"threshold moves", cnt_.theta_moves},
                {"commits without reads", cnt_.no_read},
                {"weight writes without a status write", cnt_.weight_only},
