@@ -122,60 +122,89 @@ The table gives the rows per unit and class and their status, measured by
 fixed commit (``MUTANT_COMMIT``) because other work was landing at the same
 time. The akb_hist rows were run again with ``MUTANT_UNITS=hist`` after a
 later change to its RTL, and the table holds that second run, which had the
-same outcome.
+same outcome. The akb_train rows were run again with ``MUTANT_UNITS=train``
+after the split-reads phase was added to the training testbench, and the
+table holds that run.
 
-=======  =======  ====  ======  ========  =======
-Unit     Control  Data  Killed  Survived  Pending
-=======  =======  ====  ======  ========  =======
-lib      1        0     1       0         0
-bfn      1        1     2       0         0
-train    3        3     5       1         0
-hist     2        2     4       0         0
-ctl      1        0     1       0         0
-ftq      2        3     3       2         0
-pipe     2        2     0       0         4
-l0       0        1     0       0         1
-btb      1        1     0       0         2
-ind      1        0     0       0         1
-ras      0        1     0       0         1
-loop     1        1     0       0         2
-Total    15       15    16      3         11
-=======  =======  ====  ======  ========  =======
+=======  =======  ====  ======  ========  ======  =======
+Unit     Control  Data  Killed  Survived  Waived  Pending
+=======  =======  ====  ======  ========  ======  =======
+lib      1        0     1       0         0       0
+bfn      1        1     2       0         0       0
+train    3        3     6       0         0       0
+hist     2        2     4       0         0       0
+ctl      1        0     1       0         0       0
+ftq      2        3     3       1         1       0
+pipe     2        2     0       0         0       4
+l0       0        1     0       0         0       1
+btb      1        1     0       0         0       2
+ind      1        0     0       0         0       1
+ras      0        1     0       0         0       1
+loop     1        1     0       0         0       2
+Total    15       15    17      1         1       11
+=======  =======  ====  ======  ========  ======  =======
 
-Of the 19 rows that ran, 10 are control lines (8 killed, 2 survived) and 9
-are data lines (8 killed, 1 survived). No row failed to build, none timed
-out and no line is gone. No row is waived.
+Of the 19 rows that ran, 10 are control lines (8 killed, 1 survived, 1
+waived) and 9 are data lines (all killed). No row failed to build, none timed
+out and no line is gone. One row is waived.
 
 Survivors
 ---------
 
-The target fails on the three survivors listed here until each gets a new
-test or an equivalence proof. None is waived.
+The three rows below survived the first run. One has since been killed by a
+new test, one is waived and one still survives, so the target fails on it.
 
-=====  ===========================  ==========================================
-Row    Line                         Fault
-=====  ===========================  ==========================================
-M07    ``rtl/akb_ftq_fetch.v`` 109  Reset value of ``ftq_req_idx_q`` is all
-                                    ones instead of zero
-M10    ``rtl/akb_ftq_retire.v``     ``ftq_push && (...)`` becomes
-       131                          ``ftq_push || (...)`` on the write of the
-                                    retire hold queue
-M30    ``rtl/akb_train_rmw.v`` 378  ``(trn_has0_q | trn_arr0)`` becomes
-                                    ``(trn_has0_q & trn_arr0)``, so the held
-                                    row 0 flag never sets
-=====  ===========================  ==========================================
+=====  ===========================  ======================================  ===========
+Row    Line                         Fault                                   Status
+=====  ===========================  ======================================  ===========
+M07    ``rtl/akb_ftq_fetch.v`` 109  Reset value of ``ftq_req_idx_q`` is     Waived
+                                    all ones instead of zero
+M10    ``rtl/akb_ftq_retire.v``     ``ftq_push && (...)`` becomes           Survived
+       131                          ``ftq_push || (...)`` on the write of
+                                    the retire hold queue
+M30    ``rtl/akb_train_rmw.v`` 378  ``(trn_has0_q | trn_arr0)`` becomes     Killed
+                                    ``(trn_has0_q & trn_arr0)``, so the
+                                    held row 0 flag never sets
+=====  ===========================  ======================================  ===========
 
-The notes below come from reading the mutated lines and their neighbours,
-not from a proof or a new test. M07 changes ``fetch_ftq_idx_o`` only while
-``fetch_valid_o`` is low after reset. M10 writes the hold queue entry at the
-write pointer when no retire is pushed, and that entry appears to be free or
-popped in the same cycle, so the mutant may be equivalent. M30 lets a job see
-its row 0 only in the cycle the read returns, so a job whose row 1 arrives
-later appears to read row 0 again.
+M30 lets a job see its status and 2D rows only in the cycle their read
+returns. A job whose 1D read is granted later reads those rows again. In the
+testbench the data of the second read equals the held copy, because only the
+training unit writes these rows and its commits are forwarded, so the commit
+checks alone could not see the fault. The training testbench now checks that every status
+read and every 1D read is requested by a job that has not read yet, and that
+no job commits before its reads are granted. Its split-reads phase grants
+every status read and one 1D read in ten, so 1D reads often come several
+cycles after the status read of their job. The mutant fails the new checks in
+every seed and depth of ``make -f dv/tb/train/train.mk test-train``. A
+separate run of the mutant with every other phase cut to zero cycles also
+failed, in the split-reads phase.
+
+M07 changes ``fetch_ftq_idx_o`` only while ``fetch_valid_o`` is low after
+reset. The register also selects the discard bit of the request, but only
+while ``ftq_req_valid_q`` is set, and it is loaded with every request. The
+row is waived because ``fetch_ftq_idx_o`` has no meaning while
+``fetch_valid_o`` is low.
+
+M10 writes the hold queue at the write pointer when no retire is pushed. That
+entry is free or popped in the same cycle, except when a retire is pushed into
+a full queue. The original then drops the retire and the mutant overwrites the
+oldest held retire. ``make -f dv/mutants/mutants.mk mutants-eqy`` runs eqy
+on akb_ftq_retire alone, with the original as gold and the mutant as gate.
+It proves 50 of 54 partitions and fails on the four queue entries, because
+the mutant writes free entries that the original leaves alone. A bounded
+check of a miter of the two modules with free inputs, run once and not kept
+in the project, found a counterexample in seven cycles: five retires held in
+a row by redirects overflow the queue, and the released retire then differs.
+The same miter with queue overflow assumed away passed its bounded base case
+to depth 10, but its induction step failed, so the proof is undecided. The
+overflow is ruled out only by the ``ap_rq_overflow`` assertion of the FTQ
+checker, which no formal proof covers. The row stays a survivor.
 
 Not run
 -------
 
 The 11 rows of akb_pipe, akb_l0, akb_btb, akb_ind, akb_ras and akb_loop wait
 for the top-level test and have not been run. The mutants target is not yet
-part of CI. No equivalence proof (eqy or mcy) has been run for any survivor.
+part of CI. The eqy run of M10 fails as described above, and no mcy run has
+been made.
