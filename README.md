@@ -94,7 +94,8 @@ The per-program figures are printed by `make test`.
 | A redirect and a retire naming one entry in one cycle are not driven at the top level | Covered by the akb_ftq unit testbench only |
 | Coverage target not built | Line and branch coverage is not yet measured |
 | Place and route, equivalence check and gate-level simulation not run | No make target yet |
-| Mutants of units covered only by the top-level suite are not yet run | Their rows wait for the mutant runner to drive the top-level suite |
+| Mutants: 17 killed, 1 survived (M10), 1 waived (M07), 11 not yet run (`make -f dv/mutants/mutants.mk mutants`) | The 11 rows belong to units covered only by the top-level suite, which the runner does not drive yet. The target is not in CI because its runs would push CI past its time limit on two cores |
+| Five retires held in a row behind same-entry redirects overflow the FTQ's four-entry retire queue, and one retire is lost | Found by the counterexample of surviving mutant M10. The FTQ checker fires on it. The queue must be deepened or the case ruled out in the interface |
 | Simulation from random state with `rst_n` low from time zero gives random `ready_o` until the first clock edge | No reset edge occurs in simulation. The harness turns assertions off for that first edge only |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, followed by the model |
 | `make test` takes about 20 minutes on 8 cores | Above the ten-minute aim |
