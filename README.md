@@ -98,4 +98,4 @@ The per-program figures are printed by `make test`.
 | Five retires held in a row behind same-entry redirects overflow the FTQ's four-entry retire queue, and one retire is lost | Found by the counterexample of surviving mutant M10. The FTQ checker fires on it. The queue must be deepened or the case ruled out in the interface |
 | Simulation from random state with `rst_n` low from time zero gives random `ready_o` until the first clock edge | No reset edge occurs in simulation. The harness turns assertions off for that first edge only |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, followed by the model |
-| `make test` takes about 20 minutes on 8 cores | Above the ten-minute aim |
+| `.ci/run` took 37 minutes on 8 cores on a clean clone, with other work on the machine | Above the ten-minute aim. It was not timed on two cores |
