@@ -1,0 +1,174 @@
+// ============================================================================
+// akb_formal_sva.sv
+// Proof properties as concurrent assertions for simulation
+// ============================================================================
+
+// ============================================================================
+// Recency stack order, bound into the history unit
+// ============================================================================
+
+module akb_fv_rs_sva #(
+    parameter int RS_DEPTH = 36
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [2*(48+RS_DEPTH*22)-1:0] hist_spec_q,
+    input logic [2*(48+RS_DEPTH*22)-1:0] hist_final_q,
+    input logic [2*(48+RS_DEPTH*22)-1:0] hist_rep_q
+);
+
+  `include "akb_defs.vh"
+
+  localparam int HST_W = AKB_GHIST_W + AKB_PATH_W + RS_DEPTH * AKB_RS_ENTRY_W;
+
+  `include "akb_fv_rs.svh"
+
+  default clocking sva_cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  for (genvar hart = 0; hart < 2; hart++) begin : g_hart
+    logic [HST_W-1:0] spec;
+    logic [HST_W-1:0] final_h;
+    logic [HST_W-1:0] rep;
+
+    assign spec    = hist_spec_q[hart*HST_W+:HST_W];
+    assign final_h = hist_final_q[hart*HST_W+:HST_W];
+    assign rep     = hist_rep_q[hart*HST_W+:HST_W];
+
+    ap_spec_prefix : assert property (rs_prefix(spec));
+    ap_spec_unique : assert property (rs_unique(spec));
+    ap_spec_order : assert property (rs_order(spec));
+    ap_final_prefix : assert property (rs_prefix(final_h));
+    ap_final_unique : assert property (rs_unique(final_h));
+    ap_final_order : assert property (rs_order(final_h));
+    ap_rep_prefix : assert property (rs_prefix(rep));
+    ap_rep_unique : assert property (rs_unique(rep));
+    ap_rep_order : assert property (rs_order(rep));
+
+    cp_spec_full : cover property (rs_entry(spec, RS_DEPTH)[AKB_RSE_VALID_BIT]);
+  end
+
+endmodule
+
+// ============================================================================
+// Repair to the committed path, bound into the repair property module
+// ============================================================================
+
+module akb_fv_repair_sva #(
+    parameter int RS_DEPTH  = 4,
+    parameter int RAS_DEPTH = 4
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [                   1:0] rd_valid,
+    input logic [                   1:0] pend_q,
+    input logic [                   1:0] hist_repairing,
+    input logic [2*(48+RS_DEPTH*22)-1:0] hist_spec_q,
+    input logic [2*(48+RS_DEPTH*22)-1:0] hist_final_q,
+    input logic [2*(48+RS_DEPTH*22)-1:0] hist_rep_q,
+    input logic [2*(48+RS_DEPTH*22)-1:0] exp_hist,
+    input logic [2*(48+RS_DEPTH*22)-1:0] shadow_rep,
+    input logic [                  19:0] final_cnt,
+    input logic [                  19:0] rep_cnt,
+    input logic [                  19:0] exp_cnt,
+    input logic [                  19:0] shadow_rep_cnt,
+    input logic [                   9:0] ras_ptr_q,
+    input logic [                   9:0] exp_ptr,
+    input logic [                   9:0] model_ptr,
+    input logic [   2*RAS_DEPTH*47-1:0] ras_stack_q,
+    input logic [   2*RAS_DEPTH*47-1:0] model_stack,
+    input logic [   2*RAS_DEPTH*47-1:0] written
+);
+
+  localparam int HST_W   = 48 + RS_DEPTH * 22;
+  localparam int STACK_W = RAS_DEPTH * 47;
+
+  default clocking sva_cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  for (genvar hart = 0; hart < 2; hart++) begin : g_hart
+    logic done;
+
+    assign done = pend_q[hart] && !hist_repairing[hart];
+
+    ap_spec : assert property (done |-> hist_spec_q[hart*HST_W+:HST_W] == exp_hist[hart*HST_W+:HST_W]);
+    ap_final : assert property (done |-> hist_final_q[hart*HST_W+:HST_W] == exp_hist[hart*HST_W+:HST_W]);
+    ap_final_count : assert property (done |-> final_cnt[hart*10+:10] == exp_cnt[hart*10+:10]);
+    ap_ras_ptr : assert property (done |-> ras_ptr_q[hart*5+:5] == exp_ptr[hart*5+:5]);
+    ap_ras_stack : assert property (done |-> ras_ptr_q[hart*5+:5] == model_ptr[hart*5+:5]
+                                              && (ras_stack_q[hart*STACK_W+:STACK_W] & written[hart*STACK_W+:STACK_W])
+                                                 == (model_stack[hart*STACK_W+:STACK_W]
+                                                     & written[hart*STACK_W+:STACK_W]));
+    ap_replica : assert property (hist_rep_q[hart*HST_W+:HST_W] == shadow_rep[hart*HST_W+:HST_W]);
+    ap_replica_count : assert property (rep_cnt[hart*10+:10] == shadow_rep_cnt[hart*10+:10]);
+
+    cp_done : cover property (done);
+    cp_long : cover property (rd_valid[hart] ##1 hist_repairing[hart] [* 2] ##1 done);
+  end
+
+endmodule
+
+// ============================================================================
+// Train once and in order, bound into the train property module
+// ============================================================================
+
+module akb_fv_train_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ftq_rt_valid,
+    input logic       ftq_rt_hart,
+    input logic       rt_head_ok,
+    input logic       rt_held_ok,
+    input logic       rt_pc_ok,
+    input logic       rt_blank_ok,
+    input logic [1:0] pend_now,
+    input logic [1:0] pend_hold,
+    input logic [1:0] pend_flush,
+    input logic [1:0] pend_served,
+    input logic [3:0] pend_age,
+    input logic       trn_commit_valid,
+    input logic       trn_bfn_bst_we,
+    input logic [7:0] trn_bfn_bst_wrow,
+    input logic [7:0] front_row,
+    input logic [4:0] jobs_q,
+    input logic       trn_drop,
+    input logic       trn_empty,
+    input logic       job_arrive
+);
+
+  localparam logic [1:0] RT_SLACK = 2'd2;
+
+  default clocking sva_cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Retire of held entries, oldest first, with their own data
+  ap_rt_held : assert property (ftq_rt_valid |-> rt_held_ok);
+  ap_rt_head : assert property (ftq_rt_valid |-> rt_head_ok);
+  ap_rt_data : assert property (ftq_rt_valid |-> rt_pc_ok && rt_blank_ok);
+
+  // A retire at the port reaches training once
+  ap_rt_source : assert property (ftq_rt_valid |-> pend_served[ftq_rt_hart]);
+
+  for (genvar hart = 0; hart < 2; hart++) begin : g_hart
+    ap_rt_served : assert property (pend_now[hart] && !pend_hold[hart] && !pend_flush[hart]
+                                    && pend_age[hart*2+:2] >= RT_SLACK |-> pend_served[hart]);
+    cp_rt_late : cover property (pend_served[hart] && pend_age[hart*2+:2] != 2'd0);
+  end
+
+  // Jobs commit once, in creation order, unless dropped
+  ap_job_commit : assert property (trn_commit_valid |-> jobs_q != 5'd0);
+  ap_job_row : assert property (trn_commit_valid |-> trn_bfn_bst_we && trn_bfn_bst_wrow == front_row);
+  ap_job_drop : assert property (trn_drop |-> job_arrive);
+  ap_job_room : assert property (jobs_q <= 5'd16);
+  ap_job_enter : assert property (job_arrive |=> !trn_empty);
+
+  cp_drop : cover property (trn_drop);
+  cp_commit : cover property (trn_commit_valid);
+
+endmodule

@@ -1,0 +1,64 @@
+// ============================================================================
+// akb_formal_sva_bind.sv
+// Binds the proof properties for simulation
+// ============================================================================
+
+bind akb_hist akb_fv_rs_sva #(
+    .RS_DEPTH(RS_DEPTH)
+) u_fv_rs_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .hist_spec_q (hist_spec_q),
+    .hist_final_q(hist_final_q),
+    .hist_rep_q  (hist_rep_q)
+);
+
+bind akb_fv_repair_prop akb_fv_repair_sva #(
+    .RS_DEPTH (RS_DEPTH),
+    .RAS_DEPTH(RAS_DEPTH)
+) u_fv_repair_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rd_valid      (rd_valid),
+    .pend_q        (pend_q),
+    .hist_repairing(hist_repairing),
+    .hist_spec_q   (hist_spec_q),
+    .hist_final_q  (hist_final_q),
+    .hist_rep_q    (hist_rep_q),
+    .exp_hist      (sva_exp_hist),
+    .shadow_rep    (sva_rep),
+    .final_cnt     (sva_final_cnt),
+    .rep_cnt       (sva_rep_cnt),
+    .exp_cnt       (sva_exp_cnt),
+    .shadow_rep_cnt(sva_shadow_rep_cnt),
+    .ras_ptr_q     (ras_ptr_q),
+    .exp_ptr       (sva_exp_ptr),
+    .model_ptr     (sva_model_ptr),
+    .ras_stack_q   (ras_stack_q),
+    .model_stack   (sva_model_stack),
+    .written       (sva_written)
+);
+
+bind akb_fv_train_prop akb_fv_train_sva u_fv_train_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ftq_rt_valid    (ftq_rt_valid),
+    .ftq_rt_hart     (ftq_rt_hart),
+    .rt_head_ok      (rt_head_ok),
+    .rt_held_ok      (rt_held_ok),
+    .rt_pc_ok        (rt_pc_ok),
+    .rt_blank_ok     (rt_blank_ok),
+    .pend_now        (pend_now),
+    .pend_hold       (pend_hold),
+    .pend_flush      (pend_flush),
+    .pend_served     (pend_served),
+    .pend_age        ({pend_age[1], pend_age[0]}),
+    .trn_commit_valid(trn_commit_valid),
+    .trn_bfn_bst_we  (trn_bfn_bst_we),
+    .trn_bfn_bst_wrow(trn_bfn_bst_wrow),
+    .front_row       (front_row),
+    .jobs_q          (jobs_q),
+    .trn_drop        (trn_drop),
+    .trn_empty       (trn_empty),
+    .job_arrive      (arrive_q[1])
+);

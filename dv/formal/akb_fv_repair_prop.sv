@@ -1,0 +1,407 @@
+// ============================================================================
+// akb_fv_repair_prop.sv
+// Committed-path histories and return stack after repair
+// ============================================================================
+
+module akb_fv_repair_prop #(
+    parameter int FTQ_DEPTH     = 4,
+    parameter int RS_DEPTH      = 4,
+    parameter int SNAP_INTERVAL = 2,
+    parameter int RAS_DEPTH     = 4,
+    parameter int WATCH_LOOP    = 37
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             ctl_two_hart,
+
+    // Pipeline
+    input logic                             p1_valid,
+    input logic                             p1_live,
+    input logic                             p1_hart,
+    input logic                             p1_blank,
+    input logic [                     46:0] p1_pc,
+    input logic [                      3:0] p1_off1,
+    input logic [                      2:0] p1_type1,
+    input logic                             p1_cmp1,
+    input logic                             p1_reach1,
+    input logic                             p1_taken1,
+    input logic                             valid_p2,
+    input logic                             hart_p2,
+    input logic                             valid_p3,
+    input logic                             hart_p3,
+    input logic                             override_p3,
+    input logic [                    335:0] entry_p3,
+    input logic                             cmt_valid,
+    input logic [                      5:0] cmt_idx,
+
+    // FTQ
+    input logic [                     11:0] env_head,
+    input logic [                      7:0] env_count,
+    input logic [          FTQ_DEPTH*336-1:0] records,
+    input logic [                      1:0] rd_valid,
+    input logic [                      1:0] rd_all,
+    input logic [                     11:0] rd_idx,
+    input logic [                    335:0] rd_fixed0,
+    input logic [                    335:0] rd_fixed1,
+    input logic [                      3:0] rd_ras_op,
+    input logic [                     93:0] rd_ras_push,
+    input logic                             rt_valid,
+    input logic                             rt_hart,
+    input logic [                      3:0] rt_outcome,
+    input logic [                    335:0] rt_entry,
+
+    // Observed state
+    input logic [                      1:0] hist_repairing,
+    input logic [   2*(48+RS_DEPTH*22)-1:0] hist_spec_q,
+    input logic [   2*(48+RS_DEPTH*22)-1:0] hist_final_q,
+    input logic [   2*(48+RS_DEPTH*22)-1:0] hist_rep_q,
+    input logic [                   1279:0] hist_final_cnt_q,
+    input logic [                   1279:0] hist_rep_cnt_q,
+    input logic [                      9:0] ras_ptr_q,
+    input logic [         2*RAS_DEPTH*47-1:0] ras_stack_q
+);
+
+  `include "akb_defs.vh"
+  `include "akb_hash.vh"
+  `include "akb_fv_model.svh"
+
+  localparam int HALF    = FTQ_DEPTH / 2;
+  localparam int CNT_W   = AKB_LOOP_CNT_W;
+  localparam int STACK_W = RAS_DEPTH * PC_W;
+  localparam logic [5:0] WATCH = 6'(WATCH_LOOP);
+  localparam logic [5:0] GROUP_MASK = ~6'(SNAP_INTERVAL - 1);
+
+  typedef struct packed {
+    logic        known;
+    logic [ 4:0] ptr;
+    logic [46:0] top;
+  } ckpt_t;
+
+  function automatic logic [5:0] ring_next(input int hart, input logic [5:0] idx);
+    logic [5:0] base;
+    logic [5:0] size;
+    base = (ctl_two_hart && hart == 1) ? 6'(HALF) : 6'd0;
+    size = ctl_two_hart ? 6'(HALF) : 6'(FTQ_DEPTH);
+    return (idx + 6'd1 == base + size) ? base : idx + 6'd1;
+  endfunction
+
+  // ==========================================================================
+  // Return stack by the rule of the specification
+  // ==========================================================================
+
+  logic [4:0]           model_ptr_q[2];
+  logic [PC_W-1:0]      model_stack_q[2][RAS_DEPTH];
+  logic [RAS_DEPTH-1:0] model_written_q[2];
+  ckpt_t           ckpt_p1;
+  ckpt_t           ckpt_p2_q;
+  ckpt_t           ckpt_p3_q;
+  ckpt_t           ckpt_rec_q[FTQ_DEPTH];
+
+  // A checkpoint of an entry never written since reset restores no value
+  assign ckpt_p1.known = model_written_q[p1_hart][model_ptr_q[p1_hart]];
+  assign ckpt_p1.ptr   = model_ptr_q[p1_hart];
+  assign ckpt_p1.top   = model_stack_q[p1_hart][model_ptr_q[p1_hart]];
+
+  always_ff @(posedge clk) begin
+    if (cmt_valid) ckpt_rec_q[cmt_idx] <= ckpt_p3_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ckpt_p2_q <= '0;
+      ckpt_p3_q <= '0;
+    end else begin
+      ckpt_p2_q <= ckpt_p1;
+      ckpt_p3_q <= ckpt_p2_q;
+    end
+  end
+
+  for (genvar hart = 0; hart < 2; hart++) begin : g_ras
+    logic            restore;
+    ckpt_t           ckpt;
+    logic [1:0]      op;
+    logic [PC_W-1:0] push;
+    logic [4:0]      ptr;
+    logic            retire;
+    logic [5:0]      head;
+    logic [3:0]      count;
+    logic [5:0]      oldest;
+
+    // Oldest entry left after a retire in the same cycle
+    assign retire = rt_valid && rt_hart == hart;
+    assign head   = env_head[hart*6+:6];
+    assign count  = env_count[hart*4+:4] - 4'(retire);
+    assign oldest = retire ? ring_next(hart, head) : head;
+
+    always_comb begin
+      restore = 1'b0;
+      ckpt    = '0;
+      op      = RAS_NONE;
+      push    = '0;
+      if (rd_valid[hart]) begin
+        if (!rd_all[hart]) begin
+          restore = 1'b1;
+          ckpt    = ckpt_rec_q[rd_idx[hart*6+:6]];
+        end else if (count != 4'd0) begin
+          restore = 1'b1;
+          ckpt    = ckpt_rec_q[oldest];
+        end else if (valid_p3 && hart_p3 == hart) begin
+          restore = 1'b1;
+          ckpt    = ckpt_p3_q;
+        end else if (valid_p2 && hart_p2 == hart) begin
+          restore = 1'b1;
+          ckpt    = ckpt_p2_q;
+        end else if (p1_valid && p1_hart == hart) begin
+          restore = 1'b1;
+          ckpt    = ckpt_p1;
+        end
+        op   = rd_ras_op[hart*2+:2];
+        push = rd_ras_push[hart*47+:47];
+      end else if (override_p3 && hart_p3 == hart) begin
+        restore = 1'b1;
+        ckpt    = ckpt_p3_q;
+        op      = ce_ras_op(entry_p3);
+        push    = ce_ras_push(entry_p3);
+      end else if (p1_live && p1_hart == hart && !p1_blank && p1_reach1 && p1_taken1) begin
+        if (p1_type1 == AKB_BR_CALL || p1_type1 == AKB_BR_ICALL) op = RAS_PUSH;
+        if (p1_type1 == AKB_BR_RET) op = RAS_POP;
+        push = ret_addr(p1_pc, p1_off1, p1_cmp1);
+      end
+      ptr = restore ? ckpt.ptr : model_ptr_q[hart];
+    end
+
+    // Entries not written since reset hold no value of the specification
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        model_ptr_q[hart]     <= '0;
+        model_written_q[hart] <= '0;
+      end else begin
+        model_ptr_q[hart] <= ras_ptr_op(ptr, op);
+        if (restore) model_written_q[hart][ckpt.ptr] <= ckpt.known;
+        if (op == RAS_PUSH) model_written_q[hart][ras_inc(ptr)] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        if (restore) model_stack_q[hart][ckpt.ptr] <= ckpt.top;
+        if (op == RAS_PUSH) model_stack_q[hart][ras_inc(ptr)] <= push;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Committed-path histories
+  // ==========================================================================
+
+  logic [HST_W-1:0] final_q[2];
+  logic [HST_W-1:0] rep_q[2];
+  logic [CNT_W-1:0] final_cnt_q[2];
+  logic [CNT_W-1:0] rep_cnt_q[2];
+  logic [      4:0] cmt_ptr_q[2];
+  logic [HST_W-1:0] pre_hist_q[FTQ_DEPTH];
+  logic [CNT_W-1:0] pre_cnt_q[FTQ_DEPTH];
+  logic [      4:0] pre_ptr_q[FTQ_DEPTH];
+
+  logic [      1:0] pend_q;
+  logic [HST_W-1:0] exp_hist_q[2];
+  logic [CNT_W-1:0] exp_cnt_q[2];
+  logic [      4:0] exp_ptr_q[2];
+
+  function automatic logic [CE_W-1:0] record(input logic [5:0] idx);
+    return records[idx*CE_W+:CE_W];
+  endfunction
+
+  function automatic logic [3:0] ring_dist(input int hart, input logic [5:0] head, input logic [5:0] idx);
+    logic [5:0] size;
+    size = ctl_two_hart ? 6'(HALF) : 6'(FTQ_DEPTH);
+    if (idx >= head) return 4'(idx - head);
+    return 4'(idx + size - head);
+  endfunction
+
+
+  for (genvar hart = 0; hart < 2; hart++) begin : g_hist
+    logic             retire;
+    logic             commit;
+    logic [HST_W-1:0] rep_next;
+    logic [CNT_W-1:0] rep_cnt_next;
+    logic [      5:0] head;
+    logic [      3:0] count;
+    logic [      5:0] head_next;
+    logic [      5:0] idx;
+    logic [      5:0] group;
+    logic             group_held;
+    logic [      5:0] start;
+    logic [CE_W-1:0]  fixed;
+    logic [HST_W-1:0] exp_hist;
+    logic [CNT_W-1:0] exp_cnt;
+    logic [      4:0] exp_ptr;
+
+    assign retire = rt_valid && rt_hart == hart;
+    assign commit = cmt_valid && hart_p3 == hart;
+    assign head   = env_head[hart*6+:6];
+    assign count  = env_count[hart*4+:4];
+    assign idx    = rd_idx[hart*6+:6];
+    assign fixed  = (hart == 0) ? rd_fixed0 : rd_fixed1;
+
+    assign rep_next     = retire ? hist_block(rep_q[hart], rt_entry, 1'b1, rt_outcome) : rep_q[hart];
+    assign rep_cnt_next = retire ? cnt_block(rep_cnt_q[hart], rt_entry, 1'b1, rt_outcome, WATCH)
+                                 : rep_cnt_q[hart];
+
+    // Repair base and replay. A retire of another entry in the same cycle is
+    // applied first, as for a flush-all. The group base serves only when it
+    // is held and not younger than the redirected entry.
+    assign head_next  = retire ? ring_next(hart, head) : head;
+    assign group      = idx & GROUP_MASK;
+    assign group_held = ring_dist(hart, head_next, group) <= ring_dist(hart, head_next, idx);
+    assign start      = group_held ? group : head_next;
+
+    always_comb begin
+      logic [5:0] step;
+      exp_hist = group_held ? pre_hist_q[group] : rep_next;
+      exp_cnt  = group_held ? pre_cnt_q[group] : rep_cnt_next;
+      for (int offset = 0; offset < SNAP_INTERVAL; offset++) begin
+        step = start + 6'(offset);
+        if (step < idx) begin
+          exp_hist = hist_block(exp_hist, record(step), 1'b0, 4'd0);
+          exp_cnt  = cnt_block(exp_cnt, record(step), 1'b0, 4'd0, WATCH);
+        end else if (step == idx) begin
+          exp_hist = hist_block(exp_hist, fixed, 1'b0, 4'd0);
+          exp_cnt  = cnt_block(exp_cnt, fixed, 1'b0, 4'd0, WATCH);
+        end
+      end
+      exp_ptr = ras_ptr_op(pre_ptr_q[idx], rd_ras_op[hart*2+:2]);
+
+      // A flush-all restarts from the retired path
+      if (rd_all[hart]) begin
+        exp_hist = rep_next;
+        exp_cnt  = rep_cnt_next;
+        exp_ptr  = (count - 4'(retire) != 4'd0) ? pre_ptr_q[head_next] : cmt_ptr_q[hart];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        final_q[hart]     <= '0;
+        rep_q[hart]       <= '0;
+        final_cnt_q[hart] <= '0;
+        rep_cnt_q[hart]   <= '0;
+        cmt_ptr_q[hart]   <= '0;
+        pend_q[hart]      <= 1'b0;
+        exp_hist_q[hart]  <= '0;
+        exp_cnt_q[hart]   <= '0;
+        exp_ptr_q[hart]   <= '0;
+      end else begin
+        rep_q[hart]     <= rep_next;
+        rep_cnt_q[hart] <= rep_cnt_next;
+        if (rd_valid[hart]) begin
+          final_q[hart]     <= exp_hist;
+          final_cnt_q[hart] <= exp_cnt;
+          cmt_ptr_q[hart]   <= exp_ptr;
+          pend_q[hart]      <= 1'b1;
+          exp_hist_q[hart]  <= exp_hist;
+          exp_cnt_q[hart]   <= exp_cnt;
+          exp_ptr_q[hart]   <= exp_ptr;
+        end else begin
+          if (commit) begin
+            final_q[hart]     <= hist_block(final_q[hart], entry_p3, 1'b0, 4'd0);
+            final_cnt_q[hart] <= cnt_block(final_cnt_q[hart], entry_p3, 1'b0, 4'd0, WATCH);
+            cmt_ptr_q[hart]   <= ras_ptr_op(cmt_ptr_q[hart], ce_ras_op(entry_p3));
+          end
+          if (!hist_repairing[hart]) pend_q[hart] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Committed-path state before each entry
+  always_ff @(posedge clk) begin
+    if (cmt_valid) begin
+      pre_hist_q[cmt_idx] <= final_q[hart_p3];
+      pre_cnt_q[cmt_idx]  <= final_cnt_q[hart_p3];
+      pre_ptr_q[cmt_idx]  <= cmt_ptr_q[hart_p3];
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // Packed views for the simulation checker
+  logic [2*HST_W-1:0]   sva_exp_hist;
+  logic [2*HST_W-1:0]   sva_rep;
+  logic [       19:0]   sva_final_cnt;
+  logic [       19:0]   sva_rep_cnt;
+  logic [       19:0]   sva_exp_cnt;
+  logic [       19:0]   sva_shadow_rep_cnt;
+  logic [        9:0]   sva_exp_ptr;
+  logic [        9:0]   sva_model_ptr;
+  logic [2*STACK_W-1:0] sva_model_stack;
+  logic [2*STACK_W-1:0] sva_written;
+
+  for (genvar hart = 0; hart < 2; hart++) begin : g_view
+    assign sva_exp_hist[hart*HST_W+:HST_W] = exp_hist_q[hart];
+    assign sva_rep[hart*HST_W+:HST_W]      = rep_q[hart];
+    assign sva_final_cnt[hart*10+:10]      = hist_final_cnt_q[hart*AKB_LOOP_CNT_ALL+WATCH_LOOP*CNT_W+:CNT_W];
+    assign sva_rep_cnt[hart*10+:10]        = hist_rep_cnt_q[hart*AKB_LOOP_CNT_ALL+WATCH_LOOP*CNT_W+:CNT_W];
+    assign sva_exp_cnt[hart*10+:10]        = exp_cnt_q[hart];
+    assign sva_shadow_rep_cnt[hart*10+:10] = rep_cnt_q[hart];
+    assign sva_exp_ptr[hart*5+:5]          = exp_ptr_q[hart];
+    assign sva_model_ptr[hart*5+:5]        = model_ptr_q[hart];
+    for (genvar entry = 0; entry < RAS_DEPTH; entry++) begin : g_entry
+      assign sva_model_stack[hart*STACK_W+entry*PC_W+:PC_W] = model_stack_q[hart][entry];
+      assign sva_written[hart*STACK_W+entry*PC_W+:PC_W]     = {PC_W{model_written_q[hart][entry]}};
+    end
+  end
+
+  for (genvar hart = 0; hart < 2; hart++) begin : g_check
+    logic             done;
+    logic [HST_W-1:0] spec;
+    logic [HST_W-1:0] final_h;
+    logic [HST_W-1:0] rep;
+    logic [CNT_W-1:0] final_cnt;
+    logic [CNT_W-1:0] rep_cnt;
+    logic [      4:0] ptr;
+    logic [STACK_W-1:0] stack;
+    logic [STACK_W-1:0] model_stack;
+
+    logic long_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) long_q <= 1'b0;
+      else long_q <= hist_repairing[hart];
+    end
+
+    assign done      = pend_q[hart] && !hist_repairing[hart];
+    assign spec      = hist_spec_q[hart*HST_W+:HST_W];
+    assign final_h   = hist_final_q[hart*HST_W+:HST_W];
+    assign rep       = hist_rep_q[hart*HST_W+:HST_W];
+    assign final_cnt = hist_final_cnt_q[hart*AKB_LOOP_CNT_ALL+WATCH_LOOP*CNT_W+:CNT_W];
+    assign rep_cnt   = hist_rep_cnt_q[hart*AKB_LOOP_CNT_ALL+WATCH_LOOP*CNT_W+:CNT_W];
+    assign ptr       = ras_ptr_q[hart*5+:5];
+    assign stack     = ras_stack_q[hart*STACK_W+:STACK_W];
+
+    logic [STACK_W-1:0] written;
+
+    for (genvar entry = 0; entry < RAS_DEPTH; entry++) begin : g_entry
+      assign model_stack[entry*PC_W+:PC_W] = model_stack_q[hart][entry];
+      assign written[entry*PC_W+:PC_W]     = {PC_W{model_written_q[hart][entry]}};
+    end
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        ast_spec : assert property (!done || spec == exp_hist_q[hart]);
+        ast_final : assert property (!done || final_h == exp_hist_q[hart]);
+        ast_final_count : assert property (!done || final_cnt == exp_cnt_q[hart]);
+        ast_ras_ptr : assert property (!done || ptr == exp_ptr_q[hart]);
+        ast_ras_stack : assert property (!done || (ptr == model_ptr_q[hart]
+                                                   && (stack & written) == (model_stack & written)));
+        ast_replica : assert property (rep == rep_q[hart]);
+        ast_replica_count : assert property (rep_cnt == rep_cnt_q[hart]);
+        cov_done : cover property (done);
+        cov_long : cover property (done && long_q);
+      end
+    end
+  end
+
+endmodule

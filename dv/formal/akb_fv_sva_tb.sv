@@ -1,0 +1,654 @@
+// ============================================================================
+// akb_fv_sva_tb.sv
+// Random legal stimulus for the proof tops in simulation
+// ============================================================================
+
+// ============================================================================
+// Repair top driver
+// ============================================================================
+
+module akb_fv_repair_stim #(
+    parameter bit TWO_HART = 1'b1,
+    parameter int CYCLES   = 4000
+) (
+    input  logic clk,
+    output logic finished
+);
+
+  `include "akb_defs.vh"
+
+  localparam int FTQ_DEPTH = 4;
+  localparam int HALF      = FTQ_DEPTH / 2;
+  localparam int SIZE      = TWO_HART ? HALF : FTQ_DEPTH;
+  localparam int CS_W      = AKB_CS_W;
+  localparam int WATCH     = 37;
+
+  logic        rst_n;
+  logic        in_p1_valid;
+  logic        in_p1_hart;
+  logic [46:0] in_p1_pc;
+  logic        in_p1_blank;
+  logic [ 1:0] in_p1_slot_valid;
+  logic [ 7:0] in_p1_slot_off;
+  logic [ 2:0] in_p1_s1_type;
+  logic [ 1:0] in_p1_cmp;
+  logic [ 1:0] in_p1_dir;
+  logic [ 3:0] in_p1_status;
+  logic [ 1:0] in_p3_dir;
+  logic        in_p3_extra;
+  logic [ 1:0] in_p3_lhit;
+  logic [ 1:0] in_p3_ldir;
+  logic [11:0] in_p3_lid;
+  logic [ 1:0] in_rd_valid;
+  logic [ 1:0] in_rd_all;
+  logic [11:0] in_rd_idx;
+  logic [ 7:0] in_rd_off;
+  logic [ 1:0] in_rd_taken;
+  logic [ 5:0] in_rd_type;
+  logic [ 1:0] in_rd_cmp;
+  logic        in_rt_valid;
+  logic        in_rt_hart;
+  logic [ 3:0] in_rt_outcome;
+
+  akb_fv_repair_top u_top (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_two_hart    (TWO_HART),
+      .in_p1_valid     (in_p1_valid),
+      .in_p1_hart      (in_p1_hart),
+      .in_p1_pc        (in_p1_pc),
+      .in_p1_blank     (in_p1_blank),
+      .in_p1_slot_valid(in_p1_slot_valid),
+      .in_p1_slot_off  (in_p1_slot_off),
+      .in_p1_s1_type   (in_p1_s1_type),
+      .in_p1_cmp       (in_p1_cmp),
+      .in_p1_dir       (in_p1_dir),
+      .in_p1_status    (in_p1_status),
+      .in_p3_dir       (in_p3_dir),
+      .in_p3_extra     (in_p3_extra),
+      .in_p3_lhit      (in_p3_lhit),
+      .in_p3_ldir      (in_p3_ldir),
+      .in_p3_lid       (in_p3_lid),
+      .in_rd_valid     (in_rd_valid),
+      .in_rd_all       (in_rd_all),
+      .in_rd_idx       (in_rd_idx),
+      .in_rd_off       (in_rd_off),
+      .in_rd_taken     (in_rd_taken),
+      .in_rd_type      (in_rd_type),
+      .in_rd_cmp       (in_rd_cmp),
+      .in_rt_valid     (in_rt_valid),
+      .in_rt_hart      (in_rt_hart),
+      .in_rt_outcome   (in_rt_outcome)
+  );
+
+  // --------------------------------------------------------------------------
+  // State of the stand-ins
+  // --------------------------------------------------------------------------
+
+  function automatic logic [5:0] head(input int hart);
+    return hart ? u_top.u_env.g_hart[1].head_q : u_top.u_env.g_hart[0].head_q;
+  endfunction
+
+  function automatic int count(input int hart);
+    return hart ? u_top.u_env.g_hart[1].count_q : u_top.u_env.g_hart[0].count_q;
+  endfunction
+
+  function automatic logic may_issue(input int hart);
+    logic [2:0] quiet;
+    logic       started;
+    int         inflight;
+    quiet    = hart ? u_top.u_env.g_hart[1].quiet_q : u_top.u_env.g_hart[0].quiet_q;
+    started  = hart ? u_top.u_env.g_hart[1].started_q : u_top.u_env.g_hart[0].started_q;
+    inflight = int'(u_top.valid_p2_q && u_top.blk_p2_q.hart == hart)
+             + int'(u_top.valid_p3_q && u_top.blk_p3_q.hart == hart);
+    return started && !quiet[0] && !u_top.override_q[hart] && count(hart) + inflight < SIZE;
+  endfunction
+
+  function automatic logic started(input int hart);
+    return hart ? u_top.u_env.g_hart[1].started_q : u_top.u_env.g_hart[0].started_q;
+  endfunction
+
+  function automatic logic [5:0] ring(input int hart, input int step);
+    int base;
+    base = (TWO_HART && hart == 1) ? HALF : 0;
+    return 6'(base + (int'(head(hart)) - base + step) % SIZE);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+
+  logic [46:0] pc_pool[6];
+  int          cycle;
+  int          grant_phase;
+
+  initial begin
+    for (int index = 0; index < 6; index++) pc_pool[index] = {$urandom, $urandom} & 47'h7fff_ffff_fff0;
+    pc_pool[1] = pc_pool[0] ^ 47'h1000;
+    finished = 1'b0;
+    cycle    = 0;
+    rst_n    = 1'b0;
+    idle();
+  end
+
+  task automatic idle();
+    in_p1_valid      = 1'b0;
+    in_p1_hart       = 1'b0;
+    in_p1_pc         = '0;
+    in_p1_blank      = 1'b0;
+    in_p1_slot_valid = '0;
+    in_p1_slot_off   = '0;
+    in_p1_s1_type    = '0;
+    in_p1_cmp        = '0;
+    in_p1_dir        = '0;
+    in_p1_status     = '0;
+    in_p3_dir        = '0;
+    in_p3_extra      = 1'b0;
+    in_p3_lhit       = '0;
+    in_p3_ldir       = '0;
+    in_p3_lid        = '0;
+    in_rd_valid      = '0;
+    in_rd_all        = '0;
+    in_rd_idx        = '0;
+    in_rd_off        = '0;
+    in_rd_taken      = '0;
+    in_rd_type       = '0;
+    in_rd_cmp        = '0;
+    in_rt_valid      = 1'b0;
+    in_rt_hart       = 1'b0;
+    in_rt_outcome    = '0;
+  endtask
+
+  task automatic drive();
+    int hart;
+    int pick;
+    logic [3:0] start;
+    logic [CS_W-1:0] slot;
+    logic [335:0] entry;
+
+    idle();
+    rst_n = !(cycle < 3 || (cycle >= CYCLES / 2 && cycle < CYCLES / 2 + 2));
+    if (!rst_n) return;
+
+    // Redirects, and a flush-all to start each hart
+    for (hart = 0; hart < (TWO_HART ? 2 : 1); hart++) begin
+      if (!started(hart)) begin
+        in_rd_valid[hart] = 1'b1;
+        in_rd_all[hart]   = 1'b1;
+      end else if ($urandom_range(99) < 7) begin
+        in_rd_valid[hart] = 1'b1;
+        if (count(hart) == 0 || $urandom_range(99) < 15) begin
+          in_rd_all[hart] = 1'b1;
+        end else begin
+          pick = ring(hart, $urandom_range(count(hart) - 1));
+          in_rd_idx[hart*6+:6] = 6'(pick);
+          in_rd_off[hart*4+:4] = 4'($urandom_range(int'(u_top.lim_q[pick])));
+          in_rd_type[hart*3+:3] = 3'($urandom_range(6));
+          in_rd_cmp[hart] = 1'($urandom);
+          if (in_rd_type[hart*3+:3] == AKB_RD_FLUSH) in_rd_taken[hart] = 1'b0;
+          else if (in_rd_type[hart*3+:3] == AKB_BR_COND) in_rd_taken[hart] = 1'($urandom);
+          else in_rd_taken[hart] = 1'b1;
+        end
+      end
+    end
+
+    // Retire of the head with the outcomes of the entry as corrected
+    hart = TWO_HART ? $urandom_range(1) : 0;
+    if (count(hart) != 0 && $urandom_range(99) < 35
+        && !(in_rd_valid[hart] && !in_rd_all[hart] && in_rd_idx[hart*6+:6] == head(hart))) begin
+      in_rt_valid = 1'b1;
+      in_rt_hart  = 1'(hart);
+      entry = u_top.rec_q[head(hart)];
+      for (int index = 0; index < 2; index++) begin
+        slot = entry[AKB_CE_SLOT_LSB+index*CS_W+:CS_W];
+        if (!slot[AKB_CS_REACH_BIT]) in_rt_outcome[index*2+:2] = AKB_OUT_UNREACHED;
+        else if (slot[AKB_CS_TAKEN_BIT]) in_rt_outcome[index*2+:2] = AKB_OUT_TAKEN;
+        else if ($urandom_range(99) < 15)
+          in_rt_outcome[index*2+:2] = AKB_OUT_NOT_BRANCH;
+        else in_rt_outcome[index*2+:2] = AKB_OUT_NOT_TAKEN;
+      end
+    end
+
+    // Block entering P1
+    hart = TWO_HART ? $urandom_range(1) : 0;
+    if (may_issue(hart) && $urandom_range(99) < 70) begin
+      in_p1_valid = 1'b1;
+      in_p1_hart  = 1'(hart);
+      start       = 4'($urandom_range(7));
+      in_p1_pc    = pc_pool[$urandom_range(5)] | 47'(start);
+      in_p1_blank = $urandom_range(99) < 5;
+      if (!in_p1_blank) begin
+        in_p1_slot_valid = 2'($urandom);
+        in_p1_slot_off[3:0] = start + 4'($urandom_range(6));
+        in_p1_slot_off[7:4] = in_p1_slot_valid[0] ? in_p1_slot_off[3:0] + 4'($urandom_range(1, 15 - int'(in_p1_slot_off[3:0])))
+                                                  : start + 4'($urandom_range(15 - int'(start)));
+        if (in_p1_slot_valid[0] && in_p1_slot_off[3:0] == 4'd15) in_p1_slot_valid[1] = 1'b0;
+        in_p1_s1_type = 3'($urandom_range(1, 6));
+        in_p1_cmp     = 2'($urandom);
+        in_p1_dir     = 2'($urandom);
+        in_p1_status  = 4'($urandom);
+      end
+    end
+
+    // Final prediction in P3
+    in_p3_dir   = 2'($urandom);
+    in_p3_extra = $urandom_range(99) < 10;
+    in_p3_lhit  = 2'($urandom) & 2'($urandom);
+    in_p3_ldir  = 2'($urandom);
+    in_p3_lid   = {6'($urandom_range(1) ? WATCH : $urandom_range(63)), 6'($urandom_range(1) ? WATCH : $urandom_range(63))};
+  endtask
+
+  always @(negedge clk) begin
+    if (cycle < CYCLES) begin
+      drive();
+      cycle <= cycle + 1;
+    end else begin
+      idle();
+      finished <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // What the run reached
+  // --------------------------------------------------------------------------
+
+  localparam int RS_VALID = AKB_HST_RS_LSB + 3 * AKB_RS_ENTRY_W + AKB_RSE_VALID_BIT;
+
+  int n_checked;
+  int n_partial;
+  int n_flush;
+  int n_override;
+  int n_not_branch;
+  int n_rs_full;
+
+  initial begin
+    n_checked    = 0;
+    n_partial    = 0;
+    n_flush      = 0;
+    n_override   = 0;
+    n_not_branch = 0;
+    n_rs_full    = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !finished) begin
+      for (int hart = 0; hart < 2; hart++) begin
+        if (u_top.u_prop.pend_q[hart] && !u_top.hist_repairing[hart]) n_checked++;
+        if (in_rd_valid[hart] && !in_rd_all[hart]) n_partial++;
+        if (in_rd_valid[hart] && in_rd_all[hart]) n_flush++;
+      end
+      if (u_top.override_p3) n_override++;
+      if (in_rt_valid && (in_rt_outcome[1:0] == AKB_OUT_NOT_BRANCH || in_rt_outcome[3:2] == AKB_OUT_NOT_BRANCH))
+        n_not_branch++;
+      if (u_top.u_hist.hist_spec_q[RS_VALID]) n_rs_full++;
+    end
+  end
+
+  always @(posedge finished)
+    $display("%m: two_hart %0d cycles %0d, repairs checked %0d, partial redirects %0d, flush-alls %0d, P3 overrides %0d, NOT_BRANCH retires %0d, cycles with a full recency stack %0d",
+             TWO_HART, CYCLES, n_checked, n_partial, n_flush, n_override, n_not_branch, n_rs_full);
+
+endmodule
+
+// ============================================================================
+// Train top driver
+// ============================================================================
+
+module akb_fv_train_stim #(
+    parameter bit         TWO_HART = 1'b1,
+    parameter logic [1:0] LEVEL    = 2'd1,
+    parameter int         CYCLES   = 4000
+) (
+    input  logic clk,
+    output logic finished
+);
+
+  `include "akb_defs.vh"
+
+  localparam int FTQ_DEPTH = 4;
+  localparam int HALF      = FTQ_DEPTH / 2;
+  localparam int SIZE      = TWO_HART ? HALF : FTQ_DEPTH;
+  localparam int CS_W      = AKB_CS_W;
+
+  logic         rst_n;
+  logic         fetch_stall_i;
+  logic         dec_valid_i;
+  logic         dec_hart_i;
+  logic [  5:0] dec_ftq_idx_i;
+  logic [  3:0] dec_offset_i;
+  logic         dec_kind_i;
+  logic [ 47:0] dec_next_pc_i;
+  logic         dec_call_i;
+  logic         dec_compressed_i;
+  logic         exe_valid_i;
+  logic         exe_hart_i;
+  logic [  5:0] exe_ftq_idx_i;
+  logic [  3:0] exe_offset_i;
+  logic         exe_taken_i;
+  logic [ 47:0] exe_next_pc_i;
+  logic [  2:0] exe_type_i;
+  logic         exe_compressed_i;
+  logic         ret_valid_i;
+  logic         ret_hart_i;
+  logic [  5:0] ret_ftq_idx_i;
+  logic [  3:0] ret_outcome_i;
+  logic         pipe_cmt_valid;
+  logic         pipe_cmt_hart;
+  logic [335:0] pipe_cmt_entry;
+  logic         bfn_rd0_grant;
+  logic         bfn_rd1_grant;
+  logic         btb_wr_ready;
+  logic         ind_wr_ready;
+  logic [ 31:0] bfn_bst_rdata_tr;
+  logic [167:0] bfn_w2d_rdata_tr;
+  logic [ 55:0] bfn_w1d_rdata_tr;
+
+  akb_fv_train_top u_top (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_two_hart    (TWO_HART),
+      .ctl_level       (LEVEL),
+      .fetch_stall_i   (fetch_stall_i),
+      .dec_valid_i     (dec_valid_i),
+      .dec_hart_i      (dec_hart_i),
+      .dec_ftq_idx_i   (dec_ftq_idx_i),
+      .dec_offset_i    (dec_offset_i),
+      .dec_kind_i      (dec_kind_i),
+      .dec_next_pc_i   (dec_next_pc_i),
+      .dec_call_i      (dec_call_i),
+      .dec_compressed_i(dec_compressed_i),
+      .exe_valid_i     (exe_valid_i),
+      .exe_hart_i      (exe_hart_i),
+      .exe_ftq_idx_i   (exe_ftq_idx_i),
+      .exe_offset_i    (exe_offset_i),
+      .exe_taken_i     (exe_taken_i),
+      .exe_next_pc_i   (exe_next_pc_i),
+      .exe_type_i      (exe_type_i),
+      .exe_compressed_i(exe_compressed_i),
+      .ret_valid_i     (ret_valid_i),
+      .ret_hart_i      (ret_hart_i),
+      .ret_ftq_idx_i   (ret_ftq_idx_i),
+      .ret_outcome_i   (ret_outcome_i),
+      .pipe_cmt_valid  (pipe_cmt_valid),
+      .pipe_cmt_hart   (pipe_cmt_hart),
+      .pipe_cmt_entry  (pipe_cmt_entry),
+      .hist_w1d_row_rt (32'h1234_5678),
+      .hist_rs_valid_rt(4'b0111),
+      .hist_rs_out_rt  (4'b0101),
+      .hist_ghist_rt   (11'h2a5),
+      .hist_path_rt    (32'h0f0f_3c3c),
+      .hist_loop_cnt_rt(20'd3),
+      .bfn_theta       (8'd105),
+      .bfn_tc          (6'd0),
+      .bfn_rd0_grant   (bfn_rd0_grant),
+      .bfn_bst_rdata_tr(bfn_bst_rdata_tr),
+      .bfn_w2d_rdata_tr(bfn_w2d_rdata_tr),
+      .bfn_rd1_grant   (bfn_rd1_grant),
+      .bfn_w1d_rdata_tr(bfn_w1d_rdata_tr),
+      .btb_wr_ready    (btb_wr_ready),
+      .ind_wr_ready    (ind_wr_ready)
+  );
+
+  function automatic int count(input int hart);
+    return u_top.u_prop.count_q[hart];
+  endfunction
+
+  function automatic logic may_commit(input int hart);
+    return u_top.started_q[hart] && u_top.ftq_free[hart*6+:6] != 6'd0 && !u_top.ftq_rd_valid_rd[hart]
+           && u_top.accept_q[hart] == 3'd0;
+  endfunction
+
+  int cycle;
+  int grant_pct;
+
+  initial begin
+    finished = 1'b0;
+    cycle    = 0;
+    rst_n    = 1'b0;
+    idle();
+  end
+
+  task automatic idle();
+    fetch_stall_i    = 1'b0;
+    dec_valid_i      = 1'b0;
+    dec_hart_i       = 1'b0;
+    dec_ftq_idx_i    = '0;
+    dec_offset_i     = '0;
+    dec_kind_i       = 1'b0;
+    dec_next_pc_i    = '0;
+    dec_call_i       = 1'b0;
+    dec_compressed_i = 1'b0;
+    exe_valid_i      = 1'b0;
+    exe_hart_i       = 1'b0;
+    exe_ftq_idx_i    = '0;
+    exe_offset_i     = '0;
+    exe_taken_i      = 1'b0;
+    exe_next_pc_i    = '0;
+    exe_type_i       = '0;
+    exe_compressed_i = 1'b0;
+    ret_valid_i      = 1'b0;
+    ret_hart_i       = 1'b0;
+    ret_ftq_idx_i    = '0;
+    ret_outcome_i    = '0;
+    pipe_cmt_valid   = 1'b0;
+    pipe_cmt_hart    = 1'b0;
+    pipe_cmt_entry   = '0;
+    bfn_rd0_grant    = 1'b0;
+    bfn_rd1_grant    = 1'b0;
+    btb_wr_ready     = 1'b0;
+    ind_wr_ready     = 1'b0;
+  endtask
+
+  // Redirect at an entry of the hart, behind its slot 0
+  task automatic redirect(input int hart, output logic valid, output logic [5:0] idx, output logic [3:0] off);
+    int base;
+    base  = (TWO_HART && hart == 1) ? HALF : 0;
+    idx   = 6'(base + $urandom_range(SIZE - 1));
+    valid = 1'b1;
+    off   = 4'($urandom);
+
+    // An entry never written since reset is not held, and the redirect is dropped
+    if (!$isunknown(u_top.u_prop.blank_q[idx]) && !u_top.u_prop.blank_q[idx]) begin
+      valid = u_top.u_prop.off0_q[idx] != 4'd15;
+      off   = 4'($urandom_range(int'(u_top.u_prop.off0_q[idx]) + 1, 15));
+    end
+  endtask
+
+  task automatic drive();
+    int hart;
+    logic valid;
+    logic [5:0] idx;
+    logic [3:0] off;
+    logic [CS_W-1:0] slot0;
+    logic [CS_W-1:0] slot1;
+    logic [6:0] slot1_state;
+
+    idle();
+    rst_n = !(cycle < 3 || (cycle >= CYCLES / 2 && cycle < CYCLES / 2 + 2));
+    if (!rst_n) return;
+
+    // Phases of scarce and plentiful table ports fill and drain the buffer
+    grant_pct     = ((cycle / 400) % 2) ? 90 : 8;
+    bfn_rd0_grant = $urandom_range(99) < grant_pct;
+    bfn_rd1_grant = $urandom_range(99) < grant_pct;
+    btb_wr_ready  = $urandom_range(99) < grant_pct;
+    ind_wr_ready  = $urandom_range(99) < grant_pct;
+    bfn_bst_rdata_tr = $urandom;
+    bfn_w2d_rdata_tr = {6{$urandom}};
+    bfn_w1d_rdata_tr = {$urandom, $urandom};
+    fetch_stall_i    = $urandom_range(99) < 20;
+
+    // Execute port: a flush-all starts each hart
+    hart = TWO_HART ? $urandom_range(1) : 0;
+    if (!u_top.started_q[hart]) begin
+      exe_valid_i = 1'b1;
+      exe_hart_i  = 1'(hart);
+      exe_type_i  = AKB_RD_FLUSH_ALL;
+    end else if ($urandom_range(99) < 8) begin
+      redirect(hart, valid, idx, off);
+      exe_valid_i   = valid;
+      exe_hart_i    = 1'(hart);
+      exe_ftq_idx_i = idx;
+      exe_offset_i  = off;
+      exe_type_i    = ($urandom_range(99) < 10) ? AKB_RD_FLUSH_ALL : 3'($urandom_range(6));
+      exe_taken_i   = 1'($urandom);
+      exe_next_pc_i = {$urandom, 16'h0} & 48'hffff_ffff_fffe;
+    end
+
+    // Decode port
+    hart = TWO_HART ? $urandom_range(1) : 0;
+    if (u_top.started_q[hart] && $urandom_range(99) < 4) begin
+      redirect(hart, valid, idx, off);
+      dec_valid_i   = valid;
+      dec_hart_i    = 1'(hart);
+      dec_ftq_idx_i = idx;
+      dec_offset_i  = off;
+      dec_kind_i    = 1'($urandom);
+      dec_call_i    = 1'($urandom);
+      dec_next_pc_i = {$urandom, 16'h0} & 48'hffff_ffff_fffe;
+    end
+
+    // Retire of the head, one at a time
+    hart = TWO_HART ? $urandom_range(1) : 0;
+    if ((hart ? u_top.u_prop.g_queue[1].count_rd : u_top.u_prop.g_queue[0].count_rd) != 0
+        && !u_top.u_prop.pend_q[hart] && !u_top.u_prop.port_rt[hart] && $urandom_range(99) < 45) begin
+      ret_valid_i   = 1'b1;
+      ret_hart_i    = 1'(hart);
+      ret_ftq_idx_i = u_top.u_prop.head_q[hart];
+      slot1_state   = u_top.u_prop.slot1_fix[ret_ftq_idx_i];
+      ret_outcome_i[1:0] = u_top.u_prop.taken0_q[ret_ftq_idx_i] ? AKB_OUT_TAKEN : AKB_OUT_NOT_TAKEN;
+      if (!slot1_state[6] || !slot1_state[5]) ret_outcome_i[3:2] = AKB_OUT_UNREACHED;
+      else if (slot1_state[4]) ret_outcome_i[3:2] = AKB_OUT_TAKEN;
+      else ret_outcome_i[3:2] = $urandom_range(3) ? AKB_OUT_NOT_TAKEN : AKB_OUT_NOT_BRANCH;
+      if (u_top.u_prop.blank_q[ret_ftq_idx_i]) ret_outcome_i = '0;
+
+      // A redirect at this entry in the same cycle stays behind slot 1
+      if (dec_valid_i && dec_hart_i == ret_hart_i && dec_ftq_idx_i == ret_ftq_idx_i
+          && slot1_state[5] && dec_offset_i <= slot1_state[3:0])
+        ret_valid_i = 1'b0;
+      if (exe_valid_i && exe_hart_i == ret_hart_i && exe_ftq_idx_i == ret_ftq_idx_i
+          && exe_type_i != AKB_RD_FLUSH_ALL && slot1_state[5] && exe_offset_i <= slot1_state[3:0])
+        ret_valid_i = 1'b0;
+    end
+
+    // Commit bus
+    hart = TWO_HART ? $urandom_range(1) : 0;
+    if (may_commit(hart) && $urandom_range(99) < 60) begin
+      pipe_cmt_valid = 1'b1;
+      pipe_cmt_hart  = 1'(hart);
+      pipe_cmt_entry[AKB_CE_PC_LSB+:47] = {$urandom, $urandom} & 47'h7fff_ffff_fff0;
+      if ($urandom_range(99) < 10) begin
+        pipe_cmt_entry[AKB_CE_BLANK_BIT] = 1'b1;
+      end else begin
+        slot0 = '0;
+        slot1 = '0;
+        slot0[AKB_CS_VALID_BIT]    = 1'b1;
+        slot0[AKB_CS_REACH_BIT]    = 1'b1;
+        slot0[AKB_CS_TAKEN_BIT]    = 1'($urandom);
+        slot0[AKB_CS_CMP_BIT]      = 1'($urandom);
+        slot0[AKB_CS_OFF_LSB+:4]   = 4'($urandom_range(14));
+        slot0[AKB_CS_TYPE_LSB+:3]  = AKB_BR_COND;
+        slot0[AKB_CS_STAT_LSB+:2]  = $urandom_range(1) ? AKB_ST_UNSEEN
+                                   : slot0[AKB_CS_TAKEN_BIT] ? AKB_ST_BIASED_NT : AKB_ST_BIASED_T;
+        slot0[AKB_CS_SUM_LSB+:13]  = 13'($urandom);
+        if ($urandom_range(1)) begin
+          slot1[AKB_CS_VALID_BIT]   = 1'b1;
+          slot1[AKB_CS_OFF_LSB+:4]  = 4'($urandom_range(int'(slot0[AKB_CS_OFF_LSB+:4]) + 1, 15));
+          slot1[AKB_CS_TYPE_LSB+:3] = 3'($urandom_range(1, 6));
+          slot1[AKB_CS_REACH_BIT]   = !slot0[AKB_CS_TAKEN_BIT];
+          slot1[AKB_CS_TAKEN_BIT]   = slot1[AKB_CS_REACH_BIT]
+                                      && (slot1[AKB_CS_TYPE_LSB+:3] != AKB_BR_COND || 1'($urandom));
+          slot1[AKB_CS_STAT_LSB+:2] = 2'($urandom);
+        end
+        pipe_cmt_entry[AKB_CE_SLOT_LSB+:CS_W]      = slot0;
+        pipe_cmt_entry[AKB_CE_SLOT_LSB+CS_W+:CS_W] = slot1;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (cycle < CYCLES) begin
+      drive();
+      cycle <= cycle + 1;
+    end else begin
+      idle();
+      finished <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // What the run reached
+  // --------------------------------------------------------------------------
+
+  int n_retire;
+  int n_commit;
+  int n_drop;
+  int n_hold;
+  int n_late;
+  int n_flush_retire;
+
+  initial begin
+    n_retire       = 0;
+    n_commit       = 0;
+    n_drop         = 0;
+    n_hold         = 0;
+    n_late         = 0;
+    n_flush_retire = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !finished) begin
+      if (u_top.ftq_rt_valid) n_retire++;
+      if (u_top.u_train.trn_commit_valid) n_commit++;
+      if (u_top.trn_drop) n_drop++;
+      for (int hart = 0; hart < 2; hart++) begin
+        if (u_top.u_prop.pend_now[hart] && u_top.u_prop.pend_hold[hart]) n_hold++;
+        if (u_top.u_prop.pend_served[hart] && u_top.u_prop.pend_age[hart] != 2'd0) n_late++;
+      end
+      if (u_top.ftq_rt_valid && u_top.ftq_rd_valid_rd[u_top.ftq_rt_hart] && u_top.ftq_rd_all_rd[u_top.ftq_rt_hart])
+        n_flush_retire++;
+    end
+  end
+
+  always @(posedge finished)
+    $display("%m: two_hart %0d cycles %0d, retires %0d, job commits %0d, drops %0d, retires held by a redirect %0d, retires after a wait %0d, retires beside a flush-all %0d",
+             TWO_HART, CYCLES, n_retire, n_commit, n_drop, n_hold, n_late, n_flush_retire);
+
+endmodule
+
+// ============================================================================
+// Testbench
+// ============================================================================
+
+module akb_fv_sva_tb;
+
+  logic       clk;
+  logic [5:0] finished;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  akb_fv_repair_stim #(.TWO_HART(1'b0)) u_repair_one (.clk(clk), .finished(finished[0]));
+  akb_fv_repair_stim #(.TWO_HART(1'b1)) u_repair_two (.clk(clk), .finished(finished[1]));
+  akb_fv_train_stim #(.TWO_HART(1'b0), .LEVEL(2'd1)) u_train_one (.clk(clk), .finished(finished[2]));
+  akb_fv_train_stim #(.TWO_HART(1'b1), .LEVEL(2'd2)) u_train_two (.clk(clk), .finished(finished[3]));
+
+  assign finished[5:4] = 2'b11;
+
+  // Watchdog
+  initial begin
+    repeat (20000) @(posedge clk);
+    $error("watchdog: stimulus did not finish");
+    $finish;
+  end
+
+  initial begin
+    wait (&finished);
+    repeat (4) @(posedge clk);
+    $display("akb_fv_sva_tb: done");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,86 @@
+# =============================================================================
+# formal.mk
+# Proofs of the repair, train-once and recency stack invariants
+# =============================================================================
+#
+# make -f dv/formal/formal.mk formal [FORMAL_JOBS=n]
+# make -f dv/formal/formal.mk formal-sva [FORMAL_SVA_SEED=n]
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+SBY         ?= sby
+FORMAL_DIR  ?= build/formal
+FORMAL_SRC  := dv/formal
+FORMAL_JOBS ?= $(shell nproc)
+
+# -----------------------------------------------------------------------------
+# Proofs, as file.task
+# -----------------------------------------------------------------------------
+
+FORMAL_PROOFS := akb_rs.prefix \
+                 akb_rs.order_rep \
+                 akb_rs.order_final_spec \
+                 akb_rs.unique_rep \
+                 akb_rs.unique_final \
+                 akb_rs.unique_spec \
+                 akb_rs.update \
+                 akb_repair.bmc \
+                 akb_repair.cover \
+                 akb_train.bmc \
+                 akb_train.bmc_no_flush \
+                 akb_train.cover
+
+# Checks that fail on the design today. Each is a known issue: a failure is
+# reported and does not fail the target, any other result does.
+FORMAL_KNOWN  := akb_train.bmc
+
+FORMAL_DEPS   := $(wildcard $(FORMAL_SRC)/*.sv $(FORMAL_SRC)/*.svh $(FORMAL_SRC)/*.sby $(FORMAL_SRC)/*.f) \
+                 $(wildcard rtl/*.v rtl/include/*.vh rtl/flist/*.f)
+
+FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
+
+.PHONY: formal formal-clean
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(FORMAL_JOBS) $(FORMAL_RESULTS)
+	@bad=0; \
+	 for proof in $(FORMAL_PROOFS); do \
+	   line=$$(cat $(FORMAL_DIR)/$$proof.result); \
+	   echo "formal: $$line"; \
+	   case "$$line" in \
+	     *" proved "*|*" bounded to depth "*|*" covered to depth "*) ;; \
+	     *" failed "*) case " $(FORMAL_KNOWN) " in *" $$proof "*) ;; *) bad=1;; esac;; \
+	     *) bad=1;; \
+	   esac; \
+	 done; \
+	 if [ $$bad -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; \
+	 echo "formal: passed"
+
+# One proof. Its result line gives the outcome, the depth of a bounded proof
+# and the run time in seconds, and an unexpected outcome is never a pass.
+$(FORMAL_DIR)/%.result: $(FORMAL_DEPS)
+	@mkdir -p $(FORMAL_DIR)
+	@file=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); work=$(FORMAL_DIR)/$*; \
+	 start=$$(date +%s); \
+	 TMPDIR=/tmp $(SBY) -f -d $$work $(FORMAL_SRC)/$$file.sby $$task > $(FORMAL_DIR)/$*.log 2>&1 || true; \
+	 secs=$$(( $$(date +%s) - start )); \
+	 status=$$(cut -d' ' -f1 $$work/status 2>/dev/null || echo MISSING); \
+	 mode=$$(sed -n 's/^mode *//p' $$work/config.sby 2>/dev/null | head -n 1); \
+	 depth=$$(sed -n 's/^depth *//p' $$work/config.sby 2>/dev/null | head -n 1); \
+	 known=""; case " $(FORMAL_KNOWN) " in *" $* "*) known=" (known issue)";; esac; \
+	 case "$$mode:$$status" in \
+	   prove:PASS) result="proved (unbounded)";; \
+	   bmc:PASS)   result="bounded to depth $$depth";; \
+	   cover:PASS) result="covered to depth $$depth";; \
+	   *:FAIL)     result="failed$$known, trace in $$work/engine_0";; \
+	   *)          result="undecided ($${status:-no status}), log in $(FORMAL_DIR)/$*.log";; \
+	 esac; \
+	 echo "$* $$result $${secs}s" > $@
+
+formal-clean:
+	rm -rf $(FORMAL_DIR)
+
+# The same properties as concurrent assertions, run in the simulator
+include tools/formal_sim.mk
