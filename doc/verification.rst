@@ -208,3 +208,295 @@ The 11 rows of akb_pipe, akb_l0, akb_btb, akb_ind, akb_ras and akb_loop wait
 for the top-level test and have not been run. The mutants target is not yet
 part of CI. The eqy run of M10 fails as described above, and no mcy run has
 been made.
+
+Formal proofs
+=============
+
+SymbiYosys proves the three invariants of the requirements at the proof size:
+``FTQ_DEPTH`` 4, ``RS_DEPTH`` 4 and ``SNAP_INTERVAL`` 2, with a return stack
+of four entries (``RAS_DEPTH`` 4). Each proof runs on the smallest part of the
+design that holds its invariant. A wrapper in ``dv/formal`` drives the unit
+inputs freely, an environment restricts them to the input rules of section
+2.2, and a property module observes the unit ports and the probe registers
+that Arkabutla-BPU Microarchitecture lists under Probe points. The expected
+values come from shadow models written from that specification: the update
+function (Histories, Update function), the correction of entry k and the
+repair base (Redirects and repair), and the return stack rule (Tables, Return
+stack).
+
+Yosys reads the sources through read_slang, which takes immediate assertions
+and a clocked assertion of one expression, so the proof properties have that
+form. Section 2.6 gives the same properties as concurrent assertions.
+
+``make -f dv/formal/formal.mk formal`` runs every proof in parallel and prints
+one line per proof with its outcome, the depth of a bounded proof and the run
+time. It fails on a failed proof, on an undecided or timed-out proof and on a
+missing result. A failure of a check listed in section 2.4 is reported and
+does not fail the target.
+
+Proofs
+------
+
+The table lists the proofs. Invariant 1 is repair to the committed path,
+invariant 2 is train once and in order or discard, and invariant 3 is the
+recency stack order. The run times were measured by
+``make -f dv/formal/formal.mk formal`` with seven parallel jobs on eight
+cores, which took 11 min 41 s in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 5 37 16 10 14
+
+   * - Proof
+     - Inv.
+     - Property
+     - Scope
+     - Engine
+     - Result, time
+   * - ``akb_rs.prefix``
+     - 3
+     - Valid entries of H_spec, H_final and the replica of both harts fill
+       the stack from depth 1
+     - akb_hist
+     - abc pdr
+     - Proved, 30 s
+   * - ``akb_rs.order_rep``
+     - 3
+     - Positions of valid replica entries grow with depth and are equal only
+       when both saturate at 255, which implies that they never fall
+     - akb_hist
+     - abc pdr
+     - Proved, 430 s
+   * - ``akb_rs.order_final_spec``
+     - 3
+     - The same order in H_final and H_spec
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 10, 99 s
+   * - ``akb_rs.unique_rep``
+     - 3
+     - No tag twice among valid replica entries
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 20, 18 s
+   * - ``akb_rs.unique_final``
+     - 3
+     - No tag twice in H_final
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 7, 17 s
+   * - ``akb_rs.unique_spec``
+     - 3
+     - No tag twice in H_spec
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 7, 91 s
+   * - ``akb_rs.update``
+     - 3
+     - The update function of two slots equals the specification's for any
+       input, and keeps prefix, unique tags and order
+     - akb_hist_update
+     - smtbmc yices
+     - Proved, 7 s
+   * - ``akb_repair.bmc``
+     - 1
+     - When a repair ends, H_spec and H_final equal the history of the
+       committed path, the count of a watched loop entry (37) equals its
+       committed value, the return stack pointer equals the committed
+       pointer, and the return stack equals the stack rule of the
+       specification. The replica equals the retired path in every cycle
+     - akb_hist, akb_ras, pipeline and FTQ stand-ins
+     - abc bmc3
+     - Bounded to depth 12, 362 s
+   * - ``akb_repair.cover``
+     - 1
+     - Repairs of both harts reach the check, also after a replay of several
+       cycles
+     - as above
+     - smtbmc yices
+     - Covered to depth 10, 30 s
+   * - ``akb_train.bmc``
+     - 2
+     - A retire that reaches training names the head of its hart, held and
+       not discarded, with the entry's own PC and blank bit. A retire at the
+       port reaches training once. Jobs commit once and in creation order or
+       are dropped, and an arriving job is in the buffer in the next cycle
+     - akb_ftq, akb_train
+     - abc bmc3
+     - Failed, known issue, 307 s
+   * - ``akb_train.bmc_no_flush``
+     - 2
+     - The same with no flush-all of a hart while a retire of that hart is in
+       flight
+     - akb_ftq, akb_train
+     - abc bmc3
+     - Bounded to depth 20, 671 s
+   * - ``akb_train.cover``
+     - 2
+     - A job commits, a retire is held by a redirect of its entry, and a
+       retire reaches training after a wait
+     - akb_ftq, akb_train
+     - smtbmc yices
+     - Covered to depth 16, 505 s
+
+Input rules
+-----------
+
+The environments assume only the rules of the table, each from the named
+section of Arkabutla-BPU Microarchitecture or Arkabutla-BPU Interface. The stand-ins in the repair proof produce the
+pipeline and FTQ behaviour by construction and assume the same rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Section
+   * - The run starts in reset, and a unit in reset drives no transfer
+     - Interface, Ready and reset
+   * - The hart mode is fixed in a run, because a change waits for both FTQ
+       halves to empty
+     - Microarchitecture, Modes, drain and sweep
+   * - A hart issues blocks only after a redirect has started it
+     - Microarchitecture, Hart select and P0
+   * - A block of a hart is in P1 no earlier than one cycle, and is
+       committed no earlier than three cycles, after a cycle in which a
+       redirect of the hart was accepted or the hart was repairing
+     - Microarchitecture, Hart select and P0, Repair
+   * - The commit bus writes the tail of a hart with a free entry and never
+       in the cycle of an accepted redirect of that hart
+     - Microarchitecture, Commit bus and park register, Discard
+   * - A P3 override kills P1 and P2 of its hart, and a redirect kills every
+       stage of its hart
+     - Microarchitecture, Stage valid and kills
+   * - A redirect names an entry the hart holds. A non-conditional branch is
+       taken, a redirect without a branch is not, and the offset lies inside
+       the block as corrected so far
+     - Microarchitecture, Intake, Correction of entry k
+   * - A retire names the head of a hart that holds entries, one block of a
+       hart is in flight at a time, and its outcomes describe the entry as
+       corrected (UNREACHED when not reached, TAKEN when taken, NOT_TAKEN or
+       NOT_BRANCH otherwise)
+     - Interface, Retire
+   * - Slot 0 holds a conditional branch, slot 1 any type, and valid slots
+       lie at or after the block start in offset order
+     - Microarchitecture, BTB entry, P1 decision
+
+The proofs also narrow the scope where the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Proof
+     - Narrowed scope
+   * - ``akb_repair``
+     - P0 issues with credit for an FTQ entry, so every surviving P3 block
+       commits and the park register path is not taken. One loop entry is
+       watched. Return stack entries not written since reset are not
+       compared, because reset leaves their value open
+   * - ``akb_train``
+     - NEURAL or LOOP level, shared mode and no sweep. Slot 0 of every block
+       that is not blank is a reached conditional slot with status work
+       (UNSEEN, or biased against its predicted outcome), and redirects fall
+       behind it, so every retired block creates a job and every job writes
+       the status row that names it
+   * - ``akb_rs``
+     - None beyond the input rules. The unit inputs are otherwise free
+
+Readings of the specification
+-----------------------------
+
+The shadow models take the readings of the table where the specification
+leaves a choice open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Reading
+   * - A redirect with a branch at the offset of a slot that an earlier
+       redirect removed
+     - The slot is reached again with the redirect direction, because the
+       entry ends at the redirected instruction
+   * - A held retire and another retire reach the FTQ in one cycle
+     - Either goes first. A retire reaches training at most two cycles after
+       its expected cycle, and cycles in which the other hart holds a retire
+       do not count, because held retires wait in one queue
+
+Known issues
+------------
+
+The check of the table fails on the design and is kept as a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Check
+     - Case
+   * - ``akb_train.bmc``
+     - A retire waiting in the FTQ survives a flush-all of its hart and is
+       later applied to a new entry at the same index. Two-hart mode: hart 0
+       holds entry 0 and hart 1 holds entry 2. The back end retires entry 0
+       together with a redirect at entry 0, and in the next cycle retires
+       entry 2 together with a flush-all of hart 1. Further redirects at
+       entry 0 with older offsets hold the retire of entry 0 for five
+       cycles, and a new block of hart 1 is committed into entry 2. Expected:
+       the retire of entry 2 is applied before the flush-all or dropped with
+       the entry (Retire, Discard). Seen: in the cycle after entry 0 retires,
+       the FTQ retires the new entry 2 with the outcomes of the old request
+       (akb_ftq). ``akb_train.bmc_no_flush`` excludes the case
+
+Limits
+------
+
+The proofs leave these points open:
+
+* Order and unique tags of H_final and H_spec are bounded. An unbounded
+  proof needs an invariant on the snapshot store, which is not a probe
+  point. The update function itself is proved for any input
+  (``akb_rs.update``), but that the history copies are loaded only from one
+  another and from that function is not proved.
+* Invariants 1 and 2 are bounded to the depths of section 2.1.
+* The drop rule of a full update buffer is not reached within depth 20. It
+  is checked only in the simulation of section 2.6.
+* Not covered: the park register, a trap that retires reached slots as
+  UNREACHED before its flush-all, keyed mode, the sweep, BASE level and
+  loop entries other than the watched one.
+* That every entry is eventually retired or discarded depends on the back
+  end and is not proved.
+
+Simulation of the properties
+----------------------------
+
+``akb_formal_sva.sv`` holds the same properties as concurrent assertions in
+three checkers, bound into akb_hist and into the two property modules.
+``make -f dv/formal/formal.mk formal-sva`` runs them in the simulator with a
+random legal stimulus of its own at the proof size, in which every input
+rule of section 2.2 is an assertion. Each stand-in runs 4,000 cycles in one-
+and two-hart mode, with a reset halfway. The table gives what the run with
+seed 1 reached. Seeds 1 to 10 passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stand-in
+     - Reached
+   * - Repair, one hart
+     - 277 repairs checked after 159 partial redirects and 141
+       flush-alls, 376 P3 overrides, 42 retires with NOT_BRANCH, recency
+       stack full in 3,801 cycles
+   * - Repair, two harts
+     - 544 repairs checked after 307 partial redirects and 275
+       flush-alls, 337 P3 overrides, 27 retires with NOT_BRANCH, recency
+       stack full in 2,742 cycles
+   * - Train, one hart
+     - 1,072 retires, 671 job commits, 250 drops, 25 cycles with a
+       retire held by a redirect, 12 retires beside a flush-all
+   * - Train, two harts
+     - 1,164 retires, 716 job commits, 318 drops, 26 cycles with a
+       retire held by a redirect, 5 retires after a wait, 9 retires
+       beside a flush-all
