@@ -92,6 +92,8 @@ The per-program figures are printed by `make test`.
 | Port conflicts are 3.6% against 3% | Every instance of a non-biased branch with a loop hit creates a job, and jobs wait in order behind one that needs a read port |
 | Two-hart mode is built but not driven at the top level | The harness drives one hart. The hart-mode change sequence is not tested |
 | A redirect and a retire naming one entry in one cycle are not driven at the top level | Covered by the akb_ftq unit testbench only |
+| After a flush-all of one hart, a retire held behind the other hart's same-entry redirects can be applied to a new entry at the same index | Counterexample of the proof `akb_train.bmc` (`make -f dv/formal/formal.mk formal`), unit akb_ftq. The held retire must be dropped with its discarded entry |
+| Formal proofs are mostly bounded (depths 7 to 20) and not in CI | Three proofs are unbounded. The results are in the verification document |
 | Coverage target not built | Line and branch coverage is not yet measured |
 | Place and route, equivalence check and gate-level simulation not run | No make target yet |
 | Mutants: 17 killed, 1 survived (M10), 1 waived (M07), 11 not yet run (`make -f dv/mutants/mutants.mk mutants`) | The 11 rows belong to units covered only by the top-level suite, which the runner does not drive yet. The target is not in CI because its runs would push CI past its time limit on two cores |
