@@ -214,10 +214,10 @@ module akb_l0 (
   // The commit bus is registered before the search, so the update lands one
   // cycle after the commit. This keeps the redirect kill of the commit out of
   // the 32-entry search and entry write.
-  reg         l0_cmt_valid_q;
-  reg         l0_cmt_hart_q;
-  reg [335:0] l0_cmt_entry_q;
-  reg [ 93:0] l0_cmt_target_q;
+  reg                l0_cmt_valid_q;
+  reg                l0_cmt_hart_q;
+  reg [AKB_CE_W-1:0] l0_cmt_entry_q;
+  reg [  2*PC_W-1:0] l0_cmt_target_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
