@@ -151,6 +151,13 @@ When a trap interrupts a block, the back end retires the block with the slots
 after the trapping instruction as UNREACHED, and then sends a flush-all. A
 retire must name the head entry of its hart. Any other retire is ignored.
 
+A retire must not be valid in the same cycle as a decode or execute redirect
+of the same hart that names the same entry, other than a flush-all. The back
+end sends such a retire one cycle or more after the redirect, which is the
+order in which a branch resolves and then retires. A bound checker asserts
+the rule at the port. A retire in the cycle after the redirect reports the
+corrected entry.
+
 Ready and reset
 ===============
 
@@ -256,9 +263,11 @@ Redirects for both harts in one cycle    Both taken, each repaired by its own
                                          engine within the same limit
 Redirect during a repair                 Taken under the window rule, and the
                                          repair restarts from its base
-Redirect and retire naming one entry     The redirect is applied first. The
-in one cycle                             retire reports the corrected entry one
-                                         cycle later
+Redirect and retire naming one entry     Not allowed (Retire). A retire one
+in one cycle                             cycle or more after the redirect
+                                         reports the corrected entry
+Flush-all and retire of one hart in      The retire is applied first, then the
+one cycle                                flush-all
 Training write and prediction read of    The read returns the new data
 one row in one cycle
 Training and prediction on one           Prediction wins. Training waits for an

@@ -394,8 +394,9 @@ An indirect entry holds an 11-bit tag (bits 33:23), target bits 21:1
 ``i[8]``. The index is ``akb_ind_idx`` of the block PC and the path history
 before the block, read in P1. The tag is ``akb_ind_tag`` of the block PC,
 compared in P2. The predicted target is ``{pc[47:22], target}``. An entry has
-no valid bit, so a swept entry hits a block whose tag is zero. This costs
-only a misprediction.
+no valid bit. A tag of zero marks an empty entry instead: ``akb_ind_tag``
+replaces a hash value of zero by one, so the zero tag that the sweep writes
+never hits.
 
 Return stack
 ------------
@@ -430,7 +431,7 @@ bst_row         fold of R = P[46:4] in 8-bit chunks ``^key_fold8^{h,7'b0}``
 w2d_row         ``pc_fold8^key_fold8^{h,7'b0}``
 w1d_row (j)     ``w2d_row^tag[7:0]^{tag[11:8],4'b0}^pos^(37j mod 256)^path_fold8``
 ind_idx         ``pc_fold9^path_fold9^key_fold9^{h,8'b0}``
-ind_tag         ``P[19:9]^P[30:20]^P[41:31]^P[46:42]^key_fold11``
+ind_tag         ``P[19:9]^P[30:20]^P[41:31]^P[46:42]^key_fold11``, zero replaced by one
 loop_set        ``Q[3:0]^Q[7:4]^key_fold8[3:0]^{h,3'b0}`` of the slot PC Q
 loop_tag        ``Q[17:8]^Q[27:18]^key_fold8``
 rs_tag          ``Q[11:0]^Q[23:12]`` of the slot PC Q
@@ -632,10 +633,11 @@ replica is updated with the recorded slots, using the retire outcomes as
 directions and skipping UNREACHED and NOT_BRANCH slots. A retire that names
 another entry is ignored and fires an assertion. A flush-all and a retire of
 the same hart in one cycle are applied retire first, so the flush-all's
-checkpoint is that of the entry after the retired head, if any. A retire held
-behind a redirect waits in a queue of four. A redirect and a retire that
-name one entry in one cycle are applied in that order: the retire is held one
-cycle and reports the corrected entry.
+checkpoint is that of the entry after the retired head, if any. The
+interface rules out a retire in the same cycle as a redirect of the same hart
+that names the same entry (other than a flush-all), so the retire of a
+corrected entry is processed at least one cycle after its correction and
+there is no hold queue.
 
 Training job
 ------------

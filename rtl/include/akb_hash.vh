@@ -117,10 +117,15 @@ function [8:0] akb_ind_idx;
   akb_ind_idx = akb_pc_fold9(hash_pc) ^ akb_path_fold9(hash_path) ^ akb_key_fold9(hash_key) ^ {hash_hart, 8'd0};
 endfunction
 
+// Zero marks an empty entry, so a zero hash is moved to one
 function [10:0] akb_ind_tag;
   input [46:0] hash_pc;
   input [31:0] hash_key;
-  akb_ind_tag = hash_pc[19:9] ^ hash_pc[30:20] ^ hash_pc[41:31] ^ {6'd0, hash_pc[46:42]} ^ akb_key_fold11(hash_key);
+  reg   [10:0] hash_raw;
+  begin
+    hash_raw    = hash_pc[19:9] ^ hash_pc[30:20] ^ hash_pc[41:31] ^ {6'd0, hash_pc[46:42]} ^ akb_key_fold11(hash_key);
+    akb_ind_tag = {hash_raw[10:1], hash_raw[0] | (hash_raw == 11'd0)};
+  end
 endfunction
 
 // -----------------------------------------------------------------------------

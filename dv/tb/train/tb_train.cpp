@@ -198,8 +198,9 @@ static int ind_idx(uint64_t p, uint32_t path, uint32_t k, int hart) {
   return static_cast<int>(pc_fold9(p) ^ path_fold9(path) ^ key_fold9(k) ^ (uint64_t(hart) << 8));
 }
 static int ind_tag(uint64_t p, uint32_t k) {
-  return static_cast<int>(field(p, 9, 11) ^ field(p, 20, 11) ^ field(p, 31, 11) ^ field(p, 42, 5) ^
-                          key_fold11(k));
+  const int t = static_cast<int>(field(p, 9, 11) ^ field(p, 20, 11) ^ field(p, 31, 11) ^ field(p, 42, 5) ^
+                                 key_fold11(k));
+  return t == 0 ? 1 : t;
 }
 
 // -----------------------------------------------------------------------------
