@@ -71,3 +71,16 @@ synth:
 test-lib-4state:
 	@mkdir -p $(LIB_TB_DIR)
 	$(POPPY) sim -f $(LIB_TB_FLIST) --top akb_lib_tb --seed 1 2>&1 | tee $(LIB_TB_DIR)/4state.log
+
+# ----------------------------------------------------------------------------
+# Reset testbench in four states
+# ----------------------------------------------------------------------------
+
+.PHONY: test-reset
+
+# The result line shows that the run reached its end
+test-reset:
+	@mkdir -p $(RESET_TB_DIR)
+	$(POPPY) sim -f $(RESET_TB_FLIST) --top akb_reset_tb --seed 1 2>&1 | tee $(RESET_TB_DIR)/sim.log
+	@grep -q "test-reset: 1 passed, 0 failed" $(RESET_TB_DIR)/sim.log \
+	    || { echo "test-reset: the testbench did not pass"; exit 1; }
