@@ -171,8 +171,6 @@ module akb_ftq #(
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire ftq_rt_ignored;
-  wire ftq_rt_held;
-  wire ftq_rq_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] ftq_fetch_load;
   wire [1:0] ftq_fetch_acc;
@@ -295,9 +293,6 @@ module akb_ftq #(
       .ftq_count_q      (ftq_count_q),
       .ftq_head0_view   (ftq_head0_view),
       .ftq_head1_view   (ftq_head1_view),
-      .ftq_rd_valid_rd  (ftq_rd_valid),
-      .ftq_rd_all_rd    (ftq_rd_all),
-      .ftq_rd_idx_rd    (ftq_rd_idx),
       .ftq_rt_valid     (ftq_rt_valid),
       .ftq_rt_hart      (ftq_rt_hart),
       .ftq_rt_idx       (ftq_rt_idx),
@@ -310,9 +305,7 @@ module akb_ftq #(
       .ftq_rt_disc_cmp  (ftq_rt_disc_cmp),
       .ftq_rt_disc_taken(ftq_rt_disc_taken),
       .ftq_rt_ok        (ftq_rt_ok),
-      .ftq_rt_ignored   (ftq_rt_ignored),
-      .ftq_rt_held      (ftq_rt_held),
-      .ftq_rq_overflow  (ftq_rq_overflow)
+      .ftq_rt_ignored   (ftq_rt_ignored)
   );
 
   akb_ftq_fetch u_fetch (

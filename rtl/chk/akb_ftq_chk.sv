@@ -38,20 +38,33 @@ module akb_ftq_chk #(
     input logic [47:0] fetch_next_pc_o,
     input logic        fetch_stall_i,
 
+    // Redirect and retire ports
+    input logic        dec_valid_i,
+    input logic        dec_hart_i,
+    input logic  [5:0] dec_ftq_idx_i,
+    input logic        exe_valid_i,
+    input logic        exe_hart_i,
+    input logic  [5:0] exe_ftq_idx_i,
+    input logic  [2:0] exe_type_i,
+    input logic        ret_valid_i,
+    input logic        ret_hart_i,
+    input logic  [5:0] ret_ftq_idx_i,
+
     // Commit, redirect and retire
-    input logic       pipe_cmt_valid,
-    input logic       pipe_cmt_hart,
-    input logic [1:0] ftq_rd_valid_rd,
-    input logic [1:0] ftq_rd_all_rd,
-    input logic [1:0] ftq_rd_ckpt_valid_rd,
-    input logic [3:0] ftq_rd_ras_op_rd,
-    input logic       ftq_rt_valid,
-    input logic       ftq_rt_hart,
-    input logic [5:0] ftq_rt_idx,
-    input logic       ftq_rt_ignored,
-    input logic       ftq_rt_held,
-    input logic       ftq_rq_overflow
+    input logic        pipe_cmt_valid,
+    input logic        pipe_cmt_hart,
+    input logic  [1:0] ftq_rd_valid_rd,
+    input logic  [1:0] ftq_rd_all_rd,
+    input logic [11:0] ftq_rd_idx_rd,
+    input logic  [1:0] ftq_rd_ckpt_valid_rd,
+    input logic  [3:0] ftq_rd_ras_op_rd,
+    input logic        ftq_rt_valid,
+    input logic        ftq_rt_hart,
+    input logic  [5:0] ftq_rt_idx,
+    input logic        ftq_rt_ignored
 );
+
+  `include "akb_defs.vh"
 
   default clocking chk_cb @(posedge clk);
   endclocking
@@ -212,9 +225,20 @@ module akb_ftq_chk #(
   assert property (ftq_rt_valid |-> ftq_vld_q[ftq_rt_idx] && (ftq_rt_idx == chk_head[ftq_rt_hart]))
   else $error("retire output for entry %0d that is not the head", ftq_rt_idx);
 
-  ap_rq_overflow :
-  assert property (!ftq_rq_overflow)
-  else $error("retire lost: hold queue full");
+  // ===========================================================================
+  // Retire port rule
+  // ===========================================================================
+  ap_rt_not_with_dec :
+  assert property (ret_valid_i && dec_valid_i && (dec_hart_i == ret_hart_i) |->
+                   dec_ftq_idx_i != ret_ftq_idx_i)
+  else $error("retire of hart %0d entry %0d with a decode redirect of that entry",
+              ret_hart_i, ret_ftq_idx_i);
+
+  ap_rt_not_with_exe :
+  assert property (ret_valid_i && exe_valid_i && (exe_hart_i == ret_hart_i) &&
+                   (exe_type_i != AKB_RD_FLUSH_ALL) |-> exe_ftq_idx_i != ret_ftq_idx_i)
+  else $error("retire of hart %0d entry %0d with an execute redirect of that entry",
+              ret_hart_i, ret_ftq_idx_i);
 
   // ===========================================================================
   // Cover points
@@ -231,8 +255,12 @@ module akb_ftq_chk #(
   cp_withdrawn :
   cover property (fetch_valid_o && fetch_stall_i ##1 ftq_discard[fetch_ftq_idx_o]);
 
-  cp_retire_held :
-  cover property (ftq_rt_held);
+  cp_retire_after_redirect :
+  cover property (ret_valid_i && ftq_rd_valid_rd[ret_hart_i] && !ftq_rd_all_rd[ret_hart_i] &&
+                  (ftq_rd_idx_rd[ret_hart_i*6+:6] == ret_ftq_idx_i) ##1 ftq_rt_valid);
+
+  cp_flush_all_other_hart_retire :
+  cover property (ftq_rt_valid && ftq_rd_all_rd[!ftq_rt_hart]);
 
   cp_flush_all_with_retire :
   cover property (ftq_rt_valid && ftq_rd_all_rd[ftq_rt_hart]);

@@ -200,8 +200,10 @@ module akb_ftq_tb #(
   redirect_t            m_exe_q;
   bit                   m_ret_valid_q;
   retire_t              m_ret_q;
-  retire_t              m_rq              [ $];
   int                   m_sent_rt         [ 2];
+  bit                   m_cor_valid       [ 2];
+  int                   m_cor_idx         [ 2];
+  bit                   m_cor_exe         [ 2];
 
   // Results of the current cycle
   bit                   x_acc_dec;
@@ -210,7 +212,6 @@ module akb_ftq_tb #(
   redirect_t            x_rd              [ 2];
   int                   x_pos_k           [ 2];
   bit                   x_rt_proc;
-  bit                   x_rt_hold;
   bit                   x_rt_ok;
   retire_t              x_rt;
 
@@ -226,8 +227,10 @@ module akb_ftq_tb #(
   int                   n_exe_wins;
   int                   n_window_drop;
   int                   n_not_held_drop;
-  int                   n_hold;
+  int                   n_after_rd        [ 2] [2];
   int                   n_all_with_retire;
+  int                   n_all_other_rt;
+  int                   n_rt_other_rd;
   int                   n_fetch;
   int                   n_retire;
   int                   n_withdrawn;
@@ -339,24 +342,20 @@ module akb_ftq_tb #(
   // Expected retire of this cycle
   // ===========================================================================
   task automatic model_retire();
-    x_rt_proc = 1'b0;
-    x_rt_hold = 1'b0;
+    int h;
+    x_rt_proc = m_ret_valid_q;
     x_rt_ok   = 1'b0;
-    if (m_rq.size() != 0) begin
-      x_rt = m_rq[0];
-      x_rt_proc = 1'b1;
-    end else if (m_ret_valid_q) begin
-      x_rt = m_ret_q;
-      x_rt_proc = 1'b1;
-    end
-    if (x_rt_proc && x_rd_valid[x_rt.hart] && !x_rd[x_rt.hart].all &&
-        (x_rd[x_rt.hart].idx == x_rt.idx)) begin
-      x_rt_hold = 1'b1;
-      x_rt_proc = 1'b0;
-    end
-    if (x_rt_proc) begin
-      x_rt_ok = (m_count[x_rt.hart] != 0) && (x_rt.idx == m_head[x_rt.hart]);
-      if (!x_rt_ok) fail($sformatf("testbench sent a retire of entry %0d off the head", x_rt.idx));
+    x_rt      = m_ret_q;
+    if (!x_rt_proc) return;
+    h = x_rt.hart;
+    if (x_rd_valid[h] && !x_rd[h].all && (x_rd[h].idx == x_rt.idx))
+      fail($sformatf("testbench sent a retire of entry %0d with its redirect", x_rt.idx));
+    x_rt_ok = (m_count[h] != 0) && (x_rt.idx == m_head[h]);
+    if (!x_rt_ok) fail($sformatf("testbench sent a retire of entry %0d off the head", x_rt.idx));
+    if (x_rt_ok && m_cor_valid[h] && (m_cor_idx[h] == x_rt.idx)) n_after_rd[h][m_cor_exe[h]]++;
+    if (x_rt_ok && x_rd_valid[!h]) begin
+      if (x_rd[!h].all) n_all_other_rt++;
+      else n_rt_other_rd++;
     end
   endtask
 
@@ -540,7 +539,7 @@ module akb_ftq_tb #(
   task automatic model_update();
     int h;
     int k_pos;
-    // Retire first when it is not held, then the redirect
+    // Retire first, then the redirect
     if (x_rt_ok) begin
       h = x_rt.hart;
       n_retire++;
@@ -552,7 +551,6 @@ module akb_ftq_tb #(
     end else if (x_rt_proc) begin
       m_sent_rt[x_rt.hart]--;
     end
-    if (x_rt_hold) n_hold++;
 
     // Fetch accepted in this cycle
     if (fetch_valid_o === 1'b1 && !fetch_stall_i) begin
@@ -561,6 +559,9 @@ module akb_ftq_tb #(
     end
 
     for (h = 0; h < 2; h++) begin
+      m_cor_valid[h] = x_rd_valid[h] && !x_rd[h].all;
+      m_cor_idx[h]   = x_rd[h].idx;
+      m_cor_exe[h]   = x_acc_exe && (m_exe_q.hart == h);
       if (!x_rd_valid[h]) continue;
       m_win_open[h] = 1'b1;
       if (x_rd[h].all) begin
@@ -586,14 +587,6 @@ module akb_ftq_tb #(
       m_ce[idx_at(h, m_count[h])]   = pipe_cmt_entry & ~(336'h3F << AKB_CE_L0HIT_BIT);
       m_disc[idx_at(h, m_count[h])] = '0;
       m_count[h]++;
-    end
-
-    // Retire queue
-    if (m_rq.size() != 0) begin
-      if (!x_rt_hold) void'(m_rq.pop_front());
-      if (m_ret_valid_q) m_rq.push_back(m_ret_q);
-    end else if (x_rt_hold) begin
-      m_rq.push_back(m_ret_q);
     end
 
     // Port registers
@@ -662,45 +655,64 @@ module akb_ftq_tb #(
     return ce;
   endfunction
 
-  // A redirect picks a fetched entry at or after every retire in flight, so
-  // retires sent by the testbench always name the head when processed.
+  // A redirect in flight keeps the next entry to retire when it is no
+  // flush-all and names that entry or a younger one, or is dropped.
+  function automatic bit retire_safe(int h, redirect_t rd);
+    int pos;
+    if (!rd.valid || rd.hart != h) return 1'b1;
+    if (rd.all) return 1'b0;
+    pos = held_pos(h, rd.idx);
+    return (pos < 0) || (pos >= m_sent_rt[h]);
+  endfunction
+
+  function automatic bit can_retire(int h);
+    return ctl_ready && (m_sent_rt[h] < m_fetched[h]) &&
+        retire_safe(h, m_dec_q) && retire_safe(h, m_exe_q);
+  endfunction
+
+  task automatic send_retire(int h);
+    ret_valid_i = 1'b1;
+    ret_hart_i = h;
+    ret_ftq_idx_i = idx_at(h, m_sent_rt[h]);
+    ret_outcome_i = $urandom_range(15);
+    m_sent_rt[h]++;
+  endtask
+
+  task automatic clear_inputs();
+    dec_valid_i = 1'b0;
+    exe_valid_i = 1'b0;
+    ret_valid_i = 1'b0;
+    pipe_cmt_valid = 1'b0;
+  endtask
+
+  // A redirect picks a fetched entry after every retire sent in this cycle
+  // and at or after the last one in flight, so retires sent by the testbench
+  // always name the head when processed and never meet their own redirect.
   task automatic drive_inputs();
     int h;
     int lo;
     int pos;
     int act;
-    int lo_rd;
-    bit quiet_rt;
-    bit pending_rd[2];
+    bit quiet_rt[2];
     ctl_two_hart = want_two;
-    dec_valid_i = 1'b0;
-    exe_valid_i = 1'b0;
-    ret_valid_i = 1'b0;
-    pipe_cmt_valid = 1'b0;
+    clear_inputs();
     fetch_stall_i = chance(stall_pct);
     if (!run_traffic) return;
 
-    pending_rd[0] = (m_dec_q.valid && m_dec_q.hart == 0) || (m_exe_q.valid && m_exe_q.hart == 0);
-    pending_rd[1] = (m_dec_q.valid && m_dec_q.hart == 1) || (m_exe_q.valid && m_exe_q.hart == 1);
     act = m_two ? 2 : 1;
-    quiet_rt = (m_sent_rt[0] == 0) && (m_sent_rt[1] == 0) && (m_rq.size() == 0);
+    quiet_rt[0] = (m_sent_rt[0] == 0);
+    quiet_rt[1] = (m_sent_rt[1] == 0);
 
     // Retire of the next fetched entry
     h = $urandom_range(act - 1);
-    if (chance(45) && !pending_rd[h] && (m_sent_rt[h] < m_fetched[h]) && ctl_ready) begin
-      ret_valid_i = 1'b1;
-      ret_hart_i = h;
-      ret_ftq_idx_i = idx_at(h, m_sent_rt[h]);
-      ret_outcome_i = $urandom_range(15);
-      m_sent_rt[h]++;
-    end
+    if (chance(45) && can_retire(h)) send_retire(h);
 
     // Redirects
-    // A flush-all goes out only with no retire in flight, or with one sent in
-    // the same cycle, which is applied first.
+    // A flush-all goes out only with no retire of its hart in flight, or with
+    // one sent in the same cycle, which is applied first.
     if (allow_redirect && chance(25)) begin
       h = $urandom_range(act - 1);
-      lo = (m_sent_rt[h] > 0) ? m_sent_rt[h] - 1 : 0;
+      lo = first_redirect_pos(h);
       dec_hart_i = h;
       dec_offset_i = $urandom_range(15);
       dec_kind_i = $urandom_range(1);
@@ -718,14 +730,14 @@ module akb_ftq_tb #(
     end
     if (allow_redirect && chance(dec_valid_i ? 50 : 25)) begin
       h = (dec_valid_i && chance(70)) ? dec_hart_i : $urandom_range(act - 1);
-      lo = (m_sent_rt[h] > 0) ? m_sent_rt[h] - 1 : 0;
+      lo = first_redirect_pos(h);
       exe_hart_i = h;
       exe_offset_i = $urandom_range(15);
       exe_taken_i = $urandom_range(1);
       exe_type_i = $urandom_range(6);
       exe_next_pc_i = {$urandom(), $urandom_range(65535), 1'b0};
       exe_compressed_i = $urandom_range(1);
-      if (chance(8) && quiet_rt) begin
+      if (chance(8) && quiet_rt[h]) begin
         exe_type_i = AKB_RD_FLUSH_ALL;
         exe_ftq_idx_i = $urandom_range(63);
         exe_valid_i = 1'b1;
@@ -753,6 +765,12 @@ module akb_ftq_tb #(
     end
   endtask
 
+  // Oldest position a redirect may name, past a retire of this cycle
+  function automatic int first_redirect_pos(int h);
+    if (ret_valid_i && ret_hart_i == h) return m_sent_rt[h];
+    return (m_sent_rt[h] > 0) ? m_sent_rt[h] - 1 : 0;
+  endfunction
+
   // An index that is not held now and that no commit of this cycle can fill
   function automatic bit never_held(int h, int idx);
     if (held_pos(h, idx) >= 0) return 1'b0;
@@ -769,47 +787,68 @@ module akb_ftq_tb #(
   // ===========================================================================
   // Cycle loop
   // ===========================================================================
+  // The model and checks run in one process at the falling edge, so that
+  // their code is compiled once however many tasks step the clock.
+  bit   in_step = 1'b0;
+  event step_done;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (in_step) begin
+        n_cycles++;
+        model_redirect(1'b1);
+        model_retire();
+        check_outputs();
+        model_update();
+        ->step_done;
+      end
+    end
+  end
+
+  task automatic step();
+    in_step = 1'b1;
+    @(step_done);
+    in_step = 1'b0;
+  endtask
+
   task automatic cycle();
     @(posedge clk);
     #1;
     drive_inputs();
-    @(negedge clk);
-    n_cycles++;
-    model_redirect(1'b1);
-    model_retire();
-    check_outputs();
-    model_update();
+    step();
+  endtask
+
+  task automatic begin_cycle();
+    @(posedge clk);
+    #1;
+    clear_inputs();
+    fetch_stall_i = 1'b0;
   endtask
 
   task automatic flush_all(int h);
-    @(posedge clk);
-    #1;
-    fetch_stall_i = 1'b0;
-    dec_valid_i = 1'b0;
-    ret_valid_i = 1'b0;
-    pipe_cmt_valid = 1'b0;
+    begin_cycle();
     exe_valid_i = 1'b1;
     exe_hart_i = h;
     exe_type_i = AKB_RD_FLUSH_ALL;
     exe_ftq_idx_i = 6'd0;
     exe_next_pc_i = 48'h1000;
-    @(negedge clk);
-    n_cycles++;
-    model_redirect(1'b1);
-    model_retire();
-    check_outputs();
-    model_update();
+    step();
+  endtask
+
+  task automatic empty_queue();
+    run_traffic = 1'b0;
+    repeat (8) cycle();
+    while (m_ret_valid_q) cycle();
+    flush_all(0);
+    flush_all(1);
+    repeat (2) cycle();
+    if (m_sent_rt[0] != 0 || m_sent_rt[1] != 0) fail("retires still in flight after the flush");
   endtask
 
   task automatic run_phase(bit two, int cycles);
     // Empty both halves with flush-alls before the mode changes
-    run_traffic = 1'b0;
-    repeat (8) cycle();
-    while (m_rq.size() != 0 || m_ret_valid_q) cycle();
-    flush_all(0);
-    flush_all(1);
-    repeat (2) cycle();
-    if (m_sent_rt[0] != 0 || m_sent_rt[1] != 0) fail("retires still in flight at a mode change");
+    empty_queue();
     want_two = two;
     repeat (2) cycle();
     run_traffic = 1'b1;
@@ -820,6 +859,146 @@ module akb_ftq_tb #(
       stall_pct = ((c / 500) % 3 == 0) ? 90 : ((c / 500) % 3 == 1) ? 10 : 40;
       cycle();
     end
+  endtask
+
+  // ===========================================================================
+  // Directed retire cases
+  // ===========================================================================
+  task automatic send_decode(int h, int idx);
+    dec_valid_i = 1'b1;
+    dec_hart_i = h;
+    dec_ftq_idx_i = idx;
+    dec_offset_i = $urandom_range(15);
+    dec_kind_i = $urandom_range(1);
+    dec_next_pc_i = {$urandom(), $urandom_range(65535), 1'b0};
+    dec_call_i = $urandom_range(1);
+    dec_compressed_i = $urandom_range(1);
+  endtask
+
+  task automatic send_execute(int h, int idx, bit all);
+    exe_valid_i = 1'b1;
+    exe_hart_i = h;
+    exe_ftq_idx_i = idx;
+    exe_offset_i = $urandom_range(15);
+    exe_taken_i = $urandom_range(1);
+    exe_type_i = all ? AKB_RD_FLUSH_ALL : $urandom_range(6);
+    exe_next_pc_i = {$urandom(), $urandom_range(65535), 1'b0};
+    exe_compressed_i = $urandom_range(1);
+  endtask
+
+  // Commit n entries to each active hart and let fetch take every one
+  task automatic fill(int n);
+    bit busy;
+    do begin
+      begin_cycle();
+      busy = 1'b0;
+      for (int h = 0; h < (m_two ? 2 : 1); h++) begin
+        if (m_count[h] < n && !pipe_cmt_valid && !x_next_redirect(h)) begin
+          pipe_cmt_valid = 1'b1;
+          pipe_cmt_hart  = h;
+          pipe_cmt_entry = random_entry(h);
+        end
+        busy |= (m_count[h] < n) || (m_fetched[h] < m_count[h]);
+      end
+      step();
+    end while (busy);
+  endtask
+
+  task automatic expect_more(string what, int was, int now);
+    checks++;
+    if (now <= was) fail($sformatf("directed case did not reach %s", what));
+  endtask
+
+  // Redirect of entry pos of hart h, then its retire in the next cycle. At
+  // pos 1 the head retires beside the redirect.
+  task automatic case_after_redirect(int h, bit exe, int pos);
+    int idx;
+    int was = n_after_rd[h][exe];
+    empty_queue();
+    fill((HALF < 4) ? HALF : 4);
+    idx = idx_at(h, pos);
+    begin_cycle();
+    if (pos > 0) send_retire(h);
+    if (exe) send_execute(h, idx, 1'b0);
+    else send_decode(h, idx);
+    step();
+    begin_cycle();
+    send_retire(h);
+    if (ret_ftq_idx_i != idx) fail("directed retire names another entry");
+    step();
+    begin_cycle();
+    step();
+    expect_more($sformatf("a retire after the %s redirect of hart %0d at position %0d",
+                          exe ? "execute" : "decode", h, pos), was, n_after_rd[h][exe]);
+  endtask
+
+  // Flush-all of hart h while the other hart retires its head, with a
+  // redirect of the other hart's next entry, which retires in the next cycle
+  task automatic case_flush_all_other(int h);
+    int g = 1 - h;
+    int was_all = n_all_other_rt;
+    int was_after = n_after_rd[g][0];
+    empty_queue();
+    fill((HALF < 4) ? HALF : 4);
+    begin_cycle();
+    send_execute(h, 0, 1'b1);
+    send_retire(g);
+    send_decode(g, idx_at(g, 1));
+    step();
+    begin_cycle();
+    send_retire(g);
+    step();
+    begin_cycle();
+    step();
+    expect_more($sformatf("a flush-all of hart %0d beside a retire of hart %0d", h, g), was_all,
+                n_all_other_rt);
+    expect_more($sformatf("a retire of hart %0d after its redirect", g), was_after,
+                n_after_rd[g][0]);
+  endtask
+
+  // Retires of both harts in alternate cycles, each beside a redirect of the
+  // other hart that names an entry at most as young as its last one
+  task automatic case_back_to_back();
+    int size = (HALF < 8) ? HALF : 8;
+    int entry[2][8];
+    int sent[2] = '{0, 0};
+    int was = n_rt_other_rd;
+    empty_queue();
+    fill(size);
+    for (int h = 0; h < 2; h++) for (int p = 0; p < size; p++) entry[h][p] = idx_at(h, p);
+    for (int i = 0; i < 2 * size; i++) begin
+      int h = i % 2;
+      int g = 1 - h;
+      int j = i / 2;
+      int p = size - 1 - j;
+      begin_cycle();
+      if (can_retire(h)) begin
+        send_retire(h);
+        sent[h]++;
+      end
+      if (p < sent[g]) p = sent[g];
+      if (p < size) begin
+        if (j % 2 == 0) send_decode(g, entry[g][p]);
+        else send_execute(g, entry[g][p], 1'b0);
+      end
+      step();
+    end
+    begin_cycle();
+    step();
+    expect_more("retires beside redirects of the other hart", was, n_rt_other_rd);
+  endtask
+
+  task automatic directed_phase();
+    run_phase(1'b1, 0);
+    for (int h = 0; h < 2; h++) begin
+      for (int exe = 0; exe < 2; exe++) begin
+        case_after_redirect(h, exe[0], 0);
+        case_after_redirect(h, exe[0], 1);
+      end
+    end
+    case_flush_all_other(0);
+    case_flush_all_other(1);
+    case_back_to_back();
   endtask
 
   // ===========================================================================
@@ -874,12 +1053,7 @@ module akb_ftq_tb #(
     exe_valid_i = 1'b1;
     exe_type_i  = AKB_RD_FLUSH_ALL;
     ret_valid_i = 1'b1;
-    @(negedge clk);
-    n_cycles++;
-    model_redirect(1'b1);
-    model_retire();
-    check_outputs();
-    model_update();
+    step();
     exe_valid_i = 1'b0;
     ret_valid_i = 1'b0;
     ctl_ready   = 1'b1;
@@ -887,20 +1061,24 @@ module akb_ftq_tb #(
 
     run_phase(1'b0, PHASE_CYCLES);
     run_phase(1'b1, PHASE_CYCLES);
+    directed_phase();
     run_phase(1'b0, PHASE_CYCLES / 2);
 
     $display("cycles %0d checks %0d", n_cycles, checks);
     $display("taken: dec %0d exe %0d flush-all %0d; same-hart pairs %0d (dec won %0d, exe won %0d)",
              n_acc_dec, n_acc_exe, n_acc_all, n_both_same_hart, n_dec_wins, n_exe_wins);
-    $display("dropped: window %0d not held %0d; retires %0d held %0d; flush-all with retire %0d",
-             n_window_drop, n_not_held_drop, n_retire, n_hold, n_all_with_retire);
+    $display("dropped: window %0d not held %0d; retires %0d; flush-all with retire %0d",
+             n_window_drop, n_not_held_drop, n_retire, n_all_with_retire);
+    $display("retire after redirect: hart 0 dec %0d exe %0d, hart 1 dec %0d exe %0d",
+             n_after_rd[0][0], n_after_rd[0][1], n_after_rd[1][0], n_after_rd[1][1]);
+    $display("retire beside the other hart's flush-all %0d, redirect %0d", n_all_other_rt,
+             n_rt_other_rd);
     $display("fetches %0d; full cycles %0d; discovered %0d; push %0d pop %0d", n_fetch, n_full,
              n_disc, n_push, n_pop);
 
     // Every arbitration case must have been reached
     if (n_dec_wins == 0 || n_exe_wins == 0) fail("an arbitration winner was never seen");
     if (n_window_drop == 0 || n_not_held_drop == 0) fail("a drop rule was never exercised");
-    if (n_hold == 0) fail("no retire was held behind a redirect");
     if (n_all_with_retire == 0) fail("no flush-all met a retire");
     if (n_full == 0) fail("the queue never filled");
     if (n_push == 0 || n_pop == 0) fail("no return-stack operation was corrected");
