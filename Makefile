@@ -26,8 +26,10 @@ PARAMS_proof := FTQ_DEPTH=4 RS_DEPTH=4 SNAP_INTERVAL=2
 UNITS := akb_ctl akb_pipe akb_l0 akb_btb akb_bfn akb_loop akb_ind akb_ras \
          akb_hist akb_ftq akb_train
 
-LIB_TB_DIR   := $(BUILD)/infra/test-lib
-LIB_TB_FLIST := dv/tb/lib/lib_tb.f
+LIB_TB_DIR     := $(BUILD)/infra/test-lib
+LIB_TB_FLIST   := dv/tb/lib/lib_tb.f
+RESET_TB_DIR   := $(BUILD)/reset
+RESET_TB_FLIST := dv/tb/reset/reset_tb.f
 
 include tools/flow.mk
 include dv/tb/bfn/bfn.mk
@@ -67,8 +69,8 @@ lint-chk:
 # Tests
 # ----------------------------------------------------------------------------
 
-# Unit testbenches of the units that have their own
-UNIT_TESTS := test-bfn test-train test-hist test-ftq test-ctl
+# Unit testbenches of the units that have their own, and the reset testbench
+UNIT_TESTS := test-bfn test-train test-hist test-ftq test-ctl test-reset
 
 .PHONY: test-units
 
