@@ -171,7 +171,10 @@ contents and are cleared by the initialization sweep that follows every
 reset.
 
 ``ready_o`` rises in the cycle after the internal reset ends and stays high
-until the next reset. No port accepts a transfer while ``ready_o`` is low:
+until the next reset. From the assertion of ``rst_n`` on, ``ready_o``,
+``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and ``pmu_event_o`` are never
+unknown, and neither are the fetch fields while ``fetch_valid_o`` is high nor
+``prdata_o`` in a read completed with ``pready_o`` high. No port accepts a transfer while ``ready_o`` is low:
 redirects and retires are ignored and APB accesses wait with ``pready_o``
 low. The back end must not drive a redirect or retire before ``ready_o``
 rises. A transfer in the first cycle in which ``ready_o`` is high is

@@ -500,3 +500,39 @@ seed 1 reached. Seeds 1 to 10 passed.
      - 1,164 retires, 716 job commits, 318 drops, 26 cycles with a
        retire held by a redirect, 5 retires after a wait, 9 retires
        beside a flush-all
+
+Reset testbench
+===============
+
+``make test-reset`` runs ``dv/tb/reset`` on akb_top with the macro models in
+the four-state simulator, from an unknown state, with one seed. The reset
+falls at time zero after every process has reached its first event control,
+so every asynchronous reset sees a real falling edge, and the clock runs from
+the start. No bound checker is read.
+
+The testbench checks the following, sampling the outputs ten times a cycle
+between clock edges.
+
+* ``ready_o``, ``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and
+  ``pmu_event_o`` are known from the assertion of reset on. The fetch fields
+  are known while ``fetch_valid_o`` is high (a slot's offset and taken bit
+  while its valid bit is set), and ``prdata_o`` in a read with ``pready_o``
+  high.
+* ``ready_o`` is low during reset and at the first two rising edges after
+  ``rst_n`` rises, and high from the third on. ``pready_o`` is never high
+  while ``ready_o`` is low, and an APB read held across the reset waits.
+* A flush-all, a decode redirect and a retire driven in the two cycles before
+  ``ready_o`` rises are ignored: no FLUSH event follows them and the first
+  fetch request starts at the target of the later flush-all.
+* In the first cycle in which ``ready_o`` is high, an APB read of ID
+  completes with the identifier and no error, a flush-all is taken (one FLUSH
+  event), and a retire is registered at the retire intake. The FTQ is empty
+  then, so the retire names no held entry and is ignored by rule, and the
+  testbench reads the intake register ``u_ftq.u_retire.ftq_in_valid_q`` by
+  hierarchical name to see that it was accepted.
+* For 700 cycles after that, through the 256-cycle sweep and beyond, fetch
+  requests are accepted with a random stall and retired in order six cycles
+  later, and every fetched block retires.
+
+The run with the current RTL found no unknown output. A copy of akb_ctl whose
+PMU event register has no reset fails the test from the first sample.
