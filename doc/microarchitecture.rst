@@ -105,7 +105,13 @@ A hart is eligible in a cycle when all of these hold:
 
 In one-hart mode only hart 0 is used. In two-hart mode P0 alternates between
 the harts. It picks the hart that was not picked last when that hart is
-eligible, else the other. Hart 0 is picked first after reset. PC-valid bits
+eligible, else the other. Hart 0 is picked first after reset. A restart block
+(the first block after a redirect) goes ahead of this order: when exactly one
+eligible hart has a restart block waiting, that hart is picked, and when both
+have, the hart whose redirect was accepted in the earlier cycle is picked.
+Restarts of both harts accepted in the same cycle keep the alternating order.
+Without this rule two restarts that become eligible in the same cycle could
+cost the older one a cycle of the repair limit. PC-valid bits
 are never cleared, so software starts every active hart with a flush-all after
 a hart-mode change. The picked block is issued with
 ``pipe_valid_p0``, ``pipe_hart_p0`` and ``pipe_pc_p0``. Its reads of the BTB,

@@ -54,12 +54,15 @@ module akb_pipe_select (
   // --------------------------------------------------------------------------
   reg  [                       1:0] pipe_slot_cnt_q;
   reg                               pipe_last_q;
+  reg                               pipe_older_q;
 
   wire [             AKB_HARTS-1:0] pipe_ready_p0;
   wire [    AKB_HARTS*AKB_PC_W-1:0] pipe_pc_all_p0;
   wire [AKB_HARTS*AKB_REGION_W-1:0] pipe_seq_all_p0;
   wire                              pipe_prefer_p0;
   wire                              pipe_pick_p0;
+  wire [             AKB_HARTS-1:0] pipe_restart_p0;
+  wire                              pipe_rr_pick_p0;
   wire                              pipe_l0_use_p0;
 
   // --------------------------------------------------------------------------
@@ -79,11 +82,18 @@ module akb_pipe_select (
   assign pipe_train_lost_p0 = pipe_train_take_p0 & (|pipe_ready_p0);
 
   // --------------------------------------------------------------------------
-  // Round-robin pick
+  // Hart pick
   // --------------------------------------------------------------------------
+  // A restart block goes ahead of a sequential one, and of two restarts the
+  // older goes first. Two restarts that wait in the same cycle would
+  // otherwise cost the older one a cycle of its repair limit.
   assign pipe_eligible_p0 = pipe_ready_p0 & {AKB_HARTS{~pipe_train_take_p0}};
+  assign pipe_restart_p0 = pipe_eligible_p0 & pipe_first_p0;
   assign pipe_prefer_p0 = ~pipe_last_q;
-  assign pipe_pick_p0 = pipe_eligible_p0[pipe_prefer_p0] ? pipe_prefer_p0 : ~pipe_prefer_p0;
+  assign pipe_rr_pick_p0 = pipe_eligible_p0[pipe_prefer_p0] ? pipe_prefer_p0 : ~pipe_prefer_p0;
+  assign pipe_pick_p0 = (pipe_restart_p0 == 2'b11) ? pipe_older_q :
+                        (pipe_restart_p0 == 2'b10) ? 1'b1 :
+                        (pipe_restart_p0 == 2'b01) ? 1'b0 : pipe_rr_pick_p0;
 
   assign pipe_valid_p0 = |pipe_eligible_p0;
   assign pipe_hart_p0 = pipe_pick_p0;
@@ -100,6 +110,20 @@ module akb_pipe_select (
       pipe_last_q <= 1'b1;
     end else if (pipe_valid_p0) begin
       pipe_last_q <= pipe_pick_p0;
+    end
+  end
+
+  // Older restart, the hart whose redirect was accepted first. Redirects of
+  // both harts in one cycle leave the order to the round robin.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_older_q <= 1'b0;
+    end else if (ftq_rd_valid_rd == 2'b01) begin
+      pipe_older_q <= 1'b1;
+    end else if (ftq_rd_valid_rd == 2'b10) begin
+      pipe_older_q <= 1'b0;
+    end else if (ftq_rd_valid_rd == 2'b11) begin
+      pipe_older_q <= ~pipe_last_q;
     end
   end
 

@@ -73,6 +73,8 @@ module akb_pipe_chk #(
   // Shadow state
   // --------------------------------------------------------------------------
   logic        chk_last_q;
+  logic        chk_older_q;
+  logic [ 1:0] chk_restart;
   logic        chk_first_p1_q;
   logic        chk_first_p2_q;
   logic        chk_first_p3_q;
@@ -93,6 +95,19 @@ module akb_pipe_chk #(
       chk_tail[h] = ftq_tail_idx[h*6+:6];
     end
   end
+
+  // Hart of the older restart, the one whose redirect was taken first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_older_q <= 1'b0;
+    end else if (ftq_rd_valid_rd == 2'b11) begin
+      chk_older_q <= !chk_last_q;
+    end else if (ftq_rd_valid_rd != 2'b00) begin
+      chk_older_q <= !ftq_rd_valid_rd[1];
+    end
+  end
+
+  assign chk_restart = pipe_eligible_p0 & pipe_first_p0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,8 +206,21 @@ module akb_pipe_chk #(
   else $error("eligible hart not issued");
 
   ap_round_robin :
-  assert property ((pipe_eligible_p0 == 2'b11) |-> pipe_hart_p0 != chk_last_q)
+  assert property ((pipe_eligible_p0 == 2'b11) && (chk_restart == 2'b00) |->
+                   pipe_hart_p0 != chk_last_q)
   else $error("round robin picked hart %0d twice", pipe_hart_p0);
+
+  ap_restart_first :
+  assert property ((chk_restart == 2'b01) || (chk_restart == 2'b10) |->
+                   pipe_hart_p0 == chk_restart[1])
+  else $error("sequential block of hart %0d issued ahead of a restart", pipe_hart_p0);
+
+  ap_restart_older :
+  assert property ((chk_restart == 2'b11) |-> pipe_hart_p0 == chk_older_q)
+  else $error("younger restart of hart %0d issued ahead of the older one", pipe_hart_p0);
+
+  cp_two_restarts :
+  cover property (chk_restart == 2'b11);
 
   ap_restart_pc :
   assert property (pipe_valid_p0 && pipe_first_p0[pipe_hart_p0]
