@@ -336,8 +336,7 @@ void Env::drive(PortIn& in, bool ready) {
     if (!order_.empty()) {
         FetchedBlock* b = find(order_.front());
         if (b && (!holding() || step_retire_) && b->walked && !b->wrong_path && b->pending == 0 && cyc_ >= b->resolve_cycle &&
-            cyc_ > b->last_redirect_cycle && !(exe_driven_ && exe_last_.idx == b->idx) &&
-            !(dec_driven_ && dec_last_.idx == b->idx)) {
+            cyc_ > b->last_redirect_cycle && !redirect_names(in, b->hart, b->idx)) {
             in.ret_valid = true;
             in.ret_hart = b->hart;
             in.ret_idx = b->idx;
@@ -379,6 +378,21 @@ void Env::drive(PortIn& in, bool ready) {
             order_.pop_front();
         }
     }
+    check_port_rules(in);
+}
+
+// A retire waits a cycle when a redirect of its hart names its entry in the
+// same cycle (flush-all excepted), as the interface rules out that meeting.
+bool Env::redirect_names(const PortIn& in, int hart, int idx) const {
+    if (in.exe_valid && in.exe_type != RD_FLUSH_ALL && (int)in.exe_hart == hart && (int)in.exe_idx == idx) return true;
+    if (in.dec_valid && (int)in.dec_hart == hart && (int)in.dec_idx == idx) return true;
+    return false;
+}
+
+void Env::check_port_rules(const PortIn& in) {
+    if (in.ret_valid && redirect_names(in, in.ret_hart, in.ret_idx))
+        fail("retire of hart " + std::to_string(in.ret_hart) + " idx " + std::to_string(in.ret_idx) +
+             " driven with a redirect naming the same entry");
 }
 
 // -----------------------------------------------------------------------------

@@ -249,6 +249,8 @@ private:
     void     schedule(Redirect r);
     void     on_redirect(const akb::RedirectEvent& ev, const akb::Model& model);
     bool     holding() const;
+    bool     redirect_names(const akb::PortIn& in, int hart, int idx) const;
+    void     check_port_rules(const akb::PortIn& in);
     void     try_force(const akb::Probe& pr, const akb::Model& model);
     int      outcome(const FetchedBlock& b) const;
     FetchedBlock* find(int idx);
