@@ -150,7 +150,7 @@ void Model::do_reset() {
     two_hart_ = req_two_hart_ = false;
     keyed_ = req_keyed_ = false;
     key_[0] = key_[1] = req_key_[0] = req_key_[1] = 0;
-    hart_hold_ = false;
+    hart_change_pending_ = false;
 
     clear_tables_for_sweep();
     lfsr_ = 0xACE1;
@@ -712,6 +712,9 @@ void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
     int h = b.hart;
     int idx = tail_[h];
     check_commit_bus(b, idx, pr);
+    if (!b.blank && b.epoch != epoch_)
+        fail("commit hart " + std::to_string(h) + " pc " + hex64(b.pc << 1), "settings",
+             "block predicted under the settings in force", "block of older settings");
     stats_.commits++;
     if (b.blank) stats_.blank_commits++;
 
@@ -1025,6 +1028,9 @@ void Model::process_retire(const PortIn& in_now) {
 
 void Model::create_job(int h, const FtqEntry& e, int outcome) {
     if (sweep_) return;
+    if (!e.blk.blank && e.blk.epoch != epoch_)
+        return fail("retire hart " + std::to_string(h) + " idx " + std::to_string(head_[h]), "settings",
+                    "job built under the settings of its prediction", "settings changed since the prediction");
     Job j;
     j.e = e;
     j.hart = h;
@@ -1411,6 +1417,8 @@ void Model::apply_job_commit(const Probe& pr) {
     if (it == jobs_.end()) return fail("job commit", "trn_commit_valid", "0 (no job waiting)", "1");
     Job& j = *it;
     log("job " + std::to_string(j.serial) + " commits");
+    if (j.e.blk.epoch != epoch_)
+        fail("job commit", "settings", "job of the settings in force", "job created under older settings");
     const Block& b = j.e.blk;
     std::string ev = "job commit (block pc " + hex64(b.pc << 1) + ")";
     auto cmp = [&](const std::string& name, uint64_t exp, uint64_t seen) {
@@ -1664,10 +1672,31 @@ bool Model::drain_condition() const {
 }
 
 void Model::apply_settings() {
+    if (level_ != req_level_ || keyed_ != req_keyed_ || key_[0] != req_key_[0] || key_[1] != req_key_[1]) epoch_++;
     level_ = req_level_;
     keyed_ = req_keyed_;
     key_[0] = req_key_[0];
     key_[1] = req_key_[1];
+}
+
+// The hart mode changes once both FTQ halves, the pipeline and the park
+// registers are empty. The halves then start at their base entries.
+void Model::apply_hart_mode() {
+    if (!hart_change_pending_ || drain_) return;
+    for (int h = 0; h < HARTS; h++)
+        if (count_[h] || park_[h]) return;
+    if (p1_ || p2_ || p3_ || !jobs_.empty() || !arrivals_.empty()) {
+        hart_cond_cycle_ = 0;
+        return;
+    }
+    if (!hart_cond_cycle_) hart_cond_cycle_ = cyc_;
+    if (cyc_ < hart_cond_cycle_ + (uint64_t)hart_apply_delay) return;
+    if (req_two_hart_ != two_hart_) epoch_++;
+    two_hart_ = req_two_hart_;
+    hart_change_pending_ = false;
+    hart_apply_cycle_ = cyc_;
+    for (int h = 0; h < HARTS; h++) head_[h] = tail_[h] = half_base(h);
+    log(std::string("hart mode applied: ") + (two_hart_ ? "two harts" : "one hart"));
 }
 
 void Model::process_apb(const PortIn& in, const Probe& pr, uint32_t theta_start, uint64_t dropped_start) {
@@ -1700,7 +1729,8 @@ void Model::process_apb(const PortIn& in, const Probe& pr, uint32_t theta_start,
         case 0x008: {
             exp = ((uint32_t)level_ << 2) | ((uint32_t)two_hart_ << 4) | ((uint32_t)keyed_ << 5) | (1u << 8);
             exp |= (drain_ ? 1u : 0u) | (sweep_ ? 2u : 0u);
-            check = !drain_ && !sweep_ && cyc_ > drain_end_cycle_ + 4 && cyc_ > drain_start_ + 4;
+            check = !drain_ && !sweep_ && cyc_ > drain_end_cycle_ + 4 && cyc_ > drain_start_ + 4 &&
+                    !hart_change_pending_ && cyc_ > hart_apply_cycle_ + 4;
             break;
         }
         case 0x00C:
@@ -1760,7 +1790,7 @@ void Model::check_pmu(const Probe& pr) {
 // =============================================================================
 bool Model::eligible(int h, bool ignore_train) const {
     if (h == 1 && !two_hart_) return false;
-    if (!pc_valid_[h] || hart_hold_) return false;
+    if (!pc_valid_[h] || hart_change_pending_) return false;
     if (accepted_[h]) return false;
     if (cyc_ < repair_until_[h]) return false;
     if (park_start_[h]) return false;
@@ -1989,6 +2019,9 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         }
     }
 
+    // Hart-mode change, once its conditions hold
+    apply_hart_mode();
+
     // P0 issue
     train_blocked_ = false;
     bool elig[HARTS];
@@ -2054,6 +2087,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
             b.blank = blank;
             b.first_after_redirect = first_after_redirect_[h];
             b.issue_cycle = cyc_;
+            b.epoch = epoch_;
             read_p0(b);
             log("P0 hart " + std::to_string(h) + " pc " + hex64(b.pc << 1) + (blank ? " blank" : "") +
                 (kill_p0[h] ? " killed" : ""));

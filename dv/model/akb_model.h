@@ -131,6 +131,7 @@ struct Block {
     bool     blank  = false;
     bool     first_after_redirect = false;
     bool     killed = false;
+    uint64_t epoch = 0;          // settings in force when the block was issued
     uint64_t issue_cycle = 0;
 
     // P0 reads
@@ -394,6 +395,9 @@ public:
     int      half_base(int hart) const { return two_hart_ && hart ? FTQ_DEPTH / 2 : 0; }
     bool     in_sweep() const { return sweep_; }
     bool     in_drain() const { return drain_; }
+    bool     drain_ready() const { return drain_condition(); }
+    bool     hart_change_pending() const { return hart_change_pending_; }
+    uint64_t settings_epoch() const { return epoch_; }
 
     // Direct table access for unit tests
     uint64_t btb_raw(int set, int way) const { return btb_[set][way]; }
@@ -430,6 +434,7 @@ public:
     bool ras_fix_on_p3 = true;     // restore the RAS of a P3 override from its checkpoint
     int  loop_read_stage = 1;
     int  job_delay = 2;            // cycles from retire processing to the job's arrival in the buffer
+    int  hart_apply_delay = 2;     // cycles from an empty FTQ, pipeline and buffer to the new hart mode
     bool verbose = false;
     void log(const std::string& s) const;
 
@@ -459,7 +464,9 @@ private:
     bool     req_two_hart_ = false;
     bool     req_keyed_ = false;
     uint32_t req_key_[HARTS] = {0, 0};
-    bool     hart_hold_ = false;
+    uint64_t epoch_ = 0;
+    uint64_t hart_apply_cycle_ = 0;
+    uint64_t hart_cond_cycle_ = 0;
 
     // Tables
     std::array<std::array<uint64_t, BTB_WAYS>, BTB_SETS> btb_{};
@@ -608,6 +615,7 @@ private:
     void     check_pmu(const Probe& pr);
     bool     drain_condition() const;
     void     apply_settings();
+    void     apply_hart_mode();
     bool     eligible(int hart, bool ignore_train) const;
     int      held_inflight(int hart) const;
     bool     level_high() const;
