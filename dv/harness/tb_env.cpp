@@ -127,60 +127,131 @@ DecInsn decode_at(const Program& prog, uint64_t pc) {
 // =============================================================================
 // Environment
 // =============================================================================
-Env::Env(const Program& prog, const Options& opt) : prog_(prog), opt_(opt), rng_(opt.seed) { restart(); }
+Env::Env(const Program& prog0, const Program* prog1, const Options& opt) : opt_(opt), rng_(opt.seed) {
+    hart_[0].prog = &prog0;
+    hart_[1].prog = prog1;
+    for (int h = 0; h < HARTS; h++) hart_[h].rng.seed(opt.seed * 2654435761u + 977u * (uint32_t)(h + 1));
+    restart();
+}
 
 void Env::fail(const std::string& s) {
     if (error_.empty()) error_ = "cycle " + std::to_string(cyc_) + ": " + s;
 }
 
 void Env::restart() {
-    started_ = false;
     first_ready_seen_ = false;
-    end_state_ = 0;
-    blocks_.clear();
-    order_.clear();
-    tpos_ = 0;
-    wrong_path_ = false;
-    carry_ = false;
-    pending_block_ = -1;
+    end_cycle_ = 0;
+    for (int h = 0; h < HARTS; h++) {
+        HartState& hs = hart_[h];
+        hs.active = h == 0 || (opt_.two_hart && hs.prog);
+        hs.start_pending = hs.active;
+        hs.end_state = 0;
+        hs.last_retire_cycle = cyc_;
+        hs.blocks.clear();
+        hs.order.clear();
+        hs.carry = false;
+        hs.tpos = hs.retired_tpos = 0;
+        hs.wrong_path = false;
+        hs.pending_block = -1;
+        hs.repair_timing = false;
+        hs.flush_inflight = false;
+    }
     dec_queue_.clear();
     exe_queue_.clear();
-    ret_driven_ = false;
     exe_driven_ = dec_driven_ = false;
     prev_exe_valid_ = prev_dec_valid_ = false;
-    end_cycle_ = 0;
-    repair_timing_ = false;
     apb_queue_.clear();
     apb_phase_ = 0;
-    last_retire_cycle_ = cyc_;
+    two_hart_now_ = false;
+    in_drain_ = false;
 
     // Configuration: one access waits through the reset and completes in the
-    // first ready cycle
+    // first ready cycle. Two-hart runs start with the hart-mode write and
+    // start the harts once STATUS shows the mode applied.
+    uint32_t ctrl = (uint32_t)opt_.level | (opt_.two_hart ? 0x10u : 0u);
+    mode_phase_ = 0;
+    if (opt_.two_hart) {
+        apb_queue_.push_back(ApbOp{true, 0x004, ctrl, 0xf, 1, false, "CTRL"});
+        mode_phase_ = 3;
+        mode_target_ = true;
+    }
     apb_queue_.push_back(ApbOp{false, 0x000, 0, 0xf, 1, false, "ID"});
-    if (opt_.level != LVL_LOOP) apb_queue_.push_back(ApbOp{true, 0x004, (uint32_t)opt_.level, 0x1, 1, false, "CTRL"});
+    if (!opt_.two_hart && opt_.level != LVL_LOOP)
+        apb_queue_.push_back(ApbOp{true, 0x004, ctrl, 0x1, 1, false, "CTRL"});
     apb_queue_.push_back(ApbOp{false, 0x004, 0, 0xf, 1, false, "CTRL"});
     apb_queue_.push_back(ApbOp{true, 0x000, 0, 0xf, 1, true, "ID write"});
     apb_queue_.push_back(ApbOp{true, 0x004, 0x3, 0x1, 1, true, "reserved level"});
-    apb_queue_.push_back(ApbOp{true, 0x004, (uint32_t)opt_.level, 0x1, 0, true, "unprivileged"});
+    apb_queue_.push_back(ApbOp{true, 0x004, ctrl, 0x1, 0, true, "unprivileged"});
     apb_queue_.push_back(ApbOp{false, 0x100, 0, 0xf, 1, true, "unmapped"});
     apb_queue_.push_back(ApbOp{false, 0x00C, 0, 0xf, 1, false, "KEY0"});
 }
 
-FetchedBlock* Env::find(int idx) {
-    auto it = blocks_.find(idx);
-    return it == blocks_.end() ? nullptr : &it->second;
+FetchedBlock* Env::find(int hart, int idx) {
+    auto& m = hart_[hart].blocks;
+    auto it = m.find(idx);
+    return it == m.end() ? nullptr : &it->second;
 }
 
 void Env::schedule(Redirect r) {
     if (r.exe) exe_queue_.push_back(r);
     else dec_queue_.push_back(r);
-    if (FetchedBlock* b = find(r.idx))
-        if (b->serial == r.serial) {
-            b->pending++;
-            if (std::getenv("AKB_DEBUG_ENV"))
-                std::fprintf(stderr, "env %llu schedule %s idx %d serial %llu off %d due %llu pending %d\n",
-                             (unsigned long long)cyc_, r.exe ? "exe" : "dec", r.idx, (unsigned long long)r.serial,
-                             r.off, (unsigned long long)r.due, b->pending);
+    if (FetchedBlock* b = find(r.hart, r.idx))
+        if (b->serial == r.serial) b->pending++;
+}
+
+void Env::drive_exe(PortIn& in, const Redirect& r) {
+    exe_last_ = r;
+    exe_driven_ = true;
+    in.exe_valid = true;
+    in.exe_hart = r.hart;
+    in.exe_idx = r.idx;
+    in.exe_off = r.off;
+    in.exe_taken = r.taken;
+    in.exe_next = r.next;
+    in.exe_type = r.type;
+    in.exe_cmp = r.cmp;
+    exe_port_cycle_ = cyc_;
+    if (r.type == RD_FLUSH_ALL) hart_[r.hart].flush_inflight = true;
+}
+
+// Flush-all that restarts a hart at a trace line, sent as soon as the
+// execute port is free
+void Env::start_hart(int h, uint64_t due) {
+    HartState& hs = hart_[h];
+    Redirect r;
+    r.exe = true;
+    r.hart = h;
+    r.type = RD_FLUSH_ALL;
+    r.next = hs.retired_tpos < hs.prog->trace.size() ? hs.prog->trace[hs.retired_tpos].pc
+                                                     : hs.prog->trace.back().pc + (uint64_t)hs.prog->trace.back().len;
+    r.due = due;
+    r.serial = 0;
+    exe_queue_.push_back(r);
+    hs.start_pending = false;
+}
+
+// Asynchronous interrupt: the flush-all restarts the hart after its last
+// retired block, this cycle's retire included
+void Env::send_interrupt(PortIn& in, int h) {
+    HartState& hs = hart_[h];
+    Redirect r;
+    r.exe = true;
+    r.hart = h;
+    r.type = RD_FLUSH_ALL;
+    r.next = hs.retired_tpos < hs.prog->trace.size() ? hs.prog->trace[hs.retired_tpos].pc
+                                                     : hs.prog->trace.back().pc + (uint64_t)hs.prog->trace.back().len;
+    r.serial = 0;
+    r.due = cyc_;
+    drive_exe(in, r);
+    for (auto* q : {&exe_queue_, &dec_queue_})
+        for (auto it = q->begin(); it != q->end();) {
+            if (it->hart == h && it->serial != 0) {
+                if (FetchedBlock* b = find(h, it->idx))
+                    if (b->serial == it->serial && b->pending) b->pending--;
+                it = q->erase(it);
+            } else {
+                ++it;
+            }
         }
 }
 
@@ -191,6 +262,26 @@ void Env::drive(PortIn& in, bool ready) {
     in.fetch_stall = rnd(0, 99) < opt_.stall_percent;
     for (size_t i = 0; i < opt_.apb_writes.size(); i++)
         if (opt_.apb_cycles[i] == cyc_) apb_queue_.push_back(opt_.apb_writes[i]);
+
+    // Hart-mode change requested: CTRL write keeping the other fields
+    if (mode_phase_ == 0 && mode_next_ < opt_.mode_changes.size() && cyc_ >= opt_.mode_changes[mode_next_] &&
+        first_ready_seen_ && !hart_[0].start_pending && !hart_[1].start_pending) {
+        mode_next_++;
+        mode_target_ = !two_hart_now_;
+        uint32_t ctrl = (uint32_t)opt_.level | (mode_target_ ? 0x10u : 0u);
+        for (size_t i = 0; i < opt_.apb_writes.size(); i++)
+            if (opt_.apb_writes[i].addr == 0x004 && opt_.apb_cycles[i] <= cyc_)
+                ctrl = (opt_.apb_writes[i].data & ~0x10u) | (mode_target_ ? 0x10u : 0u);
+        apb_queue_.push_back(ApbOp{true, 0x004, ctrl, 0xf, 1, false, "mode"});
+        mode_phase_ = 1;
+        mode_counted_ = true;
+    }
+
+    // Status polling of a hart-mode change
+    if (mode_phase_ == 3 && apb_phase_ == 0 && apb_queue_.empty())
+        apb_queue_.push_back(ApbOp{false, 0x008, 0, 0xf, 1, false, "STATUS"});
+    if (opt_.drain_edge && in_drain_ && apb_phase_ == 0 && apb_queue_.empty())
+        apb_queue_.push_back(ApbOp{false, 0x008, 0, 0xf, 1, false, "STATUS drain"});
 
     // APB: setup, then access held until ready
     if (apb_phase_ == 0 && !apb_queue_.empty()) {
@@ -216,21 +307,16 @@ void Env::drive(PortIn& in, bool ready) {
     prev_dec_ = dec_last_;
     prev_exe_cycle_ = exe_port_cycle_;
     exe_driven_ = dec_driven_ = false;
-    bool ret_last = ret_driven_;
-    ret_driven_ = false;
 
     if (!ready || done_) return;
+    bool edge = drain_edge_now_;
+    drain_edge_now_ = false;
 
-    // Start the hart in the first ready cycle
+    // Start the harts in the first ready cycle, or once a two-hart start has
+    // been applied
     if (!first_ready_seen_) {
         first_ready_seen_ = true;
-        Redirect r;
-        r.exe = true;
-        r.type = RD_FLUSH_ALL;
-        r.next = prog_.trace[0].pc;
-        r.due = cyc_;
-        r.serial = 0;
-        exe_queue_.push_back(r);
+        if (mode_phase_ == 0) start_hart(0, cyc_);
     }
 
     // Stale redirects that missed their cycle never arrive
@@ -238,11 +324,20 @@ void Env::drive(PortIn& in, bool ready) {
         q->erase(std::remove_if(q->begin(), q->end(), [&](const Redirect& x) { return x.stale && x.due < cyc_; }),
                  q->end());
 
+    // While a drain is about to end, redirects and retires wait for the
+    // first cycle after it
+    bool edge_hold = opt_.drain_edge && drain_edge_armed_ && !edge;
+
     // Oldest due redirect per port
     auto pick = [&](std::vector<Redirect>& q) -> int {
         int best = -1;
-        for (int i = 0; i < (int)q.size(); i++)
-            if (q[i].due <= cyc_ && (best < 0 || q[i].serial < q[best].serial)) best = i;
+        for (int i = 0; i < (int)q.size(); i++) {
+            if (q[i].due > cyc_) continue;
+            if (edge_hold && q[i].serial != 0) continue;
+            if (hart_[q[i].hart].flush_inflight && q[i].serial != 0) continue;
+            if (best < 0 || (q[i].serial != 0 && q[best].serial != 0 ? q[i].serial < q[best].serial : q[i].serial == 0))
+                best = i;
+        }
         return best;
     };
     auto cancel_younger = [&](const Redirect& r) {
@@ -253,7 +348,7 @@ void Env::drive(PortIn& in, bool ready) {
                 if (it->hart == r.hart && younger) {
                     // Some stale decode redirects reach the port inside the window
                     if (opt_.late_wrong_path && !it->exe && rnd(0, 3) == 0) {
-                        if (FetchedBlock* b = find(it->idx))
+                        if (FetchedBlock* b = find(it->hart, it->idx))
                             if (b->serial == it->serial && b->pending) b->pending--;
                         it->due = cyc_ + (uint64_t)rnd(1, 2);
                         it->serial = r.serial + 1000000000ull;
@@ -261,7 +356,7 @@ void Env::drive(PortIn& in, bool ready) {
                         ++it;
                         continue;
                     }
-                    if (FetchedBlock* b = find(it->idx))
+                    if (FetchedBlock* b = find(it->hart, it->idx))
                         if (b->serial == it->serial && b->pending) b->pending--;
                     it = q->erase(it);
                 } else {
@@ -271,28 +366,22 @@ void Env::drive(PortIn& in, bool ready) {
         }
     };
     int e = pick(exe_queue_);
-    int d = pick(dec_queue_);
     if (e >= 0) {
-        exe_last_ = exe_queue_[e];
+        Redirect r = exe_queue_[e];
         exe_queue_.erase(exe_queue_.begin() + e);
-        exe_driven_ = true;
-        in.exe_valid = true;
-        in.exe_hart = exe_last_.hart;
-        in.exe_idx = exe_last_.idx;
-        in.exe_off = exe_last_.off;
-        in.exe_taken = exe_last_.taken;
-        in.exe_next = exe_last_.next;
-        in.exe_type = exe_last_.type;
-        in.exe_cmp = exe_last_.cmp;
-        exe_port_cycle_ = cyc_;
+        drive_exe(in, r);
         cancel_younger(exe_last_);
 
         // Stale decode redirects for a discarded entry, one and two cycles on.
         // The entry right after the redirect is skipped because its index is
         // reused by the restart block.
-        if (opt_.late_decode && exe_last_.correct_path && !order_.empty()) {
-            FetchedBlock* y = find(order_.back());
-            if (y && y->serial > exe_last_.serial && y->idx != (exe_last_.idx + 1) % FTQ_DEPTH && !y->insns.empty()) {
+        HartState& hs = hart_[exe_last_.hart];
+        int half = two_hart_now_ ? FTQ_DEPTH / 2 : FTQ_DEPTH;
+        int base = two_hart_now_ && exe_last_.hart ? FTQ_DEPTH / 2 : 0;
+        if (opt_.late_decode && exe_last_.correct_path && !hs.order.empty()) {
+            FetchedBlock* y = find(exe_last_.hart, hs.order.back());
+            if (y && y->serial > exe_last_.serial && y->idx != (exe_last_.idx - base + 1) % half + base &&
+                !y->insns.empty()) {
                 const DecInsn& first = y->insns.front();
                 for (int delay = 1; delay <= 2; delay++) {
                     Redirect late;
@@ -312,9 +401,7 @@ void Env::drive(PortIn& in, bool ready) {
             }
         }
     }
-    if (d >= 0) {
-        d = pick(dec_queue_);
-    }
+    int d = pick(dec_queue_);
     if (d >= 0) {
         dec_last_ = dec_queue_[d];
         dec_queue_.erase(dec_queue_.begin() + d);
@@ -331,54 +418,92 @@ void Env::drive(PortIn& in, bool ready) {
         if (!dec_last_.stale) cancel_younger(dec_last_);
     }
 
-    // Retire the oldest block once resolved
-    (void)ret_last;
-    if (!order_.empty()) {
-        FetchedBlock* b = find(order_.front());
-        if (b && (!holding() || step_retire_) && b->walked && !b->wrong_path && b->pending == 0 && cyc_ >= b->resolve_cycle &&
-            cyc_ > b->last_redirect_cycle && !redirect_names(in, b->hart, b->idx)) {
-            in.ret_valid = true;
-            in.ret_hart = b->hart;
-            in.ret_idx = b->idx;
-            in.ret_outcome = outcome(*b);
-            ret_driven_ = true;
-            ret_idx_ = b->idx;
-            res_.instructions += (uint64_t)b->trace_insns;
-            res_.blocks++;
-            last_retire_cycle_ = cyc_;
-            step_retire_ = false;
-            if (b->final_block) {
-                // The flush-all after the trap goes out with the retire when
-                // the execute port is free in this cycle
-                end_state_ = 1;
-                Redirect r;
-                r.exe = true;
-                r.hart = b->hart;
-                r.type = RD_FLUSH_ALL;
-                r.next = prog_.trace.back().pc + (uint64_t)prog_.trace.back().len;
-                r.due = cyc_ + 1;
-                r.serial = 0;
-                if (!exe_driven_) {
-                    exe_last_ = r;
-                    exe_driven_ = true;
-                    in.exe_valid = true;
-                    in.exe_hart = r.hart;
-                    in.exe_idx = 0;
-                    in.exe_off = 0;
-                    in.exe_taken = false;
-                    in.exe_next = r.next;
-                    in.exe_type = RD_FLUSH_ALL;
-                    in.exe_cmp = false;
-                    exe_port_cycle_ = cyc_;
-                } else {
-                    exe_queue_.push_back(r);
-                }
-            }
-            blocks_.erase(b->idx);
-            order_.pop_front();
+    // Retire one block, the hart not served last first
+    bool retired = false;
+    if (!edge_hold) {
+        int first = 1 - last_retire_hart_;
+        for (int k = 0; k < HARTS && !retired; k++) retired = try_retire(in, (first + k) % HARTS);
+    }
+    if (edge && apb_phase_ == 2 && retired && (exe_driven_ || dec_driven_)) res_.drain_edges++;
+
+    // Interrupts, and the flush-alls of a hart-mode change
+    for (int h = 0; h < HARTS; h++) {
+        HartState& hs = hart_[h];
+        if (exe_driven_) break;
+        if (hs.interrupt_next < opt_.interrupts[h].size() && cyc_ >= opt_.interrupts[h][hs.interrupt_next] &&
+            hs.active && !hs.start_pending && hs.end_state == 0 && mode_phase_ == 0 &&
+            hs.retired_tpos < hs.prog->trace.size()) {
+            hs.interrupt_next++;
+            res_.interrupts++;
+            send_interrupt(in, h);
         }
     }
+    if (mode_phase_ == 2 && !exe_driven_) {
+        for (int h = 0; h < HARTS; h++) {
+            HartState& hs = hart_[h];
+            if (hs.active && !hs.start_pending && !hs.mode_flushed) {
+                hs.mode_flushed = true;
+                send_interrupt(in, h);
+                break;
+            }
+        }
+        bool all = true;
+        for (int h = 0; h < HARTS; h++)
+            if (hart_[h].active && !hart_[h].start_pending && !hart_[h].mode_flushed) all = false;
+        if (all) mode_phase_ = 3;
+    }
+
+    // Harts waiting for their first flush-all
+    for (int h = 0; h < HARTS && !exe_driven_; h++) {
+        HartState& hs = hart_[h];
+        if (!hs.active || !hs.start_pending || mode_phase_ != 0) continue;
+        start_hart(h, cyc_);
+        Redirect r = exe_queue_.back();
+        exe_queue_.pop_back();
+        drive_exe(in, r);
+    }
     check_port_rules(in);
+}
+
+bool Env::try_retire(PortIn& in, int h) {
+    HartState& hs = hart_[h];
+    if (hs.order.empty()) return false;
+    FetchedBlock* b = find(h, hs.order.front());
+    bool hold = holding() && h == opt_.force_hart && !step_retire_;
+    if (!b || hold || hs.flush_inflight || !b->walked || b->wrong_path || b->pending || cyc_ < b->resolve_cycle ||
+        cyc_ <= b->last_redirect_cycle || redirect_names(in, h, b->idx))
+        return false;
+    in.ret_valid = true;
+    in.ret_hart = h;
+    in.ret_idx = b->idx;
+    in.ret_outcome = outcome(*b);
+    res_.instructions += (uint64_t)b->trace_insns;
+    res_.hart_insns[h] += (uint64_t)b->trace_insns;
+    res_.blocks++;
+    hs.last_retire_cycle = cyc_;
+    hs.retired_tpos = b->tpos_end;
+    last_retire_hart_ = h;
+    if (h == opt_.force_hart) step_retire_ = false;
+    if (b->final_block) {
+        // The trap at the end of the trace: the flush-all goes out with the
+        // retire when the execute port is free. A hart whose partner has not
+        // finished its first pass starts its trace again.
+        res_.hart_passes[h]++;
+        bool again = false;
+        for (int o = 0; o < HARTS; o++)
+            if (o != h && hart_[o].active && res_.hart_passes[o] == 0) again = true;
+        hs.retired_tpos = again ? 0 : hs.prog->trace.size();
+        if (!again) hs.end_state = 1;
+        start_hart(h, cyc_ + 1);
+        if (!exe_driven_) {
+            Redirect r = exe_queue_.back();
+            exe_queue_.pop_back();
+            drive_exe(in, r);
+        }
+    }
+    hs.blocks.erase(b->idx);
+    hs.order.pop_front();
+    return true;
 }
 
 // A retire waits a cycle when a redirect of its hart names its entry in the
@@ -421,6 +546,8 @@ int Env::outcome(const FetchedBlock& b) const {
 // Fetch and decode
 // -----------------------------------------------------------------------------
 void Env::on_fetch(const Probe& pr) {
+    HartState& hs = hart_[pr.fetch_hart];
+    if (!hs.prog) return fail("fetch request for hart " + std::to_string(pr.fetch_hart) + ", which runs no program");
     FetchedBlock b;
     b.valid = true;
     b.hart = pr.fetch_hart;
@@ -437,24 +564,25 @@ void Env::on_fetch(const Probe& pr) {
     b.serial = ++serial_;
 
     // A 4-byte instruction at offset 15 of the sequential predecessor
-    b.carry_in = carry_ && carry_pc_ == b.pc;
-    blocks_[b.idx] = b;
-    order_.push_back(b.idx);
-    FetchedBlock& f = blocks_[b.idx];
-    decode_block(f);
-    carry_ = false;
+    b.carry_in = hs.carry && hs.carry_pc == b.pc;
+    hs.blocks[b.idx] = b;
+    hs.order.push_back(b.idx);
+    FetchedBlock& f = hs.blocks[b.idx];
+    decode_block(hs, f);
+    hs.carry = false;
     if (f.end == 15 && !f.cross && f.next == (f.pc & ~0x1full) + 32 && !f.insns.empty()) {
         const DecInsn& last = f.insns.back();
-        carry_ = ((last.pc >> 1) & 0xf) == 15 && last.len == 4;
-        carry_pc_ = f.next;
+        hs.carry = ((last.pc >> 1) & 0xf) == 15 && last.len == 4;
+        hs.carry_pc = f.next;
     }
 }
 
-void Env::decode_block(FetchedBlock& b) {
+void Env::decode_block(HartState& hs, FetchedBlock& b) {
+    const Program& prog = *hs.prog;
     uint64_t region = b.pc & ~0x1full;
     uint64_t a = b.pc + (b.carry_in ? 2 : 0);
     while (a < region + 32 && (int)((a >> 1) & 0xf) <= b.end) {
-        DecInsn d = decode_at(prog_, a);
+        DecInsn d = decode_at(prog, a);
         b.insns.push_back(d);
         a += (uint64_t)d.len;
     }
@@ -489,7 +617,7 @@ void Env::decode_block(FetchedBlock& b) {
         r.off = off;
         r.cmp = d.len == 2;
         r.serial = b.serial;
-        r.due = cyc_ + (uint64_t)rnd(opt_.decode_min, opt_.decode_max);
+        r.due = cyc_ + (uint64_t)hrnd(b.hart, opt_.decode_min, opt_.decode_max);
         if (covered >= 0) {
             if (d.type == BR_NONE || covered != off) {
                 r.type = DEC_NOT_BRANCH;
@@ -511,13 +639,14 @@ void Env::decode_block(FetchedBlock& b) {
 // -----------------------------------------------------------------------------
 // Back end: follow the committed path
 // -----------------------------------------------------------------------------
-void Env::walk(FetchedBlock& b) {
+void Env::walk(HartState& hs, FetchedBlock& b) {
     b.walked = true;
-    if (wrong_path_ || end_state_ != 0 || tpos_ >= prog_.trace.size()) {
+    const auto& tr = hs.prog->trace;
+    b.tpos_end = hs.tpos;
+    if (hs.wrong_path || hs.tpos >= tr.size()) {
         b.wrong_path = true;
         return;
     }
-    const auto& tr = prog_.trace;
     uint64_t region_next = (b.pc & ~0x1full) + 32;
     int maxres = 3;
 
@@ -539,9 +668,9 @@ void Env::walk(FetchedBlock& b) {
     for (size_t i = 0; i < view.size(); i++) {
         const DecInsn& d = view[i];
         int off = (int)((d.pc >> 1) & 0xf);
-        if (tr[tpos_].pc != d.pc) {
-            fail("committed path at trace line " + std::to_string(tpos_ + 1) + " is " + hex64(tr[tpos_].pc) +
-                 ", block " + std::to_string(b.idx) + " fetched " + hex64(d.pc));
+        if (tr[hs.tpos].pc != d.pc) {
+            fail("hart " + std::to_string(b.hart) + " committed path at trace line " + std::to_string(hs.tpos + 1) +
+                 " is " + hex64(tr[hs.tpos].pc) + ", block " + std::to_string(b.idx) + " fetched " + hex64(d.pc));
             return;
         }
         bool last = i + 1 == view.size();
@@ -551,14 +680,14 @@ void Env::walk(FetchedBlock& b) {
             pred = b.next;
             if (!b.corrected && b.next == region_next && seq > region_next) pred = seq;
         }
-        bool have_next = tpos_ + 1 < tr.size();
-        uint64_t actual = have_next ? tr[tpos_ + 1].pc : seq;
+        bool have_next = hs.tpos + 1 < tr.size();
+        uint64_t actual = have_next ? tr[hs.tpos + 1].pc : seq;
         bool taken = actual != seq;
-        int delay = rnd(opt_.resolve_min, opt_.resolve_max);
+        int delay = hrnd(b.hart, opt_.resolve_min[b.hart], opt_.resolve_max[b.hart]);
         if (d.type != BR_NONE) maxres = std::max(maxres, delay);
         b.exec.push_back(ExecInsn{off, d.type, taken});
         b.trace_insns++;
-        tpos_++;
+        hs.tpos++;
         if (!have_next) {
             b.final_block = true;
             b.final_off = off;
@@ -578,12 +707,13 @@ void Env::walk(FetchedBlock& b) {
             r.correct_path = true;
             r.due = std::max(cyc_ + 1, b.fetch_cycle + (uint64_t)delay);
             schedule(r);
-            wrong_path_ = true;
-            pending_block_ = b.idx;
-            pending_serial_ = b.serial;
+            hs.wrong_path = true;
+            hs.pending_block = b.idx;
+            hs.pending_serial = b.serial;
             break;
         }
     }
+    b.tpos_end = hs.tpos;
     b.resolve_cycle = b.fetch_cycle + (uint64_t)maxres;
 }
 
@@ -591,17 +721,15 @@ void Env::walk(FetchedBlock& b) {
 // Redirect outcomes from the model
 // -----------------------------------------------------------------------------
 void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
-    (void)model;
     const Redirect* r = nullptr;
     if (ev.from_exe && prev_exe_valid_ && prev_exe_.idx == ev.idx && prev_exe_.hart == ev.hart) r = &prev_exe_;
     if (!ev.from_exe && prev_dec_valid_ && prev_dec_.idx == ev.idx && prev_dec_.hart == ev.hart) r = &prev_dec_;
-    FetchedBlock* b = find(ev.idx);
+    if (ev.from_exe && ev.flush_all && prev_exe_valid_ && prev_exe_.hart == ev.hart) r = &prev_exe_;
+    HartState& hs = hart_[ev.hart];
+    FetchedBlock* b = ev.flush_all ? nullptr : find(ev.hart, ev.idx);
     if (r && b && b->serial == r->serial && b->pending) b->pending--;
-    if (std::getenv("AKB_DEBUG_ENV"))
-        std::fprintf(stderr, "env %llu event %s idx %d accepted %d r %d b %d pending %d\n", (unsigned long long)cyc_,
-                     ev.from_exe ? "exe" : "dec", ev.idx, ev.accepted, r != nullptr, b != nullptr, b ? b->pending : -1);
 
-    if (ev.accepted) carry_ = false;
+    if (ev.accepted) hs.carry = false;
     if (r && r->forced) force_inflight_ = false;
     if (r && r->late) {
         if (ev.accepted) fail("stale decode redirect at discarded idx " + std::to_string(ev.idx) + " was accepted");
@@ -612,12 +740,16 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         return;
     }
     if (ev.flush_all) {
-        blocks_.clear();
-        order_.clear();
+        hs.flush_inflight = false;
+        hs.blocks.clear();
+        hs.order.clear();
         for (auto* q : {&exe_queue_, &dec_queue_})
             q->erase(std::remove_if(q->begin(), q->end(), [&](const Redirect& x) { return x.hart == ev.hart && x.serial; }),
                      q->end());
-        wrong_path_ = false;
+        hs.wrong_path = false;
+        hs.pending_block = -1;
+        hs.tpos = hs.retired_tpos;
+        hs.repair_timing = false;
         return;
     }
 
@@ -627,8 +759,8 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
             q->erase(std::remove_if(q->begin(), q->end(),
                                     [&](const Redirect& x) { return x.hart == ev.hart && x.idx == idx && !x.late; }),
                      q->end());
-        blocks_.erase(idx);
-        order_.erase(std::remove(order_.begin(), order_.end(), idx), order_.end());
+        hs.blocks.erase(idx);
+        hs.order.erase(std::remove(hs.order.begin(), hs.order.end(), idx), hs.order.end());
     }
     if (!b) return;
 
@@ -639,17 +771,32 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
     b->next = ev.next;
     b->last_redirect_cycle = cyc_;
     if (ev.from_exe && ((ev.type >= BR_COND && ev.type <= BR_ICALL) || (r && r->forced))) {
-        if (ev.type >= BR_COND && ev.type <= BR_ICALL) res_.exe_redirects++;
-        repair_forced_ = r && r->forced;
-        if (repair_forced_) force_done_cycle_ = cyc_;
-        repair_timing_ = true;
-        repair_start_ = prev_exe_cycle_;
-        repair_hart_ = ev.hart;
+        if (ev.type >= BR_COND && ev.type <= BR_ICALL) {
+            res_.exe_redirects++;
+            if (!b->wrong_path) res_.hart_mispredicts[ev.hart]++;
+        }
+        HartState& other = hart_[1 - ev.hart];
+        if (model.two_hart() && other.repair_timing) res_.cross_repairs++;
+        hs.repair_forced = r && r->forced;
+        if (hs.repair_forced) force_done_cycle_ = cyc_;
+
+        // A hart redirected while a hart-mode change is pending waits for
+        // the change, so the repair limit does not apply
+        hs.repair_timing = !model.hart_change_pending();
+        hs.repair_start = prev_exe_cycle_;
+        hs.repair_two_hart = model.two_hart();
+        if (model.two_hart()) {
+            int occ = model.held_count(ev.hart) + (int)ev.discarded.size();
+            res_.occupancy_seen |= 1ull << std::min(occ, 63);
+        }
     }
-    if (!ev.from_exe && !b->wrong_path) res_.dec_redirects++;
-    if (b->idx == pending_block_ && b->serial == pending_serial_ && r && r->correct_path) {
-        wrong_path_ = false;
-        pending_block_ = -1;
+    if (!ev.from_exe && !b->wrong_path) {
+        res_.dec_redirects++;
+        res_.hart_mispredicts[ev.hart]++;
+    }
+    if (b->idx == hs.pending_block && b->serial == hs.pending_serial && r && r->correct_path) {
+        hs.wrong_path = false;
+        hs.pending_block = -1;
     }
 }
 
@@ -665,15 +812,17 @@ bool Env::holding() const {
 }
 
 void Env::try_force(const Probe& pr, const Model& model) {
-    if ((int)res_.forced >= opt_.force_redirects || force_inflight_ || !holding() || wrong_path_ || order_.empty())
+    int h = opt_.force_hart;
+    HartState& hs = hart_[h];
+    if ((int)res_.forced >= opt_.force_redirects || force_inflight_ || !holding() || hs.wrong_path || hs.order.empty())
         return;
-    if (pr.fetch_valid || end_state_ != 0) return;
-    FetchedBlock* y = find(order_.back());
+    if ((pr.fetch_valid && pr.fetch_hart == h) || hs.end_state != 0 || !hs.active || mode_phase_ != 0) return;
+    FetchedBlock* y = find(h, hs.order.back());
     if (!y || !y->walked || y->wrong_path || y->pending || y->final_block || y->exec.empty() || y->insns.empty())
         return;
 
-    // The first one needs a full FTQ, the next ones the restart block
-    if (res_.forced == 0 && model.held_count(y->hart) < FTQ_DEPTH - 1) return;
+    // The first one needs a full FTQ half, the next ones the restart block
+    if (res_.forced == 0 && model.held_count(h) < model.half_size() - 1) return;
     if (res_.forced > 0 && y->serial <= force_serial_) return;
 
     // Last executed instruction of the block
@@ -681,21 +830,22 @@ void Env::try_force(const Probe& pr, const Model& model) {
     const DecInsn* d = nullptr;
     for (const DecInsn& i : y->insns)
         if ((int)((i.pc >> 1) & 0xf) == x.off) d = &i;
-    if (!d || tpos_ >= prog_.trace.size()) return;
+    if (!d || hs.tpos >= hs.prog->trace.size()) return;
     // Retire one block at a time until the youngest ends in a crossing
     // instruction, because the youngest of a full FTQ never changes otherwise
-    if (opt_.force_apb && res_.forced == 0 && !(x.off == 15 && d->len == 4 && !x.taken)) {
+    bool cross_wanted = opt_.force_apb && opt_.force_apb_op.addr != 0x004;
+    if (cross_wanted && res_.forced == 0 && !(x.off == 15 && d->len == 4 && !x.taken)) {
         step_retire_ = true;
         return;
     }
 
     Redirect r;
     r.exe = true;
-    r.hart = y->hart;
+    r.hart = h;
     r.idx = y->idx;
     r.off = x.off;
     r.taken = x.taken;
-    r.next = prog_.trace[tpos_].pc;
+    r.next = hs.prog->trace[hs.tpos].pc;
     r.type = d->type == BR_NONE ? RD_FLUSH : d->type;
     r.cmp = d->len == 2;
     r.serial = y->serial;
@@ -703,13 +853,22 @@ void Env::try_force(const Probe& pr, const Model& model) {
     r.forced = true;
     r.due = cyc_ + (opt_.force_apb && res_.forced == 0 ? 3 : 1);
     schedule(r);
-    wrong_path_ = true;
-    pending_block_ = y->idx;
-    pending_serial_ = y->serial;
+    hs.wrong_path = true;
+    hs.pending_block = y->idx;
+    hs.pending_serial = y->serial;
     force_inflight_ = true;
     force_serial_ = serial_;
-    if (res_.forced == 0) res_.forced_occupancy = (uint64_t)model.held_count(y->hart);
-    if (opt_.force_apb && res_.forced == 0) apb_queue_.push_back(opt_.force_apb_op);
+    if (res_.forced == 0) res_.forced_occupancy = (uint64_t)model.held_count(h);
+    if (opt_.force_apb && res_.forced == 0) {
+        apb_queue_.push_back(opt_.force_apb_op);
+        // A hart-mode write goes on through the change sequence
+        if (opt_.force_apb_op.addr == 0x004 && (((opt_.force_apb_op.data >> 4) & 1) != (uint32_t)two_hart_now_)) {
+            apb_queue_.back().what = "mode";
+            mode_target_ = !two_hart_now_;
+            mode_phase_ = 1;
+            mode_counted_ = true;
+        }
+    }
     res_.forced++;
 }
 
@@ -718,6 +877,14 @@ void Env::finish() {
         fail("only " + std::to_string(res_.forced) + " of " + std::to_string(opt_.force_redirects) +
              " forced redirects found their condition");
     if (opt_.late_decode && res_.late_sent == 0) fail("no stale decode redirect reached the port");
+    if (res_.interrupts < opt_.interrupts[0].size() + opt_.interrupts[1].size())
+        fail("only " + std::to_string(res_.interrupts) + " interrupts were sent");
+    bool forced_mode = opt_.force_apb && opt_.force_apb_op.addr == 0x004 && opt_.force_redirects;
+    if (res_.mode_changes < opt_.mode_changes.size() + (forced_mode ? 1 : 0))
+        fail("only " + std::to_string(res_.mode_changes) + " of " + std::to_string(opt_.mode_changes.size()) +
+             " hart-mode changes completed");
+    if (opt_.drain_edge && res_.drain_edges == 0)
+        fail("no drain ended with an APB access, a redirect and a retire in the next cycle");
 }
 
 // -----------------------------------------------------------------------------
@@ -725,63 +892,113 @@ void Env::finish() {
 // -----------------------------------------------------------------------------
 void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
     // Redirect decisions of this cycle
-    for (const RedirectEvent& ev : model.redirect_events) on_redirect(ev, model);
+    int harts_redirected = 0;
+    for (const RedirectEvent& ev : model.redirect_events) {
+        if (ev.accepted) harts_redirected |= 1 << ev.hart;
+        on_redirect(ev, model);
+    }
+    if (harts_redirected == 3) res_.dual_redirects++;
 
     // Fetch accepted, unless its entry was discarded in this cycle
     if (pr.ready && pr.fetch_valid && !in.fetch_stall && model.entry_held(pr.fetch_hart, pr.fetch_idx)) on_fetch(pr);
 
     // Repair latency to the first issue of the hart
-    if (repair_timing_ && pr.p0_valid && pr.p0_hart == repair_hart_ && cyc_ > repair_start_ + 1) {
-        res_.worst_repair = std::max<uint64_t>(res_.worst_repair, cyc_ - repair_start_);
-        if (cyc_ - repair_start_ > 6 && std::getenv("AKB_DEBUG_ENV"))
-            std::fprintf(stderr, "env: repair from port cycle %llu to issue cycle %llu\n",
-                         (unsigned long long)repair_start_, (unsigned long long)cyc_);
+    for (int h = 0; h < HARTS; h++) {
+        HartState& hs = hart_[h];
+        if (!(hs.repair_timing && pr.p0_valid && pr.p0_hart == h && cyc_ > hs.repair_start + 1)) continue;
+        uint64_t lat = cyc_ - hs.repair_start;
+        res_.worst_repair = std::max(res_.worst_repair, lat);
+        res_.worst_repair_mode[hs.repair_two_hart] = std::max(res_.worst_repair_mode[hs.repair_two_hart], lat);
+        res_.repairs_mode[hs.repair_two_hart]++;
         res_.repairs_measured++;
-        if (repair_forced_) {
-            res_.forced_worst_repair = std::max<uint64_t>(res_.forced_worst_repair, cyc_ - repair_start_);
-            if (opt_.repair_limit && cyc_ - repair_start_ > opt_.repair_limit)
-                fail("forced redirect repaired in " + std::to_string(cyc_ - repair_start_) + " cycles, limit " +
-                     std::to_string(opt_.repair_limit));
+        if (hs.repair_forced) {
+            res_.forced_worst_repair = std::max(res_.forced_worst_repair, lat);
+            if (opt_.repair_limit && lat > opt_.repair_limit)
+                fail("forced redirect of hart " + std::to_string(h) + " repaired in " + std::to_string(lat) +
+                     " cycles, limit " + std::to_string(opt_.repair_limit));
         }
-        repair_timing_ = false;
+        hs.repair_timing = false;
     }
-    if ((pr.pmu >> EV_TRAIN_SLOT) & 1) res_.train_slots++;
+    bool lost = (pr.pmu >> EV_TRAIN_SLOT) & 1;
+    if (lost) res_.train_slots++;
     if (pr.trn_drop) res_.dropped++;
+    if (model.two_hart()) {
+        res_.two_hart_cycles++;
+        if (lost) res_.two_hart_lost++;
+        if (pr.trn_drop) res_.two_hart_dropped++;
+    }
 
     // Back end walks blocks in order once decode is settled
-    for (int idx : order_) {
-        FetchedBlock* b = find(idx);
-        if (!b) continue;
-        if (b->walked) continue;
-        if (b->pending || cyc_ < b->fetch_cycle + 1) break;
-        walk(*b);
-        if (error()) break;
+    for (int h = 0; h < HARTS && !error(); h++) {
+        HartState& hs = hart_[h];
+        for (int idx : hs.order) {
+            FetchedBlock* b = find(h, idx);
+            if (!b) continue;
+            if (b->walked) continue;
+            if (b->pending || cyc_ < b->fetch_cycle + 1) break;
+            walk(hs, *b);
+            if (error()) break;
+        }
     }
 
     try_force(pr, model);
 
-    // APB completion
-    if (apb_phase_ == 2 && pr.ready && pr.pready) apb_phase_ = 0;
+    // APB completion, and the STATUS polls of a hart-mode change
+    if (apb_phase_ == 2 && pr.ready && pr.pready) {
+        apb_phase_ = 0;
+        if (apb_cur_.what == "mode" && mode_phase_ == 1) {
+            mode_phase_ = 2;
+            for (auto& hs : hart_) hs.mode_flushed = false;
+        }
+        if (apb_cur_.what == "STATUS" && mode_phase_ == 3 && ((pr.prdata >> 4) & 1) == (uint32_t)mode_target_ &&
+            !(pr.prdata & 1)) {
+            // Applied: the harts of the new mode restart with a flush-all
+            mode_phase_ = 0;
+            if (mode_counted_) res_.mode_changes++;
+            mode_counted_ = false;
+            hart_[1].active = mode_target_ && hart_[1].prog;
+            for (int h = 0; h < HARTS; h++)
+                if (hart_[h].active) hart_[h].start_pending = true;
+        }
+    }
+    two_hart_now_ = model.two_hart();
+
+    // Drain edge: the cycle after the drain ends gets an APB access, a
+    // redirect and a retire
+    if (opt_.drain_edge) {
+        if (in_drain_ && !model.in_drain()) drain_edge_now_ = true;
+        drain_edge_armed_ = model.in_drain() && model.drain_ready();
+    }
+    in_drain_ = model.in_drain();
 
     // End of run and watchdog
-    if (end_state_ >= 1 && end_cycle_ == 0) end_cycle_ = cyc_;
-    if (end_state_ >= 1 && cyc_ > end_cycle_ + 60 && apb_phase_ == 0) done_ = true;
-    if (first_ready_seen_ && end_state_ == 0 && cyc_ > last_retire_cycle_ + opt_.watchdog)
-    {
+    bool all_ended = true;
+    for (int h = 0; h < HARTS; h++)
+        if (hart_[h].active && hart_[h].end_state == 0) all_ended = false;
+    if (all_ended && end_cycle_ == 0) end_cycle_ = cyc_;
+    if (all_ended && cyc_ > end_cycle_ + 60 && apb_phase_ == 0 && mode_phase_ == 0) done_ = true;
+    for (int h = 0; h < HARTS && first_ready_seen_; h++) {
+        HartState& hs = hart_[h];
+        if (!hs.active || hs.end_state != 0 || hs.start_pending || mode_phase_ != 0) {
+            hs.last_retire_cycle = cyc_;
+            continue;
+        }
+        if (cyc_ <= hs.last_retire_cycle + opt_.watchdog) continue;
         std::string st;
-        if (!order_.empty()) {
-            const FetchedBlock* b = find(order_.front());
+        if (!hs.order.empty()) {
+            const FetchedBlock* b = find(h, hs.order.front());
             if (b)
                 st = "; oldest fetched idx " + std::to_string(b->idx) + " pc " + hex64(b->pc) + " walked " +
                      std::to_string(b->walked) + " wrong_path " + std::to_string(b->wrong_path) + " pending " +
                      std::to_string(b->pending) + " resolve " + std::to_string(b->resolve_cycle) + " model head " +
-                     std::to_string(model.head(b->hart)) + " held " + std::to_string(model.held_count(b->hart));
+                     std::to_string(model.head(h)) + " held " + std::to_string(model.held_count(h));
         } else {
             st = "; no fetched block";
         }
         st += "; exe queue " + std::to_string(exe_queue_.size()) + ", dec queue " + std::to_string(dec_queue_.size()) +
-              ", trace line " + std::to_string(tpos_ + 1) + ", wrong path " + std::to_string(wrong_path_);
-        fail("watchdog: no block retired for " + std::to_string(opt_.watchdog) + " cycles" + st);
+              ", trace line " + std::to_string(hs.tpos + 1) + ", wrong path " + std::to_string(hs.wrong_path);
+        fail("watchdog: hart " + std::to_string(h) + " retired no block for " + std::to_string(opt_.watchdog) +
+             " cycles" + st);
     }
     cyc_++;
     res_.cycles = cyc_;

@@ -86,6 +86,7 @@ struct FetchedBlock {
     std::vector<ExecInsn> exec;
     uint64_t resolve_cycle = 0;
     int      trace_insns = 0;
+    size_t   tpos_end = 0;        // trace line after the block
 };
 
 // Scheduled redirect
@@ -126,21 +127,28 @@ struct Options {
     int         level = akb::LVL_LOOP;
     uint32_t    seed = 1;
     int         stall_percent = 10;
-    int         resolve_min = 3;
-    int         resolve_max = 30;
+    int         resolve_min[akb::HARTS] = {3, 3};
+    int         resolve_max[akb::HARTS] = {30, 30};
     int         decode_min = 2;
     int         decode_max = 4;
     uint64_t    reset_at = 0;           // mid-traffic reset cycle, 0 for none
     uint64_t    max_cycles = 20000000;
     uint64_t    watchdog = 10000;
     bool        late_wrong_path = true; // drive some stale decode redirects into the window
-    std::vector<ApbOp> apb_writes;      // extra register writes, the cycle in ApbOp::data2
+    std::vector<ApbOp> apb_writes;      // extra register writes, queued at apb_cycles
     std::vector<uint64_t> apb_cycles;
+
+    // Two harts
+    bool        two_hart = false;       // start both harts in two-hart mode
+    std::vector<uint64_t> interrupts[akb::HARTS];   // flush-all of a hart at these cycles
+    std::vector<uint64_t> mode_changes;             // hart-mode toggles requested at these cycles
+    bool        drain_edge = false;     // APB access, redirect and retire in the first cycle after a drain
 
     // Directed cases
     uint64_t    hold_start = 0;         // retire held from this cycle, 0 for none
     uint64_t    hold_length = 0;
     int         force_redirects = 0;    // execute redirects at the youngest entry of a full FTQ
+    int         force_hart = 0;
     bool        force_apb = false;      // register write with the first forced redirect
     ApbOp       force_apb_op;
     bool        late_decode = false;    // stale decode redirects one and two cycles after each repair
@@ -150,7 +158,6 @@ struct Options {
 struct Results {
     uint64_t instructions = 0;
     uint64_t cycles = 0;
-    uint64_t mispredictions = 0;
     uint64_t exe_redirects = 0;
     uint64_t dec_redirects = 0;
     uint64_t worst_repair = 0;
@@ -164,8 +171,58 @@ struct Results {
     uint64_t late_sent = 0;
     uint64_t late_dropped = 0;
     uint64_t cross_blocks = 0;
+
+    // Per hart and per hart mode
+    uint64_t hart_insns[akb::HARTS] = {0, 0};
+    uint64_t hart_mispredicts[akb::HARTS] = {0, 0};
+    uint64_t hart_passes[akb::HARTS] = {0, 0};
+    uint64_t worst_repair_mode[2] = {0, 0};         // one-hart, two-hart
+    uint64_t repairs_mode[2] = {0, 0};
+    uint64_t occupancy_seen = 0;                    // two-hart repairs, bit n for n held entries
+    uint64_t two_hart_cycles = 0;
+    uint64_t two_hart_lost = 0;
+    uint64_t two_hart_dropped = 0;
+    uint64_t dual_redirects = 0;                    // redirects of both harts valid in one cycle
+    uint64_t cross_repairs = 0;                     // redirect of a hart while the other repairs
+    uint64_t interrupts = 0;
+    uint64_t mode_changes = 0;
+    uint64_t drain_edges = 0;
     bool     passed = false;
     std::string failure;
+};
+
+// -----------------------------------------------------------------------------
+// Per-hart stimulus state
+// -----------------------------------------------------------------------------
+struct HartState {
+    const Program* prog = nullptr;
+    bool     active = false;          // the hart runs a trace in the current mode
+    bool     start_pending = false;   // flush-all that starts the hart not yet sent
+    int      end_state = 0;           // 0 running, 1 final block retired
+    uint64_t last_retire_cycle = 0;
+    std::mt19937 rng;
+
+    // Fetched blocks in FTQ order
+    std::map<int, FetchedBlock> blocks;
+    std::deque<int> order;
+    bool     carry = false;           // last fetched block ends inside a 4-byte instruction
+    uint64_t carry_pc = 0;
+
+    // Back end
+    size_t   tpos = 0;                // next trace line to walk
+    size_t   retired_tpos = 0;        // trace line after the last retired block
+    bool     wrong_path = false;
+    int      pending_block = -1;
+    uint64_t pending_serial = 0;
+    size_t   interrupt_next = 0;
+    bool     mode_flushed = false;
+    bool     flush_inflight = false;  // flush-all driven, not yet seen accepted
+
+    // Repair timing
+    bool     repair_timing = false;
+    uint64_t repair_start = 0;
+    bool     repair_forced = false;
+    bool     repair_two_hart = false;
 };
 
 // -----------------------------------------------------------------------------
@@ -173,7 +230,7 @@ struct Results {
 // -----------------------------------------------------------------------------
 class Env {
 public:
-    Env(const Program& prog, const Options& opt);
+    Env(const Program& prog0, const Program* prog1, const Options& opt);
 
     // Inputs for the coming edge
     void drive(akb::PortIn& in, bool ready);
@@ -188,33 +245,28 @@ public:
     Results& results() { return res_; }
 
 private:
-    const Program& prog_;
     Options        opt_;
     std::mt19937   rng_;
     uint64_t       cyc_ = 0;
     Results        res_;
     std::string    error_;
     bool           done_ = false;
+    HartState      hart_[akb::HARTS];
+    uint64_t       serial_ = 0;
 
     // Start and end of the run
-    bool     started_ = false;
     bool     first_ready_seen_ = false;
-    int      end_state_ = 0;          // 0 running, 1 final block retired, 2 flush-all sent
     uint64_t end_cycle_ = 0;
-    uint64_t last_retire_cycle_ = 0;
+    bool     two_hart_now_ = false;   // applied hart mode seen in the last cycle
+    bool     in_drain_ = false;
+    int      last_retire_hart_ = 1;
 
-    // Fetched blocks in FTQ order, per hart
-    std::map<int, FetchedBlock> blocks_;
-    std::deque<int>             order_;
-    uint64_t                    serial_ = 0;
-    bool                        carry_ = false;     // last fetched block ends inside a 4-byte instruction
-    uint64_t                    carry_pc_ = 0;
-
-    // Back end
-    size_t   tpos_ = 0;
-    bool     wrong_path_ = false;
-    int      pending_block_ = -1;
-    uint64_t pending_serial_ = 0;
+    // Hart-mode change: 0 idle, 1 write queued, 2 flush-alls sent, 3 polling
+    // STATUS, then the harts of the new mode are started
+    int      mode_phase_ = 0;
+    bool     mode_target_ = false;
+    bool     mode_counted_ = false;   // a requested change, not the two-hart start
+    size_t   mode_next_ = 0;
 
     // Redirect queues and port state
     std::vector<Redirect> dec_queue_, exe_queue_;
@@ -223,19 +275,15 @@ private:
     bool     prev_exe_valid_ = false, prev_dec_valid_ = false;
     Redirect prev_exe_, prev_dec_;
     uint64_t prev_exe_cycle_ = 0;
-    bool     ret_driven_ = false;
-    int      ret_idx_ = 0;
     uint64_t exe_port_cycle_ = 0;
-    bool     repair_timing_ = false;
-    uint64_t repair_start_ = 0;
-    int      repair_hart_ = 0;
-    bool     repair_forced_ = false;
 
     // Directed cases
     uint64_t force_serial_ = 0;
     bool     force_inflight_ = false;
     bool     step_retire_ = false;
     uint64_t force_done_cycle_ = 0;
+    bool     drain_edge_armed_ = false;
+    bool     drain_edge_now_ = false;
 
     // APB
     std::deque<ApbOp> apb_queue_;
@@ -244,17 +292,22 @@ private:
 
     void     fail(const std::string& s);
     void     on_fetch(const akb::Probe& pr);
-    void     decode_block(FetchedBlock& b);
-    void     walk(FetchedBlock& b);
+    void     decode_block(HartState& hs, FetchedBlock& b);
+    void     walk(HartState& hs, FetchedBlock& b);
     void     schedule(Redirect r);
     void     on_redirect(const akb::RedirectEvent& ev, const akb::Model& model);
     bool     holding() const;
-    bool     redirect_names(const akb::PortIn& in, int hart, int idx) const;
-    void     check_port_rules(const akb::PortIn& in);
     void     try_force(const akb::Probe& pr, const akb::Model& model);
     int      outcome(const FetchedBlock& b) const;
-    FetchedBlock* find(int idx);
+    FetchedBlock* find(int hart, int idx);
+    void     drive_exe(akb::PortIn& in, const Redirect& r);
+    bool     try_retire(akb::PortIn& in, int h);
+    void     start_hart(int h, uint64_t due);
+    void     send_interrupt(akb::PortIn& in, int h);
+    bool     redirect_names(const akb::PortIn& in, int hart, int idx) const;
+    void     check_port_rules(const akb::PortIn& in);
     int      rnd(int lo, int hi) { return lo + (int)(rng_() % (uint32_t)(hi - lo + 1)); }
+    int      hrnd(int h, int lo, int hi) { return lo + (int)(hart_[h].rng() % (uint32_t)(hi - lo + 1)); }
 };
 
 }  // namespace tb

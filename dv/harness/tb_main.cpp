@@ -157,13 +157,15 @@ static void usage() {
                  "usage: akb_tb --program STEM [--name NAME] [--level 0|1|2] [--seed N] [--stall PERCENT]\n"
                  "              [--reset-at CYCLE] [--max-cycles N] [--apb CYCLE:ADDR:DATA]... [--verbose CYCLE]\n"
                  "              [--hold-retire START:LENGTH] [--force-redirect N] [--force-apb ADDR:DATA]\n"
-                 "              [--late-decode] [--repair-limit CYCLES]\n"
+                 "              [--late-decode] [--repair-limit CYCLES] [--force-hart H]\n"
+                 "              [--two-hart] [--program1 STEM] [--resolve H:MIN:MAX] [--interrupt H:CYCLE]...\n"
+                 "              [--mode-change CYCLE]... [--drain-edge]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
 
 int main(int argc, char** argv) {
     tb::Options opt;
-    std::string stem;
+    std::string stem, stem1;
     uint64_t verbose_from = ~0ull;
     for (int i = 1; i < argc; i++) {
         std::string a = argv[i];
@@ -207,6 +209,27 @@ int main(int argc, char** argv) {
                                          (uint32_t)std::stoul(v.substr(c + 1), nullptr, 0), 0xf, 1, false, "forced"};
         }
         else if (a == "--late-decode") opt.late_decode = true;
+        else if (a == "--force-hart") opt.force_hart = std::stoi(next()) & 1;
+        else if (a == "--two-hart") opt.two_hart = true;
+        else if (a == "--program1") stem1 = next();
+        else if (a == "--drain-edge") opt.drain_edge = true;
+        else if (a == "--mode-change") opt.mode_changes.push_back(std::stoull(next()));
+        else if (a == "--interrupt" || a == "--resolve") {
+            // H:CYCLE or H:MIN:MAX
+            std::string v = next();
+            size_t c1 = v.find(':'), c2 = v.find(':', c1 + 1);
+            if (c1 == std::string::npos || (a == "--resolve") != (c2 != std::string::npos)) {
+                usage();
+                return 2;
+            }
+            int h = std::stoi(v.substr(0, c1)) & 1;
+            if (a == "--interrupt") {
+                opt.interrupts[h].push_back(std::stoull(v.substr(c1 + 1)));
+            } else {
+                opt.resolve_min[h] = std::stoi(v.substr(c1 + 1, c2 - c1 - 1));
+                opt.resolve_max[h] = std::stoi(v.substr(c2 + 1));
+            }
+        }
         else if (a == "--repair-limit") opt.repair_limit = std::stoull(next());
         else if (a == "--apb") {
             // CYCLE:ADDR:DATA, a register write queued at that cycle
@@ -232,13 +255,17 @@ int main(int argc, char** argv) {
         return 2;
     }
 
-    tb::Program prog;
+    tb::Program prog, prog1;
     std::string err;
-    if (!prog.load(stem, err)) {
+    if (!prog.load(stem, err) || (!stem1.empty() && !prog1.load(stem1, err))) {
         std::printf("RESULT %s FAIL setup: %s\n", opt.name.c_str(), err.c_str());
         return 1;
     }
     if (opt.name.empty()) opt.name = prog.name;
+    if ((opt.two_hart || !opt.mode_changes.empty()) && stem1.empty()) {
+        std::printf("RESULT %s FAIL setup: two-hart operation needs --program1\n", opt.name.c_str());
+        return 1;
+    }
 
     auto ctx = std::make_unique<VerilatedContext>();
     ctx->commandArgs(argc, argv);
@@ -246,7 +273,7 @@ int main(int argc, char** argv) {
     auto top = std::make_unique<Vakb_top>(ctx.get(), "TOP");
 
     Model model;
-    tb::Env env(prog, opt);
+    tb::Env env(prog, stem1.empty() ? nullptr : &prog1, opt);
     std::string failure;
     Probe pr;
     uint64_t cyc = 0;
@@ -313,16 +340,34 @@ int main(int argc, char** argv) {
     tb::Results& r = env.results();
     const Stats& ms = model.stats();
     double mpki = r.instructions ? 1000.0 * (double)(r.exe_redirects + r.dec_redirects) / (double)r.instructions : 0.0;
+    double hart_mpki[HARTS];
+    for (int h = 0; h < HARTS; h++)
+        hart_mpki[h] = r.hart_insns[h] ? 1000.0 * (double)r.hart_mispredicts[h] / (double)r.hart_insns[h] : 0.0;
+    int occupancies = 0, occupancy_max = -1;
+    for (int n = 0; n < 64; n++)
+        if ((r.occupancy_seen >> n) & 1) occupancies++, occupancy_max = n;
     std::printf("RESULT %s level=%d insns=%llu cycles=%llu mispredicts=%llu mpki=%.3f worst_repair=%llu "
                 "lost_slots=%llu dropped=%llu blocks=%llu jobs=%llu p1ovr=%llu p3ovr=%llu cross=%llu forced=%llu "
-                "forced_occupancy=%llu forced_repair=%llu late=%llu late_dropped=%llu %s\n",
+                "forced_occupancy=%llu forced_repair=%llu late=%llu late_dropped=%llu "
+                "insns0=%llu insns1=%llu mpki0=%.3f mpki1=%.3f passes0=%llu passes1=%llu "
+                "repair_1h=%llu repair_2h=%llu repairs_1h=%llu repairs_2h=%llu occupancies_2h=%d occupancy_max_2h=%d "
+                "cycles_2h=%llu lost_2h=%llu dropped_2h=%llu dual=%llu cross_repair=%llu interrupts=%llu "
+                "mode_changes=%llu drain_edges=%llu %s\n",
                 opt.name.c_str(), opt.level, (unsigned long long)r.instructions, (unsigned long long)cyc,
                 (unsigned long long)(r.exe_redirects + r.dec_redirects), mpki, (unsigned long long)r.worst_repair,
                 (unsigned long long)r.train_slots, (unsigned long long)r.dropped, (unsigned long long)r.blocks,
                 (unsigned long long)ms.jobs_created, (unsigned long long)ms.p1_overrides,
                 (unsigned long long)ms.p3_overrides, (unsigned long long)r.cross_blocks, (unsigned long long)r.forced,
                 (unsigned long long)r.forced_occupancy, (unsigned long long)r.forced_worst_repair,
-                (unsigned long long)r.late_sent, (unsigned long long)r.late_dropped, failure.empty() ? "PASS" : "FAIL");
+                (unsigned long long)r.late_sent, (unsigned long long)r.late_dropped,
+                (unsigned long long)r.hart_insns[0], (unsigned long long)r.hart_insns[1], hart_mpki[0], hart_mpki[1],
+                (unsigned long long)r.hart_passes[0], (unsigned long long)r.hart_passes[1],
+                (unsigned long long)r.worst_repair_mode[0], (unsigned long long)r.worst_repair_mode[1],
+                (unsigned long long)r.repairs_mode[0], (unsigned long long)r.repairs_mode[1], occupancies, occupancy_max,
+                (unsigned long long)r.two_hart_cycles, (unsigned long long)r.two_hart_lost,
+                (unsigned long long)r.two_hart_dropped, (unsigned long long)r.dual_redirects,
+                (unsigned long long)r.cross_repairs, (unsigned long long)r.interrupts, (unsigned long long)r.mode_changes,
+                (unsigned long long)r.drain_edges, failure.empty() ? "PASS" : "FAIL");
     if (!failure.empty()) std::printf("  %s\n", failure.c_str());
     return failure.empty() ? 0 : 1;
 }
