@@ -75,6 +75,113 @@ def run_sim(test, sim, timeout):
     return res
 
 
+# -----------------------------------------------------------------------------
+# Two-hart runs
+# -----------------------------------------------------------------------------
+# Pairs that load the shared tables from both harts at once
+PAIRS = [("interp_switch", "quicksort"), ("interp_call", "hash_open"), ("interp_goto", "mergesort"),
+         ("bst", "huffman"), ("trie", "heapsort")]
+KEY0, KEY1 = "0x5a17c3e9", "0x3c6ef372"
+
+
+def two_hart_tests(args, programs):
+    """Runs of both harts: program pairs, hart-mode and key changes under
+    traffic, settings changes against a full FTQ half, repairs at a full half"""
+    tests = []
+
+    def add(name, prog0, prog1, extra, level=2, stem_dir=None):
+        folder = stem_dir or args.programs
+        names = programs if stem_dir is None else args.synthetic_names.split()
+        if prog0 not in names or prog1 not in names:
+            return
+        tests.append({"name": name, "stem": os.path.join(folder, prog0), "level": level, "program": prog0,
+                      "suite": False, "two_hart": True,
+                      "extra": ["--program1", os.path.join(folder, prog1)] + extra})
+
+    timing = ["--resolve", "0:3:30", "--resolve", "1:3:30"]
+    limit = ["--repair-limit", str(REPAIR_LIMIT)]
+    for i, (a, b) in enumerate(PAIRS):
+        # One interrupt per hart, at cycles where the other hart runs
+        irq = ["--interrupt", f"0:{15000 + 4000 * i}", "--interrupt", f"1:{26000 + 3000 * i}"]
+        add(f"pair.{a}+{b}", a, b, ["--two-hart"] + timing + irq)
+
+    # Hart-mode changes under traffic, both directions
+    add("mode.1to2to1", "quicksort", "interp_switch", timing + ["--mode-change", "12000", "--mode-change", "40000"])
+    add("mode.2to1to2", "interp_call", "bst", ["--two-hart"] + timing +
+        ["--mode-change", "15000", "--mode-change", "35000"])
+
+    # Keyed isolation, each hart's key changed on its own schedule, in
+    # both hart modes
+    keyed2 = ["--apb", f"0:0x00C:{KEY0}", "--apb", f"0:0x010:{KEY1}", "--apb", "0:0x004:0x112"]
+    add("keyed.2h", "hash_open", "interp_switch", ["--two-hart"] + timing + keyed2 +
+        ["--apb", "14000:0x00C:0x0badf00d", "--apb", "21000:0x010:0x1234abcd",
+         "--apb", "33000:0x00C:0x77aa5501", "--apb", "47000:0x010:0x0"])
+    keyed1 = ["--apb", f"0:0x00C:{KEY0}", "--apb", f"0:0x010:{KEY1}", "--apb", "0:0x004:0x102"]
+    add("keyed.modes", "hash_chain", "kmp", timing + keyed1 +
+        ["--apb", "9000:0x00C:0x0badf00d", "--apb", "13000:0x010:0x1234abcd", "--mode-change", "18000",
+         "--apb", "30000:0x010:0x99887766", "--apb", "38000:0x00C:0x13572468", "--mode-change", "50000",
+         "--apb", "60000:0x00C:0x2468ace0"])
+
+    # An APB access, a redirect and a retire in the first cycle after a drain
+    add("drain_edge.2h", "avl", "edit_distance", ["--two-hart"] + timing + keyed2 + ["--drain-edge"] +
+        [x for c in range(8000, 60000, 6000) for x in ("--apb", f"{c}:0x0{'C' if c % 12000 else '10'}:{hex(c * 2654435761 & 0xffffffff)}")])
+
+    # Settings change requested with the FTQ half full and a redirect
+    # pending, per hart mode and hart, on the region-crossing program
+    syn = args.synthetic
+    hold = ["--hold-retire", "3000:3000", "--force-redirect", "1"]
+    add("drain_full.1h.key", "syn_cross", "syn_region", keyed1 + hold + limit +
+        ["--force-apb", "0x00C:0x0badf00d"], stem_dir=syn)
+    # A hart redirected during a hart-mode change issues nothing until the
+    # change applies, so those runs carry no repair limit
+    add("drain_full.1h.mode", "syn_cross", "syn_region", hold + ["--force-apb", "0x004:0x12"], stem_dir=syn)
+    for h in (0, 1):
+        pair = ("syn_cross", "syn_region") if h == 0 else ("syn_region", "syn_cross")
+        add(f"drain_full.2h.h{h}.key", *pair, ["--two-hart"] + keyed2 + hold + limit +
+            ["--force-hart", str(h), "--force-apb", f"0x0{'C' if h == 0 else '10'}:0x0badf00d"], stem_dir=syn)
+        add(f"drain_full.2h.h{h}.mode", *pair, ["--two-hart"] + hold +
+            ["--force-hart", str(h), "--force-apb", "0x004:0x2"], stem_dir=syn)
+        # Two redirects at the youngest entry of a full half
+        add(f"repair_full.2h.h{h}", *pair, ["--two-hart", "--hold-retire", "3000:3000",
+            "--force-redirect", "2", "--force-hart", str(h)] + limit, stem_dir=syn)
+    return tests
+
+
+def two_hart_summary(tests, results):
+    """MPKI per hart, port conflicts and repair latency per hart mode"""
+    rows = [(t, results[t["name"]]) for t in tests if t.get("two_hart")]
+    if not rows:
+        return
+    print()
+    print(f"{'two-hart run':34s} {'insns 0':>10s} {'insns 1':>10s} {'MPKI 0':>8s} {'MPKI 1':>8s} "
+          f"{'repair 2h':>9s} {'both':>5s} {'cross':>5s}  status")
+    for t, r in rows:
+        fl = r.get("fields", {})
+        print(f"{t['name']:34s} {fl.get('insns0', '-'):>10s} {fl.get('insns1', '-'):>10s} {fl.get('mpki0', '-'):>8s} "
+              f"{fl.get('mpki1', '-'):>8s} {fl.get('repair_2h', '-'):>9s} {fl.get('dual', '-'):>5s} "
+              f"{fl.get('cross_repair', '-'):>5s}  {r['status']}")
+
+    # Redirects of both harts in one cycle and redirects during the other
+    # hart's repair must occur in the program pairs
+    for t, r in rows:
+        fl = r.get("fields")
+        if t["name"].startswith("pair.") and r["status"] == "PASS" and fl:
+            if int(fl["dual"]) == 0 or int(fl["cross_repair"]) == 0:
+                r["status"] = "FAIL"
+                r["detail"] = (f"condition not met: {fl['dual']} cycles with redirects of both harts, "
+                               f"{fl['cross_repair']} redirects during the other hart's repair")
+
+    measured = [r for _, r in rows if "fields" in r]
+    cyc = sum(int(r["fields"]["cycles_2h"]) for r in measured)
+    lost = sum(int(r["fields"]["lost_2h"]) for r in measured)
+    dropped = sum(int(r["fields"]["dropped_2h"]) for r in measured)
+    if cyc:
+        print(f"two-hart port conflicts: {100 * (lost + dropped) / cyc:.3f}% of {cyc} two-hart cycles "
+              f"({100 * lost / cyc:.3f}% lost slots, {100 * dropped / cyc:.3f}% dropped jobs; not a target)")
+    else:
+        print("two-hart port conflicts: not measured, no two-hart cycle ran")
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--sim", required=True)
@@ -132,6 +239,7 @@ def main():
         for tag, extra in review:
             tests.append({"name": tag, "stem": os.path.join(args.synthetic, "syn_cross"), "level": 2,
                           "program": "syn_cross", "suite": False, "extra": extra})
+    tests += two_hart_tests(args, programs)
     for t in tests:
         t["seed"] = zlib.crc32(t["name"].encode()) & 0xffff
     if args.only:
@@ -197,6 +305,26 @@ def main():
         results["target_repair"] = {
             "status": "PASS" if worst <= REPAIR_LIMIT else "FAIL",
             "detail": f"worst repair {worst} cycles (target {REPAIR_LIMIT})"}
+
+    two_hart_summary(tests, results)
+
+    # Repair limit per hart mode, over every run. Two-hart repairs must
+    # include one at a full FTQ half.
+    fielded = [results[t["name"]] for t in tests if "fields" in results[t["name"]]]
+    two = [r for t in tests if t.get("two_hart") for r in [results[t["name"]]]]
+    if not fielded or not two or any(r["status"] != "PASS" and "fields" not in r for r in two):
+        results["target_repair_modes"] = {"status": "FAIL",
+                                          "detail": "not measured: no run, or a two-hart run gave no figures"}
+    else:
+        w1 = max(int(r["fields"].get("repair_1h", r["fields"]["worst_repair"])) for r in fielded)
+        w2 = max(int(r["fields"].get("repair_2h", "0")) for r in fielded)
+        n2 = sum(int(r["fields"].get("repairs_2h", "0")) for r in fielded)
+        occ = max(int(r["fields"].get("occupancy_max_2h", "-1")) for r in fielded)
+        ok = w1 <= REPAIR_LIMIT and w2 <= REPAIR_LIMIT and n2 > 0 and occ >= 24
+        results["target_repair_modes"] = {
+            "status": "PASS" if ok else "FAIL",
+            "detail": f"worst repair one-hart {w1} cycles, two-hart {w2} cycles over {n2} repairs, "
+                      f"largest two-hart occupancy {occ} of 24 (target {REPAIR_LIMIT})"}
 
     # Summary
     print()
