@@ -200,6 +200,10 @@ void Env::schedule(Redirect r) {
 }
 
 void Env::drive_exe(PortIn& in, const Redirect& r) {
+    if (std::getenv("AKB_DEBUG_ENV"))
+        std::fprintf(stderr, "env %llu exe hart %d idx %d type %d serial %llu forced %d correct %d stale %d\n",
+                     (unsigned long long)cyc_, r.hart, r.idx, r.type, (unsigned long long)r.serial, r.forced,
+                     r.correct_path, r.stale);
     exe_last_ = r;
     exe_driven_ = true;
     in.exe_valid = true;
@@ -587,14 +591,34 @@ void Env::decode_block(HartState& hs, FetchedBlock& b) {
         a += (uint64_t)d.len;
     }
 
-    // A taken 4-byte instruction at offset 15 needs the next region's first
-    // halfword, which only the cross flag requests
+    // A slot predicted taken at offset 0 of a block that starts inside the
+    // previous block's 4-byte instruction names no instruction. Entries of
+    // the other hart alias this way, as the hart bit only changes the set.
+    if (b.carry_in)
+        for (int s = 0; s < 2; s++)
+            if (((b.slot_taken >> s) & 1) && b.slot_off[s] == 0) {
+                Redirect r;
+                r.exe = false;
+                r.hart = b.hart;
+                r.idx = b.idx;
+                r.off = 0;
+                r.type = DEC_NOT_BRANCH;
+                r.next = b.pc + 2;
+                r.serial = b.serial;
+                r.due = cyc_ + (uint64_t)hrnd(b.hart, opt_.decode_min, opt_.decode_max);
+                schedule(r);
+                return;
+            }
+
+    // A taken 4-byte branch at offset 15 needs the next region's first
+    // halfword, which only the cross flag requests. Any other instruction
+    // there is known to be no branch from its first halfword.
     for (const DecInsn& d : b.insns) {
         int off = (int)((d.pc >> 1) & 0xf);
         bool taken_here = false;
         for (int s = 0; s < 2; s++)
             if (((b.slot_taken >> s) & 1) && b.slot_off[s] == off) taken_here = true;
-        if (off == 15 && d.len == 4 && (taken_here || b.next != region + 32) && !b.cross)
+        if (off == 15 && d.len == 4 && d.type != BR_NONE && (taken_here || b.next != region + 32) && !b.cross)
             fail("block " + std::to_string(b.idx) + " at " + hex64(b.pc) + ": 4-byte instruction at " + hex64(d.pc) +
                  " ends in a halfword that was not requested (cross flag low)");
         if (taken_here) break;
@@ -619,6 +643,9 @@ void Env::decode_block(HartState& hs, FetchedBlock& b) {
         r.serial = b.serial;
         r.due = cyc_ + (uint64_t)hrnd(b.hart, opt_.decode_min, opt_.decode_max);
         if (covered >= 0) {
+            // A slot inside a 4-byte branch is reported at its own offset, so
+            // that the branch stays older than the redirect and resolves
+            if (covered != off && d.type != BR_NONE) r.off = covered;
             if (d.type == BR_NONE || covered != off) {
                 r.type = DEC_NOT_BRANCH;
                 r.next = d.pc + (uint64_t)d.len;
@@ -659,6 +686,16 @@ void Env::walk(HartState& hs, FetchedBlock& b) {
         for (int s = 0; s < 2; s++)
             if (((b.slot_taken >> s) & 1) && b.slot_off[s] == off) taken_slot = true;
         if (!b.corrected && taken_slot) break;
+    }
+    if (view.empty() && b.carry_in) {
+        // Only the second half of the previous block's last instruction
+        if (tr[hs.tpos].pc != b.next)
+            fail("hart " + std::to_string(b.hart) + " block " + std::to_string(b.idx) + " at " + hex64(b.pc) +
+                 " holds no instruction of its own and leads to " + hex64(b.next) + ", committed path " +
+                 hex64(tr[hs.tpos].pc));
+        b.tpos_end = hs.tpos;
+        b.resolve_cycle = b.fetch_cycle + 3;
+        return;
     }
     if (view.empty()) {
         fail("block " + std::to_string(b.idx) + " at " + hex64(b.pc) + " holds no instruction");
@@ -818,7 +855,12 @@ void Env::try_force(const Probe& pr, const Model& model) {
         return;
     if ((pr.fetch_valid && pr.fetch_hart == h) || hs.end_state != 0 || !hs.active || mode_phase_ != 0) return;
     FetchedBlock* y = find(h, hs.order.back());
-    if (!y || !y->walked || y->wrong_path || y->pending || y->final_block || y->exec.empty() || y->insns.empty())
+
+    // A restart block parked behind a full half needs one retire
+    if (y && res_.forced > 0 && y->serial <= force_serial_ && model.held_count(h) == model.half_size())
+        step_retire_ = true;
+    if (!y || !y->walked || y->wrong_path || y->pending || y->corrected || y->final_block || y->exec.empty() ||
+        y->insns.empty())
         return;
 
     // The first one needs a full FTQ half, the next ones the restart block
