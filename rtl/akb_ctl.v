@@ -84,7 +84,7 @@ module akb_ctl (
       .prdata_o          (prdata_o),
       .pready_o          (pready_o),
       .pslverr_o         (pslverr_o),
-      .ctl_ready         (ctl_ready),
+      .ctl_ready         (ctl_ready_q),
       .ctl_drain         (ctl_drain_q),
       .ctl_sweep         (ctl_sweep_q),
       .ctl_level         (ctl_level_q),
@@ -180,10 +180,7 @@ module akb_ctl (
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  // Ready and the events are also forced low by the reset itself. A register
-  // whose reset net starts low sees no falling edge in a two-state simulation
-  // and keeps its power-up value until the first clock edge.
-  assign ctl_ready = ctl_ready_q & rst_n;
+  assign ctl_ready = ctl_ready_q;
   assign ctl_level = ctl_level_q;
   assign ctl_two_hart = ctl_two_hart_q;
   assign ctl_key0 = ctl_key0_q;
@@ -195,6 +192,6 @@ module akb_ctl (
   assign ctl_clk_en_neural = (ctl_level_q == AKB_LVL_NEURAL) | (ctl_level_q == AKB_LVL_LOOP) |
                              ctl_sweep_q;
   assign ctl_clk_en_loop = (ctl_level_q == AKB_LVL_LOOP) | ctl_sweep_q;
-  assign ctl_pmu_event = ctl_event_q & {AKB_EV_W{rst_n}};
+  assign ctl_pmu_event = ctl_event_q;
 
 endmodule

@@ -135,8 +135,7 @@ module akb_ftq_fetch (
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  // Forced low by the reset itself, as ready_o is in akb_ctl
-  assign fetch_valid_o       = ftq_req_live & rst_n;
+  assign fetch_valid_o       = ftq_req_live;
   assign fetch_hart_o        = ftq_req_hart_q;
   assign fetch_ftq_idx_o     = ftq_req_idx_q;
   assign fetch_pc_o          = {ftq_req_pc_q, 1'b0};
