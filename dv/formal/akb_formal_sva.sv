@@ -116,9 +116,15 @@ endmodule
 // Train once and in order, bound into the train property module
 // ============================================================================
 
-module akb_fv_train_sva (
-    input logic       clk,
-    input logic       rst_n,
+module akb_fv_train_sva #(
+    parameter int FTQ_DEPTH = 4
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [11:0] ftq_free,
+    input logic [13:0] ftq_count,
+    input logic        ftq_mode,
+    input logic [ 4:0] trn_pending,
     input logic       ftq_rt_valid,
     input logic       ftq_rt_hart,
     input logic       rt_head_ok,
@@ -141,6 +147,8 @@ module akb_fv_train_sva (
 );
 
   localparam logic [1:0] RT_SLACK = 2'd2;
+  localparam logic [6:0] HALF     = 7'(FTQ_DEPTH / 2);
+  localparam logic [6:0] FULL     = 7'(FTQ_DEPTH);
 
   default clocking sva_cb @(posedge clk);
   endclocking
@@ -159,6 +167,15 @@ module akb_fv_train_sva (
     ap_rt_served : assert property (pend_now[hart] && !pend_hold[hart] && !pend_flush[hart]
                                     && pend_age[hart*2+:2] >= RT_SLACK |-> pend_served[hart]);
     cp_rt_late : cover property (pend_served[hart] && pend_age[hart*2+:2] != 2'd0);
+
+    // Occupancy stays within the half of the hart
+    logic [6:0] half_size;
+
+    assign half_size = ftq_mode ? HALF : (hart == 0 ? FULL : 7'd0);
+
+    ap_half : assert property (ftq_count[hart*7+:7] <= half_size
+                               && 7'(ftq_free[hart*6+:6]) == half_size - ftq_count[hart*7+:7]);
+    cp_full : cover property (ftq_mode && ftq_count[hart*7+:7] == HALF);
   end
 
   // Jobs commit once, in creation order, unless dropped
@@ -168,7 +185,35 @@ module akb_fv_train_sva (
   ap_job_room : assert property (jobs_q <= 5'd16);
   ap_job_enter : assert property (job_arrive |=> !trn_empty);
 
+  // Every job in the buffer leaves by a commit or a counted drop
+  ap_job_kept : assert property (trn_pending == jobs_q);
+
   cp_drop : cover property (trn_drop);
   cp_commit : cover property (trn_commit_valid);
+
+endmodule
+
+// ============================================================================
+// Restart within the repair limit, bound into the progress top
+// ============================================================================
+
+module akb_fv_progress_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] ftq_rd_valid_rd,
+    input logic [1:0] issue
+);
+
+  default clocking sva_cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // The port is one cycle before the accepted redirect, so the restart block
+  // issues at most five cycles after it unless a newer redirect restarts it
+  for (genvar hart = 0; hart < 2; hart++) begin : g_hart
+    ap_limit : assert property (ftq_rd_valid_rd[hart] |-> ##[1:5] (issue[hart] || ftq_rd_valid_rd[hart]));
+    cp_limit : cover property (ftq_rd_valid_rd[hart] ##1 (!issue[hart] && !ftq_rd_valid_rd[hart]) [* 4] ##1 issue[hart]);
+  end
 
 endmodule

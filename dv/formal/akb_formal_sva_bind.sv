@@ -39,9 +39,15 @@ bind akb_fv_repair_prop akb_fv_repair_sva #(
     .written       (sva_written)
 );
 
-bind akb_fv_train_prop akb_fv_train_sva u_fv_train_sva (
+bind akb_fv_train_prop akb_fv_train_sva #(
+    .FTQ_DEPTH(FTQ_DEPTH)
+) u_fv_train_sva (
     .clk             (clk),
     .rst_n           (rst_n),
+    .ftq_free        (ftq_free),
+    .ftq_count       (ftq_count),
+    .ftq_mode        (ftq_mode),
+    .trn_pending     (trn_pending),
     .ftq_rt_valid    (ftq_rt_valid),
     .ftq_rt_hart     (ftq_rt_hart),
     .rt_head_ok      (rt_head_ok),
@@ -61,4 +67,11 @@ bind akb_fv_train_prop akb_fv_train_sva u_fv_train_sva (
     .trn_drop        (trn_drop),
     .trn_empty       (trn_empty),
     .job_arrive      (arrive_q[1])
+);
+
+bind akb_fv_progress_top akb_fv_progress_sva u_fv_progress_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ftq_rd_valid_rd(ftq_rd_valid_rd),
+    .issue          (issue)
 );

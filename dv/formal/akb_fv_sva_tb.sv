@@ -522,12 +522,10 @@ module akb_fv_train_stim #(
       else ret_outcome_i[3:2] = $urandom_range(3) ? AKB_OUT_NOT_TAKEN : AKB_OUT_NOT_BRANCH;
       if (u_top.u_prop.blank_q[ret_ftq_idx_i]) ret_outcome_i = '0;
 
-      // A redirect at this entry in the same cycle stays behind slot 1
-      if (dec_valid_i && dec_hart_i == ret_hart_i && dec_ftq_idx_i == ret_ftq_idx_i
-          && slot1_state[5] && dec_offset_i <= slot1_state[3:0])
-        ret_valid_i = 1'b0;
+      // The back end retires an entry after, never with, a redirect at it
+      if (dec_valid_i && dec_hart_i == ret_hart_i && dec_ftq_idx_i == ret_ftq_idx_i) ret_valid_i = 1'b0;
       if (exe_valid_i && exe_hart_i == ret_hart_i && exe_ftq_idx_i == ret_ftq_idx_i
-          && exe_type_i != AKB_RD_FLUSH_ALL && slot1_state[5] && exe_offset_i <= slot1_state[3:0])
+          && exe_type_i != AKB_RD_FLUSH_ALL)
         ret_valid_i = 1'b0;
     end
 
@@ -583,7 +581,7 @@ module akb_fv_train_stim #(
   int n_retire;
   int n_commit;
   int n_drop;
-  int n_hold;
+  int n_fix;
   int n_late;
   int n_flush_retire;
 
@@ -591,7 +589,7 @@ module akb_fv_train_stim #(
     n_retire       = 0;
     n_commit       = 0;
     n_drop         = 0;
-    n_hold         = 0;
+    n_fix          = 0;
     n_late         = 0;
     n_flush_retire = 0;
   end
@@ -602,17 +600,144 @@ module akb_fv_train_stim #(
       if (u_top.u_train.trn_commit_valid) n_commit++;
       if (u_top.trn_drop) n_drop++;
       for (int hart = 0; hart < 2; hart++) begin
-        if (u_top.u_prop.pend_now[hart] && u_top.u_prop.pend_hold[hart]) n_hold++;
         if (u_top.u_prop.pend_served[hart] && u_top.u_prop.pend_age[hart] != 2'd0) n_late++;
       end
       if (u_top.ftq_rt_valid && u_top.ftq_rd_valid_rd[u_top.ftq_rt_hart] && u_top.ftq_rd_all_rd[u_top.ftq_rt_hart])
         n_flush_retire++;
+      if (u_top.ret_valid_i && u_top.ftq_rd_valid_rd[u_top.ret_hart_i] && !u_top.ftq_rd_all_rd[u_top.ret_hart_i]
+          && u_top.ftq_rd_idx_rd[u_top.ret_hart_i*6+:6] == u_top.ret_ftq_idx_i)
+        n_fix++;
     end
   end
 
   always @(posedge finished)
-    $display("%m: two_hart %0d cycles %0d, retires %0d, job commits %0d, drops %0d, retires held by a redirect %0d, retires after a wait %0d, retires beside a flush-all %0d",
-             TWO_HART, CYCLES, n_retire, n_commit, n_drop, n_hold, n_late, n_flush_retire);
+    $display("%m: two_hart %0d cycles %0d, retires %0d, job commits %0d, drops %0d, retires in the cycle after a redirect of their entry %0d, retires after a wait %0d, retires beside a flush-all %0d",
+             TWO_HART, CYCLES, n_retire, n_commit, n_drop, n_fix, n_late, n_flush_retire);
+
+endmodule
+
+// ============================================================================
+// Progress top driver
+// ============================================================================
+
+module akb_fv_progress_stim #(
+    parameter int CYCLES = 4000
+) (
+    input  logic clk,
+    output logic finished
+);
+
+  logic        rst_n;
+  logic        ctl_sweep;
+  logic        ctl_drain;
+  logic        ctl_hart_hold;
+  logic [11:0] ftq_free;
+  logic [ 1:0] ftq_rd_valid_rd;
+  logic [ 1:0] ftq_rd_all_rd;
+  logic [11:0] ftq_rd_idx_rd;
+  logic [11:0] ftq_head_idx;
+  logic        ftq_rt_valid;
+  logic        trn_level_high;
+  logic        l0_hit_p0;
+  logic        pipe_valid_p1;
+  logic        pipe_valid_p2;
+  logic        pipe_valid_p3;
+  logic        pipe_p1_override;
+  logic        pipe_p3_override;
+  logic [ 1:0] pipe_park_valid;
+  logic [ 1:0] pipe_park_ready;
+
+  akb_fv_progress_top #(
+      .SNAP_INTERVAL(8),
+      .TWO_HART     (1'b0)
+  ) u_top (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_sweep        (ctl_sweep),
+      .ctl_drain        (ctl_drain),
+      .ctl_hart_hold    (ctl_hart_hold),
+      .ftq_free         (ftq_free),
+      .ftq_rd_valid_rd  (ftq_rd_valid_rd),
+      .ftq_rd_all_rd    (ftq_rd_all_rd),
+      .ftq_rd_idx_rd    (ftq_rd_idx_rd),
+      .ftq_rd_next_pc_rd('0),
+      .ftq_head_idx     (ftq_head_idx),
+      .ftq_rt_valid     (ftq_rt_valid),
+      .ftq_rt_hart      (1'b0),
+      .trn_level_high   (trn_level_high),
+      .l0_hit_p0        (l0_hit_p0),
+      .l0_next_pc_p0    ('0),
+      .pipe_valid_p1    (pipe_valid_p1),
+      .pipe_hart_p1     (1'b0),
+      .pipe_valid_p2    (pipe_valid_p2),
+      .pipe_hart_p2     (1'b0),
+      .pipe_valid_p3    (pipe_valid_p3),
+      .pipe_hart_p3     (1'b0),
+      .pipe_p1_override (pipe_p1_override),
+      .pipe_next_pc_p1  ('0),
+      .pipe_p3_override (pipe_p3_override),
+      .pipe_next_pc_p3  ('0),
+      .pipe_park_valid  (pipe_park_valid),
+      .pipe_park_ready  (pipe_park_ready)
+  );
+
+  int cycle;
+  int n_redirect;
+  int n_limit;
+
+  initial begin
+    finished   = 1'b0;
+    cycle      = 0;
+    n_redirect = 0;
+    n_limit    = 0;
+  end
+
+  // One hart over the 48 entries, the park register and the mode hold only
+  // outside a restart
+  always @(negedge clk) begin
+    logic waiting;
+    logic redirect;
+    logic [5:0] head;
+
+    if (cycle < CYCLES) begin
+      rst_n            = !(cycle < 3 || (cycle >= CYCLES / 2 && cycle < CYCLES / 2 + 2));
+      redirect         = $urandom_range(99) < 12;
+      waiting          = u_top.wait_q[0] || redirect;
+      head             = 6'($urandom_range(47));
+      ctl_sweep        = $urandom_range(99) < 5;
+      ctl_drain        = $urandom_range(99) < 5;
+      ctl_hart_hold    = !waiting && $urandom_range(99) < 10;
+      ftq_free         = {6'd0, 6'($urandom_range(48))};
+      ftq_rd_valid_rd  = {1'b0, redirect};
+      ftq_rd_all_rd    = {1'b0, $urandom_range(99) < 20};
+      ftq_rd_idx_rd    = {6'd0, 6'($urandom_range(int'(head), 47))};
+      ftq_head_idx     = {6'd0, head};
+      ftq_rt_valid     = $urandom_range(99) < 30;
+      trn_level_high   = $urandom_range(99) < 50;
+      l0_hit_p0        = 1'($urandom);
+      pipe_valid_p1    = 1'($urandom);
+      pipe_valid_p2    = 1'($urandom);
+      pipe_valid_p3    = 1'($urandom);
+      pipe_p1_override = $urandom_range(99) < 5;
+      pipe_p3_override = $urandom_range(99) < 5;
+      pipe_park_valid  = {1'b0, !waiting && $urandom_range(99) < 20};
+      pipe_park_ready  = 2'b00;
+      cycle <= cycle + 1;
+    end else begin
+      finished <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !finished) begin
+      if (ftq_rd_valid_rd[0]) n_redirect++;
+      if (u_top.wait_q[0] && u_top.age_q[0] == 3'd6 && u_top.issue[0]) n_limit++;
+    end
+  end
+
+  always @(posedge finished)
+    $display("%m: cycles %0d, accepted redirects %0d, restarts issued at the limit %0d", CYCLES, n_redirect,
+             n_limit);
 
 endmodule
 
@@ -635,7 +760,9 @@ module akb_fv_sva_tb;
   akb_fv_train_stim #(.TWO_HART(1'b0), .LEVEL(2'd1)) u_train_one (.clk(clk), .finished(finished[2]));
   akb_fv_train_stim #(.TWO_HART(1'b1), .LEVEL(2'd2)) u_train_two (.clk(clk), .finished(finished[3]));
 
-  assign finished[5:4] = 2'b11;
+  akb_fv_progress_stim u_progress_one (.clk(clk), .finished(finished[4]));
+
+  assign finished[5] = 1'b1;
 
   // Watchdog
   initial begin

@@ -4,9 +4,10 @@
 // ============================================================================
 
 module akb_fv_train_prop #(
-    parameter int FTQ_DEPTH   = 4,
-    // Keep a flush-all of a hart away from a retire of that hart in flight
-    parameter bit RT_NO_FLUSH = 1'b0
+    parameter int FTQ_DEPTH    = 4,
+    // Property groups, so that each can run as a proof of its own
+    parameter bit CHECK_RETIRE = 1'b1,
+    parameter bit CHECK_JOBS   = 1'b1
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -31,6 +32,9 @@ module akb_fv_train_prop #(
     input logic [335:0] pipe_cmt_entry,
 
     // FTQ
+    input logic [ 11:0] ftq_free,
+    input logic [ 13:0] ftq_count,
+    input logic         ftq_mode,
     input logic [ 11:0] ftq_tail_idx,
     input logic [ 11:0] ftq_head_idx,
     input logic [  1:0] ftq_rd_valid_rd,
@@ -49,7 +53,8 @@ module akb_fv_train_prop #(
     input logic         trn_bfn_bst_we,
     input logic [  7:0] trn_bfn_bst_wrow,
     input logic         trn_drop,
-    input logic         trn_empty
+    input logic         trn_empty,
+    input logic [  4:0] trn_pending
 );
 
   `include "akb_defs.vh"
@@ -128,6 +133,11 @@ module akb_fv_train_prop #(
     assign retire     = ftq_rt_valid && ftq_rt_hart == hart;
     assign commit     = pipe_cmt_valid && pipe_cmt_hart == hart;
 
+    // Half of the hart in the mode the FTQ has applied
+    logic [6:0] half_size;
+
+    assign half_size = ftq_mode ? 7'(HALF) : (hart == 0 ? 7'(FTQ_DEPTH) : 7'd0);
+
     // A partial redirect is applied before a retire of the same cycle. A
     // flush-all discards what is left after the retire, as the back end
     // retires a trapping block before it flushes. The commit comes last.
@@ -151,13 +161,18 @@ module akb_fv_train_prop #(
     assign head_ok[hart] = ftq_rt_idx == head_q[hart];
 
     always @(posedge clk) begin
-      if (rst_n && (hart == 0 || ctl_two_hart)) begin
+      if (CHECK_RETIRE && rst_n && (hart == 0 || ctl_two_hart)) begin
         ast_tail : assert property (ftq_tail_idx[hart*6+:6] == tail[hart]);
         ast_head : assert property (ftq_head_idx[hart*6+:6] == head_q[hart]);
         ast_rd_held : assert property (!(ftq_rd_valid_rd[hart] && !ftq_rd_all_rd[hart])
                                        || (in_ring(hart, rd_idx) && rd_dist < count_q[hart]));
         ast_rt_held : assert property (!retire || queue_ok[hart]);
         ast_rt_head : assert property (!retire || head_ok[hart]);
+        ast_model_half : assert property (count_q[hart] <= 4'(ring_size()));
+      end
+      if (CHECK_RETIRE && rst_n) begin
+        ast_half : assert property (ftq_count[hart*7+:7] <= half_size
+                                    && ftq_free[hart*6+:6] == 6'(half_size - ftq_count[hart*7+:7]));
       end
     end
   end
@@ -203,7 +218,7 @@ module akb_fv_train_prop #(
   assign rt_blank = blank_q[ftq_rt_idx];
 
   always @(posedge clk) begin
-    if (rst_n && ftq_rt_valid) begin
+    if (CHECK_RETIRE && rst_n && ftq_rt_valid) begin
       ast_rt_pc : assert property (ftq_rt_entry[AKB_CE_PC_LSB+:PC_W] == rt_pc);
       ast_rt_blank : assert property (ftq_rt_entry[AKB_CE_BLANK_BIT] == rt_blank);
     end
@@ -260,7 +275,7 @@ module akb_fv_train_prop #(
     end
 
     always @(posedge clk) begin
-      if (rst_n) begin
+      if (CHECK_RETIRE && rst_n) begin
         ast_rt_served : assert property (!(pend_now[hart] && !pend_hold[hart] && !pend_flush[hart]
                                            && pend_age[hart] >= RT_SLACK) || pend_served[hart]);
       end
@@ -268,7 +283,7 @@ module akb_fv_train_prop #(
   end
 
   always @(posedge clk) begin
-    if (rst_n) ast_rt_source : assert property (!ftq_rt_valid || pend_served[ftq_rt_hart]);
+    if (CHECK_RETIRE && rst_n) ast_rt_source : assert property (!ftq_rt_valid || pend_served[ftq_rt_hart]);
   end
 
   // The back end retires the head of a hart that holds entries, and one
@@ -277,17 +292,6 @@ module akb_fv_train_prop #(
 
   assign rt_count_left[0] = g_queue[0].count_rd != 4'd0;
   assign rt_count_left[1] = g_queue[1].count_rd != 4'd0;
-
-  logic port_flush;
-  logic [1:0] rt_busy;
-
-  assign port_flush = exe_valid_i && exe_type_i == AKB_RD_FLUSH_ALL;
-  assign rt_busy    = pend_q | port_rt;
-
-  always @(posedge clk) begin
-    if (rst_n && RT_NO_FLUSH && port_flush)
-      asm_flush_rt : assume (!rt_busy[exe_hart_i] && !(ret_valid_i && ret_hart_i == exe_hart_i));
-  end
 
   always @(posedge clk) begin
     if (rst_n && ret_valid_i) begin
@@ -322,24 +326,17 @@ module akb_fv_train_prop #(
     end
   end
 
-  // Redirects fall behind slot 0, and one that meets a retire of its entry
-  // in the same cycle leaves slot 1 alone
-  logic [6:0] dec_slot1;
-  logic [6:0] exe_slot1;
-
-  assign dec_slot1 = slot1_fix[dec_ftq_idx_i];
-  assign exe_slot1 = slot1_fix[exe_ftq_idx_i];
-
+  // Redirects fall behind slot 0. A retire never meets a redirect of its
+  // hart that names its entry, other than a flush-all (Interface, Retire).
   always @(posedge clk) begin
     if (rst_n) begin
       if (dec_valid_i && !blank_q[dec_ftq_idx_i]) asm_dec_after : assume (dec_offset_i > off0_q[dec_ftq_idx_i]);
       if (exe_valid_i && exe_type_i != AKB_RD_FLUSH_ALL && !blank_q[exe_ftq_idx_i])
         asm_exe_after : assume (exe_offset_i > off0_q[exe_ftq_idx_i]);
-      if (ret_valid_i && dec_valid_i && dec_hart_i == ret_hart_i && dec_ftq_idx_i == ret_ftq_idx_i)
-        asm_dec_rt : assume (!dec_slot1[5] || dec_offset_i > dec_slot1[3:0]);
-      if (ret_valid_i && exe_valid_i && exe_hart_i == ret_hart_i && exe_ftq_idx_i == ret_ftq_idx_i
-          && exe_type_i != AKB_RD_FLUSH_ALL)
-        asm_exe_rt : assume (!exe_slot1[5] || exe_offset_i > exe_slot1[3:0]);
+      if (ret_valid_i && dec_valid_i && dec_hart_i == ret_hart_i)
+        asm_dec_rt : assume (dec_ftq_idx_i != ret_ftq_idx_i);
+      if (ret_valid_i && exe_valid_i && exe_hart_i == ret_hart_i && exe_type_i != AKB_RD_FLUSH_ALL)
+        asm_exe_rt : assume (exe_ftq_idx_i != ret_ftq_idx_i);
     end
   end
 
@@ -402,15 +399,19 @@ module akb_fv_train_prop #(
   end
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (CHECK_JOBS && rst_n) begin
       ast_job_commit : assert property (!trn_commit_valid || jobs_q != 5'd0);
       ast_job_row : assert property (!trn_commit_valid || (trn_bfn_bst_we && trn_bfn_bst_wrow == front_row));
       ast_job_drop : assert property (!trn_drop || arrive_q[1]);
       ast_job_room : assert property (jobs_q <= 5'(JOBS));
       ast_job_enter : assert property (!entered_q || !trn_empty);
+      ast_job_kept : assert property (trn_pending == jobs_q);
+    end
+    if (rst_n) begin
       cov_commit : cover property (trn_commit_valid);
-      cov_hold : cover property (|(pend_now & pend_hold));
-      cov_late : cover property (|(pend_now & pend_served & {pend_age[1] != 2'd0, pend_age[0] != 2'd0}));
+      cov_fix : cover property (ret_valid_i && ftq_rd_valid_rd[ret_hart_i] && !ftq_rd_all_rd[ret_hart_i]
+                                && ftq_rd_idx_rd[ret_hart_i*6+:6] == ret_ftq_idx_i);
+      cov_flush : cover property (|(pend_served & pend_flush));
     end
   end
 

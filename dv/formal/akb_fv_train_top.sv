@@ -4,9 +4,10 @@
 // ============================================================================
 
 module akb_fv_train_top #(
-    parameter int FTQ_DEPTH = 4,
-    parameter int RS_DEPTH    = 4,
-    parameter bit RT_NO_FLUSH = 1'b0
+    parameter int FTQ_DEPTH    = 4,
+    parameter int RS_DEPTH     = 4,
+    parameter bit CHECK_RETIRE = 1'b1,
+    parameter bit CHECK_JOBS   = 1'b1
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -337,8 +338,9 @@ module akb_fv_train_top #(
   // ==========================================================================
 
   akb_fv_train_prop #(
-      .FTQ_DEPTH(FTQ_DEPTH),
-      .RT_NO_FLUSH(RT_NO_FLUSH)
+      .FTQ_DEPTH   (FTQ_DEPTH),
+      .CHECK_RETIRE(CHECK_RETIRE),
+      .CHECK_JOBS  (CHECK_JOBS)
   ) u_prop (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -359,6 +361,9 @@ module akb_fv_train_top #(
       .pipe_cmt_valid  (pipe_cmt_valid),
       .pipe_cmt_hart   (pipe_cmt_hart),
       .pipe_cmt_entry  (pipe_cmt_entry),
+      .ftq_free        (ftq_free),
+      .ftq_count       (u_ftq.ftq_count_q),
+      .ftq_mode        (u_ftq.ftq_two_hart_q),
       .ftq_tail_idx    (ftq_tail_idx),
       .ftq_head_idx    (ftq_head_idx),
       .ftq_rd_valid_rd (ftq_rd_valid_rd),
@@ -375,7 +380,8 @@ module akb_fv_train_top #(
       .trn_bfn_bst_we  (trn_bfn_bst_we),
       .trn_bfn_bst_wrow(trn_bfn_bst_wrow),
       .trn_drop        (trn_drop),
-      .trn_empty       (trn_empty)
+      .trn_empty       (trn_empty),
+      .trn_pending     (u_train.u_buffer.trn_pend_cnt_q)
   );
 
 endmodule

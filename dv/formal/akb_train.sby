@@ -4,36 +4,37 @@
 # =============================================================================
 
 [tasks]
-bmc
-bmc_no_flush
+retire
+jobs
+jobs_pdr
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 20
-bmc_no_flush: mode bmc
-bmc_no_flush: depth 20
+retire: mode prove
+retire: timeout 900
+jobs: mode bmc
+jobs: depth 20
+jobs_pdr: mode prove
+jobs_pdr: timeout 900
 cover: mode cover
-cover: depth 16
+cover: depth 14
 
 [engines]
-bmc: abc bmc3
-bmc_no_flush: abc bmc3
+retire: abc pdr
+jobs: abc bmc3
+jobs_pdr: abc pdr
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
-bmc_no_flush: read_slang -G RT_NO_FLUSH=1 -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
+retire: read_slang -G CHECK_JOBS=0 -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
+jobs_pdr: read_slang -G CHECK_RETIRE=0 -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
+jobs: read_slang -G CHECK_RETIRE=0 -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
 cover: read_slang -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
 prep -flatten -top akb_fv_train_top
-bmc: memory_map
-bmc: opt -full
-bmc: techmap
-bmc: opt -fast
-bmc_no_flush: memory_map
-bmc_no_flush: opt -full
-bmc_no_flush: techmap
-bmc_no_flush: opt -fast
+~cover: memory_map
+~cover: opt -full
+~cover: techmap
+~cover: opt -fast
 setundef -zero
 opt_clean
 

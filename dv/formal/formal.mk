@@ -3,16 +3,18 @@
 # Proofs of the repair, train-once and recency stack invariants
 # =============================================================================
 #
-# make -f dv/formal/formal.mk formal [FORMAL_JOBS=n]
+# make -f dv/formal/formal.mk formal [BUILD=dir] [JOBS=n]
 # make -f dv/formal/formal.mk formal-sva [FORMAL_SVA_SEED=n]
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 
 SBY         ?= sby
-FORMAL_DIR  ?= build/formal
+BUILD       ?= build
+JOBS        ?= $(shell nproc)
+FORMAL_DIR  ?= $(BUILD)/formal
 FORMAL_SRC  := dv/formal
-FORMAL_JOBS ?= $(shell nproc)
+FORMAL_JOBS ?= $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Proofs, as file.task
@@ -27,13 +29,15 @@ FORMAL_PROOFS := akb_rs.prefix \
                  akb_rs.update \
                  akb_repair.bmc \
                  akb_repair.cover \
-                 akb_train.bmc \
-                 akb_train.bmc_no_flush \
-                 akb_train.cover
+                 akb_train.retire \
+                 akb_train.jobs \
+                 akb_train.cover \
+                 akb_progress.one_hart \
+                 akb_progress.two_hart
 
 # Checks that fail on the design today. Each is a known issue: a failure is
 # reported and does not fail the target, any other result does.
-FORMAL_KNOWN  := akb_train.bmc
+FORMAL_KNOWN  := akb_progress.two_hart
 
 FORMAL_DEPS   := $(wildcard $(FORMAL_SRC)/*.sv $(FORMAL_SRC)/*.svh $(FORMAL_SRC)/*.sby $(FORMAL_SRC)/*.f) \
                  $(wildcard rtl/*.v rtl/include/*.vh rtl/flist/*.f)
@@ -55,6 +59,12 @@ formal:
 	     *) bad=1;; \
 	   esac; \
 	 done; \
+	 start=$$(date +%s); \
+	 if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-sva > $(FORMAL_DIR)/sva.log 2>&1; then \
+	   echo "formal: simulation of the properties passed $$(( $$(date +%s) - start ))s"; \
+	 else \
+	   echo "formal: simulation of the properties failed, log in $(FORMAL_DIR)/sva.log"; bad=1; \
+	 fi; \
 	 if [ $$bad -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; \
 	 echo "formal: passed"
 
@@ -83,4 +93,5 @@ formal-clean:
 	rm -rf $(FORMAL_DIR)
 
 # The same properties as concurrent assertions, run in the simulator
+FORMAL_SVA_DIR ?= $(FORMAL_DIR)/sva
 include tools/formal_sim.mk
