@@ -63,11 +63,34 @@ Running
 ``make -f dv/mutants/mutants.mk mutants`` runs ``dv/mutants/run.py``. Each
 catching test is first run on an unmutated copy, because a test that fails
 there cannot tell a kill. For every row the runner then copies the RTL, the
-unit testbenches and the make files to ``build/mutants/<id>``, checks that
+unit testbenches and the make files to ``<build>/mutants/<id>``, checks that
 the old text is on its line, writes the new text and runs the unit's own make
 target from the copy. A line that has moved is followed only where its text
 is unique in the file. ``MUTANT_COMMIT`` takes the copies from a commit
 instead of the work tree, and ``MUTANT_UNITS`` limits the run to some units.
+
+``MUTANT_JOBS`` mutants run at once, by default half of ``JOBS``. Every
+compile of a copy goes through ccache with one cache in
+``<build>/mutants/ccache``. Paths under the work tree are hashed relative to
+the build folder, so a unit copy reuses the objects of every file the mutant
+leaves unchanged. The target still runs when ccache is missing, and then says
+so and compiles every copy in full.
+
+A row of a unit without a testbench of its own names one or two top-level
+tests in its test column (``top:quicksort.LOOP,bst.LOOP``). These rows copy
+the RTL with the harness, the reference model and the test runner, build the
+simulator with ``make -f dv/dv.mk sim`` in the copy and run each named test
+with ``dv/scripts/run_tests.py``. The run is cut to the first 40,000
+instructions of its program or synthetic trace, which the target writes to
+``<build>/mutants/short`` from the full traces of ``make -f dv/dv.mk programs
+synthetic``. Every model check of the full test applies to the cut run. The
+first failing test kills the row. A failure with the reason "wall-clock
+time-out" is a time-out, while the testbench's cycle watchdog is a kill.
+
+A mutant renumbers the optimized signals of the whole Verilator model, so
+almost no object of a top-level copy can be reused. These copies are
+compiled without optimization (``-O0`` as the last compiler flag), which
+shortens the build several times over and leaves the cut run short.
 
 Each row ends in one of these outcomes.
 
@@ -81,8 +104,6 @@ gone                     The old text is no longer in the file. The row
                          leaves the count.
 timeout                  No result within four times the unmutated run, and
                          at least 20 minutes. A time-out is not a kill.
-pending top-level test   The unit has no test of its own, so the row waits
-                         for the top-level test and is not run
 waived                   Survivor accepted with the reason given in the
                          status column, at most two in the table
 =======================  ====================================================
@@ -108,7 +129,7 @@ akb_train              ``make -f dv/tb/train/train.mk test-train``
 akb_hist               ``make -f dv/tb/hist/hist.mk test-hist``
 akb_ctl                ``make -f dv/tb/ctl/ctl.mk test-ctl``
 akb_ftq                ``make -f dv/tb/ftq/ftq.mk test-ftq``
-Other units            Top-level test, rows pending
+Other units            Top-level tests named in the row, cut short
 =====================  ========================================
 
 The other units are akb_pipe, akb_l0, akb_btb, akb_ind, akb_ras and
@@ -214,34 +235,37 @@ Formal proofs
 
 SymbiYosys proves the three invariants of the requirements at the proof size:
 ``FTQ_DEPTH`` 4, ``RS_DEPTH`` 4 and ``SNAP_INTERVAL`` 2, with a return stack
-of four entries (``RAS_DEPTH`` 4). Each proof runs on the smallest part of the
-design that holds its invariant. A wrapper in ``dv/formal`` drives the unit
-inputs freely, an environment restricts them to the input rules of section
-2.2, and a property module observes the unit ports and the probe registers
-that Arkabutla-BPU Microarchitecture lists under Probe points. The expected
-values come from shadow models written from that specification: the update
-function (Histories, Update function), the correction of entry k and the
-repair base (Redirects and repair), and the return stack rule (Tables, Return
-stack).
+of four entries (``RAS_DEPTH`` 4). It also proves the ordering, nothing-lost
+and progress properties of the block: the occupancy of each FTQ half, the
+fate of every training job and the repair limit. Each proof runs on the
+smallest part of the design that holds its property. A wrapper in
+``dv/formal`` drives the unit inputs freely, an environment restricts them to
+the input rules of section 2.2, and a property module observes the unit ports
+and the probe registers that Arkabutla-BPU Microarchitecture lists under
+Probe points. The expected values come from shadow models written from that
+specification: the update function (Histories, Update function), the
+correction of entry k and the repair base (Redirects and repair), and the
+return stack rule (Tables, Return stack).
 
 Yosys reads the sources through read_slang, which takes immediate assertions
 and a clocked assertion of one expression, so the proof properties have that
 form. Section 2.6 gives the same properties as concurrent assertions.
 
-``make -f dv/formal/formal.mk formal`` runs every proof in parallel and prints
-one line per proof with its outcome, the depth of a bounded proof and the run
-time. It fails on a failed proof, on an undecided or timed-out proof and on a
-missing result. A failure of a check listed in section 2.4 is reported and
-does not fail the target.
+``make -f dv/formal/formal.mk formal`` runs every proof in parallel, ``JOBS``
+at a time, and prints one line per proof with its outcome, the depth of a
+bounded proof and the run time. It then runs the simulation of section 2.6.
+It fails on a failed proof, on an undecided or timed-out proof, on a missing
+result and on a failed simulation. A failure of a check listed in section
+2.4 is reported and does not fail the target.
 
 Proofs
 ------
 
 The table lists the proofs. Invariant 1 is repair to the committed path,
 invariant 2 is train once and in order or discard, and invariant 3 is the
-recency stack order. The run times were measured by
-``make -f dv/formal/formal.mk formal`` with seven parallel jobs on eight
-cores, which took 11 min 41 s in all.
+recency stack order. A proof by abc pdr or by induction is unbounded. The
+run times were measured by ``make -f dv/formal/formal.mk formal`` on eight
+cores, as given below the table.
 
 .. list-table::
    :header-rows: 1
@@ -259,45 +283,45 @@ cores, which took 11 min 41 s in all.
        the stack from depth 1
      - akb_hist
      - abc pdr
-     - Proved, 30 s
+     - Proved, @prefix@
    * - ``akb_rs.order_rep``
      - 3
      - Positions of valid replica entries grow with depth and are equal only
        when both saturate at 255, which implies that they never fall
      - akb_hist
      - abc pdr
-     - Proved, 430 s
+     - Proved, @order_rep@
    * - ``akb_rs.order_final_spec``
      - 3
      - The same order in H_final and H_spec
      - akb_hist
      - abc bmc3
-     - Bounded to depth 10, 99 s
+     - Bounded to depth 10, @order_final_spec@
    * - ``akb_rs.unique_rep``
      - 3
      - No tag twice among valid replica entries
      - akb_hist
      - abc bmc3
-     - Bounded to depth 20, 18 s
+     - Bounded to depth 20, @unique_rep@
    * - ``akb_rs.unique_final``
      - 3
      - No tag twice in H_final
      - akb_hist
      - abc bmc3
-     - Bounded to depth 7, 17 s
+     - Bounded to depth 7, @unique_final@
    * - ``akb_rs.unique_spec``
      - 3
      - No tag twice in H_spec
      - akb_hist
      - abc bmc3
-     - Bounded to depth 7, 91 s
+     - Bounded to depth 7, @unique_spec@
    * - ``akb_rs.update``
      - 3
      - The update function of two slots equals the specification's for any
        input, and keeps prefix, unique tags and order
      - akb_hist_update
      - smtbmc yices
-     - Proved, 7 s
+     - Proved, @update@
    * - ``akb_repair.bmc``
      - 1
      - When a repair ends, H_spec and H_final equal the history of the
@@ -307,37 +331,94 @@ cores, which took 11 min 41 s in all.
        specification. The replica equals the retired path in every cycle
      - akb_hist, akb_ras, pipeline and FTQ stand-ins
      - abc bmc3
-     - Bounded to depth 12, 362 s
+     - Bounded to depth 12, @repair_bmc@
    * - ``akb_repair.cover``
      - 1
      - Repairs of both harts reach the check, also after a replay of several
        cycles
      - as above
      - smtbmc yices
-     - Covered to depth 10, 30 s
-   * - ``akb_train.bmc``
+     - Covered to depth 10, @repair_cover@
+   * - ``akb_train.retire``
      - 2
      - A retire that reaches training names the head of its hart, held and
-       not discarded, with the entry's own PC and blank bit. A retire at the
-       port reaches training once. Jobs commit once and in creation order or
-       are dropped, and an arriving job is in the buffer in the next cycle
+       not discarded, with the entry's own PC and blank bit, and a retire at
+       the port reaches training once. The head and tail of each hart follow
+       the model, and the occupancy of each hart stays within its half (the
+       whole FTQ for hart 0 in one-hart mode, none for hart 1), with the free
+       count equal to the half size less the occupancy
      - akb_ftq, akb_train
-     - abc bmc3
-     - Failed, known issue, 307 s
-   * - ``akb_train.bmc_no_flush``
+     - abc pdr
+     - Proved, @retire@
+   * - ``akb_train.jobs``
      - 2
-     - The same with no flush-all of a hart while a retire of that hart is in
-       flight
+     - Jobs commit once and in creation order or are dropped, and an arriving
+       job is in the buffer in the next cycle. The jobs waiting in the buffer
+       are exactly those created and neither committed nor dropped, so every
+       job leaves by a commit or by a drop, which the DROPPED register counts
      - akb_ftq, akb_train
      - abc bmc3
-     - Bounded to depth 20, 671 s
+     - @jobs@
    * - ``akb_train.cover``
      - 2
-     - A job commits, a retire is held by a redirect of its entry, and a
-       retire reaches training after a wait
+     - A job commits, a retire arrives in the cycle after a redirect of its
+       entry, and a retire reaches training beside a flush-all of its hart
      - akb_ftq, akb_train
      - smtbmc yices
-     - Covered to depth 16, 505 s
+     - Covered to depth 14, @train_cover@
+   * - ``akb_progress.one_hart``
+     - \-
+     - After an accepted redirect the restart block of the hart issues in P0
+       within 6 cycles of the port, unless a newer redirect of the hart is
+       accepted first
+     - akb_pipe_select, replay engines of akb_hist at ``SNAP_INTERVAL`` 8
+     - abc pdr
+     - Proved, @one_hart@
+   * - ``akb_progress.two_hart``
+     - \-
+     - The same in two-hart mode
+     - as above
+     - abc pdr
+     - Failed, known issue, @two_hart@
+
+@total@
+
+A bounded proof covers every run of the proof size up to its depth, and no
+run that is longer. The table gives what each depth holds. Runs that need
+more cycles are listed in section 2.5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Proof
+     - What the depth holds
+   * - ``akb_rs.order_final_spec``, ``akb_rs.unique_final``,
+       ``akb_rs.unique_spec``
+     - Reset (3 cycles) and at least four cycles of updates, at up to two
+       updates a cycle, which is enough to fill the four-entry stack. No
+       cover checks that the stack fills within the depth. The simulation of
+       section 2.6 fills it
+   * - ``akb_rs.unique_rep``
+     - The replica changes only at retire, at most one block a cycle. Twenty
+       cycles hold reset and more than twice the stack depth of retires
+   * - ``akb_repair.bmc``
+     - ``akb_repair.cover`` reaches a finished repair of each hart within
+       depth 10, also after a replay of several cycles, so depth 12 holds
+       such a repair and two more cycles
+   * - ``akb_train.jobs``
+     - ``akb_train.cover`` reaches the first job commit at depth 13, so
+       depth 20 holds it and seven more cycles. The drop of a full buffer
+       needs 16 waiting jobs and is not reached
+   * - Covers
+     - A cover passes at the first depth that reaches every cover statement
+
+The proofs of the restart limit run at the real ``SNAP_INTERVAL`` of 8 and
+the real FTQ of 48 entries, because the replay length depends on the
+snapshot interval and not on the proof size. The replay engines of akb_hist
+alone drive ``hist_repairing``, so the proof takes them without the history
+data path. They and the P0 select of akb_pipe are real RTL, and every other
+input is free within the rules of section 2.2.
 
 Input rules
 -----------
@@ -367,8 +448,9 @@ pipeline and FTQ behaviour by construction and assume the same rules.
        in the cycle of an accepted redirect of that hart
      - Microarchitecture, Commit bus and park register, Discard
    * - A P3 override kills P1 and P2 of its hart, and a redirect kills every
-       stage of its hart
-     - Microarchitecture, Stage valid and kills
+       stage of its hart and empties its park register
+     - Microarchitecture, Stage valid and kills, Commit bus and park
+       register
    * - A redirect names an entry the hart holds. A non-conditional branch is
        taken, a redirect without a branch is not, and the offset lies inside
        the block as corrected so far
@@ -377,6 +459,10 @@ pipeline and FTQ behaviour by construction and assume the same rules.
        hart is in flight at a time, and its outcomes describe the entry as
        corrected (UNREACHED when not reached, TAKEN when taken, NOT_TAKEN or
        NOT_BRANCH otherwise)
+     - Interface, Retire
+   * - A retire is never valid in the same cycle as a decode or execute
+       redirect of its hart that names the same entry, other than a
+       flush-all
      - Interface, Retire
    * - Slot 0 holds a conditional branch, slot 1 any type, and valid slots
        lie at or after the block start in offset order
@@ -401,6 +487,11 @@ The proofs also narrow the scope where the table says so.
        (UNSEEN, or biased against its predicted outcome), and redirects fall
        behind it, so every retired block creates a job and every job writes
        the status row that names it
+   * - ``akb_progress``
+     - While a hart waits for its restart block, the mode hold of a drain is
+       off and the park register of the other hart is not ready to commit.
+       Both delay P0 by design (Modes, drain and sweep, and Commit bus and
+       park register), and the top-level test measures the limit with them
    * - ``akb_rs``
      - None beyond the input rules. The unit inputs are otherwise free
 
@@ -420,10 +511,9 @@ leaves a choice open.
        redirect removed
      - The slot is reached again with the redirect direction, because the
        entry ends at the redirected instruction
-   * - A held retire and another retire reach the FTQ in one cycle
+   * - A retire and another retire reach the FTQ in one cycle
      - Either goes first. A retire reaches training at most two cycles after
-       its expected cycle, and cycles in which the other hart holds a retire
-       do not count, because held retires wait in one queue
+       its expected cycle
 
 Known issues
 ------------
@@ -436,18 +526,18 @@ The check of the table fails on the design and is kept as a known issue.
 
    * - Check
      - Case
-   * - ``akb_train.bmc``
-     - A retire waiting in the FTQ survives a flush-all of its hart and is
-       later applied to a new entry at the same index. Two-hart mode: hart 0
-       holds entry 0 and hart 1 holds entry 2. The back end retires entry 0
-       together with a redirect at entry 0, and in the next cycle retires
-       entry 2 together with a flush-all of hart 1. Further redirects at
-       entry 0 with older offsets hold the retire of entry 0 for five
-       cycles, and a new block of hart 1 is committed into entry 2. Expected:
-       the retire of entry 2 is applied before the flush-all or dropped with
-       the entry (Retire, Discard). Seen: in the cycle after entry 0 retires,
-       the FTQ retires the new entry 2 with the outcomes of the old request
-       (akb_ftq). ``akb_train.bmc_no_flush`` excludes the case
+   * - ``akb_progress.two_hart``
+     - The restart block of a hart can issue 7 cycles after its redirect was
+       valid at the port. Two-hart mode: a redirect of hart 0 at the last
+       entry of a snapshot group is accepted, so its replay runs four steps,
+       and hart 0 issued the last block in P0. A flush-all of hart 1 is
+       accepted three cycles later. In the cycle after the replay of hart 0
+       ends, both harts are eligible, and the round-robin pick prefers hart
+       1, which was not picked last. Expected: the restart block of hart 0
+       issues at most 6 cycles after its port (Interface, Decode and execute
+       redirects). Seen: it issues in the next cycle, 7 cycles after its
+       port (akb_pipe_select). Any block of the other hart that the pick
+       prefers in that cycle has the same effect
 
 Limits
 ------
@@ -459,12 +549,20 @@ The proofs leave these points open:
   point. The update function itself is proved for any input
   (``akb_rs.update``), but that the history copies are loaded only from one
   another and from that function is not proved.
-* Invariants 1 and 2 are bounded to the depths of section 2.1.
+* Invariant 1 and the job properties of invariant 2 are bounded to the
+  depths of section 2.1. The retire properties of invariant 2 and the FTQ
+  occupancy are unbounded.
 * The drop rule of a full update buffer is not reached within depth 20. It
-  is checked only in the simulation of section 2.6.
+  is checked only in the simulation of section 2.6. The DROPPED register
+  itself lies in akb_ctl, outside the proof, which shows only that every job
+  that leaves without a commit raises ``trn_drop``.
 * Not covered: the park register, a trap that retires reached slots as
   UNREACHED before its flush-all, keyed mode, the sweep, BASE level and
   loop entries other than the watched one.
+* The restart limit is proved for P0 and the replay engines. That the FTQ
+  accepts a redirect in the cycle after the port is taken from the
+  specification (Redirects and repair, Intake), and the drain hold and the
+  other hart's park register are left out as section 2.2 says.
 * That every entry is eventually retired or discarded depends on the back
   end and is not proved.
 
@@ -472,12 +570,18 @@ Simulation of the properties
 ----------------------------
 
 ``akb_formal_sva.sv`` holds the same properties as concurrent assertions in
-three checkers, bound into akb_hist and into the two property modules.
-``make -f dv/formal/formal.mk formal-sva`` runs them in the simulator with a
-random legal stimulus of its own at the proof size, in which every input
-rule of section 2.2 is an assertion. Each stand-in runs 4,000 cycles in one-
-and two-hart mode, with a reset halfway. The table gives what the run with
-seed 1 reached. Seeds 1 to 10 passed.
+four checkers, bound into akb_hist and into the property modules and the
+progress top. ``make -f dv/formal/formal.mk formal-sva`` runs them in the
+simulator with a random legal stimulus of its own at the proof size, in
+which every input rule of section 2.2 is an assertion. Each stand-in runs
+4,000 cycles with a reset halfway, the repair and train stand-ins in one-
+and two-hart mode and the progress top in one-hart mode at the real snapshot
+interval. The two-hart progress case is not simulated, because it fails as
+section 2.4 describes. The properties use implication, cycle delays, delay
+ranges and consecutive repetition only, all of which Verilator checks as
+well. A copy of the repair-limit check tightened to five cycles from the port
+fails in this run, so the check is not vacuous. The table gives what the run
+with seed 1 reached. @seeds@
 
 .. list-table::
    :header-rows: 1
@@ -494,12 +598,13 @@ seed 1 reached. Seeds 1 to 10 passed.
        flush-alls, 337 P3 overrides, 27 retires with NOT_BRANCH, recency
        stack full in 2,742 cycles
    * - Train, one hart
-     - 1,072 retires, 671 job commits, 250 drops, 25 cycles with a
-       retire held by a redirect, 12 retires beside a flush-all
+     - 1,043 retires, 665 job commits, 229 drops, 41 retires in the cycle
+       after a redirect of their entry, 12 retires beside a flush-all
    * - Train, two harts
-     - 1,164 retires, 716 job commits, 318 drops, 26 cycles with a
-       retire held by a redirect, 5 retires after a wait, 9 retires
-       beside a flush-all
+     - 1,160 retires, 701 job commits, 328 drops, 42 retires in the cycle
+       after a redirect of their entry, 5 retires beside a flush-all
+   * - Progress, one hart
+     - 505 accepted redirects, 39 restart blocks issued at the limit
 
 Reset testbench
 ===============

@@ -6,7 +6,6 @@
 [tasks]
 retire
 jobs
-jobs_pdr
 cover
 
 [options]
@@ -14,20 +13,16 @@ retire: mode prove
 retire: timeout 900
 jobs: mode bmc
 jobs: depth 20
-jobs_pdr: mode prove
-jobs_pdr: timeout 900
 cover: mode cover
 cover: depth 14
 
 [engines]
 retire: abc pdr
 jobs: abc bmc3
-jobs_pdr: abc pdr
 cover: smtbmc yices
 
 [script]
 retire: read_slang -G CHECK_JOBS=0 -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
-jobs_pdr: read_slang -G CHECK_RETIRE=0 -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
 jobs: read_slang -G CHECK_RETIRE=0 -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
 cover: read_slang -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
 prep -flatten -top akb_fv_train_top

@@ -30,13 +30,17 @@ UNIT_TESTS = {
     'ftq': 'test-ftq',
 }
 
+# Units without a testbench of their own run a cut top-level test
+TOP_TEST = 'top:quicksort.LOOP'
+
 HEADER = """\
 # Mutant table of the unit RTL, written by dv/mutants/draw.py.
 # Every row is a deliberate test bug. It is applied by dv/mutants/run.py to a
 # copy of the RTL in the build folder, never to the design itself.
 # Columns are tab separated. Old and new text are the line without its indent.
-# Status is pending, pending top-level test, killed, survived, no-build, gone,
-# timeout, or waived followed by its reason.
+# The test column names a unit test target, or top: and the top-level tests
+# that run cut short for the row. Status is pending, killed, survived,
+# no-build, gone, timeout, or waived followed by its reason.
 """
 
 # Names whose parts mark a control signal
@@ -976,12 +980,12 @@ def main():
                                   found['line']))
     for found in drawn:
         unit = unit_of(found['file'])
-        test = UNIT_TESTS.get(unit, 'top')
+        test = UNIT_TESTS.get(unit, TOP_TEST)
         rows.append({'id': 'M%02d' % next_id, 'unit': unit, 'file': found['file'],
                      'line': found['line'], 'class': found['class'],
                      'operator': found['operator'], 'old': found['old'], 'new': found['new'],
                      'test': test,
-                     'status': 'pending' if test != 'top' else 'pending top-level test'})
+                     'status': 'pending'})
         next_id += 1
 
     write_table(TABLE, rows)

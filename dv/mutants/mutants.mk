@@ -1,27 +1,29 @@
 # =============================================================================
 # mutants.mk
-# Mutant runs against the unit testbenches
+# Mutant runs against the unit and top-level testbenches
 # =============================================================================
 
+SHELL         := /bin/bash
+.SHELLFLAGS   := -eu -o pipefail -c
+
 PYTHON        ?= python3
-MUTANT_JOBS   ?= 2
+BUILD         ?= build
+JOBS          ?= $(shell nproc)
+MUTANT_JOBS   ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
 MUTANT_UNITS  ?=
 MUTANT_COMMIT ?=
 
-.PHONY: mutants mutants-record mutants-eqy
+.PHONY: mutants mutants-inputs mutants-record
 
-# Rows caught by the top-level test are listed as pending and not run
-mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) \
+# The top-level rows run cut copies of the programs and synthetic traces and
+# the model unit tests of the work tree, so these are built first
+mutants: mutants-inputs
+	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS) \
 	    $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_COMMIT),--commit $(MUTANT_COMMIT))
 
+mutants-inputs:
+	$(MAKE) --no-print-directory -f dv/dv.mk BUILD=$(BUILD) JOBS=$(JOBS) \
+	    programs synthetic $(BUILD)/dv/model_tests
+
 mutants-record:
-	$(PYTHON) dv/mutants/run.py --record
-
-# Equivalence of a survivor against its original module
-EQY_OUT := build/mutants-eqy
-
-mutants-eqy:
-	@mkdir -p $(EQY_OUT)/M10
-	$(PYTHON) dv/mutants/apply_row.py M10 $(EQY_OUT)/M10/akb_ftq_retire.v
-	eqy -f -d $(EQY_OUT)/M10/eqy dv/mutants/eqy/m10.eqy
+	$(PYTHON) dv/mutants/run.py --build $(BUILD) --record

@@ -17,7 +17,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join('dv', 'mutants', 'mutants.tsv')
-OUT = os.path.join('build', 'mutants')
+BUILD = 'build'
+OUT = os.path.join(BUILD, 'mutants')
 RESULTS = os.path.join(OUT, 'results.tsv')
 
 COLUMNS = ['id', 'unit', 'file', 'line', 'class', 'operator', 'old', 'new', 'test', 'status']
@@ -28,8 +29,17 @@ MAX_WAIVERS = 2
 # Hist runs last, because its RTL changes most often
 TEST_ORDER = ['test-lib', 'test-bfn', 'test-train', 'test-ctl', 'test-ftq', 'test-hist']
 
-# What each copy holds besides the RTL
+# What each copy holds besides the RTL. The top-level rows also need the
+# harness, the reference model and the test runner.
 COPIED = ['rtl', os.path.join('dv', 'tb'), 'tools', 'lint', 'Makefile']
+COPIED_TOP = ['rtl', 'dv/dv.mk', 'dv/programs.mk', 'dv/harness', 'dv/model', 'dv/scripts']
+
+# A top-level row names its runs as top:NAME[,NAME], each a test of
+# run_tests.py. The run is cut to the first TOP_INSNS instructions of its
+# program, and a row is killed by the first run that fails.
+TOP = 'top'
+TOP_INSNS = 40000
+TOP_SIM = os.path.join('build', 'dv', 'sim', 'akb_tb')
 
 # The wrapper test has no separate build target, so its two steps run one by
 # one and the 2-state binary tells a build error from a failed check.
@@ -88,18 +98,18 @@ def waived(row):
 source_commit = None
 
 
-def make_copy(folder):
+def make_copy(folder, items=COPIED):
     if os.path.exists(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
     if source_commit:
-        archive = subprocess.Popen(['git', 'archive', source_commit] + COPIED,
+        archive = subprocess.Popen(['git', 'archive', source_commit] + items,
                                    stdout=subprocess.PIPE)
         subprocess.run(['tar', '-x', '-C', folder], stdin=archive.stdout, check=True)
         if archive.wait() != 0:
             raise RuntimeError('git archive of %s failed' % source_commit)
         return
-    for item in COPIED:
+    for item in items:
         source = os.path.join(ROOT, item)
         target = os.path.join(folder, item)
         if not os.path.exists(source):
@@ -120,7 +130,7 @@ def run_command(command, folder, log, deadline):
         handle.write('$ %s\n' % ' '.join(command))
         handle.flush()
         process = subprocess.Popen(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=build_env)
         running.add(process.pid)
         try:
             return process.wait(timeout=remaining)
@@ -130,6 +140,40 @@ def run_command(command, folder, log, deadline):
             return 'timeout'
         finally:
             running.discard(process.pid)
+
+
+# Copies share one compiler cache. Paths under the work tree are hashed
+# relative to the build folder, so a copy reuses every object whose source
+# the mutant leaves unchanged.
+build_env = dict(os.environ)
+use_ccache = False
+
+
+def set_up_cache():
+    global use_ccache
+    if not shutil.which('ccache'):
+        say('ccache not found: every copy is compiled in full')
+        return
+    use_ccache = True
+    build_env.update({
+        'OBJCACHE': 'ccache',
+        'CCACHE_DIR': os.path.abspath(os.path.join(OUT, 'ccache')),
+        'CCACHE_BASEDIR': ROOT,
+        'CCACHE_NOHASHDIR': '1',
+        'CCACHE_SLOPPINESS': 'include_file_mtime,include_file_ctime,time_macros,pch_defines',
+        'CCACHE_MAXSIZE': '4G',
+    })
+
+
+def cache_stats():
+    if not use_ccache:
+        return ''
+    result = subprocess.run(['ccache', '--print-stats'], env=build_env, capture_output=True,
+                            text=True)
+    stats = dict(text.split('\t', 1) for text in result.stdout.splitlines() if '\t' in text)
+    hits = int(stats.get('direct_cache_hit', 0)) + int(stats.get('preprocessed_cache_hit', 0))
+    misses = int(stats.get('cache_miss', 0))
+    return 'compiler cache: %d hits, %d misses' % (hits, misses)
 
 
 def stop_group(pid):
@@ -168,8 +212,104 @@ def build_targets(test, folder):
     raise RuntimeError('no build targets found for %s in %s' % (test, makefile))
 
 
+def top_runs(test):
+    return test.split(':', 1)[1].split(',')
+
+
+def short_programs():
+    # Cut copies of the programs and synthetic traces that the full test uses
+    short = os.path.abspath(os.path.join(OUT, 'short'))
+    names = {}
+    for kind, source in (('programs', os.path.join(BUILD, 'programs')),
+                         ('synthetic', os.path.join(BUILD, 'synthetic'))):
+        target = os.path.join(short, kind)
+        os.makedirs(target, exist_ok=True)
+        names[kind] = []
+        for entry in sorted(os.listdir(source)):
+            if not entry.endswith('.trace'):
+                continue
+            stem = entry[:-len('.trace')]
+            for suffix in ('.bin', '.base'):
+                shutil.copy2(os.path.join(source, stem + suffix), os.path.join(target, stem + suffix))
+            with open(os.path.join(source, entry)) as handle, \
+                    open(os.path.join(target, entry), 'w') as cut:
+                for number, text in enumerate(handle):
+                    if number >= TOP_INSNS:
+                        break
+                    cut.write(text)
+            names[kind].append(stem)
+        if not names[kind]:
+            raise RuntimeError('no traces in %s' % source)
+    return short, names
+
+
+short_set = None
+top_build_jobs = 2
+
+
+def run_top(test, folder, log, deadline):
+    sim = os.path.join(folder, TOP_SIM)
+    # A mutant renumbers the optimized signals of the whole model, so few
+    # objects can be reused. The copies are compiled without optimization
+    # instead, which takes a fraction of the time and runs a cut test fast
+    # enough. The flag is the last one on the compile line.
+    status = run_command(['make', '-f', 'dv/dv.mk', 'BUILD=build', 'JOBS=%d' % top_build_jobs,
+                          'VERILATOR=verilator -MAKEFLAGS CFG_CXXFLAGS_STD=-O0', 'sim'],
+                         folder, log, deadline)
+    if status == 'timeout':
+        return 'timeout', 'build'
+    if status != 0 or not os.path.exists(sim):
+        return 'no-build', 'build'
+    short, names = short_set
+    model_tests = os.path.abspath(os.path.join(BUILD, 'dv', 'model_tests'))
+    for name in top_runs(test):
+        remaining = int(deadline - time.time())
+        command = [sys.executable, os.path.join('dv', 'scripts', 'run_tests.py'),
+                   '--sim', os.path.abspath(sim), '--model-tests', model_tests,
+                   '--programs', os.path.join(short, 'programs'),
+                   '--program-names', ' '.join(names['programs']),
+                   '--synthetic', os.path.join(short, 'synthetic'),
+                   '--synthetic-names', ' '.join(names['synthetic']),
+                   '--known', os.devnull, '--jobs', '1', '--only', name,
+                   '--timeout', str(max(remaining, 1))]
+        start = os.path.getsize(log) if os.path.exists(log) else 0
+        status = run_command(command, folder, log, deadline + 60)
+        if status == 'timeout':
+            return 'timeout', name
+        outcome, detail = top_outcome(log, start, name)
+        if outcome != 'pass':
+            return outcome, detail
+    return 'pass', ''
+
+
+def top_outcome(log, start, name):
+    # The runner prints one table row per test, status last, and a line with
+    # the reason of a failure. A wall-clock time-out of the simulation is no
+    # kill, a failed check or the cycle watchdog is.
+    with open(log, errors='replace') as handle:
+        handle.seek(start)
+        text = handle.read()
+    status = None
+    detail = ''
+    for line in text.splitlines():
+        fields = line.split()
+        if len(fields) >= 2 and fields[0] == name and fields[-1] in ('PASS', 'FAIL'):
+            status = fields[-1]
+        if line.startswith('FAILED') and (' %s: ' % name) in line:
+            detail = line.split(': ', 1)[1].strip() if ': ' in line else ''
+    if status is None:
+        return 'no-run', '%s: no result line' % name
+    if status == 'PASS':
+        return 'pass', ''
+    if 'wall-clock time-out' in detail:
+        return 'timeout', '%s: wall-clock time-out' % name
+    return 'fail', ('%s: %s' % (name, detail))[:200]
+
+
 def run_test(test, folder, log, deadline):
     """Returns (outcome, note) with outcome pass, fail, no-build or timeout."""
+    if test.startswith(TOP + ':'):
+        return run_top(test, folder, log, deadline)
     makefile = makefile_of(test)
     if not os.path.exists(os.path.join(folder, makefile)):
         return 'no-run', '%s is missing' % makefile
@@ -239,7 +379,7 @@ def run_mutant(row, timeout):
     if os.path.exists(log):
         os.remove(log)
     start = time.time()
-    make_copy(folder)
+    make_copy(folder, COPIED_TOP if row['test'].startswith(TOP + ':') else COPIED)
     line, matches = apply_mutant(row, folder)
     if line is None:
         shutil.rmtree(folder)
@@ -257,13 +397,19 @@ def run_mutant(row, timeout):
     return status, seconds, note
 
 
+def baseline_name(test):
+    if test.startswith(TOP + ':'):
+        return 'base-top'
+    return 'base-' + test[len('test-'):]
+
+
 def run_baseline(test, timeout):
-    folder = os.path.join(OUT, 'base-' + test[len('test-'):])
+    folder = os.path.join(OUT, baseline_name(test))
     log = os.path.abspath(folder + '.log')
     if os.path.exists(log):
         os.remove(log)
     start = time.time()
-    make_copy(folder)
+    make_copy(folder, COPIED_TOP if test.startswith(TOP + ':') else COPIED)
     outcome, detail = run_test(test, folder, log, start + timeout)
     return outcome, int(time.time() - start), detail
 
@@ -316,7 +462,17 @@ def main():
     parser.add_argument('--commit', help='copy the tree of this commit, not the work tree')
     parser.add_argument('--record', action='store_true',
                         help='write the last results into the table and run nothing')
+    parser.add_argument('--build', default='build', help='build folder of the work tree')
+    parser.add_argument('--top-jobs', type=int, default=2,
+                        help='compile jobs of each top-level build')
     args = parser.parse_args()
+
+    global BUILD, OUT, RESULTS, top_build_jobs, short_set
+    BUILD = args.build
+    OUT = os.path.join(BUILD, 'mutants')
+    RESULTS = os.path.join(OUT, 'results.tsv')
+    top_build_jobs = args.top_jobs
+    began = time.time()
 
     os.chdir(ROOT)
     header, rows = read_table()
@@ -343,19 +499,40 @@ def main():
     chosen = [row for row in rows
               if (not args.units or row['unit'] in args.units)
               and (not args.ids or row['id'] in args.ids)]
-    pending = [row for row in chosen if row['test'] == 'top']
-    to_run = [row for row in chosen if row['test'] != 'top']
-    unknown = [row for row in to_run if row['test'] not in TEST_ORDER]
+    pending = [row for row in chosen if row['test'] == TOP]
+    to_run = [row for row in chosen if row['test'] != TOP]
+    unknown = [row for row in to_run
+               if row['test'] not in TEST_ORDER and not row['test'].startswith(TOP + ':')]
     if unknown:
         sys.exit('run.py: unknown catching test in %s' % ', '.join(row['id'] for row in unknown))
-    to_run.sort(key=lambda row: (TEST_ORDER.index(row['test']), row['id']))
+
+    # Top-level rows share one unmutated build that runs every named test,
+    # and go first because their builds take longest
+    top_names = []
+    for row in to_run:
+        if row['test'].startswith(TOP + ':'):
+            top_names += [name for name in top_runs(row['test']) if name not in top_names]
+    top_test = TOP + ':' + ','.join(top_names) if top_names else None
+
+    def suite_of(row):
+        return top_test if row['test'].startswith(TOP + ':') else row['test']
+
+    def order(row):
+        test = suite_of(row)
+        return (-1 if test == top_test else TEST_ORDER.index(test), row['id'])
+
+    to_run.sort(key=order)
+    set_up_cache()
+    if top_test:
+        short_set = short_programs()
 
     for row in pending:
         say('%s %-5s %s:%s pending top-level test, not run' % (row['id'], row['unit'],
                                                              row['file'], row['line']))
 
     os.makedirs(OUT, exist_ok=True)
-    tests = [test for test in TEST_ORDER if any(row['test'] == test for row in to_run)]
+    tests = ([top_test] if top_test else []) + \
+        [test for test in TEST_ORDER if any(row['test'] == test for row in to_run)]
     baseline = {}
     results = {}
 
@@ -369,9 +546,9 @@ def main():
             say('baseline %-10s %s in %d s %s' % (test, outcome, seconds, detail))
 
         def job(row):
-            outcome, seconds = baseline[row['test']]
+            outcome, seconds = baseline[suite_of(row)]
             if outcome != 'pass':
-                return 'not run', 0, 'unmutated %s: %s' % (row['test'], outcome)
+                return 'not run', 0, 'unmutated %s: %s' % (suite_of(row), outcome)
             timeout = max(args.min_timeout, int(args.factor * seconds))
             status, spent, note = run_mutant(row, timeout)
             if status == 'killed' and not args.keep:
@@ -417,6 +594,11 @@ def main():
         print('%d rows leave the count (no-build or gone); draw.py --add draws their '
               'replacements' % out_of_count)
     print('results in %s' % RESULTS)
+    stats = cache_stats()
+    if stats:
+        print(stats)
+    print('wall time %d s with %d mutants at once on %d cores' % (time.time() - began, args.jobs,
+                                                                 os.cpu_count()))
     print('%d passed, %d failed' % (killed, len(survived) + unresolved))
     return 1 if open_survivors or unresolved else 0
 
