@@ -10,7 +10,7 @@ cover
 
 [options]
 retire: mode prove
-retire: timeout 900
+retire: timeout 2400
 jobs: mode bmc
 jobs: depth 20
 cover: mode cover

@@ -148,6 +148,11 @@ def run_command(command, folder, log, deadline):
 build_env = dict(os.environ)
 use_ccache = False
 
+# A copy builds in its own default folder, so the settings of the calling
+# make must not reach it
+for name in ('MAKEFLAGS', 'MFLAGS', 'MAKELEVEL', 'MAKEOVERRIDES', 'BUILD'):
+    build_env.pop(name, None)
+
 
 def set_up_cache():
     global use_ccache
@@ -244,7 +249,7 @@ def short_programs():
 
 
 short_set = None
-top_build_jobs = 2
+copy_jobs = 2
 
 
 def run_top(test, folder, log, deadline):
@@ -253,7 +258,7 @@ def run_top(test, folder, log, deadline):
     # objects can be reused. The copies are compiled without optimization
     # instead, which takes a fraction of the time and runs a cut test fast
     # enough. The flag is the last one on the compile line.
-    status = run_command(['make', '-f', 'dv/dv.mk', 'BUILD=build', 'JOBS=%d' % top_build_jobs,
+    status = run_command(['make', '-f', 'dv/dv.mk', 'BUILD=build', 'JOBS=%d' % copy_jobs,
                           'VERILATOR=verilator -MAKEFLAGS CFG_CXXFLAGS_STD=-O0', 'sim'],
                          folder, log, deadline)
     if status == 'timeout':
@@ -463,15 +468,16 @@ def main():
     parser.add_argument('--record', action='store_true',
                         help='write the last results into the table and run nothing')
     parser.add_argument('--build', default='build', help='build folder of the work tree')
-    parser.add_argument('--top-jobs', type=int, default=2,
-                        help='compile jobs of each top-level build')
+    parser.add_argument('--copy-jobs', type=int, default=2,
+                        help='compile jobs of each copy')
     args = parser.parse_args()
 
-    global BUILD, OUT, RESULTS, top_build_jobs, short_set
+    global BUILD, OUT, RESULTS, copy_jobs, short_set
     BUILD = args.build
     OUT = os.path.join(BUILD, 'mutants')
     RESULTS = os.path.join(OUT, 'results.tsv')
-    top_build_jobs = args.top_jobs
+    copy_jobs = args.copy_jobs
+    build_env['JOBS'] = str(copy_jobs)
     began = time.time()
 
     os.chdir(ROOT)
