@@ -139,67 +139,67 @@ Results
 -------
 
 The table gives the rows per unit and class and their status, measured by
-``make -f dv/mutants/mutants.mk mutants``. The run took its copies from a
-fixed commit (``MUTANT_COMMIT``) because other work was landing at the same
-time. The akb_hist rows were run again with ``MUTANT_UNITS=hist`` after a
-later change to its RTL, and the table holds that second run, which had the
-same outcome. The akb_train rows were run again with ``MUTANT_UNITS=train``
-after the split-reads phase was added to the training testbench, and the
-table holds that run.
+``make -f dv/mutants/mutants.mk mutants BUILD=build/formal JOBS=6`` (three
+mutants at once) on the work tree. Three rows were run again with
+``dv/mutants/run.py --ids``, and the table holds those runs: M16 and M19 as
+the survivors below describe, and M17 because the first run passed the
+calling make's ``BUILD`` on to its copy, which then built where the runner
+did not look. The runner now keeps those settings out of the copies. Row M10
+is gone, so the count holds 30 rows.
 
-=======  =======  ====  ======  ========  ======  =======
-Unit     Control  Data  Killed  Survived  Waived  Pending
-=======  =======  ====  ======  ========  ======  =======
-lib      1        0     1       0         0       0
-bfn      1        1     2       0         0       0
-train    3        3     6       0         0       0
-hist     2        2     4       0         0       0
-ctl      1        0     1       0         0       0
-ftq      2        3     3       1         1       0
-pipe     2        2     0       0         0       4
-l0       0        1     0       0         0       1
-btb      1        1     0       0         0       2
-ind      1        0     0       0         0       1
-ras      0        1     0       0         0       1
-loop     1        1     0       0         0       2
-Total    15       15    17      1         1       11
-=======  =======  ====  ======  ========  ======  =======
+=======  =======  ====  ======  ========  ======
+Unit     Control  Data  Killed  Survived  Waived
+=======  =======  ====  ======  ========  ======
+lib      1        0     1       0         0
+bfn      1        1     2       0         0
+train    3        3     6       0         0
+hist     2        2     4       0         0
+ctl      1        0     1       0         0
+ftq      2        3     4       0         1
+pipe     2        2     4       0         0
+l0       0        1     0       0         1
+btb      1        1     2       0         0
+ind      1        0     1       0         0
+ras      0        1     1       0         0
+loop     1        1     2       0         0
+Total    15       15    28      0         2
+=======  =======  ====  ======  ========  ======
 
-Of the 19 rows that ran, 10 are control lines (8 killed, 1 survived, 1
-waived) and 9 are data lines (all killed). No row failed to build, none timed
-out and no line is gone. One row is waived.
+Of the 30 rows, 28 are killed and two are waived (M07 and M16), so no row
+survives. No row failed to build or timed out. Of the 11 top-level rows, 10
+are killed by their cut tests.
+
+The full run took 1,444 s of wall time with three mutants at once, on
+eight cores that other jobs loaded to a load average of 25 to 45. Each
+top-level row took about 150 s (build and cut test), a unit row 20 s to
+210 s. The compiler cache served 567 of 1,397 compiles.
 
 Survivors
 ---------
 
-The three rows below survived the first run. One has since been killed by a
-new test, one is waived and one still survives, so the target fails on it.
+The rows below survived a run, or left the count, since the table was drawn.
 
 =====  ===========================  ======================================  ===========
 Row    Line                         Fault                                   Status
 =====  ===========================  ======================================  ===========
 M07    ``rtl/akb_ftq_fetch.v`` 109  Reset value of ``ftq_req_idx_q`` is     Waived
                                     all ones instead of zero
-M10    ``rtl/akb_ftq_retire.v``     ``ftq_push && (...)`` becomes           Survived
+M10    ``rtl/akb_ftq_retire.v``     ``ftq_push && (...)`` becomes           Gone
        131                          ``ftq_push || (...)`` on the write of
                                     the retire hold queue
+M16    ``rtl/akb_l0.v`` 421         Reset value of ``l0_lru_q`` is all      Waived
+                                    ones instead of zero
+M19    ``rtl/akb_loop_rule.v`` 58   A loop entry's trip count is cleared    Killed
+                                    instead of set to the count that
+                                    missed it
+M22    ``rtl/akb_pipe_park.v`` 98   Slot targets of a parked block are      Killed
+                                    zero
+M23    ``rtl/akb_pipe_park.v`` 107  A park commit always takes the entry    Killed
+                                    of hart 1
 M30    ``rtl/akb_train_rmw.v`` 378  ``(trn_has0_q | trn_arr0)`` becomes     Killed
                                     ``(trn_has0_q & trn_arr0)``, so the
                                     held row 0 flag never sets
 =====  ===========================  ======================================  ===========
-
-M30 lets a job see its status and 2D rows only in the cycle their read
-returns. A job whose 1D read is granted later reads those rows again. In the
-testbench the data of the second read equals the held copy, because only the
-training unit writes these rows and its commits are forwarded, so the commit
-checks alone could not see the fault. The training testbench now checks that every status
-read and every 1D read is requested by a job that has not read yet, and that
-no job commits before its reads are granted. Its split-reads phase grants
-every status read and one 1D read in ten, so 1D reads often come several
-cycles after the status read of their job. The mutant fails the new checks in
-every seed and depth of ``make -f dv/tb/train/train.mk test-train``. A
-separate run of the mutant with every other phase cut to zero cycles also
-failed, in the split-reads phase.
 
 M07 changes ``fetch_ftq_idx_o`` only while ``fetch_valid_o`` is low after
 reset. The register also selects the discard bit of the request, but only
@@ -207,28 +207,39 @@ while ``ftq_req_valid_q`` is set, and it is loaded with every request. The
 row is waived because ``fetch_ftq_idx_o`` has no meaning while
 ``fetch_valid_o`` is low.
 
-M10 writes the hold queue at the write pointer when no retire is pushed. That
-entry is free or popped in the same cycle, except when a retire is pushed into
-a full queue. The original then drops the retire and the mutant overwrites the
-oldest held retire. ``make -f dv/mutants/mutants.mk mutants-eqy`` runs eqy
-on akb_ftq_retire alone, with the original as gold and the mutant as gate.
-It proves 50 of 54 partitions and fails on the four queue entries, because
-the mutant writes free entries that the original leaves alone. A bounded
-check of a miter of the two modules with free inputs, run once and not kept
-in the project, found a counterexample in seven cycles: five retires held in
-a row by redirects overflow the queue, and the released retire then differs.
-The same miter with queue overflow assumed away passed its bounded base case
-to depth 10, but its induction step failed, so the proof is undecided. The
-overflow is ruled out only by the ``ap_rq_overflow`` assertion of the FTQ
-checker, which no formal proof covers. The row stays a survivor.
+M10 lost its line when the retire hold queue was removed from akb_ftq_retire,
+because the interface now rules out a retire in the same cycle as a
+same-entry redirect (Arkabutla-BPU Interface, Retire). ``draw.py --add
+ftq:control:1`` drew M31 in its place, which the FTQ test kills.
+
+M19 survived the cut quicksort test. The cut matrix_check test at LOOP level
+kills it at cycle 2,199, where the prediction source of the committed slot 0
+differs from the model's, so the row names that test. The full edit_distance
+and nqueens tests at LOOP level also kill it.
+
+M22 and M23 survived the cut repair_full test, which showed no difference at
+the commit bus. The cut repair_full_twice test kills both at cycle 3,256, the
+commit of a parked block, so both rows name that test.
+
+M30 lets a job see its status and 2D rows only in the cycle their read
+returns. The training testbench checks that every status read and every 1D
+read is requested by a job that has not read yet, and its split-reads phase
+kills the mutant in every seed and depth of
+``make -f dv/tb/train/train.mk test-train``.
+
+M16 resets the L0 replacement state to all ones. The initialization sweep
+starts with every reset (``ctl_sweep_q`` resets to one) and clears the state
+in the first cycle, ahead of any L0 write, so the reset value is never used.
+The row is waived for that reason. Its line moved by 25 lines and its text
+occurs twice (reset and sweep), so the runner could not follow it by text.
+The line column was set to the reset branch, which is the line drawn.
 
 Not run
 -------
 
-The 11 rows of akb_pipe, akb_l0, akb_btb, akb_ind, akb_ras and akb_loop wait
-for the top-level test and have not been run. The mutants target is not yet
-part of CI. The eqy run of M10 fails as described above, and no mcy run has
-been made.
+Every row of the count ran. The wrapper test runs its 4-state step as one
+command, so a compile error there would still count as a kill (section 1.2).
+No mcy run has been made.
 
 Formal proofs
 =============
@@ -264,8 +275,7 @@ Proofs
 The table lists the proofs. Invariant 1 is repair to the committed path,
 invariant 2 is train once and in order or discard, and invariant 3 is the
 recency stack order. A proof by abc pdr or by induction is unbounded. The
-run times were measured by ``make -f dv/formal/formal.mk formal`` on eight
-cores, as given below the table.
+run times are explained below the table.
 
 .. list-table::
    :header-rows: 1
@@ -283,45 +293,45 @@ cores, as given below the table.
        the stack from depth 1
      - akb_hist
      - abc pdr
-     - Proved, @prefix@
+     - Proved, 200 s
    * - ``akb_rs.order_rep``
      - 3
      - Positions of valid replica entries grow with depth and are equal only
        when both saturate at 255, which implies that they never fall
      - akb_hist
      - abc pdr
-     - Proved, @order_rep@
+     - Proved, 2,491 s
    * - ``akb_rs.order_final_spec``
      - 3
      - The same order in H_final and H_spec
      - akb_hist
      - abc bmc3
-     - Bounded to depth 10, @order_final_spec@
+     - Bounded to depth 10, 667 s
    * - ``akb_rs.unique_rep``
      - 3
      - No tag twice among valid replica entries
      - akb_hist
      - abc bmc3
-     - Bounded to depth 20, @unique_rep@
+     - Bounded to depth 20, 96 s
    * - ``akb_rs.unique_final``
      - 3
      - No tag twice in H_final
      - akb_hist
      - abc bmc3
-     - Bounded to depth 7, @unique_final@
+     - Bounded to depth 7, 98 s
    * - ``akb_rs.unique_spec``
      - 3
      - No tag twice in H_spec
      - akb_hist
      - abc bmc3
-     - Bounded to depth 7, @unique_spec@
+     - Bounded to depth 7, 589 s
    * - ``akb_rs.update``
      - 3
      - The update function of two slots equals the specification's for any
        input, and keeps prefix, unique tags and order
      - akb_hist_update
      - smtbmc yices
-     - Proved, @update@
+     - Proved, 43 s
    * - ``akb_repair.bmc``
      - 1
      - When a repair ends, H_spec and H_final equal the history of the
@@ -331,14 +341,14 @@ cores, as given below the table.
        specification. The replica equals the retired path in every cycle
      - akb_hist, akb_ras, pipeline and FTQ stand-ins
      - abc bmc3
-     - Bounded to depth 12, @repair_bmc@
+     - Bounded to depth 12, 1,860 s
    * - ``akb_repair.cover``
      - 1
      - Repairs of both harts reach the check, also after a replay of several
        cycles
      - as above
      - smtbmc yices
-     - Covered to depth 10, @repair_cover@
+     - Covered to depth 10, 146 s
    * - ``akb_train.retire``
      - 2
      - A retire that reaches training names the head of its hart, held and
@@ -349,7 +359,7 @@ cores, as given below the table.
        count equal to the half size less the occupancy
      - akb_ftq, akb_train
      - abc pdr
-     - Proved, @retire@
+     - Proved, 798 s
    * - ``akb_train.jobs``
      - 2
      - Jobs commit once and in creation order or are dropped, and an arriving
@@ -358,14 +368,14 @@ cores, as given below the table.
        job leaves by a commit or by a drop, which the DROPPED register counts
      - akb_ftq, akb_train
      - abc bmc3
-     - @jobs@
+     - Bounded to depth 20, 1,670 s
    * - ``akb_train.cover``
      - 2
      - A job commits, a retire arrives in the cycle after a redirect of its
        entry, and a retire reaches training beside a flush-all of its hart
      - akb_ftq, akb_train
      - smtbmc yices
-     - Covered to depth 14, @train_cover@
+     - Covered to depth 14, 1,064 s
    * - ``akb_progress.one_hart``
      - \-
      - After an accepted redirect the restart block of the hart issues in P0
@@ -373,15 +383,24 @@ cores, as given below the table.
        accepted first
      - akb_pipe_select, replay engines of akb_hist at ``SNAP_INTERVAL`` 8
      - abc pdr
-     - Proved, @one_hart@
+     - Proved, 13 s
    * - ``akb_progress.two_hart``
      - \-
      - The same in two-hart mode
      - as above
      - abc pdr
-     - Failed, known issue, @two_hart@
+     - Failed, known issue, 15 s
 
-@total@
+The times come from one run of ``make -f dv/formal/formal.mk formal
+BUILD=build JOBS=4`` on eight cores that other jobs loaded to a load average
+of 25 to 45, which took 45 min 54 s. That run failed, because
+``akb_train.retire`` reached its time-out, then 900 s. The time-out is now
+2,400 s, and the time in the table is from a second run of that proof alone
+under the same load. An earlier run of the unchanged ``akb_rs`` and
+``akb_repair`` proofs, with seven jobs on a less loaded machine, was five to
+seven times faster. The aim of 10 minutes on eight cores was therefore not
+shown. The longest proofs are ``akb_rs.order_rep``, ``akb_repair.bmc``,
+``akb_train.jobs``, ``akb_train.cover`` and ``akb_train.retire``.
 
 A bounded proof covers every run of the proof size up to its depth, and no
 run that is longer. The table gives what each depth holds. Runs that need
@@ -511,9 +530,9 @@ leaves a choice open.
        redirect removed
      - The slot is reached again with the redirect direction, because the
        entry ends at the redirected instruction
-   * - A retire and another retire reach the FTQ in one cycle
-     - Either goes first. A retire reaches training at most two cycles after
-       its expected cycle
+   * - The cycle in which a retire reaches training
+     - The cycle after the port, or up to two cycles later. The model keeps
+       this slack from the time of the retire hold queue
 
 Known issues
 ------------
@@ -528,16 +547,15 @@ The check of the table fails on the design and is kept as a known issue.
      - Case
    * - ``akb_progress.two_hart``
      - The restart block of a hart can issue 7 cycles after its redirect was
-       valid at the port. Two-hart mode: a redirect of hart 0 at the last
-       entry of a snapshot group is accepted, so its replay runs four steps,
-       and hart 0 issued the last block in P0. A flush-all of hart 1 is
-       accepted three cycles later. In the cycle after the replay of hart 0
-       ends, both harts are eligible, and the round-robin pick prefers hart
-       1, which was not picked last. Expected: the restart block of hart 0
-       issues at most 6 cycles after its port (Interface, Decode and execute
-       redirects). Seen: it issues in the next cycle, 7 cycles after its
-       port (akb_pipe_select). Any block of the other hart that the pick
-       prefers in that cycle has the same effect
+       valid at the port. Two-hart mode: redirects of both harts are
+       accepted in the same cycle, each at the last entry of a snapshot
+       group, so both replays run four steps. In the cycle after they end,
+       both harts are eligible with their restart blocks waiting, and the
+       pick takes one of them. Expected: each restart block issues at most 6
+       cycles after its port (Interface, Decode and execute redirects). Seen:
+       the other hart issues in the next cycle, 7 cycles after its port
+       (akb_pipe_select, akb_hist). The limit in two-hart mode needs a replay
+       that ends one cycle earlier
 
 Limits
 ------
@@ -581,7 +599,7 @@ section 2.4 describes. The properties use implication, cycle delays, delay
 ranges and consecutive repetition only, all of which Verilator checks as
 well. A copy of the repair-limit check tightened to five cycles from the port
 fails in this run, so the check is not vacuous. The table gives what the run
-with seed 1 reached. @seeds@
+with seed 1 reached. Seeds 1 to 10 passed.
 
 .. list-table::
    :header-rows: 1
