@@ -89,45 +89,64 @@ module akb_fv_progress_top #(
       .pipe_train_lost_p0()
   );
 
-  // The replay engines of akb_hist alone drive hist_repairing. Their lane
-  // data is left open, because it only feeds the histories.
-  for (genvar hart = 0; hart < 2; hart++) begin : g_replay
-    akb_hist_replay #(
-        .RS_DEPTH     (RS_DEPTH),
-        .SNAP_INTERVAL(SNAP_INTERVAL)
-    ) u_replay (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .hist_rd_valid     (ftq_rd_valid_rd[hart]),
-        .hist_rd_all       (ftq_rd_all_rd[hart]),
-        .hist_rd_idx       (ftq_rd_idx_rd[hart*6+:6]),
-        .hist_head_idx     (ftq_head_idx[hart*6+:6]),
-        .hist_rt_own       (ftq_rt_valid && ftq_rt_hart == hart),
-        .hist_snap_sel     (),
-        .hist_snap_in      ('0),
-        .hist_snap_cnt_in  ('0),
-        .hist_rep_in       ('0),
-        .hist_rep_cnt_in   ('0),
-        .hist_final_in     ('0),
-        .hist_final_cnt_in ('0),
-        .hist_fetch_idx    (),
-        .hist_lane_reach   ('0),
-        .hist_lane_cond    ('0),
-        .hist_lane_taken   ('0),
-        .hist_lane_nb      ('0),
-        .hist_lane_tag     ('0),
-        .hist_lane_path    ('0),
-        .hist_lane_lhit    ('0),
-        .hist_lane_ldir    ('0),
-        .hist_lane_lid     ('0),
-        .hist_flush        (),
-        .hist_final_we     (),
-        .hist_final_out    (),
-        .hist_final_cnt_out(),
-        .hist_spec_we      (),
-        .hist_busy         (hist_repairing[hart])
-    );
-  end
+  // Only hist_repairing of the history unit is observed, so the proof keeps
+  // its replay control and drops the history data path. Inputs that only
+  // feed the histories are tied off.
+  akb_hist #(
+      .FTQ_DEPTH    (48),
+      .RS_DEPTH     (RS_DEPTH),
+      .SNAP_INTERVAL(SNAP_INTERVAL)
+  ) u_hist (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_key0          (32'd0),
+      .ctl_key1          (32'd0),
+      .ctl_two_hart      (TWO_HART),
+      .pipe_valid_p1     (1'b0),
+      .pipe_hart_p1      (1'b0),
+      .pipe_pc_p1        ('0),
+      .pipe_blank_p1     (1'b0),
+      .pipe_slot_valid_p1('0),
+      .pipe_slot_off_p1  ('0),
+      .pipe_slot_type_p1 ('0),
+      .pipe_reach_p1     ('0),
+      .pipe_taken_p1     ('0),
+      .bfn_status_p1     ('0),
+      .pipe_hart_p3      (1'b0),
+      .loop_id_p3        ('0),
+      .pipe_p3_override  (1'b0),
+      .pipe_blk_p3       ('0),
+      .pipe_cmt_valid    (1'b0),
+      .pipe_cmt_hart     (1'b0),
+      .pipe_cmt_idx      ('0),
+      .pipe_cmt_entry    ('0),
+      .ftq_head_idx      (ftq_head_idx),
+      .ftq_rd_valid_rd   (ftq_rd_valid_rd),
+      .ftq_rd_all_rd     (ftq_rd_all_rd),
+      .ftq_rd_idx_rd     (ftq_rd_idx_rd),
+      .ftq_rd_off_rd     ('0),
+      .ftq_rd_taken_rd   ('0),
+      .ftq_rd_type_rd    ('0),
+      .ftq_rt_valid      (ftq_rt_valid),
+      .ftq_rt_hart       (ftq_rt_hart),
+      .ftq_rt_idx        ('0),
+      .ftq_rt_outcome    ('0),
+      .ftq_rt_entry      ('0),
+      .hist_w1d_row_p1   (),
+      .hist_rs_valid_p1  (),
+      .hist_rs_out_p1    (),
+      .hist_ghist_p1     (),
+      .hist_path_p1      (),
+      .hist_loop_cnt_p3  (),
+      .hist_repairing    (hist_repairing),
+      .hist_w1d_row_rt   (),
+      .hist_rs_valid_rt  (),
+      .hist_rs_out_rt    (),
+      .hist_ghist_rt     (),
+      .hist_path_rt      (),
+      .hist_loop_cnt_rt  (),
+      .hist_events       ()
+  );
 
   // ==========================================================================
   // Input rules

@@ -4,7 +4,5 @@
 -G SNAP_INTERVAL=8
 --top akb_fv_progress_top
 rtl/akb_pipe_select.v
-rtl/akb_hist_update.v
-rtl/akb_hist_loop.v
-rtl/akb_hist_replay.v
+-f rtl/flist/akb_hist.f
 dv/formal/akb_fv_progress_top.sv
