@@ -381,7 +381,7 @@ run times are explained below the table.
      - After an accepted redirect the restart block of the hart issues in P0
        within 6 cycles of the port, unless a newer redirect of the hart is
        accepted first
-     - akb_pipe_select, replay engines of akb_hist at ``SNAP_INTERVAL`` 8
+     - akb_pipe_select, akb_hist at ``SNAP_INTERVAL`` 8
      - abc pdr
      - Proved, 13 s
    * - ``akb_progress.two_hart``
@@ -434,10 +434,11 @@ more cycles are listed in section 2.5.
 
 The proofs of the restart limit run at the real ``SNAP_INTERVAL`` of 8 and
 the real FTQ of 48 entries, because the replay length depends on the
-snapshot interval and not on the proof size. The replay engines of akb_hist
-alone drive ``hist_repairing``, so the proof takes them without the history
-data path. They and the P0 select of akb_pipe are real RTL, and every other
-input is free within the rules of section 2.2.
+snapshot interval and not on the proof size. Only ``hist_repairing`` of
+akb_hist is observed, so the proof keeps its replay control and drops the
+history data path, and the history inputs of P1, P3 and the commit bus are
+tied off. akb_hist and the P0 select of akb_pipe are real RTL, and every
+other input is free within the rules of section 2.2.
 
 Input rules
 -----------
@@ -577,10 +578,10 @@ The proofs leave these points open:
 * Not covered: the park register, a trap that retires reached slots as
   UNREACHED before its flush-all, keyed mode, the sweep, BASE level and
   loop entries other than the watched one.
-* The restart limit is proved for P0 and the replay engines. That the FTQ
-  accepts a redirect in the cycle after the port is taken from the
-  specification (Redirects and repair, Intake), and the drain hold and the
-  other hart's park register are left out as section 2.2 says.
+* The restart limit is proved for P0 and the repair control of akb_hist.
+  That the FTQ accepts a redirect in the cycle after the port is taken from
+  the specification (Redirects and repair, Intake), and the drain hold and
+  the other hart's park register are left out as section 2.2 says.
 * That every entry is eventually retired or discarded depends on the back
   end and is not proved.
 
