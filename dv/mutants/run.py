@@ -209,7 +209,7 @@ def build_targets(test, folder):
     # The make database names the build products the test target needs
     makefile = makefile_of(test)
     result = subprocess.run(['make', '-f', makefile, '-pq', test], cwd=folder,
-                            capture_output=True, text=True)
+                            capture_output=True, text=True, env=build_env)
     for text in result.stdout.splitlines():
         match = re.match(r'^%s:(.*)$' % re.escape(test), text)
         if match and match.group(1).strip():
