@@ -110,8 +110,9 @@ waived                   Survivor accepted with the reason given in the
 
 The target fails on a survivor that is not waived, on a time-out, and on a
 row or catching test that could not run. Its last line reads ``N passed, M
-failed``, where N counts killed rows and M counts survivors, time-outs and
-rows that could not run.
+failed``, where N counts killed rows and M counts survivors that are not
+waived, time-outs and rows that could not run. The line before it names the
+waived survivors.
 
 The wrapper test runs as two make steps. A failure of the 2-state step with
 no binary built counts as no-build. The 4-state step compiles and runs in one
@@ -140,12 +141,11 @@ Results
 
 The table gives the rows per unit and class and their status, measured by
 ``make -f dv/mutants/mutants.mk mutants BUILD=build/formal JOBS=6`` (three
-mutants at once) on the work tree. Three rows were run again with
-``dv/mutants/run.py --ids``, and the table holds those runs: M16 and M19 as
-the survivors below describe, and M17 because the first run passed the
-calling make's ``BUILD`` on to its copy, which then built where the runner
-did not look. The runner now keeps those settings out of the copies. Row M10
-is gone, so the count holds 30 rows.
+mutants at once) on the work tree with the final table. Row M10 is gone, so
+the count holds 30 rows. An earlier full run had named weaker tests for M19,
+M22 and M23 and had lost M17 to a fault of the runner, which passed the
+calling make's ``BUILD`` on to the copy. The runner now keeps those settings
+out of the copies.
 
 =======  =======  ====  ======  ========  ======
 Unit     Control  Data  Killed  Survived  Waived
@@ -169,10 +169,12 @@ Of the 30 rows, 28 are killed and two are waived (M07 and M16), so no row
 survives. No row failed to build or timed out. Of the 11 top-level rows, 10
 are killed by their cut tests.
 
-The full run took 1,444 s of wall time with three mutants at once, on
-eight cores that other jobs loaded to a load average of 25 to 45. Each
-top-level row took about 150 s (build and cut test), a unit row 20 s to
-210 s. The compiler cache served 567 of 1,397 compiles.
+The first full run took 1,444 s of wall time with three mutants at once and
+an empty compiler cache, on eight cores that other jobs loaded to a load
+average of 25 to 45. Each top-level row took about 150 s (build and cut
+test), a unit row 20 s to 210 s. A second full run of the final table with
+the cache filled by the first took 618 s (top-level rows about 35 s, unit
+rows 5 s to 160 s) and had the outcome of the table.
 
 Survivors
 ---------

@@ -605,7 +605,10 @@ def main():
         print(stats)
     print('wall time %d s with %d mutants at once on %d cores' % (time.time() - began, args.jobs,
                                                                  os.cpu_count()))
-    print('%d passed, %d failed' % (killed, len(survived) + unresolved))
+    waived_ids = [result['id'] for result in survived if result not in open_survivors]
+    if waived_ids:
+        print('waived survivors, not counted: %s' % ' '.join(waived_ids))
+    print('%d passed, %d failed' % (killed, len(open_survivors) + unresolved))
     return 1 if open_survivors or unresolved else 0
 
 
