@@ -63,11 +63,34 @@ Running
 ``make -f dv/mutants/mutants.mk mutants`` runs ``dv/mutants/run.py``. Each
 catching test is first run on an unmutated copy, because a test that fails
 there cannot tell a kill. For every row the runner then copies the RTL, the
-unit testbenches and the make files to ``build/mutants/<id>``, checks that
+unit testbenches and the make files to ``<build>/mutants/<id>``, checks that
 the old text is on its line, writes the new text and runs the unit's own make
 target from the copy. A line that has moved is followed only where its text
 is unique in the file. ``MUTANT_COMMIT`` takes the copies from a commit
 instead of the work tree, and ``MUTANT_UNITS`` limits the run to some units.
+
+``MUTANT_JOBS`` mutants run at once, by default half of ``JOBS``. Every
+compile of a copy goes through ccache with one cache in
+``<build>/mutants/ccache``. Paths under the work tree are hashed relative to
+the build folder, so a unit copy reuses the objects of every file the mutant
+leaves unchanged. The target still runs when ccache is missing, and then says
+so and compiles every copy in full.
+
+A row of a unit without a testbench of its own names one or two top-level
+tests in its test column (``top:quicksort.LOOP,bst.LOOP``). These rows copy
+the RTL with the harness, the reference model and the test runner, build the
+simulator with ``make -f dv/dv.mk sim`` in the copy and run each named test
+with ``dv/scripts/run_tests.py``. The run is cut to the first 40,000
+instructions of its program or synthetic trace, which the target writes to
+``<build>/mutants/short`` from the full traces of ``make -f dv/dv.mk programs
+synthetic``. Every model check of the full test applies to the cut run. The
+first failing test kills the row. A failure with the reason "wall-clock
+time-out" is a time-out, while the testbench's cycle watchdog is a kill.
+
+A mutant renumbers the optimized signals of the whole Verilator model, so
+almost no object of a top-level copy can be reused. These copies are
+compiled without optimization (``-O0`` as the last compiler flag), which
+shortens the build several times over and leaves the cut run short.
 
 Each row ends in one of these outcomes.
 
@@ -81,16 +104,15 @@ gone                     The old text is no longer in the file. The row
                          leaves the count.
 timeout                  No result within four times the unmutated run, and
                          at least 20 minutes. A time-out is not a kill.
-pending top-level test   The unit has no test of its own, so the row waits
-                         for the top-level test and is not run
 waived                   Survivor accepted with the reason given in the
                          status column, at most two in the table
 =======================  ====================================================
 
 The target fails on a survivor that is not waived, on a time-out, and on a
 row or catching test that could not run. Its last line reads ``N passed, M
-failed``, where N counts killed rows and M counts survivors, time-outs and
-rows that could not run.
+failed``, where N counts killed rows and M counts survivors that are not
+waived, time-outs and rows that could not run. The line before it names the
+waived survivors.
 
 The wrapper test runs as two make steps. A failure of the 2-state step with
 no binary built counts as no-build. The 4-state step compiles and runs in one
@@ -108,7 +130,7 @@ akb_train              ``make -f dv/tb/train/train.mk test-train``
 akb_hist               ``make -f dv/tb/hist/hist.mk test-hist``
 akb_ctl                ``make -f dv/tb/ctl/ctl.mk test-ctl``
 akb_ftq                ``make -f dv/tb/ftq/ftq.mk test-ftq``
-Other units            Top-level test, rows pending
+Other units            Top-level tests named in the row, cut short
 =====================  ========================================
 
 The other units are akb_pipe, akb_l0, akb_btb, akb_ind, akb_ras and
@@ -118,67 +140,68 @@ Results
 -------
 
 The table gives the rows per unit and class and their status, measured by
-``make -f dv/mutants/mutants.mk mutants``. The run took its copies from a
-fixed commit (``MUTANT_COMMIT``) because other work was landing at the same
-time. The akb_hist rows were run again with ``MUTANT_UNITS=hist`` after a
-later change to its RTL, and the table holds that second run, which had the
-same outcome. The akb_train rows were run again with ``MUTANT_UNITS=train``
-after the split-reads phase was added to the training testbench, and the
-table holds that run.
+``make -f dv/mutants/mutants.mk mutants BUILD=build/formal JOBS=6`` (three
+mutants at once) on the work tree with the final table. Row M10 is gone, so
+the count holds 30 rows. An earlier full run had named weaker tests for M19,
+M22 and M23 and had lost M17 to a fault of the runner, which passed the
+calling make's ``BUILD`` on to the copy. The runner now keeps those settings
+out of the copies.
 
-=======  =======  ====  ======  ========  ======  =======
-Unit     Control  Data  Killed  Survived  Waived  Pending
-=======  =======  ====  ======  ========  ======  =======
-lib      1        0     1       0         0       0
-bfn      1        1     2       0         0       0
-train    3        3     6       0         0       0
-hist     2        2     4       0         0       0
-ctl      1        0     1       0         0       0
-ftq      2        3     3       1         1       0
-pipe     2        2     0       0         0       4
-l0       0        1     0       0         0       1
-btb      1        1     0       0         0       2
-ind      1        0     0       0         0       1
-ras      0        1     0       0         0       1
-loop     1        1     0       0         0       2
-Total    15       15    17      1         1       11
-=======  =======  ====  ======  ========  ======  =======
+=======  =======  ====  ======  ========  ======
+Unit     Control  Data  Killed  Survived  Waived
+=======  =======  ====  ======  ========  ======
+lib      1        0     1       0         0
+bfn      1        1     2       0         0
+train    3        3     6       0         0
+hist     2        2     4       0         0
+ctl      1        0     1       0         0
+ftq      2        3     4       0         1
+pipe     2        2     4       0         0
+l0       0        1     0       0         1
+btb      1        1     2       0         0
+ind      1        0     1       0         0
+ras      0        1     1       0         0
+loop     1        1     2       0         0
+Total    15       15    28      0         2
+=======  =======  ====  ======  ========  ======
 
-Of the 19 rows that ran, 10 are control lines (8 killed, 1 survived, 1
-waived) and 9 are data lines (all killed). No row failed to build, none timed
-out and no line is gone. One row is waived.
+Of the 30 rows, 28 are killed and two are waived (M07 and M16), so no row
+survives. No row failed to build or timed out. Of the 11 top-level rows, 10
+are killed by their cut tests.
+
+The first full run took 1,444 s of wall time with three mutants at once and
+an empty compiler cache, on eight cores that other jobs loaded to a load
+average of 25 to 45. Each top-level row took about 150 s (build and cut
+test), a unit row 20 s to 210 s. A second full run of the final table with
+the cache filled by the first took 618 s (top-level rows about 35 s, unit
+rows 5 s to 160 s) and had the outcome of the table.
 
 Survivors
 ---------
 
-The three rows below survived the first run. One has since been killed by a
-new test, one is waived and one still survives, so the target fails on it.
+The rows below survived a run, or left the count, since the table was drawn.
 
 =====  ===========================  ======================================  ===========
 Row    Line                         Fault                                   Status
 =====  ===========================  ======================================  ===========
 M07    ``rtl/akb_ftq_fetch.v`` 109  Reset value of ``ftq_req_idx_q`` is     Waived
                                     all ones instead of zero
-M10    ``rtl/akb_ftq_retire.v``     ``ftq_push && (...)`` becomes           Survived
+M10    ``rtl/akb_ftq_retire.v``     ``ftq_push && (...)`` becomes           Gone
        131                          ``ftq_push || (...)`` on the write of
                                     the retire hold queue
+M16    ``rtl/akb_l0.v`` 421         Reset value of ``l0_lru_q`` is all      Waived
+                                    ones instead of zero
+M19    ``rtl/akb_loop_rule.v`` 58   A loop entry's trip count is cleared    Killed
+                                    instead of set to the count that
+                                    missed it
+M22    ``rtl/akb_pipe_park.v`` 98   Slot targets of a parked block are      Killed
+                                    zero
+M23    ``rtl/akb_pipe_park.v`` 107  A park commit always takes the entry    Killed
+                                    of hart 1
 M30    ``rtl/akb_train_rmw.v`` 378  ``(trn_has0_q | trn_arr0)`` becomes     Killed
                                     ``(trn_has0_q & trn_arr0)``, so the
                                     held row 0 flag never sets
 =====  ===========================  ======================================  ===========
-
-M30 lets a job see its status and 2D rows only in the cycle their read
-returns. A job whose 1D read is granted later reads those rows again. In the
-testbench the data of the second read equals the held copy, because only the
-training unit writes these rows and its commits are forwarded, so the commit
-checks alone could not see the fault. The training testbench now checks that every status
-read and every 1D read is requested by a job that has not read yet, and that
-no job commits before its reads are granted. Its split-reads phase grants
-every status read and one 1D read in ten, so 1D reads often come several
-cycles after the status read of their job. The mutant fails the new checks in
-every seed and depth of ``make -f dv/tb/train/train.mk test-train``. A
-separate run of the mutant with every other phase cut to zero cycles also
-failed, in the split-reads phase.
 
 M07 changes ``fetch_ftq_idx_o`` only while ``fetch_valid_o`` is low after
 reset. The register also selects the discard bit of the request, but only
@@ -186,62 +209,75 @@ while ``ftq_req_valid_q`` is set, and it is loaded with every request. The
 row is waived because ``fetch_ftq_idx_o`` has no meaning while
 ``fetch_valid_o`` is low.
 
-M10 writes the hold queue at the write pointer when no retire is pushed. That
-entry is free or popped in the same cycle, except when a retire is pushed into
-a full queue. The original then drops the retire and the mutant overwrites the
-oldest held retire. ``make -f dv/mutants/mutants.mk mutants-eqy`` runs eqy
-on akb_ftq_retire alone, with the original as gold and the mutant as gate.
-It proves 50 of 54 partitions and fails on the four queue entries, because
-the mutant writes free entries that the original leaves alone. A bounded
-check of a miter of the two modules with free inputs, run once and not kept
-in the project, found a counterexample in seven cycles: five retires held in
-a row by redirects overflow the queue, and the released retire then differs.
-The same miter with queue overflow assumed away passed its bounded base case
-to depth 10, but its induction step failed, so the proof is undecided. The
-overflow is ruled out only by the ``ap_rq_overflow`` assertion of the FTQ
-checker, which no formal proof covers. The row stays a survivor.
+M10 lost its line when the retire hold queue was removed from akb_ftq_retire,
+because the interface now rules out a retire in the same cycle as a
+same-entry redirect (Arkabutla-BPU Interface, Retire). ``draw.py --add
+ftq:control:1`` drew M31 in its place, which the FTQ test kills.
+
+M19 survived the cut quicksort test. The cut matrix_check test at LOOP level
+kills it at cycle 2,199, where the prediction source of the committed slot 0
+differs from the model's, so the row names that test. The full edit_distance
+and nqueens tests at LOOP level also kill it.
+
+M22 and M23 survived the cut repair_full test, which showed no difference at
+the commit bus. The cut repair_full_twice test kills both at cycle 3,256, the
+commit of a parked block, so both rows name that test.
+
+M30 lets a job see its status and 2D rows only in the cycle their read
+returns. The training testbench checks that every status read and every 1D
+read is requested by a job that has not read yet, and its split-reads phase
+kills the mutant in every seed and depth of
+``make -f dv/tb/train/train.mk test-train``.
+
+M16 resets the L0 replacement state to all ones. The initialization sweep
+starts with every reset (``ctl_sweep_q`` resets to one) and clears the state
+in the first cycle, ahead of any L0 write, so the reset value is never used.
+The row is waived for that reason. Its line moved by 25 lines and its text
+occurs twice (reset and sweep), so the runner could not follow it by text.
+The line column was set to the reset branch, which is the line drawn.
 
 Not run
 -------
 
-The 11 rows of akb_pipe, akb_l0, akb_btb, akb_ind, akb_ras and akb_loop wait
-for the top-level test and have not been run. The mutants target is not yet
-part of CI. The eqy run of M10 fails as described above, and no mcy run has
-been made.
+Every row of the count ran. The wrapper test runs its 4-state step as one
+command, so a compile error there would still count as a kill (section 1.2).
+No mcy run has been made.
 
 Formal proofs
 =============
 
 SymbiYosys proves the three invariants of the requirements at the proof size:
 ``FTQ_DEPTH`` 4, ``RS_DEPTH`` 4 and ``SNAP_INTERVAL`` 2, with a return stack
-of four entries (``RAS_DEPTH`` 4). Each proof runs on the smallest part of the
-design that holds its invariant. A wrapper in ``dv/formal`` drives the unit
-inputs freely, an environment restricts them to the input rules of section
-2.2, and a property module observes the unit ports and the probe registers
-that Arkabutla-BPU Microarchitecture lists under Probe points. The expected
-values come from shadow models written from that specification: the update
-function (Histories, Update function), the correction of entry k and the
-repair base (Redirects and repair), and the return stack rule (Tables, Return
-stack).
+of four entries (``RAS_DEPTH`` 4). It also proves the ordering, nothing-lost
+and progress properties of the block: the occupancy of each FTQ half, the
+fate of every training job and the repair limit. Each proof runs on the
+smallest part of the design that holds its property. A wrapper in
+``dv/formal`` drives the unit inputs freely, an environment restricts them to
+the input rules of section 2.2, and a property module observes the unit ports
+and the probe registers that Arkabutla-BPU Microarchitecture lists under
+Probe points. The expected values come from shadow models written from that
+specification: the update function (Histories, Update function), the
+correction of entry k and the repair base (Redirects and repair), and the
+return stack rule (Tables, Return stack).
 
 Yosys reads the sources through read_slang, which takes immediate assertions
 and a clocked assertion of one expression, so the proof properties have that
 form. Section 2.6 gives the same properties as concurrent assertions.
 
-``make -f dv/formal/formal.mk formal`` runs every proof in parallel and prints
-one line per proof with its outcome, the depth of a bounded proof and the run
-time. It fails on a failed proof, on an undecided or timed-out proof and on a
-missing result. A failure of a check listed in section 2.4 is reported and
-does not fail the target.
+``make -f dv/formal/formal.mk formal`` runs every proof in parallel, ``JOBS``
+at a time, and prints one line per proof with its outcome, the depth of a
+bounded proof and the run time. It then runs the simulation of section 2.6.
+It fails on a failed proof, on an undecided or timed-out proof, on a missing
+result and on a failed simulation. A failure of a check listed in section
+2.4 is reported and does not fail the target.
 
 Proofs
 ------
 
 The table lists the proofs. Invariant 1 is repair to the committed path,
 invariant 2 is train once and in order or discard, and invariant 3 is the
-recency stack order. The run times were measured by
-``make -f dv/formal/formal.mk formal`` with seven parallel jobs on eight
-cores, which took 11 min 41 s in all.
+recency stack order. A proof by abc pdr or by induction is unbounded. The
+run times are explained below the table.
 
 .. list-table::
    :header-rows: 1
@@ -259,45 +295,45 @@ cores, which took 11 min 41 s in all.
        the stack from depth 1
      - akb_hist
      - abc pdr
-     - Proved, 30 s
+     - Proved, 200 s
    * - ``akb_rs.order_rep``
      - 3
      - Positions of valid replica entries grow with depth and are equal only
        when both saturate at 255, which implies that they never fall
      - akb_hist
      - abc pdr
-     - Proved, 430 s
+     - Proved, 2,491 s
    * - ``akb_rs.order_final_spec``
      - 3
      - The same order in H_final and H_spec
      - akb_hist
      - abc bmc3
-     - Bounded to depth 10, 99 s
+     - Bounded to depth 10, 667 s
    * - ``akb_rs.unique_rep``
      - 3
      - No tag twice among valid replica entries
      - akb_hist
      - abc bmc3
-     - Bounded to depth 20, 18 s
+     - Bounded to depth 20, 96 s
    * - ``akb_rs.unique_final``
      - 3
      - No tag twice in H_final
      - akb_hist
      - abc bmc3
-     - Bounded to depth 7, 17 s
+     - Bounded to depth 7, 98 s
    * - ``akb_rs.unique_spec``
      - 3
      - No tag twice in H_spec
      - akb_hist
      - abc bmc3
-     - Bounded to depth 7, 91 s
+     - Bounded to depth 7, 589 s
    * - ``akb_rs.update``
      - 3
      - The update function of two slots equals the specification's for any
        input, and keeps prefix, unique tags and order
      - akb_hist_update
      - smtbmc yices
-     - Proved, 7 s
+     - Proved, 43 s
    * - ``akb_repair.bmc``
      - 1
      - When a repair ends, H_spec and H_final equal the history of the
@@ -307,37 +343,104 @@ cores, which took 11 min 41 s in all.
        specification. The replica equals the retired path in every cycle
      - akb_hist, akb_ras, pipeline and FTQ stand-ins
      - abc bmc3
-     - Bounded to depth 12, 362 s
+     - Bounded to depth 12, 1,860 s
    * - ``akb_repair.cover``
      - 1
      - Repairs of both harts reach the check, also after a replay of several
        cycles
      - as above
      - smtbmc yices
-     - Covered to depth 10, 30 s
-   * - ``akb_train.bmc``
+     - Covered to depth 10, 146 s
+   * - ``akb_train.retire``
      - 2
      - A retire that reaches training names the head of its hart, held and
-       not discarded, with the entry's own PC and blank bit. A retire at the
-       port reaches training once. Jobs commit once and in creation order or
-       are dropped, and an arriving job is in the buffer in the next cycle
+       not discarded, with the entry's own PC and blank bit, and a retire at
+       the port reaches training once. The head and tail of each hart follow
+       the model, and the occupancy of each hart stays within its half (the
+       whole FTQ for hart 0 in one-hart mode, none for hart 1), with the free
+       count equal to the half size less the occupancy
      - akb_ftq, akb_train
-     - abc bmc3
-     - Failed, known issue, 307 s
-   * - ``akb_train.bmc_no_flush``
+     - abc pdr
+     - Proved, 798 s
+   * - ``akb_train.jobs``
      - 2
-     - The same with no flush-all of a hart while a retire of that hart is in
-       flight
+     - Jobs commit once and in creation order or are dropped, and an arriving
+       job is in the buffer in the next cycle. The jobs waiting in the buffer
+       are exactly those created and neither committed nor dropped, so every
+       job leaves by a commit or by a drop, which the DROPPED register counts
      - akb_ftq, akb_train
      - abc bmc3
-     - Bounded to depth 20, 671 s
+     - Bounded to depth 20, 1,670 s
    * - ``akb_train.cover``
      - 2
-     - A job commits, a retire is held by a redirect of its entry, and a
-       retire reaches training after a wait
+     - A job commits, a retire arrives in the cycle after a redirect of its
+       entry, and a retire reaches training beside a flush-all of its hart
      - akb_ftq, akb_train
      - smtbmc yices
-     - Covered to depth 16, 505 s
+     - Covered to depth 14, 1,064 s
+   * - ``akb_progress.one_hart``
+     - \-
+     - After an accepted redirect the restart block of the hart issues in P0
+       within 6 cycles of the port, unless a newer redirect of the hart is
+       accepted first
+     - akb_pipe_select, akb_hist at ``SNAP_INTERVAL`` 8
+     - abc pdr
+     - Proved, 13 s
+   * - ``akb_progress.two_hart``
+     - \-
+     - The same in two-hart mode
+     - as above
+     - abc pdr
+     - Failed, known issue, 15 s
+
+The times come from one run of ``make -f dv/formal/formal.mk formal
+BUILD=build JOBS=4`` on eight cores that other jobs loaded to a load average
+of 25 to 45, which took 45 min 54 s. That run failed, because
+``akb_train.retire`` reached its time-out, then 900 s. The time-out is now
+2,400 s, and the time in the table is from a second run of that proof alone
+under the same load. An earlier run of the unchanged ``akb_rs`` and
+``akb_repair`` proofs, with seven jobs on a less loaded machine, was five to
+seven times faster. The aim of 10 minutes on eight cores was therefore not
+shown. The longest proofs are ``akb_rs.order_rep``, ``akb_repair.bmc``,
+``akb_train.jobs``, ``akb_train.cover`` and ``akb_train.retire``.
+
+A bounded proof covers every run of the proof size up to its depth, and no
+run that is longer. The table gives what each depth holds. Runs that need
+more cycles are listed in section 2.5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Proof
+     - What the depth holds
+   * - ``akb_rs.order_final_spec``, ``akb_rs.unique_final``,
+       ``akb_rs.unique_spec``
+     - Reset (3 cycles) and at least four cycles of updates, at up to two
+       updates a cycle, which is enough to fill the four-entry stack. No
+       cover checks that the stack fills within the depth. The simulation of
+       section 2.6 fills it
+   * - ``akb_rs.unique_rep``
+     - The replica changes only at retire, at most one block a cycle. Twenty
+       cycles hold reset and more than twice the stack depth of retires
+   * - ``akb_repair.bmc``
+     - ``akb_repair.cover`` reaches a finished repair of each hart within
+       depth 10, also after a replay of several cycles, so depth 12 holds
+       such a repair and two more cycles
+   * - ``akb_train.jobs``
+     - ``akb_train.cover`` reaches the first job commit at depth 13, so
+       depth 20 holds it and seven more cycles. The drop of a full buffer
+       needs 16 waiting jobs and is not reached
+   * - Covers
+     - A cover passes at the first depth that reaches every cover statement
+
+The proofs of the restart limit run at the real ``SNAP_INTERVAL`` of 8 and
+the real FTQ of 48 entries, because the replay length depends on the
+snapshot interval and not on the proof size. Only ``hist_repairing`` of
+akb_hist is observed, so the proof keeps its replay control and drops the
+history data path, and the history inputs of P1, P3 and the commit bus are
+tied off. akb_hist and the P0 select of akb_pipe are real RTL, and every
+other input is free within the rules of section 2.2.
 
 Input rules
 -----------
@@ -367,8 +470,9 @@ pipeline and FTQ behaviour by construction and assume the same rules.
        in the cycle of an accepted redirect of that hart
      - Microarchitecture, Commit bus and park register, Discard
    * - A P3 override kills P1 and P2 of its hart, and a redirect kills every
-       stage of its hart
-     - Microarchitecture, Stage valid and kills
+       stage of its hart and empties its park register
+     - Microarchitecture, Stage valid and kills, Commit bus and park
+       register
    * - A redirect names an entry the hart holds. A non-conditional branch is
        taken, a redirect without a branch is not, and the offset lies inside
        the block as corrected so far
@@ -377,6 +481,10 @@ pipeline and FTQ behaviour by construction and assume the same rules.
        hart is in flight at a time, and its outcomes describe the entry as
        corrected (UNREACHED when not reached, TAKEN when taken, NOT_TAKEN or
        NOT_BRANCH otherwise)
+     - Interface, Retire
+   * - A retire is never valid in the same cycle as a decode or execute
+       redirect of its hart that names the same entry, other than a
+       flush-all
      - Interface, Retire
    * - Slot 0 holds a conditional branch, slot 1 any type, and valid slots
        lie at or after the block start in offset order
@@ -401,6 +509,11 @@ The proofs also narrow the scope where the table says so.
        (UNSEEN, or biased against its predicted outcome), and redirects fall
        behind it, so every retired block creates a job and every job writes
        the status row that names it
+   * - ``akb_progress``
+     - While a hart waits for its restart block, the mode hold of a drain is
+       off and the park register of the other hart is not ready to commit.
+       Both delay P0 by design (Modes, drain and sweep, and Commit bus and
+       park register), and the top-level test measures the limit with them
    * - ``akb_rs``
      - None beyond the input rules. The unit inputs are otherwise free
 
@@ -420,10 +533,9 @@ leaves a choice open.
        redirect removed
      - The slot is reached again with the redirect direction, because the
        entry ends at the redirected instruction
-   * - A held retire and another retire reach the FTQ in one cycle
-     - Either goes first. A retire reaches training at most two cycles after
-       its expected cycle, and cycles in which the other hart holds a retire
-       do not count, because held retires wait in one queue
+   * - The cycle in which a retire reaches training
+     - The cycle after the port, or up to two cycles later. The model keeps
+       this slack from the time of the retire hold queue
 
 Known issues
 ------------
@@ -436,18 +548,17 @@ The check of the table fails on the design and is kept as a known issue.
 
    * - Check
      - Case
-   * - ``akb_train.bmc``
-     - A retire waiting in the FTQ survives a flush-all of its hart and is
-       later applied to a new entry at the same index. Two-hart mode: hart 0
-       holds entry 0 and hart 1 holds entry 2. The back end retires entry 0
-       together with a redirect at entry 0, and in the next cycle retires
-       entry 2 together with a flush-all of hart 1. Further redirects at
-       entry 0 with older offsets hold the retire of entry 0 for five
-       cycles, and a new block of hart 1 is committed into entry 2. Expected:
-       the retire of entry 2 is applied before the flush-all or dropped with
-       the entry (Retire, Discard). Seen: in the cycle after entry 0 retires,
-       the FTQ retires the new entry 2 with the outcomes of the old request
-       (akb_ftq). ``akb_train.bmc_no_flush`` excludes the case
+   * - ``akb_progress.two_hart``
+     - The restart block of a hart can issue 7 cycles after its redirect was
+       valid at the port. Two-hart mode: redirects of both harts are
+       accepted in the same cycle, each at the last entry of a snapshot
+       group, so both replays run four steps. In the cycle after they end,
+       both harts are eligible with their restart blocks waiting, and the
+       pick takes one of them. Expected: each restart block issues at most 6
+       cycles after its port (Interface, Decode and execute redirects). Seen:
+       the other hart issues in the next cycle, 7 cycles after its port
+       (akb_pipe_select, akb_hist). The limit in two-hart mode needs a replay
+       that ends one cycle earlier
 
 Limits
 ------
@@ -459,12 +570,20 @@ The proofs leave these points open:
   point. The update function itself is proved for any input
   (``akb_rs.update``), but that the history copies are loaded only from one
   another and from that function is not proved.
-* Invariants 1 and 2 are bounded to the depths of section 2.1.
+* Invariant 1 and the job properties of invariant 2 are bounded to the
+  depths of section 2.1. The retire properties of invariant 2 and the FTQ
+  occupancy are unbounded.
 * The drop rule of a full update buffer is not reached within depth 20. It
-  is checked only in the simulation of section 2.6.
+  is checked only in the simulation of section 2.6. The DROPPED register
+  itself lies in akb_ctl, outside the proof, which shows only that every job
+  that leaves without a commit raises ``trn_drop``.
 * Not covered: the park register, a trap that retires reached slots as
   UNREACHED before its flush-all, keyed mode, the sweep, BASE level and
   loop entries other than the watched one.
+* The restart limit is proved for P0 and the repair control of akb_hist.
+  That the FTQ accepts a redirect in the cycle after the port is taken from
+  the specification (Redirects and repair, Intake), and the drain hold and
+  the other hart's park register are left out as section 2.2 says.
 * That every entry is eventually retired or discarded depends on the back
   end and is not proved.
 
@@ -472,12 +591,18 @@ Simulation of the properties
 ----------------------------
 
 ``akb_formal_sva.sv`` holds the same properties as concurrent assertions in
-three checkers, bound into akb_hist and into the two property modules.
-``make -f dv/formal/formal.mk formal-sva`` runs them in the simulator with a
-random legal stimulus of its own at the proof size, in which every input
-rule of section 2.2 is an assertion. Each stand-in runs 4,000 cycles in one-
-and two-hart mode, with a reset halfway. The table gives what the run with
-seed 1 reached. Seeds 1 to 10 passed.
+four checkers, bound into akb_hist and into the property modules and the
+progress top. ``make -f dv/formal/formal.mk formal-sva`` runs them in the
+simulator with a random legal stimulus of its own at the proof size, in
+which every input rule of section 2.2 is an assertion. Each stand-in runs
+4,000 cycles with a reset halfway, the repair and train stand-ins in one-
+and two-hart mode and the progress top in one-hart mode at the real snapshot
+interval. The two-hart progress case is not simulated, because it fails as
+section 2.4 describes. The properties use implication, cycle delays, delay
+ranges and consecutive repetition only, all of which Verilator checks as
+well. A copy of the repair-limit check tightened to five cycles from the port
+fails in this run, so the check is not vacuous. The table gives what the run
+with seed 1 reached. Seeds 1 to 10 passed.
 
 .. list-table::
    :header-rows: 1
@@ -494,12 +619,13 @@ seed 1 reached. Seeds 1 to 10 passed.
        flush-alls, 337 P3 overrides, 27 retires with NOT_BRANCH, recency
        stack full in 2,742 cycles
    * - Train, one hart
-     - 1,072 retires, 671 job commits, 250 drops, 25 cycles with a
-       retire held by a redirect, 12 retires beside a flush-all
+     - 1,043 retires, 665 job commits, 229 drops, 41 retires in the cycle
+       after a redirect of their entry, 12 retires beside a flush-all
    * - Train, two harts
-     - 1,164 retires, 716 job commits, 318 drops, 26 cycles with a
-       retire held by a redirect, 5 retires after a wait, 9 retires
-       beside a flush-all
+     - 1,160 retires, 701 job commits, 328 drops, 42 retires in the cycle
+       after a redirect of their entry, 5 retires beside a flush-all
+   * - Progress, one hart
+     - 505 accepted redirects, 39 restart blocks issued at the limit
 
 Reset testbench
 ===============

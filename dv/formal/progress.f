@@ -1,0 +1,8 @@
+-I rtl/include
+-I dv/formal
+-G RS_DEPTH=4
+-G SNAP_INTERVAL=8
+--top akb_fv_progress_top
+rtl/akb_pipe_select.v
+-f rtl/flist/akb_hist.f
+dv/formal/akb_fv_progress_top.sv
