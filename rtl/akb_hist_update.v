@@ -26,88 +26,188 @@ module akb_hist_update #(
   // Layout
   // ==========================================================================
 
-  localparam integer HST_W = AKB_GHIST_W + AKB_PATH_W + RS_DEPTH * AKB_RS_ENTRY_W;
   localparam integer RSE_W = AKB_RS_ENTRY_W;
   localparam integer TAG_W = AKB_RS_TAG_W;
   localparam integer POS_W = AKB_RS_POS_W;
-  localparam [POS_W-1:0] POS_MAX = {POS_W{1'b1}};
+  localparam integer SUM_W = $clog2(SLOTS + 1);
+  localparam integer NEW_N = (SLOTS < RS_DEPTH) ? SLOTS : RS_DEPTH;
+  localparam [POS_W:0] POS_MAX = {1'b0, {POS_W{1'b1}}};
 
   // ==========================================================================
-  // Slot chain
+  // Slot controls
   // ==========================================================================
 
-  genvar slot;
+  wire [SLOTS-1:0] hist_shift = hist_slot_reach & hist_slot_cond;
+  wire [SLOTS-1:0] hist_front = hist_shift & hist_slot_nb;
+
+  // A front slot whose tag a later front slot repeats leaves no entry. One
+  // whose tag an earlier front slot used removes that new entry, not an old
+  // one, so it moves the old entries by nothing.
+  reg [SLOTS-1:0] hist_kept;
+  reg [SLOTS-1:0] hist_first;
+  reg [SLOTS*SUM_W-1:0] hist_rank;
+  reg [SLOTS*SUM_W-1:0] hist_later;
+  reg [SUM_W-1:0] hist_shift_n;
+  integer slot_a;
+  integer slot_b;
+
+  always @(*) begin
+    hist_kept    = hist_front;
+    hist_first   = hist_front;
+    hist_rank    = {(SLOTS * SUM_W) {1'b0}};
+    hist_later   = {(SLOTS * SUM_W) {1'b0}};
+    hist_shift_n = {SUM_W{1'b0}};
+    for (slot_a = 0; slot_a < SLOTS; slot_a = slot_a + 1) begin
+      for (slot_b = 0; slot_b < SLOTS; slot_b = slot_b + 1) begin
+        if (hist_front[slot_b]
+            && (hist_slot_tag[slot_a*TAG_W+:TAG_W] == hist_slot_tag[slot_b*TAG_W+:TAG_W])) begin
+          if (slot_b > slot_a) hist_kept[slot_a] = 1'b0;
+          if (slot_b < slot_a) hist_first[slot_a] = 1'b0;
+        end
+      end
+    end
+    for (slot_a = 0; slot_a < SLOTS; slot_a = slot_a + 1) begin
+      for (slot_b = slot_a + 1; slot_b < SLOTS; slot_b = slot_b + 1) begin
+        hist_rank[slot_a*SUM_W+:SUM_W]  = hist_rank[slot_a*SUM_W+:SUM_W]
+            + {{(SUM_W - 1) {1'b0}}, hist_kept[slot_b]};
+        hist_later[slot_a*SUM_W+:SUM_W] = hist_later[slot_a*SUM_W+:SUM_W]
+            + {{(SUM_W - 1) {1'b0}}, hist_shift[slot_b]};
+      end
+      hist_shift_n = hist_shift_n + {{(SUM_W - 1) {1'b0}}, hist_shift[slot_a]};
+    end
+  end
+
+  // ==========================================================================
+  // Global and path
+  // ==========================================================================
+
+  reg [AKB_GHIST_W-1:0] hist_ghist_next;
+  reg [AKB_PATH_W-1:0] hist_path_next;
+  integer slot_c;
+
+  always @(*) begin
+    hist_ghist_next = hist_in[AKB_HST_GHIST_LSB+:AKB_GHIST_W];
+    hist_path_next  = hist_in[AKB_HST_PATH_LSB+:AKB_PATH_W];
+    for (slot_c = 0; slot_c < SLOTS; slot_c = slot_c + 1) begin
+      if (hist_shift[slot_c]) begin
+        hist_ghist_next = {hist_ghist_next[AKB_GHIST_W-2:0], hist_slot_taken[slot_c]};
+      end
+      if (hist_slot_reach[slot_c]) begin
+        hist_path_next = {
+          hist_path_next[AKB_PATH_W-AKB_PATH_BITS-1:0],
+          hist_slot_path[slot_c*AKB_PATH_BITS+:AKB_PATH_BITS]
+        };
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Old entries
+  // ==========================================================================
+
+  // Every slot is matched against the incoming stack at once. An old entry
+  // is removed by the first front slot of its tag when it is the shallowest
+  // match, and moves one depth deeper for every other distinct front tag
+  // whose removal, if any, lies at or below it. A match at the deepest entry
+  // acts like a miss, as it would fall out anyway.
+  wire [RS_DEPTH*RSE_W-1:0] hist_aged;
+  wire [RS_DEPTH-1:0] hist_removed;
+  wire [RS_DEPTH*SUM_W-1:0] hist_delta;
+  wire [SLOTS*RS_DEPTH-1:0] hist_match;
+
   genvar depth;
+  genvar slot;
   generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_match
+      for (depth = 0; depth < RS_DEPTH; depth = depth + 1) begin : g_depth
+        if (depth < RS_DEPTH - 1) begin : g_cmp
+          wire [RSE_W-1:0] hist_entry = hist_in[AKB_HST_RS_LSB+depth*RSE_W+:RSE_W];
+          assign hist_match[slot*RS_DEPTH+depth] = hist_entry[AKB_RSE_VALID_BIT]
+              & (hist_entry[AKB_RSE_TAG_LSB+:TAG_W] == hist_slot_tag[slot*TAG_W+:TAG_W]);
+        end else begin : g_deepest
+          assign hist_match[slot*RS_DEPTH+depth] = 1'b0;
+        end
+      end
+    end
 
-      wire [HST_W-1:0] hist_cur;
-      wire [HST_W-1:0] hist_next;
+    for (depth = 0; depth < RS_DEPTH; depth = depth + 1) begin : g_old
+      wire [RSE_W-1:0] hist_entry = hist_in[AKB_HST_RS_LSB+depth*RSE_W+:RSE_W];
+      wire [POS_W:0] hist_pos_sum = {1'b0, hist_entry[AKB_RSE_POS_LSB+:POS_W]}
+          + {{(POS_W + 1 - SUM_W) {1'b0}}, hist_shift_n};
+      wire [POS_W-1:0] hist_pos_next = (hist_pos_sum > POS_MAX) ?
+          POS_MAX[POS_W-1:0] : hist_pos_sum[POS_W-1:0];
 
-      if (slot == 0) begin : g_first
-        assign hist_cur = hist_in;
-      end else begin : g_chain
-        assign hist_cur = g_slot[slot-1].hist_next;
+      assign hist_aged[depth*RSE_W+:RSE_W] = hist_entry[AKB_RSE_VALID_BIT] ?
+          {hist_entry[RSE_W-1:POS_W], hist_pos_next} : hist_entry;
+
+      // A match of the slot at a shallower depth
+      wire [SLOTS-1:0] hist_above;
+      wire [SLOTS-1:0] hist_here;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+        assign hist_here[slot] = hist_match[slot*RS_DEPTH+depth];
+        if (depth == 0) begin : g_top
+          assign hist_above[slot] = 1'b0;
+        end else begin : g_below
+          assign hist_above[slot] = |hist_match[slot*RS_DEPTH+:depth];
+        end
       end
 
-      // Slot inputs
-      wire [TAG_W-1:0] hist_tag = hist_slot_tag[slot*TAG_W+:TAG_W];
-      wire hist_taken = hist_slot_taken[slot];
-      wire hist_shift = hist_slot_reach[slot] & hist_slot_cond[slot];
-      wire hist_front = hist_shift & hist_slot_nb[slot];
+      assign hist_removed[depth] = |(hist_front & hist_here & ~hist_above);
 
-      // Global and path
-      wire [AKB_GHIST_W-1:0] hist_ghist = hist_cur[AKB_HST_GHIST_LSB+:AKB_GHIST_W];
-      wire [AKB_PATH_W-1:0] hist_path = hist_cur[AKB_HST_PATH_LSB+:AKB_PATH_W];
-      wire [AKB_GHIST_W-1:0] hist_ghist_next = hist_shift ?
-          {hist_ghist[AKB_GHIST_W-2:0], hist_taken} : hist_ghist;
-      wire [AKB_PATH_W-1:0] hist_path_next = hist_slot_reach[slot] ?
-          {hist_path[AKB_PATH_W-AKB_PATH_BITS-1:0], hist_slot_path[slot*AKB_PATH_BITS+:AKB_PATH_BITS]} :
-          hist_path;
-
-      // Aged entries and match vector
-      wire [RS_DEPTH*RSE_W-1:0] hist_aged;
-      wire [RS_DEPTH-2:0] hist_match;
-      wire [RS_DEPTH-1:1] hist_above;
-
-      for (depth = 0; depth < RS_DEPTH; depth = depth + 1) begin : g_age
-        wire [RSE_W-1:0] hist_entry = hist_cur[AKB_HST_RS_LSB+depth*RSE_W+:RSE_W];
-        wire hist_valid = hist_entry[AKB_RSE_VALID_BIT];
-        wire [POS_W-1:0] hist_pos = hist_entry[AKB_RSE_POS_LSB+:POS_W];
-        wire [POS_W-1:0] hist_pos_next = (hist_pos == POS_MAX) ? POS_MAX : hist_pos + 1'b1;
-
-        assign hist_aged[depth*RSE_W+:RSE_W] = hist_valid ?
-            {hist_entry[RSE_W-1:POS_W], hist_pos_next} : hist_entry;
+      reg [SUM_W-1:0] hist_move;
+      integer slot_d;
+      always @(*) begin
+        hist_move = {SUM_W{1'b0}};
+        for (slot_d = 0; slot_d < SLOTS; slot_d = slot_d + 1) begin
+          hist_move = hist_move + {{(SUM_W - 1) {1'b0}}, hist_first[slot_d] & ~hist_above[slot_d]};
+        end
       end
-
-      // A match at the deepest entry acts like a miss, so it is not compared
-      for (depth = 0; depth < RS_DEPTH - 1; depth = depth + 1) begin : g_match
-        wire [RSE_W-1:0] hist_entry = hist_cur[AKB_HST_RS_LSB+depth*RSE_W+:RSE_W];
-        assign hist_match[depth] = hist_entry[AKB_RSE_VALID_BIT]
-            & (hist_entry[AKB_RSE_TAG_LSB+:TAG_W] == hist_tag);
-      end
-
-      // A match at a shallower depth stops the shift here
-      for (depth = 1; depth < RS_DEPTH; depth = depth + 1) begin : g_above
-        assign hist_above[depth] = |hist_match[depth-1:0];
-      end
-
-      // One shift mux per depth
-      wire [RS_DEPTH*RSE_W-1:0] hist_front_rs;
-      assign hist_front_rs[0+:RSE_W] = {1'b1, hist_tag, hist_taken, {POS_W{1'b0}}};
-      for (depth = 1; depth < RS_DEPTH; depth = depth + 1) begin : g_shift
-        assign hist_front_rs[depth*RSE_W+:RSE_W] = hist_above[depth] ?
-            hist_aged[depth*RSE_W+:RSE_W] : hist_aged[(depth-1)*RSE_W+:RSE_W];
-      end
-
-      wire [RS_DEPTH*RSE_W-1:0] hist_rs_next = hist_front ? hist_front_rs :
-          (hist_shift ? hist_aged : hist_cur[AKB_HST_RS_LSB+:RS_DEPTH*RSE_W]);
-
-      assign hist_next = {hist_rs_next, hist_path_next, hist_ghist_next};
-
+      assign hist_delta[depth*SUM_W+:SUM_W] = hist_move;
     end
   endgenerate
 
-  assign hist_out = g_slot[SLOTS-1].hist_next;
+  // ==========================================================================
+  // Compaction
+  // ==========================================================================
+
+  // New entries fill the top, newest first, and the kept old entries follow
+  // in order. Exactly one term of each depth is set.
+  wire [RS_DEPTH*RSE_W-1:0] hist_rs_next;
+
+  generate
+    for (depth = 0; depth < RS_DEPTH; depth = depth + 1) begin : g_out
+      localparam integer MOVES = (depth < SLOTS) ? depth : SLOTS;
+      localparam integer NEW_AT = (depth < NEW_N) ? depth : 0;
+      localparam [SUM_W-1:0] RANK = NEW_AT[SUM_W-1:0];
+
+      reg [RSE_W-1:0] hist_pick;
+      integer slot_e;
+      integer move;
+      always @(*) begin
+        hist_pick = {RSE_W{1'b0}};
+        if (depth < NEW_N) begin
+          for (slot_e = 0; slot_e < SLOTS; slot_e = slot_e + 1) begin
+            if (hist_kept[slot_e] && (hist_rank[slot_e*SUM_W+:SUM_W] == RANK)) begin
+              hist_pick = hist_pick | {
+                1'b1,
+                hist_slot_tag[slot_e*TAG_W+:TAG_W],
+                hist_slot_taken[slot_e],
+                {(POS_W - SUM_W) {1'b0}},
+                hist_later[slot_e*SUM_W+:SUM_W]
+              };
+            end
+          end
+        end
+        for (move = 0; move <= MOVES; move = move + 1) begin
+          if (!hist_removed[depth-move] && (hist_delta[(depth-move)*SUM_W+:SUM_W] == move[SUM_W-1:0])) begin
+            hist_pick = hist_pick | hist_aged[(depth-move)*RSE_W+:RSE_W];
+          end
+        end
+      end
+      assign hist_rs_next[depth*RSE_W+:RSE_W] = hist_pick;
+    end
+  endgenerate
+
+  assign hist_out = {hist_rs_next, hist_path_next, hist_ghist_next};
 
 endmodule
