@@ -585,11 +585,11 @@ Cycle       Action
 0           Redirect valid at the port
 1           Redirect accepted. Stages, park register and younger entries of
             the hart discarded. Entry k corrected. RAS restored from entry k's
-            checkpoint and the corrected operation applied. The redirect is
-            registered in akb_hist
-2           Base selected with the head and replica of this cycle and the
-            first two entries replayed
-3 to 5      Two entries (at most four branch updates) replayed per cycle
+            checkpoint and the corrected operation applied. The base is
+            chosen with the head after this cycle's retire and loaded into
+            H_final with its loop counts, the replica being taken after that
+            retire
+2 to 5      Two entries (at most four branch updates) replayed per cycle
             into H_final, loop counts included. The last step also loads
             H_spec
 next        The redirect target is selected in P0
@@ -601,7 +601,12 @@ which the hart is not repairing, so at most 6 cycles after cycle 0 with 8
 entries and 3 cycles with one or two. The specification's limit is 6 cycles
 at any FTQ occupancy. Replay starts in cycle 2 rather than in the accepting
 cycle because redirect arbitration, base selection and four branch updates do
-not fit in one 2.604 ns cycle.
+not fit in one 2.604 ns cycle. For the same reason a replay step computes its
+four branch updates at once rather than one after another: every branch is
+matched against the stack held in H_final, the first branch of each tag removes
+the shallowest matching old entry, a branch whose tag a later branch repeats
+leaves no entry, and the kept old entries are compacted below the new ones.
+The result equals the update function applied slot by slot.
 
 A flush-all loads H_spec, H_final and the loop counts from the replica in
 cycle 2, after any retire of cycle 1, and replays nothing.
@@ -834,3 +839,7 @@ u_train.trn_btb_valid with btb_wr_ready     BTB write in this cycle
 u_train.trn_ind_valid with ind_wr_ready     Indirect write in this cycle
 u_train.trn_drop                            A job is dropped
 ==========================================  ==================================
+
+While a hart repairs, its H_spec, H_final and H_final loop counts are
+intermediate values. They are compared from the first cycle in which the hart
+may issue again, and the replica in every cycle.

@@ -490,14 +490,21 @@ module akb_hist #(
       wire [CNT_ALL-1:0] hist_rep_cnt_cur = hist_rep_cnt_q[hart*CNT_ALL+:CNT_ALL];
 
       // Replay engine
-      wire [SNAP_SEL_W-1:0] hist_snap_sel;
+      wire [SNAP_SEL_W-1:0] hist_snap_sel = ftq_rd_idx_rd[hart*IDX_W+SNAP_SHIFT+:SNAP_SEL_W];
       wire hist_flush;
+      wire hist_base_we;
+      wire [HST_W-1:0] hist_base_out;
+      wire [CNT_ALL-1:0] hist_base_cnt_out;
       wire hist_final_we;
       wire [HST_W-1:0] hist_final_out;
       wire [CNT_ALL-1:0] hist_final_cnt_out;
       wire hist_spec_we;
       wire hist_busy;
       wire hist_cmt_own = pipe_cmt_valid & (pipe_cmt_hart == hart);
+
+      wire hist_rep_we = hist_live_rt & (ftq_rt_hart == hart);
+      wire [HST_W-1:0] hist_rep_next = hist_rep_we ? hist_rep_upd_rt : hist_rep_cur;
+      wire [CNT_ALL-1:0] hist_rep_cnt_next = hist_rep_we ? hist_rep_cnt_upd_rt : hist_rep_cnt_cur;
 
       // Snapshot read as an AND-OR mux, zero for an index past the last one
       reg [HST_W-1:0] hist_snap_rd;
@@ -525,11 +532,10 @@ module akb_hist #(
           .hist_rd_idx       (ftq_rd_idx_rd[hart*IDX_W+:IDX_W]),
           .hist_head_idx     (ftq_head_idx[hart*IDX_W+:IDX_W]),
           .hist_rt_own       (ftq_rt_valid & (ftq_rt_hart == hart)),
-          .hist_snap_sel     (hist_snap_sel),
           .hist_snap_in      (hist_snap_rd),
           .hist_snap_cnt_in  (hist_snap_cnt_rd),
-          .hist_rep_in       (hist_rep_cur),
-          .hist_rep_cnt_in   (hist_rep_cnt_cur),
+          .hist_rep_in       (hist_rep_next),
+          .hist_rep_cnt_in   (hist_rep_cnt_next),
           .hist_final_in     (hist_final_cur),
           .hist_final_cnt_in (hist_final_cnt_cur),
           .hist_fetch_idx    (hist_fetch_idx[hart*12+:12]),
@@ -543,6 +549,9 @@ module akb_hist #(
           .hist_lane_ldir    (hist_lane_ldir_q[hart*4+:4]),
           .hist_lane_lid     (hist_lane_lid_q[hart*24+:24]),
           .hist_flush        (hist_flush),
+          .hist_base_we      (hist_base_we),
+          .hist_base_out     (hist_base_out),
+          .hist_base_cnt_out (hist_base_cnt_out),
           .hist_final_we     (hist_final_we),
           .hist_final_out    (hist_final_out),
           .hist_final_cnt_out(hist_final_cnt_out),
@@ -551,10 +560,6 @@ module akb_hist #(
       );
 
       assign hist_repairing[hart] = hist_busy;
-
-      wire hist_rep_we = hist_live_rt & (ftq_rt_hart == hart);
-      wire [HST_W-1:0] hist_rep_next = hist_rep_we ? hist_rep_upd_rt : hist_rep_cur;
-      wire [CNT_ALL-1:0] hist_rep_cnt_next = hist_rep_we ? hist_rep_cnt_upd_rt : hist_rep_cnt_cur;
 
       // Sources in priority order. A flush-all loads the replica in the cycle
       // after it is accepted, when the hart holds no entry that could retire.
@@ -576,6 +581,9 @@ module akb_hist #(
           if (hist_flush) begin
             hist_final_q[hart*HST_W+:HST_W]         <= hist_rep_cur;
             hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_rep_cnt_cur;
+          end else if (hist_base_we) begin
+            hist_final_q[hart*HST_W+:HST_W]         <= hist_base_out;
+            hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_base_cnt_out;
           end else if (hist_final_we) begin
             hist_final_q[hart*HST_W+:HST_W]         <= hist_final_out;
             hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_final_cnt_out;

@@ -17,14 +17,14 @@ module akb_hist_replay #(
     input wire [5:0] hist_head_idx,
     input wire       hist_rt_own,
 
-    // Bases
-    output wire [6-$clog2(SNAP_INTERVAL)-1:0] hist_snap_sel,
-    input  wire [      16+32+RS_DEPTH*22-1:0] hist_snap_in,
-    input  wire [                  64*10-1:0] hist_snap_cnt_in,
-    input  wire [      16+32+RS_DEPTH*22-1:0] hist_rep_in,
-    input  wire [                  64*10-1:0] hist_rep_cnt_in,
-    input  wire [      16+32+RS_DEPTH*22-1:0] hist_final_in,
-    input  wire [                  64*10-1:0] hist_final_cnt_in,
+    // Bases, the snapshot read by the redirect's group and the replica after
+    // this cycle's retire
+    input wire [16+32+RS_DEPTH*22-1:0] hist_snap_in,
+    input wire [            64*10-1:0] hist_snap_cnt_in,
+    input wire [16+32+RS_DEPTH*22-1:0] hist_rep_in,
+    input wire [            64*10-1:0] hist_rep_cnt_in,
+    input wire [16+32+RS_DEPTH*22-1:0] hist_final_in,
+    input wire [            64*10-1:0] hist_final_cnt_in,
 
     // Replay lanes, read one cycle ahead
     output wire [11:0] hist_fetch_idx,
@@ -40,6 +40,9 @@ module akb_hist_replay #(
 
     // Results
     output wire                         hist_flush,
+    output wire                         hist_base_we,
+    output wire [16+32+RS_DEPTH*22-1:0] hist_base_out,
+    output wire [            64*10-1:0] hist_base_cnt_out,
     output wire                         hist_final_we,
     output wire [16+32+RS_DEPTH*22-1:0] hist_final_out,
     output wire [            64*10-1:0] hist_final_cnt_out,
@@ -56,10 +59,7 @@ module akb_hist_replay #(
   // Parameters
   // ==========================================================================
 
-  localparam integer HST_W = AKB_GHIST_W + AKB_PATH_W + RS_DEPTH * AKB_RS_ENTRY_W;
-  localparam integer CNT_ALL = AKB_LOOP_CNT_ALL;
   localparam integer IDX_W = AKB_FTQ_IDX_W;
-  localparam integer SNAP_SHIFT = $clog2(SNAP_INTERVAL);
   localparam [IDX_W-1:0] GROUP_MASK = ~(SNAP_INTERVAL[IDX_W-1:0] - 1'b1);
 
   // ==========================================================================
@@ -67,8 +67,6 @@ module akb_hist_replay #(
   // ==========================================================================
 
   reg hist_replay_flush_q;
-  reg hist_replay_start_q;
-  reg hist_replay_from_rep_q;
   reg hist_replay_busy_q;
   reg [IDX_W-1:0] hist_replay_next_q;
   reg [IDX_W-1:0] hist_replay_last_q;
@@ -77,11 +75,13 @@ module akb_hist_replay #(
   // Base rule
   // ==========================================================================
 
-  // The rule is decided in the accepting cycle to keep the late head port out
-  // of the base select. It must hold for the head of the next cycle, in which
-  // the base is loaded, so a retire of the hart in this cycle advances the
-  // head first. The index past the last one is left unwrapped because a
-  // wrapped head lies at or below the group start and fails the rule either way.
+  // The base is loaded into H_final in the accepting cycle, so that replay
+  // steps always start from H_final and no base select sits in front of the
+  // four branch updates. The rule must hold for the head of the next cycle,
+  // which the reference takes, so a retire of the hart in this cycle advances
+  // the head first and the replica is taken after that retire. The index past
+  // the last one is left unwrapped because a wrapped head lies at or below the
+  // group start and fails the rule either way.
   //
   // The snapshot of the group is valid only while the group's first entry is
   // held. Once it has retired its index can be written again in the next lap,
@@ -92,12 +92,9 @@ module akb_hist_replay #(
       & (hist_head_next <= {1'b0, hist_rd_idx});
   wire [IDX_W-1:0] hist_first = hist_from_rep ? hist_head_next[IDX_W-1:0] : hist_group;
 
-  assign hist_snap_sel = hist_replay_last_q[IDX_W-1:SNAP_SHIFT];
-
-  wire [HST_W-1:0] hist_start_base = hist_replay_from_rep_q ? hist_rep_in : hist_snap_in;
-  wire [CNT_ALL-1:0] hist_start_cnt = hist_replay_from_rep_q ? hist_rep_cnt_in : hist_snap_cnt_in;
-  wire [HST_W-1:0] hist_base = hist_replay_start_q ? hist_start_base : hist_final_in;
-  wire [CNT_ALL-1:0] hist_base_cnt = hist_replay_start_q ? hist_start_cnt : hist_final_cnt_in;
+  assign hist_base_we      = hist_rd_valid & ~hist_rd_all;
+  assign hist_base_out     = hist_from_rep ? hist_rep_in : hist_snap_in;
+  assign hist_base_cnt_out = hist_from_rep ? hist_rep_cnt_in : hist_snap_cnt_in;
 
   // ==========================================================================
   // Lanes
@@ -123,7 +120,7 @@ module akb_hist_replay #(
       .RS_DEPTH(RS_DEPTH),
       .SLOTS   (4)
   ) u_update (
-      .hist_in        (hist_base),
+      .hist_in        (hist_final_in),
       .hist_slot_reach(hist_reach),
       .hist_slot_cond (hist_lane_cond),
       .hist_slot_taken(hist_lane_taken),
@@ -136,7 +133,7 @@ module akb_hist_replay #(
   akb_hist_loop #(
       .SLOTS(4)
   ) u_loop (
-      .hist_cnt_in   (hist_base_cnt),
+      .hist_cnt_in   (hist_final_cnt_in),
       .hist_slot_hit (hist_reach & hist_lane_lhit),
       .hist_slot_id  (hist_lane_lid),
       .hist_slot_cont(~(hist_lane_taken ^ hist_lane_ldir)),
@@ -152,25 +149,20 @@ module akb_hist_replay #(
   // Engine registers
   // ==========================================================================
 
-  // An accepted redirect is only registered here. A step of a repair that it
-  // restarts still runs in the accepting cycle, and the new base overwrites
-  // its result in the next one.
+  // A step of a repair that an accepted redirect restarts still runs in the
+  // accepting cycle, and the base load of the new one takes priority.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hist_replay_flush_q    <= 1'b0;
-      hist_replay_start_q    <= 1'b0;
-      hist_replay_from_rep_q <= 1'b0;
-      hist_replay_busy_q     <= 1'b0;
-      hist_replay_next_q     <= {IDX_W{1'b0}};
-      hist_replay_last_q     <= {IDX_W{1'b0}};
+      hist_replay_flush_q <= 1'b0;
+      hist_replay_busy_q  <= 1'b0;
+      hist_replay_next_q  <= {IDX_W{1'b0}};
+      hist_replay_last_q  <= {IDX_W{1'b0}};
     end else begin
       hist_replay_flush_q <= hist_rd_valid & hist_rd_all;
-      hist_replay_start_q <= hist_rd_valid & ~hist_rd_all;
       hist_replay_next_q  <= hist_next_d;
       if (hist_rd_valid) begin
-        hist_replay_from_rep_q <= hist_from_rep;
-        hist_replay_busy_q     <= ~hist_rd_all;
-        hist_replay_last_q     <= hist_rd_idx;
+        hist_replay_busy_q <= ~hist_rd_all;
+        hist_replay_last_q <= hist_rd_idx;
       end else if (hist_replay_busy_q) begin
         hist_replay_busy_q <= ~hist_done;
       end
