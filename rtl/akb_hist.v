@@ -285,33 +285,6 @@ module akb_hist #(
     end
   endgenerate
 
-  wire [  HST_W-1:0] hist_rep_upd_rt;
-  wire [CNT_ALL-1:0] hist_rep_cnt_upd_rt;
-
-  akb_hist_update #(
-      .RS_DEPTH(RS_DEPTH),
-      .SLOTS   (2)
-  ) u_update_rt (
-      .hist_in        (hist_rep_rt),
-      .hist_slot_reach(hist_reach_rt),
-      .hist_slot_cond (hist_ce_cond[SRC_RT*2+:2]),
-      .hist_slot_taken(hist_taken_rt),
-      .hist_slot_nb   (hist_ce_nb[SRC_RT*2+:2]),
-      .hist_slot_tag  (hist_ce_tag[SRC_RT*2*TAG_W+:2*TAG_W]),
-      .hist_slot_path (hist_ce_pbits[SRC_RT*4+:4]),
-      .hist_out       (hist_rep_upd_rt)
-  );
-
-  akb_hist_loop #(
-      .SLOTS(2)
-  ) u_loop_rt (
-      .hist_cnt_in   (hist_rep_cnt_rt),
-      .hist_slot_hit (hist_reach_rt & hist_ce_lhit[SRC_RT*2+:2]),
-      .hist_slot_id  (hist_ce_lid[SRC_RT*2*ID_W+:2*ID_W]),
-      .hist_slot_cont(~(hist_taken_rt ^ hist_ce_ldir[SRC_RT*2+:2])),
-      .hist_cnt_out  (hist_rep_cnt_upd_rt)
-  );
-
   // Retire-side outputs come from the replica before this retire
   akb_hist_hash #(
       .RS_DEPTH(RS_DEPTH)
@@ -429,34 +402,7 @@ module akb_hist #(
   wire [CNT_ALL-1:0] hist_final_cnt_cmt = pipe_cmt_hart ?
       hist_final_cnt_q[CNT_ALL+:CNT_ALL] : hist_final_cnt_q[0+:CNT_ALL];
 
-  // H_final update
-  wire [HST_W-1:0] hist_final_upd_cmt;
-  wire [CNT_ALL-1:0] hist_final_cnt_upd_cmt;
   wire [1:0] hist_reach_cmt = hist_ce_valid[SRC_CMT*2+:2] & hist_ce_reach[SRC_CMT*2+:2];
-
-  akb_hist_update #(
-      .RS_DEPTH(RS_DEPTH),
-      .SLOTS   (2)
-  ) u_update_cmt (
-      .hist_in        (hist_final_cmt),
-      .hist_slot_reach(hist_reach_cmt),
-      .hist_slot_cond (hist_ce_cond[SRC_CMT*2+:2]),
-      .hist_slot_taken(hist_ce_taken[SRC_CMT*2+:2]),
-      .hist_slot_nb   (hist_ce_nb[SRC_CMT*2+:2]),
-      .hist_slot_tag  (hist_ce_tag[SRC_CMT*2*TAG_W+:2*TAG_W]),
-      .hist_slot_path (hist_ce_pbits[SRC_CMT*4+:4]),
-      .hist_out       (hist_final_upd_cmt)
-  );
-
-  akb_hist_loop #(
-      .SLOTS(2)
-  ) u_loop_cmt (
-      .hist_cnt_in   (hist_final_cnt_cmt),
-      .hist_slot_hit (hist_reach_cmt & hist_ce_lhit[SRC_CMT*2+:2]),
-      .hist_slot_id  (hist_ce_lid[SRC_CMT*2*ID_W+:2*ID_W]),
-      .hist_slot_cont(~(hist_ce_taken[SRC_CMT*2+:2] ^ hist_ce_ldir[SRC_CMT*2+:2])),
-      .hist_cnt_out  (hist_final_cnt_upd_cmt)
-  );
 
   // Snapshot of H_final before the block
   wire hist_snap_we = pipe_cmt_valid & ((pipe_cmt_idx & SNAP_LOW) == {IDX_W{1'b0}});
@@ -501,6 +447,62 @@ module akb_hist #(
       wire hist_spec_we;
       wire hist_busy;
       wire hist_cmt_own = pipe_cmt_valid & (pipe_cmt_hart == hart);
+
+      // Commit and retire updates run on both harts' state, so that the late
+      // hart selects of the commit bus and the retire pick a result rather
+      // than a history in front of the update.
+      wire [HST_W-1:0] hist_final_upd_cmt;
+      wire [CNT_ALL-1:0] hist_final_cnt_upd_cmt;
+      wire [HST_W-1:0] hist_rep_upd_rt;
+      wire [CNT_ALL-1:0] hist_rep_cnt_upd_rt;
+
+      akb_hist_update #(
+          .RS_DEPTH(RS_DEPTH),
+          .SLOTS   (2)
+      ) u_update_cmt (
+          .hist_in        (hist_final_cur),
+          .hist_slot_reach(hist_reach_cmt),
+          .hist_slot_cond (hist_ce_cond[SRC_CMT*2+:2]),
+          .hist_slot_taken(hist_ce_taken[SRC_CMT*2+:2]),
+          .hist_slot_nb   (hist_ce_nb[SRC_CMT*2+:2]),
+          .hist_slot_tag  (hist_ce_tag[SRC_CMT*2*TAG_W+:2*TAG_W]),
+          .hist_slot_path (hist_ce_pbits[SRC_CMT*4+:4]),
+          .hist_out       (hist_final_upd_cmt)
+      );
+
+      akb_hist_loop #(
+          .SLOTS(2)
+      ) u_loop_cmt (
+          .hist_cnt_in   (hist_final_cnt_cur),
+          .hist_slot_hit (hist_reach_cmt & hist_ce_lhit[SRC_CMT*2+:2]),
+          .hist_slot_id  (hist_ce_lid[SRC_CMT*2*ID_W+:2*ID_W]),
+          .hist_slot_cont(~(hist_ce_taken[SRC_CMT*2+:2] ^ hist_ce_ldir[SRC_CMT*2+:2])),
+          .hist_cnt_out  (hist_final_cnt_upd_cmt)
+      );
+
+      akb_hist_update #(
+          .RS_DEPTH(RS_DEPTH),
+          .SLOTS   (2)
+      ) u_update_rt (
+          .hist_in        (hist_rep_cur),
+          .hist_slot_reach(hist_reach_rt),
+          .hist_slot_cond (hist_ce_cond[SRC_RT*2+:2]),
+          .hist_slot_taken(hist_taken_rt),
+          .hist_slot_nb   (hist_ce_nb[SRC_RT*2+:2]),
+          .hist_slot_tag  (hist_ce_tag[SRC_RT*2*TAG_W+:2*TAG_W]),
+          .hist_slot_path (hist_ce_pbits[SRC_RT*4+:4]),
+          .hist_out       (hist_rep_upd_rt)
+      );
+
+      akb_hist_loop #(
+          .SLOTS(2)
+      ) u_loop_rt (
+          .hist_cnt_in   (hist_rep_cnt_cur),
+          .hist_slot_hit (hist_reach_rt & hist_ce_lhit[SRC_RT*2+:2]),
+          .hist_slot_id  (hist_ce_lid[SRC_RT*2*ID_W+:2*ID_W]),
+          .hist_slot_cont(~(hist_taken_rt ^ hist_ce_ldir[SRC_RT*2+:2])),
+          .hist_cnt_out  (hist_rep_cnt_upd_rt)
+      );
 
       wire hist_rep_we = hist_live_rt & (ftq_rt_hart == hart);
       wire [HST_W-1:0] hist_rep_next = hist_rep_we ? hist_rep_upd_rt : hist_rep_cur;
@@ -578,7 +580,14 @@ module akb_hist #(
           hist_rep_q[hart*HST_W+:HST_W]         <= hist_rep_next;
           hist_rep_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_rep_cnt_next;
 
-          if (hist_flush) begin
+          // A commit of the hart never meets its redirect, flush load or
+          // replay, since its blocks are discarded and the first new one
+          // commits three cycles after the last step. The commit is tested
+          // first because its select and data arrive last.
+          if (hist_cmt_own) begin
+            hist_final_q[hart*HST_W+:HST_W]         <= hist_final_upd_cmt;
+            hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_final_cnt_upd_cmt;
+          end else if (hist_flush) begin
             hist_final_q[hart*HST_W+:HST_W]         <= hist_rep_cur;
             hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_rep_cnt_cur;
           end else if (hist_base_we) begin
@@ -587,9 +596,6 @@ module akb_hist #(
           end else if (hist_final_we) begin
             hist_final_q[hart*HST_W+:HST_W]         <= hist_final_out;
             hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_final_cnt_out;
-          end else if (hist_cmt_own) begin
-            hist_final_q[hart*HST_W+:HST_W]         <= hist_final_upd_cmt;
-            hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_final_cnt_upd_cmt;
           end
 
           if (hist_flush) begin
