@@ -591,25 +591,30 @@ Cycle       Action
             retire
 2 to 5      Two entries (at most four branch updates) replayed per cycle
             into H_final, loop counts included. The last step also loads
-            H_spec
-next        The redirect target is selected in P0
+            H_spec, and the redirect target can be selected in P0 in the same
+            cycle
 ==========  ==================================================================
 
-``hist_repairing[h]`` is high from cycle 2 until the cycle of the last replay
-step. The target enters P0 in the first cycle after the accepting cycle in
-which the hart is not repairing, so at most 6 cycles after cycle 0 with 8
-entries and 3 cycles with one or two. The specification's limit is 6 cycles
-at any FTQ occupancy. Replay starts in cycle 2 rather than in the accepting
-cycle because redirect arbitration, base selection and four branch updates do
-not fit in one 2.604 ns cycle. For the same reason a replay step computes its
-four branch updates at once rather than one after another: every branch is
-matched against the stack held in H_final, the first branch of each tag removes
-the shallowest matching old entry, a branch whose tag a later branch repeats
+``hist_repairing[h]`` is high from cycle 2 until the cycle before the last
+replay step, and never for a replay of one or two entries or for a flush-all.
+The target enters P0 in the first cycle after the accepting cycle in which the
+hart is not repairing, so at most 5 cycles after cycle 0 with 8 entries and 2
+cycles with one or two. A block that enters P0 in the cycle of the last step
+reaches P1 after H_spec is loaded, and P0 reads no history. When both harts
+finish a repair in the same cycle, the second one to be picked still enters P0
+within 6 cycles, which is the specification's limit at any FTQ occupancy.
+Replay starts in cycle 2 rather than in the accepting cycle because redirect
+arbitration, base selection and four branch updates do not fit in one
+2.604 ns cycle. For the same reason a replay step computes its four branch
+updates at once rather than one after another: every branch is matched
+against the stack held in H_final, the first branch of each tag removes the
+shallowest matching old entry, a branch whose tag a later branch repeats
 leaves no entry, and the kept old entries are compacted below the new ones.
 The result equals the update function applied slot by slot.
 
 A flush-all loads H_spec, H_final and the loop counts from the replica in
-cycle 2, after any retire of cycle 1, and replays nothing.
+cycle 2, after any retire of cycle 1, and replays nothing. The hart can issue
+in cycle 2.
 
 A P3 override restores the return stack from the overriding block's
 checkpoint and then applies that block's final operation. After a flush-all
@@ -840,6 +845,8 @@ u_train.trn_ind_valid with ind_wr_ready     Indirect write in this cycle
 u_train.trn_drop                            A job is dropped
 ==========================================  ==================================
 
-While a hart repairs, its H_spec, H_final and H_final loop counts are
-intermediate values. They are compared from the first cycle in which the hart
-may issue again, and the replica in every cycle.
+From the accepting cycle of a redirect until the last replay step (or the
+flush-all's load) has been registered, the hart's H_spec, H_final and H_final
+loop counts are intermediate values. They are compared from the cycle after
+that step, one cycle after the hart may issue again, and the replica in every
+cycle.

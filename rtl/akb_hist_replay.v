@@ -68,6 +68,7 @@ module akb_hist_replay #(
 
   reg hist_replay_flush_q;
   reg hist_replay_busy_q;
+  reg hist_replay_wait_q;
   reg [IDX_W-1:0] hist_replay_next_q;
   reg [IDX_W-1:0] hist_replay_last_q;
 
@@ -110,6 +111,10 @@ module akb_hist_replay #(
 
   assign hist_fetch_idx = {hist_next_d + 1'b1, hist_next_d};
 
+  // A step follows the next one when more than two entries remain after it
+  wire hist_wait_start = ~hist_rd_all & ({1'b0, hist_first} + 7'd2 <= {1'b0, hist_rd_idx});
+  wire hist_wait_more = hist_replay_busy_q & ({1'b0, hist_next_up} + 7'd2 < {1'b0, hist_replay_last_q});
+
   wire [3:0] hist_reach = hist_lane_reach & {{2{hist_lane1_ok}}, 2'b11};
 
   // ==========================================================================
@@ -143,7 +148,11 @@ module akb_hist_replay #(
   assign hist_flush    = hist_replay_flush_q;
   assign hist_final_we = hist_replay_busy_q;
   assign hist_spec_we  = hist_replay_busy_q & hist_done;
-  assign hist_busy     = hist_replay_busy_q | hist_replay_flush_q;
+
+  // The hart may issue in the cycle of its last step, because the step loads
+  // H_spec before the new block reaches P1 and P0 reads no history. The
+  // flush-all's load counts as a last step.
+  assign hist_busy = hist_replay_wait_q;
 
   // ==========================================================================
   // Engine registers
@@ -155,11 +164,13 @@ module akb_hist_replay #(
     if (!rst_n) begin
       hist_replay_flush_q <= 1'b0;
       hist_replay_busy_q  <= 1'b0;
+      hist_replay_wait_q  <= 1'b0;
       hist_replay_next_q  <= {IDX_W{1'b0}};
       hist_replay_last_q  <= {IDX_W{1'b0}};
     end else begin
       hist_replay_flush_q <= hist_rd_valid & hist_rd_all;
       hist_replay_next_q  <= hist_next_d;
+      hist_replay_wait_q  <= hist_rd_valid ? hist_wait_start : hist_wait_more;
       if (hist_rd_valid) begin
         hist_replay_busy_q <= ~hist_rd_all;
         hist_replay_last_q <= hist_rd_idx;

@@ -895,7 +895,7 @@ void Model::start_repair(int h) {
     int steps = (n + 1) / 2;
     repair_until_[h] = pr.accept_cycle + 1 + (uint64_t)std::max(1, steps);
     log("repair hart " + std::to_string(h) + " from " + (use_snap ? "snapshot" : "replica") + ", " +
-        std::to_string(n) + " entries, issue from cycle " + std::to_string(repair_until_[h]));
+        std::to_string(n) + " entries, issue from cycle " + std::to_string(repair_until_[h] - 1));
 }
 
 void Model::process_redirects(const PortIn& in) {
@@ -1762,7 +1762,8 @@ bool Model::eligible(int h, bool ignore_train) const {
     if (h == 1 && !two_hart_) return false;
     if (!pc_valid_[h] || hart_hold_) return false;
     if (accepted_[h]) return false;
-    if (cyc_ < repair_until_[h]) return false;
+    // Issue may start in the cycle of the last replay step
+    if (cyc_ + 1 < repair_until_[h]) return false;
     if (park_start_[h]) return false;
     if (park_start_[1 - h] && count_start_[1 - h] < half_size()) return false;
     if (!first_after_redirect_[h]) {
@@ -1851,8 +1852,6 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         count_start_[h] = count_[h];
         inflight_start_[h] = held_inflight(h);
         park_start_[h] = park_[h].has_value();
-        repairing_[h] = cyc_ > last_redirect_cycle_[h] && cyc_ < repair_until_[h];
-        if (repairing_[h]) pmu_expect_ |= 1u << EV_REPAIR_CYCLE;
         if (count_[h] == half_size() && (h == 0 || two_hart_)) pmu_expect_ |= 1u << EV_FTQ_FULL;
     }
     bool lvl_high = level_high();
@@ -1908,6 +1907,12 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     // Redirects and retire registered last cycle
     for (int h = 0; h < HARTS; h++)
         if (pending_repair_[h].valid && pending_repair_[h].accept_cycle + 1 == cyc_) start_repair(h);
+    // The hart repairs until the cycle before its last replay step, after the
+    // repair length is known and before this cycle's redirects
+    for (int h = 0; h < HARTS; h++) {
+        repairing_[h] = cyc_ > last_redirect_cycle_[h] && cyc_ + 1 < repair_until_[h];
+        if (repairing_[h]) pmu_expect_ |= 1u << EV_REPAIR_CYCLE;
+    }
     bool fa_first = false;
     PortIn ret_in = prev_in_;
     if (prev_in_.exe_valid && prev_in_.exe_type == RD_FLUSH_ALL) {

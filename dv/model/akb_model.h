@@ -495,7 +495,7 @@ private:
     std::array<std::optional<Block>, HARTS> park_;
     std::array<bool, HARTS> first_after_redirect_{};
     int      last_pick_ = 1;
-    std::array<uint64_t, HARTS> repair_until_{};     // first cycle the hart may issue
+    std::array<uint64_t, HARTS> repair_until_{};     // first cycle with the repaired histories
     struct PendingRepair {
         bool     valid = false;
         bool     flush_all = false;

@@ -127,6 +127,7 @@ module akb_hist_chk #(
     logic       repairing_q;
     logic       base_rep;
     logic       base_rep_decided;
+    logic [6:0] replay_len;
 
     assign rd_idx = ftq_rd_idx_rd[hart*6+:6];
     assign head_idx = ftq_head_idx[hart*6+:6];
@@ -217,14 +218,18 @@ module akb_hist_chk #(
       end
     end
 
-    // Repairing starts in the cycle after the accepting one and ends after at
-    // most four replay steps.
+    // Entries replayed by the repair of the last cycle's redirect
+    assign replay_len = 7'(rd_idx_q) + 7'd1
+        - (base_rep ? {1'b0, head_idx} : {1'b0, rd_idx_q & 6'(~(SNAP_INTERVAL - 1))});
+
+    // The hart repairs until the cycle before its last replay step, which
+    // comes at most four cycles after the accepting one.
     ap_repair_start :
-    assert property (age_q == 3'd1 |-> hist_repairing[hart])
-    else $error("hart %0d not repairing in the cycle after a redirect", hart);
+    assert property (age_q == 3'd1 |-> hist_repairing[hart] == (rd_repair_q && (replay_len > 7'd2)))
+    else $error("hart %0d repairing %b in the cycle after a redirect", hart, hist_repairing[hart]);
 
     ap_repair_bound :
-    assert property (hist_repairing[hart] |-> (age_q >= 3'd1) && (age_q <= 3'd4))
+    assert property (hist_repairing[hart] |-> (age_q >= 3'd1) && (age_q <= 3'd3))
     else $error("hart %0d repairing %0d cycles after its redirect", hart, age_q);
 
     ap_repair_run :
@@ -241,7 +246,7 @@ module akb_hist_chk #(
     cover property (rd_repair_q && rt_own_q && base_rep);
 
     cp_repair_long :
-    cover property (age_q == 3'd4 && hist_repairing[hart]);
+    cover property (age_q == 3'd3 && hist_repairing[hart]);
 
     cp_restart :
     cover property (hist_repairing[hart] && ftq_rd_valid_rd[hart]);

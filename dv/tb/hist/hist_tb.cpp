@@ -483,6 +483,8 @@ bool HistTb::cycle(long now) {
   drive_idle();
 
   const bool busy = steps_left_ > 0;
+  // The hart may issue in the cycle of its last replay step
+  const bool waiting = steps_left_ > 1;
   const bool stalled = now < stall_until_;
   if (!stalled && chance(1)) stall_until_ = now + pick(20, 400);
 
@@ -645,8 +647,8 @@ bool HistTb::cycle(long now) {
   d.eval();
 
   const bool repairing = (d.hist_repairing >> hart_) & 1;
-  if (repairing != busy) {
-    std::snprintf(text, sizeof(text), "hist_repairing %d, expected %d", repairing, busy);
+  if (repairing != waiting) {
+    std::snprintf(text, sizeof(text), "hist_repairing %d, expected %d", repairing, waiting);
     fail(now, text);
   }
   if (((d.hist_events >> kEvRepairCycle) & 1) != ((d.hist_repairing != 0) ? 1u : 0u) ||
@@ -859,7 +861,7 @@ bool HistTb::cycle(long now) {
   const int in_flight = (p2_ ? 1 : 0) + (p3_ ? 1 : 0) + (park_ ? 1 : 0);
   const int free_entries = FTQ_DEPTH - count_;
   const bool credit = first_after_redirect_ || (free_entries > in_flight + 1);
-  const bool eligible = pc_valid_ && !redirect && !busy && !override_p3 && !park_ && credit;
+  const bool eligible = pc_valid_ && !redirect && !waiting && !override_p3 && !park_ && credit;
   if (eligible && chance(85)) {
     p1_ = make_block();
     first_after_redirect_ = false;
