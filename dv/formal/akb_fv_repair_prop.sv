@@ -204,6 +204,7 @@ module akb_fv_repair_prop #(
   logic [      4:0] pre_ptr_q[FTQ_DEPTH];
 
   logic [      1:0] pend_q;
+  logic [      1:0] last_q;
   logic [HST_W-1:0] exp_hist_q[2];
   logic [CNT_W-1:0] exp_cnt_q[2];
   logic [      4:0] exp_ptr_q[2];
@@ -288,12 +289,14 @@ module akb_fv_repair_prop #(
         rep_cnt_q[hart]   <= '0;
         cmt_ptr_q[hart]   <= '0;
         pend_q[hart]      <= 1'b0;
+        last_q[hart]      <= 1'b0;
         exp_hist_q[hart]  <= '0;
         exp_cnt_q[hart]   <= '0;
         exp_ptr_q[hart]   <= '0;
       end else begin
         rep_q[hart]     <= rep_next;
         rep_cnt_q[hart] <= rep_cnt_next;
+        last_q[hart]    <= !rd_valid[hart] && pend_q[hart] && !hist_repairing[hart];
         if (rd_valid[hart]) begin
           final_q[hart]     <= exp_hist;
           final_cnt_q[hart] <= exp_cnt;
@@ -308,7 +311,7 @@ module akb_fv_repair_prop #(
             final_cnt_q[hart] <= cnt_block(final_cnt_q[hart], entry_p3, 1'b0, 4'd0, WATCH);
             cmt_ptr_q[hart]   <= ras_ptr_op(cmt_ptr_q[hart], ce_ras_op(entry_p3));
           end
-          if (!hist_repairing[hart]) pend_q[hart] <= 1'b0;
+          if (pend_q[hart] && last_q[hart]) pend_q[hart] <= 1'b0;
         end
       end
     end
@@ -372,7 +375,9 @@ module akb_fv_repair_prop #(
       else long_q <= hist_repairing[hart];
     end
 
-    assign done      = pend_q[hart] && !hist_repairing[hart];
+    // The hart stops repairing in the cycle of its last replay step, whose
+    // result is registered at the end of that cycle
+    assign done      = pend_q[hart] && last_q[hart];
     assign spec      = hist_spec_q[hart*HST_W+:HST_W];
     assign final_h   = hist_final_q[hart*HST_W+:HST_W];
     assign rep       = hist_rep_q[hart*HST_W+:HST_W];
