@@ -150,6 +150,8 @@ is neither x0, x1 nor x5 is reported as IJUMP.
 When a trap interrupts a block, the back end retires the block with the slots
 after the trapping instruction as UNREACHED, and then sends a flush-all. A
 retire must name the head entry of its hart. Any other retire is ignored.
+A flush-all discards every entry of its hart, so the back end sends no retire
+of that hart in the cycle after the flush-all is valid.
 
 A retire must not be valid in the same cycle as a decode or execute redirect
 of the same hart that names the same entry, other than a flush-all. The back
@@ -215,7 +217,8 @@ re-initialize, starts a drain. During the drain every predicted block is
 blank, and the drain ends when no block predicted under the old settings is
 held or in flight and no training work remains. The new settings then apply,
 and a re-initialize runs the 256-cycle sweep. A change of the hart mode also
-waits until both FTQ halves are empty. Software ends that change with a
+waits until both FTQ halves are empty, which the back end brings about by
+retiring or flushing every block of both harts. Software ends that change with a
 flush-all of each active hart, and a hart that receives a redirect while the
 change is pending issues nothing until it is applied. Tables are not cleared
 by a key change.
