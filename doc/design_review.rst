@@ -33,15 +33,17 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
        size
      - ``test-hist`` goals for a replica base after the index wraps and a full
        eight-entry replay. Every top-level run compares the histories after
-       each repair. Two-hart mode is not driven at the top level
+       each repair, in two-hart mode in the ``pair.*``, ``mode.*`` and
+       ``keyed.*`` runs
      - Runs
    * - A redirect at the youngest entry of a full FTQ cannot restart until
        the head retires
      - High
      - One entry per hart is kept in reserve for the first block after a
        redirect
-     - ``repair_full`` and the repair latency of every top-level run. The
-       fix is now the park register of the last row
+     - ``repair_full``, ``repair_full.2h.h0`` and ``repair_full.2h.h1``, and
+       ``target_repair_modes`` over every top-level run in each hart mode.
+       The fix is now the park register of the last row
      - Runs
    * - A drain deadlocks when the youngest block ends in an instruction that
        crosses into the next region
@@ -49,7 +51,9 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - Blank blocks are predicted during a drain. The drain ends when no
        old-settings block and no job remain
      - ``drain_cross`` key change with the FTQ full, a redirect pending and a
-       crossing block. A hart-mode change is not driven
+       crossing block. ``drain_full.*`` make the key or hart-mode change
+       against a full FTQ half with a redirect pending, in each hart mode and
+       for each hart, and ``mode.*`` change the hart mode under traffic
      - Runs
    * - A job dropped part-way leaves training half applied
      - High
@@ -62,8 +66,9 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - High
      - ``ready_o`` rises when the ports accept transfers. APB waits until
        then
-     - Every top-level run starts its hart with a flush-all and an APB access in
-       the first ready cycle. ``reset_first_cycle`` and ``reset_mid``
+     - Every one-hart top-level run starts its hart with a flush-all and an APB
+       access in the first ready cycle, and two-hart runs write the hart mode
+       in that cycle. ``reset_first_cycle`` and ``reset_mid``
        reset in mid-traffic. A retire cannot be legal in that cycle
      - Runs
    * - A P3 override leaves the return stack wrong
@@ -85,7 +90,8 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - At 12 queued jobs every fourth P0 cycle is left to training and
        counted as a lost prediction
      - Port-conflict figure of the LOOP-level suite in one-hart mode. It misses
-       the target (known issue)
+       the target (known issue). ``make test`` also prints the figure over
+       the cycles of the two-hart runs, which has no target
      - Fails
    * - A correct L0 indirect target is overridden in P1
      - High
@@ -127,5 +133,6 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - High
      - The first block after a redirect is always admitted and waits in a
        per-hart park register for a free entry
-     - ``repair_full_twice`` and the park-register goal of ``test-hist``
+     - ``repair_full_twice``, ``repair_full.2h.h0``, ``repair_full.2h.h1``
+       and the park-register goal of ``test-hist``
      - Runs
