@@ -2031,8 +2031,16 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     if (any && lvl_high && !restart && train_phase_ >= 0 && (int)(cyc_ % 4) == train_phase_) train_blocked_ = true;
     int pick = -1;
     if (any && !train_blocked_) {
-        if (elig[0] && elig[1]) pick = 1 - last_pick_;
-        else pick = elig[0] ? 0 : 1;
+        if (elig[0] && elig[1]) {
+            // Restart blocks first, the older redirect ahead
+            bool r0 = first_after_redirect_[0], r1 = first_after_redirect_[1];
+            pick = 1 - last_pick_;
+            if (r0 != r1) pick = r0 ? 0 : 1;
+            else if (r0 && last_redirect_cycle_[0] != last_redirect_cycle_[1])
+                pick = last_redirect_cycle_[0] < last_redirect_cycle_[1] ? 0 : 1;
+        } else {
+            pick = elig[0] ? 0 : 1;
+        }
     }
     std::optional<Block> p0;
     if (!pr.p0_valid) {
