@@ -856,9 +856,14 @@ void Env::try_force(const Probe& pr, const Model& model) {
     if ((pr.fetch_valid && pr.fetch_hart == h) || hs.end_state != 0 || !hs.active || mode_phase_ != 0) return;
     FetchedBlock* y = find(h, hs.order.back());
 
-    // A restart block parked behind a full half needs one retire
-    if (y && res_.forced > 0 && y->serial <= force_serial_ && model.held_count(h) == model.half_size())
+    // A restart block parked behind a full half needs one retire. It is
+    // given only after the restart block had time to be fetched, so that a
+    // second redirect can meet a full half.
+    if (y && res_.forced > 0 && y->serial <= force_serial_ && model.held_count(h) == model.half_size() &&
+        cyc_ > force_done_cycle_ + 30 && !parked_step_) {
         step_retire_ = true;
+        parked_step_ = true;
+    }
     if (!y || !y->walked || y->wrong_path || y->pending || y->corrected || y->final_block || y->exec.empty() ||
         y->insns.empty())
         return;
@@ -900,6 +905,7 @@ void Env::try_force(const Probe& pr, const Model& model) {
     hs.pending_serial = y->serial;
     force_inflight_ = true;
     force_serial_ = serial_;
+    parked_step_ = false;
     if (res_.forced == 0) res_.forced_occupancy = (uint64_t)model.held_count(h);
     if (opt_.force_apb && res_.forced == 0) {
         apb_queue_.push_back(opt_.force_apb_op);

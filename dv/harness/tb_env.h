@@ -281,6 +281,7 @@ private:
     uint64_t force_serial_ = 0;
     bool     force_inflight_ = false;
     bool     step_retire_ = false;
+    bool     parked_step_ = false;   // the one retire given to a parked restart block
     uint64_t force_done_cycle_ = 0;
     bool     drain_edge_armed_ = false;
     bool     drain_edge_now_ = false;
