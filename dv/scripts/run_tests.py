@@ -130,13 +130,13 @@ def two_hart_tests(args, programs):
     # pending, per hart mode and hart, on the region-crossing program
     syn = args.synthetic
     hold = ["--hold-retire", "3000:3000", "--force-redirect", "1"]
-    add("drain_full.1h.key", "syn_cross", "syn_region", keyed1 + hold + limit +
+    add("drain_full.1h.key", "syn_cross", "syn_cross", keyed1 + hold + limit +
         ["--force-apb", "0x00C:0x0badf00d"], stem_dir=syn)
     # A hart redirected during a hart-mode change issues nothing until the
     # change applies, so those runs carry no repair limit
-    add("drain_full.1h.mode", "syn_cross", "syn_region", hold + ["--force-apb", "0x004:0x12"], stem_dir=syn)
+    add("drain_full.1h.mode", "syn_cross", "syn_cross", hold + ["--force-apb", "0x004:0x12"], stem_dir=syn)
     for h in (0, 1):
-        pair = ("syn_cross", "syn_region") if h == 0 else ("syn_region", "syn_cross")
+        pair = ("syn_cross", "syn_cross")
         add(f"drain_full.2h.h{h}.key", *pair, ["--two-hart"] + keyed2 + hold + limit +
             ["--force-hart", str(h), "--force-apb", f"0x0{'C' if h == 0 else '10'}:0x0badf00d"], stem_dir=syn)
         add(f"drain_full.2h.h{h}.mode", *pair, ["--two-hart"] + hold +
