@@ -536,3 +536,33 @@ between clock edges.
 
 The run with the current RTL found no unknown output. A copy of akb_ctl whose
 PMU event register has no reset fails the test from the first sample.
+
+Two-hart operation
+==================
+
+The top-level harness runs both harts at once, each on its own program
+trace with its own back-end timing and wrong-path fetch, in lockstep with the
+reference model. Every fetch request, repair and table write is compared as
+in one-hart runs. The runs and their stimulus are listed in the testbench
+notes (Two harts). ``make -f dv/dv.mk test`` prints the instructions and MPKI
+of each hart for these runs, the port conflicts over all two-hart cycles
+(no target) and ``target_repair_modes``, the worst repair latency in each
+hart mode against the limit of 6 cycles.
+
+The model's readings of the points of a hart-mode change that the
+specification leaves open (the hold of every hart while the change is pending,
+its condition and delay, and the FTQ indices afterwards) are listed in the
+testbench notes (Model conventions).
+
+A redirect accepted while a hart-mode change is pending is not held to the
+repair limit, because its hart issues nothing until the change applies.
+
+Two programs linked at the same addresses alias between the harts. The hart
+bit changes only the BTB set and not the tag, so the entry of hart 1 at PC
+``X`` is the entry of hart 0 at ``X ^ 0x200``. The indirect, status, weight
+and loop indices take the hart into one index bit in the same way. Such predictions can name an
+offset inside an instruction. The harness decodes them as NOT_BRANCH: at
+offset 0 for a block that starts in the second half of the previous block's
+last instruction, and at the slot's own offset for a slot inside a 4-byte
+branch, so that the branch stays older than the decode redirect and its
+execute redirect is taken.
