@@ -822,10 +822,7 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         hs.repair_timing = !model.hart_change_pending();
         hs.repair_start = prev_exe_cycle_;
         hs.repair_two_hart = model.two_hart();
-        if (model.two_hart()) {
-            int occ = model.held_count(ev.hart) + (int)ev.discarded.size();
-            res_.occupancy_seen |= 1ull << std::min(occ, 63);
-        }
+        if (model.two_hart()) res_.occupancy_seen |= 1ull << std::min(hs.port_occupancy, 63);
     }
     if (!ev.from_exe && !b->wrong_path) {
         res_.dec_redirects++;
@@ -868,8 +865,10 @@ void Env::try_force(const Probe& pr, const Model& model) {
         y->insns.empty())
         return;
 
-    // The first one needs a full FTQ half, the next ones the restart block
+    // The first one needs a full FTQ half, the next ones the restart block,
+    // each at the youngest held entry, which must have been fetched
     if (res_.forced == 0 && model.held_count(h) < model.half_size() - 1) return;
+    if ((int)hs.order.size() != model.held_count(h)) return;
     if (res_.forced > 0 && y->serial <= force_serial_) return;
 
     // Last executed instruction of the block
@@ -946,6 +945,9 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
         on_redirect(ev, model);
     }
     if (harts_redirected == 3) res_.dual_redirects++;
+
+    // Occupancy of the hart's FTQ half when its execute redirect is at the port
+    if (in.exe_valid && in.exe_type != RD_FLUSH_ALL) hart_[in.exe_hart].port_occupancy = model.held_count(in.exe_hart);
 
     // Fetch accepted, unless its entry was discarded in this cycle
     if (pr.ready && pr.fetch_valid && !in.fetch_stall && model.entry_held(pr.fetch_hart, pr.fetch_idx)) on_fetch(pr);

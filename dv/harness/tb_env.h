@@ -223,6 +223,7 @@ struct HartState {
     uint64_t repair_start = 0;
     bool     repair_forced = false;
     bool     repair_two_hart = false;
+    int      port_occupancy = 0;      // held entries when the redirect was at the port
 };
 
 // -----------------------------------------------------------------------------
