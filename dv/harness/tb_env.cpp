@@ -822,10 +822,7 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         hs.repair_timing = !model.hart_change_pending();
         hs.repair_start = prev_exe_cycle_;
         hs.repair_two_hart = model.two_hart();
-        if (model.two_hart()) {
-            int occ = model.held_count(ev.hart) + (int)ev.discarded.size();
-            res_.occupancy_seen |= 1ull << std::min(occ, 63);
-        }
+        if (model.two_hart()) res_.occupancy_seen |= 1ull << std::min(hs.port_occupancy, 63);
     }
     if (!ev.from_exe && !b->wrong_path) {
         res_.dec_redirects++;
@@ -856,15 +853,22 @@ void Env::try_force(const Probe& pr, const Model& model) {
     if ((pr.fetch_valid && pr.fetch_hart == h) || hs.end_state != 0 || !hs.active || mode_phase_ != 0) return;
     FetchedBlock* y = find(h, hs.order.back());
 
-    // A restart block parked behind a full half needs one retire
-    if (y && res_.forced > 0 && y->serial <= force_serial_ && model.held_count(h) == model.half_size())
+    // A restart block parked behind a full half needs one retire. It is
+    // given only after the restart block had time to be fetched, so that a
+    // second redirect can meet a full half.
+    if (y && res_.forced > 0 && y->serial <= force_serial_ && model.held_count(h) == model.half_size() &&
+        cyc_ > force_done_cycle_ + 30 && !parked_step_) {
         step_retire_ = true;
+        parked_step_ = true;
+    }
     if (!y || !y->walked || y->wrong_path || y->pending || y->corrected || y->final_block || y->exec.empty() ||
         y->insns.empty())
         return;
 
-    // The first one needs a full FTQ half, the next ones the restart block
+    // The first one needs a full FTQ half, the next ones the restart block,
+    // each at the youngest held entry, which must have been fetched
     if (res_.forced == 0 && model.held_count(h) < model.half_size() - 1) return;
+    if ((int)hs.order.size() != model.held_count(h)) return;
     if (res_.forced > 0 && y->serial <= force_serial_) return;
 
     // Last executed instruction of the block
@@ -900,6 +904,7 @@ void Env::try_force(const Probe& pr, const Model& model) {
     hs.pending_serial = y->serial;
     force_inflight_ = true;
     force_serial_ = serial_;
+    parked_step_ = false;
     if (res_.forced == 0) res_.forced_occupancy = (uint64_t)model.held_count(h);
     if (opt_.force_apb && res_.forced == 0) {
         apb_queue_.push_back(opt_.force_apb_op);
@@ -940,6 +945,9 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
         on_redirect(ev, model);
     }
     if (harts_redirected == 3) res_.dual_redirects++;
+
+    // Occupancy of the hart's FTQ half when its execute redirect is at the port
+    if (in.exe_valid && in.exe_type != RD_FLUSH_ALL) hart_[in.exe_hart].port_occupancy = model.held_count(in.exe_hart);
 
     // Fetch accepted, unless its entry was discarded in this cycle
     if (pr.ready && pr.fetch_valid && !in.fetch_stall && model.entry_held(pr.fetch_hart, pr.fetch_idx)) on_fetch(pr);

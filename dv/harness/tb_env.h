@@ -223,6 +223,7 @@ struct HartState {
     uint64_t repair_start = 0;
     bool     repair_forced = false;
     bool     repair_two_hart = false;
+    int      port_occupancy = 0;      // held entries when the redirect was at the port
 };
 
 // -----------------------------------------------------------------------------
@@ -281,6 +282,7 @@ private:
     uint64_t force_serial_ = 0;
     bool     force_inflight_ = false;
     bool     step_retire_ = false;
+    bool     parked_step_ = false;   // the one retire given to a parked restart block
     uint64_t force_done_cycle_ = 0;
     bool     drain_edge_armed_ = false;
     bool     drain_edge_now_ = false;
