@@ -724,6 +724,10 @@ void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
         block_update_slots(b, true, u);
         for (auto& s : u) hist_update(final_[h], &final_cnt_[h], s);
         l0_pending_ = b;
+        const SlotPred& s1 = b.slot[1];
+        if (s1.valid && (s1.type == BR_IJUMP || s1.type == BR_ICALL) && ind_tag_hash(b.pc, key(h)) == 0 &&
+            field(b.ient, IE_TAG_LSB, 11) == 0)
+            stats_.ind_swept_zero++;
         for (int s = 0; s < SLOTS; s++)
             if (b.slot[s].valid && b.slot[s].reach && b.slot[s].src == SRC_LOOP && b.slot[s].type == BR_COND)
                 pmu_expect_ |= 1u << EV_LOOP_OVERRIDE;
@@ -818,6 +822,11 @@ void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEven
         bool dir = from_exe ? in.exe_taken : true;
         int type = from_exe ? in.exe_type : (in.dec_kind == DEC_JUMP ? (in.dec_call ? BR_CALL : BR_JUMP) : BR_NONE);
         bool cmpb = from_exe ? in.exe_cmp : in.dec_cmp;
+        const SlotPred& first = e.blk.slot[0];
+        const SlotPred& second = e.blk.slot[1];
+        if (first.valid && first.type == BR_COND && first.stat == ST_NON_BIASED && first.off == o && second.valid &&
+            second.type == BR_COND && second.stat == ST_NON_BIASED && second.off > o && e.reach[1])
+            stats_.nb_wrong_path++;
         bool slot_at_o = false;
         for (int s = 0; s < SLOTS; s++) {
             const SlotPred& sp = e.blk.slot[s];
@@ -1330,6 +1339,7 @@ void Model::train_bfn(Job& j) {
         for (int s = 0; s < SLOTS; s++)
             if (j.status_slot[s]) transition(b.slot[s].off, j.outcome[s] == OUT_TAKEN);
         if (j.disc_status) transition(j.e.disc.off, true);
+        count_status_turns(row, bst_[row], st);
         bst_[row] = st;
     }
 
@@ -1367,6 +1377,26 @@ void Model::train_bfn(Job& j) {
                 tcount_ = 0;
             }
         }
+    }
+}
+
+// A biased offset that turns NON_BIASED while instances predicted with the
+// old status are still held
+void Model::count_status_turns(uint32_t row, uint32_t before, uint32_t after) {
+    for (int off = 0; off < 16; off++) {
+        int old_st = (int)((before >> (2 * off)) & 3), new_st = (int)((after >> (2 * off)) & 3);
+        if (new_st != ST_NON_BIASED || (old_st != ST_BIASED_NT && old_st != ST_BIASED_T)) continue;
+        stats_.nb_turn++;
+        int held = 0;
+        for (const FtqEntry& e : ftq_) {
+            if (!e.held || e.blk.blank) continue;
+            if (bst_row(e.blk.pc, key(e.blk.hart), e.blk.hart) != row) continue;
+            for (const SlotPred& sp : e.blk.slot)
+                if (sp.valid && sp.type == BR_COND && sp.off == off && sp.stat == old_st) held++;
+        }
+        if (held >= 2) stats_.nb_turn_inflight++;
+        log("status row " + std::to_string(row) + " offset " + std::to_string(off) + " turns NON_BIASED with " +
+            std::to_string(held) + " held instances of status " + std::to_string(old_st));
     }
 }
 

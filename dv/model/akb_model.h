@@ -360,6 +360,12 @@ struct Stats {
     uint64_t fetches = 0;
     uint64_t retires = 0;
     uint64_t checks = 0;
+
+    // Corner cases
+    uint64_t nb_turn = 0;              // status row turns a biased offset NON_BIASED
+    uint64_t nb_turn_inflight = 0;     // ... with two or more held entries of the old status
+    uint64_t nb_wrong_path = 0;        // NON_BIASED slot 1 removed by a redirect at NON_BIASED slot 0
+    uint64_t ind_swept_zero = 0;       // indirect slot 1 with tag hash zero reading a zero-tag entry
 };
 
 // -----------------------------------------------------------------------------
@@ -422,6 +428,7 @@ public:
     void            decide_work(Job& j) const;
     void            train_bfn(Job& j);
     void            train_loop(Job& j);
+    void            count_status_turns(uint32_t row, uint32_t before, uint32_t after);
 
     // Settings for unit tests
     void force_settings(int level, bool two_hart, bool keyed, uint32_t key0, uint32_t key1);

@@ -244,8 +244,11 @@ inline uint32_t w1d_row(uint32_t w2d, uint32_t tag, uint32_t pos, int depth, uin
 inline uint32_t ind_idx(uint64_t p, uint32_t path, uint32_t k, int h) {
     return (pc_fold9(p) ^ path_fold9(path) ^ key_fold9(k) ^ ((uint32_t)h << 8)) & 0x1ff;
 }
+inline uint32_t ind_tag_hash(uint64_t p, uint32_t k) {
+    return (uint32_t)(field(p, 9, 11) ^ field(p, 20, 11) ^ field(p, 31, 11) ^ field(p, 42, 5) ^ key_fold11(k)) & 0x7ff;
+}
 inline uint32_t ind_tag(uint64_t p, uint32_t k) {
-    uint32_t t = (uint32_t)(field(p, 9, 11) ^ field(p, 20, 11) ^ field(p, 31, 11) ^ field(p, 42, 5) ^ key_fold11(k)) & 0x7ff;
+    uint32_t t = ind_tag_hash(p, k);
     return t == 0 ? 1 : t;
 }
 inline uint32_t loop_set(uint64_t q, uint32_t k, int h) {
