@@ -507,11 +507,107 @@ def cross(iterations):
     return a
 
 
+def status_turn(copies, trips):
+    # Loops whose inner branch is taken in every trip but one, so its status
+    # turns NON_BIASED while later trips, predicted with the old status, are
+    # still held. The not-taken trip comes after the loop is learnt, when the
+    # FTQ holds many trips.
+    a = Asm()
+    a.li("s2", trips)
+    a.li("s3", trips // 2)
+    for n in range(copies):
+        a("addi", "t1", "zero", 0)
+        a.align(32)
+        a.label(f"turn{n}")
+        a("addi", "t1", "t1", 1)
+        a("bne", "t1", "s3", f"turn{n}_skip")
+        a("addi", "a1", "a1", 1)
+        a.label(f"turn{n}_skip")
+        a("blt", "t1", "s2", f"turn{n}")
+    finish(a)
+    return a
+
+
+def wrong_path(iterations):
+    # Two random branches in one region: the second is reached by the
+    # prediction whenever the first is predicted not taken
+    a = Asm()
+    a.li("s0", 0x4F1B9A27)
+    a.li("s2", iterations)
+    a.label("top")
+    xorshift(a, "s0", "t0")
+    a("andi", "a0", "s0", 1)
+    a("srli", "a2", "s0", 5)
+    a("andi", "a2", "a2", 1)
+    a.align(32)
+    a.label("pair")
+    a("bne", "a0", "zero", "pair_far")
+    a("addi", "a1", "a1", 1)
+    a("bne", "a2", "zero", "pair_near")
+    a("addi", "a3", "a3", 1)
+    a.label("pair_near")
+    a("addi", "a4", "a4", 1)
+    a("jal", "zero", "pair_join")
+    a.align(32)
+    a.label("pair_far")
+    a("addi", "a5", "a5", 1)
+    a.label("pair_join")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    finish(a)
+    return a
+
+
+def swept_indirect(iterations):
+    # Every block of the 1 KiB at BASE + 1 MiB has an indirect tag hash of
+    # zero in shared mode (pc bit 20 set, bits 19:11 clear). An indirect
+    # jump there, reached over random branches, reads swept entries at many
+    # path indices right after the sweep.
+    a = Asm()
+    a.li("s0", 0x7A3D1E59)
+    a.li("s2", iterations)
+    a.la("t0", "zone")
+    a("jalr", "zero", 0, "t0")
+    a.align(0x100000)
+    a.label("zone")
+    a.la("s4", "handlers")
+    a.label("top")
+    xorshift(a, "s0", "t0")
+    a("andi", "a0", "s0", 3)
+    a("srli", "a2", "s0", 7)
+    a("andi", "a2", "a2", 1)
+    a("srli", "a3", "s0", 11)
+    a("andi", "a3", "a3", 1)
+    a("beq", "a2", "zero", "path_a")
+    a("addi", "a4", "a4", 1)
+    a.label("path_a")
+    a("beq", "a3", "zero", "path_b")
+    a("addi", "a4", "a4", 2)
+    a.label("path_b")
+    a("slli", "t1", "a0", 5)
+    a("add", "t1", "s4", "t1")
+    a("jalr", "zero", 0, "t1")
+    a.align(32)
+    a.label("handlers")
+    for n in range(4):
+        a("addi", "a5", "a5", n + 1)
+        a("jal", "zero", "back")
+        a.align(32)
+    a.label("back")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    finish(a)
+    return a
+
+
 PROGRAMS = {
     "syn_positional": lambda: positional(300),
     "syn_region": lambda: region(6000),
     "syn_dispatch": lambda: dispatch(8000),
     "syn_cross": lambda: cross(1500),
+    "syn_status_turn": lambda: status_turn(96, 100),
+    "syn_wrong_path": lambda: wrong_path(3000),
+    "syn_swept_ind": lambda: swept_indirect(3000),
 }
 
 
