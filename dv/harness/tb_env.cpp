@@ -156,6 +156,7 @@ void Env::restart() {
 
     // Configuration: one access waits through the reset and completes in the
     // first ready cycle
+    if (opt_.first_apb) apb_queue_.push_back(opt_.first_apb_op);
     apb_queue_.push_back(ApbOp{false, 0x000, 0, 0xf, 1, false, "ID"});
     if (opt_.level != LVL_LOOP) apb_queue_.push_back(ApbOp{true, 0x004, (uint32_t)opt_.level, 0x1, 1, false, "CTRL"});
     apb_queue_.push_back(ApbOp{false, 0x004, 0, 0xf, 1, false, "CTRL"});
@@ -193,7 +194,8 @@ void Env::drive(PortIn& in, bool ready) {
         if (opt_.apb_cycles[i] == cyc_) apb_queue_.push_back(opt_.apb_writes[i]);
 
     // APB: setup, then access held until ready
-    if (apb_phase_ == 0 && !apb_queue_.empty()) {
+    bool idle = cyc_ < opt_.idle_start;
+    if (apb_phase_ == 0 && !apb_queue_.empty() && !idle) {
         apb_cur_ = apb_queue_.front();
         apb_queue_.pop_front();
         apb_phase_ = 1;
@@ -219,7 +221,7 @@ void Env::drive(PortIn& in, bool ready) {
     bool ret_last = ret_driven_;
     ret_driven_ = false;
 
-    if (!ready || done_) return;
+    if (!ready || done_ || idle) return;
 
     // Start the hart in the first ready cycle
     if (!first_ready_seen_) {

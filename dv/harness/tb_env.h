@@ -145,6 +145,11 @@ struct Options {
     ApbOp       force_apb_op;
     bool        late_decode = false;    // stale decode redirects one and two cycles after each repair
     uint64_t    repair_limit = 0;       // fails a forced redirect repaired later, 0 for none
+
+    // Reset cases
+    uint64_t    idle_start = 0;         // no APB access or hart start before this cycle
+    bool        first_apb = false;      // register write that waits through reset
+    ApbOp       first_apb_op;
 };
 
 struct Results {

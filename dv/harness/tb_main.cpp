@@ -6,6 +6,8 @@
 #include <cstring>
 #include <memory>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "Vakb_top.h"
 #include "Vakb_top___024root.h"
@@ -157,13 +159,16 @@ static void usage() {
                  "usage: akb_tb --program STEM [--name NAME] [--level 0|1|2] [--seed N] [--stall PERCENT]\n"
                  "              [--reset-at CYCLE] [--max-cycles N] [--apb CYCLE:ADDR:DATA]... [--verbose CYCLE]\n"
                  "              [--hold-retire START:LENGTH] [--force-redirect N] [--force-apb ADDR:DATA]\n"
-                 "              [--late-decode] [--repair-limit CYCLES]\n"
+                 "              [--late-decode] [--repair-limit CYCLES] [--require COUNTER]...\n"
+                 "              [--idle-start CYCLES] [--first-apb ADDR:DATA] [--power-up-mask]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
 
 int main(int argc, char** argv) {
     tb::Options opt;
     std::string stem;
+    std::vector<std::string> required;
+    bool power_up_mask = false;
     uint64_t verbose_from = ~0ull;
     for (int i = 1; i < argc; i++) {
         std::string a = argv[i];
@@ -207,6 +212,21 @@ int main(int argc, char** argv) {
                                          (uint32_t)std::stoul(v.substr(c + 1), nullptr, 0), 0xf, 1, false, "forced"};
         }
         else if (a == "--late-decode") opt.late_decode = true;
+        else if (a == "--require") required.push_back(next());
+        else if (a == "--idle-start") opt.idle_start = std::stoull(next());
+        else if (a == "--power-up-mask") power_up_mask = true;
+        else if (a == "--first-apb") {
+            // ADDR:DATA, a register write in place of the ID read that waits through reset
+            std::string v = next();
+            size_t c = v.find(':');
+            if (c == std::string::npos) {
+                usage();
+                return 2;
+            }
+            opt.first_apb = true;
+            opt.first_apb_op = tb::ApbOp{true, (uint32_t)std::stoul(v.substr(0, c), nullptr, 0),
+                                         (uint32_t)std::stoul(v.substr(c + 1), nullptr, 0), 0xf, 1, false, "first"};
+        }
         else if (a == "--repair-limit") opt.repair_limit = std::stoull(next());
         else if (a == "--apb") {
             // CYCLE:ADDR:DATA, a register write queued at that cycle
@@ -252,17 +272,29 @@ int main(int argc, char** argv) {
     uint64_t cyc = 0;
     const uint64_t reset_cycles = 4;
 
-    // Reset with the clock low, through a falling edge of rst_n. Flops start
-    // from random values, and a reset net that powers up low sees no falling
-    // edge, so assertions are held off for the first clock edge only.
-    ctx->assertOn(false);
+    // Reset with the clock low. rst_n starts high and falls before the first
+    // clock edge, so its asynchronous assertion is seen at once.
+    // --power-up-mask holds off assertions and output checks until that edge,
+    // because some power-up values keep outputs high until it.
+    model.mask_power_up = power_up_mask;
+    if (power_up_mask) ctx->assertOn(false);
     top->clk = 0;
     top->rst_n = 1;
     top->eval();
     top->rst_n = 0;
     top->eval();
+    bool quiet = true;
+    uint64_t reset_checks = 0;
+    auto check_quiet = [&](const std::string& when) {
+        reset_checks++;
+        const char* out = top->ready_o ? "ready_o" : top->fetch_valid_o ? "fetch_valid_o" : top->pready_o ? "pready_o"
+                          : top->pslverr_o ? "pslverr_o" : top->pmu_event_o ? "pmu_event_o" : nullptr;
+        if (out && failure.empty()) failure = std::string(out) + " high " + when + " (expected low from the assertion "
+                                              "of rst_n until ready_o rises)";
+    };
+    if (!power_up_mask) check_quiet("after rst_n fell, before the first clock edge");
 
-    for (cyc = 0; cyc < opt.max_cycles; cyc++) {
+    for (cyc = 0; cyc < opt.max_cycles && failure.empty(); cyc++) {
         PortIn in;
         bool in_reset = cyc < reset_cycles || (opt.reset_at && cyc >= opt.reset_at && cyc < opt.reset_at + reset_cycles);
         in.rst_n = !in_reset;
@@ -275,6 +307,14 @@ int main(int argc, char** argv) {
         top->clk = 0;
         top->eval();
         read_probes(top.get(), pr);
+
+        // Outputs stay low from the assertion of reset until ready_o rises
+        if (in_reset) quiet = true;
+        else if (quiet && top->ready_o) quiet = false;
+        if (quiet && !(power_up_mask && cyc == 0)) {
+            check_quiet("in cycle " + std::to_string(cyc) + (in_reset ? " with rst_n low" : " after rst_n rose"));
+            if (!failure.empty()) break;
+        }
 
         model.verbose = cyc + 1 >= verbose_from;
         if (!model.cycle(in, pr)) {
@@ -295,7 +335,7 @@ int main(int argc, char** argv) {
         top->clk = 1;
         top->eval();
         ctx->timeInc(1);
-        if (cyc == 0) ctx->assertOn(true);
+        if (power_up_mask && cyc == 0) ctx->assertOn(true);
         if (ctx->gotError() || ctx->gotFinish()) {
             failure = "simulation error or $finish (assertion) after cycle " + std::to_string(cyc);
             break;
@@ -310,19 +350,38 @@ int main(int argc, char** argv) {
     }
     top->final();
 
-    tb::Results& r = env.results();
+    // Corner-case counts, printed for every run and required by some
     const Stats& ms = model.stats();
+    const std::pair<const char*, uint64_t> corners[] = {
+        {"nb_turn", ms.nb_turn},
+        {"nb_turn_inflight", ms.nb_turn_inflight},
+        {"nb_wrong_path", ms.nb_wrong_path},
+        {"ind_swept_zero", ms.ind_swept_zero},
+        {"reset_checks", reset_checks},
+    };
+    std::string corner_text;
+    for (const auto& c : corners) corner_text += std::string(" ") + c.first + "=" + std::to_string(c.second);
+    for (const std::string& name : required) {
+        const std::pair<const char*, uint64_t>* c = nullptr;
+        for (const auto& x : corners)
+            if (name == x.first) c = &x;
+        if (failure.empty() && !c) failure = "unknown counter " + name + " in --require";
+        if (failure.empty() && c && c->second == 0) failure = "corner case " + name + " never occurred";
+    }
+
+    tb::Results& r = env.results();
     double mpki = r.instructions ? 1000.0 * (double)(r.exe_redirects + r.dec_redirects) / (double)r.instructions : 0.0;
     std::printf("RESULT %s level=%d insns=%llu cycles=%llu mispredicts=%llu mpki=%.3f worst_repair=%llu "
                 "lost_slots=%llu dropped=%llu blocks=%llu jobs=%llu p1ovr=%llu p3ovr=%llu cross=%llu forced=%llu "
-                "forced_occupancy=%llu forced_repair=%llu late=%llu late_dropped=%llu %s\n",
+                "forced_occupancy=%llu forced_repair=%llu late=%llu late_dropped=%llu%s %s\n",
                 opt.name.c_str(), opt.level, (unsigned long long)r.instructions, (unsigned long long)cyc,
                 (unsigned long long)(r.exe_redirects + r.dec_redirects), mpki, (unsigned long long)r.worst_repair,
                 (unsigned long long)r.train_slots, (unsigned long long)r.dropped, (unsigned long long)r.blocks,
                 (unsigned long long)ms.jobs_created, (unsigned long long)ms.p1_overrides,
                 (unsigned long long)ms.p3_overrides, (unsigned long long)r.cross_blocks, (unsigned long long)r.forced,
                 (unsigned long long)r.forced_occupancy, (unsigned long long)r.forced_worst_repair,
-                (unsigned long long)r.late_sent, (unsigned long long)r.late_dropped, failure.empty() ? "PASS" : "FAIL");
+                (unsigned long long)r.late_sent, (unsigned long long)r.late_dropped, corner_text.c_str(),
+                failure.empty() ? "PASS" : "FAIL");
     if (!failure.empty()) std::printf("  %s\n", failure.c_str());
     return failure.empty() ? 0 : 1;
 }

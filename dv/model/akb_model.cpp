@@ -1815,11 +1815,8 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     if (!in.rst_n) {
         do_reset();
         reset_cycles_++;
-        // Before the first clock edge the flops hold their random power-up
-        // values, so only a reset after that must clear ready_o at once.
-        if (pr.ready && cyc_ > 1)
+        if (pr.ready && !(mask_power_up && cyc_ == 1))
             fail("reset (cycle " + std::to_string(reset_cycles_) + " with rst_n low)", "ready_o", "0", "1");
-        if (pr.ready) log("ready_o high in reset cycle " + std::to_string(reset_cycles_));
         return !failed_;
     }
     reset_cycles_ = 0;

@@ -132,6 +132,32 @@ def main():
         for tag, extra in review:
             tests.append({"name": tag, "stem": os.path.join(args.synthetic, "syn_cross"), "level": 2,
                           "program": "syn_cross", "suite": False, "extra": extra})
+    # Corner cases forced by their own synthetic programs, each failing when
+    # its count stays zero, and the reset cases
+    corner = [
+        ("status_turn_inflight", "syn_status_turn", 2, ["--require", "nb_turn_inflight"]),
+        ("wrong_path_nonbiased", "syn_wrong_path", 2, ["--require", "nb_wrong_path"]),
+        ("swept_indirect", "syn_swept_ind", 2, ["--require", "ind_swept_zero"]),
+        ("swept_indirect_reset", "syn_swept_ind", 2, ["--require", "ind_swept_zero", "--reset-at", "20000"]),
+        ("reset_idle", "syn_cross", 2, ["--idle-start", "700", "--reset-at", "150"]),
+        ("reset_first_apb", "syn_cross", 2, ["--first-apb", "0x004:0x1"]),
+        ("reset_power_up", "syn_cross", 2, ["--strict-power-up"]),
+    ]
+    synthetic = args.synthetic_names.split()
+    for tag, prog, level, extra in corner:
+        if prog in synthetic:
+            tests.append({"name": tag, "stem": os.path.join(args.synthetic, prog), "level": level,
+                          "program": prog, "suite": False, "extra": extra})
+    # Outputs are checked from the assertion of rst_n before the first clock
+    # edge only in reset_power_up. Every other run holds those checks and the
+    # assertions off until that edge, because the outputs keep power-up
+    # values there for some seeds (known issue reset_power_up).
+    for t in tests:
+        extra = t.setdefault("extra", [])
+        if "--strict-power-up" in extra:
+            extra.remove("--strict-power-up")
+        else:
+            extra.append("--power-up-mask")
     for t in tests:
         t["seed"] = zlib.crc32(t["name"].encode()) & 0xffff
     if args.only:
@@ -161,6 +187,14 @@ def main():
         print(f"{t['name']:28s} {fl.get('insns', '-'):>12s} {fl.get('cycles', '-'):>10s} "
               f"{fl.get('mpki', '-'):>8s} {fl.get('worst_repair', '-'):>6s} {share:>10s} "
               f"{fl.get('dropped', '-'):>7s}  {r['status']}")
+
+    # Corner-case counts of every run
+    counts = ("nb_turn", "nb_turn_inflight", "nb_wrong_path", "ind_swept_zero")
+    print()
+    print(f"{'test':28s} {'turns':>8s} {'in flight':>10s} {'wrong path':>10s} {'swept ind':>10s}")
+    for t in tests:
+        fl = results[t["name"]].get("fields", {})
+        print(f"{t['name']:28s} " + " ".join(f"{fl.get(c, '-'):>{w}s}" for c, w in zip(counts, (8, 10, 10, 10))))
 
     # Targets over the program suite
     def suite(level):
