@@ -511,16 +511,21 @@ def status_turn(copies, trips):
     # Loops whose inner branch is taken in every trip but one, so its status
     # turns NON_BIASED while later trips, predicted with the old status, are
     # still held. The not-taken trip comes after the loop is learnt, when the
-    # FTQ holds many trips.
+    # FTQ holds many trips. Each loop is entered at the inner branch's
+    # fall-through, so the BTB already knows the block that the redirect of
+    # the not-taken trip restarts at, and the trips after it are predicted
+    # right.
     a = Asm()
     a.li("s2", trips)
     a.li("s3", trips // 2)
     for n in range(copies):
         a("addi", "t1", "zero", 0)
+        a("jal", "zero", f"turn{n}_fall")
         a.align(32)
         a.label(f"turn{n}")
         a("addi", "t1", "t1", 1)
         a("bne", "t1", "s3", f"turn{n}_skip")
+        a.label(f"turn{n}_fall")
         a("addi", "a1", "a1", 1)
         a.label(f"turn{n}_skip")
         a("blt", "t1", "s2", f"turn{n}")
