@@ -983,14 +983,19 @@ void Model::process_redirects(const PortIn& in) {
 // Retire and training jobs
 // =============================================================================
 void Model::process_retire(const PortIn& in_now) {
-    // Retires held behind a redirect of their entry wait in order
+    // A retire is processed in the cycle after the port, never held
     if (in_now.ret_valid) held_retires_.push_back(in_now);
     if (held_retires_.size() > 4) fail("retire", "held retire queue", "at most 4", std::to_string(held_retires_.size()));
     if (held_retires_.empty()) return;
     PortIn in = held_retires_.front();
     int h = in.ret_hart, idx = in.ret_idx;
-    for (const auto& ev : redirect_events)
-        if (ev.accepted && !ev.flush_all && ev.hart == h && ev.idx == idx) return;
+
+    // The retire port rule leaves nothing to hold
+    bool dec_same = in.dec_valid && in.dec_hart == h && in.dec_idx == idx;
+    bool exe_same = in.exe_valid && in.exe_hart == h && in.exe_idx == idx && in.exe_type != RD_FLUSH_ALL;
+    if (dec_same || exe_same)
+        fail("retire hart " + std::to_string(h) + " idx " + std::to_string(idx), "port rule",
+             "no redirect of the same entry in the retire's cycle", exe_same ? "execute redirect" : "decode redirect");
     held_retires_.pop_front();
     if (count_[h] == 0 || idx != head_[h]) {
         fail("retire hart " + std::to_string(h), "ret_ftq_idx", "head " + std::to_string(head_[h]) +
