@@ -41,7 +41,7 @@ DV_FLISTS := -f rtl/akb.f \
 
 DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
 DV_VFLAGS   := --cc --exe --build -j $(JOBS) --top-module akb_top --assert \
-               --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+               --x-assign unique --x-initial unique --x-initial-edge -Wno-fatal -Wno-lint -Wno-style \
                --output-split 4000 --output-split-cfuncs 4000
 
 .PHONY: sim model-tests synthetic test dv-clean

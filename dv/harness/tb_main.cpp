@@ -160,7 +160,7 @@ static void usage() {
                  "              [--reset-at CYCLE] [--max-cycles N] [--apb CYCLE:ADDR:DATA]... [--verbose CYCLE]\n"
                  "              [--hold-retire START:LENGTH] [--force-redirect N] [--force-apb ADDR:DATA]\n"
                  "              [--late-decode] [--repair-limit CYCLES] [--require COUNTER]...\n"
-                 "              [--idle-start CYCLES] [--first-apb ADDR:DATA] [--power-up-mask]\n"
+                 "              [--idle-start CYCLES] [--first-apb ADDR:DATA]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
 
@@ -168,7 +168,6 @@ int main(int argc, char** argv) {
     tb::Options opt;
     std::string stem;
     std::vector<std::string> required;
-    bool power_up_mask = false;
     uint64_t verbose_from = ~0ull;
     for (int i = 1; i < argc; i++) {
         std::string a = argv[i];
@@ -214,7 +213,6 @@ int main(int argc, char** argv) {
         else if (a == "--late-decode") opt.late_decode = true;
         else if (a == "--require") required.push_back(next());
         else if (a == "--idle-start") opt.idle_start = std::stoull(next());
-        else if (a == "--power-up-mask") power_up_mask = true;
         else if (a == "--first-apb") {
             // ADDR:DATA, a register write in place of the ID read that waits through reset
             std::string v = next();
@@ -273,11 +271,9 @@ int main(int argc, char** argv) {
     const uint64_t reset_cycles = 4;
 
     // Reset with the clock low. rst_n starts high and falls before the first
-    // clock edge, so its asynchronous assertion is seen at once.
-    // --power-up-mask holds off assertions and output checks until that edge,
-    // because some power-up values keep outputs high until it.
-    model.mask_power_up = power_up_mask;
-    if (power_up_mask) ctx->assertOn(false);
+    // clock edge, so its asynchronous assertion is seen at once. The build
+    // counts power-up values as edges, so a reset net behind the synchronizer
+    // that powers up low still resets its flops.
     top->clk = 0;
     top->rst_n = 1;
     top->eval();
@@ -292,7 +288,7 @@ int main(int argc, char** argv) {
         if (out && failure.empty()) failure = std::string(out) + " high " + when + " (expected low from the assertion "
                                               "of rst_n until ready_o rises)";
     };
-    if (!power_up_mask) check_quiet("after rst_n fell, before the first clock edge");
+    check_quiet("after rst_n fell, before the first clock edge");
 
     for (cyc = 0; cyc < opt.max_cycles && failure.empty(); cyc++) {
         PortIn in;
@@ -311,7 +307,7 @@ int main(int argc, char** argv) {
         // Outputs stay low from the assertion of reset until ready_o rises
         if (in_reset) quiet = true;
         else if (quiet && top->ready_o) quiet = false;
-        if (quiet && !(power_up_mask && cyc == 0)) {
+        if (quiet) {
             check_quiet("in cycle " + std::to_string(cyc) + (in_reset ? " with rst_n low" : " after rst_n rose"));
             if (!failure.empty()) break;
         }
@@ -335,7 +331,6 @@ int main(int argc, char** argv) {
         top->clk = 1;
         top->eval();
         ctx->timeInc(1);
-        if (power_up_mask && cyc == 0) ctx->assertOn(true);
         if (ctx->gotError() || ctx->gotFinish()) {
             failure = "simulation error or $finish (assertion) after cycle " + std::to_string(cyc);
             break;

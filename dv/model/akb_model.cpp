@@ -1820,7 +1820,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     if (!in.rst_n) {
         do_reset();
         reset_cycles_++;
-        if (pr.ready && !(mask_power_up && cyc_ == 1))
+        if (pr.ready)
             fail("reset (cycle " + std::to_string(reset_cycles_) + " with rst_n low)", "ready_o", "0", "1");
         return !failed_;
     }

@@ -438,7 +438,6 @@ public:
     int  loop_read_stage = 1;
     int  job_delay = 2;            // cycles from retire processing to the job's arrival in the buffer
     bool verbose = false;
-    bool mask_power_up = false;    // ready_o unchecked before the first clock edge
     void log(const std::string& s) const;
 
 private:

@@ -141,23 +141,13 @@ def main():
         ("swept_indirect_reset", "syn_swept_ind", 2, ["--require", "ind_swept_zero", "--reset-at", "20000"]),
         ("reset_idle", "syn_cross", 2, ["--idle-start", "700", "--reset-at", "150"]),
         ("reset_first_apb", "syn_cross", 2, ["--first-apb", "0x004:0x1"]),
-        ("reset_power_up", "syn_cross", 2, ["--strict-power-up"]),
+        ("reset_power_up", "syn_cross", 2, []),
     ]
     synthetic = args.synthetic_names.split()
     for tag, prog, level, extra in corner:
         if prog in synthetic:
             tests.append({"name": tag, "stem": os.path.join(args.synthetic, prog), "level": level,
                           "program": prog, "suite": False, "extra": extra})
-    # Outputs are checked from the assertion of rst_n before the first clock
-    # edge only in reset_power_up. Every other run holds those checks and the
-    # assertions off until that edge, because the outputs keep power-up
-    # values there for some seeds (known issue reset_power_up).
-    for t in tests:
-        extra = t.setdefault("extra", [])
-        if "--strict-power-up" in extra:
-            extra.remove("--strict-power-up")
-        else:
-            extra.append("--power-up-mask")
     for t in tests:
         t["seed"] = zlib.crc32(t["name"].encode()) & 0xffff
     if args.only:
