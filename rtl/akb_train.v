@@ -105,6 +105,8 @@ module akb_train #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer JOB_W = AKB_TJ_W;
+  localparam integer PC_W = AKB_PC_W;
+  localparam integer WR_W = AKB_TJ_WR_W;
 
   // ===========================================================================
   // Job creation
@@ -155,7 +157,8 @@ module akb_train #(
   wire             trn_a_pop;
   wire             trn_b_pop;
   wire             trn_post_valid;
-  wire [JOB_W-1:0] trn_post_job;
+  wire [PC_W-1:0]  trn_post_pc;
+  wire [WR_W-1:0]  trn_post_wr;
   wire             trn_post_btb_pend;
   wire             trn_post_ind_pend;
   wire             trn_post_btb_done;
@@ -178,7 +181,8 @@ module akb_train #(
       .trn_a_pop        (trn_a_pop),
       .trn_b_pop        (trn_b_pop),
       .trn_post_valid   (trn_post_valid),
-      .trn_post_job     (trn_post_job),
+      .trn_post_pc      (trn_post_pc),
+      .trn_post_wr      (trn_post_wr),
       .trn_post_btb_pend(trn_post_btb_pend),
       .trn_post_ind_pend(trn_post_ind_pend),
       .trn_post_btb_done(trn_post_btb_done),
@@ -247,7 +251,8 @@ module akb_train #(
       .RS_DEPTH(RS_DEPTH)
   ) u_post (
       .trn_post_valid    (trn_post_valid),
-      .trn_post_job      (trn_post_job),
+      .trn_post_pc       (trn_post_pc),
+      .trn_post_wr       (trn_post_wr),
       .trn_post_btb_pend (trn_post_btb_pend),
       .trn_post_ind_pend (trn_post_ind_pend),
       .btb_wr_ready      (btb_wr_ready),

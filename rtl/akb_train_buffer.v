@@ -25,7 +25,8 @@ module akb_train_buffer #(
 
     // Oldest committed job with BTB or indirect writes left
     output wire                       trn_post_valid,
-    output wire [10*RS_DEPTH+308-1:0] trn_post_job,
+    output wire [               46:0] trn_post_pc,
+    output wire [              170:0] trn_post_wr,
     output wire                       trn_post_btb_pend,
     output wire                       trn_post_ind_pend,
     input  wire                       trn_post_btb_done,
@@ -55,8 +56,6 @@ module akb_train_buffer #(
   // ===========================================================================
   wire    [JOBS*AKB_TJ_W-1:0] trn_job_flat;
   reg     [         JOBS-1:0] trn_used_q;
-  reg     [         JOBS-1:0] trn_btb_pend_q;
-  reg     [         JOBS-1:0] trn_ind_pend_q;
 
   // Uncommitted jobs in creation order
   reg     [        IDX_W-1:0] trn_pend_q                                 [0:JOBS-1];
@@ -78,17 +77,17 @@ module akb_train_buffer #(
   wire    [        IDX_W-1:0] trn_pend_rd_next = trn_pend_rd_q + 1'b1;
   wire    [        IDX_W-1:0] trn_a_idx = trn_pend_q[trn_pend_rd_q];
   wire    [        IDX_W-1:0] trn_b_idx = trn_pend_q[trn_pend_rd_next];
-  wire    [        IDX_W-1:0] trn_post_idx = trn_post_q[trn_post_rd_q];
+  wire    [        IDX_W-1:0] trn_post_rd_next = trn_post_rd_q + 1'b1;
+  wire    [        IDX_W-1:0] trn_post2_idx = trn_post_q[trn_post_rd_next];
 
   assign trn_a_valid = (trn_pend_cnt_q != {CNT_W{1'b0}});
   assign trn_b_valid = (trn_pend_cnt_q > {{(CNT_W - 1) {1'b0}}, 1'b1});
   assign trn_a_job = trn_job_flat[trn_a_idx*AKB_TJ_W+:AKB_TJ_W];
   assign trn_b_job = trn_job_flat[trn_b_idx*AKB_TJ_W+:AKB_TJ_W];
 
+  wire [AKB_TJ_W-1:0] trn_post2_job = trn_job_flat[trn_post2_idx*AKB_TJ_W+:AKB_TJ_W];
+
   assign trn_post_valid = (trn_post_cnt_q != {CNT_W{1'b0}});
-  assign trn_post_job = trn_job_flat[trn_post_idx*AKB_TJ_W+:AKB_TJ_W];
-  assign trn_post_btb_pend = trn_btb_pend_q[trn_post_idx];
-  assign trn_post_ind_pend = trn_ind_pend_q[trn_post_idx];
 
   // ===========================================================================
   // Drop
@@ -107,7 +106,7 @@ module akb_train_buffer #(
   assign trn_b_pop = trn_drop_b;
 
   wire trn_push = trn_bld_valid_b2 & ~trn_drop_new;
-  wire trn_to_post = trn_commit & (trn_btb_pend_q[trn_a_idx] | trn_ind_pend_q[trn_a_idx]);
+  wire trn_to_post = trn_commit & (trn_a_job[AKB_TJ_BTB_WE_BIT] | trn_a_job[AKB_TJ_IND_WE_BIT]);
 
   // ===========================================================================
   // Allocation
@@ -147,28 +146,61 @@ module akb_train_buffer #(
   wire [JOBS-1:0] trn_new_dec = {{(JOBS - 1) {1'b0}}, trn_push} << trn_new_idx;
   wire [JOBS-1:0] trn_a_dec = {{(JOBS - 1) {1'b0}}, 1'b1} << trn_a_idx;
   wire [JOBS-1:0] trn_b_dec = {{(JOBS - 1) {1'b0}}, 1'b1} << trn_b_idx;
-  wire [JOBS-1:0] trn_post_dec = {{(JOBS - 1) {1'b0}}, 1'b1} << trn_post_idx;
+  wire [JOBS-1:0] trn_post_dec = {{(JOBS - 1) {1'b0}}, 1'b1} << trn_post_q[trn_post_rd_q];
 
   wire [JOBS-1:0] trn_release = (trn_a_dec & {JOBS{(trn_commit & ~trn_to_post) | trn_drop_a}})
                               | (trn_b_dec & {JOBS{trn_drop_b}})
                               | (trn_post_dec & {JOBS{trn_post_leave}});
 
-  wire trn_new_btb = trn_bld_job_b2[AKB_TJ_BTB_WE_BIT];
-  wire trn_new_ind = trn_bld_job_b2[AKB_TJ_IND_WE_BIT];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trn_used_q <= {JOBS{1'b0}};
+    end else begin
+      trn_used_q <= (trn_used_q & ~trn_release) | trn_new_dec;
+    end
+  end
+
+  // ===========================================================================
+  // Post head registers
+  // ===========================================================================
+  // The BTB and indirect writes leave from registers that hold the head of the
+  // post queue, to keep the job mux out of the BTB target encode. They load
+  // the next head a cycle ahead, so a write reaches the RAM in the same cycle
+  // as it would from the queue itself. Only the head has finished a write.
+  reg                   trn_head_btb_q;
+  reg                   trn_head_ind_q;
+  reg [   AKB_PC_W-1:0] trn_head_pc_q;
+  reg [AKB_TJ_WR_W-1:0] trn_head_wr_q;
+
+  wire trn_post_two = (trn_post_cnt_q > {{(CNT_W - 1) {1'b0}}, 1'b1});
+  wire trn_head_next2 = trn_post_leave & trn_post_two;
+  wire trn_head_load = trn_post_leave | ~trn_post_valid;
+  wire [AKB_TJ_W-1:0] trn_head_job = trn_head_next2 ? trn_post2_job : trn_a_job;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trn_used_q     <= {JOBS{1'b0}};
-      trn_btb_pend_q <= {JOBS{1'b0}};
-      trn_ind_pend_q <= {JOBS{1'b0}};
+      trn_head_btb_q <= 1'b0;
+      trn_head_ind_q <= 1'b0;
+    end else if (trn_head_load) begin
+      trn_head_btb_q <= trn_head_job[AKB_TJ_BTB_WE_BIT];
+      trn_head_ind_q <= trn_head_job[AKB_TJ_IND_WE_BIT];
     end else begin
-      trn_used_q <= (trn_used_q & ~trn_release) | trn_new_dec;
-      trn_btb_pend_q <= (trn_btb_pend_q & ~(trn_post_dec & {JOBS{trn_post_btb_done}}) & ~trn_new_dec)
-                      | (trn_new_dec & {JOBS{trn_new_btb}});
-      trn_ind_pend_q <= (trn_ind_pend_q & ~(trn_post_dec & {JOBS{trn_post_ind_done}}) & ~trn_new_dec)
-                      | (trn_new_dec & {JOBS{trn_new_ind}});
+      trn_head_btb_q <= trn_head_btb_q & ~trn_post_btb_done;
+      trn_head_ind_q <= trn_head_ind_q & ~trn_post_ind_done;
     end
   end
+
+  always @(posedge clk) begin
+    if (trn_head_load) begin
+      trn_head_pc_q <= trn_head_job[AKB_TJ_PC_LSB+:AKB_PC_W];
+      trn_head_wr_q <= trn_head_job[AKB_TJ_WR_LSB+:AKB_TJ_WR_W];
+    end
+  end
+
+  assign trn_post_btb_pend = trn_head_btb_q;
+  assign trn_post_ind_pend = trn_head_ind_q;
+  assign trn_post_pc = trn_head_pc_q;
+  assign trn_post_wr = trn_head_wr_q;
 
   // ===========================================================================
   // Order queues

@@ -7,13 +7,11 @@ module akb_train_post #(
     parameter integer RS_DEPTH = 36
 ) (
     // Oldest committed job with writes left
-    input wire                       trn_post_valid,
-    // Only the BTB and indirect fields are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [10*RS_DEPTH+308-1:0] trn_post_job,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire                       trn_post_btb_pend,
-    input wire                       trn_post_ind_pend,
+    input wire         trn_post_valid,
+    input wire [ 46:0] trn_post_pc,
+    input wire [170:0] trn_post_wr,
+    input wire         trn_post_btb_pend,
+    input wire         trn_post_ind_pend,
 
     input wire btb_wr_ready,
     input wire ind_wr_ready,
@@ -45,21 +43,21 @@ module akb_train_post #(
   // BTB write
   // ===========================================================================
   assign trn_btb_valid = trn_post_valid & trn_post_btb_pend;
-  assign trn_btb_set = trn_post_job[AKB_TJ_BTB_SET_LSB+:AKB_BTB_SET_W];
-  assign trn_btb_way = trn_post_job[AKB_TJ_BTB_WAY_LSB+:AKB_BTB_WAY_W];
-  assign trn_btb_alloc = trn_post_job[AKB_TJ_BTB_ALLOC_BIT];
-  assign trn_btb_valid_ways = trn_post_job[AKB_TJ_BTB_VWAYS_LSB+:AKB_BTB_WAYS];
-  assign trn_btb_entry = trn_post_job[AKB_TJ_BTB_ENTRY_LSB+:AKB_BTB_ENTRY_W];
-  assign trn_btb_pc = trn_post_job[AKB_TJ_PC_LSB+:AKB_PC_W];
-  assign trn_btb_s1_new = trn_post_job[AKB_TJ_BTB_S1NEW_BIT];
-  assign trn_btb_s1_target = trn_post_job[AKB_TJ_BTB_S1TGT_LSB+:AKB_PC_W];
+  assign trn_btb_set = trn_post_wr[AKB_TJ_BTB_SET_LSB-AKB_TJ_WR_LSB+:AKB_BTB_SET_W];
+  assign trn_btb_way = trn_post_wr[AKB_TJ_BTB_WAY_LSB-AKB_TJ_WR_LSB+:AKB_BTB_WAY_W];
+  assign trn_btb_alloc = trn_post_wr[AKB_TJ_BTB_ALLOC_BIT-AKB_TJ_WR_LSB];
+  assign trn_btb_valid_ways = trn_post_wr[AKB_TJ_BTB_VWAYS_LSB-AKB_TJ_WR_LSB+:AKB_BTB_WAYS];
+  assign trn_btb_entry = trn_post_wr[AKB_TJ_BTB_ENTRY_LSB-AKB_TJ_WR_LSB+:AKB_BTB_ENTRY_W];
+  assign trn_btb_pc = trn_post_pc;
+  assign trn_btb_s1_new = trn_post_wr[AKB_TJ_BTB_S1NEW_BIT-AKB_TJ_WR_LSB];
+  assign trn_btb_s1_target = trn_post_wr[AKB_TJ_BTB_S1TGT_LSB-AKB_TJ_WR_LSB+:AKB_PC_W];
 
   // ===========================================================================
   // Indirect write
   // ===========================================================================
   assign trn_ind_valid = trn_post_valid & trn_post_ind_pend;
-  assign trn_ind_idx = trn_post_job[AKB_TJ_IND_IDX_LSB+:AKB_IND_IDX_W];
-  assign trn_ind_entry = trn_post_job[AKB_TJ_IND_ENTRY_LSB+:AKB_IND_ENTRY_W];
+  assign trn_ind_idx = trn_post_wr[AKB_TJ_IND_IDX_LSB-AKB_TJ_WR_LSB+:AKB_IND_IDX_W];
+  assign trn_ind_entry = trn_post_wr[AKB_TJ_IND_ENTRY_LSB-AKB_TJ_WR_LSB+:AKB_IND_ENTRY_W];
 
   // ===========================================================================
   // Completion
