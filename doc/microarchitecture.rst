@@ -646,7 +646,8 @@ A slot takes part in training when its valid bit is set and its outcome is
 NOT_TAKEN or TAKEN (a resolved slot). The reach bit is not used. At retire of
 a non-blank entry, outside the sweep, one job is created when it has work of
 at least one of these kinds, each decided in the cycle in which the retire is
-processed (the job is created then and enters the buffer two cycles later):
+processed (the job is created then and enters the buffer two cycles later,
+and JOB_CREATED is counted in the cycle in which it enters the buffer):
 
 * status work, when the level is not BASE and a resolved conditional slot has
   a recorded status of UNSEEN, or a biased status opposite to its outcome, or
@@ -678,10 +679,32 @@ status or weight work first reads the status and 2D rows (when the P0 read
 port is idle, ``bfn_rd0_grant``), and a job with weight work also reads the
 36 1D rows (when the P1 read port is idle, ``bfn_rd1_grant``). It then commits: in one cycle it writes the
 status row, the 2D row, the 1D rows, its loop updates and the threshold. A
-job's reads see every earlier job's writes. Its BTB and indirect writes
-follow, in order, in cycles in which prediction leaves the BTB (P0) or the
-indirect RAMs (P1) idle. A job without status or weight work commits without
-reads. A job leaves the buffer when its last write is done.
+job's reads see every earlier job's writes. A job without status or weight
+work commits without reads. A job leaves the buffer when its last write is
+done.
+
+The BTB and indirect writes of committed jobs follow in commit order, the
+first of them in the cycle after the commit at the earliest. A BTB write goes
+to the RAM of its way selected by set bit 8, and it is done in a cycle in
+which P0 reads no BTB RAM with that set bit (``btb_wr_ready``). An indirect
+write goes to the RAM selected by index bit 8, and it is done in a cycle in
+which P1 does not read that RAM (``ind_wr_ready``). A write therefore goes
+ahead while prediction reads the other half of its table. The writes leave
+from registers that hold the oldest committed job's BTB and indirect fields.
+These registers load the next job one cycle ahead, so they add no cycle to
+the write.
+
+A BTB write is skipped at the commit of its job when it repeats the last BTB
+write committed before it, that is when set, way, allocation flag, valid
+ways, entry, block PC, ``trn_btb_s1_new`` and slot 1 target, as the write
+port would carry them, are all equal. BTB writes are done in commit order, so
+the RAM already holds the data of a repeat. An allocation with all four
+valid-way bits set is never skipped, because the LFSR picks its way anew.
+The sweep clears the record of the last write. A skipped write never
+appears on the write port, and its job leaves the buffer at the commit
+unless it has an indirect write. Repeats are common because a job is built
+from the entry recorded at prediction, which does not yet hold the writes of
+jobs still queued.
 
 The buffer is full when it holds 16 jobs at the start of the cycle. When a
 job arrives at a full buffer, the oldest job that is still uncommitted after
@@ -772,7 +795,8 @@ BTB to encode. ``trn_loop_alloc`` marks a slot whose final direction was wrong,
 and the loop unit allocates only when the slot also had no recorded hit.
 
 The entry is written when it differs from the recorded entry, or when the
-lookup missed and the new entry holds a branch. A miss allocates a way by the
+lookup missed and the new entry holds a branch, unless the write repeats the
+last one (section 8.3). A miss allocates a way by the
 BTB rule of section 4.1.
 
 Indirect rule

@@ -170,6 +170,7 @@ module akb_train #(
   ) u_buffer (
       .clk              (clk),
       .rst_n            (rst_n),
+      .ctl_sweep        (ctl_sweep),
       .trn_bld_valid_b2 (trn_bld_valid_b2),
       .trn_bld_job_b2   (trn_bld_job_b2),
       .trn_bld_busy     (trn_bld_busy),

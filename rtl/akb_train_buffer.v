@@ -8,6 +8,7 @@ module akb_train_buffer #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire ctl_sweep,
 
     // New job
     input wire                       trn_bld_valid_b2,
@@ -106,7 +107,45 @@ module akb_train_buffer #(
   assign trn_b_pop = trn_drop_b;
 
   wire trn_push = trn_bld_valid_b2 & ~trn_drop_new;
-  wire trn_to_post = trn_commit & (trn_a_job[AKB_TJ_BTB_WE_BIT] | trn_a_job[AKB_TJ_IND_WE_BIT]);
+
+  // ===========================================================================
+  // Repeated BTB writes
+  // ===========================================================================
+  // A BTB write equal to the one committed before it finds the RAM already
+  // holding its data, because BTB writes are done in commit order. It is
+  // skipped at commit, unless it allocates among four valid ways, where the
+  // LFSR picks a way anew. The sweep clears the BTB and forgets the last write.
+  reg                    trn_last_valid_q;
+  reg [    AKB_PC_W-1:0] trn_last_pc_q;
+  reg [AKB_TJ_BTB_W-1:0] trn_last_btb_q;
+
+  wire trn_a_btb = trn_a_job[AKB_TJ_BTB_WE_BIT];
+  wire [AKB_PC_W-1:0] trn_a_pc = trn_a_job[AKB_TJ_PC_LSB+:AKB_PC_W];
+  wire [AKB_TJ_BTB_W-1:0] trn_a_btb_wr = trn_a_job[AKB_TJ_BTB_SET_LSB+:AKB_TJ_BTB_W];
+  wire trn_a_lfsr = trn_a_job[AKB_TJ_BTB_ALLOC_BIT]
+                  & (&trn_a_job[AKB_TJ_BTB_VWAYS_LSB+:AKB_BTB_WAYS]);
+  wire trn_a_repeat = trn_last_valid_q & ~trn_a_lfsr & (trn_a_pc == trn_last_pc_q)
+                    & (trn_a_btb_wr == trn_last_btb_q);
+  wire trn_a_btb_left = trn_a_btb & ~trn_a_repeat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trn_last_valid_q <= 1'b0;
+    end else if (ctl_sweep) begin
+      trn_last_valid_q <= 1'b0;
+    end else if (trn_commit && trn_a_btb) begin
+      trn_last_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trn_commit && trn_a_btb) begin
+      trn_last_pc_q  <= trn_a_pc;
+      trn_last_btb_q <= trn_a_btb_wr;
+    end
+  end
+
+  wire trn_to_post = trn_commit & (trn_a_btb_left | trn_a_job[AKB_TJ_IND_WE_BIT]);
 
   // ===========================================================================
   // Allocation
@@ -152,11 +191,18 @@ module akb_train_buffer #(
                               | (trn_b_dec & {JOBS{trn_drop_b}})
                               | (trn_post_dec & {JOBS{trn_post_leave}});
 
+  // A committed job keeps its BTB write pending unless it was skipped
+  reg [JOBS-1:0] trn_btb_pend_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trn_used_q <= {JOBS{1'b0}};
+      trn_used_q     <= {JOBS{1'b0}};
+      trn_btb_pend_q <= {JOBS{1'b0}};
     end else begin
       trn_used_q <= (trn_used_q & ~trn_release) | trn_new_dec;
+      trn_btb_pend_q <= (trn_btb_pend_q & ~(trn_a_dec & {JOBS{trn_commit & trn_a_repeat}})
+                         & ~trn_new_dec)
+                      | (trn_new_dec & {JOBS{trn_bld_job_b2[AKB_TJ_BTB_WE_BIT]}});
     end
   end
 
@@ -176,13 +222,14 @@ module akb_train_buffer #(
   wire trn_head_next2 = trn_post_leave & trn_post_two;
   wire trn_head_load = trn_post_leave | ~trn_post_valid;
   wire [AKB_TJ_W-1:0] trn_head_job = trn_head_next2 ? trn_post2_job : trn_a_job;
+  wire trn_head_btb = trn_head_next2 ? trn_btb_pend_q[trn_post2_idx] : trn_a_btb_left;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trn_head_btb_q <= 1'b0;
       trn_head_ind_q <= 1'b0;
     end else if (trn_head_load) begin
-      trn_head_btb_q <= trn_head_job[AKB_TJ_BTB_WE_BIT];
+      trn_head_btb_q <= trn_head_btb;
       trn_head_ind_q <= trn_head_job[AKB_TJ_IND_WE_BIT];
     end else begin
       trn_head_btb_q <= trn_head_btb_q & ~trn_post_btb_done;

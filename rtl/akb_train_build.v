@@ -40,7 +40,7 @@ module akb_train_build #(
     input wire [          31:0] hist_path_rt,
     input wire [          19:0] hist_loop_cnt_rt,
 
-    // Threshold of the creation cycle
+    // Threshold of the cycle in which the retire is processed
     input wire [7:0] bfn_theta,
 
     // New job
@@ -107,6 +107,7 @@ module akb_train_build #(
   reg  [        10:0] trn_ghist_b1;
   reg  [        31:0] trn_path_b1;
   reg  [        19:0] trn_loop_cnt_b1;
+  reg  [         7:0] trn_theta_b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,6 +149,7 @@ module akb_train_build #(
       trn_ghist_b1 <= hist_ghist_rt;
       trn_path_b1 <= hist_path_rt;
       trn_loop_cnt_b1 <= hist_loop_cnt_rt;
+      trn_theta_b1 <= bfn_theta;
     end
   end
 
@@ -216,6 +218,7 @@ module akb_train_build #(
   reg [RS_DEPTH-1:0] trn_rs_out_b2;
   reg [10:0] trn_ghist_b2;
   reg [19:0] trn_loop_cnt_b2;
+  reg [7:0] trn_theta_b2;
   reg [AKB_BTB_SET_W-1:0] trn_btb_set_b2;
   reg [AKB_BTB_TAG_W-1:0] trn_btb_tag_b2;
   reg [AKB_BST_ROW_W-1:0] trn_bst_row_b2;
@@ -264,6 +267,7 @@ module akb_train_build #(
       trn_rs_out_b2     <= trn_rs_out_b1;
       trn_ghist_b2      <= trn_ghist_b1;
       trn_loop_cnt_b2   <= trn_loop_cnt_b1;
+      trn_theta_b2      <= trn_theta_b1;
       trn_btb_set_b2    <= trn_btb_set_b1;
       trn_btb_tag_b2    <= trn_btb_tag_b1;
       trn_bst_row_b2    <= trn_bst_row_b1;
@@ -321,12 +325,12 @@ module akb_train_build #(
   wire [      1:0] trn_neg_b2 = {trn_sum1_b2[SUM_W-1], trn_sum0_b2[SUM_W-1]};
   wire [SUM_W-1:0] trn_mag0_b2 = trn_neg_b2[0] ? (~trn_sum0_b2 + 1'b1) : trn_sum0_b2;
   wire [SUM_W-1:0] trn_mag1_b2 = trn_neg_b2[1] ? (~trn_sum1_b2 + 1'b1) : trn_sum1_b2;
-  wire [SUM_W-1:0] trn_theta_b2 = {{(SUM_W - AKB_THETA_W) {1'b0}}, bfn_theta};
+  wire [SUM_W-1:0] trn_limit_b2 = {{(SUM_W - AKB_THETA_W) {1'b0}}, trn_theta_b2};
   wire [      1:0] trn_wrong_b2 = ~trn_neg_b2 ^ trn_taken_b2;
 
   wire [      1:0] trn_small_b2;
-  assign trn_small_b2[0] = (trn_mag0_b2 <= trn_theta_b2);
-  assign trn_small_b2[1] = (trn_mag1_b2 <= trn_theta_b2);
+  assign trn_small_b2[0] = (trn_mag0_b2 <= trn_limit_b2);
+  assign trn_small_b2[1] = (trn_mag1_b2 <= trn_limit_b2);
 
   wire [1:0] trn_train_b2 = trn_nb_b2 & (trn_wrong_b2 | trn_small_b2);
 

@@ -46,6 +46,7 @@ localparam integer AKB_TJ_BTB_S1NEW_BIT  = 217;
 localparam integer AKB_TJ_BTB_S1TGT_LSB  = 218; // 47 bits
 localparam integer AKB_TJ_IND_IDX_LSB    = 265; // 9 bits
 localparam integer AKB_TJ_IND_ENTRY_LSB  = 274; // 34 bits
+localparam integer AKB_TJ_BTB_W          = AKB_TJ_IND_IDX_LSB - AKB_TJ_BTB_SET_LSB;
 localparam integer AKB_TJ_WR_LSB         = AKB_TJ_BTB_SET_LSB;
 localparam integer AKB_TJ_WR_W           = AKB_TJ_IND_ENTRY_LSB + 34 - AKB_TJ_BTB_SET_LSB;
 

@@ -705,6 +705,7 @@ struct Knobs {
   int agree_pct = 0;     // resolved slots whose outcome follows the sign of the sum
   int edge_pct = 10;     // sums on the boundary that the next threshold move shifts
   int brink_every = 0;   // cycles between pushes of the count to a limit, 0 for none
+  int repeat_pct = 0;    // retires that repeat the previous retire
   bool sweep = false;
 };
 
@@ -714,6 +715,7 @@ struct Counts {
   uint64_t dropped_old = 0;
   uint64_t dropped_new = 0;
   uint64_t btb_writes = 0;
+  uint64_t btb_repeats = 0;  // BTB writes skipped as equal to the previous one
   uint64_t ind_writes = 0;
   uint64_t overlap = 0;        // commit of a job whose rows the previous commit wrote a cycle before
   uint64_t same_cycle_read = 0;  // read granted in the cycle of a commit to the same row
@@ -788,6 +790,12 @@ class Bench {
   uint64_t last_commit_cycle_ = 0;
   int last_bst_row_ = -1;
   int last_w2d_row_ = -1;
+
+  // Last committed BTB write, for the skip of a repeated write
+  bool last_btb_valid_ = false;
+  BtbWrite last_btb_;
+  Retire last_retire_;
+  bool have_last_retire_ = false;
 
   // Small pools so that jobs meet on rows
   std::vector<uint64_t> pcs_;
@@ -1026,6 +1034,7 @@ void Bench::reset(int cycles) {
   rd0_next_ = rd1_next_ = false;
   tab_.theta = kThetaInit;
   tab_.tc = 0;
+  last_btb_valid_ = false;
   cnt_.resets++;
 }
 
@@ -1034,7 +1043,9 @@ void Bench::step(const Knobs& k) {
   Retire r;
   const bool retire = pct(k.retire_pct);
   if (retire) {
-    r = make_retire(k);
+    r = (have_last_retire_ && pct(k.repeat_pct)) ? last_retire_ : make_retire(k);
+    last_retire_ = r;
+    have_last_retire_ = true;
     drive_retire(&r);
   } else {
     drive_retire(nullptr);
@@ -1104,13 +1115,6 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
   const int held_start = held();
   const bool commit = dut_->rootp->akb_train__DOT__trn_commit_valid;
   char text[256];
-
-  // Retires reach their creation cycle. Before the first creation after reset
-  // the latency is not known yet, but nothing has committed either, so the
-  // threshold is still the one of their creation cycle.
-  for (auto& c : retired_) {
-    if (!c.decided && (latency_ < 0 || c.cycle + latency_ <= cycle_)) decide(c, tab_.theta);
-  }
 
   // Level and empty
   if (dut_->trn_level_high != (held_start >= kLevelHigh)) {
@@ -1247,6 +1251,24 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
       last_commit_cycle_ = cycle_;
       last_bst_row_ = x.bst_we ? j.bst_row : -1;
       last_w2d_row_ = x.w2d_we ? j.w2d_row : -1;
+
+      // A BTB write equal to the last committed one is skipped, except an
+      // allocation among four valid ways
+      if (j.btb_we) {
+        const BtbWrite& w = j.btb;
+        const BtbWrite& p = last_btb_;
+        const bool lfsr = w.alloc && w.valid_ways == 0xF;
+        const bool equal = last_btb_valid_ && w.set == p.set && w.way == p.way &&
+                           w.alloc == p.alloc && w.valid_ways == p.valid_ways &&
+                           w.entry == p.entry && w.pc == p.pc && w.s1_new == p.s1_new &&
+                           w.s1_target == p.s1_target;
+        if (equal && !lfsr) {
+          j.btb_done = true;
+          cnt_.btb_repeats++;
+        }
+        last_btb_ = w;
+        last_btb_valid_ = true;
+      }
 
       j.committed = true;
       j.commit_cycle = cycle_;
@@ -1386,12 +1408,18 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
     it = done ? jobs_.erase(it) : it + 1;
   }
 
+  // The sweep clears the BTB
+  if (k.sweep) last_btb_valid_ = false;
+
   // This cycle's retire
   if (retire_live && !r.blank) {
     if (k.sweep) {
       cnt_.sweep_retires++;
     } else {
-      retired_.push_back(build_job(r, set_, ++serial_, cycle_));
+      // Work is decided with the threshold of the retire's own cycle
+      Created c = build_job(r, set_, ++serial_, cycle_);
+      decide(c, tab_.theta);
+      retired_.push_back(c);
     }
   }
 }
@@ -1474,6 +1502,12 @@ int Bench::run() {
     post.ind_ready_pct = 0;
     phase("starved-writes", post, 300);
 
+    // The same retire again, so that BTB writes repeat
+    Knobs again = normal;
+    again.repeat_pct = 70;
+    again.btb_ready_pct = 40;
+    phase("repeated-writes", again, 1000);
+
     Knobs sparse = normal;
     sparse.grant0_pct = 15;
     sparse.grant1_pct = 15;
@@ -1535,12 +1569,14 @@ int Bench::run() {
   }
   drain(4000);
 
-  printf("  created %llu committed %llu dropped %llu oldest, %llu new, btb %llu ind %llu\n",
+  printf("  created %llu committed %llu dropped %llu oldest, %llu new, btb %llu (%llu repeats "
+         "skipped) ind %llu\n",
          static_cast<unsigned long long>(cnt_.created),
          static_cast<unsigned long long>(cnt_.committed),
          static_cast<unsigned long long>(cnt_.dropped_old),
          static_cast<unsigned long long>(cnt_.dropped_new),
          static_cast<unsigned long long>(cnt_.btb_writes),
+         static_cast<unsigned long long>(cnt_.btb_repeats),
          static_cast<unsigned long long>(cnt_.ind_writes));
   printf("  commits without reads %llu, weight writes without a status write %llu, loop updates "
          "without reads %llu, decisions the commit threshold would change %llu\n",
@@ -1577,6 +1613,7 @@ int Bench::run() {
                {"loop updates without reads", cnt_.loop_only},
                {"decisions the commit threshold would change", cnt_.late_theta},
                {"indirect writes", cnt_.ind_writes},
+               {"repeated BTB writes skipped", cnt_.btb_repeats},
                {"retires in the sweep", cnt_.sweep_retires}};
   for (const auto& g : goals) {
     if (g.value == 0) {
