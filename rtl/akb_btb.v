@@ -83,7 +83,8 @@ module akb_btb (
   wire [AKB_FAR_IDX_W-1:0] btb_far_idx_tr;
   wire [FAR_TABLE_W-1:0] btb_far_table;
 
-  assign btb_wr_ready = ~btb_rd_p0 & ~ctl_sweep;
+  // A write waits only for a P0 read of its own half
+  assign btb_wr_ready = ~(btb_rd_p0 & (btb_set_p0[ROW_W] == trn_btb_set[ROW_W])) & ~ctl_sweep;
   assign btb_wr_go_tr = trn_btb_valid & btb_wr_ready;
 
   // ---------------------------------------------------------------------------
@@ -154,10 +155,9 @@ module akb_btb (
   // ===========================================================================
   // The P0 read is the late select, so it sits last in the address mux.
   wire [ROW_W-1:0] btb_wr_row_tr = ctl_sweep ? ctl_sweep_row : trn_btb_set[ROW_W-1:0];
-  wire [ROW_W-1:0] btb_ram_addr = btb_rd_p0 ? btb_set_p0[ROW_W-1:0] : btb_wr_row_tr;
   wire [ENTRY_W-1:0] btb_ram_wdata = ctl_sweep ? {ENTRY_W{1'b0}} : btb_wdata_tr;
-  wire btb_ram_we = ctl_sweep | btb_wr_go_tr;
   wire [RAMS-1:0] btb_ram_en;
+  wire [RAMS-1:0] btb_ram_we;
   wire [RAMS*ENTRY_W-1:0] btb_ram_rdata;
 
   generate
@@ -166,9 +166,12 @@ module akb_btb (
         localparam [AKB_BTB_WAY_W-1:0] WAY = w;
         localparam [0:0] HALF = h;
 
-        assign btb_ram_en[2*w+h] = ctl_sweep
-                                 | (btb_rd_p0 & (btb_set_p0[ROW_W] == HALF))
-                                 | (btb_wr_go_tr & (btb_wr_way_tr == WAY) & (trn_btb_set[ROW_W] == HALF));
+        wire btb_rd_half_p0 = btb_rd_p0 & (btb_set_p0[ROW_W] == HALF);
+        wire btb_wr_half_tr = btb_wr_go_tr & (trn_btb_set[ROW_W] == HALF);
+        wire [ROW_W-1:0] btb_ram_addr = btb_rd_half_p0 ? btb_set_p0[ROW_W-1:0] : btb_wr_row_tr;
+        assign btb_ram_we[2*w+h] = ctl_sweep | btb_wr_half_tr;
+        assign btb_ram_en[2*w+h] = ctl_sweep | btb_rd_half_p0
+                                 | (btb_wr_half_tr & (btb_wr_way_tr == WAY));
 
         akb_ram_sp #(
             .DEPTH (ROWS),
@@ -177,7 +180,7 @@ module akb_btb (
         ) u_ram (
             .clk      (clk),
             .ram_en   (btb_ram_en[2*w+h]),
-            .ram_we   (btb_ram_we),
+            .ram_we   (btb_ram_we[2*w+h]),
             .ram_addr (btb_ram_addr),
             .ram_wdata(btb_ram_wdata),
             .ram_rdata(btb_ram_rdata[(2*w+h)*ENTRY_W+:ENTRY_W])

@@ -58,26 +58,28 @@ module akb_ind (
   // ===========================================================================
   wire ind_wr_go_tr;
 
-  assign ind_wr_ready = ~ind_rd_p1 & ~ctl_sweep;
+  // A write waits only for a P1 read of its own RAM
+  assign ind_wr_ready = ~(ind_rd_p1 & (ind_idx_p1[ROW_W] == trn_ind_idx[ROW_W])) & ~ctl_sweep;
   assign ind_wr_go_tr = trn_ind_valid & ind_wr_ready;
 
   // ===========================================================================
   // RAM ports
   // ===========================================================================
   wire [ROW_W-1:0] ind_wr_row_tr = ctl_sweep ? ctl_sweep_row : trn_ind_idx[ROW_W-1:0];
-  wire [ROW_W-1:0] ind_ram_addr = ind_rd_p1 ? ind_idx_p1[ROW_W-1:0] : ind_wr_row_tr;
   wire [ENTRY_W-1:0] ind_ram_wdata = ctl_sweep ? {ENTRY_W{1'b0}} : trn_ind_entry;
-  wire ind_ram_we = ctl_sweep | ind_wr_go_tr;
   wire [RAMS-1:0] ind_ram_en;
+  wire [RAMS-1:0] ind_ram_we;
   wire [RAMS*ENTRY_W-1:0] ind_ram_rdata;
 
   generate
     for (r = 0; r < RAMS; r = r + 1) begin : g_ram
       localparam [0:0] HALF = r;
 
-      assign ind_ram_en[r] = ctl_sweep
-                           | (ind_rd_p1 & (ind_idx_p1[ROW_W] == HALF))
-                           | (ind_wr_go_tr & (trn_ind_idx[ROW_W] == HALF));
+      wire ind_rd_half_p1 = ind_rd_p1 & (ind_idx_p1[ROW_W] == HALF);
+      wire ind_wr_half_tr = ind_wr_go_tr & (trn_ind_idx[ROW_W] == HALF);
+      wire [ROW_W-1:0] ind_ram_addr = ind_rd_half_p1 ? ind_idx_p1[ROW_W-1:0] : ind_wr_row_tr;
+      assign ind_ram_we[r] = ctl_sweep | ind_wr_half_tr;
+      assign ind_ram_en[r] = ctl_sweep | ind_rd_half_p1 | ind_wr_half_tr;
 
       akb_ram_sp #(
           .DEPTH (ROWS),
@@ -86,7 +88,7 @@ module akb_ind (
       ) u_ram (
           .clk      (clk),
           .ram_en   (ind_ram_en[r]),
-          .ram_we   (ind_ram_we),
+          .ram_we   (ind_ram_we[r]),
           .ram_addr (ind_ram_addr),
           .ram_wdata(ind_ram_wdata),
           .ram_rdata(ind_ram_rdata[r*ENTRY_W+:ENTRY_W])

@@ -9,6 +9,7 @@ module akb_btb_chk (
     input logic         pipe_valid_p0,
     input logic         pipe_blank_p0,
     input logic         trn_btb_valid,
+    input logic [  8:0] trn_btb_set,
     input logic         trn_btb_alloc,
     input logic [  3:0] trn_btb_valid_ways,
     input logic [ 63:0] trn_btb_entry,
@@ -17,11 +18,12 @@ module akb_btb_chk (
     input logic [ 46:0] trn_btb_s1_target,
     input logic         btb_wr_ready,
     input logic         btb_rd_p0,
+    input logic [  8:0] btb_set_p0,
     input logic         btb_wr_go_tr,
     input logic [  1:0] btb_wr_way_tr,
     input logic [ 63:0] btb_wdata_tr,
     input logic [  7:0] btb_ram_en,
-    input logic         btb_ram_we,
+    input logic [  7:0] btb_ram_we,
     input logic [ 15:0] btb_lfsr_q,
     input logic [495:0] btb_far_table,
     input logic [  3:0] btb_way_match_p1,
@@ -44,12 +46,16 @@ module akb_btb_chk (
   localparam int S1_OFF_LSB = 24;
 
   logic chk_pred_read;
+  logic chk_same_half;
+  logic [7:0] chk_rd_rams;
   logic chk_alloc_free;
   logic [46:0] chk_s1_pc;
   logic [46:0] chk_near_target;
   logic [3:0] chk_far_idx;
 
   assign chk_pred_read = pipe_valid_p0 && !pipe_blank_p0;
+  assign chk_same_half = btb_set_p0[8] == trn_btb_set[8];
+  assign chk_rd_rams = btb_set_p0[8] ? 8'b1010_1010 : 8'b0101_0101;
   assign chk_alloc_free = trn_btb_alloc && (trn_btb_valid_ways != 4'hF);
   assign chk_s1_pc = {trn_btb_pc[46:4], trn_btb_entry[S1_OFF_LSB+:4]};
   assign chk_near_target = chk_s1_pc + {{27{btb_wdata_tr[S1_TGT_LSB+19]}},
@@ -60,9 +66,10 @@ module akb_btb_chk (
   // Write port
   // ---------------------------------------------------------------------------
   ap_ready_exact :
-  assert property (btb_wr_ready == (!chk_pred_read && !ctl_sweep))
+  assert property (btb_wr_ready == (!(chk_pred_read && chk_same_half) && !ctl_sweep))
   else
-    $error("btb_wr_ready %0d with P0 read %0d sweep %0d", btb_wr_ready, chk_pred_read, ctl_sweep);
+    $error("btb_wr_ready %0d with P0 read %0d same half %0d sweep %0d", btb_wr_ready,
+           chk_pred_read, chk_same_half, ctl_sweep);
 
   ap_write_when_ready :
   assert property (btb_wr_go_tr == (trn_btb_valid && btb_wr_ready))
@@ -111,17 +118,21 @@ module akb_btb_chk (
   // RAM ports
   // ---------------------------------------------------------------------------
   ap_read_one_per_way :
-  assert property (btb_rd_p0 |-> !btb_ram_we
-                   && ((btb_ram_en[0] ^ btb_ram_en[1]) && (btb_ram_en[2] ^ btb_ram_en[3])
-                       && (btb_ram_en[4] ^ btb_ram_en[5]) && (btb_ram_en[6] ^ btb_ram_en[7])))
-  else $error("P0 read enables %b", btb_ram_en);
+  assert property (btb_rd_p0 |-> ((btb_ram_en & chk_rd_rams) == chk_rd_rams)
+                   && ((btb_ram_we & chk_rd_rams) == 8'd0))
+  else $error("P0 read enables %b writes %b", btb_ram_en, btb_ram_we);
 
   ap_write_one_ram :
-  assert property (btb_wr_go_tr |-> btb_ram_we && $onehot(btb_ram_en))
-  else $error("training write enables %b", btb_ram_en);
+  assert property (btb_wr_go_tr |-> $onehot(btb_ram_en & btb_ram_we)
+                   && ((btb_ram_en & ~btb_ram_we) == (btb_rd_p0 ? chk_rd_rams : 8'd0)))
+  else $error("training write enables %b writes %b", btb_ram_en, btb_ram_we);
+
+  ap_no_write :
+  assert property (!btb_wr_go_tr && !ctl_sweep |-> btb_ram_we == 8'd0)
+  else $error("BTB RAM written without a training write %b", btb_ram_we);
 
   ap_sweep_all :
-  assert property (ctl_sweep |-> btb_ram_we && (&btb_ram_en))
+  assert property (ctl_sweep |-> (&btb_ram_we) && (&btb_ram_en))
   else $error("sweep leaves a BTB RAM idle");
 
   ap_idle :
@@ -160,6 +171,8 @@ module akb_btb_chk (
   cover property (btb_rd_p0 ##1 btb_wr_go_tr);
   cp_write_blocked :
   cover property (trn_btb_valid && !btb_wr_ready);
+  cp_write_beside_read :
+  cover property (btb_wr_go_tr && btb_rd_p0);
   cp_alloc_free :
   cover property (btb_wr_go_tr && chk_alloc_free);
   cp_alloc_lfsr :
