@@ -131,6 +131,7 @@ void Model::clear_tables_for_sweep() {
     for (auto& bank : w1d_)
         for (auto& row : bank) row = {0, 0};
     ind_.fill(0);
+    last_btb_write_ = BtbWriteRecord{};
     for (auto& e : l0_) e = L0Entry{};
     l0_pending_.reset();
     plru_ = 0;
@@ -713,6 +714,10 @@ void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
     int idx = tail_[h];
     check_commit_bus(b, idx, pr);
     stats_.commits++;
+
+    // The way recorded on a BTB miss is open in the specification, but the
+    // repeat test of BTB writes compares it, so take it from the commit bus.
+    if (!b.blank && !b.bhit) b.bway = (int)pr.cmt_entry.get(CE_BWAY_LSB, 2);
     if (b.blank) stats_.blank_commits++;
 
     if (idx % SNAP_INTERVAL == 0) {
@@ -1535,14 +1540,45 @@ void Model::apply_job_commit(const Probe& pr) {
         }
     }
     j.committed = true;
+    j.commit_cycle = cyc_;
     stats_.jobs_committed++;
+    if (j.btb_write && skip_btb_write(j)) j.btb_write = false;
     if (!j.btb_write && !j.ind_write) jobs_.erase(it);
+}
+
+// A BTB write that repeats the last one committed before it, as the write
+// port would carry them, is skipped at its commit
+bool Model::skip_btb_write(Job& j) {
+    BtbWriteRecord r;
+    r.valid = true;
+    r.set = j.btb_set;
+    r.way = (uint32_t)j.btb_way;
+    r.valid_ways = (uint32_t)j.btb_vld;
+    r.alloc = !j.btb_hit;
+    r.pc = j.e.blk.pc;
+    r.s1_new = j.s1.typ != BR_NONE && !j.s1.keep_raw;
+    r.s1_target = r.s1_new ? j.s1.target : 0;
+    Job port = j;
+    if (r.s1_new) {
+        port.s1.keep_raw = true;
+        port.s1.raw = 0;
+        port.s1.far = false;
+    }
+    r.entry = encode_btb(port);
+    bool skip = r.same(last_btb_write_) && !(r.alloc && r.valid_ways == 0xf);
+    last_btb_write_ = r;
+    if (skip) {
+        stats_.btb_skips++;
+        log("job " + std::to_string(j.serial) + " BTB write skipped as a repeat");
+    }
+    return skip;
 }
 
 void Model::apply_btb_write(const Probe& pr) {
     auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return x.btb_write && !x.btb_done; });
     if (it == jobs_.end() || !it->committed) return fail("BTB write", "trn_btb_valid", "0 (no committed job)", "1");
     Job& j = *it;
+    if (j.commit_cycle == cyc_) return fail("BTB write", "trn_btb_valid", "0 (cycle of the job's commit)", "1");
     bool s1_new = j.s1.typ != BR_NONE && !j.s1.keep_raw;
     uint64_t raw = encode_btb(j);
     if (pr.have_writes) {
@@ -1588,6 +1624,7 @@ void Model::apply_ind_write(const Probe& pr) {
     if (it == jobs_.end() || !it->committed)
         return fail("indirect write", "trn_ind_valid", "0 (no committed job with an indirect write)", "1");
     Job& j = *it;
+    if (j.commit_cycle == cyc_) return fail("indirect write", "trn_ind_valid", "0 (cycle of the job's commit)", "1");
     if (pr.have_writes) {
         std::string ev = "indirect write (block pc " + hex64(j.e.blk.pc << 1) + ")";
         if (pr.ind_idx != j.ind_index) return fail(ev, "trn_ind_idx", hex64(j.ind_index), hex64(pr.ind_idx));

@@ -202,6 +202,7 @@ struct Job {
     uint32_t ind_index = 0;
     uint32_t loop_count[SLOTS] = {0, 0};
     bool     committed = false;
+    uint64_t commit_cycle = 0;
     bool     btb_write = false;
     bool     btb_done  = false;
     bool     ind_write = false;
@@ -355,6 +356,7 @@ struct Stats {
     uint64_t jobs_committed = 0;
     uint64_t btb_writes = 0;
     uint64_t ind_writes = 0;
+    uint64_t btb_skips = 0;
     uint64_t train_slots = 0;
     uint64_t repairs = 0;
     uint64_t fetches = 0;
@@ -423,6 +425,7 @@ public:
     uint64_t        btb_s1_target(uint64_t bent, uint64_t p) const;
     uint64_t        l0_next(const L0Entry& e) const;
     uint64_t        encode_btb(Job& j);
+    bool            skip_btb_write(Job& j);
     void            build_btb(Job& j);
     void            build_ind(Job& j);
     void            decide_work(Job& j) const;
@@ -531,6 +534,18 @@ private:
     std::deque<PortIn> held_retires_;
 
     // Training
+    struct BtbWriteRecord {
+        bool     valid = false;
+        uint32_t set = 0, way = 0, valid_ways = 0;
+        bool     alloc = false, s1_new = false;
+        uint64_t entry = 0, pc = 0, s1_target = 0;
+        bool same(const BtbWriteRecord& o) const {
+            return valid && o.valid && set == o.set && way == o.way && valid_ways == o.valid_ways &&
+                   alloc == o.alloc && s1_new == o.s1_new && entry == o.entry && pc == o.pc &&
+                   s1_target == o.s1_target;
+        }
+    };
+    BtbWriteRecord last_btb_write_;
     std::deque<Job> jobs_;
     std::deque<std::pair<uint64_t, Job>> arrivals_;
     uint64_t job_serial_ = 0;

@@ -502,6 +502,36 @@ static void test_btb_rule() {
     CHECK_EQ(field(m.encode_btb(j), BE_S1TGT_LSB, 20), 64);
 }
 
+static void test_btb_repeat() {
+    current = "btb repeat";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    uint64_t pc = 0x40000010;
+    uint32_t tag = btb_tag(pc, 0);
+    uint64_t e = btb_entry(tag, false, true, 2, 6, 1, BR_NONE, 0, 0, false, 0);
+
+    // The first write is kept, an equal one after it is skipped
+    Job a = make_job(m, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
+    m.build_btb(a);
+    Job b = a;
+    CHECK(!m.skip_btb_write(a));
+    CHECK(m.skip_btb_write(b));
+
+    // Another way breaks the repeat, and the record follows the last write
+    Job c = a;
+    c.btb_way = 2;
+    CHECK(!m.skip_btb_write(c));
+    CHECK(!m.skip_btb_write(a));
+
+    // An allocation with every way valid is never skipped
+    Job d = make_job(m, pc, 0, false, OUT_TAKEN, OUT_UNREACHED);
+    d.e.blk.bvld = 0xf;
+    m.build_btb(d);
+    Job f = d;
+    m.skip_btb_write(d);
+    CHECK(!m.skip_btb_write(f));
+}
+
 static void test_ind_rule() {
     current = "indirect rule";
     Model m;
@@ -744,6 +774,7 @@ int main() {
     test_plru_lfsr();
     test_decisions();
     test_btb_rule();
+    test_btb_repeat();
     test_ind_rule();
     test_bfn_rules();
     test_job_work();
