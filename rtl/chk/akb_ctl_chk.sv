@@ -69,9 +69,16 @@ module akb_ctl_chk (
   // ===========================================================================
   // Reset and ready
   // ===========================================================================
-  ap_no_ready_in_reset :
-  assert property (!rst_n |-> !ctl_ready && !pready_o)
-  else $error("ready while in reset");
+  // Checked on current values at every rising edge, reset included. A
+  // concurrent assertion can read power-up values at the first edge in a
+  // two-state simulation, and a check on every change of rst_n would see the
+  // registers before their reset has settled.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ap_no_ready_in_reset : assert (!ctl_ready && !pready_o)
+      else $error("ready while in reset");
+    end
+  end
 
   ap_pready_before_ready :
   assert property (!ctl_ready |-> !pready_o)
