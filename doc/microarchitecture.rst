@@ -288,7 +288,10 @@ bits 15:0. The far-region table entry holds target bits 47:17. The BTB
 encodes slot 1 when training writes it: a target within the near range is
 stored near, otherwise the far-region table is searched for target bits
 47:17, and on a miss the entry at a round-robin pointer is replaced and the
-pointer advances. Overwriting a far-region entry retargets its stale users,
+pointer advances. Training computes the near range check and the
+displacement when it builds the job and passes them with the write
+(``trn_btb_s1_near``, ``trn_btb_s1_disp``), to keep the subtract out of the
+cycle of the write. Overwriting a far-region entry retargets its stale users,
 which costs only mispredictions.
 
 The BTB set and tag are ``akb_btb_set`` and ``akb_btb_tag`` of the block PC

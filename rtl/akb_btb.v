@@ -21,11 +21,14 @@ module akb_btb (
     input  wire [ 3:0] trn_btb_valid_ways,
     input  wire [63:0] trn_btb_entry,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the region of the block PC forms the slot PC
+    // The near encode of slot 1 comes from training, so the block PC and
+    // the middle target bits go unused
     input  wire [46:0] trn_btb_pc,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        trn_btb_s1_new,
     input  wire [46:0] trn_btb_s1_target,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire        trn_btb_s1_near,
+    input  wire [19:0] trn_btb_s1_disp,
     output wire        btb_hit_p1,
     output wire [ 1:0] btb_way_p1,
     output wire [ 3:0] btb_valid_ways_p1,
@@ -90,12 +93,10 @@ module akb_btb (
   // ---------------------------------------------------------------------------
   // Slot 1 target encode
   // ---------------------------------------------------------------------------
-  wire [AKB_OFF_W-1:0] btb_s1_off_tr = trn_btb_entry[AKB_BE_S1OFF_LSB+:AKB_OFF_W];
-  wire [AKB_PC_W-1:0] btb_s1_pc_tr = {trn_btb_pc[AKB_PC_W-1:AKB_OFF_W], btb_s1_off_tr};
-  wire [AKB_PC_W-1:0] btb_s1_disp_tr = trn_btb_s1_target - btb_s1_pc_tr;
-  wire [UPPER_W:0] btb_s1_disp_top_tr = btb_s1_disp_tr[AKB_PC_W-1:NEAR_W-1];
-  wire btb_s1_near_tr = (btb_s1_disp_top_tr == {(UPPER_W + 1) {1'b0}})
-                      | (btb_s1_disp_top_tr == {(UPPER_W + 1) {1'b1}});
+  // Training computes the near displacement when it builds the job, because
+  // a 47-bit subtract here does not fit in the cycle of the write.
+  wire btb_s1_near_tr = trn_btb_s1_near;
+  wire [NEAR_W-1:0] btb_s1_disp_tr = trn_btb_s1_disp;
 
   wire btb_far_alloc_tr = btb_wr_go_tr & trn_btb_s1_new & ~btb_s1_near_tr;
 
@@ -108,7 +109,7 @@ module akb_btb (
       .btb_far_table    (btb_far_table)
   );
 
-  wire [NEAR_W-1:0] btb_s1_code_tr = btb_s1_near_tr ? btb_s1_disp_tr[NEAR_W-1:0]
+  wire [NEAR_W-1:0] btb_s1_code_tr = btb_s1_near_tr ? btb_s1_disp_tr
                                    : {btb_far_idx_tr, trn_btb_s1_target[REGION_LSB-1:0]};
 
   reg [ENTRY_W-1:0] btb_wdata_tr;

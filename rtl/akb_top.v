@@ -316,6 +316,8 @@ module akb_top #(
   wire [PC_W-1:0]       trn_btb_pc;
   wire                  trn_btb_s1_new;
   wire [PC_W-1:0]       trn_btb_s1_target;
+  wire                  trn_btb_s1_near;
+  wire [19:0]           trn_btb_s1_disp;
   wire                  trn_ind_valid;
   wire [8:0]            trn_ind_idx;
   wire [33:0]           trn_ind_entry;
@@ -529,6 +531,8 @@ module akb_top #(
       .trn_btb_pc         (trn_btb_pc),
       .trn_btb_s1_new     (trn_btb_s1_new),
       .trn_btb_s1_target  (trn_btb_s1_target),
+      .trn_btb_s1_near    (trn_btb_s1_near),
+      .trn_btb_s1_disp    (trn_btb_s1_disp),
       .btb_hit_p1         (btb_hit_p1),
       .btb_way_p1         (btb_way_p1),
       .btb_valid_ways_p1  (btb_valid_ways_p1),
@@ -908,6 +912,8 @@ module akb_top #(
       .trn_btb_pc          (trn_btb_pc),
       .trn_btb_s1_new      (trn_btb_s1_new),
       .trn_btb_s1_target   (trn_btb_s1_target),
+      .trn_btb_s1_near     (trn_btb_s1_near),
+      .trn_btb_s1_disp     (trn_btb_s1_disp),
       .trn_ind_valid       (trn_ind_valid),
       .trn_ind_idx         (trn_ind_idx),
       .trn_ind_entry       (trn_ind_entry),

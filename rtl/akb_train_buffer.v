@@ -12,14 +12,14 @@ module akb_train_buffer #(
 
     // New job
     input wire                       trn_bld_valid_b2,
-    input wire [10*RS_DEPTH+308-1:0] trn_bld_job_b2,
+    input wire [10*RS_DEPTH+329-1:0] trn_bld_job_b2,
     input wire                       trn_bld_busy,
 
     // Oldest uncommitted job and the one behind it
     output wire                       trn_a_valid,
-    output wire [10*RS_DEPTH+308-1:0] trn_a_job,
+    output wire [10*RS_DEPTH+329-1:0] trn_a_job,
     output wire                       trn_b_valid,
-    output wire [10*RS_DEPTH+308-1:0] trn_b_job,
+    output wire [10*RS_DEPTH+329-1:0] trn_b_job,
     input  wire                       trn_commit,
     output wire                       trn_a_pop,
     output wire                       trn_b_pop,
@@ -27,7 +27,7 @@ module akb_train_buffer #(
     // Oldest committed job with BTB or indirect writes left
     output wire                       trn_post_valid,
     output wire [               46:0] trn_post_pc,
-    output wire [              170:0] trn_post_wr,
+    output wire [              191:0] trn_post_wr,
     output wire                       trn_post_btb_pend,
     output wire                       trn_post_ind_pend,
     input  wire                       trn_post_btb_done,

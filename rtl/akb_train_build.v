@@ -45,7 +45,7 @@ module akb_train_build #(
 
     // New job
     output wire                       trn_bld_valid_b2,
-    output wire [10*RS_DEPTH+308-1:0] trn_bld_job_b2,
+    output wire [10*RS_DEPTH+329-1:0] trn_bld_job_b2,
     output wire                       trn_bld_busy
 );
 
@@ -172,6 +172,8 @@ module akb_train_build #(
   wire [PC_W-1:0] trn_disc_disp_b1 = trn_next_pc_b1 - trn_disc_pc_b1;
   wire [PC_W-AKB_BTB_S0_TGT_W:0] trn_disc_top_b1 = trn_disc_disp_b1[PC_W-1:AKB_BTB_S0_TGT_W-1];
   wire trn_disc_fit_b1 = (&trn_disc_top_b1) | ~(|trn_disc_top_b1);
+  wire [PC_W-AKB_BTB_S1_TGT_W:0] trn_disc_top1_b1 = trn_disc_disp_b1[PC_W-1:AKB_BTB_S1_TGT_W-1];
+  wire trn_disc_near_b1 = (&trn_disc_top1_b1) | ~(|trn_disc_top1_b1);
 
   // Recorded near slot 1 target against the retired next PC
   wire [AKB_OFF_W-1:0] trn_bent_off1_b1 = trn_bent_b1[AKB_BE_S1OFF_LSB+:AKB_OFF_W];
@@ -179,8 +181,8 @@ module akb_train_build #(
   wire [PC_W-1:0] trn_s1_pc_b1 = {trn_pc_b1[PC_W-1:AKB_OFF_W], trn_bent_off1_b1};
   wire [PC_W-1:0] trn_s1_disp_b1 = trn_next_pc_b1 - trn_s1_pc_b1;
   wire [PC_W-AKB_BTB_S1_TGT_W:0] trn_s1_top_b1 = trn_s1_disp_b1[PC_W-1:AKB_BTB_S1_TGT_W-1];
-  wire trn_s1_same_b1 = ~trn_bent_b1[AKB_BE_S1FAR_BIT]
-                      & ((&trn_s1_top_b1) | ~(|trn_s1_top_b1))
+  wire trn_s1_near_b1 = (&trn_s1_top_b1) | ~(|trn_s1_top_b1);
+  wire trn_s1_same_b1 = ~trn_bent_b1[AKB_BE_S1FAR_BIT] & trn_s1_near_b1
                       & (trn_s1_disp_b1[AKB_BTB_S1_TGT_W-1:0] == trn_bent_tgt1_b1);
 
   // Indirect targets stay within the block's 4 MiB region
@@ -226,7 +228,10 @@ module akb_train_build #(
   reg [AKB_IND_IDX_W-1:0] trn_ind_idx_b2;
   reg [AKB_IND_TAG_W-1:0] trn_ind_tag_b2;
   reg trn_disc_fit_b2;
-  reg [AKB_BTB_S0_TGT_W-1:0] trn_disc_tgt_b2;
+  reg trn_disc_near_b2;
+  reg [AKB_BTB_S1_TGT_W-1:0] trn_disc_disp_b2;
+  reg trn_s1_near_b2;
+  reg [AKB_BTB_S1_TGT_W-1:0] trn_s1_disp_b2;
   reg trn_s1_same_b2;
   reg trn_ind_region_b2;
 
@@ -275,7 +280,10 @@ module akb_train_build #(
       trn_ind_idx_b2    <= trn_ind_idx_b1;
       trn_ind_tag_b2    <= trn_ind_tag_b1;
       trn_disc_fit_b2   <= trn_disc_fit_b1;
-      trn_disc_tgt_b2   <= trn_disc_disp_b1[AKB_BTB_S0_TGT_W-1:0];
+      trn_disc_near_b2  <= trn_disc_near_b1;
+      trn_disc_disp_b2  <= trn_disc_disp_b1[AKB_BTB_S1_TGT_W-1:0];
+      trn_s1_near_b2    <= trn_s1_near_b1;
+      trn_s1_disp_b2    <= trn_s1_disp_b1[AKB_BTB_S1_TGT_W-1:0];
       trn_s1_same_b2    <= trn_s1_same_b1;
       trn_ind_region_b2 <= trn_ind_region_b1;
     end
@@ -497,7 +505,7 @@ module akb_train_build #(
       ITEM_DISC: begin
         trn_n_v0_b2   = 1'b1;
         trn_n_off0_b2 = trn_disc_off_b2;
-        trn_n_tgt0_b2 = trn_disc_tgt_b2;
+        trn_n_tgt0_b2 = trn_disc_disp_b2[AKB_BTB_S0_TGT_W-1:0];
         trn_n_ctr0_b2 = CTR_NEW;
         trn_n_cmp0_b2 = trn_disc_cmp_b2;
       end
@@ -540,6 +548,11 @@ module akb_train_build #(
       default: ;
     endcase
   end
+
+  // Near encode of a new slot 1 target, against the offset of its branch
+  wire trn_n_near1_b2 = (trn_src1_b2 == ITEM_DISC) ? trn_disc_near_b2 : trn_s1_near_b2;
+  wire [AKB_BTB_S1_TGT_W-1:0] trn_n_disp1_b2 = (trn_src1_b2 == ITEM_DISC) ? trn_disc_disp_b2
+                                                                         : trn_s1_disp_b2;
 
   wire [63:0] trn_n_entry_b2 = {
     trn_e_b2[AKB_BE_TAG_LSB+:AKB_BTB_TAG_W],
@@ -630,6 +643,9 @@ module akb_train_build #(
     trn_job_b2[AKB_TJ_BTB_ENTRY_LSB+:64] = trn_n_entry_b2;
     trn_job_b2[AKB_TJ_BTB_S1NEW_BIT] = trn_n_new1_b2;
     trn_job_b2[AKB_TJ_BTB_S1TGT_LSB+:PC_W] = trn_n_new1_b2 ? trn_next_pc_b2 : {PC_W{1'b0}};
+    trn_job_b2[AKB_TJ_BTB_S1NEAR_BIT] = trn_n_new1_b2 & trn_n_near1_b2;
+    trn_job_b2[AKB_TJ_BTB_S1DISP_LSB+:AKB_BTB_S1_TGT_W] =
+        trn_n_new1_b2 ? trn_n_disp1_b2 : {AKB_BTB_S1_TGT_W{1'b0}};
     trn_job_b2[AKB_TJ_IND_IDX_LSB+:AKB_IND_IDX_W] = trn_ind_idx_b2;
     trn_job_b2[AKB_TJ_IND_ENTRY_LSB+:AKB_IND_ENTRY_W] = trn_ind_entry_b2;
     trn_job_b2[AKB_TJ_RS_VALID_LSB+:RS_DEPTH] = trn_rs_valid_b2;

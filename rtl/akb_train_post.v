@@ -9,7 +9,7 @@ module akb_train_post #(
     // Oldest committed job with writes left
     input wire         trn_post_valid,
     input wire [ 46:0] trn_post_pc,
-    input wire [170:0] trn_post_wr,
+    input wire [191:0] trn_post_wr,
     input wire         trn_post_btb_pend,
     input wire         trn_post_ind_pend,
 
@@ -25,6 +25,8 @@ module akb_train_post #(
     output wire [46:0] trn_btb_pc,
     output wire        trn_btb_s1_new,
     output wire [46:0] trn_btb_s1_target,
+    output wire        trn_btb_s1_near,
+    output wire [19:0] trn_btb_s1_disp,
     output wire        trn_ind_valid,
     output wire [ 8:0] trn_ind_idx,
     output wire [33:0] trn_ind_entry,
@@ -51,6 +53,8 @@ module akb_train_post #(
   assign trn_btb_pc = trn_post_pc;
   assign trn_btb_s1_new = trn_post_wr[AKB_TJ_BTB_S1NEW_BIT-AKB_TJ_WR_LSB];
   assign trn_btb_s1_target = trn_post_wr[AKB_TJ_BTB_S1TGT_LSB-AKB_TJ_WR_LSB+:AKB_PC_W];
+  assign trn_btb_s1_near = trn_post_wr[AKB_TJ_BTB_S1NEAR_BIT-AKB_TJ_WR_LSB];
+  assign trn_btb_s1_disp = trn_post_wr[AKB_TJ_BTB_S1DISP_LSB-AKB_TJ_WR_LSB+:AKB_BTB_S1_TGT_W];
 
   // ===========================================================================
   // Indirect write

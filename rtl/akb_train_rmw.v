@@ -11,11 +11,11 @@ module akb_train_rmw #(
 
     // Window from the update buffer
     input  wire                       trn_a_valid,
-    input  wire [10*RS_DEPTH+308-1:0] trn_a_job,
+    input  wire [10*RS_DEPTH+329-1:0] trn_a_job,
     input  wire                       trn_b_valid,
     // Only the read rows and read needs of the second job are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [10*RS_DEPTH+308-1:0] trn_b_job,
+    input  wire [10*RS_DEPTH+329-1:0] trn_b_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       trn_a_pop,
     input  wire                       trn_b_pop,

@@ -46,14 +46,16 @@ localparam integer AKB_TJ_BTB_S1NEW_BIT  = 217;
 localparam integer AKB_TJ_BTB_S1TGT_LSB  = 218; // 47 bits
 localparam integer AKB_TJ_IND_IDX_LSB    = 265; // 9 bits
 localparam integer AKB_TJ_IND_ENTRY_LSB  = 274; // 34 bits
+localparam integer AKB_TJ_BTB_S1NEAR_BIT = 308; // slot 1 target within the near range
+localparam integer AKB_TJ_BTB_S1DISP_LSB = 309; // 20 bits, near displacement of slot 1
 localparam integer AKB_TJ_BTB_W          = AKB_TJ_IND_IDX_LSB - AKB_TJ_BTB_SET_LSB;
 localparam integer AKB_TJ_WR_LSB         = AKB_TJ_BTB_SET_LSB;
-localparam integer AKB_TJ_WR_W           = AKB_TJ_IND_ENTRY_LSB + 34 - AKB_TJ_BTB_SET_LSB;
+localparam integer AKB_TJ_WR_W           = AKB_TJ_BTB_S1DISP_LSB + 20 - AKB_TJ_BTB_SET_LSB;
 
 // -----------------------------------------------------------------------------
 // Replica history, sized by the stack depth
 // -----------------------------------------------------------------------------
-localparam integer AKB_TJ_FIXED_W        = 308;
+localparam integer AKB_TJ_FIXED_W        = 329;
 localparam integer AKB_TJ_RS_VALID_LSB   = AKB_TJ_FIXED_W;
 localparam integer AKB_TJ_RS_OUT_LSB     = AKB_TJ_FIXED_W + RS_DEPTH;
 localparam integer AKB_TJ_W1D_ROW_LSB    = AKB_TJ_FIXED_W + 2 * RS_DEPTH;  // 8 bits per depth

@@ -716,6 +716,8 @@ struct Counts {
   uint64_t dropped_new = 0;
   uint64_t btb_writes = 0;
   uint64_t btb_repeats = 0;  // BTB writes skipped as equal to the previous one
+  uint64_t s1_near = 0;      // new slot 1 targets in the near range
+  uint64_t s1_far = 0;       // new slot 1 targets out of it
   uint64_t ind_writes = 0;
   uint64_t overlap = 0;        // commit of a job whose rows the previous commit wrote a cycle before
   uint64_t same_cycle_read = 0;  // read granted in the cycle of a commit to the same row
@@ -1309,6 +1311,22 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
                         dut_->trn_btb_entry == w.entry && dut_->trn_btb_pc == w.pc &&
                         dut_->trn_btb_s1_new == w.s1_new &&
                         (!w.s1_new || dut_->trn_btb_s1_target == w.s1_target);
+      // Near encode of a new slot 1 target, against its own slot PC
+      bool near = false;
+      uint64_t disp = 0;
+      if (w.s1_new) {
+        const uint64_t slot_pc = (w.pc & ~0xFULL) | field(w.entry, kBeS1off, 4);
+        const int64_t diff = sext((w.s1_target - slot_pc) & kPcMask, 47);
+        near = diff >= -(1 << 19) && diff < (1 << 19);
+        disp = static_cast<uint64_t>(diff) & 0xFFFFF;
+      }
+      if (static_cast<bool>(dut_->trn_btb_s1_near) != near ||
+          (near && dut_->trn_btb_s1_disp != disp) || (!w.s1_new && dut_->trn_btb_s1_disp != 0)) {
+        snprintf(text, sizeof text, "job %llu near %d/%d displacement %05x want %05llx",
+                 static_cast<unsigned long long>(btb_next->serial), dut_->trn_btb_s1_near, near,
+                 dut_->trn_btb_s1_disp, static_cast<unsigned long long>(disp));
+        fail("BTB slot 1 near encode", text);
+      }
       if (!same) {
         snprintf(text, sizeof text, "job %llu entry got %016llx want %016llx new %d/%d",
                  static_cast<unsigned long long>(btb_next->serial),
@@ -1319,6 +1337,7 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
       if (dut_->btb_wr_ready) {
         btb_next->btb_done = true;
         cnt_.btb_writes++;
+        if (w.s1_new) (near ? cnt_.s1_near : cnt_.s1_far)++;
       }
     }
   }
@@ -1614,6 +1633,8 @@ int Bench::run() {
                {"decisions the commit threshold would change", cnt_.late_theta},
                {"indirect writes", cnt_.ind_writes},
                {"repeated BTB writes skipped", cnt_.btb_repeats},
+               {"new slot 1 targets in the near range", cnt_.s1_near},
+               {"new slot 1 targets out of the near range", cnt_.s1_far},
                {"retires in the sweep", cnt_.sweep_retires}};
   for (const auto& g : goals) {
     if (g.value == 0) {
