@@ -131,6 +131,7 @@ void Model::clear_tables_for_sweep() {
     for (auto& bank : w1d_)
         for (auto& row : bank) row = {0, 0};
     ind_.fill(0);
+    last_btb_write_ = BtbWriteRecord{};
     for (auto& e : l0_) e = L0Entry{};
     l0_pending_.reset();
     plru_ = 0;
@@ -713,6 +714,10 @@ void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
     int idx = tail_[h];
     check_commit_bus(b, idx, pr);
     stats_.commits++;
+
+    // The way recorded on a BTB miss is open in the specification, but the
+    // repeat test of BTB writes compares it, so take it from the commit bus.
+    if (!b.blank && !b.bhit) b.bway = (int)pr.cmt_entry.get(CE_BWAY_LSB, 2);
     if (b.blank) stats_.blank_commits++;
 
     if (idx % SNAP_INTERVAL == 0) {
@@ -724,6 +729,10 @@ void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
         block_update_slots(b, true, u);
         for (auto& s : u) hist_update(final_[h], &final_cnt_[h], s);
         l0_pending_ = b;
+        const SlotPred& s1 = b.slot[1];
+        if (s1.valid && (s1.type == BR_IJUMP || s1.type == BR_ICALL) && ind_tag_hash(b.pc, key(h)) == 0 &&
+            field(b.ient, IE_TAG_LSB, 11) == 0)
+            stats_.ind_swept_zero++;
         for (int s = 0; s < SLOTS; s++)
             if (b.slot[s].valid && b.slot[s].reach && b.slot[s].src == SRC_LOOP && b.slot[s].type == BR_COND)
                 pmu_expect_ |= 1u << EV_LOOP_OVERRIDE;
@@ -818,6 +827,11 @@ void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEven
         bool dir = from_exe ? in.exe_taken : true;
         int type = from_exe ? in.exe_type : (in.dec_kind == DEC_JUMP ? (in.dec_call ? BR_CALL : BR_JUMP) : BR_NONE);
         bool cmpb = from_exe ? in.exe_cmp : in.dec_cmp;
+        const SlotPred& first = e.blk.slot[0];
+        const SlotPred& second = e.blk.slot[1];
+        if (first.valid && first.type == BR_COND && first.stat == ST_NON_BIASED && first.off == o && second.valid &&
+            second.type == BR_COND && second.stat == ST_NON_BIASED && second.off > o && e.reach[1])
+            stats_.nb_wrong_path++;
         bool slot_at_o = false;
         for (int s = 0; s < SLOTS; s++) {
             const SlotPred& sp = e.blk.slot[s];
@@ -974,14 +988,19 @@ void Model::process_redirects(const PortIn& in) {
 // Retire and training jobs
 // =============================================================================
 void Model::process_retire(const PortIn& in_now) {
-    // Retires held behind a redirect of their entry wait in order
+    // A retire is processed in the cycle after the port, never held
     if (in_now.ret_valid) held_retires_.push_back(in_now);
     if (held_retires_.size() > 4) fail("retire", "held retire queue", "at most 4", std::to_string(held_retires_.size()));
     if (held_retires_.empty()) return;
     PortIn in = held_retires_.front();
     int h = in.ret_hart, idx = in.ret_idx;
-    for (const auto& ev : redirect_events)
-        if (ev.accepted && !ev.flush_all && ev.hart == h && ev.idx == idx) return;
+
+    // The retire port rule leaves nothing to hold
+    bool dec_same = in.dec_valid && in.dec_hart == h && in.dec_idx == idx;
+    bool exe_same = in.exe_valid && in.exe_hart == h && in.exe_idx == idx && in.exe_type != RD_FLUSH_ALL;
+    if (dec_same || exe_same)
+        fail("retire hart " + std::to_string(h) + " idx " + std::to_string(idx), "port rule",
+             "no redirect of the same entry in the retire's cycle", exe_same ? "execute redirect" : "decode redirect");
     held_retires_.pop_front();
     if (count_[h] == 0 || idx != head_[h]) {
         fail("retire hart " + std::to_string(h), "ret_ftq_idx", "head " + std::to_string(head_[h]) +
@@ -1330,6 +1349,7 @@ void Model::train_bfn(Job& j) {
         for (int s = 0; s < SLOTS; s++)
             if (j.status_slot[s]) transition(b.slot[s].off, j.outcome[s] == OUT_TAKEN);
         if (j.disc_status) transition(j.e.disc.off, true);
+        count_status_turns(row, bst_[row], st);
         bst_[row] = st;
     }
 
@@ -1367,6 +1387,26 @@ void Model::train_bfn(Job& j) {
                 tcount_ = 0;
             }
         }
+    }
+}
+
+// A biased offset that turns NON_BIASED while instances predicted with the
+// old status are still held
+void Model::count_status_turns(uint32_t row, uint32_t before, uint32_t after) {
+    for (int off = 0; off < 16; off++) {
+        int old_st = (int)((before >> (2 * off)) & 3), new_st = (int)((after >> (2 * off)) & 3);
+        if (new_st != ST_NON_BIASED || (old_st != ST_BIASED_NT && old_st != ST_BIASED_T)) continue;
+        stats_.nb_turn++;
+        int held = 0;
+        for (const FtqEntry& e : ftq_) {
+            if (!e.held || e.blk.blank) continue;
+            if (bst_row(e.blk.pc, key(e.blk.hart), e.blk.hart) != row) continue;
+            for (const SlotPred& sp : e.blk.slot)
+                if (sp.valid && sp.type == BR_COND && sp.off == off && sp.stat == old_st) held++;
+        }
+        if (held >= 2) stats_.nb_turn_inflight++;
+        log("status row " + std::to_string(row) + " offset " + std::to_string(off) + " turns NON_BIASED with " +
+            std::to_string(held) + " held instances of status " + std::to_string(old_st));
     }
 }
 
@@ -1500,14 +1540,45 @@ void Model::apply_job_commit(const Probe& pr) {
         }
     }
     j.committed = true;
+    j.commit_cycle = cyc_;
     stats_.jobs_committed++;
+    if (j.btb_write && skip_btb_write(j)) j.btb_write = false;
     if (!j.btb_write && !j.ind_write) jobs_.erase(it);
+}
+
+// A BTB write that repeats the last one committed before it, as the write
+// port would carry them, is skipped at its commit
+bool Model::skip_btb_write(Job& j) {
+    BtbWriteRecord r;
+    r.valid = true;
+    r.set = j.btb_set;
+    r.way = (uint32_t)j.btb_way;
+    r.valid_ways = (uint32_t)j.btb_vld;
+    r.alloc = !j.btb_hit;
+    r.pc = j.e.blk.pc;
+    r.s1_new = j.s1.typ != BR_NONE && !j.s1.keep_raw;
+    r.s1_target = r.s1_new ? j.s1.target : 0;
+    Job port = j;
+    if (r.s1_new) {
+        port.s1.keep_raw = true;
+        port.s1.raw = 0;
+        port.s1.far = false;
+    }
+    r.entry = encode_btb(port);
+    bool skip = r.same(last_btb_write_) && !(r.alloc && r.valid_ways == 0xf);
+    last_btb_write_ = r;
+    if (skip) {
+        stats_.btb_skips++;
+        log("job " + std::to_string(j.serial) + " BTB write skipped as a repeat");
+    }
+    return skip;
 }
 
 void Model::apply_btb_write(const Probe& pr) {
     auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return x.btb_write && !x.btb_done; });
     if (it == jobs_.end() || !it->committed) return fail("BTB write", "trn_btb_valid", "0 (no committed job)", "1");
     Job& j = *it;
+    if (j.commit_cycle == cyc_) return fail("BTB write", "trn_btb_valid", "0 (cycle of the job's commit)", "1");
     bool s1_new = j.s1.typ != BR_NONE && !j.s1.keep_raw;
     uint64_t raw = encode_btb(j);
     if (pr.have_writes) {
@@ -1553,6 +1624,7 @@ void Model::apply_ind_write(const Probe& pr) {
     if (it == jobs_.end() || !it->committed)
         return fail("indirect write", "trn_ind_valid", "0 (no committed job with an indirect write)", "1");
     Job& j = *it;
+    if (j.commit_cycle == cyc_) return fail("indirect write", "trn_ind_valid", "0 (cycle of the job's commit)", "1");
     if (pr.have_writes) {
         std::string ev = "indirect write (block pc " + hex64(j.e.blk.pc << 1) + ")";
         if (pr.ind_idx != j.ind_index) return fail(ev, "trn_ind_idx", hex64(j.ind_index), hex64(pr.ind_idx));
@@ -1785,11 +1857,8 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     if (!in.rst_n) {
         do_reset();
         reset_cycles_++;
-        // Before the first clock edge the flops hold their random power-up
-        // values, so only a reset after that must clear ready_o at once.
-        if (pr.ready && cyc_ > 1)
+        if (pr.ready)
             fail("reset (cycle " + std::to_string(reset_cycles_) + " with rst_n low)", "ready_o", "0", "1");
-        if (pr.ready) log("ready_o high in reset cycle " + std::to_string(reset_cycles_));
         return !failed_;
     }
     reset_cycles_ = 0;

@@ -202,6 +202,7 @@ struct Job {
     uint32_t ind_index = 0;
     uint32_t loop_count[SLOTS] = {0, 0};
     bool     committed = false;
+    uint64_t commit_cycle = 0;
     bool     btb_write = false;
     bool     btb_done  = false;
     bool     ind_write = false;
@@ -355,11 +356,18 @@ struct Stats {
     uint64_t jobs_committed = 0;
     uint64_t btb_writes = 0;
     uint64_t ind_writes = 0;
+    uint64_t btb_skips = 0;
     uint64_t train_slots = 0;
     uint64_t repairs = 0;
     uint64_t fetches = 0;
     uint64_t retires = 0;
     uint64_t checks = 0;
+
+    // Corner cases
+    uint64_t nb_turn = 0;              // status row turns a biased offset NON_BIASED
+    uint64_t nb_turn_inflight = 0;     // ... with two or more held entries of the old status
+    uint64_t nb_wrong_path = 0;        // NON_BIASED slot 1 removed by a redirect at NON_BIASED slot 0
+    uint64_t ind_swept_zero = 0;       // indirect slot 1 with tag hash zero reading a zero-tag entry
 };
 
 // -----------------------------------------------------------------------------
@@ -417,11 +425,13 @@ public:
     uint64_t        btb_s1_target(uint64_t bent, uint64_t p) const;
     uint64_t        l0_next(const L0Entry& e) const;
     uint64_t        encode_btb(Job& j);
+    bool            skip_btb_write(Job& j);
     void            build_btb(Job& j);
     void            build_ind(Job& j);
     void            decide_work(Job& j) const;
     void            train_bfn(Job& j);
     void            train_loop(Job& j);
+    void            count_status_turns(uint32_t row, uint32_t before, uint32_t after);
 
     // Settings for unit tests
     void force_settings(int level, bool two_hart, bool keyed, uint32_t key0, uint32_t key1);
@@ -524,6 +534,18 @@ private:
     std::deque<PortIn> held_retires_;
 
     // Training
+    struct BtbWriteRecord {
+        bool     valid = false;
+        uint32_t set = 0, way = 0, valid_ways = 0;
+        bool     alloc = false, s1_new = false;
+        uint64_t entry = 0, pc = 0, s1_target = 0;
+        bool same(const BtbWriteRecord& o) const {
+            return valid && o.valid && set == o.set && way == o.way && valid_ways == o.valid_ways &&
+                   alloc == o.alloc && s1_new == o.s1_new && entry == o.entry && pc == o.pc &&
+                   s1_target == o.s1_target;
+        }
+    };
+    BtbWriteRecord last_btb_write_;
     std::deque<Job> jobs_;
     std::deque<std::pair<uint64_t, Job>> arrivals_;
     uint64_t job_serial_ = 0;
