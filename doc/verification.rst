@@ -594,9 +594,11 @@ mid-traffic is checked right after ``rst_n`` falls, before the next clock
 edge. The harness is built so that power-up values count as edges, as in a
 four-state simulator, because a reset net behind the synchronizer that powers
 up low would otherwise leave its flops at random values until the first clock
-edge. Every run starts its hart with a flush-all in the first cycle in which
-``ready_o`` is high, with an APB access that waited through the reset and
-completes in that cycle.
+edge. The bound checkers are held off until the first rising edge has
+passed, because at that edge some of them read power-up values, which is a
+known issue under ``reset_power_up``. Every run starts its hart with a
+flush-all in the first cycle in which ``ready_o`` is high, with an APB access
+that waited through the reset and completes in that cycle.
 
 The table lists the reset runs, all at level LOOP and all but the last on
 ``syn_cross``.

@@ -274,6 +274,10 @@ int main(int argc, char** argv) {
     // clock edge, so its asynchronous assertion is seen at once. The build
     // counts power-up values as edges, so a reset net behind the synchronizer
     // that powers up low still resets its flops.
+    // Bound checkers are held off until the first rising edge has passed,
+    // because some of them read power-up values at that edge. The port
+    // checks below run from time zero.
+    ctx->assertOn(false);
     top->clk = 0;
     top->rst_n = 1;
     top->eval();
@@ -331,6 +335,7 @@ int main(int argc, char** argv) {
         top->clk = 1;
         top->eval();
         ctx->timeInc(1);
+        if (cyc == 0) ctx->assertOn(true);
         if (ctx->gotError() || ctx->gotFinish()) {
             failure = "simulation error or $finish (assertion) after cycle " + std::to_string(cyc);
             break;
