@@ -737,7 +737,7 @@ A conditional slot trains when its recorded status is NON_BIASED, its outcome is
 NOT_TAKEN, and either the sign of its recorded sum (taken when sum >= 0)
 differs from the outcome or the magnitude of the sum is at most the
 threshold. The decision is made when the job is created, with the threshold
-of that cycle. Training adds t = +1 for TAKEN and -1 for NOT_TAKEN to the
+as a commit in that same cycle leaves it. Training adds t = +1 for TAKEN and -1 for NOT_TAKEN to the
 bias, t * x_i to each 2D weight and t * y_j to each 1D weight of a valid
 depth, all saturating. At commit, for each training slot in slot order,
 starting from the threshold and count of that cycle: a wrong sign adds one to

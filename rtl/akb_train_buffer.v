@@ -119,11 +119,17 @@ module akb_train_buffer #(
   reg [    AKB_PC_W-1:0] trn_last_pc_q;
   reg [AKB_TJ_BTB_W-1:0] trn_last_btb_q;
 
+  // The write fields of the oldest job come through a mux of their own,
+  // selected by a copy of its index, so that they do not load the select of
+  // the commit fields that feed the loop table.
+  reg [IDX_W-1:0] trn_a_copy_q;
+  wire [AKB_TJ_W-1:0] trn_a_wjob = trn_job_flat[trn_a_copy_q*AKB_TJ_W+:AKB_TJ_W];
+
   wire trn_a_btb = trn_a_job[AKB_TJ_BTB_WE_BIT];
-  wire [AKB_PC_W-1:0] trn_a_pc = trn_a_job[AKB_TJ_PC_LSB+:AKB_PC_W];
-  wire [AKB_TJ_BTB_W-1:0] trn_a_btb_wr = trn_a_job[AKB_TJ_BTB_SET_LSB+:AKB_TJ_BTB_W];
-  wire trn_a_lfsr = trn_a_job[AKB_TJ_BTB_ALLOC_BIT]
-                  & (&trn_a_job[AKB_TJ_BTB_VWAYS_LSB+:AKB_BTB_WAYS]);
+  wire [AKB_PC_W-1:0] trn_a_pc = trn_a_wjob[AKB_TJ_PC_LSB+:AKB_PC_W];
+  wire [AKB_TJ_BTB_W-1:0] trn_a_btb_wr = trn_a_wjob[AKB_TJ_BTB_SET_LSB+:AKB_TJ_BTB_W];
+  wire trn_a_lfsr = trn_a_wjob[AKB_TJ_BTB_ALLOC_BIT]
+                  & (&trn_a_wjob[AKB_TJ_BTB_VWAYS_LSB+:AKB_BTB_WAYS]);
   wire trn_a_repeat = trn_last_valid_q & ~trn_a_lfsr & (trn_a_pc == trn_last_pc_q)
                     & (trn_a_btb_wr == trn_last_btb_q);
   wire trn_a_btb_left = trn_a_btb & ~trn_a_repeat;
@@ -221,7 +227,7 @@ module akb_train_buffer #(
   wire trn_post_two = (trn_post_cnt_q > {{(CNT_W - 1) {1'b0}}, 1'b1});
   wire trn_head_next2 = trn_post_leave & trn_post_two;
   wire trn_head_load = trn_post_leave | ~trn_post_valid;
-  wire [AKB_TJ_W-1:0] trn_head_job = trn_head_next2 ? trn_post2_job : trn_a_job;
+  wire [AKB_TJ_W-1:0] trn_head_job = trn_head_next2 ? trn_post2_job : trn_a_wjob;
   wire trn_head_btb = trn_head_next2 ? trn_btb_pend_q[trn_post2_idx] : trn_a_btb_left;
 
   always @(posedge clk or negedge rst_n) begin
@@ -255,8 +261,14 @@ module akb_train_buffer #(
   wire [CNT_W-1:0] trn_pend_pops = {{(CNT_W - 1) {1'b0}}, trn_a_pop}
                                  + {{(CNT_W - 1) {1'b0}}, trn_b_pop};
 
+  // Index of the oldest uncommitted job in the next cycle
+  wire [IDX_W-1:0] trn_pend_rd_new = trn_pend_rd_q + trn_pend_pops[IDX_W-1:0];
+  wire [IDX_W-1:0] trn_a_copy_next = (trn_push && (trn_pend_rd_new == trn_pend_wr_q)) ? trn_new_idx
+                                   : trn_pend_q[trn_pend_rd_new];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      trn_a_copy_q   <= {IDX_W{1'b0}};
       trn_pend_rd_q  <= {IDX_W{1'b0}};
       trn_pend_wr_q  <= {IDX_W{1'b0}};
       trn_pend_cnt_q <= {CNT_W{1'b0}};
@@ -273,6 +285,7 @@ module akb_train_buffer #(
         trn_pend_wr_q <= trn_pend_wr_q + 1'b1;
       end
       trn_pend_rd_q  <= trn_pend_rd_q + trn_pend_pops[IDX_W-1:0];
+      trn_a_copy_q   <= trn_a_copy_next;
       trn_pend_cnt_q <= trn_pend_cnt_q - trn_pend_pops + {{(CNT_W - 1) {1'b0}}, trn_push};
 
       if (trn_to_post) begin

@@ -40,7 +40,7 @@ module akb_train_build #(
     input wire [          31:0] hist_path_rt,
     input wire [          19:0] hist_loop_cnt_rt,
 
-    // Threshold of the cycle in which the retire is processed
+    // Threshold after the commit of the cycle in which the retire is processed
     input wire [7:0] bfn_theta,
 
     // New job
@@ -107,7 +107,6 @@ module akb_train_build #(
   reg  [        10:0] trn_ghist_b1;
   reg  [        31:0] trn_path_b1;
   reg  [        19:0] trn_loop_cnt_b1;
-  reg  [         7:0] trn_theta_b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,7 +148,6 @@ module akb_train_build #(
       trn_ghist_b1 <= hist_ghist_rt;
       trn_path_b1 <= hist_path_rt;
       trn_loop_cnt_b1 <= hist_loop_cnt_rt;
-      trn_theta_b1 <= bfn_theta;
     end
   end
 
@@ -272,7 +270,7 @@ module akb_train_build #(
       trn_rs_out_b2     <= trn_rs_out_b1;
       trn_ghist_b2      <= trn_ghist_b1;
       trn_loop_cnt_b2   <= trn_loop_cnt_b1;
-      trn_theta_b2      <= trn_theta_b1;
+      trn_theta_b2      <= bfn_theta;
       trn_btb_set_b2    <= trn_btb_set_b1;
       trn_btb_tag_b2    <= trn_btb_tag_b1;
       trn_bst_row_b2    <= trn_bst_row_b1;

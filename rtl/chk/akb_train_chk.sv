@@ -49,6 +49,8 @@ module akb_train_chk #(
     input logic                trn_valid_b1,
     input logic [         4:0] trn_pend_cnt,
     input logic [         4:0] trn_post_cnt,
+    input logic [         3:0] trn_a_idx,
+    input logic [         3:0] trn_a_copy,
     input logic [        15:0] trn_used,
     input logic                trn_fly0,
     input logic                trn_fly1
@@ -204,6 +206,10 @@ module akb_train_chk #(
       {trn_ind_idx, trn_ind_entry}
   ))
   else $error("indirect write withdrawn or changed before it was taken");
+
+  ap_a_copy :
+  assert property (trn_pend_cnt != 0 |-> trn_a_copy == trn_a_idx)
+  else $error("copy of the oldest job's index %0d differs from %0d", trn_a_copy, trn_a_idx);
 
   ap_post_leave :
   assert property (trn_post_leave |-> trn_post_valid)

@@ -1118,6 +1118,12 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
   const bool commit = dut_->rootp->akb_train__DOT__trn_commit_valid;
   char text[256];
 
+  // Work is decided with the threshold left by the commit of the retire's own
+  // cycle, which is the threshold at the start of the next cycle
+  for (auto& c : retired_) {
+    if (!c.decided && c.cycle < cycle_) decide(c, tab_.theta);
+  }
+
   // Level and empty
   if (dut_->trn_level_high != (held_start >= kLevelHigh)) {
     snprintf(text, sizeof text, "held %d level_high %d", held_start, dut_->trn_level_high);
@@ -1435,10 +1441,7 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
     if (k.sweep) {
       cnt_.sweep_retires++;
     } else {
-      // Work is decided with the threshold of the retire's own cycle
-      Created c = build_job(r, set_, ++serial_, cycle_);
-      decide(c, tab_.theta);
-      retired_.push_back(c);
+      retired_.push_back(build_job(r, set_, ++serial_, cycle_));
     }
   }
 }
