@@ -69,15 +69,19 @@ module akb_ctl_chk (
   // ===========================================================================
   // Reset and ready
   // ===========================================================================
-  // Checked on current values at every rising edge, reset included. A
-  // concurrent assertion can read power-up values at the first edge in a
-  // two-state simulation, and a check on every change of rst_n would see the
-  // registers before their reset has settled.
+  // Checked on current values at every rising edge but the first, reset
+  // included. A two-state simulation that counts start-up values as edges can
+  // report a rising edge before any register has taken its reset, and a check
+  // on every change of rst_n would see the registers before their reset has
+  // settled. The reset testbench covers the time before the first edge.
+  bit chk_clocked = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (chk_clocked && !rst_n) begin
       ap_no_ready_in_reset : assert (!ctl_ready && !pready_o)
       else $error("ready while in reset");
     end
+    chk_clocked <= 1'b1;
   end
 
   ap_pready_before_ready :
