@@ -21,11 +21,14 @@ module akb_btb (
     input  wire [ 3:0] trn_btb_valid_ways,
     input  wire [63:0] trn_btb_entry,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the region of the block PC forms the slot PC
+    // The near encode of slot 1 comes from training, so the block PC and
+    // the middle target bits go unused
     input  wire [46:0] trn_btb_pc,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        trn_btb_s1_new,
     input  wire [46:0] trn_btb_s1_target,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire        trn_btb_s1_near,
+    input  wire [19:0] trn_btb_s1_disp,
     output wire        btb_hit_p1,
     output wire [ 1:0] btb_way_p1,
     output wire [ 3:0] btb_valid_ways_p1,
@@ -83,18 +86,17 @@ module akb_btb (
   wire [AKB_FAR_IDX_W-1:0] btb_far_idx_tr;
   wire [FAR_TABLE_W-1:0] btb_far_table;
 
-  assign btb_wr_ready = ~btb_rd_p0 & ~ctl_sweep;
+  // A write waits only for a P0 read of its own half
+  assign btb_wr_ready = ~(btb_rd_p0 & (btb_set_p0[ROW_W] == trn_btb_set[ROW_W])) & ~ctl_sweep;
   assign btb_wr_go_tr = trn_btb_valid & btb_wr_ready;
 
   // ---------------------------------------------------------------------------
   // Slot 1 target encode
   // ---------------------------------------------------------------------------
-  wire [AKB_OFF_W-1:0] btb_s1_off_tr = trn_btb_entry[AKB_BE_S1OFF_LSB+:AKB_OFF_W];
-  wire [AKB_PC_W-1:0] btb_s1_pc_tr = {trn_btb_pc[AKB_PC_W-1:AKB_OFF_W], btb_s1_off_tr};
-  wire [AKB_PC_W-1:0] btb_s1_disp_tr = trn_btb_s1_target - btb_s1_pc_tr;
-  wire [UPPER_W:0] btb_s1_disp_top_tr = btb_s1_disp_tr[AKB_PC_W-1:NEAR_W-1];
-  wire btb_s1_near_tr = (btb_s1_disp_top_tr == {(UPPER_W + 1) {1'b0}})
-                      | (btb_s1_disp_top_tr == {(UPPER_W + 1) {1'b1}});
+  // Training computes the near displacement when it builds the job, because
+  // a 47-bit subtract here does not fit in the cycle of the write.
+  wire btb_s1_near_tr = trn_btb_s1_near;
+  wire [NEAR_W-1:0] btb_s1_disp_tr = trn_btb_s1_disp;
 
   wire btb_far_alloc_tr = btb_wr_go_tr & trn_btb_s1_new & ~btb_s1_near_tr;
 
@@ -107,7 +109,7 @@ module akb_btb (
       .btb_far_table    (btb_far_table)
   );
 
-  wire [NEAR_W-1:0] btb_s1_code_tr = btb_s1_near_tr ? btb_s1_disp_tr[NEAR_W-1:0]
+  wire [NEAR_W-1:0] btb_s1_code_tr = btb_s1_near_tr ? btb_s1_disp_tr
                                    : {btb_far_idx_tr, trn_btb_s1_target[REGION_LSB-1:0]};
 
   reg [ENTRY_W-1:0] btb_wdata_tr;
@@ -154,10 +156,9 @@ module akb_btb (
   // ===========================================================================
   // The P0 read is the late select, so it sits last in the address mux.
   wire [ROW_W-1:0] btb_wr_row_tr = ctl_sweep ? ctl_sweep_row : trn_btb_set[ROW_W-1:0];
-  wire [ROW_W-1:0] btb_ram_addr = btb_rd_p0 ? btb_set_p0[ROW_W-1:0] : btb_wr_row_tr;
   wire [ENTRY_W-1:0] btb_ram_wdata = ctl_sweep ? {ENTRY_W{1'b0}} : btb_wdata_tr;
-  wire btb_ram_we = ctl_sweep | btb_wr_go_tr;
   wire [RAMS-1:0] btb_ram_en;
+  wire [RAMS-1:0] btb_ram_we;
   wire [RAMS*ENTRY_W-1:0] btb_ram_rdata;
 
   generate
@@ -166,9 +167,12 @@ module akb_btb (
         localparam [AKB_BTB_WAY_W-1:0] WAY = w;
         localparam [0:0] HALF = h;
 
-        assign btb_ram_en[2*w+h] = ctl_sweep
-                                 | (btb_rd_p0 & (btb_set_p0[ROW_W] == HALF))
-                                 | (btb_wr_go_tr & (btb_wr_way_tr == WAY) & (trn_btb_set[ROW_W] == HALF));
+        wire btb_rd_half_p0 = btb_rd_p0 & (btb_set_p0[ROW_W] == HALF);
+        wire btb_wr_half_tr = btb_wr_go_tr & (trn_btb_set[ROW_W] == HALF);
+        wire [ROW_W-1:0] btb_ram_addr = btb_rd_half_p0 ? btb_set_p0[ROW_W-1:0] : btb_wr_row_tr;
+        assign btb_ram_we[2*w+h] = ctl_sweep | btb_wr_half_tr;
+        assign btb_ram_en[2*w+h] = ctl_sweep | btb_rd_half_p0
+                                 | (btb_wr_half_tr & (btb_wr_way_tr == WAY));
 
         akb_ram_sp #(
             .DEPTH (ROWS),
@@ -177,7 +181,7 @@ module akb_btb (
         ) u_ram (
             .clk      (clk),
             .ram_en   (btb_ram_en[2*w+h]),
-            .ram_we   (btb_ram_we),
+            .ram_we   (btb_ram_we[2*w+h]),
             .ram_addr (btb_ram_addr),
             .ram_wdata(btb_ram_wdata),
             .ram_rdata(btb_ram_rdata[(2*w+h)*ENTRY_W+:ENTRY_W])

@@ -92,6 +92,8 @@ module akb_train #(
     output wire [46:0] trn_btb_pc,
     output wire        trn_btb_s1_new,
     output wire [46:0] trn_btb_s1_target,
+    output wire        trn_btb_s1_near,
+    output wire [19:0] trn_btb_s1_disp,
     output wire        trn_ind_valid,
     output wire [ 8:0] trn_ind_idx,
     output wire [33:0] trn_ind_entry,
@@ -105,6 +107,8 @@ module akb_train #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer JOB_W = AKB_TJ_W;
+  localparam integer PC_W = AKB_PC_W;
+  localparam integer WR_W = AKB_TJ_WR_W;
 
   // ===========================================================================
   // Job creation
@@ -155,7 +159,8 @@ module akb_train #(
   wire             trn_a_pop;
   wire             trn_b_pop;
   wire             trn_post_valid;
-  wire [JOB_W-1:0] trn_post_job;
+  wire [PC_W-1:0]  trn_post_pc;
+  wire [WR_W-1:0]  trn_post_wr;
   wire             trn_post_btb_pend;
   wire             trn_post_ind_pend;
   wire             trn_post_btb_done;
@@ -167,6 +172,7 @@ module akb_train #(
   ) u_buffer (
       .clk              (clk),
       .rst_n            (rst_n),
+      .ctl_sweep        (ctl_sweep),
       .trn_bld_valid_b2 (trn_bld_valid_b2),
       .trn_bld_job_b2   (trn_bld_job_b2),
       .trn_bld_busy     (trn_bld_busy),
@@ -178,7 +184,8 @@ module akb_train #(
       .trn_a_pop        (trn_a_pop),
       .trn_b_pop        (trn_b_pop),
       .trn_post_valid   (trn_post_valid),
-      .trn_post_job     (trn_post_job),
+      .trn_post_pc      (trn_post_pc),
+      .trn_post_wr      (trn_post_wr),
       .trn_post_btb_pend(trn_post_btb_pend),
       .trn_post_ind_pend(trn_post_ind_pend),
       .trn_post_btb_done(trn_post_btb_done),
@@ -247,7 +254,8 @@ module akb_train #(
       .RS_DEPTH(RS_DEPTH)
   ) u_post (
       .trn_post_valid    (trn_post_valid),
-      .trn_post_job      (trn_post_job),
+      .trn_post_pc       (trn_post_pc),
+      .trn_post_wr       (trn_post_wr),
       .trn_post_btb_pend (trn_post_btb_pend),
       .trn_post_ind_pend (trn_post_ind_pend),
       .btb_wr_ready      (btb_wr_ready),
@@ -261,6 +269,8 @@ module akb_train #(
       .trn_btb_pc        (trn_btb_pc),
       .trn_btb_s1_new    (trn_btb_s1_new),
       .trn_btb_s1_target (trn_btb_s1_target),
+      .trn_btb_s1_near   (trn_btb_s1_near),
+      .trn_btb_s1_disp   (trn_btb_s1_disp),
       .trn_ind_valid     (trn_ind_valid),
       .trn_ind_idx       (trn_ind_idx),
       .trn_ind_entry     (trn_ind_entry),

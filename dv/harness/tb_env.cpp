@@ -168,6 +168,7 @@ void Env::restart() {
     // Configuration: one access waits through the reset and completes in the
     // first ready cycle. Two-hart runs start with the hart-mode write and
     // start the harts once STATUS shows the mode applied.
+    if (opt_.first_apb) apb_queue_.push_back(opt_.first_apb_op);
     uint32_t ctrl = (uint32_t)opt_.level | (opt_.two_hart ? 0x10u : 0u);
     mode_phase_ = 0;
     if (opt_.two_hart) {
@@ -288,7 +289,8 @@ void Env::drive(PortIn& in, bool ready) {
         apb_queue_.push_back(ApbOp{false, 0x008, 0, 0xf, 1, false, "STATUS drain"});
 
     // APB: setup, then access held until ready
-    if (apb_phase_ == 0 && !apb_queue_.empty()) {
+    bool idle = cyc_ < opt_.idle_start;
+    if (apb_phase_ == 0 && !apb_queue_.empty() && !idle) {
         apb_cur_ = apb_queue_.front();
         apb_queue_.pop_front();
         apb_phase_ = 1;
@@ -312,7 +314,7 @@ void Env::drive(PortIn& in, bool ready) {
     prev_exe_cycle_ = exe_port_cycle_;
     exe_driven_ = dec_driven_ = false;
 
-    if (!ready || done_) return;
+    if (!ready || done_ || idle) return;
     bool edge = drain_edge_now_;
     drain_edge_now_ = false;
 

@@ -6,6 +6,8 @@
 #include <cstring>
 #include <memory>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "Vakb_top.h"
 #include "Vakb_top___024root.h"
@@ -159,13 +161,15 @@ static void usage() {
                  "              [--hold-retire START:LENGTH] [--force-redirect N] [--force-apb ADDR:DATA]\n"
                  "              [--late-decode] [--repair-limit CYCLES] [--force-hart H]\n"
                  "              [--two-hart] [--program1 STEM] [--resolve H:MIN:MAX] [--interrupt H:CYCLE]...\n"
-                 "              [--mode-change CYCLE]... [--drain-edge]\n"
+                 "              [--mode-change CYCLE]... [--drain-edge] [--require COUNTER]...\n"
+                 "              [--idle-start CYCLES] [--first-apb ADDR:DATA]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
 
 int main(int argc, char** argv) {
     tb::Options opt;
     std::string stem, stem1;
+    std::vector<std::string> required;
     uint64_t verbose_from = ~0ull;
     for (int i = 1; i < argc; i++) {
         std::string a = argv[i];
@@ -230,6 +234,20 @@ int main(int argc, char** argv) {
                 opt.resolve_max[h] = std::stoi(v.substr(c2 + 1));
             }
         }
+        else if (a == "--require") required.push_back(next());
+        else if (a == "--idle-start") opt.idle_start = std::stoull(next());
+        else if (a == "--first-apb") {
+            // ADDR:DATA, a register write in place of the ID read that waits through reset
+            std::string v = next();
+            size_t c = v.find(':');
+            if (c == std::string::npos) {
+                usage();
+                return 2;
+            }
+            opt.first_apb = true;
+            opt.first_apb_op = tb::ApbOp{true, (uint32_t)std::stoul(v.substr(0, c), nullptr, 0),
+                                         (uint32_t)std::stoul(v.substr(c + 1), nullptr, 0), 0xf, 1, false, "first"};
+        }
         else if (a == "--repair-limit") opt.repair_limit = std::stoull(next());
         else if (a == "--apb") {
             // CYCLE:ADDR:DATA, a register write queued at that cycle
@@ -279,17 +297,31 @@ int main(int argc, char** argv) {
     uint64_t cyc = 0;
     const uint64_t reset_cycles = 4;
 
-    // Reset with the clock low, through a falling edge of rst_n. Flops start
-    // from random values, and a reset net that powers up low sees no falling
-    // edge, so assertions are held off for the first clock edge only.
+    // Reset with the clock low. rst_n starts high and falls before the first
+    // clock edge, so its asynchronous assertion is seen at once. The build
+    // counts power-up values as edges, so a reset net behind the synchronizer
+    // that powers up low still resets its flops.
+    // Bound checkers are held off until the first rising edge has passed,
+    // because some of them read power-up values at that edge. The port
+    // checks below run from time zero.
     ctx->assertOn(false);
     top->clk = 0;
     top->rst_n = 1;
     top->eval();
     top->rst_n = 0;
     top->eval();
+    bool quiet = true;
+    uint64_t reset_checks = 0;
+    auto check_quiet = [&](const std::string& when) {
+        reset_checks++;
+        const char* out = top->ready_o ? "ready_o" : top->fetch_valid_o ? "fetch_valid_o" : top->pready_o ? "pready_o"
+                          : top->pslverr_o ? "pslverr_o" : top->pmu_event_o ? "pmu_event_o" : nullptr;
+        if (out && failure.empty()) failure = std::string(out) + " high " + when + " (expected low from the assertion "
+                                              "of rst_n until ready_o rises)";
+    };
+    check_quiet("after rst_n fell, before the first clock edge");
 
-    for (cyc = 0; cyc < opt.max_cycles; cyc++) {
+    for (cyc = 0; cyc < opt.max_cycles && failure.empty(); cyc++) {
         PortIn in;
         bool in_reset = cyc < reset_cycles || (opt.reset_at && cyc >= opt.reset_at && cyc < opt.reset_at + reset_cycles);
         in.rst_n = !in_reset;
@@ -302,6 +334,14 @@ int main(int argc, char** argv) {
         top->clk = 0;
         top->eval();
         read_probes(top.get(), pr);
+
+        // Outputs stay low from the assertion of reset until ready_o rises
+        if (in_reset) quiet = true;
+        else if (quiet && top->ready_o) quiet = false;
+        if (quiet) {
+            check_quiet("in cycle " + std::to_string(cyc) + (in_reset ? " with rst_n low" : " after rst_n rose"));
+            if (!failure.empty()) break;
+        }
 
         model.verbose = cyc + 1 >= verbose_from;
         if (!model.cycle(in, pr)) {
@@ -337,8 +377,26 @@ int main(int argc, char** argv) {
     }
     top->final();
 
-    tb::Results& r = env.results();
+    // Corner-case counts, printed for every run and required by some
     const Stats& ms = model.stats();
+    const std::pair<const char*, uint64_t> corners[] = {
+        {"nb_turn", ms.nb_turn},
+        {"nb_turn_inflight", ms.nb_turn_inflight},
+        {"nb_wrong_path", ms.nb_wrong_path},
+        {"ind_swept_zero", ms.ind_swept_zero},
+        {"reset_checks", reset_checks},
+    };
+    std::string corner_text;
+    for (const auto& c : corners) corner_text += std::string(" ") + c.first + "=" + std::to_string(c.second);
+    for (const std::string& name : required) {
+        const std::pair<const char*, uint64_t>* c = nullptr;
+        for (const auto& x : corners)
+            if (name == x.first) c = &x;
+        if (failure.empty() && !c) failure = "unknown counter " + name + " in --require";
+        if (failure.empty() && c && c->second == 0) failure = "corner case " + name + " never occurred";
+    }
+
+    tb::Results& r = env.results();
     double mpki = r.instructions ? 1000.0 * (double)(r.exe_redirects + r.dec_redirects) / (double)r.instructions : 0.0;
     double hart_mpki[HARTS];
     for (int h = 0; h < HARTS; h++)
@@ -352,7 +410,7 @@ int main(int argc, char** argv) {
                 "insns0=%llu insns1=%llu mpki0=%.3f mpki1=%.3f passes0=%llu passes1=%llu "
                 "repair_1h=%llu repair_2h=%llu repairs_1h=%llu repairs_2h=%llu occupancies_2h=%d occupancy_max_2h=%d "
                 "cycles_2h=%llu lost_2h=%llu dropped_2h=%llu dual=%llu cross_repair=%llu interrupts=%llu "
-                "mode_changes=%llu drain_edges=%llu %s\n",
+                "mode_changes=%llu drain_edges=%llu%s %s\n",
                 opt.name.c_str(), opt.level, (unsigned long long)r.instructions, (unsigned long long)cyc,
                 (unsigned long long)(r.exe_redirects + r.dec_redirects), mpki, (unsigned long long)r.worst_repair,
                 (unsigned long long)r.train_slots, (unsigned long long)r.dropped, (unsigned long long)r.blocks,
@@ -367,7 +425,7 @@ int main(int argc, char** argv) {
                 (unsigned long long)r.two_hart_cycles, (unsigned long long)r.two_hart_lost,
                 (unsigned long long)r.two_hart_dropped, (unsigned long long)r.dual_redirects,
                 (unsigned long long)r.cross_repairs, (unsigned long long)r.interrupts, (unsigned long long)r.mode_changes,
-                (unsigned long long)r.drain_edges, failure.empty() ? "PASS" : "FAIL");
+                (unsigned long long)r.drain_edges, corner_text.c_str(), failure.empty() ? "PASS" : "FAIL");
     if (!failure.empty()) std::printf("  %s\n", failure.c_str());
     return failure.empty() ? 0 : 1;
 }
