@@ -792,10 +792,14 @@ IJUMP or ICALL counts as changed, because training cannot read the far-region
 table.
 
 The BTB and indirect writes of one job are independent and may happen in
-either order. The BTB write port carries the new entry with slot 1's target
-field empty and, when ``trn_btb_s1_new`` is set, slot 1's full target for the
-BTB to encode. ``trn_loop_alloc`` marks a slot whose final direction was wrong,
-and the loop unit allocates only when the slot also had no recorded hit.
+either order. The BTB write port carries the new entry and, when
+``trn_btb_s1_new`` is set, slot 1's full target for the BTB to encode, with
+the entry's slot 1 target field empty. ``trn_btb_s1_new`` is set when slot 1
+holds a discovered branch or a retargeted IJUMP or ICALL. A slot 0 branch
+that moves into slot 1 keeps its displacement, sign-extended into the near
+target field, and leaves ``trn_btb_s1_new`` clear. ``trn_loop_alloc`` marks a
+slot whose final direction was wrong, and the loop unit allocates only when
+the slot also had no recorded hit.
 
 The entry is written when it differs from the recorded entry, or when the
 lookup missed and the new entry holds a branch, unless the write repeats the
