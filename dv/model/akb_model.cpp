@@ -1219,7 +1219,14 @@ void Model::build_btb(Job& j) {
                     j.s1.cmp = g.cmp;
                     j.s1.ctr = g.ctr;
                     j.s1.target = g.target;
-                    if (!stays) j.s1.keep_raw = false;
+                    if (g.from == 0) {
+                        // Slot 0 keeps its displacement as a near slot 1 target
+                        j.s1.keep_raw = true;
+                        j.s1.raw = (uint32_t)((g.target - slot_pc(p, g.off)) & 0xfffff);
+                        j.s1.far = false;
+                    } else if (!stays) {
+                        j.s1.keep_raw = false;
+                    }
                 } else {
                     j.s1.typ = BR_NONE;
                 }
@@ -1591,8 +1598,7 @@ void Model::apply_btb_write(const Probe& pr) {
         if (j.btb_hit) cmp("trn_btb_way", (uint64_t)j.btb_way, pr.btb_way);
         else cmp("trn_btb_valid_ways", (uint64_t)j.btb_vld, pr.btb_valid_ways);
         cmp("trn_btb_pc", j.e.blk.pc, pr.btb_pc);
-        // A new slot 1 target goes out either encoded in the entry or as a full
-        // target for the far-region search, so compare whichever form is sent.
+        cmp("trn_btb_s1_new", s1_new, pr.btb_s1_new);
         uint64_t mask = ~0ull;
         if (s1_new && pr.btb_s1_new) {
             mask &= ~(((1ull << 21) - 1) << BE_S1FAR_BIT);
