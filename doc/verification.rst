@@ -582,6 +582,13 @@ inner branches, ``wrong_path_nonbiased`` 598 wrong-path slots and
 first case occurred at most twice per program and the last never, while
 wrong-path slots occurred in every program but two.
 
+``interp_switch.LOOP.seed2`` runs ``interp_switch`` at level LOOP with seed 2
+for both the harness and the simulator, in place of the seed taken from the
+run's name. In that run a discovered branch moves a conditional slot 0 into
+slot 1, and the jobs after it repeat the write, so it checks that the model
+and the design agree on ``trn_btb_s1_new`` and on which BTB writes are
+skipped as repeats.
+
 Reset
 -----
 

@@ -110,11 +110,17 @@ def main():
         ("heapsort", "reinit", 2, ["--apb", "30000:0x004:0x10002"]),
         ("bst", "NEURAL", 1, []),
         ("trie", "NEURAL", 1, []),
+        ("interp_switch", "LOOP.seed2", 2, []),
     ]
+    # A run named with a seed uses that seed instead of one from its name
     for prog, tag, level, extra in directed:
         if prog in programs:
-            tests.append({"name": f"{prog}.{tag}", "stem": os.path.join(args.programs, prog), "level": level,
-                          "program": prog, "suite": False, "extra": extra})
+            test = {"name": f"{prog}.{tag}", "stem": os.path.join(args.programs, prog), "level": level,
+                    "program": prog, "suite": False, "extra": extra}
+            seed = re.search(r"\.seed(\d+)$", tag)
+            if seed:
+                test["seed"] = int(seed.group(1))
+            tests.append(test)
     # Design-review cases on the region-crossing program, named as the review
     # cites them
     keyed = ["--apb", "0:0x00C:0x5a17c3e9", "--apb", "0:0x004:0x102"]
@@ -149,7 +155,7 @@ def main():
             tests.append({"name": tag, "stem": os.path.join(args.synthetic, prog), "level": level,
                           "program": prog, "suite": False, "extra": extra})
     for t in tests:
-        t["seed"] = zlib.crc32(t["name"].encode()) & 0xffff
+        t.setdefault("seed", zlib.crc32(t["name"].encode()) & 0xffff)
     if args.only:
         wanted = set(args.only.split(","))
         tests = [t for t in tests if t["name"] in wanted]
