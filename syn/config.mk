@@ -36,7 +36,7 @@ export SDC_FILE             = $(SYN_HOME)/akb_top.sdc
 # Macros and corners
 # ----------------------------------------------------------------------------
 
-AKB_MACROS = fakeram_256x64 fakeram7_256x34 fakeregfile_128x64
+AKB_MACROS = fakeram_256x64 fakeram7_256x34 fakeregfile_128x64 fakeregfile_64x64
 
 export ADDITIONAL_LEFS = $(foreach macro,$(AKB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(AKB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -1,0 +1,47 @@
+// ============================================================================
+// fakeregfile_64x64.v
+// Simulation model of the 64x64 1R1W register file macro
+// ============================================================================
+
+module fakeregfile_64x64 (
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire        wen_in,
+    input  wire [ 5:0] raddr_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in,
+    output reg  [63:0] rdata_out
+);
+
+  // Contents and output start unknown, as in silicon
+  reg     [63:0] mem                                                                [0:63];
+  integer        rd_bit;
+  integer        wr_bit;
+
+  // A read of a word that is written in the same cycle returns unknown for
+  // the bits under the write mask. The model takes rclk and wclk as one clock.
+  wire    [63:0] rd_collide = (wen_in && (waddr_in == raddr_in)) ? wmask_in : 64'd0;
+
+  // Read port
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      for (rd_bit = 0; rd_bit < 64; rd_bit = rd_bit + 1) begin
+        rdata_out[rd_bit] <= rd_collide[rd_bit] ? 1'bx : mem[raddr_in][rd_bit];
+      end
+    end
+  end
+
+  // Write port
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      for (wr_bit = 0; wr_bit < 64; wr_bit = wr_bit + 1) begin
+        if (wmask_in[wr_bit]) begin
+          mem[waddr_in][wr_bit] <= wdata_in[wr_bit];
+        end
+      end
+    end
+  end
+
+endmodule
