@@ -126,6 +126,8 @@ module akb_bfn_tables #(
   // ---------------------------------------------------------------------------
   // 1D weight banks, one per depth
   // ---------------------------------------------------------------------------
+  // Each bank is packed four rows to a word of one register file. As flops the
+  // 36 banks were about three quarters of the gates of the design.
 
   genvar bank;
 
@@ -142,7 +144,8 @@ module akb_bfn_tables #(
       akb_ram_1r1w #(
           .DEPTH (AKB_W1D_ROWS),
           .WIDTH (AKB_W1D_ROW_BITS),
-          .ADDR_W(AKB_W1D_ROW_W)
+          .ADDR_W(AKB_W1D_ROW_W),
+          .PACKED(1)
       ) u_w1d (
           .clk      (clk_tables),
           .ram_ren  (bfn_rd1_en),

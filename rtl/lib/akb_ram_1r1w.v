@@ -6,7 +6,8 @@
 module akb_ram_1r1w #(
     parameter DEPTH  = 256,
     parameter WIDTH  = 64,
-    parameter ADDR_W = 8
+    parameter ADDR_W = 8,
+    parameter PACKED = 0
 ) (
     input  wire              clk,
     input  wire              ram_ren,
@@ -22,8 +23,19 @@ module akb_ram_1r1w #(
   // Mapping
   // --------------------------------------------------------------------------
 
+  // PACKED asks for one 64x64 register file with several rows side by side
+  // in each word, for small RAMs that would otherwise stay in flops.
   localparam FLOP_MAX_BITS = 4096;
-  localparam USE_FLOPS = (DEPTH * WIDTH <= FLOP_MAX_BITS);
+  localparam USE_FLOPS = (PACKED == 0) && (DEPTH * WIDTH <= FLOP_MAX_BITS);
+  localparam PACK_WORDS = 64;
+  localparam PACK_WORD_W = 6;
+  localparam PACK_BITS = 64;
+  localparam PACK_LANES = (WIDTH <= 16) ? 4 : 2;
+  localparam PACK_LANE_W = (PACK_LANES == 4) ? 2 : 1;
+  localparam PACK_ADDR_W = PACK_WORD_W + PACK_LANE_W;
+  localparam PACK_USED = PACK_LANES * WIDTH;
+  localparam PACK_FITS = (WIDTH <= PACK_BITS / 2) && (DEPTH <= PACK_WORDS * PACK_LANES) &&
+                         (ADDR_W <= PACK_ADDR_W);
   localparam MACRO_DEPTH = 128;
   localparam MACRO_ADDR_W = 7;
   localparam MACRO_WIDTH = 64;
@@ -61,6 +73,95 @@ module akb_ram_1r1w #(
       end
 
       assign ram_rdata = ram_rdata_q;
+
+    end else if (PACKED != 0) begin : g_packed
+
+      // ----------------------------------------------------------------------
+      // Packed register file
+      // ----------------------------------------------------------------------
+
+      wire [    PACK_ADDR_W-1:0] ram_pack_raddr;
+      wire [    PACK_ADDR_W-1:0] ram_pack_waddr;
+      wire [     PACK_LANES-1:0] ram_rlane_hit;
+      wire [     PACK_LANES-1:0] ram_wlane_hit;
+      wire [      PACK_BITS-1:0] ram_word_wdata;
+      wire [      PACK_BITS-1:0] ram_word_wmask;
+      wire [      PACK_BITS-1:0] ram_word_rdata;
+      wire [      PACK_USED-1:0] ram_lane_rdata;
+      wire [PACK_USED+WIDTH-1:0] ram_lane_or;
+      wire [          WIDTH-1:0] ram_rdata_sel;
+      reg  [     PACK_LANES-1:0] ram_rlane_q;
+      reg  [          WIDTH-1:0] ram_byp_mask_q;
+      reg  [          WIDTH-1:0] ram_byp_data_q;
+      genvar lane;
+
+      // A row that does not fit fails elaboration on a missing module
+      if (!PACK_FITS) begin : g_no_fit
+        akb_ram_1r1w_packed_does_not_fit u_no_fit ();
+      end
+
+      // Row address split into word and lane
+      if (ADDR_W < PACK_ADDR_W) begin : g_addr_short
+        assign ram_pack_raddr = {{(PACK_ADDR_W - ADDR_W) {1'b0}}, ram_raddr};
+        assign ram_pack_waddr = {{(PACK_ADDR_W - ADDR_W) {1'b0}}, ram_waddr};
+      end else begin : g_addr_full
+        assign ram_pack_raddr = ram_raddr;
+        assign ram_pack_waddr = ram_waddr;
+      end
+
+      // Lane placement, unused top bits never written
+      for (lane = 0; lane < PACK_LANES; lane = lane + 1) begin : g_lane
+        localparam [PACK_LANE_W-1:0] LANE_ID = lane;
+        assign ram_rlane_hit[lane] = (ram_pack_raddr[PACK_LANE_W-1:0] == LANE_ID);
+        assign ram_wlane_hit[lane] = (ram_pack_waddr[PACK_LANE_W-1:0] == LANE_ID);
+        assign ram_word_wdata[lane*WIDTH+:WIDTH] = ram_wdata;
+        assign ram_word_wmask[lane*WIDTH+:WIDTH] = ram_wmask & {WIDTH{ram_wlane_hit[lane]}};
+        assign ram_lane_rdata[lane*WIDTH+:WIDTH] = ram_word_rdata[lane*WIDTH+:WIDTH] &
+                                                   {WIDTH{ram_rlane_q[lane]}};
+      end
+
+      if (PACK_USED < PACK_BITS) begin : g_pad
+        wire [PACK_BITS-PACK_USED-1:0] ram_unused_rdata = ram_word_rdata[PACK_BITS-1:PACK_USED];
+        assign ram_word_wdata[PACK_BITS-1:PACK_USED] = {(PACK_BITS - PACK_USED) {1'b0}};
+        assign ram_word_wmask[PACK_BITS-1:PACK_USED] = {(PACK_BITS - PACK_USED) {1'b0}};
+      end
+
+      fakeregfile_64x64 u_macro (
+          .rclk     (clk),
+          .wclk     (clk),
+          .ren_in   (ram_ren),
+          .wen_in   (ram_wen),
+          .raddr_in (ram_pack_raddr[PACK_ADDR_W-1:PACK_LANE_W]),
+          .waddr_in (ram_pack_waddr[PACK_ADDR_W-1:PACK_LANE_W]),
+          .wdata_in (ram_word_wdata),
+          .wmask_in (ram_word_wmask),
+          .rdata_out(ram_word_rdata)
+      );
+
+      // ----------------------------------------------------------------------
+      // Lane select and write bypass
+      // ----------------------------------------------------------------------
+
+      // A same-row write is taken from the bypass copy, as in the tiled
+      // mapping. A write to another lane of the word only leaves unknown
+      // bits in lanes that the select drops.
+      always @(posedge clk) begin
+        if (ram_ren) begin
+          ram_rlane_q    <= ram_rlane_hit;
+          ram_byp_mask_q <= ram_new_mask;
+          ram_byp_data_q <= ram_wdata;
+        end
+      end
+
+      assign ram_lane_or[WIDTH-1:0] = {WIDTH{1'b0}};
+
+      for (lane = 0; lane < PACK_LANES; lane = lane + 1) begin : g_lane_mux
+        assign ram_lane_or[(lane+1)*WIDTH+:WIDTH] = ram_lane_or[lane*WIDTH+:WIDTH] |
+                                                    ram_lane_rdata[lane*WIDTH+:WIDTH];
+      end
+
+      assign ram_rdata_sel = ram_lane_or[PACK_LANES*WIDTH+:WIDTH];
+      assign ram_rdata = (ram_rdata_sel & ~ram_byp_mask_q) | (ram_byp_data_q & ram_byp_mask_q);
 
     end else begin : g_macros
 

@@ -13,7 +13,8 @@ BFN_DEPTHS := 36 4
 
 BFN_RTL := $(shell cat rtl/flist/akb_bfn.f) \
            rtl/lib/akb_ram_1r1w.v \
-           rtl/macros/fakeregfile_128x64.v
+           rtl/macros/fakeregfile_128x64.v \
+           rtl/macros/fakeregfile_64x64.v
 BFN_CHK := rtl/chk/akb_bfn_chk.sv \
            rtl/chk/akb_bfn_bind.sv \
            rtl/chk/akb_ram_1r1w_chk.sv \
