@@ -8,14 +8,20 @@ module akb_lib_1r1w_drv #(
     parameter int          WIDTH        = 64,
     parameter int          ADDR_W       = 8,
     parameter bit          EXPECT_FLOPS = 1'b1,
+    parameter bit          PACKED       = 1'b0,
     parameter logic [63:0] SEED         = 64'h1
 ) (
     input  logic clk,
     input  logic run,
     output int   checks,
     output int   collisions,
+    output int   neighbours,
+    output int   lane_min,
     output int   errors
 );
+
+  // Rows per word of the packed register file, one for the other mappings
+  localparam int LANES = !PACKED ? 1 : (WIDTH <= 16) ? 4 : 2;
 
   logic              ram_ren;
   logic [ADDR_W-1:0] ram_raddr;
@@ -28,7 +34,8 @@ module akb_lib_1r1w_drv #(
   akb_ram_1r1w #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .PACKED(PACKED)
   ) dut (
       .clk      (clk),
       .ram_ren  (ram_ren),
@@ -50,6 +57,8 @@ module akb_lib_1r1w_drv #(
   logic [WIDTH-1:0] ref_known;
   logic [     63:0] rng;
   int               hot_addr   [    4];
+  int               lane_checks[LANES];
+  int               lane_q;
 
   function automatic logic [63:0] step(input logic [63:0] state);
     logic [63:0] next;
@@ -68,12 +77,22 @@ module akb_lib_1r1w_drv #(
     return word;
   endfunction
 
+  // Hot rows of a packed RAM spread over the lanes of their word, so that
+  // lane writes meet reads of the other lanes
   function automatic int draw_addr();
+    int row;
     rng = step(rng);
     if (rng[15:12] == 4'd0) begin
       hot_addr[rng[17:16]] = int'(rng[63:48]) % DEPTH;
     end
-    return (rng[9:8] == 2'd0) ? int'(rng[40:32]) % DEPTH : hot_addr[rng[11:10]];
+    if (rng[9:8] == 2'd0) begin
+      return int'(rng[40:32]) % DEPTH;
+    end
+    row = hot_addr[rng[11:10]];
+    if (LANES > 1 && rng[47] == 1'b1) begin
+      row = row - (row % LANES) + int'(rng[45:44]) % LANES;
+    end
+    return (row < DEPTH) ? row : hot_addr[rng[11:10]];
   endfunction
 
   initial begin
@@ -81,7 +100,10 @@ module akb_lib_1r1w_drv #(
     ref_known  = '0;
     checks     = 0;
     collisions = 0;
+    neighbours = 0;
+    lane_min   = 0;
     errors     = 0;
+    lane_q     = 0;
     ram_ren    = 1'b0;
     ram_wen    = 1'b0;
     ram_raddr  = '0;
@@ -95,8 +117,15 @@ module akb_lib_1r1w_drv #(
       rng            = step(rng);
       hot_addr[slot] = int'(rng[31:0] % DEPTH);
     end
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_checks[lane] = 0;
+    end
     if (dut.USE_FLOPS != EXPECT_FLOPS) begin
       $display("FAIL %m: mapping is %s", dut.USE_FLOPS ? "flops" : "macros");
+      errors = errors + 1;
+    end
+    if (PACKED && dut.PACK_LANES != LANES) begin
+      $display("FAIL %m: %0d lanes per word, expected %0d", dut.PACK_LANES, LANES);
       errors = errors + 1;
     end
   end
@@ -112,8 +141,13 @@ module akb_lib_1r1w_drv #(
     if (ram_ren) begin
       ref_rdata <= (ref_mem[ram_raddr] & ~new_mask) | (ram_wdata & new_mask);
       ref_known <= ref_written[ram_raddr] | new_mask;
+      lane_q    <= int'(ram_raddr) % LANES;
       if (new_mask != '0) begin
         collisions <= collisions + 1;
+      end
+      if (ram_wen && (ram_waddr != ram_raddr) &&
+          (int'(ram_waddr) / LANES == int'(ram_raddr) / LANES)) begin
+        neighbours <= neighbours + 1;
       end
     end
   end
@@ -125,10 +159,15 @@ module akb_lib_1r1w_drv #(
   always @(negedge clk) begin
     if (ref_known != '0) begin
       checks <= checks + 1;
+      lane_checks[lane_q] = lane_checks[lane_q] + 1;
       if ((ram_rdata & ref_known) !== (ref_rdata & ref_known)) begin
         errors <= errors + 1;
         $display("FAIL %m: rdata %h, expected %h under %h", ram_rdata, ref_rdata, ref_known);
       end
+    end
+    lane_min = lane_checks[0];
+    for (int lane = 1; lane < LANES; lane++) begin
+      lane_min = (lane_checks[lane] < lane_min) ? lane_checks[lane] : lane_min;
     end
 
     rng       = step(rng);

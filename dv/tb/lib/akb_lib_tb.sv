@@ -8,7 +8,8 @@ module akb_lib_tb;
   localparam int CYCLES = 20000;
   localparam int MIN_CHECKS = 2000;
   localparam int SP_COUNT = 4;
-  localparam int RF_COUNT = 3;
+  localparam int RF_COUNT = 5;
+  localparam int RF_PACKED_FIRST = 3;
 
   logic clk;
   logic run;
@@ -16,6 +17,8 @@ module akb_lib_tb;
   int   sp_errors    [SP_COUNT];
   int   rf_checks    [RF_COUNT];
   int   rf_collisions[RF_COUNT];
+  int   rf_neighbours[RF_COUNT];
+  int   rf_lane_min  [RF_COUNT];
   int   rf_errors    [RF_COUNT];
   int   passed;
   int   failed;
@@ -97,6 +100,8 @@ module akb_lib_tb;
       .run       (run),
       .checks    (rf_checks[0]),
       .collisions(rf_collisions[0]),
+      .neighbours(rf_neighbours[0]),
+      .lane_min  (rf_lane_min[0]),
       .errors    (rf_errors[0])
   );
 
@@ -112,6 +117,8 @@ module akb_lib_tb;
       .run       (run),
       .checks    (rf_checks[1]),
       .collisions(rf_collisions[1]),
+      .neighbours(rf_neighbours[1]),
+      .lane_min  (rf_lane_min[1]),
       .errors    (rf_errors[1])
   );
 
@@ -127,7 +134,45 @@ module akb_lib_tb;
       .run       (run),
       .checks    (rf_checks[2]),
       .collisions(rf_collisions[2]),
+      .neighbours(rf_neighbours[2]),
+      .lane_min  (rf_lane_min[2]),
       .errors    (rf_errors[2])
+  );
+
+  // One 64x64 register file, four 14-bit rows per word, as a 1D weight bank
+  akb_lib_1r1w_drv #(
+      .DEPTH       (256),
+      .WIDTH       (14),
+      .ADDR_W      (8),
+      .EXPECT_FLOPS(1'b0),
+      .PACKED      (1'b1),
+      .SEED        (64'h5851_f42d_4c95_7f2d)
+  ) u_rf_packed (
+      .clk       (clk),
+      .run       (run),
+      .checks    (rf_checks[3]),
+      .collisions(rf_collisions[3]),
+      .neighbours(rf_neighbours[3]),
+      .lane_min  (rf_lane_min[3]),
+      .errors    (rf_errors[3])
+  );
+
+  // One 64x64 register file, two rows per word, partial depth and short address
+  akb_lib_1r1w_drv #(
+      .DEPTH       (100),
+      .WIDTH       (30),
+      .ADDR_W      (7),
+      .EXPECT_FLOPS(1'b0),
+      .PACKED      (1'b1),
+      .SEED        (64'h1405_7b7e_f767_814f)
+  ) u_rf_packed_pair (
+      .clk       (clk),
+      .run       (run),
+      .checks    (rf_checks[4]),
+      .collisions(rf_collisions[4]),
+      .neighbours(rf_neighbours[4]),
+      .lane_min  (rf_lane_min[4]),
+      .errors    (rf_errors[4])
   );
 
   // --------------------------------------------------------------------------
@@ -255,11 +300,15 @@ module akb_lib_tb;
       count($sformatf("ram_sp %0d", idx), sp_errors[idx] == 0 && sp_checks[idx] >= MIN_CHECKS);
     end
     for (int idx = 0; idx < RF_COUNT; idx++) begin
-      $display("rf%0d: %0d checks, %0d collisions, %0d errors", idx, rf_checks[idx],
-               rf_collisions[idx], rf_errors[idx]);
+      $display(
+          "rf%0d: %0d checks, %0d collisions, %0d neighbour writes, %0d on the least read lane, %0d errors",
+          idx, rf_checks[idx], rf_collisions[idx], rf_neighbours[idx], rf_lane_min[idx],
+          rf_errors[idx]);
       count($sformatf("ram_1r1w %0d", idx),
             rf_errors[idx] == 0 && rf_checks[idx] >= MIN_CHECKS &&
-            rf_collisions[idx] >= MIN_CHECKS / 10);
+            rf_collisions[idx] >= MIN_CHECKS / 10 &&
+            (idx < RF_PACKED_FIRST || (rf_neighbours[idx] >= MIN_CHECKS / 10 &&
+                         rf_lane_min[idx] >= MIN_CHECKS / 10)));
     end
     count("rst_sync", rst_errors == 0);
     count("clkgate", gate_errors == 0);
