@@ -22,6 +22,7 @@ MACRO_BITS = {
     "fakeram_256x64": 256 * 64,
     "fakeram7_256x34": 256 * 34,
     "fakeregfile_128x64": 128 * 64,
+    "fakeregfile_64x64": 64 * 64,
 }
 
 # RAM wrappers in these units hold table state
@@ -33,7 +34,7 @@ WRAPPER_TABLE_UNITS = ("akb_btb", "akb_bfn", "akb_loop", "akb_ind", "akb_ras")
 FLOP_TABLE_UNITS = ("akb_l0", "akb_loop", "akb_ras")
 
 WRAPPER_STORE = re.compile(r"\.g_flops\.ram_mem\[")
-WRAPPER_PORT = re.compile(r"\.g_(flops|macros)\.ram_")
+WRAPPER_PORT = re.compile(r"\.g_(flops|macros|packed)\.ram_")
 FLOP_CELL = re.compile(r"^(DFF|SDF)")
 LATCH_CELL = re.compile(r"^(DHL|DLL)")
 STD_CELL = re.compile(r"_ASAP7_75t_[RLS]$")
