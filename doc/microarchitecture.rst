@@ -242,20 +242,20 @@ Tables
 
 The table lists every table, its organization and its implementation.
 
-======================  ============================  ===========================
-Table                   Organization                  Implementation
-======================  ============================  ===========================
-BTB                     512 sets, 4 ways, 64 bits     8 single-port 256 x 64 RAMs
-Far-region table        16 x 31 bits                  flops
-L0                      32 entries                    flops
-Branch status table     256 rows x 16 x 2 bits        1R1W 128 x 64 RAM, masked
-2D weights              256 rows x 168 bits           1R1W 256 x 168 RAM
-1D weights              36 banks x 256 rows x 14 bits 36 1R1W RAMs (flops)
-Threshold               8-bit threshold, 6-bit count  flops, reset
-Loop                    16 sets x 4 ways              flops, reset
-Indirect                512 x 34 bits                 2 single-port 256 x 34 RAMs
-Return stacks           2 x 32 x 47 bits              flops
-======================  ============================  ===========================
+======================  ==============================  ===========================
+Table                   Organization                    Implementation
+======================  ==============================  ===========================
+BTB                     512 sets, 4 ways, 64 bits       8 single-port 256 x 64 RAMs
+Far-region table        16 x 31 bits                    flops
+L0                      32 entries                      flops
+Branch status table     256 rows x 16 x 2 bits          1R1W 128 x 64 RAM, masked
+2D weights              256 rows x 168 bits             1R1W 256 x 168 RAM
+1D weights              36 banks x 256 rows x 14 bits   36 masked 1R1W 64 x 64 RAMs
+Threshold               8-bit threshold, 6-bit count    flops, reset
+Loop                    16 sets x 4 ways                flops, reset
+Indirect                512 x 34 bits                   2 single-port 256 x 34 RAMs
+Return stacks           2 x 32 x 47 bits                flops
+======================  ==============================  ===========================
 
 BTB entry
 ---------
@@ -360,6 +360,19 @@ A weight is a 7-bit two's-complement value saturating at -64 and +63. The
 bits ``84s+7i+6:84s+7i``. Term 0 is the bias and term i (1 to 11) belongs to
 global outcome i-1, where outcome 0 is the newest. Bank j (1 to 36) of the 1D
 weights holds slot s at bits ``7s+6:7s`` of row ``akb_w1d_row`` of depth j.
+
+Each 1D bank is one 64 x 64 register file with four bank rows in a word.
+Row r is lane ``r[1:0]`` of word ``r[7:2]``, and lane l takes bits
+``14l+13:14l`` of the word. Bits 63:56 are never written. A training or sweep
+write is masked to the lane of its row. Read-during-write of one row returns
+the new data through a bypass in the RAM wrapper, as in every other RAM.
+
+A bank of 3,584 bits is small enough for the flop mapping of the RAM
+wrapper, which asks for the register file through its ``PACKED`` parameter.
+The banks are mapped to register files for area. Built from flops, with a
+256-to-1 read multiplexer each, the 36 banks made up about three quarters of
+the gates of the design, an area that every core carries. The storage report
+counts each register file at its full 4,096 bits.
 
 The sum of slot s is
 
