@@ -247,11 +247,15 @@ module akb_loop (
   endgenerate
 
   wire              loop_s0_we_tr;
-  wire [  ID_W-1:0] loop_s0_wid_tr;
+  wire [ WAY_W-1:0] loop_s0_way_tr;
   wire              loop_s0_wdir_tr;
   wire [ CNT_W-1:0] loop_s0_wtrip_tr;
   wire [CONF_W-1:0] loop_s0_wconf_tr;
   wire              loop_s0_new_tr;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  ID_W-1:0] loop_s0_wid_tr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   akb_loop_rule u_rule_s0 (
       .loop_on         (loop_s0_on_tr),
@@ -272,6 +276,7 @@ module akb_loop (
       .loop_we         (loop_s0_we_tr),
       .loop_new        (loop_s0_new_tr),
       .loop_wid        (loop_s0_wid_tr),
+      .loop_way        (loop_s0_way_tr),
       .loop_wdir       (loop_s0_wdir_tr),
       .loop_wtrip      (loop_s0_wtrip_tr),
       .loop_wconf      (loop_s0_wconf_tr)
@@ -280,6 +285,10 @@ module akb_loop (
   // ===========================================================================
   // Training, slot 1 on the table after slot 0
   // ===========================================================================
+  // Slot 0 updates its recorded entry, allocates a way or writes nothing.
+  // Slot 1 is worked out on each of the three tables beside slot 0, and the
+  // outcome of slot 0 picks one at the end. Chained, the two rules missed
+  // the clock behind the late training inputs.
 
   wire [AKB_PC_W-1:0] loop_s1_pc_tr = trn_loop_pc[2*AKB_PC_W-1:AKB_PC_W];
   wire [TAG_W-1:0] loop_s1_tag_tr = akb_loop_tag(loop_s1_pc_tr, loop_key_tr);
@@ -289,85 +298,160 @@ module akb_loop (
   wire loop_s1_taken_tr = trn_loop_taken[1];
   wire loop_s1_on_tr = trn_loop_valid & trn_loop_slot_valid[1];
 
-  // Recorded entry, bypassed from slot 0's write
-  wire loop_s1_byp_tr = loop_s0_we_tr & (loop_s0_wid_tr == loop_s1_id_tr);
-  wire loop_s1_valid_tr = loop_s1_byp_tr | loop_valid[loop_s1_id_tr];
-  wire [TAG_W-1:0] loop_s1_etag_tr = loop_s1_byp_tr ? loop_s0_tag_tr :
-                                     loop_tag[loop_s1_id_tr*TAG_W+:TAG_W];
-  wire loop_s1_dir_tr = loop_s1_byp_tr ? loop_s0_wdir_tr : loop_dir[loop_s1_id_tr];
-  wire [CNT_W-1:0] loop_s1_trip_tr = loop_s1_byp_tr ? loop_s0_wtrip_tr :
-                                     loop_trip[loop_s1_id_tr*CNT_W+:CNT_W];
-  wire [CONF_W-1:0] loop_s1_conf_tr = loop_s1_byp_tr ? loop_s0_wconf_tr :
-                                      loop_conf[loop_s1_id_tr*CONF_W+:CONF_W];
+  // Outcome of slot 0
+  wire loop_s0_update_tr = loop_s0_we_tr & ~loop_s0_new_tr;
+  wire [ID_W-1:0] loop_s0_aid_tr = {loop_s0_set_tr, loop_s0_way_tr};
+  wire [2:0] loop_s1_case_tr = {loop_s0_new_tr, loop_s0_update_tr, ~loop_s0_we_tr};
 
-  // Ways of the allocation set after slot 0. A way that slot 0 allocated is
+  // Recorded entry as it stands, after a slot 0 update, after a slot 0 allocation
+  wire loop_s1_upd_byp_tr = (loop_s0_id_tr == loop_s1_id_tr);
+  wire loop_s1_alc_byp_tr = (loop_s0_aid_tr == loop_s1_id_tr);
+  wire loop_s1_valid_tr = loop_valid[loop_s1_id_tr];
+  wire [TAG_W-1:0] loop_s1_etag_tr = loop_tag[loop_s1_id_tr*TAG_W+:TAG_W];
+  wire loop_s1_dir_tr = loop_dir[loop_s1_id_tr];
+  wire [CNT_W-1:0] loop_s1_trip_tr = loop_trip[loop_s1_id_tr*CNT_W+:CNT_W];
+  wire [CONF_W-1:0] loop_s1_conf_tr = loop_conf[loop_s1_id_tr*CONF_W+:CONF_W];
+
+  wire [3*TAG_W-1:0] loop_s1_case_etag_tr = {
+    loop_s1_alc_byp_tr ? loop_s0_tag_tr : loop_s1_etag_tr,
+    loop_s1_upd_byp_tr ? loop_s0_tag_tr : loop_s1_etag_tr,
+    loop_s1_etag_tr
+  };
+  wire [2:0] loop_s1_case_valid_tr = {
+    loop_s1_alc_byp_tr | loop_s1_valid_tr, loop_s1_upd_byp_tr | loop_s1_valid_tr, loop_s1_valid_tr
+  };
+  wire [2:0] loop_s1_case_dir_tr = {
+    loop_s1_alc_byp_tr ? ~loop_s0_taken_tr : loop_s1_dir_tr,
+    loop_s1_upd_byp_tr ? loop_s0_wdir_tr : loop_s1_dir_tr,
+    loop_s1_dir_tr
+  };
+  wire [3*CNT_W-1:0] loop_s1_case_trip_tr = {
+    loop_s1_alc_byp_tr ? {CNT_W{1'b0}} : loop_s1_trip_tr,
+    loop_s1_upd_byp_tr ? loop_s0_wtrip_tr : loop_s1_trip_tr,
+    loop_s1_trip_tr
+  };
+  wire [3*CONF_W-1:0] loop_s1_case_conf_tr = {
+    loop_s1_alc_byp_tr ? {CONF_W{1'b0}} : loop_s1_conf_tr,
+    loop_s1_upd_byp_tr ? loop_s0_wconf_tr : loop_s1_conf_tr,
+    loop_s1_conf_tr
+  };
+
+  // Ways of the allocation set in each case. A way that slot 0 allocated is
   // taken out, or two allocations in one set would land on the same way.
-  wire [WAYS-1:0] loop_s1_free_tr;
-  wire [WAYS-1:0] loop_s1_weak_tr;
+  wire [3*WAYS-1:0] loop_s1_case_free_tr;
+  wire [3*WAYS-1:0] loop_s1_case_weak_tr;
+  wire              loop_s0_wweak_tr = (loop_s0_wconf_tr == {CONF_W{1'b0}});
 
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_s1_way
       localparam [WAY_W-1:0] WAY_ID = way;
       wire [ID_W-1:0] loop_entry = {loop_s1_set_tr, WAY_ID};
-      wire loop_byp = loop_s0_we_tr & (loop_s0_wid_tr == loop_entry);
-      wire loop_taken_by_s0 = loop_byp & loop_s0_new_tr;
-      wire [CONF_W-1:0] loop_way_conf = loop_byp ? loop_s0_wconf_tr :
-                                        loop_conf[loop_entry*CONF_W+:CONF_W];
+      wire loop_free = ~loop_valid[loop_entry];
+      wire loop_weak = (loop_conf[loop_entry*CONF_W+:CONF_W] == {CONF_W{1'b0}});
+      wire loop_upd_byp = (loop_s0_id_tr == loop_entry);
+      wire loop_alc_byp = (loop_s0_aid_tr == loop_entry);
 
-      assign loop_s1_free_tr[way] = ~loop_byp & ~loop_valid[loop_entry];
-      assign loop_s1_weak_tr[way] = ~loop_taken_by_s0 & (loop_way_conf == {CONF_W{1'b0}});
+      assign loop_s1_case_free_tr[way]        = loop_free;
+      assign loop_s1_case_weak_tr[way]        = loop_weak;
+      assign loop_s1_case_free_tr[WAYS+way]   = ~loop_upd_byp & loop_free;
+      assign loop_s1_case_weak_tr[WAYS+way]   = loop_upd_byp ? loop_s0_wweak_tr : loop_weak;
+      assign loop_s1_case_free_tr[2*WAYS+way] = ~loop_alc_byp & loop_free;
+      assign loop_s1_case_weak_tr[2*WAYS+way] = ~loop_alc_byp & loop_weak;
     end
   endgenerate
 
+  // Rule of slot 1 in each case
+  wire [         2:0] loop_s1_case_we_tr;
+  wire [         2:0] loop_s1_case_new_tr;
+  wire [  3*ID_W-1:0] loop_s1_case_wid_tr;
+  wire [ 3*WAY_W-1:0] loop_s1_case_way_tr;
+  wire [         2:0] loop_s1_case_wdir_tr;
+  wire [ 3*CNT_W-1:0] loop_s1_case_wtrip_tr;
+  wire [3*CONF_W-1:0] loop_s1_case_wconf_tr;
+
+  genvar case_idx;
+
+  generate
+    for (case_idx = 0; case_idx < 3; case_idx = case_idx + 1) begin : g_s1_case
+      akb_loop_rule u_rule_s1 (
+          .loop_on         (loop_s1_on_tr),
+          .loop_hit        (trn_loop_hit[1]),
+          .loop_alloc      (trn_loop_alloc[1]),
+          .loop_taken      (loop_s1_taken_tr),
+          .loop_cnt        (loop_s1_cnt_tr),
+          .loop_tag        (loop_s1_tag_tr),
+          .loop_set        (loop_s1_set_tr),
+          .loop_id         (loop_s1_id_tr),
+          .loop_entry_valid(loop_s1_case_valid_tr[case_idx]),
+          .loop_entry_tag  (loop_s1_case_etag_tr[case_idx*TAG_W+:TAG_W]),
+          .loop_entry_dir  (loop_s1_case_dir_tr[case_idx]),
+          .loop_entry_trip (loop_s1_case_trip_tr[case_idx*CNT_W+:CNT_W]),
+          .loop_entry_conf (loop_s1_case_conf_tr[case_idx*CONF_W+:CONF_W]),
+          .loop_way_free   (loop_s1_case_free_tr[case_idx*WAYS+:WAYS]),
+          .loop_way_weak   (loop_s1_case_weak_tr[case_idx*WAYS+:WAYS]),
+          .loop_we         (loop_s1_case_we_tr[case_idx]),
+          .loop_new        (loop_s1_case_new_tr[case_idx]),
+          .loop_wid        (loop_s1_case_wid_tr[case_idx*ID_W+:ID_W]),
+          .loop_way        (loop_s1_case_way_tr[case_idx*WAY_W+:WAY_W]),
+          .loop_wdir       (loop_s1_case_wdir_tr[case_idx]),
+          .loop_wtrip      (loop_s1_case_wtrip_tr[case_idx*CNT_W+:CNT_W]),
+          .loop_wconf      (loop_s1_case_wconf_tr[case_idx*CONF_W+:CONF_W])
+      );
+    end
+  endgenerate
+
+  // Pick by the outcome of slot 0
   wire              loop_s1_we_tr;
-  wire [  ID_W-1:0] loop_s1_wid_tr;
+  wire [ WAY_W-1:0] loop_s1_way_tr;
   wire              loop_s1_wdir_tr;
   wire [ CNT_W-1:0] loop_s1_wtrip_tr;
   wire [CONF_W-1:0] loop_s1_wconf_tr;
+  wire              loop_s1_new_tr;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              loop_s1_new_tr;
+  wire [  ID_W-1:0] loop_s1_wid_tr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  akb_loop_rule u_rule_s1 (
-      .loop_on         (loop_s1_on_tr),
-      .loop_hit        (trn_loop_hit[1]),
-      .loop_alloc      (trn_loop_alloc[1]),
-      .loop_taken      (loop_s1_taken_tr),
-      .loop_cnt        (loop_s1_cnt_tr),
-      .loop_tag        (loop_s1_tag_tr),
-      .loop_set        (loop_s1_set_tr),
-      .loop_id         (loop_s1_id_tr),
-      .loop_entry_valid(loop_s1_valid_tr),
-      .loop_entry_tag  (loop_s1_etag_tr),
-      .loop_entry_dir  (loop_s1_dir_tr),
-      .loop_entry_trip (loop_s1_trip_tr),
-      .loop_entry_conf (loop_s1_conf_tr),
-      .loop_way_free   (loop_s1_free_tr),
-      .loop_way_weak   (loop_s1_weak_tr),
-      .loop_we         (loop_s1_we_tr),
-      .loop_new        (loop_s1_new_tr),
-      .loop_wid        (loop_s1_wid_tr),
-      .loop_wdir       (loop_s1_wdir_tr),
-      .loop_wtrip      (loop_s1_wtrip_tr),
-      .loop_wconf      (loop_s1_wconf_tr)
-  );
+  assign loop_s1_we_tr    = |(loop_s1_case_tr & loop_s1_case_we_tr);
+  assign loop_s1_new_tr   = |(loop_s1_case_tr & loop_s1_case_new_tr);
+  assign loop_s1_wdir_tr  = |(loop_s1_case_tr & loop_s1_case_wdir_tr);
+  assign loop_s1_wid_tr   = ({ID_W{loop_s1_case_tr[0]}} & loop_s1_case_wid_tr[0+:ID_W]) |
+                            ({ID_W{loop_s1_case_tr[1]}} & loop_s1_case_wid_tr[ID_W+:ID_W]) |
+                            ({ID_W{loop_s1_case_tr[2]}} & loop_s1_case_wid_tr[2*ID_W+:ID_W]);
+  assign loop_s1_way_tr   = ({WAY_W{loop_s1_case_tr[0]}} & loop_s1_case_way_tr[0+:WAY_W]) |
+                            ({WAY_W{loop_s1_case_tr[1]}} & loop_s1_case_way_tr[WAY_W+:WAY_W]) |
+                            ({WAY_W{loop_s1_case_tr[2]}} & loop_s1_case_way_tr[2*WAY_W+:WAY_W]);
+  assign loop_s1_wtrip_tr = ({CNT_W{loop_s1_case_tr[0]}} & loop_s1_case_wtrip_tr[0+:CNT_W]) |
+                            ({CNT_W{loop_s1_case_tr[1]}} & loop_s1_case_wtrip_tr[CNT_W+:CNT_W]) |
+                            ({CNT_W{loop_s1_case_tr[2]}} & loop_s1_case_wtrip_tr[2*CNT_W+:CNT_W]);
+  assign loop_s1_wconf_tr = ({CONF_W{loop_s1_case_tr[0]}} & loop_s1_case_wconf_tr[0+:CONF_W]) |
+                            ({CONF_W{loop_s1_case_tr[1]}} & loop_s1_case_wconf_tr[CONF_W+:CONF_W]) |
+                            ({CONF_W{loop_s1_case_tr[2]}} & loop_s1_case_wconf_tr[2*CONF_W+:CONF_W]);
 
   // ===========================================================================
   // Table update
   // ===========================================================================
   // Slot 1 was computed from slot 0's result, so it wins when both name one
   // entry. Reset and the whole sweep clear every field, which leaves the same
-  // table as a clear at the start because no job runs during a sweep.
+  // table as a clear at the start because no job runs during a sweep. Entry
+  // selects compare the recorded id, or the set and way of an allocation,
+  // beside the rules, so that only the outcome of each slot comes late.
+  wire loop_s1_update_tr = loop_s1_we_tr & ~loop_s1_new_tr;
 
   genvar entry;
 
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       localparam [ID_W-1:0] ENTRY_ID = entry;
+      localparam [SET_W-1:0] ENTRY_SET = ENTRY_ID[ID_W-1:WAY_W];
+      localparam [WAY_W-1:0] ENTRY_WAY = ENTRY_ID[WAY_W-1:0];
 
-      wire              loop_s0_sel = loop_s0_we_tr & (loop_s0_wid_tr == ENTRY_ID);
-      wire              loop_s1_sel = loop_s1_we_tr & (loop_s1_wid_tr == ENTRY_ID);
+      wire              loop_s0_sel = (loop_s0_update_tr & (loop_s0_id_tr == ENTRY_ID)) |
+                                      (loop_s0_new_tr & (loop_s0_set_tr == ENTRY_SET) &
+                                       (loop_s0_way_tr == ENTRY_WAY));
+      wire              loop_s1_sel = (loop_s1_update_tr & (loop_s1_id_tr == ENTRY_ID)) |
+                                      (loop_s1_new_tr & (loop_s1_set_tr == ENTRY_SET) &
+                                       (loop_s1_way_tr == ENTRY_WAY));
       reg               loop_valid_q;
       reg  [ TAG_W-1:0] loop_tag_q;
       reg               loop_dir_q;

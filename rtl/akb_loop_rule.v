@@ -22,6 +22,7 @@ module akb_loop_rule (
     output wire       loop_we,
     output wire       loop_new,
     output wire [5:0] loop_wid,
+    output wire [1:0] loop_way,
     output wire       loop_wdir,
     output wire [9:0] loop_wtrip,
     output wire [1:0] loop_wconf
@@ -83,9 +84,8 @@ module akb_loop_rule (
     end
   end
 
-  wire             loop_found = (|loop_way_free) | (|loop_way_weak);
-  wire [WAY_W-1:0] loop_way = (|loop_way_free) ? loop_free_way : loop_weak_way;
-  wire             loop_allocate = loop_on & ~loop_hit & loop_alloc & loop_found;
+  wire loop_found = (|loop_way_free) | (|loop_way_weak);
+  wire loop_allocate = loop_on & ~loop_hit & loop_alloc & loop_found;
 
   // ---------------------------------------------------------------------------
   // Entry write
@@ -93,6 +93,7 @@ module akb_loop_rule (
   // An allocation writes the new tag, so the caller takes the tag from
   // loop_tag and sets valid for every write.
 
+  assign loop_way   = (|loop_way_free) ? loop_free_way : loop_weak_way;
   assign loop_we    = loop_update | loop_allocate;
   assign loop_new   = loop_allocate;
   assign loop_wid   = loop_update ? loop_id : {loop_set, loop_way};
