@@ -136,6 +136,15 @@ module akb_l0 (
   wire [ENTRIES-1:0] l0_sel_p0 = l0_match_p0 & {ENTRIES{l0_lookup_p0}};
   reg  [   LE_W-1:0] l0_hit_entry_p0;
   reg  [  IDX_W-1:0] l0_hit_idx_p0;
+  reg  [ENTRIES-1:0] l0_s1_present;
+
+  // Slot 1 presence is decoded per entry ahead of the PC compare, so that the
+  // hit selects one bit instead of a type to decode
+  always @* begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      l0_s1_present[i] = (l0_entry_q[i][LE_S1TYP_LSB+:TYPE_W] != AKB_BR_NONE);
+    end
+  end
 
   always @* begin
     l0_hit_entry_p0 = {LE_W{1'b0}};
@@ -182,7 +191,7 @@ module akb_l0 (
       l0_s0_valid_p1_q <= l0_hit_entry_p0[LE_S0V_BIT];
       l0_s0_off_p1_q   <= l0_hit_entry_p0[LE_S0OFF_LSB+:AKB_OFF_W];
       l0_s0_taken_p1_q <= l0_hit_entry_p0[LE_S0CTR_LSB+1];
-      l0_s1_valid_p1_q <= (l0_hit_entry_p0[LE_S1TYP_LSB+:TYPE_W] != AKB_BR_NONE);
+      l0_s1_valid_p1_q <= |(l0_sel_p0 & l0_s1_present);
       l0_s1_off_p1_q   <= l0_hit_entry_p0[LE_S1OFF_LSB+:AKB_OFF_W];
       l0_s1_taken_p1_q <= l0_hit_entry_p0[LE_S1CTR_LSB+1];
       l0_idx_p1_q      <= l0_hit_idx_p0;
@@ -344,37 +353,37 @@ module akb_l0 (
   // ---------------------------------------------------------------------------
   // Next PC of the written entry
   // ---------------------------------------------------------------------------
-  wire [LE_W-1:0] l0_new_base_p4 = l0_cmt_same_p4 ? l0_upd_entry_p4 : l0_blk_entry_p4;
-
-  wire [REGION_W-1:0] l0_region_p4 = l0_cmt_pc_p4[PC_W-1:AKB_OFF_W];
-  wire [REGION_W-1:0] l0_region_inc_p4 = l0_region_p4 + 1'b1;
-  wire [AKB_OFF_W:0] l0_fall_off_p4 = {1'b0, l0_new_base_p4[LE_S1OFF_LSB+:AKB_OFF_W]}
-                                    + (l0_new_base_p4[LE_S1CMP_BIT] ? 5'd1 : 5'd2);
-  wire [PC_W-1:0] l0_fall_pc_p4 = {
-    l0_fall_off_p4[AKB_OFF_W] ? l0_region_inc_p4 : l0_region_p4, l0_fall_off_p4[AKB_OFF_W-1:0]
-  };
-  wire [PC_W-1:0] l0_seq_pc_p4 = {l0_region_inc_p4, {AKB_OFF_W{1'b0}}};
-
-  wire [TYPE_W-1:0] l0_new_s1_type_p4 = l0_new_base_p4[LE_S1TYP_LSB+:TYPE_W];
-  wire l0_new_s1_present_p4 = (l0_new_s1_type_p4 != AKB_BR_NONE);
-  wire l0_new_s0_taken_p4 = l0_new_base_p4[LE_S0V_BIT] & l0_new_base_p4[LE_S0CTR_LSB+1];
-  wire l0_new_s1_taken_p4 = l0_new_s1_present_p4
-                          & ((l0_new_s1_type_p4 != AKB_BR_COND) | l0_new_base_p4[LE_S1CTR_LSB+1]);
-  wire l0_new_s1_end_p4 = l0_new_s1_present_p4 & l0_new_base_p4[LE_END_BIT];
-
-  reg [PC_W-1:0] l0_new_next_p4;
-
-  always @* begin
-    if (l0_new_s0_taken_p4) begin
-      l0_new_next_p4 = l0_new_base_p4[LE_S0TGT_LSB+:PC_W];
-    end else if (l0_new_s1_taken_p4) begin
-      l0_new_next_p4 = l0_new_base_p4[LE_S1TGT_LSB+:PC_W];
-    end else if (l0_new_s1_end_p4) begin
-      l0_new_next_p4 = l0_fall_pc_p4;
-    end else begin
-      l0_new_next_p4 = l0_seq_pc_p4;
+  // The next PC is worked out for both candidate entries and picked by the hit
+  // compare. Taken after the pick, it missed the clock behind the compare.
+  function [PC_W-1:0] l0_next_of;
+    input [LE_W-1:0] entry;
+    input [REGION_W-1:0] region;
+    reg [REGION_W-1:0] region_inc;
+    reg [AKB_OFF_W:0] fall_off;
+    reg [TYPE_W-1:0] s1_type;
+    reg s1_present;
+    begin
+      region_inc = region + 1'b1;
+      fall_off   = {1'b0, entry[LE_S1OFF_LSB+:AKB_OFF_W]} + (entry[LE_S1CMP_BIT] ? 5'd1 : 5'd2);
+      s1_type    = entry[LE_S1TYP_LSB+:TYPE_W];
+      s1_present = (s1_type != AKB_BR_NONE);
+      if (entry[LE_S0V_BIT] && entry[LE_S0CTR_LSB+1]) begin
+        l0_next_of = entry[LE_S0TGT_LSB+:PC_W];
+      end else if (s1_present && ((s1_type != AKB_BR_COND) || entry[LE_S1CTR_LSB+1])) begin
+        l0_next_of = entry[LE_S1TGT_LSB+:PC_W];
+      end else if (s1_present && entry[LE_END_BIT]) begin
+        l0_next_of = {fall_off[AKB_OFF_W] ? region_inc : region, fall_off[AKB_OFF_W-1:0]};
+      end else begin
+        l0_next_of = {region_inc, {AKB_OFF_W{1'b0}}};
+      end
     end
-  end
+  endfunction
+
+  wire [LE_W-1:0] l0_new_base_p4 = l0_cmt_same_p4 ? l0_upd_entry_p4 : l0_blk_entry_p4;
+  wire [REGION_W-1:0] l0_region_p4 = l0_cmt_pc_p4[PC_W-1:AKB_OFF_W];
+  wire [PC_W-1:0] l0_upd_next_p4 = l0_next_of(l0_upd_entry_p4, l0_region_p4);
+  wire [PC_W-1:0] l0_blk_next_p4 = l0_next_of(l0_blk_entry_p4, l0_region_p4);
+  wire [PC_W-1:0] l0_new_next_p4 = l0_cmt_same_p4 ? l0_upd_next_p4 : l0_blk_next_p4;
 
   reg [LE_W-1:0] l0_new_entry_p4;
 
