@@ -233,15 +233,28 @@ module akb_btb (
       assign btb_way_match_p1[w] = btb_way_valid_p1[w]
                                  & (entry[AKB_BE_TAG_LSB+:AKB_BTB_TAG_W] == btb_tag_p1);
 
-      akb_btb_decode u_decode (
-          .btb_entry_p1    (entry),
-          .btb_region_p1   (pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W]),
-          .btb_upper_inc_p1(btb_upper_inc_p1),
-          .btb_upper_dec_p1(btb_upper_dec_p1),
-          .btb_far_table   (btb_far_table),
-          .btb_s0_target_p1(btb_way_s0_target_p1[w*AKB_PC_W+:AKB_PC_W]),
-          .btb_s1_target_p1(btb_way_s1_target_p1[w*AKB_PC_W+:AKB_PC_W])
-      );
+      // Both RAMs of the pair are decoded and the half picks a target after
+      // the adders. Picked ahead of them, the half select and its fan-out to
+      // every entry bit came before the 20-bit adders and missed the clock.
+      wire [2*AKB_PC_W-1:0] half_s0_target;
+      wire [2*AKB_PC_W-1:0] half_s1_target;
+
+      for (h = 0; h < 2; h = h + 1) begin : g_half_decode
+        akb_btb_decode u_decode (
+            .btb_entry_p1    (btb_ram_rdata[(2*w+h)*ENTRY_W+:ENTRY_W]),
+            .btb_region_p1   (pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W]),
+            .btb_upper_inc_p1(btb_upper_inc_p1),
+            .btb_upper_dec_p1(btb_upper_dec_p1),
+            .btb_far_table   (btb_far_table),
+            .btb_s0_target_p1(half_s0_target[h*AKB_PC_W+:AKB_PC_W]),
+            .btb_s1_target_p1(half_s1_target[h*AKB_PC_W+:AKB_PC_W])
+        );
+      end
+
+      assign btb_way_s0_target_p1[w*AKB_PC_W+:AKB_PC_W] = btb_half_p1 ?
+          half_s0_target[AKB_PC_W+:AKB_PC_W] : half_s0_target[0+:AKB_PC_W];
+      assign btb_way_s1_target_p1[w*AKB_PC_W+:AKB_PC_W] = btb_half_p1 ?
+          half_s1_target[AKB_PC_W+:AKB_PC_W] : half_s1_target[0+:AKB_PC_W];
     end
   endgenerate
 
