@@ -239,10 +239,20 @@ module akb_ras #(
         end
       end
 
+      // The push lands one entry above the base, so the entry selects decode
+      // the base pointer alone. An adder behind the late repair pointer
+      // missed the clock.
+      wire [RAS_DEPTH-1:0] ras_base_hot;
+
+      for (entry = 0; entry < RAS_DEPTH; entry = entry + 1) begin : g_base_hot
+        assign ras_base_hot[entry] = (ras_base_ptr == entry);
+      end
+
       // Entries are storage and are not reset
       for (entry = 0; entry < RAS_DEPTH; entry = entry + 1) begin : g_entry
-        wire ras_push_here = ras_push & (ras_ptr_up == entry);
-        wire ras_restore_here = ras_restore & (ras_base_ptr == entry);
+        localparam integer BELOW = (entry == 0) ? RAS_DEPTH - 1 : entry - 1;
+        wire ras_push_here = ras_push & ras_base_hot[BELOW];
+        wire ras_restore_here = ras_restore & ras_base_hot[entry];
         always @(posedge clk) begin
           if (ras_push_here) begin
             ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_link;
