@@ -32,5 +32,11 @@ bind akb_bfn akb_bfn_chk #(
     .bfn_theta        (bfn_theta),
     .bfn_tc           (bfn_tc),
     .bfn_rd0_grant    (bfn_rd0_grant),
-    .bfn_rd1_grant    (bfn_rd1_grant)
+    .bfn_rd1_grant    (bfn_rd1_grant),
+    .bfn_bst_row_p0   (bfn_bst_row_p0),
+    .bfn_w2d_row_p0   (bfn_w2d_row_p0),
+    .bfn_w1d_row_p1   (hist_w1d_row_p1),
+    .trn_bfn_bst_wrow (trn_bfn_bst_wrow),
+    .trn_bfn_w2d_wrow (trn_bfn_w2d_wrow),
+    .trn_bfn_w1d_wrow (trn_bfn_w1d_wrow)
 );

@@ -32,7 +32,13 @@ module akb_bfn_chk #(
     input logic [         7:0] bfn_theta,
     input logic [         5:0] bfn_tc,
     input logic                bfn_rd0_grant,
-    input logic                bfn_rd1_grant
+    input logic                bfn_rd1_grant,
+    input logic [         7:0] bfn_bst_row_p0,
+    input logic [         7:0] bfn_w2d_row_p0,
+    input logic [RS_DEPTH*8-1:0] bfn_w1d_row_p1,
+    input logic [         7:0] trn_bfn_bst_wrow,
+    input logic [         7:0] trn_bfn_w2d_wrow,
+    input logic [RS_DEPTH*8-1:0] trn_bfn_w1d_wrow
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -222,5 +228,32 @@ module akb_bfn_chk #(
       }
   ))
   else $error("control output unknown");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  // A training write and a prediction read of the same RAM row of one bank.
+  // Status rows share a RAM word in pairs.
+  logic chk_row_conflict;
+
+  always_comb begin
+    chk_row_conflict = 1'b0;
+    if (bfn_read_p0 && trn_bfn_bst_we && bfn_bst_row_p0[7:1] == trn_bfn_bst_wrow[7:1])
+      chk_row_conflict = 1'b1;
+    if (bfn_read_p0 && trn_bfn_w2d_we && bfn_w2d_row_p0 == trn_bfn_w2d_wrow)
+      chk_row_conflict = 1'b1;
+    for (int bank = 0; bank < RS_DEPTH; bank++) begin
+      if (bfn_read_p1 && trn_bfn_w1d_we[bank] &&
+          bfn_w1d_row_p1[bank*8+:8] == trn_bfn_w1d_wrow[bank*8+:8])
+        chk_row_conflict = 1'b1;
+    end
+  end
+
+  cp_both_non_biased :
+  cover property (bfn_read_p1 && bfn_status_p1 == {AKB_ST_NON_BIASED, AKB_ST_NON_BIASED});
+
+  cp_train_row_conflict :
+  cover property (!ctl_sweep && chk_row_conflict);
 
 endmodule

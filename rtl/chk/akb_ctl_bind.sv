@@ -30,5 +30,6 @@ bind akb_ctl akb_ctl_chk u_akb_ctl_chk (
     .ctl_drain         (ctl_drain),
     .ctl_hart_hold     (ctl_hart_hold),
     .ctl_clk_en_neural (ctl_clk_en_neural),
-    .ctl_clk_en_loop   (ctl_clk_en_loop)
+    .ctl_clk_en_loop   (ctl_clk_en_loop),
+    .ctl_pmu_event     (ctl_pmu_event)
 );

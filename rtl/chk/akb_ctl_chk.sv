@@ -36,8 +36,16 @@ module akb_ctl_chk (
     input logic        ctl_drain,
     input logic        ctl_hart_hold,
     input logic        ctl_clk_en_neural,
-    input logic        ctl_clk_en_loop
+    input logic        ctl_clk_en_loop,
+
+    // PMU
+    input logic [15:0] ctl_pmu_event
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "akb_defs.vh"
+  `include "akb_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   default clocking chk_cb @(posedge clk);
   endclocking
@@ -203,5 +211,88 @@ module akb_ctl_chk (
 
   cp_write_in_drain :
   cover property (disable iff (!rst_n) ctl_drain && psel_i && penable_i && pwrite_i && pready_o);
+
+  // Settings changes
+  cp_level_change :
+  cover property (disable iff (!rst_n) !$stable(ctl_level));
+
+  cp_key_change :
+  cover property (disable iff (!rst_n) ctl_keyed_q && !$stable({ctl_key0, ctl_key1}));
+
+  // Register access errors, one class each
+  logic chk_done;
+  logic chk_mapped;
+  logic chk_read_only;
+
+  assign chk_done = psel_i && penable_i && pready_o;
+  assign chk_read_only = paddr_i == AKB_REG_ID || paddr_i == AKB_REG_STATUS ||
+                         paddr_i == AKB_REG_THRESHOLD || paddr_i == AKB_REG_DROPPED;
+  assign chk_mapped = chk_read_only || paddr_i == AKB_REG_CTRL || paddr_i == AKB_REG_KEY0 ||
+                      paddr_i == AKB_REG_KEY1;
+
+  cp_error_unmapped :
+  cover property (disable iff (!rst_n) chk_done && pslverr_o && !chk_mapped);
+
+  cp_error_reserved :
+  cover property (disable iff (!rst_n)
+                  chk_done && pslverr_o && pwrite_i && pprot_i[0] && paddr_i == AKB_REG_CTRL &&
+                  pstrb_i[0] && pwdata_i[AKB_CTRL_LEVEL_LSB+:2] == AKB_CTRL_LEVEL_RSVD);
+
+  cp_error_read_only :
+  cover property (disable iff (!rst_n)
+                  chk_done && pslverr_o && pwrite_i && pprot_i[0] && chk_read_only);
+
+  cp_error_unprivileged :
+  cover property (disable iff (!rst_n)
+                  chk_done && pslverr_o && pwrite_i && !pprot_i[0] && chk_mapped && !chk_read_only);
+
+  // PMU events
+  cp_event_p1_override :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_P1_OVERRIDE]);
+
+  cp_event_p3_override :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_P3_OVERRIDE]);
+
+  cp_event_dec_redirect :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_DEC_REDIRECT]);
+
+  cp_event_exe_redirect :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_EXE_REDIRECT]);
+
+  cp_event_flush :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_FLUSH]);
+
+  cp_event_repair_cycle :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_REPAIR_CYCLE]);
+
+  cp_event_ftq_full :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_FTQ_FULL]);
+
+  cp_event_job_created :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_JOB_CREATED]);
+
+  cp_event_job_dropped :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_JOB_DROPPED]);
+
+  cp_event_train_slot :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_TRAIN_SLOT]);
+
+  cp_event_loop_override :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_LOOP_OVERRIDE]);
+
+  cp_event_ind_hit :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_IND_HIT]);
+
+  cp_event_fetch :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_FETCH]);
+
+  cp_event_retire :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_RETIRE]);
+
+  cp_event_blank :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_BLANK]);
+
+  cp_event_l0_hit :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_L0_HIT]);
 
 endmodule

@@ -237,4 +237,21 @@ module akb_ftq_chk #(
   cp_flush_all_with_retire :
   cover property (ftq_rt_valid && ftq_rd_all_rd[ftq_rt_hart]);
 
+  // Repair by occupancy of the hart's half when the redirect is accepted:
+  // only the named entry held, at least half held, every entry held
+  for (genvar h = 0; h < 2; h++) begin : g_repair
+    logic repair;
+
+    assign repair = ftq_rd_valid_rd[h] && !ftq_rd_all_rd[h];
+
+    cp_repair_empty :
+    cover property (repair && chk_count[h] == 7'd1);
+
+    cp_repair_half :
+    cover property (repair && chk_count[h] >= (chk_size[h] >> 1) && chk_count[h] < chk_size[h]);
+
+    cp_repair_full :
+    cover property (repair && chk_count[h] == chk_size[h]);
+  end
+
 endmodule

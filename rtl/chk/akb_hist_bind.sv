@@ -14,6 +14,8 @@ bind akb_hist akb_hist_chk #(
     .pipe_valid_p1  (pipe_valid_p1),
     .pipe_hart_p1   (pipe_hart_p1),
     .pipe_blank_p1  (pipe_blank_p1),
+    .pipe_hart_p3   (pipe_hart_p3),
+    .pipe_p3_override(pipe_p3_override),
     .pipe_cmt_valid (pipe_cmt_valid),
     .pipe_cmt_hart  (pipe_cmt_hart),
     .pipe_cmt_idx   (pipe_cmt_idx),

@@ -14,6 +14,8 @@ module akb_hist_chk #(
     input logic                          pipe_valid_p1,
     input logic                          pipe_hart_p1,
     input logic                          pipe_blank_p1,
+    input logic                          pipe_hart_p3,
+    input logic                          pipe_p3_override,
     input logic                          pipe_cmt_valid,
     input logic                          pipe_cmt_hart,
     input logic [                   5:0] pipe_cmt_idx,
@@ -87,6 +89,18 @@ module akb_hist_chk #(
       end
     end
     return ok;
+  endfunction
+
+  // Tag held by a valid recency stack entry
+  function automatic bit chk_rs_has(input logic [HST_W-1:0] hist, input logic [11:0] tag);
+    logic [AKB_RS_ENTRY_W-1:0] entry;
+    bit found;
+    found = 1'b0;
+    for (int depth = 0; depth < RS_DEPTH; depth++) begin
+      entry = hist[AKB_HST_RS_LSB+depth*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];
+      if (entry[AKB_RSE_VALID_BIT] && entry[AKB_RSE_TAG_LSB+:12] == tag) found = 1'b1;
+    end
+    return found;
   endfunction
 
   // Base rule of a repair, true when the replica is the base
@@ -248,6 +262,57 @@ module akb_hist_chk #(
 
     cp_flush_all :
     cover property (ftq_rd_valid_rd[hart] && ftq_rd_all_rd[hart]);
+
+    // --------------------------------------------------------------------------
+    // Recency stack eviction and return
+    // --------------------------------------------------------------------------
+
+    // An eviction is a P1 update of H_spec that pushes the deepest valid
+    // entry out. Its tag is kept until a repair load brings it back.
+    logic [HST_W-1:0]          spec;
+    logic [AKB_RS_ENTRY_W-1:0] deepest;
+    logic                      p1_own;
+    logic                      p1_own_q;
+    logic                      deepest_valid_q;
+    logic [              11:0] deepest_tag_q;
+    logic                      evicted;
+    logic                      evicted_valid_q;
+    logic [              11:0] evicted_tag_q;
+    logic                      evicted_held_q;
+
+    assign spec = hist_spec_q[hart*HST_W+:HST_W];
+    assign deepest = spec[AKB_HST_RS_LSB+(RS_DEPTH-1)*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];
+    assign p1_own = pipe_valid_p1 && !pipe_blank_p1 && (pipe_hart_p1 == hart) &&
+                    !hist_repairing[hart] && !ftq_rd_valid_rd[hart] &&
+                    !(pipe_p3_override && (pipe_hart_p3 == hart));
+    assign evicted = p1_own_q && deepest_valid_q && !chk_rs_has(spec, deepest_tag_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        p1_own_q        <= 1'b0;
+        deepest_valid_q <= 1'b0;
+        deepest_tag_q   <= 12'd0;
+        evicted_valid_q <= 1'b0;
+        evicted_tag_q   <= 12'd0;
+        evicted_held_q  <= 1'b0;
+      end else begin
+        p1_own_q        <= p1_own;
+        deepest_valid_q <= deepest[AKB_RSE_VALID_BIT];
+        deepest_tag_q   <= deepest[AKB_RSE_TAG_LSB+:12];
+        if (evicted) begin
+          evicted_valid_q <= 1'b1;
+          evicted_tag_q   <= deepest_tag_q;
+        end
+        evicted_held_q <= chk_rs_has(spec, evicted ? deepest_tag_q : evicted_tag_q);
+      end
+    end
+
+    cp_rs_evict :
+    cover property (evicted);
+
+    cp_rs_return :
+    cover property (evicted_valid_q && !evicted_held_q && repairing_q && !hist_repairing[hart] &&
+                    chk_rs_has(spec, evicted_tag_q));
 
   end
 

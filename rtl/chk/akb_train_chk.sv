@@ -221,6 +221,9 @@ module akb_train_chk #(
   // Cover points
   // --------------------------------------------------------------------------
 
+  cp_drop :
+  cover property (trn_drop);
+
   cp_drop_a :
   cover property (trn_drop && trn_a_pop && !trn_commit_valid);
 
