@@ -38,10 +38,20 @@ DV_FLISTS := -f rtl/akb.f \
              $(if $(wildcard rtl/akb_macros.f),-f rtl/akb_macros.f) \
              $(if $(wildcard rtl/akb_chk.f),-f rtl/akb_chk.f)
 
+# One build serves the tests and the coverage figures. COV_VFLAGS= gives a
+# build without coverage, which writes no data.
+COV_VFLAGS ?= --coverage-line --coverage-user
+DV_COV_DIR ?= $(BUILD)/coverage/data/dv
+
 DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
 DV_VFLAGS   := --cc --exe --build -j $(JOBS) --top-module akb_top --assert \
                --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-               --output-split 4000 --output-split-cfuncs 4000
+               --output-split 4000 --output-split-cfuncs 4000 $(COV_VFLAGS)
+
+# The optimization level goes to the simulation code and the harness only.
+# The construction and settle code is large, runs once and compiles far
+# faster unoptimized.
+DV_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: sim model-tests synthetic test dv-clean
 
@@ -63,7 +73,7 @@ sim: $(DV_SIM)
 $(DV_SIM): $(RTL_FILES) $(MODEL_SRC) $(MODEL_HDR) $(HARNESS_SRC) $(HARNESS_HDR) $(PROBES_VLT)
 	@mkdir -p $(DV_SIM_DIR)
 	$(VERILATOR) $(DV_VFLAGS) $(PROBES_VLT) $(DV_FLISTS) --Mdir $(DV_SIM_DIR) -o akb_tb \
-	    -CFLAGS "$(DV_CXXFLAGS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
+	    $(DV_OPT) -CFLAGS "$(filter-out -O%,$(DV_CXXFLAGS)) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
 	    $(HARNESS_SRC) $(MODEL_SRC) > $(DV_BUILD)/sim-build.log 2>&1 || \
 	    { tail -40 $(DV_BUILD)/sim-build.log; exit 1; }
 	@echo "sim: $@"
@@ -80,7 +90,9 @@ $(DV_SYN_TRACES) &: $(DV_SYN_GEN)
 # Top-level tests
 # -----------------------------------------------------------------------------
 test: $(DV_SIM) $(DV_UNIT) programs $(DV_SYN_TRACES)
+	$(if $(ONLY),,rm -rf $(DV_COV_DIR))
 	$(PYTHON) $(DV_RUNNER) --sim $(DV_SIM) --model-tests $(DV_UNIT) \
+	    $(if $(COV_VFLAGS),--coverage $(DV_COV_DIR)) \
 	    --programs $(PROGRAMS_OUT) --program-names "$(PROGRAMS)" \
 	    --synthetic $(DV_SYN_DIR) --synthetic-names "$(DV_SYN_NAMES)" \
 	    --known $(DV_KNOWN) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))

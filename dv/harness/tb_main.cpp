@@ -10,6 +10,9 @@
 #include "Vakb_top.h"
 #include "Vakb_top___024root.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include "akb_model.h"
 #include "tb_env.h"
@@ -309,6 +312,9 @@ int main(int argc, char** argv) {
         if (env.error()) failure = "harness: " + env.error_text();
     }
     top->final();
+#if VM_COVERAGE
+    ctx->coveragep()->write();
+#endif
 
     tb::Results& r = env.results();
     const Stats& ms = model.stats();

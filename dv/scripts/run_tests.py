@@ -9,6 +9,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 import zlib
 
 LEVELS = {0: "BASE", 1: "NEURAL", 2: "LOOP"}
@@ -49,10 +50,13 @@ def run_unit(exe, timeout):
     return ok, f"{m.group(2)} checks passed, {m.group(3)} failed" + (("\n" + detail) if detail else "")
 
 
-def run_sim(test, sim, timeout):
+def run_sim(test, sim, timeout, coverage=None):
     cmd = [sim, "--program", test["stem"], "--name", test["name"], "--level", str(test["level"]),
            "--seed", str(test["seed"])] + test.get("extra", []) + ["+verilator+rand+reset+2",
                                                                     f"+verilator+seed+{test['seed']}"]
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{os.path.join(coverage, test['name'] + '.dat')}")
+    start = time.monotonic()
     try:
         p = subprocess.run(cmd, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -72,6 +76,7 @@ def run_sim(test, sim, timeout):
     if res["status"] == "PASS" and p.returncode != 0:
         res["status"] = "FAIL"
         res["detail"] = f"exit code {p.returncode}"
+    res["seconds"] = time.monotonic() - start
     return res
 
 
@@ -87,6 +92,7 @@ def main():
     ap.add_argument("--jobs", type=int, default=os.cpu_count())
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--only", default="", help="comma-separated test names")
+    ap.add_argument("--coverage", default="", help="folder for the coverage data of each run")
     args = ap.parse_args()
 
     known = read_known(args.known)
@@ -143,7 +149,15 @@ def main():
     results["model_tests"] = {"status": "PASS" if ok else "FAIL", "detail": detail}
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_sim, t, args.sim, args.timeout): t for t in tests}
+        if args.coverage:
+            os.makedirs(args.coverage, exist_ok=True)
+        # Longest traces first, so that no long run starts last
+        def cost(t):
+            path = t["stem"] + ".trace"
+            return os.path.getsize(path) if os.path.exists(path) else 0
+
+        futures = {pool.submit(run_sim, t, args.sim, args.timeout, args.coverage): t
+                   for t in sorted(tests, key=cost, reverse=True)}
         for f in concurrent.futures.as_completed(futures):
             t = futures[f]
             results[t["name"]] = f.result()
@@ -151,7 +165,7 @@ def main():
     # Per-run table
     print()
     print(f"{'test':28s} {'instructions':>12s} {'cycles':>10s} {'MPKI':>8s} {'repair':>6s} "
-          f"{'lost slots':>10s} {'dropped':>7s}  status")
+          f"{'lost slots':>10s} {'dropped':>7s} {'seconds':>7s}  status")
     for t in tests:
         r = results[t["name"]]
         fl = r.get("fields", {})
@@ -160,7 +174,7 @@ def main():
         share = f"{100.0 * lost / cyc:.2f}%" if cyc else "-"
         print(f"{t['name']:28s} {fl.get('insns', '-'):>12s} {fl.get('cycles', '-'):>10s} "
               f"{fl.get('mpki', '-'):>8s} {fl.get('worst_repair', '-'):>6s} {share:>10s} "
-              f"{fl.get('dropped', '-'):>7s}  {r['status']}")
+              f"{fl.get('dropped', '-'):>7s} {r.get('seconds', 0):7.0f}  {r['status']}")
 
     # Targets over the program suite
     def suite(level):

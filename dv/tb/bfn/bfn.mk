@@ -21,7 +21,7 @@ BFN_CHK := rtl/chk/akb_bfn_chk.sv \
            rtl/chk/akb_rst_sync_chk.sv \
            rtl/chk/akb_lib_bind.sv
 
-BFN_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+BFN_VFLAGS := --cc --exe --build -j $(JOBS) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
               -Irtl/include --top-module akb_bfn
 
 # -----------------------------------------------------------------------------
@@ -47,7 +47,7 @@ test-bfn: $(foreach depth,$(BFN_DEPTHS),$(BFN_OUT)/rs$(depth)/Vakb_bfn)
 	  for seed in $(BFN_SEEDS); do \
 	    log=$(BFN_OUT)/rs$$depth/seed$$seed.log; \
 	    if $(BFN_OUT)/rs$$depth/Vakb_bfn +seed=$$seed +verilator+rand+reset+2 \
-	         +verilator+seed+$$seed > $$log 2>&1 && \
+	         +verilator+seed+$$seed $(call cov_arg,bfn/rs$$depth-seed$$seed) > $$log 2>&1 && \
 	       grep -q ': 1 passed, 0 failed' $$log; then \
 	      passed=$$((passed + 1)); \
 	    else \

@@ -15,6 +15,9 @@
 
 #include "Vakb_bfn.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef RS_DEPTH
 #define RS_DEPTH 36
@@ -833,6 +836,9 @@ int main(int argc, char** argv) {
     Bench bench(seed, verbose);
     status = bench.run();
   }
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write();
+#endif
   std::printf("bfn seed %llu, RS_DEPTH %d: %d passed, %d failed\n",
               static_cast<unsigned long long>(seed), RS_DEPTH, status == 0 ? 1 : 0, status == 0 ? 0 : 1);
   return status;

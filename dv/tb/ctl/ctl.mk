@@ -14,7 +14,7 @@ CTL_SRC := $(CTL_TB_DIR)/ctl_tb.f $(CTL_TB_DIR)/akb_ctl_tb.sv $(shell cat rtl/fl
            rtl/include/akb_regs.vh
 
 # The testbench compares narrow fields through 32-bit checks
-CTL_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+CTL_VFLAGS := --binary --timing -j $(JOBS) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
               -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --top-module akb_ctl_tb
 
 $(CTL_OUT)/tb: $(CTL_SRC)
@@ -28,7 +28,7 @@ test-ctl: $(CTL_OUT)/tb
 	for seed in $(CTL_SEEDS); do \
 	  log=$(CTL_OUT)/seed$$seed.log; \
 	  if $(CTL_OUT)/tb +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	       > $$log 2>&1 && grep -q ': 1 passed, 0 failed' $$log; then \
+	       $(call cov_arg,ctl/seed$$seed) > $$log 2>&1 && grep -q ': 1 passed, 0 failed' $$log; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); \

@@ -14,7 +14,7 @@ FTQ_SRC := $(FTQ_TB_DIR)/ftq_tb.f $(FTQ_TB_DIR)/akb_ftq_tb.sv $(shell cat rtl/fl
            rtl/chk/akb_ftq_chk.sv rtl/chk/akb_ftq_bind.sv rtl/include/akb_defs.vh
 
 # The testbench model mixes integer and vector widths on purpose
-FTQ_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+FTQ_VFLAGS := --binary --timing -j $(JOBS) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
               -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --top-module akb_ftq_tb
 
 # -----------------------------------------------------------------------------
@@ -35,7 +35,7 @@ test-ftq: $(foreach depth,$(FTQ_DEPTHS),$(FTQ_OUT)/d$(depth)/tb)
 	  for seed in $(FTQ_SEEDS); do \
 	    log=$(FTQ_OUT)/d$$depth/seed$$seed.log; \
 	    if $(FTQ_OUT)/d$$depth/tb +seed=$$seed +verilator+rand+reset+2 \
-	         +verilator+seed+$$seed > $$log 2>&1 && \
+	         +verilator+seed+$$seed $(call cov_arg,ftq/d$$depth-seed$$seed) > $$log 2>&1 && \
 	       grep -q ': 1 passed, 0 failed' $$log; then \
 	      passed=$$((passed + 1)); \
 	    else \

@@ -21,7 +21,7 @@ HIST_RTL := $(shell cat rtl/flist/akb_hist.f)
 HIST_CHK := rtl/chk/akb_hist_chk.sv rtl/chk/akb_hist_bind.sv
 HIST_SRC := $(HIST_TB_DIR)/hist_tb.cpp $(HIST_TB_DIR)/hist_model.h $(HIST_TB_DIR)/hist.vlt
 
-HIST_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+HIST_VFLAGS := --cc --exe --build -j $(JOBS) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
                -Irtl/include --top-module akb_hist
 
 hist_word = $(word $(2),$(HIST_PARAMS_$(1)))
@@ -52,7 +52,8 @@ test-hist: $(foreach size,$(HIST_SIZES),$(HIST_OUT)/$(size)/Vakb_hist)
 	  size=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; hart=$${rest#*:}; \
 	  log=$(HIST_OUT)/$$size/seed$$seed.log; \
 	  if $(HIST_OUT)/$$size/Vakb_hist +seed=$$seed +hart=$$hart +cycles=$(HIST_CYCLES) \
-	       +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 && \
+	       +verilator+rand+reset+2 +verilator+seed+$$seed \
+	       $(call cov_arg,hist/$$size-seed$$seed) > $$log 2>&1 && \
 	     grep -q ': 1 passed, 0 failed' $$log; then \
 	    passed=$$((passed + 1)); \
 	  else \

@@ -19,6 +19,9 @@
 #include "Vakb_hist___024root.h"
 #include "hist_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 using namespace hist_model;
 
@@ -954,6 +957,9 @@ int main(int argc, char** argv) {
     if (!std::strcmp(argv[arg], "+trace")) tb.trace_ = true;
   }
   const bool ok = tb.run();
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write();
+#endif
   std::printf("test-hist seed %" PRIu64 ": %d passed, %d failed\n", seed, ok ? 1 : 0, ok ? 0 : 1);
   return ok ? 0 : 1;
 }

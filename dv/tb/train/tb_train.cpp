@@ -17,6 +17,9 @@
 #include "Vakb_train.h"
 #include "Vakb_train___024root.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef RS_DEPTH
 #define RS_DEPTH 36

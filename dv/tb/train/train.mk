@@ -18,7 +18,7 @@ TRAIN_INC := rtl/include/akb_defs.vh \
              rtl/include/akb_hash.vh \
              rtl/include/akb_train_job.vh
 
-TRAIN_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+TRAIN_VFLAGS := --cc --exe --build -j $(JOBS) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
                 -Irtl/include --top-module akb_train
 
 # -----------------------------------------------------------------------------
@@ -45,7 +45,7 @@ test-train: $(foreach depth,$(TRAIN_DEPTHS),$(TRAIN_OUT)/rs$(depth)/Vakb_train)
 	  for seed in $(TRAIN_SEEDS); do \
 	    log=$(TRAIN_OUT)/rs$$depth/seed$$seed.log; \
 	    if $(TRAIN_OUT)/rs$$depth/Vakb_train +seed=$$seed +verilator+rand+reset+2 \
-	         +verilator+seed+$$seed > $$log 2>&1 && \
+	         +verilator+seed+$$seed $(call cov_arg,train/rs$$depth-seed$$seed) > $$log 2>&1 && \
 	       grep -q "^tb_train seed $$seed: [0-9]* passed, 0 failed$$" $$log; then \
 	      passed=$$((passed + 1)); \
 	    else \
