@@ -18,6 +18,14 @@ JOBS        ?= $(shell nproc)
 VERILATOR ?= verilator
 SLANG     ?= slang
 
+# Compiler cache for the simulator builds, so that a rebuild after a small
+# change compiles only the split files that differ
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_DIR CCACHE_BASEDIR
+
 # Shipped builds: the full design and the small build for proofs
 BUILDS       := full proof
 PARAMS_full  :=
@@ -29,6 +37,14 @@ UNITS := akb_ctl akb_pipe akb_l0 akb_btb akb_bfn akb_loop akb_ind akb_ras \
 LIB_TB_DIR   := $(BUILD)/infra/test-lib
 LIB_TB_FLIST := dv/tb/lib/lib_tb.f
 
+# Every simulator build carries coverage, so the test runs give the coverage
+# data. COV_VFLAGS= builds without it.
+COV_VFLAGS ?= --coverage-line --coverage-user
+COV_DIR    := $(BUILD)/coverage
+COV_DATA   := $(COV_DIR)/data
+COV_STAMP  := $(COV_DIR)/tests.done
+cov_arg     = $(if $(COV_VFLAGS),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
+
 include tools/flow.mk
 include dv/tb/bfn/bfn.mk
 include dv/tb/train/train.mk
@@ -36,9 +52,13 @@ include dv/tb/hist/hist.mk
 include dv/tb/ftq/ftq.mk
 include dv/tb/ctl/ctl.mk
 
-.PHONY: all lint test test-dv test-lib test-lib-2state $(addprefix lint-,$(BUILDS)) lint-chk
+.PHONY: all ci lint test test-dv test-lib test-lib-2state $(addprefix lint-,$(BUILDS)) lint-chk \
+        coverage formal mutants
 
 all: lint elab test
+
+# The command of continuous integration
+ci: lint elab test coverage formal mutants
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -72,20 +92,59 @@ UNIT_TESTS := test-bfn test-train test-hist test-ftq test-ctl
 
 .PHONY: test-units
 
-test: test-lib test-units test-dv
+# The stamp marks coverage data from a finished run, passed or not
+test:
+	@rm -f $(COV_STAMP)
+	@status=0; $(MAKE) test-lib test-units test-dv || status=$$?; \
+	    mkdir -p $(COV_DIR); touch $(COV_STAMP); exit $$status
 
 test-units: $(UNIT_TESTS)
 
+$(UNIT_TESTS) test-lib-2state: | $(COV_DATA)/units
+
+$(COV_DATA)/units:
+	mkdir -p $(addprefix $(COV_DATA)/,lib bfn train hist ftq ctl) $@
+
 test-dv:
 	@test -f dv/dv.mk || { echo "test: dv/dv.mk is missing"; exit 1; }
-	$(MAKE) -f dv/dv.mk test
+	$(MAKE) -f dv/dv.mk test DV_COV_DIR=$(COV_DATA)/dv
 
 test-lib: test-lib-2state test-lib-4state
 
 test-lib-2state:
 	@mkdir -p $(LIB_TB_DIR)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique $(COV_VFLAGS) \
 	    --top-module akb_lib_tb -f $(LIB_TB_FLIST) --Mdir $(LIB_TB_DIR)/obj -o akb_lib_tb \
 	    -j $(JOBS) 2>&1 | tee $(LIB_TB_DIR)/build.log
-	$(LIB_TB_DIR)/obj/akb_lib_tb +verilator+rand+reset+2 +verilator+seed+1 2>&1 \
+	$(LIB_TB_DIR)/obj/akb_lib_tb +verilator+rand+reset+2 +verilator+seed+1 $(call cov_arg,lib/2state) 2>&1 \
 	    | tee $(LIB_TB_DIR)/2state.log
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+
+COV_SOURCES := rtl dv/harness dv/model dv/tb dv/tests dv/scripts dv/dv.mk dv/programs.mk
+
+# Data of a finished `make test` newer than every source is used as it is.
+# Otherwise the tests run first, and their own result is left to `make test`.
+coverage:
+	@if [ -f $(COV_STAMP) ] && [ -z "$$(find $(COV_SOURCES) -newer $(COV_STAMP) -type f | head -1)" ]; \
+	then echo "coverage: data of the last make test"; \
+	else $(MAKE) test || echo "coverage: make test failed, the figures cover what ran"; fi
+	python3 dv/coverage/coverage.py --data $(COV_DATA) --exclusions dv/coverage/exclusions.txt \
+	    --plan doc/verification.rst --out $(COV_DIR) --expect "lib dv bfn train hist ftq ctl"
+
+# ----------------------------------------------------------------------------
+# Proofs and mutants
+# ----------------------------------------------------------------------------
+
+FORMAL_MK  := dv/formal/formal.mk
+MUTANTS_MK := dv/mutants/mutants.mk
+
+formal:
+	@test -f $(FORMAL_MK) || { echo "formal: $(FORMAL_MK) is missing"; exit 1; }
+	$(MAKE) -f $(FORMAL_MK) formal FORMAL_DIR=$(BUILD)/formal FORMAL_JOBS=$(JOBS)
+
+mutants:
+	@test -f $(MUTANTS_MK) || { echo "mutants: $(MUTANTS_MK) is missing"; exit 1; }
+	$(MAKE) -f $(MUTANTS_MK) mutants MUTANT_JOBS=$(JOBS)
