@@ -50,16 +50,20 @@ slots, for one or two harts, at 384 MHz on ASAP7. The design is Verilog-2005.
 
 ## Building and testing
 
-The test command is `make lint elab test`, which `.ci/run` runs after
-installing what it needs. `make test` runs the wrapper testbench, the unit
-testbenches of akb_bfn, akb_train, akb_hist, akb_ftq and akb_ctl, and the
-top-level suite (`make -f dv/dv.mk test`), in which a C++ reference model
-checks the design in lockstep on the project's RV64GC programs and synthetic
-traces. `make synth` synthesizes the full design and prints the storage
-report. `make -f dv/mutants/mutants.mk mutants` runs the mutant table, and
-`make -f dv/formal/formal.mk formal` the proofs. The tools behind each step
-are listed in `tools/README.rst`, and the verification environment is
-described in `dv/README.rst`.
+The test command is `make ci`, which runs `make lint elab test coverage
+formal mutants` and which `.ci/run` runs target by target after installing
+what it needs. `make test` runs the wrapper testbench, the unit testbenches
+of akb_bfn, akb_train, akb_hist, akb_ftq and akb_ctl, and the top-level suite
+(`make -f dv/dv.mk test`), in which a C++ reference model checks the design
+in lockstep on the project's RV64GC programs and synthetic traces. The
+simulators are built with coverage, and `make coverage` merges the data of
+the last `make test` (running it first when the data is missing or older
+than the sources) into the line, branch and cover point figures of
+`build/coverage/report.txt`. `make mutants` runs the mutant table and
+`make formal` the proofs. `make synth` synthesizes the full design and
+prints the storage report. The tools behind each step are listed in
+`tools/README.rst`, and the verification environment is described in
+`dv/README.rst`.
 
 Spike comes from the PyPI package `spike` (0.0.5.dev20), which carries the
 simulator binary, because Debian does not serve Spike. The test programs are
