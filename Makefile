@@ -90,12 +90,16 @@ lint-chk:
 # Unit testbenches of the units that have their own
 UNIT_TESTS := test-bfn test-train test-hist test-ftq test-ctl
 
-.PHONY: test-units
+.PHONY: test-units test-dv-prep
 
-# The stamp marks coverage data from a finished run, passed or not
+# Builds, traces and unit runs go in parallel first. The top-level runs
+# follow alone, because each has a wall-clock limit. The stamp marks coverage
+# data from a finished run, passed or not.
 test:
 	@rm -f $(COV_STAMP)
-	@status=0; $(MAKE) test-lib test-units test-dv || status=$$?; \
+	@status=0; \
+	    $(MAKE) -j $(JOBS) --output-sync=target test-lib test-units test-dv-prep || status=$$?; \
+	    $(MAKE) test-dv || status=$$?; \
 	    mkdir -p $(COV_DIR); touch $(COV_STAMP); exit $$status
 
 test-units: $(UNIT_TESTS)
@@ -104,6 +108,10 @@ $(UNIT_TESTS) test-lib-2state: | $(COV_DATA)/units
 
 $(COV_DATA)/units:
 	mkdir -p $(addprefix $(COV_DATA)/,lib bfn train hist ftq ctl) $@
+
+test-dv-prep:
+	@test -f dv/dv.mk || { echo "test: dv/dv.mk is missing"; exit 1; }
+	$(MAKE) -f dv/dv.mk -j $(JOBS) --output-sync=target sim programs synthetic
 
 test-dv:
 	@test -f dv/dv.mk || { echo "test: dv/dv.mk is missing"; exit 1; }
