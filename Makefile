@@ -38,8 +38,11 @@ LIB_TB_DIR   := $(BUILD)/infra/test-lib
 LIB_TB_FLIST := dv/tb/lib/lib_tb.f
 
 # Every simulator build carries coverage, so the test runs give the coverage
-# data. COV_VFLAGS= builds without it.
-COV_VFLAGS ?= --coverage-line --coverage-user
+# data. COV_VFLAGS= builds without it. The counters that line coverage puts
+# in combinational blocks make Verilator report a loop through the retire
+# decision of akb_ftq that the plain build does not have, so that warning is
+# off in coverage builds.
+COV_VFLAGS ?= --coverage-line --coverage-user -Wno-UNOPTFLAT
 COV_DIR    := $(BUILD)/coverage
 COV_DATA   := $(COV_DIR)/data
 COV_STAMP  := $(COV_DIR)/tests.done
