@@ -500,3 +500,136 @@ seed 1 reached. Seeds 1 to 10 passed.
      - 1,164 retires, 716 job commits, 318 drops, 26 cycles with a
        retire held by a redirect, 5 retires after a wait, 9 retires
        beside a flush-all
+
+Coverage
+========
+
+Line and branch coverage is measured on the shipped RTL, the files
+``rtl/*.v`` and ``rtl/lib/*.v``. Checkers, macro models and testbench code
+are left out. Every simulator of ``make test`` is built with Verilator's
+``--coverage-line`` and ``--coverage-user`` and writes one data file per run
+under ``build/coverage/data``: the two-state wrapper testbench, the unit
+testbenches and every top-level run. ``make coverage`` merges the files with
+``verilator_coverage``, writes the annotated sources and the report
+``build/coverage/report.txt``, and prints the report. It reuses the data of a
+finished ``make test`` that is newer than every source and runs the tests
+first otherwise.
+
+A line is covered when a block that holds it ran. A branch is one arm of an
+``if``, a ``case`` or a conditional operator as Verilator counts it, and is
+covered when the arm ran. Counts of the instances of one module are summed. The target
+fails below 90% of lines or 90% of branches, when a cover property was never
+hit, when a cover point of the table below is missing from the data, when a
+data set of a test target is missing and on any unparsed data line.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with the source
+line range, the text the first line must still hold and the reason. The
+script applies them and lists them in the report. An exclusion whose text no
+longer matches the source, or that matches no point, fails the target.
+
+Cover points
+------------
+
+The test plan asks for these cover properties, in the bound checkers of
+``rtl/chk``. The report gives the hits of each, summed over the instances and
+over both harts. Every other cover property of the checkers is reported and
+must be hit as well.
+
+============================  ============================================
+Property                      Event
+============================  ============================================
+``cp_level_change``           Applied level changes
+``cp_hart_change``            Applied hart mode changes
+``cp_key_change``             An effective key changes in keyed mode
+``cp_reinit_sweep``           A re-initialize starts the table sweep
+``cp_repair_empty``           Repair with only the named entry held
+``cp_repair_half``            Repair with at least half of the hart's
+                              entries held and one free
+``cp_repair_full``            Repair with every entry of the hart held
+``cp_repair_snapshot``        Replay from a snapshot
+``cp_repair_replica``         Replay from the replica
+``cp_rs_evict``               A P1 update pushes the deepest valid entry
+                              out of H_spec
+``cp_rs_return``              A repair load brings the last evicted tag
+                              back into H_spec
+``cp_both_non_biased``        A P1 read with both slots NON_BIASED
+``cp_train_row_conflict``     A training write and a prediction read of
+                              the same RAM row of one weight or status
+                              bank in one cycle
+``cp_drop``                   A job is dropped from the update buffer
+``cp_event_p1_override``      PMU event P1_OVERRIDE
+``cp_event_p3_override``      PMU event P3_OVERRIDE
+``cp_event_dec_redirect``     PMU event DEC_REDIRECT
+``cp_event_exe_redirect``     PMU event EXE_REDIRECT
+``cp_event_flush``            PMU event FLUSH
+``cp_event_repair_cycle``     PMU event REPAIR_CYCLE
+``cp_event_ftq_full``         PMU event FTQ_FULL
+``cp_event_job_created``      PMU event JOB_CREATED
+``cp_event_job_dropped``      PMU event JOB_DROPPED
+``cp_event_train_slot``       PMU event TRAIN_SLOT
+``cp_event_loop_override``    PMU event LOOP_OVERRIDE
+``cp_event_ind_hit``          PMU event IND_HIT
+``cp_event_fetch``            PMU event FETCH
+``cp_event_retire``           PMU event RETIRE
+``cp_event_blank``            PMU event BLANK
+``cp_event_l0_hit``           PMU event L0_HIT
+``cp_error_unmapped``         Error response to an unmapped address
+``cp_error_reserved``         Error response to the reserved level in CTRL
+``cp_error_read_only``        Error response to a privileged write of a
+                              read-only register
+``cp_error_unprivileged``     Error response to an unprivileged write of a
+                              writable register
+============================  ============================================
+
+The repair classes count the entries the hart holds in the cycle in which
+the redirect is accepted, against the size of its half (48 in one-hart mode,
+24 in two-hart mode). A flush-all is no repair in these classes.
+
+Results
+-------
+
+The full ``make test`` was not run to its end on the coverage build while
+the target was set up, because the machine was shared with other work. The
+figures below are those of ``dv/coverage/coverage.py``, the script of
+``make coverage``, over the data of the runs that did finish: the two-state
+wrapper testbench, the unit testbenches of akb_bfn, akb_train, akb_hist and
+akb_ctl, and seven top-level runs (``interp_switch.LOOP``,
+``quicksort.level_change``, ``hash_open.keyed``, ``heapsort.reinit``,
+``bst.NEURAL``, ``repair_full`` and ``drain_cross``). All of these runs
+passed. The akb_ftq unit testbench and the other 45 top-level runs are not
+in these figures.
+
+=========================  ==============  ========
+Figure                     Measured        Target
+=========================  ==============  ========
+Lines                      1,620 of 1,672  90%
+                           (96.9%)
+Branches                   636 of 664      90%
+                           (95.8%)
+Cover properties hit       83 of 97        all
+=========================  ==============  ========
+
+The report lists the files without procedural code (akb_hist_hash, akb_top
+and akb_train_post), which have no line or branch points. One exclusion
+applies, to the sizing functions of akb_bfn_csa that run only at
+elaboration.
+
+The cover properties of the test plan were all hit except
+``cp_repair_full``. The design-review run ``repair_full`` fills the FTQ but
+sends its redirect with 47 of the 48 entries held. Of the other cover
+properties of the checkers, these were never hit:
+
+* two-hart mode, which no top-level run of ``make test`` uses:
+  ``cp_full1``, ``cp_both_harts_redirect``, ``cp_both_eligible``,
+  ``cp_redirect_both``,
+* ``cp_first_no_free`` (akb_pipe), ``cp_park_load``, ``cp_park_commit`` and
+  ``cp_park_wait`` (the park register), ``cp_retire_held`` (akb_ftq),
+  ``cp_hit_way3``, ``cp_alloc_lfsr`` and ``cp_s1_far`` (akb_btb) and
+  ``cp_wrap`` (akb_ras), which may be hit by the runs not yet in the
+  figures or by the akb_ftq unit testbench.
+
+``make coverage`` therefore fails today on its cover properties, while the
+line and branch figures measured so far are above their targets.
