@@ -154,8 +154,8 @@ MUTANTS_MK := dv/mutants/mutants.mk
 
 formal:
 	@test -f $(FORMAL_MK) || { echo "formal: $(FORMAL_MK) is missing"; exit 1; }
-	$(MAKE) -f $(FORMAL_MK) formal FORMAL_DIR=$(BUILD)/formal FORMAL_JOBS=$(JOBS)
+	$(MAKE) -f $(FORMAL_MK) formal BUILD=$(BUILD) JOBS=$(JOBS) FORMAL_DIR=$(BUILD)/formal FORMAL_JOBS=$(JOBS)
 
 mutants:
 	@test -f $(MUTANTS_MK) || { echo "mutants: $(MUTANTS_MK) is missing"; exit 1; }
-	$(MAKE) -f $(MUTANTS_MK) mutants MUTANT_JOBS=$(JOBS)
+	$(MAKE) -f $(MUTANTS_MK) mutants BUILD=$(BUILD) JOBS=$(JOBS)
