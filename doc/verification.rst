@@ -117,24 +117,495 @@ akb_loop, which have no testbench of their own.
 Results
 -------
 
-The full ``make test`` was not run to its end on the coverage build while
-the target was set up, because the machine was shared with other work.
-``make coverage`` was run on the data of the runs that did finish: the
-two-state wrapper testbench, every unit testbench (akb_bfn, akb_train,
-akb_hist, akb_ftq and akb_ctl) and seven top-level runs
-(``interp_switch.LOOP``, ``quicksort.level_change``, ``hash_open.keyed``,
-``heapsort.reinit``, ``bst.NEURAL``, ``repair_full`` and ``drain_cross``).
-All of these runs passed. The other 45 top-level runs are not in these
-figures.
+The table gives the rows per unit and class and their status, measured by
+``make -f dv/mutants/mutants.mk mutants``. The run took its copies from a
+fixed commit (``MUTANT_COMMIT``) because other work was landing at the same
+time. The akb_hist rows were run again with ``MUTANT_UNITS=hist`` after a
+later change to its RTL, and the table holds that second run, which had the
+same outcome. The akb_train rows were run again with ``MUTANT_UNITS=train``
+after the split-reads phase was added to the training testbench, and the
+table holds that run.
+
+=======  =======  ====  ======  ========  ======  =======
+Unit     Control  Data  Killed  Survived  Waived  Pending
+=======  =======  ====  ======  ========  ======  =======
+lib      1        0     1       0         0       0
+bfn      1        1     2       0         0       0
+train    3        3     6       0         0       0
+hist     2        2     4       0         0       0
+ctl      1        0     1       0         0       0
+ftq      2        3     3       1         1       0
+pipe     2        2     0       0         0       4
+l0       0        1     0       0         0       1
+btb      1        1     0       0         0       2
+ind      1        0     0       0         0       1
+ras      0        1     0       0         0       1
+loop     1        1     0       0         0       2
+Total    15       15    17      1         1       11
+=======  =======  ====  ======  ========  ======  =======
+
+Of the 19 rows that ran, 10 are control lines (8 killed, 1 survived, 1
+waived) and 9 are data lines (all killed). No row failed to build, none timed
+out and no line is gone. One row is waived.
+
+Survivors
+---------
+
+The three rows below survived the first run. One has since been killed by a
+new test, one is waived and one still survives, so the target fails on it.
+
+=====  ===========================  ======================================  ===========
+Row    Line                         Fault                                   Status
+=====  ===========================  ======================================  ===========
+M07    ``rtl/akb_ftq_fetch.v`` 109  Reset value of ``ftq_req_idx_q`` is     Waived
+                                    all ones instead of zero
+M10    ``rtl/akb_ftq_retire.v``     ``ftq_push && (...)`` becomes           Survived
+       131                          ``ftq_push || (...)`` on the write of
+                                    the retire hold queue
+M30    ``rtl/akb_train_rmw.v`` 378  ``(trn_has0_q | trn_arr0)`` becomes     Killed
+                                    ``(trn_has0_q & trn_arr0)``, so the
+                                    held row 0 flag never sets
+=====  ===========================  ======================================  ===========
+
+M30 lets a job see its status and 2D rows only in the cycle their read
+returns. A job whose 1D read is granted later reads those rows again. In the
+testbench the data of the second read equals the held copy, because only the
+training unit writes these rows and its commits are forwarded, so the commit
+checks alone could not see the fault. The training testbench now checks that every status
+read and every 1D read is requested by a job that has not read yet, and that
+no job commits before its reads are granted. Its split-reads phase grants
+every status read and one 1D read in ten, so 1D reads often come several
+cycles after the status read of their job. The mutant fails the new checks in
+every seed and depth of ``make -f dv/tb/train/train.mk test-train``. A
+separate run of the mutant with every other phase cut to zero cycles also
+failed, in the split-reads phase.
+
+M07 changes ``fetch_ftq_idx_o`` only while ``fetch_valid_o`` is low after
+reset. The register also selects the discard bit of the request, but only
+while ``ftq_req_valid_q`` is set, and it is loaded with every request. The
+row is waived because ``fetch_ftq_idx_o`` has no meaning while
+``fetch_valid_o`` is low.
+
+M10 writes the hold queue at the write pointer when no retire is pushed. That
+entry is free or popped in the same cycle, except when a retire is pushed into
+a full queue. The original then drops the retire and the mutant overwrites the
+oldest held retire. ``make -f dv/mutants/mutants.mk mutants-eqy`` runs eqy
+on akb_ftq_retire alone, with the original as gold and the mutant as gate.
+It proves 50 of 54 partitions and fails on the four queue entries, because
+the mutant writes free entries that the original leaves alone. A bounded
+check of a miter of the two modules with free inputs, run once and not kept
+in the project, found a counterexample in seven cycles: five retires held in
+a row by redirects overflow the queue, and the released retire then differs.
+The same miter with queue overflow assumed away passed its bounded base case
+to depth 10, but its induction step failed, so the proof is undecided. The
+overflow is ruled out only by the ``ap_rq_overflow`` assertion of the FTQ
+checker, which no formal proof covers. The row stays a survivor.
+
+Not run
+-------
+
+The 11 rows of akb_pipe, akb_l0, akb_btb, akb_ind, akb_ras and akb_loop wait
+for the top-level test and have not been run. The mutants target is not yet
+part of CI. The eqy run of M10 fails as described above, and no mcy run has
+been made.
+
+Formal proofs
+=============
+
+SymbiYosys proves the three invariants of the requirements at the proof size:
+``FTQ_DEPTH`` 4, ``RS_DEPTH`` 4 and ``SNAP_INTERVAL`` 2, with a return stack
+of four entries (``RAS_DEPTH`` 4). Each proof runs on the smallest part of the
+design that holds its invariant. A wrapper in ``dv/formal`` drives the unit
+inputs freely, an environment restricts them to the input rules of section
+2.2, and a property module observes the unit ports and the probe registers
+that Arkabutla-BPU Microarchitecture lists under Probe points. The expected
+values come from shadow models written from that specification: the update
+function (Histories, Update function), the correction of entry k and the
+repair base (Redirects and repair), and the return stack rule (Tables, Return
+stack).
+
+Yosys reads the sources through read_slang, which takes immediate assertions
+and a clocked assertion of one expression, so the proof properties have that
+form. Section 2.6 gives the same properties as concurrent assertions.
+
+``make -f dv/formal/formal.mk formal`` runs every proof in parallel and prints
+one line per proof with its outcome, the depth of a bounded proof and the run
+time. It fails on a failed proof, on an undecided or timed-out proof and on a
+missing result. A failure of a check listed in section 2.4 is reported and
+does not fail the target.
+
+Proofs
+------
+
+The table lists the proofs. Invariant 1 is repair to the committed path,
+invariant 2 is train once and in order or discard, and invariant 3 is the
+recency stack order. The run times were measured by
+``make -f dv/formal/formal.mk formal`` with seven parallel jobs on eight
+cores, which took 11 min 41 s in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 5 37 16 10 14
+
+   * - Proof
+     - Inv.
+     - Property
+     - Scope
+     - Engine
+     - Result, time
+   * - ``akb_rs.prefix``
+     - 3
+     - Valid entries of H_spec, H_final and the replica of both harts fill
+       the stack from depth 1
+     - akb_hist
+     - abc pdr
+     - Proved, 30 s
+   * - ``akb_rs.order_rep``
+     - 3
+     - Positions of valid replica entries grow with depth and are equal only
+       when both saturate at 255, which implies that they never fall
+     - akb_hist
+     - abc pdr
+     - Proved, 430 s
+   * - ``akb_rs.order_final_spec``
+     - 3
+     - The same order in H_final and H_spec
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 10, 99 s
+   * - ``akb_rs.unique_rep``
+     - 3
+     - No tag twice among valid replica entries
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 20, 18 s
+   * - ``akb_rs.unique_final``
+     - 3
+     - No tag twice in H_final
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 7, 17 s
+   * - ``akb_rs.unique_spec``
+     - 3
+     - No tag twice in H_spec
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 7, 91 s
+   * - ``akb_rs.update``
+     - 3
+     - The update function of two slots equals the specification's for any
+       input, and keeps prefix, unique tags and order
+     - akb_hist_update
+     - smtbmc yices
+     - Proved, 7 s
+   * - ``akb_repair.bmc``
+     - 1
+     - When a repair ends, H_spec and H_final equal the history of the
+       committed path, the count of a watched loop entry (37) equals its
+       committed value, the return stack pointer equals the committed
+       pointer, and the return stack equals the stack rule of the
+       specification. The replica equals the retired path in every cycle
+     - akb_hist, akb_ras, pipeline and FTQ stand-ins
+     - abc bmc3
+     - Bounded to depth 12, 362 s
+   * - ``akb_repair.cover``
+     - 1
+     - Repairs of both harts reach the check, also after a replay of several
+       cycles
+     - as above
+     - smtbmc yices
+     - Covered to depth 10, 30 s
+   * - ``akb_train.bmc``
+     - 2
+     - A retire that reaches training names the head of its hart, held and
+       not discarded, with the entry's own PC and blank bit. A retire at the
+       port reaches training once. Jobs commit once and in creation order or
+       are dropped, and an arriving job is in the buffer in the next cycle
+     - akb_ftq, akb_train
+     - abc bmc3
+     - Failed, known issue, 307 s
+   * - ``akb_train.bmc_no_flush``
+     - 2
+     - The same with no flush-all of a hart while a retire of that hart is in
+       flight
+     - akb_ftq, akb_train
+     - abc bmc3
+     - Bounded to depth 20, 671 s
+   * - ``akb_train.cover``
+     - 2
+     - A job commits, a retire is held by a redirect of its entry, and a
+       retire reaches training after a wait
+     - akb_ftq, akb_train
+     - smtbmc yices
+     - Covered to depth 16, 505 s
+
+Input rules
+-----------
+
+The environments assume only the rules of the table, each from the named
+section of Arkabutla-BPU Microarchitecture or Arkabutla-BPU Interface. The stand-ins in the repair proof produce the
+pipeline and FTQ behaviour by construction and assume the same rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Section
+   * - The run starts in reset, and a unit in reset drives no transfer
+     - Interface, Ready and reset
+   * - The hart mode is fixed in a run, because a change waits for both FTQ
+       halves to empty
+     - Microarchitecture, Modes, drain and sweep
+   * - A hart issues blocks only after a redirect has started it
+     - Microarchitecture, Hart select and P0
+   * - A block of a hart is in P1 no earlier than one cycle, and is
+       committed no earlier than three cycles, after a cycle in which a
+       redirect of the hart was accepted or the hart was repairing
+     - Microarchitecture, Hart select and P0, Repair
+   * - The commit bus writes the tail of a hart with a free entry and never
+       in the cycle of an accepted redirect of that hart
+     - Microarchitecture, Commit bus and park register, Discard
+   * - A P3 override kills P1 and P2 of its hart, and a redirect kills every
+       stage of its hart
+     - Microarchitecture, Stage valid and kills
+   * - A redirect names an entry the hart holds. A non-conditional branch is
+       taken, a redirect without a branch is not, and the offset lies inside
+       the block as corrected so far
+     - Microarchitecture, Intake, Correction of entry k
+   * - A retire names the head of a hart that holds entries, one block of a
+       hart is in flight at a time, and its outcomes describe the entry as
+       corrected (UNREACHED when not reached, TAKEN when taken, NOT_TAKEN or
+       NOT_BRANCH otherwise)
+     - Interface, Retire
+   * - Slot 0 holds a conditional branch, slot 1 any type, and valid slots
+       lie at or after the block start in offset order
+     - Microarchitecture, BTB entry, P1 decision
+
+The proofs also narrow the scope where the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Proof
+     - Narrowed scope
+   * - ``akb_repair``
+     - P0 issues with credit for an FTQ entry, so every surviving P3 block
+       commits and the park register path is not taken. One loop entry is
+       watched. Return stack entries not written since reset are not
+       compared, because reset leaves their value open
+   * - ``akb_train``
+     - NEURAL or LOOP level, shared mode and no sweep. Slot 0 of every block
+       that is not blank is a reached conditional slot with status work
+       (UNSEEN, or biased against its predicted outcome), and redirects fall
+       behind it, so every retired block creates a job and every job writes
+       the status row that names it
+   * - ``akb_rs``
+     - None beyond the input rules. The unit inputs are otherwise free
+
+Readings of the specification
+-----------------------------
+
+The shadow models take the readings of the table where the specification
+leaves a choice open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Reading
+   * - A redirect with a branch at the offset of a slot that an earlier
+       redirect removed
+     - The slot is reached again with the redirect direction, because the
+       entry ends at the redirected instruction
+   * - A held retire and another retire reach the FTQ in one cycle
+     - Either goes first. A retire reaches training at most two cycles after
+       its expected cycle, and cycles in which the other hart holds a retire
+       do not count, because held retires wait in one queue
+
+Known issues
+------------
+
+The check of the table fails on the design and is kept as a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Check
+     - Case
+   * - ``akb_train.bmc``
+     - A retire waiting in the FTQ survives a flush-all of its hart and is
+       later applied to a new entry at the same index. Two-hart mode: hart 0
+       holds entry 0 and hart 1 holds entry 2. The back end retires entry 0
+       together with a redirect at entry 0, and in the next cycle retires
+       entry 2 together with a flush-all of hart 1. Further redirects at
+       entry 0 with older offsets hold the retire of entry 0 for five
+       cycles, and a new block of hart 1 is committed into entry 2. Expected:
+       the retire of entry 2 is applied before the flush-all or dropped with
+       the entry (Retire, Discard). Seen: in the cycle after entry 0 retires,
+       the FTQ retires the new entry 2 with the outcomes of the old request
+       (akb_ftq). ``akb_train.bmc_no_flush`` excludes the case
+
+Limits
+------
+
+The proofs leave these points open:
+
+* Order and unique tags of H_final and H_spec are bounded. An unbounded
+  proof needs an invariant on the snapshot store, which is not a probe
+  point. The update function itself is proved for any input
+  (``akb_rs.update``), but that the history copies are loaded only from one
+  another and from that function is not proved.
+* Invariants 1 and 2 are bounded to the depths of section 2.1.
+* The drop rule of a full update buffer is not reached within depth 20. It
+  is checked only in the simulation of section 2.6.
+* Not covered: the park register, a trap that retires reached slots as
+  UNREACHED before its flush-all, keyed mode, the sweep, BASE level and
+  loop entries other than the watched one.
+* That every entry is eventually retired or discarded depends on the back
+  end and is not proved.
+
+Simulation of the properties
+----------------------------
+
+``akb_formal_sva.sv`` holds the same properties as concurrent assertions in
+three checkers, bound into akb_hist and into the two property modules.
+``make -f dv/formal/formal.mk formal-sva`` runs them in the simulator with a
+random legal stimulus of its own at the proof size, in which every input
+rule of section 2.2 is an assertion. Each stand-in runs 4,000 cycles in one-
+and two-hart mode, with a reset halfway. The table gives what the run with
+seed 1 reached. Seeds 1 to 10 passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stand-in
+     - Reached
+   * - Repair, one hart
+     - 277 repairs checked after 159 partial redirects and 141
+       flush-alls, 376 P3 overrides, 42 retires with NOT_BRANCH, recency
+       stack full in 3,801 cycles
+   * - Repair, two harts
+     - 544 repairs checked after 307 partial redirects and 275
+       flush-alls, 337 P3 overrides, 27 retires with NOT_BRANCH, recency
+       stack full in 2,742 cycles
+   * - Train, one hart
+     - 1,072 retires, 671 job commits, 250 drops, 25 cycles with a
+       retire held by a redirect, 12 retires beside a flush-all
+   * - Train, two harts
+     - 1,164 retires, 716 job commits, 318 drops, 26 cycles with a
+       retire held by a redirect, 5 retires after a wait, 9 retires
+       beside a flush-all
+
+Coverage
+========
+
+Line and branch coverage is measured on the shipped RTL, the files
+``rtl/*.v`` and ``rtl/lib/*.v``. Checkers, macro models and testbench code
+are left out. Every simulator of ``make test`` is built with Verilator's
+``--coverage-line`` and ``--coverage-user`` and writes one data file per run
+under ``build/coverage/data``: the two-state wrapper testbench, the unit
+testbenches and every top-level run. ``make coverage`` merges the files with
+``verilator_coverage``, writes the annotated sources and the report
+``build/coverage/report.txt``, and prints the report. It reuses the data of a
+finished ``make test`` that is newer than every source and runs the tests
+first otherwise.
+
+A line is covered when a block that holds it ran. A branch is one arm of an
+``if``, a ``case`` or a conditional operator as Verilator counts it, and is
+covered when the arm ran. Counts of the instances of one module are summed. The target
+fails below 90% of lines or 90% of branches, when a cover property was never
+hit, when a cover point of the table below is missing from the data, when a
+data set of a test target is missing and on any unparsed data line.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with the source
+line range, the text the first line must still hold and the reason. The
+script applies them and lists them in the report. An exclusion whose text no
+longer matches the source, or that matches no point, fails the target.
+
+Cover points
+------------
+
+The test plan asks for these cover properties, in the bound checkers of
+``rtl/chk``. The report gives the hits of each, summed over the instances and
+over both harts. Every other cover property of the checkers is reported and
+must be hit as well.
+
+============================  ============================================
+Property                      Event
+============================  ============================================
+``cp_level_change``           Applied level changes
+``cp_hart_change``            Applied hart mode changes
+``cp_key_change``             An effective key changes in keyed mode
+``cp_reinit_sweep``           A re-initialize starts the table sweep
+``cp_repair_empty``           Repair with only the named entry held
+``cp_repair_half``            Repair with at least half of the hart's
+                              entries held and one free
+``cp_repair_full``            Repair with every entry of the hart held
+``cp_repair_snapshot``        Replay from a snapshot
+``cp_repair_replica``         Replay from the replica
+``cp_rs_evict``               A P1 update pushes the deepest valid entry
+                              out of H_spec
+``cp_rs_return``              A repair load brings the last evicted tag
+                              back into H_spec
+``cp_both_non_biased``        A P1 read with both slots NON_BIASED
+``cp_train_row_conflict``     A training write and a prediction read of
+                              the same RAM row of one weight or status
+                              bank in one cycle
+``cp_drop``                   A job is dropped from the update buffer
+``cp_event_p1_override``      PMU event P1_OVERRIDE
+``cp_event_p3_override``      PMU event P3_OVERRIDE
+``cp_event_dec_redirect``     PMU event DEC_REDIRECT
+``cp_event_exe_redirect``     PMU event EXE_REDIRECT
+``cp_event_flush``            PMU event FLUSH
+``cp_event_repair_cycle``     PMU event REPAIR_CYCLE
+``cp_event_ftq_full``         PMU event FTQ_FULL
+``cp_event_job_created``      PMU event JOB_CREATED
+``cp_event_job_dropped``      PMU event JOB_DROPPED
+``cp_event_train_slot``       PMU event TRAIN_SLOT
+``cp_event_loop_override``    PMU event LOOP_OVERRIDE
+``cp_event_ind_hit``          PMU event IND_HIT
+``cp_event_fetch``            PMU event FETCH
+``cp_event_retire``           PMU event RETIRE
+``cp_event_blank``            PMU event BLANK
+``cp_event_l0_hit``           PMU event L0_HIT
+``cp_error_unmapped``         Error response to an unmapped address
+``cp_error_reserved``         Error response to the reserved level in CTRL
+``cp_error_read_only``        Error response to a privileged write of a
+                              read-only register
+``cp_error_unprivileged``     Error response to an unprivileged write of a
+                              writable register
+============================  ============================================
+
+The repair classes count the entries the hart holds in the cycle in which
+the redirect is accepted, against the size of its half (48 in one-hart mode,
+24 in two-hart mode). A flush-all is no repair in these classes.
+
+Results
+-------
+
+``make test`` was not run as one command on the coverage build while the
+target was set up, because the machine was shared with other work. Its parts
+were run one after the other into the same data folder: the two-state
+wrapper testbench, every unit testbench (akb_bfn, akb_train, akb_hist,
+akb_ftq and akb_ctl) and all 52 top-level runs, in five invocations of the
+runner. All of these runs passed. ``make coverage`` then gave these figures.
 
 =========================  ==============  ========
 Figure                     Measured        Target
 =========================  ==============  ========
-Lines                      1,648 of 1,672  90%
-                           (98.6%)
-Branches                   649 of 664      90%
-                           (97.7%)
-Cover properties hit       87 of 97        all
+Lines                      1,664 of 1,672  90%
+                           (99.5%)
+Branches                   658 of 664      90%
+                           (99.1%)
+Cover properties hit       90 of 97        all
 =========================  ==============  ========
 
 The report lists the files without procedural code (akb_hist_hash, akb_top
@@ -142,19 +613,15 @@ and akb_train_post), which have no line or branch points. One exclusion
 applies, to the sizing functions of akb_bfn_csa that run only at
 elaboration.
 
-Every cover property of the test plan was hit. Two were hit by a unit
-testbench only: ``cp_hart_change`` (akb_ctl) and ``cp_repair_full``
-(akb_ftq). The top-level run ``repair_full`` fills the FTQ but sends its
-redirect with 47 of the 48 entries held, and no top-level run of
+Every cover property of the test plan was hit. ``cp_hart_change`` was hit
+by the akb_ctl unit testbench only, because no top-level run of
 ``make test`` uses two-hart mode. These cover properties of the checkers
 outside the plan were never hit:
 
 * ``cp_both_eligible`` and ``cp_redirect_both`` (akb_pipe), which need
   two-hart mode at the top level,
-* ``cp_first_no_free``, ``cp_park_load``, ``cp_park_commit`` and
-  ``cp_park_wait`` (akb_pipe), ``cp_hit_way3``, ``cp_alloc_lfsr`` and
-  ``cp_s1_far`` (akb_btb) and ``cp_wrap`` (akb_ras). The 45 runs not in
-  these figures may hit some of them.
+* ``cp_park_wait`` (akb_pipe), ``cp_hit_way3``, ``cp_alloc_lfsr`` and
+  ``cp_s1_far`` (akb_btb) and ``cp_wrap`` (akb_ras).
 
 ``make coverage`` therefore fails today on its cover properties, while the
-line and branch figures measured so far are above their targets.
+line and branch figures are above their targets.
