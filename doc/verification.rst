@@ -628,132 +628,129 @@ with seed 1 reached. Seeds 1 to 10 passed.
      - 505 accepted redirects, 39 restart blocks issued at the limit
 
 Reset testbench
+=
+
+Coverage
 ========
 
-Top-level corner cases
-======================
+Line and branch coverage is measured on the shipped RTL, the files
+``rtl/*.v`` and ``rtl/lib/*.v``. Checkers, macro models and testbench code
+are left out. Every simulator of ``make test`` is built with Verilator's
+``--coverage-line`` and ``--coverage-user`` and writes one data file per run
+under ``build/coverage/data``: the two-state wrapper testbench, the unit
+testbenches and every top-level run. ``make coverage`` merges the files with
+``verilator_coverage``, writes the annotated sources and the report
+``build/coverage/report.txt``, and prints the report. It reuses the data of a
+finished ``make test`` that is newer than every source and runs the tests
+first otherwise.
 
-The program suite reaches some corner cases of the requirements only by
-chance. The reference model counts each occurrence, and every run of
-``make -f dv/dv.mk test`` prints the counts in a second table after the run
-table, the suite programs included. A directed run on a synthetic program of
-its own forces each case and fails when its count is zero (``--require``).
+A line is covered when a block that holds it ran. A branch is one arm of an
+``if``, a ``case`` or a conditional operator as Verilator counts it, and is
+covered when the arm ran. Counts of the instances of one module are summed. The target
+fails below 90% of lines or 90% of branches, when a cover property was never
+hit, when a cover point of the table below is missing from the data, when a
+data set of a test target is missing and on any unparsed data line.
 
-Counters
---------
+Exclusions
+----------
 
-The model counts the cases of the table.
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with the source
+line range, the text the first line must still hold and the reason. The
+script applies them and lists them in the report. An exclusion whose text no
+longer matches the source, or that matches no point, fails the target.
 
-====================  =========================================================
-Counter               Occurrence
-====================  =========================================================
-``nb_turn``           A job's status write turns a biased offset NON_BIASED
-``nb_turn_inflight``  The same, while two or more held FTQ entries have a
-                      conditional slot at that status row and offset whose
-                      recorded status is the old one
-``nb_wrong_path``     An accepted redirect at slot 0 of an entry removes a
-                      slot 1 that the prediction reached, and both slots are
-                      conditional with a recorded status of NON_BIASED
-``ind_swept_zero``    A committed block with an IJUMP or ICALL in slot 1, whose
-                      indirect tag hash is zero before the replacement by one,
-                      read an indirect entry whose tag is zero
-====================  =========================================================
+Cover points
+------------
 
-The cases are checked by the model's usual comparisons. Held instances keep
-their recorded status, which the commit bus, the history probes and the
-training writes of their jobs must follow. A wrong-path slot 1 enters H_spec
-and H_final with its NON_BIASED status, so it moves to the front of the
-recency stack, and the history probes after the repair must show it removed.
-A hit on a swept entry would set the ``ihit`` bit of the commit entry and
-change the slot 1 target, both compared at every commit.
+The test plan asks for these cover properties, in the bound checkers of
+``rtl/chk``. The report gives the hits of each, summed over the instances and
+over both harts. Every other cover property of the checkers is reported and
+must be hit as well.
 
-Runs
-----
+============================  ============================================
+Property                      Event
+============================  ============================================
+``cp_level_change``           Applied level changes
+``cp_hart_change``            Applied hart mode changes
+``cp_key_change``             An effective key changes in keyed mode
+``cp_reinit_sweep``           A re-initialize starts the table sweep
+``cp_repair_empty``           Repair with only the named entry held
+``cp_repair_half``            Repair with at least half of the hart's
+                              entries held and one free
+``cp_repair_full``            Repair with every entry of the hart held
+``cp_repair_snapshot``        Replay from a snapshot
+``cp_repair_replica``         Replay from the replica
+``cp_rs_evict``               A P1 update pushes the deepest valid entry
+                              out of H_spec
+``cp_rs_return``              A repair load brings the last evicted tag
+                              back into H_spec
+``cp_both_non_biased``        A P1 read with both slots NON_BIASED
+``cp_train_row_conflict``     A training write and a prediction read of
+                              the same RAM row of one weight or status
+                              bank in one cycle
+``cp_drop``                   A job is dropped from the update buffer
+``cp_event_p1_override``      PMU event P1_OVERRIDE
+``cp_event_p3_override``      PMU event P3_OVERRIDE
+``cp_event_dec_redirect``     PMU event DEC_REDIRECT
+``cp_event_exe_redirect``     PMU event EXE_REDIRECT
+``cp_event_flush``            PMU event FLUSH
+``cp_event_repair_cycle``     PMU event REPAIR_CYCLE
+``cp_event_ftq_full``         PMU event FTQ_FULL
+``cp_event_job_created``      PMU event JOB_CREATED
+``cp_event_job_dropped``      PMU event JOB_DROPPED
+``cp_event_train_slot``       PMU event TRAIN_SLOT
+``cp_event_loop_override``    PMU event LOOP_OVERRIDE
+``cp_event_ind_hit``          PMU event IND_HIT
+``cp_event_fetch``            PMU event FETCH
+``cp_event_retire``           PMU event RETIRE
+``cp_event_blank``            PMU event BLANK
+``cp_event_l0_hit``           PMU event L0_HIT
+``cp_error_unmapped``         Error response to an unmapped address
+``cp_error_reserved``         Error response to the reserved level in CTRL
+``cp_error_read_only``        Error response to a privileged write of a
+                              read-only register
+``cp_error_unprivileged``     Error response to an unprivileged write of a
+                              writable register
+============================  ============================================
 
-The table lists the directed runs, all at level LOOP in one-hart mode.
+The repair classes count the entries the hart holds in the cycle in which
+the redirect is accepted, against the size of its half (48 in one-hart mode,
+24 in two-hart mode). A flush-all is no repair in these classes.
 
-========================  ===================  ==================================
-Run                       Program              Stimulus and required count
-========================  ===================  ==================================
-``status_turn_inflight``  ``syn_status_turn``  96 loops of 100 trips, each with
-                                               an inner branch taken in every
-                                               trip but the 50th, and entered
-                                               at that branch's fall-through.
-                                               ``nb_turn_inflight``
-``wrong_path_nonbiased``  ``syn_wrong_path``   Two branches on independent random
-                                               bits in one region, the first
-                                               jumping to another region, 3,000
-                                               iterations. ``nb_wrong_path``
-``swept_indirect``        ``syn_swept_ind``    An indirect jump over four targets
-                                               after two random branches, placed
-                                               in the 1 KiB at 1 MiB above the
-                                               program base, where every block
-                                               PC has an indirect tag hash of
-                                               zero in shared mode.
-                                               ``ind_swept_zero``
-``swept_indirect_reset``  ``syn_swept_ind``    As ``swept_indirect`` with a reset
-                                               at cycle 20,000, so a second
-                                               sweep precedes the case.
-                                               ``ind_swept_zero``
-========================  ===================  ==================================
+Results
+-------
 
-The not-taken trip is mispredicted by its bias and restarts at the
-fall-through block. Entering each loop there first puts that block in the
-BTB, so the trips after the turn are predicted with the old status while
-the job that turns it waits. The count of ``swept_indirect_reset`` is not
-split by sweep, so the run would also pass if the case occurred only after
-the first one.
+``make test`` was not run as one command on the coverage build while the
+target was set up, because the machine was shared with other work. Its parts
+were run one after the other into the same data folder: the two-state
+wrapper testbench, every unit testbench (akb_bfn, akb_train, akb_hist,
+akb_ftq and akb_ctl) and all 52 top-level runs, in five invocations of the
+runner. All of these runs passed. ``make coverage`` then gave these figures.
 
-In the run of ``make -f dv/dv.mk test`` on the corner-case commit,
-``status_turn_inflight`` counted 84 turns with held instances among its 96
-inner branches, ``wrong_path_nonbiased`` 598 wrong-path slots and
-``swept_indirect`` 75 swept reads. Over the LOOP-level suite programs the
-first case occurred at most twice per program and the last never, while
-wrong-path slots occurred in every program but two.
+=========================  ==============  ========
+Figure                     Measured        Target
+=========================  ==============  ========
+Lines                      1,664 of 1,672  90%
+                           (99.5%)
+Branches                   658 of 664      90%
+                           (99.1%)
+Cover properties hit       90 of 97        all
+=========================  ==============  ========
 
-``interp_switch.LOOP.seed2`` runs ``interp_switch`` at level LOOP with seed 2
-for both the harness and the simulator, in place of the seed taken from the
-run's name. In that run a discovered branch moves a conditional slot 0 into
-slot 1, and the jobs after it repeat the write, so it checks that the model
-and the design agree on ``trn_btb_s1_new`` and on which BTB writes are
-skipped as repeats.
+The report lists the files without procedural code (akb_hist_hash, akb_top
+and akb_train_post), which have no line or branch points. One exclusion
+applies, to the sizing functions of akb_bfn_csa that run only at
+elaboration.
 
-Reset
------
+Every cover property of the test plan was hit. ``cp_hart_change`` was hit
+by the akb_ctl unit testbench only, because no top-level run of
+``make test`` uses two-hart mode. These cover properties of the checkers
+outside the plan were never hit:
 
-The harness drives ``rst_n`` high, evaluates, drops ``rst_n`` and evaluates
-again before the first clock edge, with assertions on from the start. From
-every assertion of ``rst_n`` until ``ready_o`` rises it checks in every cycle
-that ``ready_o``, ``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and
-``pmu_event_o`` are low, and the model checks ``ready_o``. A reset in
-mid-traffic is checked right after ``rst_n`` falls, before the next clock
-edge. The harness is built so that power-up values count as edges, as in a
-four-state simulator, because a reset net behind the synchronizer that powers
-up low would otherwise leave its flops at random values until the first clock
-edge. The bound checkers are held off until the first rising edge has
-passed, because at that edge some of them read power-up values, which is a
-known issue under ``reset_power_up``. Every run starts its hart with a
-flush-all in the first cycle in which ``ready_o`` is high, with an APB access
-that waited through the reset and completes in that cycle.
+* ``cp_both_eligible`` and ``cp_redirect_both`` (akb_pipe), which need
+  two-hart mode at the top level,
+* ``cp_park_wait`` (akb_pipe), ``cp_hit_way3``, ``cp_alloc_lfsr`` and
+  ``cp_s1_far`` (akb_btb) and ``cp_wrap`` (akb_ras).
 
-The table lists the reset runs, all at level LOOP and all but the last on
-``syn_cross``.
-
-============================  =====================================================
-Run                           Stimulus
-============================  =====================================================
-``reset_power_up``            The standard start and the whole program, a further
-                              simulator seed for the checks from time zero
-``reset_idle``                No APB access and no hart start before cycle 700, and
-                              a second reset at cycle 150, during the sweep with no
-                              traffic
-``reset_first_apb``           The access that waits through the reset is a CTRL
-                              write of level NEURAL
-``reset_first_cycle``         Reset at cycle 8,000 in mid-traffic, then the whole
-                              program again
-``interp_switch.reset_mid``   Reset at cycle 30,000 of ``interp_switch``
-============================  =====================================================
-
-A retire in the first ready cycle is not driven. The FTQ is empty until the
-block of the first flush-all commits, so such a retire would name an entry
-that is not held, which Arkabutla-BPU Interface (Retire) rules out.
+``make coverage`` therefore fails today on its cover properties, while the
+line and branch figures are above their targets.

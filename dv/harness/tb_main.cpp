@@ -12,6 +12,9 @@
 #include "Vakb_top.h"
 #include "Vakb_top___024root.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include "akb_model.h"
 #include "tb_env.h"
@@ -376,6 +379,9 @@ int main(int argc, char** argv) {
         if (env.error()) failure = "harness: " + env.error_text();
     }
     top->final();
+#if VM_COVERAGE
+    ctx->coveragep()->write();
+#endif
 
     // Corner-case counts, printed for every run and required by some
     const Stats& ms = model.stats();
