@@ -630,6 +630,200 @@ with seed 1 reached. Seeds 1 to 10 passed.
 Reset testbench
 =
 
+Reset testbench
+===============
+
+``make test-reset`` runs ``dv/tb/reset`` on akb_top with the macro models in
+the four-state simulator, from an unknown state, with one seed. The reset
+falls at time zero after every process has reached its first event control,
+so every asynchronous reset sees a real falling edge, and the clock runs from
+the start. No bound checker is read.
+
+The testbench checks the following, sampling the outputs ten times a cycle
+between clock edges.
+
+* ``ready_o``, ``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and
+  ``pmu_event_o`` are known from the assertion of reset on. The fetch fields
+  are known while ``fetch_valid_o`` is high (a slot's offset and taken bit
+  while its valid bit is set), and ``prdata_o`` in a read with ``pready_o``
+  high.
+* ``ready_o`` is low during reset and at the first two rising edges after
+  ``rst_n`` rises, and high from the third on. ``pready_o`` is never high
+  while ``ready_o`` is low, and an APB read held across the reset waits.
+* A flush-all, a decode redirect and a retire driven in the two cycles before
+  ``ready_o`` rises are ignored: no FLUSH event follows them and the first
+  fetch request starts at the target of the later flush-all.
+* In the first cycle in which ``ready_o`` is high, an APB read of ID
+  completes with the identifier and no error, a flush-all is taken (one FLUSH
+  event), and a retire is registered at the retire intake. The FTQ is empty
+  then, so the retire names no held entry and is ignored by rule, and the
+  testbench reads the intake register ``u_ftq.u_retire.ftq_in_valid_q`` by
+  hierarchical name to see that it was accepted.
+* For 700 cycles after that, through the 256-cycle sweep and beyond, fetch
+  requests are accepted with a random stall and retired in order six cycles
+  later, and every fetched block retires.
+
+The run with the current RTL found no unknown output. A copy of akb_ctl whose
+PMU event register has no reset fails the test from the first sample.
+
+Two-hart operation
+==================
+
+The top-level harness runs both harts at once, each on its own program
+trace with its own back-end timing and wrong-path fetch, in lockstep with the
+reference model. Every fetch request, repair and table write is compared as
+in one-hart runs. The runs and their stimulus are listed in the testbench
+notes (Two harts). ``make -f dv/dv.mk test`` prints the instructions and MPKI
+of each hart for these runs, the port conflicts over all two-hart cycles
+(no target) and ``target_repair_modes``, the worst repair latency in each
+hart mode against the limit of 6 cycles.
+
+The model's readings of the points of a hart-mode change that the
+specification leaves open (the hold of every hart while the change is pending,
+its condition and delay, and the FTQ indices afterwards) are listed in the
+testbench notes (Model conventions).
+
+A redirect accepted while a hart-mode change is pending is not held to the
+repair limit, because its hart issues nothing until the change applies.
+
+Two programs linked at the same addresses alias between the harts. The hart
+bit changes only the BTB set and not the tag, so the entry of hart 1 at PC
+``X`` is the entry of hart 0 at ``X ^ 0x200``. The indirect, status, weight
+and loop indices take the hart into one index bit in the same way. Such predictions can name an
+offset inside an instruction. The harness decodes them as NOT_BRANCH: at
+offset 0 for a block that starts in the second half of the previous block's
+last instruction, and at the slot's own offset for a slot inside a 4-byte
+branch, so that the branch stays older than the decode redirect and its
+execute redirect is taken.
+
+Top-level corner cases
+======================
+
+The program suite reaches some corner cases of the requirements only by
+chance. The reference model counts each occurrence, and every run of
+``make -f dv/dv.mk test`` prints the counts in a second table after the run
+table, the suite programs included. A directed run on a synthetic program of
+its own forces each case and fails when its count is zero (``--require``).
+
+Counters
+--------
+
+The model counts the cases of the table.
+
+====================  =========================================================
+Counter               Occurrence
+====================  =========================================================
+``nb_turn``           A job's status write turns a biased offset NON_BIASED
+``nb_turn_inflight``  The same, while two or more held FTQ entries have a
+                      conditional slot at that status row and offset whose
+                      recorded status is the old one
+``nb_wrong_path``     An accepted redirect at slot 0 of an entry removes a
+                      slot 1 that the prediction reached, and both slots are
+                      conditional with a recorded status of NON_BIASED
+``ind_swept_zero``    A committed block with an IJUMP or ICALL in slot 1, whose
+                      indirect tag hash is zero before the replacement by one,
+                      read an indirect entry whose tag is zero
+====================  =========================================================
+
+The cases are checked by the model's usual comparisons. Held instances keep
+their recorded status, which the commit bus, the history probes and the
+training writes of their jobs must follow. A wrong-path slot 1 enters H_spec
+and H_final with its NON_BIASED status, so it moves to the front of the
+recency stack, and the history probes after the repair must show it removed.
+A hit on a swept entry would set the ``ihit`` bit of the commit entry and
+change the slot 1 target, both compared at every commit.
+
+Runs
+----
+
+The table lists the directed runs, all at level LOOP in one-hart mode.
+
+========================  ===================  ==================================
+Run                       Program              Stimulus and required count
+========================  ===================  ==================================
+``status_turn_inflight``  ``syn_status_turn``  96 loops of 100 trips, each with
+                                               an inner branch taken in every
+                                               trip but the 50th, and entered
+                                               at that branch's fall-through.
+                                               ``nb_turn_inflight``
+``wrong_path_nonbiased``  ``syn_wrong_path``   Two branches on independent random
+                                               bits in one region, the first
+                                               jumping to another region, 3,000
+                                               iterations. ``nb_wrong_path``
+``swept_indirect``        ``syn_swept_ind``    An indirect jump over four targets
+                                               after two random branches, placed
+                                               in the 1 KiB at 1 MiB above the
+                                               program base, where every block
+                                               PC has an indirect tag hash of
+                                               zero in shared mode.
+                                               ``ind_swept_zero``
+``swept_indirect_reset``  ``syn_swept_ind``    As ``swept_indirect`` with a reset
+                                               at cycle 20,000, so a second
+                                               sweep precedes the case.
+                                               ``ind_swept_zero``
+========================  ===================  ==================================
+
+The not-taken trip is mispredicted by its bias and restarts at the
+fall-through block. Entering each loop there first puts that block in the
+BTB, so the trips after the turn are predicted with the old status while
+the job that turns it waits. The count of ``swept_indirect_reset`` is not
+split by sweep, so the run would also pass if the case occurred only after
+the first one.
+
+In the run of ``make -f dv/dv.mk test`` on the corner-case commit,
+``status_turn_inflight`` counted 84 turns with held instances among its 96
+inner branches, ``wrong_path_nonbiased`` 598 wrong-path slots and
+``swept_indirect`` 75 swept reads. Over the LOOP-level suite programs the
+first case occurred at most twice per program and the last never, while
+wrong-path slots occurred in every program but two.
+
+``interp_switch.LOOP.seed2`` runs ``interp_switch`` at level LOOP with seed 2
+for both the harness and the simulator, in place of the seed taken from the
+run's name. In that run a discovered branch moves a conditional slot 0 into
+slot 1, and the jobs after it repeat the write, so it checks that the model
+and the design agree on ``trn_btb_s1_new`` and on which BTB writes are
+skipped as repeats.
+
+Reset
+-----
+
+The harness gives one clock edge with ``rst_n`` high and assertions off, so
+that the values the simulator samples for concurrent assertions are no
+longer power-up values. With the clock low it then drops ``rst_n``, evaluates
+and turns the assertions on, so every bound checker runs from the assertion
+of reset on. From every assertion of ``rst_n`` until ``ready_o`` rises it checks in every cycle
+that ``ready_o``, ``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and
+``pmu_event_o`` are low, and the model checks ``ready_o``. A reset in
+mid-traffic is checked right after ``rst_n`` falls, before the next clock
+edge. The harness is built so that power-up values count as edges, as in a
+four-state simulator, because a reset net behind the synchronizer that powers
+up low would otherwise leave its flops at random values until the first clock
+edge. Every run starts its hart with a flush-all in the first cycle in which
+``ready_o`` is high, with an APB access that waited through the reset and
+completes in that cycle.
+
+The table lists the reset runs, all at level LOOP and all but the last on
+``syn_cross``.
+
+============================  =====================================================
+Run                           Stimulus
+============================  =====================================================
+``reset_power_up``            The standard start and the whole program, a further
+                              simulator seed for the checks from time zero
+``reset_idle``                No APB access and no hart start before cycle 700, and
+                              a second reset at cycle 150, during the sweep with no
+                              traffic
+``reset_first_apb``           The access that waits through the reset is a CTRL
+                              write of level NEURAL
+``reset_first_cycle``         Reset at cycle 8,000 in mid-traffic, then the whole
+                              program again
+``interp_switch.reset_mid``   Reset at cycle 30,000 of ``interp_switch``
+============================  =====================================================
+
+A retire in the first ready cycle is not driven. The FTQ is empty until the
+block of the first flush-all commits, so such a retire would name an entry
+that is not held, which Arkabutla-BPU Interface (Retire) rules out.
+
 Coverage
 ========
 

@@ -300,19 +300,27 @@ int main(int argc, char** argv) {
     uint64_t cyc = 0;
     const uint64_t reset_cycles = 4;
 
-    // Reset with the clock low. rst_n starts high and falls before the first
-    // clock edge, so its asynchronous assertion is seen at once. The build
-    // counts power-up values as edges, so a reset net behind the synchronizer
-    // that powers up low still resets its flops.
-    // Bound checkers are held off until the first rising edge has passed,
-    // because some of them read power-up values at that edge. The port
-    // checks below run from time zero.
+    // Power-up clock edge, then reset with the clock low. The simulator
+    // samples the values that concurrent assertions read at each clock edge,
+    // so before that first edge they hold power-up values. The edge is given
+    // before rst_n falls, with assertions off, and everything is checked from
+    // the assertion of rst_n on. The build counts power-up values as edges,
+    // so a reset net behind the synchronizer that powers up low still resets
+    // its flops.
     ctx->assertOn(false);
     top->clk = 0;
     top->rst_n = 1;
     top->eval();
+    ctx->timeInc(1);
+    top->clk = 1;
+    top->eval();
+    ctx->timeInc(1);
+    top->clk = 0;
+    top->eval();
+    ctx->timeInc(1);
     top->rst_n = 0;
     top->eval();
+    ctx->assertOn(true);
     bool quiet = true;
     uint64_t reset_checks = 0;
     auto check_quiet = [&](const std::string& when) {
@@ -365,7 +373,6 @@ int main(int argc, char** argv) {
         top->clk = 1;
         top->eval();
         ctx->timeInc(1);
-        if (cyc == 0) ctx->assertOn(true);
         if (ctx->gotError() || ctx->gotFinish()) {
             failure = "simulation error or $finish (assertion) after cycle " + std::to_string(cyc);
             break;
