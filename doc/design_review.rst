@@ -136,3 +136,24 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - ``repair_full_twice``, ``repair_full.2h.h0``, ``repair_full.2h.h1``
        and the park-register goal of ``test-hist``
      - Runs
+   * - Five retires held in a row behind same-entry redirects overflow the
+       four-entry hold queue, and after a flush-all of one hart a held retire
+       of the other hart is applied to a new entry at the same index
+     - High
+     - The interface rules out a retire in the same cycle as a same-hart
+       redirect naming its entry, which is the order in which a branch
+       resolves and then retires. The hold queue is removed and the rule is
+       asserted at the port
+     - ``test-ftq`` retires in the cycle after a same-entry redirect, the
+       port check of the harness, and the proof ``akb_train.retire`` with
+       the rule as an assumption
+     - Runs
+   * - Two restart blocks that become ready in the same cycle in two-hart
+       mode put one of them past the 6-cycle repair limit
+     - High
+     - P0 picks a waiting restart block first, the older redirect ahead, and
+       a hart may issue in the cycle of its last replay step, so a single
+       repair reaches P0 within 5 cycles
+     - The proof ``akb_progress.two_hart`` and ``target_repair_modes`` over
+       the two-hart runs
+     - Runs
