@@ -36,6 +36,9 @@ class Asm:
     def align(self, n):
         self.items.append(("align", n))
 
+    def org(self, address):
+        self.items.append(("org", address))
+
     def word(self, value):
         self.items.append(("word", value))
 
@@ -57,6 +60,9 @@ class Asm:
             elif kind == "align":
                 while pc % payload:
                     pc += 4
+            elif kind == "org":
+                assert payload >= pc and payload % 4 == pc % 4, (hex(payload), hex(pc))
+                pc = payload
             elif kind == "word" or kind == "insn":
                 pc += 4
             elif kind == "dword":
@@ -67,8 +73,8 @@ class Asm:
         image = bytearray()
         pc = BASE
         for kind, payload in self.items:
-            if kind == "align":
-                while pc % payload:
+            if kind == "align" or kind == "org":
+                while pc % payload if kind == "align" else pc < payload:
                     image += enc_i(0x13, 0, 0, 0, 0).to_bytes(4, "little")
                     pc += 4
             elif kind == "word":
@@ -181,6 +187,9 @@ def expand_la(asm):
         elif kind == "align":
             while pc % payload:
                 pc += 4
+        elif kind == "org":
+            assert payload >= pc and payload % 4 == pc % 4, (hex(payload), hex(pc))
+            pc = payload
         elif kind in ("word", "insn", "la_hi", "la_lo"):
             pc += 4
         elif kind == "dword":
@@ -208,6 +217,9 @@ def expand_la(asm):
         elif kind == "align":
             while pc % payload:
                 pc += 4
+        elif kind == "org":
+            assert payload >= pc and payload % 4 == pc % 4, (hex(payload), hex(pc))
+            pc = payload
         elif kind in ("word", "insn", "la_hi", "la_lo"):
             pc += 4
         elif kind == "dword":
@@ -605,6 +617,75 @@ def swept_indirect(iterations):
     return a
 
 
+def btb_ways(iterations):
+    # Five blocks in BTB set 0x100 (P[8:0]^P[17:9] of the block PC), four
+    # every iteration and the fifth every fourth one, so the set stays full
+    # and the LFSR picks the way of each allocation. The loop then leaves
+    # through an indirect jump to a zone 1.5 MiB up and comes back through
+    # another, both beyond the near range of a slot 1 target.
+    a = Asm()
+    a.li("s2", iterations)
+    a.label("top")
+    a("jal", "zero", "way0")
+    a.label("ways_done")
+    a.la("t1", "far_zone")
+    a("jalr", "zero", 0, "t1")
+    a.label("far_back")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    finish(a)
+    for n in range(5):
+        j = 16 * (n + 1)
+        a.org(BASE + (j << 10) + ((j ^ 0x100) << 1))
+        a.label(f"way{n}")
+        a("addi", "a1", "a1", n + 1)
+        if n < 3:
+            a("jal", "zero", f"way{n + 1}")
+        elif n == 3:
+            a("andi", "t0", "s2", 3)
+            a("beq", "t0", "zero", "way3_on")
+            a("jal", "zero", "ways_done")
+            a.label("way3_on")
+            a("jal", "zero", "way4")
+        else:
+            a("jal", "zero", "ways_done")
+    a.org(BASE + 0x180000)
+    a.label("far_zone")
+    a("addi", "a2", "a2", 1)
+    a.la("t1", "far_back")
+    a("jalr", "zero", 0, "t1")
+    return a
+
+
+def deep_call(iterations, depth):
+    # A recursion deeper than the return stack, so pushes wrap its pointer
+    a = Asm()
+    a.li("s2", iterations)
+    a.la("sp", "stack_top")
+    a.label("top")
+    a("addi", "a0", "zero", depth)
+    a("jal", "ra", "recurse")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    finish(a)
+    a.align(32)
+    a.label("recurse")
+    a("addi", "sp", "sp", -16)
+    a("sd", "ra", 0, "sp")
+    a("addi", "a0", "a0", -1)
+    a("beq", "a0", "zero", "recurse_end")
+    a("jal", "ra", "recurse")
+    a.label("recurse_end")
+    a("ld", "ra", 0, "sp")
+    a("addi", "sp", "sp", 16)
+    a("jalr", "zero", 0, "ra")
+    a.align(64)
+    for _ in range(2 * depth + 8):
+        a.dword(0)
+    a.label("stack_top")
+    return a
+
+
 PROGRAMS = {
     "syn_positional": lambda: positional(300),
     "syn_region": lambda: region(6000),
@@ -613,6 +694,8 @@ PROGRAMS = {
     "syn_status_turn": lambda: status_turn(96, 100),
     "syn_wrong_path": lambda: wrong_path(3000),
     "syn_swept_ind": lambda: swept_indirect(3000),
+    "syn_btb_ways": lambda: btb_ways(3000),
+    "syn_deep_call": lambda: deep_call(300, 40),
 }
 
 
