@@ -149,6 +149,10 @@ def two_hart_tests(args, programs):
         # Two redirects at the youngest entry of a full half
         add(f"repair_full.2h.h{h}", *pair, ["--two-hart", "--hold-retire", "3000:3000",
             "--force-redirect", "2", "--force-hart", str(h)] + limit, stem_dir=syn)
+        # The same later in the run, so that the parked restart block gets
+        # its free entry while the other hart commits at P3
+        add(f"park_wait.2h.h{h}", *pair, ["--two-hart", "--hold-retire", "5000:3000",
+            "--force-redirect", "2", "--force-hart", str(h)] + limit, stem_dir=syn)
     return tests
 
 
