@@ -717,6 +717,61 @@ The repair classes count the entries the hart holds in the cycle in which
 the redirect is accepted, against the size of its half (48 in one-hart mode,
 24 in two-hart mode). A flush-all is no repair in these classes.
 
+Directed runs for checker covers
+--------------------------------
+
+Some cover properties of the checkers outside the plan need stimulus that
+the program suite does not give. The runs of the table are part of
+``make test`` and provide it. ``syn_btb_ways`` and ``syn_deep_call`` also run
+at levels BASE and LOOP with the other synthetic programs.
+
+=========================  ==================  ===================================
+Run                        Program             Stimulus
+=========================  ==================  ===================================
+``btb_set_full``           ``syn_btb_ways``    Five blocks share one BTB set
+                                               (0x100 with a zero key). Four
+                                               run every iteration and the
+                                               fifth every fourth one, so the set
+                                               stays full, allocations take the
+                                               LFSR way and way 3 hits. Each
+                                               iteration also leaves through an
+                                               indirect jump in slot 1 to a block
+                                               1.5 MiB away and returns through
+                                               another, beyond the near range
+``btb_set_full.keyed``     ``syn_btb_ways``    As ``btb_set_full`` in keyed mode,
+                                               where the key moves the shared set
+``ras_wrap``               ``syn_deep_call``   A recursion 40 calls deep, so the
+                                               return stack pointer wraps
+``park_wait.2h.hH``        ``syn_cross``       As ``repair_full.2h.hH`` with the
+                                               hold at cycle 5,000. The parked
+                                               restart block of hart H gets its
+                                               free entry while the other hart
+                                               commits at P3
+=========================  ==================  ===================================
+
+The table gives the hits of the runs, each read from its own data file of
+``make -f dv/dv.mk test ONLY=...`` on the coverage build. The counts of
+``btb_set_full.keyed`` and of the BASE and LOOP runs of the two programs
+are of the same order.
+
+======================  ========================  ======
+Property                Run                       Hits
+======================  ========================  ======
+``cp_hit_way3``         ``btb_set_full``          2,711
+``cp_alloc_lfsr``       ``btb_set_full``          3,612
+``cp_s1_far``           ``btb_set_full``          5,996
+``cp_wrap``             ``ras_wrap``              439
+``cp_park_wait``        ``park_wait.2h.h0``       3
+``cp_park_wait``        ``park_wait.2h.h1``       3
+``cp_both_eligible``    ``park_wait.2h.h0``       27,136
+``cp_redirect_both``    ``repair_full.2h.h0``     2
+======================  ========================  ======
+
+``cp_park_wait`` depends on the cycle in which the parked block gets its
+entry, so a change of the seed or of the hold can lose the hit.
+``repair_full.2h.h0`` does not hit it, and runs with a single forced
+redirect at cycle 3,000 parked a block that never committed.
+
 Results
 -------
 
@@ -754,3 +809,7 @@ outside the plan were never hit:
 
 ``make coverage`` therefore fails today on its cover properties, while the
 line and branch figures are above their targets.
+
+The directed runs for checker covers were added after this measurement, and
+``make coverage`` was not run again with them. Their hits are given in the
+section on those runs.
