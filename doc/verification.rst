@@ -752,20 +752,22 @@ Run                        Program             Stimulus
 The table gives the hits of the runs, each read from its own data file of
 ``make -f dv/dv.mk test ONLY=...`` on the coverage build. The counts of
 ``btb_set_full.keyed`` and of the BASE and LOOP runs of the two programs
-are of the same order.
+are of the same order. ``cp_both_eligible`` was hit in every two-hart run
+that was run, and ``cp_redirect_both`` also in ``pair.bst+huffman`` (29) and
+``repair_full.2h.h0`` (2).
 
-======================  ========================  ======
+======================  ========================  =======
 Property                Run                       Hits
-======================  ========================  ======
+======================  ========================  =======
 ``cp_hit_way3``         ``btb_set_full``          2,711
 ``cp_alloc_lfsr``       ``btb_set_full``          3,612
 ``cp_s1_far``           ``btb_set_full``          5,996
 ``cp_wrap``             ``ras_wrap``              439
 ``cp_park_wait``        ``park_wait.2h.h0``       3
 ``cp_park_wait``        ``park_wait.2h.h1``       3
-``cp_both_eligible``    ``park_wait.2h.h0``       27,136
-``cp_redirect_both``    ``repair_full.2h.h0``     2
-======================  ========================  ======
+``cp_both_eligible``    ``pair.trie+heapsort``    257,031
+``cp_redirect_both``    ``pair.trie+heapsort``    158
+======================  ========================  =======
 
 ``cp_park_wait`` depends on the cycle in which the parked block gets its
 entry, so a change of the seed or of the hold can lose the hit.
