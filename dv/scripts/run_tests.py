@@ -149,6 +149,10 @@ def two_hart_tests(args, programs):
         # Two redirects at the youngest entry of a full half
         add(f"repair_full.2h.h{h}", *pair, ["--two-hart", "--hold-retire", "3000:3000",
             "--force-redirect", "2", "--force-hart", str(h)] + limit, stem_dir=syn)
+        # The same later in the run, so that the parked restart block gets
+        # its free entry while the other hart commits at P3
+        add(f"park_wait.2h.h{h}", *pair, ["--two-hart", "--hold-retire", "5000:3000",
+            "--force-redirect", "2", "--force-hart", str(h)] + limit, stem_dir=syn)
     return tests
 
 
@@ -259,6 +263,9 @@ def main():
         ("wrong_path_nonbiased", "syn_wrong_path", 2, ["--require", "nb_wrong_path"]),
         ("swept_indirect", "syn_swept_ind", 2, ["--require", "ind_swept_zero"]),
         ("swept_indirect_reset", "syn_swept_ind", 2, ["--require", "ind_swept_zero", "--reset-at", "20000"]),
+        ("btb_set_full", "syn_btb_ways", 2, []),
+        ("btb_set_full.keyed", "syn_btb_ways", 2, keyed),
+        ("ras_wrap", "syn_deep_call", 2, []),
         ("reset_idle", "syn_cross", 2, ["--idle-start", "700", "--reset-at", "150"]),
         ("reset_first_apb", "syn_cross", 2, ["--first-apb", "0x004:0x1"]),
         ("reset_power_up", "syn_cross", 2, []),
