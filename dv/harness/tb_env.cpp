@@ -850,21 +850,31 @@ bool Env::holding() const {
 void Env::try_force(const Probe& pr, const Model& model) {
     int h = opt_.force_hart;
     HartState& hs = hart_[h];
-    if ((int)res_.forced >= opt_.force_redirects || force_inflight_ || !holding() || hs.wrong_path || hs.order.empty())
-        return;
+    if ((int)res_.forced >= opt_.force_redirects || force_inflight_ || !holding() || hs.order.empty()) return;
     if ((pr.fetch_valid && pr.fetch_hart == h) || hs.end_state != 0 || !hs.active || mode_phase_ != 0) return;
     FetchedBlock* y = find(h, hs.order.back());
+
+    // A misprediction at the youngest block is resolved at its last executed
+    // instruction, so its queued redirect is the one the force would send.
+    // It is taken over as the forced one; once accepted, the block is
+    // corrected and could never be forced again.
+    Redirect* queued = nullptr;
+    if (y && y->pending && hs.pending_block == y->idx && hs.pending_serial == y->serial)
+        for (Redirect& q : exe_queue_)
+            if (q.hart == h && q.idx == y->idx && q.serial == y->serial && q.correct_path && !q.stale && !q.late)
+                queued = &q;
+    if (hs.wrong_path && !queued) return;
 
     // A restart block parked behind a full half needs one retire. It is
     // given only after the restart block had time to be fetched, so that a
     // second redirect can meet a full half.
-    if (y && res_.forced > 0 && y->serial <= force_serial_ && model.held_count(h) == model.half_size() &&
+    if (y && !queued && res_.forced > 0 && y->serial <= force_serial_ && model.held_count(h) == model.half_size() &&
         cyc_ > force_done_cycle_ + 30 && !parked_step_) {
         step_retire_ = true;
         parked_step_ = true;
     }
-    if (!y || !y->walked || y->wrong_path || y->pending || y->corrected || y->final_block || y->exec.empty() ||
-        y->insns.empty())
+    if (!y || !y->walked || y->wrong_path || (y->pending && !queued) || y->corrected || y->final_block ||
+        y->exec.empty() || y->insns.empty())
         return;
 
     // The first one needs a full FTQ half, the next ones the restart block,
@@ -883,7 +893,7 @@ void Env::try_force(const Probe& pr, const Model& model) {
     // instruction, because the youngest of a full FTQ never changes otherwise
     bool cross_wanted = opt_.force_apb && opt_.force_apb_op.addr != 0x004;
     if (cross_wanted && res_.forced == 0 && !(x.off == 15 && d->len == 4 && !x.taken)) {
-        step_retire_ = true;
+        if (!queued) step_retire_ = true;
         return;
     }
 
@@ -900,7 +910,17 @@ void Env::try_force(const Probe& pr, const Model& model) {
     r.correct_path = true;
     r.forced = true;
     r.due = cyc_ + (opt_.force_apb && res_.forced == 0 ? 3 : 1);
-    schedule(r);
+    if (queued) {
+        if (queued->off != r.off || queued->next != r.next || queued->taken != r.taken) {
+            fail("queued redirect at hart " + std::to_string(h) + " idx " + std::to_string(y->idx) +
+                 " is not at the last executed instruction");
+            return;
+        }
+        queued->forced = true;
+        queued->due = std::max(queued->due, r.due);
+    } else {
+        schedule(r);
+    }
     hs.wrong_path = true;
     hs.pending_block = y->idx;
     hs.pending_serial = y->serial;
