@@ -139,6 +139,7 @@ module akb_hist_chk #(
     logic [6:0] head_next_q;
     logic       rt_own_q;
     logic       repairing_q;
+    logic       repairing_qq;
     logic       base_rep;
     logic       base_rep_decided;
     logic [6:0] replay_len;
@@ -198,6 +199,7 @@ module akb_hist_chk #(
         head_next_q <= 7'd0;
         rt_own_q    <= 1'b0;
         repairing_q <= 1'b0;
+        repairing_qq <= 1'b0;
       end else begin
         rd_repair_q <= rd_repair;
         rd_flush_q  <= ftq_rd_valid_rd[hart] && ftq_rd_all_rd[hart];
@@ -205,6 +207,7 @@ module akb_hist_chk #(
         head_next_q <= {1'b0, head_idx} + 7'(rt_own);
         rt_own_q    <= rt_own;
         repairing_q <= hist_repairing[hart];
+        repairing_qq <= repairing_q;
       end
     end
 
@@ -315,8 +318,10 @@ module akb_hist_chk #(
     cp_rs_evict :
     cover property (evicted);
 
+    // H_spec shows the repaired stack one cycle after the last replay step,
+    // which is the first cycle with hist_repairing low again.
     cp_rs_return :
-    cover property (evicted_valid_q && !evicted_held_q && repairing_q && !hist_repairing[hart] &&
+    cover property (evicted_valid_q && !evicted_held_q && repairing_qq && !repairing_q &&
                     chk_rs_has(spec, evicted_tag_q));
 
   end
