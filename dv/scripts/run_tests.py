@@ -127,9 +127,11 @@ def two_hart_tests(args, programs):
          "--apb", "30000:0x010:0x99887766", "--apb", "38000:0x00C:0x13572468", "--mode-change", "50000",
          "--apb", "60000:0x00C:0x2468ace0"])
 
-    # An APB access, a redirect and a retire in the first cycle after a drain
+    # An APB access, a redirect and a retire in the first cycle after a
+    # drain. The three meet only when a redirect is due at the drain's end,
+    # so the run has many drains.
     add("drain_edge.2h", "avl", "edit_distance", ["--two-hart"] + timing + keyed2 + ["--drain-edge"] +
-        [x for c in range(8000, 60000, 6000) for x in ("--apb", f"{c}:0x0{'C' if c % 12000 else '10'}:{hex(c * 2654435761 & 0xffffffff)}")])
+        [x for c in range(8000, 152000, 3000) for x in ("--apb", f"{c}:0x0{'C' if c % 12000 else '10'}:{hex(c * 2654435761 & 0xffffffff)}")])
 
     # Settings change requested with the FTQ half full and a redirect
     # pending, per hart mode and hart, on the region-crossing program
