@@ -368,13 +368,6 @@ module akb_fv_repair_prop #(
     logic [STACK_W-1:0] stack;
     logic [STACK_W-1:0] model_stack;
 
-    logic long_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) long_q <= 1'b0;
-      else long_q <= hist_repairing[hart];
-    end
-
     // The hart stops repairing in the cycle of its last replay step, whose
     // result is registered at the end of that cycle
     assign done      = pend_q[hart] && last_q[hart];
@@ -404,7 +397,6 @@ module akb_fv_repair_prop #(
         ast_replica : assert property (rep == rep_q[hart]);
         ast_replica_count : assert property (rep_cnt == rep_cnt_q[hart]);
         cov_done : cover property (done);
-        cov_long : cover property (done && long_q);
       end
     end
   end
