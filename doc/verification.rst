@@ -391,7 +391,7 @@ run times are explained below the table.
      - The same in two-hart mode
      - as above
      - abc pdr
-     - Failed, known issue, 15 s
+     - Proved, 7 s in ``.ci/run``
 
 The times come from one run of ``make -f dv/formal/formal.mk formal
 BUILD=build JOBS=4`` on eight cores that other jobs loaded to a load average
@@ -540,25 +540,18 @@ leaves a choice open.
 Known issues
 ------------
 
-The check of the table fails on the design and is kept as a known issue.
+No proof fails on the design. The restart limit in two-hart mode
+(``akb_progress.two_hart``) failed while two restart blocks that became
+ready in the same cycle could put one of them 7 cycles after its port. P0
+now picks a waiting restart first, the older ahead, and a hart issues in the
+cycle of its last replay step, and the proof passes unbounded in the
+``.ci/run`` on the integrated design.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 84
-
-   * - Check
-     - Case
-   * - ``akb_progress.two_hart``
-     - The restart block of a hart can issue 7 cycles after its redirect was
-       valid at the port. Two-hart mode: redirects of both harts are
-       accepted in the same cycle, each at the last entry of a snapshot
-       group, so both replays run four steps. In the cycle after they end,
-       both harts are eligible with their restart blocks waiting, and the
-       pick takes one of them. Expected: each restart block issues at most 6
-       cycles after its port (Interface, Decode and execute redirects). Seen:
-       the other hart issues in the next cycle, 7 cycles after its port
-       (akb_pipe_select, akb_hist). The limit in two-hart mode needs a replay
-       that ends one cycle earlier
+At the proof size a replay holds at most two entries, one step, so
+``hist_repairing`` never rises there and the cover of a repair with a
+multi-step replay cannot be reached. That cover was removed from
+``akb_repair.cover``, and multi-step replays are checked by the top-level
+runs, which compare every repaired history.
 
 Limits
 ------
@@ -597,8 +590,8 @@ simulator with a random legal stimulus of its own at the proof size, in
 which every input rule of section 2.2 is an assertion. Each stand-in runs
 4,000 cycles with a reset halfway, the repair and train stand-ins in one-
 and two-hart mode and the progress top in one-hart mode at the real snapshot
-interval. The two-hart progress case is not simulated, because it fails as
-section 2.4 describes. The properties use implication, cycle delays, delay
+interval. The two-hart progress case is not simulated, because it was a
+known failure when the simulation was written (section 2.4). The properties use implication, cycle delays, delay
 ranges and consecutive repetition only, all of which Verilator checks as
 well. A copy of the repair-limit check tightened to five cycles from the port
 fails in this run, so the check is not vacuous. The table gives what the run
