@@ -2,7 +2,8 @@
 
 Arkabutla-BPU is the branch prediction unit of a wide out-of-order RV64GC
 core. It predicts one 32-byte fetch block per cycle with up to two branch
-slots, for one or two harts, at 384 MHz on ASAP7. The design is Verilog-2005.
+slots, for one or two harts. The design is Verilog-2005 and targets one
+384 MHz clock on ASAP7, which synthesis does not meet yet (Known issues).
 
 ```
                  +-----------------------------------------------------------+
@@ -73,35 +74,37 @@ built with Debian's `gcc-riscv64-unknown-elf` and
 ## Measured results
 
 The table gives each measured figure, its target and the make target that
-measured it. The suite is 16 programs in one-hart mode.
+measured it. The suite is 16 programs in one-hart mode. Figures of
+`make test` and `make coverage` come from one `.ci/run` on a clean clone on
+8 cores, those of `make synth` from one run of that target.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Suite MPKI, BASE level | 25.41 | | `make test` |
-| Suite MPKI, LOOP level | 17.32 (31.8% below BASE) | at least 20% below BASE | `make test` |
-| Worst repair, execute redirect to next prediction | 6 cycles | at most 6 | `make test` |
-| Port conflicts, LOOP level (lost slots plus dropped jobs) | 3.6% of cycles | at most 3% | `make test` |
-| Table state | 346,567 bits (42.3 KiB) | at most 48 KiB | `make synth` |
-| Table state in akb_bfn and akb_loop | 187,962 bits (22.9 KiB) | at most 32 KiB | `make synth` |
-| Whole design, all flops and macros | 399,750 bits (48.8 KiB) | | `make synth` |
-| Worst setup slack at 2.604 ns, slow corner | -459.6 ps | 0 or more | `make synth` |
+| Suite MPKI, BASE level | 26.89 | | `make test` |
+| Suite MPKI, LOOP level | 17.51 (34.9% below BASE) | at least 20% below BASE | `make test` |
+| Worst repair, execute redirect to next prediction, one hart | 5 cycles | at most 6 | `make test` |
+| Worst repair, two harts, full FTQ half reached | 5 cycles | at most 6 | `make test` |
+| Port conflicts, LOOP level (lost slots plus dropped jobs) | 3.08% of cycles | at most 3% | `make test` |
+| Port conflicts over the two-hart runs | 5.76% of cycles | none | `make test` |
+| Line and branch coverage of the shipped RTL | 100% and 100% | at least 90% each | `make coverage` |
+| Table state | 365,209 bits (44.6 KiB) | at most 48 KiB | `make synth` |
+| Table state in akb_bfn and akb_loop | 206,394 bits (25.2 KiB) | at most 32 KiB | `make synth` |
+| Whole design, all flops and macros | 419,560 bits (51.2 KiB) | | `make synth` |
+| Cells, registers, area | 363,131, 66,280, 68,030 um2 | | `make synth` |
+| Worst setup slack at 2.604 ns, slow corner | -31.5 ps | 0 or more | `make synth` |
 
-The per-program figures are printed by `make test`.
+The per-program and per-hart figures are printed by `make test`. The 36
+one-dimensional weight banks are 36 register-file macros, so the design
+holds 43 register-file and 10 SRAM macros.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Setup slack is -459.6 ps (`make synth`) | The repair base select (snapshot or replica, about 1,500 bits) followed by four branch updates in akb_hist, and the training write into the BTB encode (-426 ps), miss the clock. Two attempts (replay moved to the cycle after acceptance, replay records read a cycle ahead) brought it from -1,142 ps. Reading the base a cycle early is the next step |
-| Port conflicts are 3.6% against 3% | Every instance of a non-biased branch with a loop hit creates a job, and jobs wait in order behind one that needs a read port |
-| Two-hart mode is built but not driven at the top level | The harness drives one hart. The hart-mode change sequence is not tested |
-| A redirect and a retire naming one entry in one cycle are not driven at the top level | Covered by the akb_ftq unit testbench only |
-| After a flush-all of one hart, a retire held behind the other hart's same-entry redirects can be applied to a new entry at the same index | Counterexample of the proof `akb_train.bmc` (`make -f dv/formal/formal.mk formal`), unit akb_ftq. The held retire must be dropped with its discarded entry |
-| Formal proofs are mostly bounded (depths 7 to 20) and not in CI | Three proofs are unbounded. The results are in the verification document |
-| Coverage target not built | Line and branch coverage is not yet measured |
-| Place and route, equivalence check and gate-level simulation not run | No make target yet |
-| Mutants: 17 killed, 1 survived (M10), 1 waived (M07), 11 not yet run (`make -f dv/mutants/mutants.mk mutants`) | The 11 rows belong to units covered only by the top-level suite, which the runner does not drive yet. The target is not in CI because its runs would push CI past its time limit on two cores |
-| Five retires held in a row behind same-entry redirects overflow the FTQ's four-entry retire queue, and one retire is lost | Found by the counterexample of surviving mutant M10. The FTQ checker fires on it. The queue must be deepened or the case ruled out in the interface |
-| Simulation from random state with `rst_n` low from time zero gives random `ready_o` until the first clock edge | No reset edge occurs in simulation. The harness turns assertions off for that first edge only |
+| Setup slack is -31.5 ps (`make synth`) | The path runs from the index register of the oldest training job in akb_train through the loop training rule into the loop entries. The repair replay, the BTB write encode, the loop, L0, BTB and return-stack paths were shortened in two attempts from -459.6 ps. A one-hot copy of the job index met that path (+263 ps) but synthesis then placed a path from the FTQ redirect registers into H_final at -116 ps, so it was left out. The FTQ redirect outputs into the return stack and the P0 PC are the next step |
+| Port conflicts are 3.08% against 3% (`make test`) | Two attempts: BTB writes beside a read of the other RAM half (no gain), then repeated BTB writes skipped (from 3.6%). Issuing in the cycle of the last replay step, which the two-hart repair limit needs, leaves one idle read cycle less per repair |
+| Port conflicts over the two-hart runs are 5.76% | No target. Two harts share P0, so idle read cycles are rare |
+| Two programs linked at the same addresses alias between the harts | The hart bit changes the BTB set but not its tag, so such predictions can name an offset inside an instruction. The harness decodes them as no branch |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, followed by the model |
-| `.ci/run` took 37 minutes on 8 cores on a clean clone, with other work on the machine | Above the ten-minute aim. It was not timed on two cores |
+| Place and route, equivalence check and gate-level simulation not run | No make target yet |
+| `.ci/run` was timed on 8 cores only | It was not run on two cores, so the 120-minute limit on two cores is not shown |
