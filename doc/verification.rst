@@ -594,7 +594,9 @@ interval. The two-hart progress case is not simulated, because it was a
 known failure when the simulation was written (section 2.4). The properties use implication, cycle delays, delay
 ranges and consecutive repetition only, all of which Verilator checks as
 well. A copy of the repair-limit check tightened to five cycles from the port
-fails in this run, so the check is not vacuous. The table gives what the run
+failed in this run while a restart could take 6 cycles. Restarts now take at
+most 5, and a copy tightened to four cycles was not run, so that the check
+is not vacuous is shown for the earlier timing only. The table gives what the run
 with seed 1 reached. Seeds 1 to 10 passed.
 
 .. list-table::

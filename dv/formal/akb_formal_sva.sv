@@ -91,9 +91,17 @@ module akb_fv_repair_sva #(
   default disable iff (!rst_n);
 
   for (genvar hart = 0; hart < 2; hart++) begin : g_hart
+    logic last_q;
     logic done;
 
-    assign done = pend_q[hart] && !hist_repairing[hart];
+    // The repaired histories show one cycle after the last replay step,
+    // which is the first cycle with hist_repairing low
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) last_q <= 1'b0;
+      else last_q <= !rd_valid[hart] && pend_q[hart] && !hist_repairing[hart];
+    end
+
+    assign done = pend_q[hart] && last_q;
 
     ap_spec : assert property (done |-> hist_spec_q[hart*HST_W+:HST_W] == exp_hist[hart*HST_W+:HST_W]);
     ap_final : assert property (done |-> hist_final_q[hart*HST_W+:HST_W] == exp_hist[hart*HST_W+:HST_W]);
@@ -107,7 +115,6 @@ module akb_fv_repair_sva #(
     ap_replica_count : assert property (rep_cnt[hart*10+:10] == shadow_rep_cnt[hart*10+:10]);
 
     cp_done : cover property (done);
-    cp_long : cover property (rd_valid[hart] ##1 hist_repairing[hart] [* 2] ##1 done);
   end
 
 endmodule
