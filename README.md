@@ -107,4 +107,4 @@ holds 43 register-file and 10 SRAM macros.
 | Two programs linked at the same addresses alias between the harts | The hart bit changes the BTB set but not its tag, so such predictions can name an offset inside an instruction. The harness decodes them as no branch |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, followed by the model |
 | Place and route, equivalence check and gate-level simulation not run | No make target yet |
-| `.ci/run` was timed on 8 cores only | It was not run on two cores, so the 120-minute limit on two cores is not shown |
+| `.ci/run` is not shown to pass end to end, and not timed on two cores | One run on a clean clone on 8 cores, made before the last fixes, failed in test (three runs whose harness stimulus missed its condition), coverage (four cover points never hit), formal (a cover that the proof size can no longer reach and the simulated repair properties, both on the new repair timing) and mutants (a failing baseline run). Each was fixed and its own checks rerun, but the whole flow was not run again. Formal alone took about 29 minutes of it (`akb_train.cover` 1,654 s, `akb_repair.bmc` 1,133 s), so the half-hour aim is missed and the 120-minute limit on two cores is not shown |
