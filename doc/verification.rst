@@ -166,7 +166,14 @@ Total    15       15    28      0         2
 =======  =======  ====  ======  ========  ======
 
 Of the 30 rows, 28 are killed and two are waived (M07 and M16), so no row
-survives. No row failed to build or timed out. Of the 11 top-level rows, 10
+survives. On the integrated design the history update was rewritten, so the
+line of M14 is gone, and ``draw.py --add hist:data:1`` drew M32 in its place,
+which ``test-hist`` kills. In that run M22 survived ``repair_full_twice``,
+whose restart block no longer waits in the park register since a hart issues
+in the cycle of its last replay step. The two-hart runs ``park_wait.2h.h0``
+and ``park_wait.2h.h1`` were added to its tests and kill it. ``make mutants
+BUILD=build/mut JOBS=5`` took 27 minutes of wall time on eight cores beside
+other work, with M16, M22 and M32 run after it by ``run.py --ids``. No row failed to build or timed out. Of the 11 top-level rows, 10
 are killed by their cut tests.
 
 The first full run took 1,444 s of wall time with three mutants at once and
