@@ -201,6 +201,12 @@ class Bench {
 
   int run();
 
+#if VM_COVERAGE
+  // The points belong to the bench's own context, which goes with the bench.
+  // The file name is parsed into the default context.
+  void write_coverage(const std::string& file) { ctx_->coveragep()->write(file); }
+#endif
+
  private:
   // Random helpers
   uint64_t bits(int width) { return width >= 64 ? rng_() : (rng_() & ((uint64_t(1) << width) - 1)); }
@@ -835,10 +841,10 @@ int main(int argc, char** argv) {
   {
     Bench bench(seed, verbose);
     status = bench.run();
-  }
 #if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write();
+    bench.write_coverage(Verilated::defaultContextp()->coverageFilename());
 #endif
+  }
   std::printf("bfn seed %llu, RS_DEPTH %d: %d passed, %d failed\n",
               static_cast<unsigned long long>(seed), RS_DEPTH, status == 0 ? 1 : 0, status == 0 ? 0 : 1);
   return status;
