@@ -812,10 +812,23 @@ module akb_ftq_tb #(
     in_step = 1'b0;
   endtask
 
+  // The inputs are drawn in one process too, for the same reason
+  event drive_start;
+  event drive_done;
+
+  initial begin
+    forever begin
+      @(drive_start);
+      drive_inputs();
+      ->drive_done;
+    end
+  end
+
   task automatic cycle();
     @(posedge clk);
     #1;
-    drive_inputs();
+    ->drive_start;
+    @(drive_done);
     step();
   endtask
 
