@@ -51,6 +51,7 @@ COV_STAMP  := $(COV_DIR)/tests.done
 cov_arg     = $(if $(COV_VFLAGS),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
 
 include tools/flow.mk
+include dv/tb/unit.mk
 include dv/tb/bfn/bfn.mk
 include dv/tb/train/train.mk
 include dv/tb/hist/hist.mk
@@ -128,7 +129,7 @@ test-lib-2state:
 	@mkdir -p $(LIB_TB_DIR)
 	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique $(COV_VFLAGS) \
 	    --top-module akb_lib_tb -f $(LIB_TB_FLIST) --Mdir $(LIB_TB_DIR)/obj -o akb_lib_tb \
-	    -j $(JOBS) 2>&1 | tee $(LIB_TB_DIR)/build.log
+	    $(call unit_vflags,-O0) 2>&1 | tee $(LIB_TB_DIR)/build.log
 	$(LIB_TB_DIR)/obj/akb_lib_tb +verilator+rand+reset+2 +verilator+seed+1 $(call cov_arg,lib/2state) 2>&1 \
 	    | tee $(LIB_TB_DIR)/2state.log
 

@@ -3,8 +3,7 @@
 # Neural predictor sum and direction testbench
 # =============================================================================
 
-BUILD     ?= build
-VERILATOR ?= verilator
+include dv/tb/unit.mk
 
 BFN_TB_DIR := dv/tb/bfn
 BFN_OUT    := $(BUILD)/bfn
@@ -22,7 +21,7 @@ BFN_CHK := rtl/chk/akb_bfn_chk.sv \
            rtl/chk/akb_rst_sync_chk.sv \
            rtl/chk/akb_lib_bind.sv
 
-BFN_VFLAGS := --cc --exe --build -j $(JOBS) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
+BFN_VFLAGS := --cc --exe --build $(call unit_vflags,-O1) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
               -Irtl/include --top-module akb_bfn
 
 # -----------------------------------------------------------------------------
@@ -33,7 +32,7 @@ $(BFN_OUT)/rs%/Vakb_bfn: $(BFN_TB_DIR)/tb_bfn.cpp $(BFN_RTL) $(BFN_CHK) rtl/incl
                           rtl/include/akb_hash.vh
 	@mkdir -p $(@D)
 	$(VERILATOR) $(BFN_VFLAGS) -GRS_DEPTH=$* -Mdir $(@D) -o Vakb_bfn \
-	  -CFLAGS "-O1 -std=c++17 -DRS_DEPTH=$*" \
+	  -CFLAGS "-std=c++17 -DRS_DEPTH=$*" \
 	  $(BFN_RTL) $(BFN_CHK) $(abspath $(BFN_TB_DIR)/tb_bfn.cpp) > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
 

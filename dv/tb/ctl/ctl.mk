@@ -2,8 +2,7 @@
 # ctl.mk : Register and mode-control testbench
 # =============================================================================
 
-BUILD     ?= build
-VERILATOR ?= verilator
+include dv/tb/unit.mk
 
 CTL_TB_DIR := dv/tb/ctl
 CTL_OUT    := $(BUILD)/ctl
@@ -14,7 +13,7 @@ CTL_SRC := $(CTL_TB_DIR)/ctl_tb.f $(CTL_TB_DIR)/akb_ctl_tb.sv $(shell cat rtl/fl
            rtl/include/akb_regs.vh
 
 # The testbench compares narrow fields through 32-bit checks
-CTL_VFLAGS := --binary --timing -j $(JOBS) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
+CTL_VFLAGS := --binary --timing $(call unit_vflags,-O0) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
               -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --top-module akb_ctl_tb
 
 $(CTL_OUT)/tb: $(CTL_SRC)

@@ -2,8 +2,7 @@
 # ftq.mk : FTQ testbench against its queue model
 # =============================================================================
 
-BUILD     ?= build
-VERILATOR ?= verilator
+include dv/tb/unit.mk
 
 FTQ_TB_DIR := dv/tb/ftq
 FTQ_OUT    := $(BUILD)/ftq
@@ -14,7 +13,7 @@ FTQ_SRC := $(FTQ_TB_DIR)/ftq_tb.f $(FTQ_TB_DIR)/akb_ftq_tb.sv $(shell cat rtl/fl
            rtl/chk/akb_ftq_chk.sv rtl/chk/akb_ftq_bind.sv rtl/include/akb_defs.vh
 
 # The testbench model mixes integer and vector widths on purpose
-FTQ_VFLAGS := --binary --timing -j $(JOBS) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
+FTQ_VFLAGS := --binary --timing $(call unit_vflags,-O0) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
               -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --top-module akb_ftq_tb
 
 # -----------------------------------------------------------------------------

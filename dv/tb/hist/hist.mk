@@ -3,8 +3,7 @@
 # History unit testbench
 # =============================================================================
 
-BUILD     ?= build
-VERILATOR ?= verilator
+include dv/tb/unit.mk
 
 HIST_TB_DIR := dv/tb/hist
 HIST_OUT    := $(BUILD)/hist
@@ -21,7 +20,7 @@ HIST_RTL := $(shell cat rtl/flist/akb_hist.f)
 HIST_CHK := rtl/chk/akb_hist_chk.sv rtl/chk/akb_hist_bind.sv
 HIST_SRC := $(HIST_TB_DIR)/hist_tb.cpp $(HIST_TB_DIR)/hist_model.h $(HIST_TB_DIR)/hist.vlt
 
-HIST_VFLAGS := --cc --exe --build -j $(JOBS) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
+HIST_VFLAGS := --cc --exe --build $(call unit_vflags,-O1,split) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
                -Irtl/include --top-module akb_hist
 
 hist_word = $(word $(2),$(HIST_PARAMS_$(1)))
@@ -36,7 +35,7 @@ $(HIST_OUT)/%/Vakb_hist: $(HIST_SRC) $(HIST_RTL) $(HIST_CHK) rtl/include/akb_def
 	$(VERILATOR) $(HIST_VFLAGS) -Mdir $(@D) -o Vakb_hist \
 	  -GFTQ_DEPTH=$(call hist_word,$*,1) -GRS_DEPTH=$(call hist_word,$*,2) \
 	  -GSNAP_INTERVAL=$(call hist_word,$*,3) \
-	  -CFLAGS "-O1 -std=c++17 -I$(abspath $(HIST_TB_DIR)) -DTB_FTQ_DEPTH=$(call hist_word,$*,1) \
+	  -CFLAGS "-std=c++17 -I$(abspath $(HIST_TB_DIR)) -DTB_FTQ_DEPTH=$(call hist_word,$*,1) \
 	           -DTB_RS_DEPTH=$(call hist_word,$*,2) -DTB_SNAP_INTERVAL=$(call hist_word,$*,3)" \
 	  $(HIST_TB_DIR)/hist.vlt $(HIST_RTL) $(HIST_CHK) $(abspath $(HIST_TB_DIR)/hist_tb.cpp) > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }

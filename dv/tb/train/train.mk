@@ -3,8 +3,7 @@
 # Training unit testbench
 # =============================================================================
 
-BUILD     ?= build
-VERILATOR ?= verilator
+include dv/tb/unit.mk
 
 TRAIN_TB_DIR := dv/tb/train
 TRAIN_OUT    := $(BUILD)/train
@@ -18,7 +17,7 @@ TRAIN_INC := rtl/include/akb_defs.vh \
              rtl/include/akb_hash.vh \
              rtl/include/akb_train_job.vh
 
-TRAIN_VFLAGS := --cc --exe --build -j $(JOBS) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
+TRAIN_VFLAGS := --cc --exe --build $(call unit_vflags,-O1) --assert $(COV_VFLAGS) --x-assign unique --x-initial unique \
                 -Irtl/include --top-module akb_train
 
 # -----------------------------------------------------------------------------
@@ -29,7 +28,7 @@ $(TRAIN_OUT)/rs%/Vakb_train: $(TRAIN_TB_DIR)/tb_train.cpp $(TRAIN_TB_DIR)/train.
                              $(TRAIN_RTL) $(TRAIN_CHK) $(TRAIN_INC)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TRAIN_VFLAGS) -GRS_DEPTH=$* -Mdir $(@D) -o Vakb_train \
-	  -CFLAGS "-O1 -std=c++17 -DRS_DEPTH=$*" \
+	  -CFLAGS "-std=c++17 -DRS_DEPTH=$*" \
 	  $(TRAIN_TB_DIR)/train.vlt $(TRAIN_RTL) $(TRAIN_CHK) \
 	  $(abspath $(TRAIN_TB_DIR)/tb_train.cpp) > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
