@@ -17,8 +17,6 @@ module fakeregfile_128x64 (
 
   // Contents and output start unknown, as in silicon
   reg     [63:0] mem                                                                [0:127];
-  integer        rd_bit;
-  integer        wr_bit;
 
   // Bits written at the address being read in the same cycle read as
   // unknown. The model assumes rclk and wclk are the same clock.
@@ -26,11 +24,21 @@ module fakeregfile_128x64 (
 
   always @(posedge rclk) begin
     if (ren_in) begin
-      for (rd_bit = 0; rd_bit < 64; rd_bit = rd_bit + 1) begin
-        rdata_out[rd_bit] <= rd_collide[rd_bit] ? 1'bx : mem[raddr_in][rd_bit];
-      end
+      rdata_out <= (mem[raddr_in] & ~rd_collide) | ({64{1'bx}} & rd_collide);
     end
   end
+
+  // Write port. Verilator has no unknown mask bits and writes whole words.
+  // Other simulators write bit by bit, so that a bit under an unknown mask
+  // bit keeps its value.
+`ifdef VERILATOR
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+`else
+  integer wr_bit;
 
   always @(posedge wclk) begin
     if (wen_in) begin
@@ -41,5 +49,6 @@ module fakeregfile_128x64 (
       end
     end
   end
+`endif
 
 endmodule

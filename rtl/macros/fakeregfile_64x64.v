@@ -17,8 +17,6 @@ module fakeregfile_64x64 (
 
   // Contents and output start unknown, as in silicon
   reg     [63:0] mem                                                                [0:63];
-  integer        rd_bit;
-  integer        wr_bit;
 
   // A read of a word that is written in the same cycle returns unknown for
   // the bits under the write mask. The model takes rclk and wclk as one clock.
@@ -27,13 +25,22 @@ module fakeregfile_64x64 (
   // Read port
   always @(posedge rclk) begin
     if (ren_in) begin
-      for (rd_bit = 0; rd_bit < 64; rd_bit = rd_bit + 1) begin
-        rdata_out[rd_bit] <= rd_collide[rd_bit] ? 1'bx : mem[raddr_in][rd_bit];
-      end
+      rdata_out <= (mem[raddr_in] & ~rd_collide) | ({64{1'bx}} & rd_collide);
     end
   end
 
-  // Write port
+  // Write port. Verilator has no unknown mask bits and writes whole words.
+  // Other simulators write bit by bit, so that a bit under an unknown mask
+  // bit keeps its value.
+`ifdef VERILATOR
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+`else
+  integer wr_bit;
+
   always @(posedge wclk) begin
     if (wen_in) begin
       for (wr_bit = 0; wr_bit < 64; wr_bit = wr_bit + 1) begin
@@ -43,5 +50,6 @@ module fakeregfile_64x64 (
       end
     end
   end
+`endif
 
 endmodule
