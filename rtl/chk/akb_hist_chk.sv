@@ -42,6 +42,7 @@ module akb_hist_chk #(
 
   localparam int HST_W = AKB_GHIST_W + AKB_PATH_W + RS_DEPTH * AKB_RS_ENTRY_W;
   localparam int HALF = FTQ_DEPTH / 2;
+  localparam int RS_W = RS_DEPTH * AKB_RS_ENTRY_W;
 
   // --------------------------------------------------------------------------
   // Parameters
@@ -64,28 +65,29 @@ module akb_hist_chk #(
   // --------------------------------------------------------------------------
 
   // Valid entries form a prefix, tags are unique, and positions grow with
-  // depth until they saturate.
-  function automatic bit chk_rs_ok(input logic [HST_W-1:0] hist);
+  // depth until they saturate. Tags already met are marked in a table, which
+  // finds a repeated tag as the pairwise compare would, at far less cost.
+  function automatic bit chk_rs_ok(input logic [RS_W-1:0] stack);
     logic [AKB_RS_ENTRY_W-1:0] upper;
     logic [AKB_RS_ENTRY_W-1:0] lower;
+    logic [              4095:0] seen;
     bit ok;
-    ok = 1'b1;
+    ok   = 1'b1;
+    seen = '0;
     for (int depth = 0; depth + 1 < RS_DEPTH; depth++) begin
-      upper = hist[AKB_HST_RS_LSB+depth*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];
-      lower = hist[AKB_HST_RS_LSB+(depth+1)*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];
+      upper = stack[depth*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];
+      lower = stack[(depth+1)*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];
       if (lower[AKB_RSE_VALID_BIT] && !upper[AKB_RSE_VALID_BIT]) ok = 1'b0;
       if (lower[AKB_RSE_VALID_BIT] && upper[AKB_RSE_VALID_BIT]
           && !(lower[AKB_RSE_POS_LSB+:8] > upper[AKB_RSE_POS_LSB+:8])
           && !((lower[AKB_RSE_POS_LSB+:8] == 8'hFF) && (upper[AKB_RSE_POS_LSB+:8] == 8'hFF)))
         ok = 1'b0;
     end
-    for (int first = 0; first < RS_DEPTH; first++) begin
-      for (int second = first + 1; second < RS_DEPTH; second++) begin
-        upper = hist[AKB_HST_RS_LSB+first*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];
-        lower = hist[AKB_HST_RS_LSB+second*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];
-        if (upper[AKB_RSE_VALID_BIT] && lower[AKB_RSE_VALID_BIT]
-            && (upper[AKB_RSE_TAG_LSB+:12] == lower[AKB_RSE_TAG_LSB+:12]))
-          ok = 1'b0;
+    for (int depth = 0; depth < RS_DEPTH; depth++) begin
+      upper = stack[depth*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];
+      if (upper[AKB_RSE_VALID_BIT]) begin
+        if (seen[upper[AKB_RSE_TAG_LSB+:12]]) ok = 1'b0;
+        seen[upper[AKB_RSE_TAG_LSB+:12]] = 1'b1;
       end
     end
     return ok;
@@ -149,17 +151,53 @@ module akb_hist_chk #(
     assign rd_repair = ftq_rd_valid_rd[hart] && !ftq_rd_all_rd[hart];
     assign rt_own = ftq_rt_valid && (ftq_rt_hart == hart);
 
-    ap_spec_order :
-    assert property (chk_rs_ok(hist_spec_q[hart*HST_W+:HST_W]))
-    else $error("hart %0d H_spec recency stack out of order", hart);
+    // The order of a stack is worked out again only in a cycle in which
+    // the stack differs from the one last checked, and the result is
+    // asserted at every clock edge, as a concurrent assertion would be.
+    logic [RS_W-1:0] spec_rs;
+    logic [RS_W-1:0] final_rs;
+    logic [RS_W-1:0] rep_rs;
+    logic [RS_W-1:0] spec_rs_last;
+    logic [RS_W-1:0] final_rs_last;
+    logic [RS_W-1:0] rep_rs_last;
+    bit              spec_rs_ok;
+    bit              final_rs_ok;
+    bit              rep_rs_ok;
+    bit              order_known = 1'b0;
 
-    ap_final_order :
-    assert property (chk_rs_ok(hist_final_q[hart*HST_W+:HST_W]))
-    else $error("hart %0d H_final recency stack out of order", hart);
+    assign spec_rs  = hist_spec_q[hart*HST_W+AKB_HST_RS_LSB+:RS_W];
+    assign final_rs = hist_final_q[hart*HST_W+AKB_HST_RS_LSB+:RS_W];
+    assign rep_rs   = hist_rep_q[hart*HST_W+AKB_HST_RS_LSB+:RS_W];
 
-    ap_rep_order :
-    assert property (chk_rs_ok(hist_rep_q[hart*HST_W+:HST_W]))
-    else $error("hart %0d replica recency stack out of order", hart);
+    always @(posedge clk) begin
+      if (!order_known || spec_rs != spec_rs_last) begin
+        spec_rs_ok   = chk_rs_ok(spec_rs);
+        spec_rs_last = spec_rs;
+      end
+      if (!order_known || final_rs != final_rs_last) begin
+        final_rs_ok   = chk_rs_ok(final_rs);
+        final_rs_last = final_rs;
+      end
+      if (!order_known || rep_rs != rep_rs_last) begin
+        rep_rs_ok   = chk_rs_ok(rep_rs);
+        rep_rs_last = rep_rs;
+      end
+      order_known = 1'b1;
+
+      if (rst_n) begin
+        ap_spec_order :
+        assert (spec_rs_ok)
+        else $error("hart %0d H_spec recency stack out of order", hart);
+
+        ap_final_order :
+        assert (final_rs_ok)
+        else $error("hart %0d H_final recency stack out of order", hart);
+
+        ap_rep_order :
+        assert (rep_rs_ok)
+        else $error("hart %0d replica recency stack out of order", hart);
+      end
+    end
 
     ap_rd_idx :
     assert property (rd_repair |-> (32'(rd_idx) < FTQ_DEPTH))
