@@ -34,6 +34,7 @@ MODEL_HDR   := dv/model/akb_model.h dv/model/akb_model_defs.h
 HARNESS_SRC := dv/harness/tb_main.cpp dv/harness/tb_env.cpp
 HARNESS_HDR := dv/harness/tb_env.h
 PROBES_VLT  := dv/harness/akb_probes.vlt
+COV_VLT     := dv/harness/akb_cov.vlt
 RTL_FILES   := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f')
 
 DV_FLISTS := -f rtl/akb.f \
@@ -72,9 +73,9 @@ $(DV_UNIT): $(MODEL_SRC) $(MODEL_HDR) dv/model/tests/model_tests.cpp
 # -----------------------------------------------------------------------------
 sim: $(DV_SIM)
 
-$(DV_SIM): $(RTL_FILES) $(MODEL_SRC) $(MODEL_HDR) $(HARNESS_SRC) $(HARNESS_HDR) $(PROBES_VLT)
+$(DV_SIM): $(RTL_FILES) $(MODEL_SRC) $(MODEL_HDR) $(HARNESS_SRC) $(HARNESS_HDR) $(PROBES_VLT) $(COV_VLT)
 	@mkdir -p $(DV_SIM_DIR)
-	$(VERILATOR) $(DV_VFLAGS) $(PROBES_VLT) $(DV_FLISTS) --Mdir $(DV_SIM_DIR) -o akb_tb \
+	$(VERILATOR) $(DV_VFLAGS) $(PROBES_VLT) $(COV_VLT) $(DV_FLISTS) --Mdir $(DV_SIM_DIR) -o akb_tb \
 	    $(DV_OPT) -CFLAGS "$(filter-out -O%,$(DV_CXXFLAGS)) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
 	    $(HARNESS_SRC) $(MODEL_SRC) > $(DV_BUILD)/sim-build.log 2>&1 || \
 	    { tail -40 $(DV_BUILD)/sim-build.log; exit 1; }
