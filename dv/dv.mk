@@ -53,8 +53,12 @@ DV_VFLAGS   := --cc --exe --build -j $(JOBS) --top-module akb_top --assert \
 
 # The optimization level goes to the simulation code and the harness only.
 # The construction and settle code is large, runs once and compiles far
-# faster unoptimized.
-DV_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
+# faster unoptimized. Link-time optimization of the simulation code with
+# Verilator's runtime inlines the assertion enable query that every
+# assertion makes at every clock edge. The inner quotes keep each setting in
+# one word on the command line that Verilator gives to make.
+DV_OPT := -MAKEFLAGS "'OPT_FAST=-O2 -flto'" -MAKEFLAGS "'OPT_GLOBAL=-O2 -flto'" -MAKEFLAGS OPT_SLOW=-O0 \
+          -LDFLAGS "-O2 -flto=$(JOBS)"
 
 .PHONY: sim model-tests synthetic test dv-clean
 
