@@ -55,10 +55,12 @@ DV_VFLAGS   := --cc --exe --build -j $(JOBS) --top-module akb_top --assert \
 # The construction and settle code is large, runs once and compiles far
 # faster unoptimized. Link-time optimization of the simulation code with
 # Verilator's runtime inlines the assertion enable query that every
-# assertion makes at every clock edge. The inner quotes keep each setting in
-# one word on the command line that Verilator gives to make.
-DV_OPT := -MAKEFLAGS "'OPT_FAST=-O2 -flto'" -MAKEFLAGS "'OPT_GLOBAL=-O2 -flto'" -MAKEFLAGS OPT_SLOW=-O0 \
-          -LDFLAGS "-O2 -flto=$(JOBS)"
+# assertion makes at every clock edge. It costs about a tenth more build
+# time, so DV_LTO= suits a build that runs few cycles. The inner quotes keep
+# each setting in one word on the command line that Verilator gives to make.
+DV_LTO ?= -flto
+DV_OPT := -MAKEFLAGS "'OPT_FAST=-O2 $(DV_LTO)'" -MAKEFLAGS "'OPT_GLOBAL=-O2 $(DV_LTO)'" -MAKEFLAGS OPT_SLOW=-O0 \
+          $(if $(DV_LTO),-LDFLAGS "-O2 -flto=$(JOBS)")
 
 .PHONY: sim model-tests synthetic test dv-clean
 
