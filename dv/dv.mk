@@ -34,6 +34,7 @@ MODEL_HDR   := dv/model/akb_model.h dv/model/akb_model_defs.h
 HARNESS_SRC := dv/harness/tb_main.cpp dv/harness/tb_env.cpp
 HARNESS_HDR := dv/harness/tb_env.h
 PROBES_VLT  := dv/harness/akb_probes.vlt
+COV_VLT     := dv/harness/akb_cov.vlt
 RTL_FILES   := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f')
 
 DV_FLISTS := -f rtl/akb.f \
@@ -52,8 +53,14 @@ DV_VFLAGS   := --cc --exe --build -j $(JOBS) --top-module akb_top --assert \
 
 # The optimization level goes to the simulation code and the harness only.
 # The construction and settle code is large, runs once and compiles far
-# faster unoptimized.
-DV_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
+# faster unoptimized. Link-time optimization of the simulation code with
+# Verilator's runtime inlines the assertion enable query that every
+# assertion makes at every clock edge. It costs about a tenth more build
+# time, so DV_LTO= suits a build that runs few cycles. The inner quotes keep
+# each setting in one word on the command line that Verilator gives to make.
+DV_LTO ?= -flto
+DV_OPT := -MAKEFLAGS "'OPT_FAST=-O2 $(DV_LTO)'" -MAKEFLAGS "'OPT_GLOBAL=-O2 $(DV_LTO)'" -MAKEFLAGS OPT_SLOW=-O0 \
+          $(if $(DV_LTO),-LDFLAGS "-O2 -flto=$(JOBS)")
 
 .PHONY: sim model-tests synthetic test dv-clean
 
@@ -72,9 +79,9 @@ $(DV_UNIT): $(MODEL_SRC) $(MODEL_HDR) dv/model/tests/model_tests.cpp
 # -----------------------------------------------------------------------------
 sim: $(DV_SIM)
 
-$(DV_SIM): $(RTL_FILES) $(MODEL_SRC) $(MODEL_HDR) $(HARNESS_SRC) $(HARNESS_HDR) $(PROBES_VLT)
+$(DV_SIM): $(RTL_FILES) $(MODEL_SRC) $(MODEL_HDR) $(HARNESS_SRC) $(HARNESS_HDR) $(PROBES_VLT) $(COV_VLT)
 	@mkdir -p $(DV_SIM_DIR)
-	$(VERILATOR) $(DV_VFLAGS) $(PROBES_VLT) $(DV_FLISTS) --Mdir $(DV_SIM_DIR) -o akb_tb \
+	$(VERILATOR) $(DV_VFLAGS) $(PROBES_VLT) $(COV_VLT) $(DV_FLISTS) --Mdir $(DV_SIM_DIR) -o akb_tb \
 	    $(DV_OPT) -CFLAGS "$(filter-out -O%,$(DV_CXXFLAGS)) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
 	    $(HARNESS_SRC) $(MODEL_SRC) > $(DV_BUILD)/sim-build.log 2>&1 || \
 	    { tail -40 $(DV_BUILD)/sim-build.log; exit 1; }
