@@ -192,12 +192,20 @@ struct ExpectP3 {
 
 class Bench {
  public:
-  Bench(uint64_t seed, bool verbose)
-      : rng_(seed), verbose_(verbose), ctx_(new VerilatedContext), dut_(new Vakb_bfn(ctx_.get())) {
+  Bench(uint64_t seed, bool verbose, int argc, char** argv)
+      : rng_(seed), verbose_(verbose), ctx_(make_context(argc, argv)), dut_(new Vakb_bfn(ctx_.get())) {
     std::memset(&tables_, 0x55, sizeof(tables_));
   }
 
   ~Bench() { dut_->final(); }
+
+  // The random start state and seed options must reach the bench's own
+  // context before the model is built.
+  static VerilatedContext* make_context(int argc, char** argv) {
+    VerilatedContext* context = new VerilatedContext;
+    context->commandArgs(argc, argv);
+    return context;
+  }
 
   int run();
 
@@ -839,7 +847,7 @@ int main(int argc, char** argv) {
 
   int status;
   {
-    Bench bench(seed, verbose);
+    Bench bench(seed, verbose, argc, argv);
     status = bench.run();
 #if VM_COVERAGE
     bench.write_coverage(Verilated::defaultContextp()->coverageFilename());
