@@ -150,6 +150,12 @@ def main():
             if not glob.glob(os.path.join(args.data, folder, "**", "*.dat"), recursive=True):
                 raise Failure(f"no coverage data from {folder}")
 
+        # A data file written from the wrong simulation context holds only
+        # its header, so every file must hold points
+        for path in files:
+            if not read_points(path, root):
+                raise Failure(f"{os.path.relpath(path, args.data)}: no coverage points")
+
         # Merge and annotate
         merged = os.path.join(args.out, "merged.dat")
         subprocess.run(["verilator_coverage", "--write", merged] + files, check=True,
