@@ -8,7 +8,8 @@ module akb_fv_repair_prop #(
     parameter int RS_DEPTH      = 4,
     parameter int SNAP_INTERVAL = 2,
     parameter int RAS_DEPTH     = 4,
-    parameter int WATCH_LOOP    = 37
+    parameter int WATCH_LOOP    = 37,
+    parameter bit [2:0] CHECK_MASK = 3'b111
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -388,14 +389,20 @@ module akb_fv_repair_prop #(
 
     always @(posedge clk) begin
       if (rst_n) begin
-        ast_spec : assert property (!done || spec == exp_hist_q[hart]);
-        ast_final : assert property (!done || final_h == exp_hist_q[hart]);
-        ast_final_count : assert property (!done || final_cnt == exp_cnt_q[hart]);
-        ast_ras_ptr : assert property (!done || ptr == exp_ptr_q[hart]);
-        ast_ras_stack : assert property (!done || (ptr == model_ptr_q[hart]
-                                                   && (stack & written) == (model_stack & written)));
-        ast_replica : assert property (rep == rep_q[hart]);
-        ast_replica_count : assert property (rep_cnt == rep_cnt_q[hart]);
+        if (CHECK_MASK[0]) begin
+          ast_spec : assert property (!done || spec == exp_hist_q[hart]);
+          ast_final : assert property (!done || final_h == exp_hist_q[hart]);
+          ast_final_count : assert property (!done || final_cnt == exp_cnt_q[hart]);
+        end
+        if (CHECK_MASK[1]) begin
+          ast_ras_ptr : assert property (!done || ptr == exp_ptr_q[hart]);
+          ast_ras_stack : assert property (!done || (ptr == model_ptr_q[hart]
+                                                     && (stack & written) == (model_stack & written)));
+        end
+        if (CHECK_MASK[2]) begin
+          ast_replica : assert property (rep == rep_q[hart]);
+          ast_replica_count : assert property (rep_cnt == rep_cnt_q[hart]);
+        end
         cov_done : cover property (done);
       end
     end

@@ -8,7 +8,8 @@ module akb_fv_repair_top #(
     parameter int RS_DEPTH      = 4,
     parameter int SNAP_INTERVAL = 2,
     parameter int RAS_DEPTH     = 4,
-    parameter int WATCH_LOOP    = 37
+    parameter int WATCH_LOOP    = 37,
+    parameter bit [2:0] CHECK_MASK = 3'b111
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -478,7 +479,8 @@ module akb_fv_repair_top #(
       .RS_DEPTH     (RS_DEPTH),
       .SNAP_INTERVAL(SNAP_INTERVAL),
       .RAS_DEPTH    (RAS_DEPTH),
-      .WATCH_LOOP   (WATCH_LOOP)
+      .WATCH_LOOP   (WATCH_LOOP),
+      .CHECK_MASK   (CHECK_MASK)
   ) u_prop (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -4,26 +4,32 @@
 # =============================================================================
 
 [tasks]
-bmc
+hist
+ras
+replica
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+~cover: mode bmc
+~cover: depth 12
 cover: mode cover
 cover: depth 10
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+~cover: abc dc2; bmc3
+cover: btor btormc
 
 [script]
-read_slang -f rtl/flist/akb_hist.f -f rtl/flist/akb_ras.f -f dv/formal/repair.f
+hist: read_slang -G CHECK_MASK=1 -f rtl/flist/akb_hist.f -f rtl/flist/akb_ras.f -f dv/formal/repair.f
+ras: read_slang -G CHECK_MASK=2 -f rtl/flist/akb_hist.f -f rtl/flist/akb_ras.f -f dv/formal/repair.f
+replica: read_slang -G CHECK_MASK=4 -f rtl/flist/akb_hist.f -f rtl/flist/akb_ras.f -f dv/formal/repair.f
+cover: read_slang -f rtl/flist/akb_hist.f -f rtl/flist/akb_ras.f -f dv/formal/repair.f
 prep -flatten -top akb_fv_repair_top
-bmc: memory_map
-bmc: opt -full
-bmc: techmap
-bmc: opt -fast
+peepopt
+~cover: memory_map
+~cover: opt -full
+~cover: techmap
+~cover: opt -fast
 setundef -zero
 opt_clean
 
