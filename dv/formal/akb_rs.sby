@@ -31,7 +31,7 @@ update: timeout 900
 
 [engines]
 prefix: abc pdr
-order_rep: abc pdr
+order_rep: abc dc2; pdr
 order_final_spec: abc bmc3
 unique_rep: abc bmc3
 unique_final: abc bmc3

@@ -18,18 +18,19 @@ cover: depth 14
 
 [engines]
 retire: abc pdr
-jobs: abc bmc3
-cover: smtbmc yices
+jobs: abc dc2; bmc3
+cover: btor btormc
 
 [script]
 retire: read_slang -G CHECK_JOBS=0 -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
 jobs: read_slang -G CHECK_RETIRE=0 -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
 cover: read_slang -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
 prep -flatten -top akb_fv_train_top
-~cover: memory_map
-~cover: opt -full
-~cover: techmap
-~cover: opt -fast
+jobs: peepopt
+jobs: memory_map
+jobs: opt -full
+jobs: techmap
+jobs: opt -fast
 setundef -zero
 opt_clean
 
