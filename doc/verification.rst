@@ -485,16 +485,21 @@ lower than before.
   before bmc3 or pdr. The rewrite is combinational and keeps the sequential
   behaviour.
 
-The bit-level models of ``akb_rs``, ``akb_repair`` and ``akb_train.jobs``
-keep memory_map, opt -full, techmap and opt -fast ahead of setundef -zero.
-Without them a read beyond the end of a memory or vector leaves x bits after
-the mapping that sby runs itself, and its AIGER step rejects them. ``multiclock`` is off,
-the default, so async2sync turns the asynchronous resets into synchronous
-ones. Tried and not taken, each in one run of the task alone under sby:
-btormc for the bounded proofs (slower from step 8 on), smtbmc with yices for
-the repair check (slower from step 10 on), scorr ahead of bmc3 (no register
-removed), dc2 ahead of pdr in ``akb_train.retire`` (slower) and peepopt in
-``akb_rs`` (no gain).
+The bit-level models of ``akb_rs`` (other than ``akb_rs.update``),
+``akb_repair`` and ``akb_train.jobs`` keep memory_map, opt -full, techmap and
+opt -fast ahead of setundef -zero. Without them a read beyond the end of a
+memory or vector leaves x bits after the mapping that sby runs itself, and
+its AIGER step rejects them. ``multiclock`` is off, the default, so
+async2sync turns the asynchronous resets into synchronous ones.
+
+Tried and not taken, each in one run of the task alone under sby: btormc for
+the bounded proofs (slower from step 8 on), smtbmc with yices for the repair
+check (slower from step 10 on), scorr ahead of bmc3 (no register removed),
+dc2 ahead of pdr in ``akb_train.retire`` (slower), peepopt in ``akb_rs`` (no
+gain) and a split of ``akb_repair.hist`` into one-hart and two-hart runs. That
+split halves the longest proof, but each half builds the whole model again,
+so the CPU time grows. The covers are not split by cover statement, because
+the job commit alone sets the depth that ``akb_train.cover`` reaches.
 
 Input rules
 -----------
