@@ -684,9 +684,6 @@ on an earlier state of the design, and only seed 1 was run on this one.
        cycles, because restarts now take at most 5
 
 Reset testbench
-=
-
-Reset testbench
 ===============
 
 ``make test-reset`` runs ``dv/tb/reset`` on akb_top with the macro models in
