@@ -287,19 +287,47 @@ def main():
     ok, detail = run_unit(args.model_tests, 120)
     results["model_tests"] = {"status": "PASS" if ok else "FAIL", "detail": detail}
 
+    # Longest runs first, so that the last runs to start are short and every
+    # job finishes at about the same time
+    lines = {}
+
+    def insns(stem):
+        if stem not in lines:
+            try:
+                with open(stem + ".trace", "rb") as f:
+                    lines[stem] = sum(1 for _ in f)
+            except OSError:
+                lines[stem] = 0
+        return lines[stem]
+
+    def cost(t):
+        extra = t.get("extra", [])
+        stems = [t["stem"]] + [v for k, v in zip(extra, extra[1:]) if k == "--program1"]
+        # Both harts run until each has finished its trace once
+        estimate = 2 * max(insns(s) for s in stems) if len(stems) > 1 else insns(t["stem"])
+        for k, v in zip(extra, extra[1:]):
+            if k == "--reset-at":
+                estimate += int(v)
+        return estimate
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         if args.coverage:
             os.makedirs(args.coverage, exist_ok=True)
-        # Longest traces first, so that no long run starts last
-        def cost(t):
-            path = t["stem"] + ".trace"
-            return os.path.getsize(path) if os.path.exists(path) else 0
-
         futures = {pool.submit(run_sim, t, args.sim, args.timeout, args.coverage): t
                    for t in sorted(tests, key=cost, reverse=True)}
         for f in concurrent.futures.as_completed(futures):
             t = futures[f]
             results[t["name"]] = f.result()
+
+    # A register write queued after the last cycle was never made
+    for t in tests:
+        r = results[t["name"]]
+        extra = t.get("extra", [])
+        writes = [int(v.split(":")[0]) for k, v in zip(extra, extra[1:]) if k == "--apb"]
+        if r["status"] == "PASS" and writes and max(writes) >= int(r["fields"]["cycles"]):
+            r["status"] = "FAIL"
+            r["detail"] = (f"condition not met: the register write at cycle {max(writes)} was never made, "
+                           f"the run ended at cycle {r['fields']['cycles']}")
 
     # Per-run table
     print()
@@ -400,6 +428,11 @@ def main():
                 print(f"{'':12s} known issue: {known[name]}")
     worst = [int(r["fields"]["worst_repair"]) for r in results.values() if "fields" in r]
     print(f"worst repair latency: {max(worst) if worst else '-'} cycles")
+    sim = [results[t["name"]] for t in tests]
+    cpu = os.times()
+    print(f"top-level runs: {len(sim)}, {sum(int(r.get('fields', {}).get('cycles', 0)) for r in sim)} cycles, "
+          f"{cpu.children_user + cpu.children_system:.0f} s CPU, "
+          f"{sum(r.get('seconds', 0) for r in sim):.0f} s of run time over {args.jobs} jobs")
     print(f"{npass} passed, {nfail} failed")
     sys.exit(1 if nfail > nknown else 0)
 
