@@ -83,7 +83,6 @@ module akb_train_buffer #(
 
   assign trn_a_valid = (trn_pend_cnt_q != {CNT_W{1'b0}});
   assign trn_b_valid = (trn_pend_cnt_q > {{(CNT_W - 1) {1'b0}}, 1'b1});
-  assign trn_a_job = trn_job_flat[trn_a_idx*AKB_TJ_W+:AKB_TJ_W];
   assign trn_b_job = trn_job_flat[trn_b_idx*AKB_TJ_W+:AKB_TJ_W];
 
   wire [AKB_TJ_W-1:0] trn_post2_job = trn_job_flat[trn_post2_idx*AKB_TJ_W+:AKB_TJ_W];
@@ -119,10 +118,26 @@ module akb_train_buffer #(
   reg [    AKB_PC_W-1:0] trn_last_pc_q;
   reg [AKB_TJ_BTB_W-1:0] trn_last_btb_q;
 
-  // The write fields of the oldest job come through a mux of their own,
-  // selected by a copy of its index, so that they do not load the select of
-  // the commit fields that feed the loop table.
+  // The oldest job is read through two registered copies of its index. The
+  // commit fields that feed the loop table take an AND-OR mux on a one-hot
+  // copy, because the index read from the order queue missed the clock. The
+  // write fields have a mux of their own on a binary copy, so that they do
+  // not load that select.
   reg [IDX_W-1:0] trn_a_copy_q;
+  reg [ JOBS-1:0] trn_a_hot_q;
+  reg [AKB_TJ_W-1:0] trn_a_hot_job;
+  integer hot_slot;
+
+  always @* begin
+    trn_a_hot_job = {AKB_TJ_W{1'b0}};
+    for (hot_slot = 0; hot_slot < JOBS; hot_slot = hot_slot + 1) begin
+      trn_a_hot_job = trn_a_hot_job
+                    | (trn_job_flat[hot_slot*AKB_TJ_W+:AKB_TJ_W] & {AKB_TJ_W{trn_a_hot_q[hot_slot]}});
+    end
+  end
+
+  assign trn_a_job = trn_a_hot_job;
+
   wire [AKB_TJ_W-1:0] trn_a_wjob = trn_job_flat[trn_a_copy_q*AKB_TJ_W+:AKB_TJ_W];
 
   wire trn_a_btb = trn_a_job[AKB_TJ_BTB_WE_BIT];
@@ -269,6 +284,7 @@ module akb_train_buffer #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trn_a_copy_q   <= {IDX_W{1'b0}};
+      trn_a_hot_q    <= {{(JOBS - 1) {1'b0}}, 1'b1};
       trn_pend_rd_q  <= {IDX_W{1'b0}};
       trn_pend_wr_q  <= {IDX_W{1'b0}};
       trn_pend_cnt_q <= {CNT_W{1'b0}};
@@ -286,6 +302,7 @@ module akb_train_buffer #(
       end
       trn_pend_rd_q  <= trn_pend_rd_q + trn_pend_pops[IDX_W-1:0];
       trn_a_copy_q   <= trn_a_copy_next;
+      trn_a_hot_q    <= {{(JOBS - 1) {1'b0}}, 1'b1} << trn_a_copy_next;
       trn_pend_cnt_q <= trn_pend_cnt_q - trn_pend_pops + {{(CNT_W - 1) {1'b0}}, trn_push};
 
       if (trn_to_post) begin

@@ -51,6 +51,7 @@ module akb_train_chk #(
     input logic [         4:0] trn_post_cnt,
     input logic [         3:0] trn_a_idx,
     input logic [         3:0] trn_a_copy,
+    input logic [        15:0] trn_a_hot,
     input logic [        15:0] trn_used,
     input logic                trn_fly0,
     input logic                trn_fly1
@@ -210,6 +211,10 @@ module akb_train_chk #(
   ap_a_copy :
   assert property (trn_pend_cnt != 0 |-> trn_a_copy == trn_a_idx)
   else $error("copy of the oldest job's index %0d differs from %0d", trn_a_copy, trn_a_idx);
+
+  ap_a_hot :
+  assert property (trn_pend_cnt != 0 |-> trn_a_hot == (16'd1 << trn_a_idx))
+  else $error("one-hot copy %h of the oldest job's index differs from %0d", trn_a_hot, trn_a_idx);
 
   ap_post_leave :
   assert property (trn_post_leave |-> trn_post_valid)
