@@ -165,9 +165,28 @@ module akb_train_build #(
   );
   wire [AKB_IND_TAG_W-1:0] trn_ind_tag_b1 = akb_ind_tag(trn_pc_b1, trn_key_b1);
 
+  // The upper part of a displacement is computed for both borrows and picked
+  // by the lower part. A single 47-bit subtract was built as a ripple chain
+  // that missed the clock.
+  localparam integer DISP_LOW_W = 24;
+
+  function [PC_W-1:0] disp_of;
+    input [PC_W-1:0] to_pc;
+    input [PC_W-1:0] from_pc;
+    reg [DISP_LOW_W:0] low;
+    reg [PC_W-DISP_LOW_W-1:0] high;
+    reg [PC_W-DISP_LOW_W-1:0] high_borrow;
+    begin
+      low = {1'b0, to_pc[DISP_LOW_W-1:0]} - {1'b0, from_pc[DISP_LOW_W-1:0]};
+      high = to_pc[PC_W-1:DISP_LOW_W] - from_pc[PC_W-1:DISP_LOW_W];
+      high_borrow = to_pc[PC_W-1:DISP_LOW_W] + ~from_pc[PC_W-1:DISP_LOW_W];
+      disp_of = {low[DISP_LOW_W] ? high_borrow : high, low[DISP_LOW_W-1:0]};
+    end
+  endfunction
+
   // Discovered branch as a slot 0 target
   wire [PC_W-1:0] trn_disc_pc_b1 = {trn_pc_b1[PC_W-1:AKB_OFF_W], trn_disc_off_b1};
-  wire [PC_W-1:0] trn_disc_disp_b1 = trn_next_pc_b1 - trn_disc_pc_b1;
+  wire [PC_W-1:0] trn_disc_disp_b1 = disp_of(trn_next_pc_b1, trn_disc_pc_b1);
   wire [PC_W-AKB_BTB_S0_TGT_W:0] trn_disc_top_b1 = trn_disc_disp_b1[PC_W-1:AKB_BTB_S0_TGT_W-1];
   wire trn_disc_fit_b1 = (&trn_disc_top_b1) | ~(|trn_disc_top_b1);
   wire [PC_W-AKB_BTB_S1_TGT_W:0] trn_disc_top1_b1 = trn_disc_disp_b1[PC_W-1:AKB_BTB_S1_TGT_W-1];
@@ -177,7 +196,7 @@ module akb_train_build #(
   wire [AKB_OFF_W-1:0] trn_bent_off1_b1 = trn_bent_b1[AKB_BE_S1OFF_LSB+:AKB_OFF_W];
   wire [AKB_BTB_S1_TGT_W-1:0] trn_bent_tgt1_b1 = trn_bent_b1[AKB_BE_S1TGT_LSB+:AKB_BTB_S1_TGT_W];
   wire [PC_W-1:0] trn_s1_pc_b1 = {trn_pc_b1[PC_W-1:AKB_OFF_W], trn_bent_off1_b1};
-  wire [PC_W-1:0] trn_s1_disp_b1 = trn_next_pc_b1 - trn_s1_pc_b1;
+  wire [PC_W-1:0] trn_s1_disp_b1 = disp_of(trn_next_pc_b1, trn_s1_pc_b1);
   wire [PC_W-AKB_BTB_S1_TGT_W:0] trn_s1_top_b1 = trn_s1_disp_b1[PC_W-1:AKB_BTB_S1_TGT_W-1];
   wire trn_s1_near_b1 = (&trn_s1_top_b1) | ~(|trn_s1_top_b1);
   wire trn_s1_same_b1 = ~trn_bent_b1[AKB_BE_S1FAR_BIT] & trn_s1_near_b1
