@@ -242,6 +242,7 @@ module akb_ftq #(
       .exe_type_i          (exe_type_i),
       .exe_compressed_i    (exe_compressed_i),
       .ftq_head_q          (ftq_head_q),
+      .ftq_tail_q          (ftq_tail_q),
       .ftq_count_q         (ftq_count_q),
       .ftq_size            (ftq_size),
       .ftq_base            (ftq_base),

@@ -35,6 +35,7 @@ module akb_ftq_redirect (
 
     // Queue state, hart h at field h
     input wire [11:0] ftq_head_q,
+    input wire [11:0] ftq_tail_q,
     input wire [13:0] ftq_count_q,
     input wire [13:0] ftq_size,
     input wire [11:0] ftq_base,
@@ -102,7 +103,7 @@ module akb_ftq_redirect (
   // ===========================================================================
   // Port registers (cycle 0)
   // ===========================================================================
-  reg             ftq_dec_valid_q;
+  reg [      1:0] ftq_dec_valid_q;
   reg             ftq_dec_hart_q;
   reg [IDX_W-1:0] ftq_dec_k_q;
   reg [OFF_W-1:0] ftq_dec_off_q;
@@ -111,7 +112,7 @@ module akb_ftq_redirect (
   reg             ftq_dec_call_q;
   reg             ftq_dec_cmp_q;
 
-  reg             ftq_exe_valid_q;
+  reg [      1:0] ftq_exe_valid_q;
   reg             ftq_exe_hart_q;
   reg [IDX_W-1:0] ftq_exe_k_q;
   reg [OFF_W-1:0] ftq_exe_off_q;
@@ -122,7 +123,7 @@ module akb_ftq_redirect (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ftq_dec_valid_q <= 1'b0;
+      ftq_dec_valid_q <= 2'b00;
       ftq_dec_hart_q  <= 1'b0;
       ftq_dec_k_q     <= {IDX_W{1'b0}};
       ftq_dec_off_q   <= {OFF_W{1'b0}};
@@ -130,7 +131,7 @@ module akb_ftq_redirect (
       ftq_dec_next_q  <= {PC_W{1'b0}};
       ftq_dec_call_q  <= 1'b0;
       ftq_dec_cmp_q   <= 1'b0;
-      ftq_exe_valid_q <= 1'b0;
+      ftq_exe_valid_q <= 2'b00;
       ftq_exe_hart_q  <= 1'b0;
       ftq_exe_k_q     <= {IDX_W{1'b0}};
       ftq_exe_off_q   <= {OFF_W{1'b0}};
@@ -139,8 +140,8 @@ module akb_ftq_redirect (
       ftq_exe_type_q  <= 3'd0;
       ftq_exe_cmp_q   <= 1'b0;
     end else begin
-      ftq_dec_valid_q <= dec_valid_i & ctl_ready;
-      ftq_exe_valid_q <= exe_valid_i & ctl_ready;
+      ftq_dec_valid_q <= {dec_hart_i, ~dec_hart_i} & {2{dec_valid_i & ctl_ready}};
+      ftq_exe_valid_q <= {exe_hart_i, ~exe_hart_i} & {2{exe_valid_i & ctl_ready}};
       if (dec_valid_i) begin
         ftq_dec_hart_q <= dec_hart_i;
         ftq_dec_k_q    <= dec_ftq_idx_i;
@@ -164,13 +165,13 @@ module akb_ftq_redirect (
 
   assign ftq_dec_idx_q = ftq_dec_k_q;
   assign ftq_exe_idx_q = ftq_exe_k_q;
-  assign ftq_rd_pend = ({1'b0, ftq_dec_valid_q} << ftq_dec_hart_q) |
-                       ({1'b0, ftq_exe_valid_q} << ftq_exe_hart_q);
+  assign ftq_rd_pend = ftq_dec_valid_q | ftq_exe_valid_q;
 
   // ===========================================================================
-  // Age and hold checks
+  // Positions
   // ===========================================================================
-  // Position of an index from the head of its hart, in FTQ order
+  // Position of an index from the head of its hart, in FTQ order. Only the
+  // queue update reads it, so it stays off the acceptance path.
   function [CNT_W-1:0] age_of;
     input [IDX_W-1:0] idx;
     input [IDX_W-1:0] head;
@@ -190,64 +191,97 @@ module akb_ftq_redirect (
   wire [CNT_W-1:0] ftq_dec_pos = age_of(ftq_dec_k_q, ftq_dec_head, ftq_dec_size);
   wire [CNT_W-1:0] ftq_exe_pos = age_of(ftq_exe_k_q, ftq_exe_head, ftq_exe_size);
 
-  wire ftq_dec_in_half = (ftq_dec_k_q >= ftq_base[ftq_dec_hart_q*IDX_W+:IDX_W]) &
-                         (ftq_dec_k_q <= ftq_last[ftq_dec_hart_q*IDX_W+:IDX_W]);
-  wire ftq_exe_in_half = (ftq_exe_k_q >= ftq_base[ftq_exe_hart_q*IDX_W+:IDX_W]) &
-                         (ftq_exe_k_q <= ftq_last[ftq_exe_hart_q*IDX_W+:IDX_W]);
-
-  wire ftq_dec_held = ftq_dec_in_half & (ftq_dec_pos < ftq_count_q[ftq_dec_hart_q*CNT_W+:CNT_W]);
-  wire ftq_exe_held = ftq_exe_in_half & (ftq_exe_pos < ftq_count_q[ftq_exe_hart_q*CNT_W+:CNT_W]);
-
   // ===========================================================================
-  // Window of the last accepted redirect, per hart
+  // Hold and window checks, per hart
   // ===========================================================================
-  reg [1:0] ftq_win_open_q;
-  reg [1:0] ftq_win_none_q;
-  reg [2*IDX_W-1:0] ftq_win_idx_q;
-  reg [2*OFF_W-1:0] ftq_win_off_q;
+  // The checks compare indexes with the head, the tail and the window entry
+  // of each hart instead of subtracting positions from a head picked by the
+  // hart bit. That subtract and compare chain missed the clock at the return
+  // stack and the P0 PC. Both forms agree for indexes inside the hart's half,
+  // and an index outside it is never held.
 
-  wire [CNT_W-1:0] ftq_win_pos0 = age_of(
-      ftq_win_idx_q[0+:IDX_W], ftq_head_q[0+:IDX_W], ftq_size[0+:CNT_W]
-  );
-  wire [CNT_W-1:0] ftq_win_pos1 = age_of(
-      ftq_win_idx_q[IDX_W+:IDX_W], ftq_head_q[IDX_W+:IDX_W], ftq_size[CNT_W+:CNT_W]
-  );
+  // Entry a comes before entry b in FTQ order
+  function ahead_of;
+    input [IDX_W-1:0] a;
+    input [IDX_W-1:0] b;
+    input [IDX_W-1:0] head;
+    reg a_up;
+    reg b_up;
+    begin
+      a_up     = (a >= head);
+      b_up     = (b >= head);
+      ahead_of = (a_up != b_up) ? a_up : (a < b);
+    end
+  endfunction
+
+  // The tail is the head plus the count, wrapped in the half, so a full half
+  // has its tail at the head.
+  function held_at;
+    input [IDX_W-1:0] idx;
+    input [IDX_W-1:0] head;
+    input [IDX_W-1:0] tail;
+    input some;
+    begin
+      held_at = some & ((head < tail) ? ((idx >= head) & (idx < tail))
+                                      : ((idx >= head) | (idx < tail)));
+    end
+  endfunction
 
   // A redirect passes when the window is closed or when it names an
   // instruction older than the one that opened it.
   function window_pass;
     input open;
     input none;
-    input [CNT_W-1:0] win_pos;
+    input [IDX_W-1:0] win_idx;
     input [OFF_W-1:0] win_off;
-    input [CNT_W-1:0] pos;
+    input [IDX_W-1:0] head;
+    input [IDX_W-1:0] idx;
     input [OFF_W-1:0] off;
     begin
-      window_pass = ~open | (~none & ((pos < win_pos) | ((pos == win_pos) & (off < win_off))));
+      window_pass = ~open | (~none & (ahead_of(idx, win_idx, head)
+                                      | ((idx == win_idx) & (off < win_off))));
     end
   endfunction
 
-  wire [CNT_W-1:0] ftq_dec_win_pos = ftq_dec_hart_q ? ftq_win_pos1 : ftq_win_pos0;
-  wire [CNT_W-1:0] ftq_exe_win_pos = ftq_exe_hart_q ? ftq_win_pos1 : ftq_win_pos0;
-  wire [OFF_W-1:0] ftq_dec_win_off = ftq_win_off_q[ftq_dec_hart_q*OFF_W+:OFF_W];
-  wire [OFF_W-1:0] ftq_exe_win_off = ftq_win_off_q[ftq_exe_hart_q*OFF_W+:OFF_W];
+  reg [1:0] ftq_win_open_q;
+  reg [1:0] ftq_win_none_q;
+  reg [2*IDX_W-1:0] ftq_win_idx_q;
+  reg [2*OFF_W-1:0] ftq_win_off_q;
 
-  wire ftq_dec_win = window_pass(
-      ftq_win_open_q[ftq_dec_hart_q],
-      ftq_win_none_q[ftq_dec_hart_q],
-      ftq_dec_win_pos,
-      ftq_dec_win_off,
-      ftq_dec_pos,
-      ftq_dec_off_q
-  );
-  wire ftq_exe_win = window_pass(
-      ftq_win_open_q[ftq_exe_hart_q],
-      ftq_win_none_q[ftq_exe_hart_q],
-      ftq_exe_win_pos,
-      ftq_exe_win_off,
-      ftq_exe_pos,
-      ftq_exe_off_q
-  );
+  wire [1:0] ftq_dec_held_h;
+  wire [1:0] ftq_exe_held_h;
+  wire [1:0] ftq_dec_win_h;
+  wire [1:0] ftq_exe_win_h;
+  wire [1:0] ftq_dec_older_h;
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < 2; ch = ch + 1) begin : g_check
+      wire [IDX_W-1:0] head = ftq_head_q[ch*IDX_W+:IDX_W];
+      wire [IDX_W-1:0] tail = ftq_tail_q[ch*IDX_W+:IDX_W];
+      wire [IDX_W-1:0] base = ftq_base[ch*IDX_W+:IDX_W];
+      wire [IDX_W-1:0] last = ftq_last[ch*IDX_W+:IDX_W];
+      wire some = (ftq_count_q[ch*CNT_W+:CNT_W] != {CNT_W{1'b0}});
+      wire [IDX_W-1:0] win_idx = ftq_win_idx_q[ch*IDX_W+:IDX_W];
+      wire [OFF_W-1:0] win_off = ftq_win_off_q[ch*OFF_W+:OFF_W];
+
+      wire dec_in_half = (ftq_dec_k_q >= base) & (ftq_dec_k_q <= last);
+      wire exe_in_half = (ftq_exe_k_q >= base) & (ftq_exe_k_q <= last);
+
+      assign ftq_dec_held_h[ch] = dec_in_half & held_at(ftq_dec_k_q, head, tail, some);
+      assign ftq_exe_held_h[ch] = exe_in_half & held_at(ftq_exe_k_q, head, tail, some);
+
+      assign ftq_dec_win_h[ch] = window_pass(
+          ftq_win_open_q[ch], ftq_win_none_q[ch], win_idx, win_off, head, ftq_dec_k_q, ftq_dec_off_q
+      );
+      assign ftq_exe_win_h[ch] = window_pass(
+          ftq_win_open_q[ch], ftq_win_none_q[ch], win_idx, win_off, head, ftq_exe_k_q, ftq_exe_off_q
+      );
+
+      assign ftq_dec_older_h[ch] = ahead_of(ftq_dec_k_q, ftq_exe_k_q, head)
+                                 | ((ftq_dec_k_q == ftq_exe_k_q) & (ftq_dec_off_q < ftq_exe_off_q));
+    end
+  endgenerate
 
   // ===========================================================================
   // Acceptance and arbitration (cycle 1)
@@ -255,19 +289,16 @@ module akb_ftq_redirect (
   wire ftq_exe_all = (ftq_exe_type_q == AKB_RD_FLUSH_ALL);
   wire ftq_exe_flush = (ftq_exe_type_q == AKB_RD_FLUSH);
 
-  wire ftq_dec_ok = ftq_dec_valid_q & ftq_dec_held & ftq_dec_win;
-  wire ftq_exe_ok = ftq_exe_valid_q & (ftq_exe_all | (ftq_exe_held & ftq_exe_win));
+  // Port valids are registered per hart, so no hart select precedes these
+  wire [1:0] ftq_dec_ok = ftq_dec_valid_q & ftq_dec_held_h & ftq_dec_win_h;
+  wire [1:0] ftq_exe_ok = ftq_exe_valid_q & ({2{ftq_exe_all}} | (ftq_exe_held_h & ftq_exe_win_h));
+  wire [1:0] ftq_exe_wins = {2{ftq_exe_all}} | ~ftq_dec_older_h;
 
-  wire ftq_same_hart = (ftq_dec_hart_q == ftq_exe_hart_q);
-  wire ftq_dec_older = (ftq_dec_pos < ftq_exe_pos) |
-                       ((ftq_dec_pos == ftq_exe_pos) & (ftq_dec_off_q < ftq_exe_off_q));
-  wire ftq_exe_wins = ftq_exe_all | ~ftq_dec_older;
+  wire [1:0] ftq_sel_dec = ftq_dec_ok & ~(ftq_exe_ok & ftq_exe_wins);
+  wire [1:0] ftq_sel_exe = ftq_exe_ok & ~(ftq_dec_ok & ~ftq_exe_wins);
 
-  wire ftq_dec_acc = ftq_dec_ok & ~(ftq_exe_ok & ftq_same_hart & ftq_exe_wins);
-  wire ftq_exe_acc = ftq_exe_ok & ~(ftq_dec_ok & ftq_same_hart & ~ftq_exe_wins);
-
-  wire [1:0] ftq_sel_dec = {ftq_dec_acc & ftq_dec_hart_q, ftq_dec_acc & ~ftq_dec_hart_q};
-  wire [1:0] ftq_sel_exe = {ftq_exe_acc & ftq_exe_hart_q, ftq_exe_acc & ~ftq_exe_hart_q};
+  wire ftq_dec_acc = |ftq_sel_dec;
+  wire ftq_exe_acc = |ftq_sel_exe;
 
   assign ftq_ev_dec_rd   = ftq_dec_acc;
   assign ftq_ev_exe_rd   = ftq_exe_acc & ~ftq_exe_all & ~ftq_exe_flush;
@@ -343,7 +374,8 @@ module akb_ftq_redirect (
   // ===========================================================================
   // Per-hart outputs
   // ===========================================================================
-  wire [1:0] ftq_rd_valid = ftq_sel_dec | ftq_sel_exe;
+  // One of the two is accepted whenever either passes its checks
+  wire [1:0] ftq_rd_valid = ftq_dec_ok | ftq_exe_ok;
   wire [1:0] ftq_rd_all = ftq_sel_exe & {2{ftq_exe_all}};
 
   // Flush-all restores the checkpoint of the oldest discarded entry. A retire
