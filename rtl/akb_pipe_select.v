@@ -61,8 +61,6 @@ module akb_pipe_select (
   wire [AKB_HARTS*AKB_REGION_W-1:0] pipe_seq_all_p0;
   wire                              pipe_prefer_p0;
   wire                              pipe_pick_p0;
-  wire [             AKB_HARTS-1:0] pipe_restart_p0;
-  wire                              pipe_rr_pick_p0;
   wire                              pipe_l0_use_p0;
 
   // --------------------------------------------------------------------------
@@ -76,24 +74,71 @@ module akb_pipe_select (
     end
   end
 
-  // A restart block is never held back, to keep the repair within its limit
-  assign pipe_train_take_p0 = trn_level_high & (pipe_slot_cnt_q == 2'd3)
-                            & ~|(pipe_ready_p0 & pipe_first_p0);
-  assign pipe_train_lost_p0 = pipe_train_take_p0 & (|pipe_ready_p0);
+  wire pipe_slot_due = trn_level_high & (pipe_slot_cnt_q == 2'd3);
 
   // --------------------------------------------------------------------------
   // Hart pick
   // --------------------------------------------------------------------------
   // A restart block goes ahead of a sequential one, and of two restarts the
   // older goes first. Two restarts that wait in the same cycle would
-  // otherwise cost the older one a cycle of its repair limit.
-  assign pipe_eligible_p0 = pipe_ready_p0 & {AKB_HARTS{~pipe_train_take_p0}};
-  assign pipe_restart_p0 = pipe_eligible_p0 & pipe_first_p0;
+  // otherwise cost the older one a cycle of its repair limit. A restart block
+  // is never held back for the training slot, to keep the repair within its
+  // limit.
+  //
+  // The pick is worked out for each of the four redirect valids and the
+  // valids select the result, because they arrive late in the cycle and a
+  // pick behind them missed the clock at the P0 PC.
+  wire [AKB_HARTS-1:0] pipe_base_p0;
+
   assign pipe_prefer_p0 = ~pipe_last_q;
-  assign pipe_rr_pick_p0 = pipe_eligible_p0[pipe_prefer_p0] ? pipe_prefer_p0 : ~pipe_prefer_p0;
-  assign pipe_pick_p0 = (pipe_restart_p0 == 2'b11) ? pipe_older_q :
-                        (pipe_restart_p0 == 2'b10) ? 1'b1 :
-                        (pipe_restart_p0 == 2'b01) ? 1'b0 : pipe_rr_pick_p0;
+
+  // Result: pick, eligible harts, training slot taken
+  function [3:0] pick_of;
+    input [1:0] ready;
+    input [1:0] first;
+    input slot_due;
+    input prefer;
+    input older;
+    reg take;
+    reg [1:0] eligible;
+    reg [1:0] restart;
+    reg rr_pick;
+    reg pick;
+    begin
+      take     = slot_due & ~|(ready & first);
+      eligible = ready & {2{~take}};
+      restart  = eligible & first;
+      rr_pick  = eligible[prefer] ? prefer : ~prefer;
+      pick     = (restart == 2'b11) ? older :
+                 (restart == 2'b10) ? 1'b1 :
+                 (restart == 2'b01) ? 1'b0 : rr_pick;
+      pick_of  = {pick, eligible, take};
+    end
+  endfunction
+
+  wire [3:0] pipe_pick_none = pick_of(pipe_base_p0, pipe_first_p0, pipe_slot_due, pipe_prefer_p0,
+                                      pipe_older_q);
+  wire [3:0] pipe_pick_rd0 = pick_of(pipe_base_p0 & 2'b10, pipe_first_p0, pipe_slot_due,
+                                     pipe_prefer_p0, pipe_older_q);
+  wire [3:0] pipe_pick_rd1 = pick_of(pipe_base_p0 & 2'b01, pipe_first_p0, pipe_slot_due,
+                                     pipe_prefer_p0, pipe_older_q);
+  wire [3:0] pipe_pick_both = pick_of(2'b00, pipe_first_p0, pipe_slot_due, pipe_prefer_p0,
+                                      pipe_older_q);
+
+  reg [3:0] pipe_pick_sel;
+  always @(*) begin
+    case (ftq_rd_valid_rd)
+      2'b00:   pipe_pick_sel = pipe_pick_none;
+      2'b01:   pipe_pick_sel = pipe_pick_rd0;
+      2'b10:   pipe_pick_sel = pipe_pick_rd1;
+      default: pipe_pick_sel = pipe_pick_both;
+    endcase
+  end
+
+  assign pipe_pick_p0 = pipe_pick_sel[3];
+  assign pipe_eligible_p0 = pipe_pick_sel[2:1];
+  assign pipe_train_take_p0 = pipe_pick_sel[0];
+  assign pipe_train_lost_p0 = pipe_train_take_p0 & (|pipe_ready_p0);
 
   assign pipe_valid_p0 = |pipe_eligible_p0;
   assign pipe_hart_p0 = pipe_pick_p0;
@@ -164,9 +209,9 @@ module akb_pipe_select (
       // Eligibility
       assign other_park_ready = pipe_park_ready[AKB_HARTS-1-h];
       assign mode_ok = (h == 0) | ctl_two_hart;
-      assign pipe_ready_p0[h] = pc_valid_q & mode_ok & ~ctl_hart_hold & ~pipe_park_valid[h]
-                              & ~other_park_ready & (credit_ok | first_q)
-                              & ~ftq_rd_valid_rd[h] & ~hist_repairing[h];
+      assign pipe_base_p0[h] = pc_valid_q & mode_ok & ~ctl_hart_hold & ~pipe_park_valid[h]
+                             & ~other_park_ready & (credit_ok | first_q) & ~hist_repairing[h];
+      assign pipe_ready_p0[h] = pipe_base_p0[h] & ~ftq_rd_valid_rd[h];
 
       // Sequential successor
       assign seq = pc_q[AKB_PC_W-1:AKB_OFF_W] + {{(AKB_REGION_W - 1) {1'b0}}, 1'b1};
