@@ -39,11 +39,31 @@ module akb_btb_decode (
   // ---------------------------------------------------------------------------
   // Only the low 20 bits are added. The carry out and the offset sign pick the
   // upper bits unchanged, incremented or decremented, which keeps the P1 path
-  // to a 20-bit adder.
-  wire [NEAR_W:0] btb_s0_low_p1 = {1'b0, btb_region_p1[NEAR_W-1-AKB_OFF_W:0], btb_s0_off_p1}
-                                + {1'b0, btb_s0_disp_ext_p1};
-  wire [NEAR_W:0] btb_s1_low_p1 = {1'b0, btb_region_p1[NEAR_W-1-AKB_OFF_W:0], btb_s1_off_p1}
-                                + {1'b0, btb_s1_disp_p1};
+  // to a 20-bit adder. That adder is split in two halves, the upper one built
+  // for both carries, because synthesis made a single ripple chain of it that
+  // missed the clock at the P0 PC.
+  localparam integer SPLIT_W = NEAR_W / 2;
+
+  function [NEAR_W:0] near_sum;
+    input [NEAR_W-1:0] base;
+    input [NEAR_W-1:0] disp;
+    reg [SPLIT_W:0] low;
+    reg [NEAR_W-SPLIT_W:0] high;
+    reg [NEAR_W-SPLIT_W:0] high_carry;
+    begin
+      low        = {1'b0, base[SPLIT_W-1:0]} + {1'b0, disp[SPLIT_W-1:0]};
+      high       = {1'b0, base[NEAR_W-1:SPLIT_W]} + {1'b0, disp[NEAR_W-1:SPLIT_W]};
+      high_carry = {1'b0, base[NEAR_W-1:SPLIT_W]} + {1'b0, disp[NEAR_W-1:SPLIT_W]} + 1'b1;
+      near_sum   = {low[SPLIT_W] ? high_carry : high, low[SPLIT_W-1:0]};
+    end
+  endfunction
+
+  wire [NEAR_W:0] btb_s0_low_p1 = near_sum(
+      {btb_region_p1[NEAR_W-1-AKB_OFF_W:0], btb_s0_off_p1}, btb_s0_disp_ext_p1
+  );
+  wire [NEAR_W:0] btb_s1_low_p1 = near_sum(
+      {btb_region_p1[NEAR_W-1-AKB_OFF_W:0], btb_s1_off_p1}, btb_s1_disp_p1
+  );
 
   reg [UPPER_W-1:0] btb_s0_upper_p1;
   reg [UPPER_W-1:0] btb_s1_upper_p1;
