@@ -117,7 +117,9 @@ a hart-mode change. The picked block is issued with
 ``pipe_valid_p0``, ``pipe_hart_p0`` and ``pipe_pc_p0``. Its reads of the BTB,
 the branch status table and the 2D weights are issued in the same cycle.
 An override or repair in the same cycle may kill the block, and its reads
-are still issued.
+are still issued. The pick is worked out for each of the four values of the
+two harts' redirect valids, which then select the result, so that the late
+redirect valids reach the PC select through one multiplexer.
 
 The PC register of a hart is written in priority order:
 
@@ -560,6 +562,13 @@ otherwise the older instruction wins by FTQ order from the head and then by
 offset, and execute wins a tie. Redirects of different harts are independent.
 A redirect accepted during a repair restarts the repair.
 
+The port valids are registered per hart. The hold, window and order checks
+are evaluated for both harts at once by comparing entry k with the head, the
+tail and the window entry of each hart, rather than by subtracting positions
+from the head. The two forms agree for every index inside the hart's half,
+and an index outside it is never held. A hart's redirect valid is the OR of
+the checks of its two ports, so it does not wait for the arbitration.
+
 A decode redirect of kind NOT_BRANCH reports that a predicted-taken slot is no
 branch. Its next PC is the following instruction. A decode redirect of kind
 JUMP reports a direct jump (a call when the call flag is set) that was not
@@ -724,7 +733,10 @@ which P1 does not read that RAM (``ind_wr_ready``). A write therefore goes
 ahead while prediction reads the other half of its table. The writes leave
 from registers that hold the oldest committed job's BTB and indirect fields.
 These registers load the next job one cycle ahead, so they add no cycle to
-the write.
+the write. The commit fields of the oldest uncommitted job are read through
+a one-hot copy of its buffer index, which is registered with the order
+queue's read pointer, so that the queue read does not precede the loop
+training rule.
 
 A BTB write is skipped at the commit of its job when it repeats the last BTB
 write committed before it, that is when set, way, allocation flag, valid
