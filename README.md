@@ -3,7 +3,7 @@
 Arkabutla-BPU is the branch prediction unit of a wide out-of-order RV64GC
 core. It predicts one 32-byte fetch block per cycle with up to two branch
 slots, for one or two harts. The design is Verilog-2005 and targets one
-384 MHz clock on ASAP7, which synthesis does not meet yet (Known issues).
+384 MHz clock on ASAP7, which synthesis meets (Measured results).
 
 ```
                  +-----------------------------------------------------------+
@@ -91,9 +91,9 @@ measured it. The suite is 16 programs in one-hart mode. Figures of
 | Mutants | 30 rows in the count: 28 killed, 2 waived, 2 gone rows replaced | at most 2 waived | `make mutants` |
 | Table state | 365,209 bits (44.6 KiB) | at most 48 KiB | `make synth` |
 | Table state in akb_bfn and akb_loop | 206,394 bits (25.2 KiB) | at most 32 KiB | `make synth` |
-| Whole design, all flops and macros | 419,560 bits (51.2 KiB) | | `make synth` |
-| Cells, registers, area | 363,131, 66,280, 68,030 um2 | | `make synth` |
-| Worst setup slack at 2.604 ns, slow corner | -31.5 ps | 0 or more | `make synth` |
+| Whole design, all flops and macros | 419,578 bits (51.2 KiB) | | `make synth` |
+| Cells, registers, area | 361,577, 66,298, 67,799 um2 | | `make synth` |
+| Worst setup slack at 2.604 ns, slow corner | +25.9 ps | 0 or more | `make synth` |
 
 The per-program and per-hart figures are printed by `make test`. The 36
 one-dimensional weight banks are 36 register-file macros, so the design
