@@ -192,15 +192,15 @@ P3 decision
 akb_bfn gives the final direction of each conditional slot by the first
 matching row of the table.
 
-====================================================  ==============  ======
-Condition                                             Direction       Source
-====================================================  ==============  ======
-BASE mode                                             BTB counter     0
-Status UNSEEN                                         BTB counter     0
-Status BIASED_NT or BIASED_T                          the bias        1
-NON_BIASED, LOOP mode, loop entry hit and confident   loop prediction 2
-NON_BIASED                                            sum >= 0        3
-====================================================  ==============  ======
+====================================================  ===============  ======
+Condition                                             Direction        Source
+====================================================  ===============  ======
+BASE mode                                             BTB counter      0
+Status UNSEEN                                         BTB counter      0
+Status BIASED_NT or BIASED_T                          the bias         1
+NON_BIASED, LOOP mode, loop entry hit and confident   loop prediction  2
+NON_BIASED                                            sum >= 0         3
+====================================================  ===============  ======
 
 The status is the one read in P1 for the slot offset. It is recorded with the
 block and never re-read, so repair and training do not depend on later status
