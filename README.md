@@ -103,10 +103,13 @@ holds 43 register-file and 10 SRAM macros.
 
 | Item | Reason |
 |---|---|
-| Setup slack is -31.5 ps (`make synth`) | The path runs from the index register of the oldest training job in akb_train through the loop training rule into the loop entries. The repair replay, the BTB write encode, the loop, L0, BTB and return-stack paths were shortened in two attempts from -459.6 ps. A one-hot copy of the job index met that path (+263 ps) but synthesis then placed a path from the FTQ redirect registers into H_final at -116 ps, so it was left out. The FTQ redirect outputs into the return stack and the P0 PC are the next step |
+| Setup slack is +25.9 ps, a thin margin (`make synth`) | Synthesis trades spare time for area, and its worst path moved between -214 ps and +26 ps over six runs that differed by small RTL changes. Its own layout estimate meets the clock by 5 ps. Paths near the limit are the training job index into the loop entries (+63 ps) and the dropped-job counter (+97 ps) |
 | Port conflicts are 3.08% against 3% (`make test`) | Two attempts: BTB writes beside a read of the other RAM half (no gain), then repeated BTB writes skipped (from 3.6%). Issuing in the cycle of the last replay step, which the two-hart repair limit needs, leaves one idle read cycle less per repair |
-| Port conflicts over the two-hart runs are 5.76% | No target. Two harts share P0, so idle read cycles are rare |
+| Port conflicts over the two-hart runs are 5.75% | No target. Two harts share P0, so idle read cycles are rare |
 | Two programs linked at the same addresses alias between the harts | The hart bit changes the BTB set but not its tag, so such predictions can name an offset inside an instruction. The harness decodes them as no branch |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, followed by the model |
+| The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states (tail equal to head plus count within the half, window entry held until cleared). No equivalence proof was run; the FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
+| Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
+| The repair-limit property of the simulated proofs is not shown to be non-vacuous | In the simulation run no restart reached the 6-cycle limit (0 of 503), because restarts take at most 5 cycles now |
 | Place and route, equivalence check and gate-level simulation not run | No make target yet |
 | `.ci/run` is not shown to pass end to end, and not timed on two cores | One run on a clean clone on 8 cores, made before the last fixes, failed in test (three runs whose harness stimulus missed its condition), coverage (four cover points never hit), formal (a cover that the proof size can no longer reach and the simulated repair properties, both on the new repair timing) and mutants (a failing baseline run). Each was fixed and its own checks rerun, but the whole flow was not run again. Formal alone took about 29 minutes of it (`akb_train.cover` 1,654 s, `akb_repair.bmc` 1,133 s), so the half-hour aim is missed and the 120-minute limit on two cores is not shown |
