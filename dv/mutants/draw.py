@@ -898,6 +898,8 @@ def read_table(path):
     with open(path) as handle:
         for text in handle:
             text = text.rstrip('\n')
+            if text.startswith('#') and text + '\n' not in HEADER:
+                NOTES.append(text)
             if not text or text.startswith('#'):
                 continue
             fields = text.split('\t')
@@ -909,9 +911,15 @@ def read_table(path):
     return rows
 
 
+# Comment lines of the table other than the header, kept as they are
+NOTES = []
+
+
 def write_table(path, rows):
     with open(path, 'w') as handle:
         handle.write(HEADER)
+        for text in NOTES:
+            handle.write(text + '\n')
         handle.write('\t'.join(COLUMNS) + '\n')
         for row in rows:
             handle.write('\t'.join(str(row[column]) for column in COLUMNS) + '\n')

@@ -9,7 +9,7 @@ SHELL         := /bin/bash
 PYTHON        ?= python3
 BUILD         ?= build
 JOBS          ?= $(shell nproc)
-MUTANT_JOBS   ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+MUTANT_JOBS   ?= $(JOBS)
 MUTANT_UNITS  ?=
 MUTANT_COMMIT ?=
 

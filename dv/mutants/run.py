@@ -8,6 +8,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -23,7 +24,7 @@ RESULTS = os.path.join(OUT, 'results.tsv')
 
 COLUMNS = ['id', 'unit', 'file', 'line', 'class', 'operator', 'old', 'new', 'test', 'status']
 RESULT_COLUMNS = ['id', 'unit', 'test', 'file', 'line', 'class', 'operator', 'status',
-                  'seconds', 'note']
+                  'seconds', 'build_cpu', 'run_cpu', 'note']
 MAX_WAIVERS = 2
 
 # Hist runs last, because its RTL changes most often
@@ -34,9 +35,10 @@ TEST_ORDER = ['test-lib', 'test-bfn', 'test-train', 'test-ctl', 'test-ftq', 'tes
 COPIED = ['rtl', os.path.join('dv', 'tb'), 'tools', 'lint', 'Makefile']
 COPIED_TOP = ['rtl', 'dv/dv.mk', 'dv/programs.mk', 'dv/harness', 'dv/model', 'dv/scripts']
 
-# A top-level row names its runs as top:NAME[,NAME], each a test of
-# run_tests.py. The run is cut to the first TOP_INSNS instructions of its
-# program, and a row is killed by the first run that fails.
+# A top-level row names its runs as top:NAME[@INSNS][,NAME[@INSNS]], each a
+# test of run_tests.py. A run is cut to the first INSNS instructions of its
+# program, TOP_INSNS where the row gives none, and a row is killed by the
+# first run that fails.
 TOP = 'top'
 TOP_INSNS = 40000
 TOP_SIM = os.path.join('build', 'dv', 'sim', 'akb_tb')
@@ -121,8 +123,10 @@ def make_copy(folder, items=COPIED):
             shutil.copy2(source, target)
 
 
-def run_command(command, folder, log, deadline):
-    # Runs in its own process group so a time-out stops the whole build
+def run_command(command, folder, log, deadline, kind='build'):
+    # Runs in its own process group so a time-out stops the whole build. The
+    # CPU time of the command and every child it waited for is added to the
+    # copy's build or run account.
     remaining = deadline - time.time()
     if remaining <= 0 or stopping.is_set():
         return 'timeout'
@@ -133,13 +137,31 @@ def run_command(command, folder, log, deadline):
                                    start_new_session=True, env=build_env)
         running.add(process.pid)
         try:
-            return process.wait(timeout=remaining)
-        except subprocess.TimeoutExpired:
-            stop_group(process.pid)
-            process.wait()
-            return 'timeout'
+            while True:
+                pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    process.returncode = os.waitstatus_to_exitcode(status)
+                    add_cpu(kind, usage.ru_utime + usage.ru_stime)
+                    return process.returncode
+                if time.time() > deadline:
+                    stop_group(process.pid)
+                    pid, status, usage = os.wait4(process.pid, 0)
+                    process.returncode = os.waitstatus_to_exitcode(status)
+                    add_cpu(kind, usage.ru_utime + usage.ru_stime)
+                    return 'timeout'
+                time.sleep(0.2)
         finally:
             running.discard(process.pid)
+
+
+# CPU seconds of the copy that the calling thread works on
+account = threading.local()
+
+
+def add_cpu(kind, seconds):
+    totals = getattr(account, 'cpu', None)
+    if totals is not None:
+        totals[kind] = totals.get(kind, 0.0) + seconds
 
 
 # Copies share one compiler cache. Paths under the work tree are hashed
@@ -198,7 +220,18 @@ def stop_all(number, frame):
     sys.exit(128 + number)
 
 
+def unit_target(test):
+    # A unit test is its make target, followed by settings of the target's
+    # make variables that choose some of its runs (test-ftq FTQ_DEPTHS=4)
+    return test.split()[0]
+
+
+def unit_settings(test):
+    return test.split()[1:]
+
+
 def makefile_of(test):
+    test = unit_target(test)
     if test == 'test-lib':
         return 'Makefile'
     unit = test[len('test-'):]
@@ -208,66 +241,88 @@ def makefile_of(test):
 def build_targets(test, folder):
     # The make database names the build products the test target needs
     makefile = makefile_of(test)
-    result = subprocess.run(['make', '-f', makefile, '-pq', test], cwd=folder,
-                            capture_output=True, text=True, env=build_env)
+    target = unit_target(test)
+    result = subprocess.run(['make', '-f', makefile, '-pq'] + COPY_SETTINGS + unit_settings(test)
+                            + [target], cwd=folder, capture_output=True, text=True, env=build_env)
     for text in result.stdout.splitlines():
-        match = re.match(r'^%s:(.*)$' % re.escape(test), text)
+        match = re.match(r'^%s:(.*)$' % re.escape(target), text)
         if match and match.group(1).strip():
             return match.group(1).split()
     raise RuntimeError('no build targets found for %s in %s' % (test, makefile))
 
 
 def top_runs(test):
-    return test.split(':', 1)[1].split(',')
+    runs = []
+    for text in test.split(':', 1)[1].split(','):
+        name, _, insns = text.partition('@')
+        runs.append((name, int(insns) if insns else TOP_INSNS))
+    return runs
 
 
-def short_programs():
-    # Cut copies of the programs and synthetic traces that the full test uses
-    short = os.path.abspath(os.path.join(OUT, 'short'))
-    names = {}
-    for kind, source in (('programs', os.path.join(BUILD, 'programs')),
-                         ('synthetic', os.path.join(BUILD, 'synthetic'))):
-        target = os.path.join(short, kind)
-        os.makedirs(target, exist_ok=True)
-        names[kind] = []
-        for entry in sorted(os.listdir(source)):
-            if not entry.endswith('.trace'):
-                continue
-            stem = entry[:-len('.trace')]
-            for suffix in ('.bin', '.base'):
-                shutil.copy2(os.path.join(source, stem + suffix), os.path.join(target, stem + suffix))
-            with open(os.path.join(source, entry)) as handle, \
-                    open(os.path.join(target, entry), 'w') as cut:
-                for number, text in enumerate(handle):
-                    if number >= TOP_INSNS:
-                        break
-                    cut.write(text)
-            names[kind].append(stem)
-        if not names[kind]:
-            raise RuntimeError('no traces in %s' % source)
-    return short, names
+def short_programs(lengths):
+    # Cut copies of the programs and synthetic traces that the full test
+    # uses, one set per run length
+    sets = {}
+    for length in sorted(set(lengths)):
+        short = os.path.abspath(os.path.join(OUT, 'short', str(length)))
+        names = {}
+        for kind, source in (('programs', os.path.join(BUILD, 'programs')),
+                             ('synthetic', os.path.join(BUILD, 'synthetic'))):
+            target = os.path.join(short, kind)
+            os.makedirs(target, exist_ok=True)
+            names[kind] = []
+            for entry in sorted(os.listdir(source)):
+                if not entry.endswith('.trace'):
+                    continue
+                stem = entry[:-len('.trace')]
+                for suffix in ('.bin', '.base'):
+                    shutil.copy2(os.path.join(source, stem + suffix),
+                                 os.path.join(target, stem + suffix))
+                with open(os.path.join(source, entry)) as handle, \
+                        open(os.path.join(target, entry), 'w') as cut:
+                    for number, text in enumerate(handle):
+                        if number >= length:
+                            break
+                        cut.write(text)
+                names[kind].append(stem)
+            if not names[kind]:
+                raise RuntimeError('no traces in %s' % source)
+        sets[length] = (short, names)
+    return sets
 
 
-short_set = None
-copy_jobs = 2
+short_sets = {}
+copy_jobs = 1
+
+# Copies are built without coverage, which they do not record. Verilator
+# keeps each split file as a compile unit of its own, where it would
+# otherwise join them into one unit per build job, so a mutant recompiles
+# only the few split files that its line changes and takes the rest from
+# the compiler cache. The DFG optimization is off because it numbers its
+# temporaries across the whole model, so one changed line renamed signals
+# in most split files and in the model header that all of them include.
+COPY_SETTINGS = ['COV_VFLAGS=',
+                 'VERILATOR=verilator -fno-dfg --output-groups 0 --output-split 4000 '
+                 '--output-split-cfuncs 4000']
+
+# The top-level copies, harness and model included, are compiled without
+# optimization. A cold optimized build of the split files costs several
+# times the CPU time of every cut run it would shorten.
+TOP_SETTINGS = ['DV_OPT=-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 '
+                '-MAKEFLAGS OPT_SLOW=-O0']
 
 
 def run_top(test, folder, log, deadline):
     sim = os.path.join(folder, TOP_SIM)
-    # A mutant renumbers the optimized signals of the whole model, so few
-    # objects can be reused. The copies are compiled without optimization
-    # instead, which takes a fraction of the time and runs a cut test fast
-    # enough. The flag is the last one on the compile line.
-    status = run_command(['make', '-f', 'dv/dv.mk', 'BUILD=build', 'JOBS=%d' % copy_jobs,
-                          'VERILATOR=verilator -MAKEFLAGS CFG_CXXFLAGS_STD=-O0', 'sim'],
-                         folder, log, deadline)
+    status = run_command(['make', '-f', 'dv/dv.mk', 'BUILD=build', 'JOBS=%d' % copy_jobs]
+                         + COPY_SETTINGS + TOP_SETTINGS + ['sim'], folder, log, deadline)
     if status == 'timeout':
         return 'timeout', 'build'
     if status != 0 or not os.path.exists(sim):
         return 'no-build', 'build'
-    short, names = short_set
     model_tests = os.path.abspath(os.path.join(BUILD, 'dv', 'model_tests'))
-    for name in top_runs(test):
+    for name, insns in top_runs(test):
+        short, names = short_sets[insns]
         remaining = int(deadline - time.time())
         command = [sys.executable, os.path.join('dv', 'scripts', 'run_tests.py'),
                    '--sim', os.path.abspath(sim), '--model-tests', model_tests,
@@ -278,7 +333,7 @@ def run_top(test, folder, log, deadline):
                    '--known', os.devnull, '--jobs', '1', '--only', name,
                    '--timeout', str(max(remaining, 1))]
         start = os.path.getsize(log) if os.path.exists(log) else 0
-        status = run_command(command, folder, log, deadline + 60)
+        status = run_command(command, folder, log, deadline + 60, 'run')
         if status == 'timeout':
             return 'timeout', name
         outcome, detail = top_outcome(log, start, name)
@@ -319,9 +374,11 @@ def run_test(test, folder, log, deadline):
     if not os.path.exists(os.path.join(folder, makefile)):
         return 'no-run', '%s is missing' % makefile
 
-    if test == 'test-lib':
+    settings = COPY_SETTINGS + unit_settings(test)
+    if unit_target(test) == 'test-lib':
         for step in LIB_STEPS:
-            status = run_command(['make', '-f', makefile, step], folder, log, deadline)
+            status = run_command(['make', '-f', makefile] + settings + [step], folder, log,
+                                 deadline, 'run' if step == LIB_STEPS[-1] else 'build')
             if status == 'timeout':
                 return 'timeout', step
             if status != 0:
@@ -331,12 +388,13 @@ def run_test(test, folder, log, deadline):
         return 'pass', ''
 
     targets = build_targets(test, folder)
-    status = run_command(['make', '-f', makefile] + targets, folder, log, deadline)
+    status = run_command(['make', '-f', makefile] + settings + targets, folder, log, deadline)
     if status == 'timeout':
         return 'timeout', 'build'
     if status != 0:
         return 'no-build', 'build'
-    status = run_command(['make', '-f', makefile, test], folder, log, deadline)
+    status = run_command(['make', '-f', makefile] + settings + [unit_target(test)], folder, log,
+                         deadline, 'run')
     if status == 'timeout':
         return 'timeout', 'run'
     if status != 0:
@@ -383,6 +441,7 @@ def run_mutant(row, timeout):
     log = os.path.abspath(os.path.join(folder + '.log'))
     if os.path.exists(log):
         os.remove(log)
+    account.cpu = {}
     start = time.time()
     make_copy(folder, COPIED_TOP if row['test'].startswith(TOP + ':') else COPIED)
     line, matches = apply_mutant(row, folder)
@@ -405,7 +464,7 @@ def run_mutant(row, timeout):
 def baseline_name(test):
     if test.startswith(TOP + ':'):
         return 'base-top'
-    return 'base-' + test[len('test-'):]
+    return 'base-' + re.sub(r'[^A-Za-z0-9]+', '-', test[len('test-'):]).strip('-')
 
 
 def run_baseline(test, timeout):
@@ -413,10 +472,11 @@ def run_baseline(test, timeout):
     log = os.path.abspath(folder + '.log')
     if os.path.exists(log):
         os.remove(log)
+    account.cpu = {}
     start = time.time()
     make_copy(folder, COPIED_TOP if test.startswith(TOP + ':') else COPIED)
     outcome, detail = run_test(test, folder, log, start + timeout)
-    return outcome, int(time.time() - start), detail
+    return outcome, int(time.time() - start), detail, dict(account.cpu)
 
 
 # =============================================================================
@@ -468,11 +528,11 @@ def main():
     parser.add_argument('--record', action='store_true',
                         help='write the last results into the table and run nothing')
     parser.add_argument('--build', default='build', help='build folder of the work tree')
-    parser.add_argument('--copy-jobs', type=int, default=2,
+    parser.add_argument('--copy-jobs', type=int, default=1,
                         help='compile jobs of each copy')
     args = parser.parse_args()
 
-    global BUILD, OUT, RESULTS, copy_jobs, short_set
+    global BUILD, OUT, RESULTS, copy_jobs, short_sets
     BUILD = args.build
     OUT = os.path.join(BUILD, 'mutants')
     RESULTS = os.path.join(OUT, 'results.tsv')
@@ -508,7 +568,8 @@ def main():
     pending = [row for row in chosen if row['test'] == TOP]
     to_run = [row for row in chosen if row['test'] != TOP]
     unknown = [row for row in to_run
-               if row['test'] not in TEST_ORDER and not row['test'].startswith(TOP + ':')]
+               if unit_target(row['test']) not in TEST_ORDER
+               and not row['test'].startswith(TOP + ':')]
     if unknown:
         sys.exit('run.py: unknown catching test in %s' % ', '.join(row['id'] for row in unknown))
 
@@ -517,20 +578,20 @@ def main():
     top_names = []
     for row in to_run:
         if row['test'].startswith(TOP + ':'):
-            top_names += [name for name in top_runs(row['test']) if name not in top_names]
-    top_test = TOP + ':' + ','.join(top_names) if top_names else None
+            top_names += [run for run in top_runs(row['test']) if run not in top_names]
+    top_test = TOP + ':' + ','.join('%s@%d' % run for run in top_names) if top_names else None
 
     def suite_of(row):
         return top_test if row['test'].startswith(TOP + ':') else row['test']
 
     def order(row):
         test = suite_of(row)
-        return (-1 if test == top_test else TEST_ORDER.index(test), row['id'])
+        return (-1 if test == top_test else TEST_ORDER.index(unit_target(test)), row['id'])
 
     to_run.sort(key=order)
     set_up_cache()
     if top_test:
-        short_set = short_programs()
+        short_sets = short_programs([insns for name, insns in top_runs(top_test)])
 
     for row in pending:
         say('%s %-5s %s:%s pending top-level test, not run' % (row['id'], row['unit'],
@@ -538,7 +599,8 @@ def main():
 
     os.makedirs(OUT, exist_ok=True)
     tests = ([top_test] if top_test else []) + \
-        [test for test in TEST_ORDER if any(row['test'] == test for row in to_run)]
+        sorted(set(row['test'] for row in to_run if not row['test'].startswith(TOP + ':')),
+               key=lambda test: (TEST_ORDER.index(unit_target(test)), test))
     baseline = {}
     results = {}
 
@@ -547,33 +609,37 @@ def main():
         futures = {pool.submit(run_baseline, test, 4 * 3600): test for test in tests}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            outcome, seconds, detail = future.result()
+            outcome, seconds, detail, cpu = future.result()
             baseline[test] = (outcome, seconds)
-            say('baseline %-10s %s in %d s %s' % (test, outcome, seconds, detail))
+            say('baseline %-10s %s in %d s, CPU %d s build %d s run %s'
+                % (test, outcome, seconds, cpu.get('build', 0), cpu.get('run', 0), detail))
 
         def job(row):
             outcome, seconds = baseline[suite_of(row)]
             if outcome != 'pass':
-                return 'not run', 0, 'unmutated %s: %s' % (suite_of(row), outcome)
+                return 'not run', 0, 'unmutated %s: %s' % (suite_of(row), outcome), {}
             timeout = max(args.min_timeout, int(args.factor * seconds))
             status, spent, note = run_mutant(row, timeout)
             if status == 'killed' and not args.keep:
                 shutil.rmtree(os.path.join(OUT, row['id'], 'build'), ignore_errors=True)
-            return status, spent, note
+            return status, spent, note, dict(account.cpu)
 
         futures = {pool.submit(job, row): row for row in to_run}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
-                status, seconds, note = future.result()
+                status, seconds, note, cpu = future.result()
             except Exception as error:
-                status, seconds, note = 'not run', 0, 'runner error: %s' % error
+                status, seconds, note, cpu = 'not run', 0, 'runner error: %s' % error, {}
             results[row['id']] = {'id': row['id'], 'unit': row['unit'], 'test': row['test'],
                                   'file': row['file'], 'line': row['line'],
                                   'class': row['class'], 'operator': row['operator'],
-                                  'status': status, 'seconds': seconds, 'note': note}
-            say('%s %-5s %-10s %-9s %5d s %s' % (row['id'], row['unit'], row['test'], status,
-                                                 seconds, note))
+                                  'status': status, 'seconds': seconds,
+                                  'build_cpu': int(cpu.get('build', 0)),
+                                  'run_cpu': int(cpu.get('run', 0)), 'note': note}
+            say('%s %-5s %-10s %-9s %5d s, CPU %5d s build %5d s run %s'
+                % (row['id'], row['unit'], row['test'], status, seconds, cpu.get('build', 0),
+                   cpu.get('run', 0), note))
 
     ordered = [results[row['id']] for row in to_run]
     write_results(ordered)
@@ -605,6 +671,9 @@ def main():
         print(stats)
     print('wall time %d s with %d mutants at once on %d cores' % (time.time() - began, args.jobs,
                                                                  os.cpu_count()))
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print('CPU time %d s (user and system time of every command of the run)'
+          % (usage.ru_utime + usage.ru_stime))
     waived_ids = [result['id'] for result in survived if result not in open_survivors]
     if waived_ids:
         print('waived survivors, not counted: %s' % ' '.join(waived_ids))
