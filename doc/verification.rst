@@ -69,28 +69,42 @@ target from the copy. A line that has moved is followed only where its text
 is unique in the file. ``MUTANT_COMMIT`` takes the copies from a commit
 instead of the work tree, and ``MUTANT_UNITS`` limits the run to some units.
 
-``MUTANT_JOBS`` mutants run at once, by default half of ``JOBS``. Every
-compile of a copy goes through ccache with one cache in
-``<build>/mutants/ccache``. Paths under the work tree are hashed relative to
-the build folder, so a unit copy reuses the objects of every file the mutant
-leaves unchanged. The target still runs when ccache is missing, and then says
-so and compiles every copy in full.
+``MUTANT_JOBS`` mutants run at once, by default ``JOBS``, and each copy
+compiles with one job. The copies are built without coverage, which the
+mutant runs do not record. Every compile of a copy goes through ccache with
+one cache in ``<build>/mutants/ccache``. Paths under the work tree are hashed
+relative to the build folder, so a copy reuses the object of every file that
+the mutant leaves unchanged. Verilator is run with ``--output-groups 0`` and
+``--output-split 4000``, so that each split file is a compile unit of its own
+instead of one concatenated unit per build job. A one-line mutant changes
+only a few of the split files (four of 150 for M03), and the rest are cache
+hits. The unmutated copy of each test is built first and fills the cache for
+the mutants of its testbench. The target still runs when ccache is missing,
+and then says so and compiles every copy in full.
 
 A row of a unit without a testbench of its own names one or two top-level
-tests in its test column (``top:quicksort.LOOP,bst.LOOP``). These rows copy
-the RTL with the harness, the reference model and the test runner, build the
-simulator with ``make -f dv/dv.mk sim`` in the copy and run each named test
-with ``dv/scripts/run_tests.py``. The run is cut to the first 40,000
-instructions of its program or synthetic trace, which the target writes to
-``<build>/mutants/short`` from the full traces of ``make -f dv/dv.mk programs
-synthetic``. Every model check of the full test applies to the cut run. The
-first failing test kills the row. A failure with the reason "wall-clock
-time-out" is a time-out, while the testbench's cycle watchdog is a kill.
+tests in its test column (``top:quicksort.LOOP@2000,bst.LOOP``). These rows
+copy the RTL with the harness, the reference model and the test runner, build
+the simulator with ``make -f dv/dv.mk sim`` in the copy and run each named
+test with ``dv/scripts/run_tests.py``. The run is cut to the first
+instructions of its program or synthetic trace, as many as the number after
+``@`` or 40,000 where the row gives none. The target writes the cut traces to
+``<build>/mutants/short/<count>`` from the full traces of ``make -f dv/dv.mk
+programs synthetic``. The unmutated copy runs every named test at the length
+of each row, so a cut run that fails there cannot count as a kill. Every
+model check of the full test applies to the cut run. The first failing test
+kills the row. A failure with the reason "wall-clock time-out" is a time-out,
+while the testbench's cycle watchdog is a kill. The harness's cycle limit is
+not used to cut a run, because reaching it fails the unmutated run as well.
 
-A mutant renumbers the optimized signals of the whole Verilator model, so
-almost no object of a top-level copy can be reused. These copies are
-compiled without optimization (``-O0`` as the last compiler flag), which
-shortens the build several times over and leaves the cut run short.
+The top-level copies, the harness and the model included, are compiled
+without optimization. A cold optimized build of the split files costs
+several times the CPU time of all the cut runs it would shorten.
+
+The runner adds up the CPU time (user and system) of the build and of the
+run of every copy and writes both to ``<build>/mutants/results.tsv``. Its
+last lines give the hit count of the compiler cache and the CPU time of the
+whole run.
 
 Each row ends in one of these outcomes.
 
@@ -119,10 +133,10 @@ no binary built counts as no-build. The 4-state step compiles and runs in one
 command, so a compile error there would be counted as a kill, and its note
 names the step.
 
-The catching test of each unit is listed below.
+The drawn test of each unit is listed below.
 
 =====================  ========================================
-Unit                   Catching test
+Unit                   Drawn test
 =====================  ========================================
 lib (``rtl/lib``)      ``make test-lib``
 akb_bfn                ``make -f dv/tb/bfn/bfn.mk test-bfn``
@@ -135,6 +149,17 @@ Other units            Top-level tests named in the row, cut short
 
 The other units are akb_pipe, akb_l0, akb_btb, akb_ind, akb_ras and
 akb_loop, which have no testbench of their own.
+
+A row's test may be changed only to another test that kills it, and the
+table's header gives the reason for each change. A killed unit row runs the
+first seed at the smallest size of its testbench, which the make variables
+after the target choose (``test-ftq FTQ_DEPTHS=4 FTQ_SEEDS=1``). Every seed
+and size of the full target failed for each of these rows. A killed
+top-level row names the one test that kills it, cut to the shortest of the
+steps 500, 1,000, 2,000, 5,000, 10,000, 20,000, 30,000 and 40,000
+instructions that still kills it. A killed run stops at its first failure,
+so the cut mainly shortens the unmutated runs. The waived rows M07 and M16
+keep their drawn tests and lengths.
 
 Results
 -------
