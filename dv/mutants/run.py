@@ -301,9 +301,11 @@ copy_jobs = 1
 # the compiler cache. The DFG optimization is off because it numbers its
 # temporaries across the whole model, so one changed line renamed signals
 # in most split files and in the model header that all of them include.
+# Without it Verilator reports the adder trees of akb_bfn as circular, as
+# the coverage builds do for akb_ftq, so that warning is off.
 COPY_SETTINGS = ['COV_VFLAGS=',
-                 'VERILATOR=verilator -fno-dfg --output-groups 0 --output-split 4000 '
-                 '--output-split-cfuncs 4000']
+                 'VERILATOR=verilator -fno-dfg -Wno-UNOPTFLAT --output-groups 0 '
+                 '--output-split 4000 --output-split-cfuncs 4000']
 
 # The top-level copies, harness and model included, are compiled without
 # optimization. A cold optimized build of the split files costs several
