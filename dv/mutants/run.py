@@ -463,6 +463,19 @@ def run_mutant(row, timeout):
     return status, seconds, note
 
 
+def old_text_present(row):
+    if source_commit:
+        result = subprocess.run(['git', 'show', '%s:%s' % (source_commit, row['file'])],
+                                capture_output=True, text=True)
+        text = result.stdout if result.returncode == 0 else ''
+    elif os.path.exists(os.path.join(ROOT, row['file'])):
+        with open(os.path.join(ROOT, row['file'])) as handle:
+            text = handle.read()
+    else:
+        text = ''
+    return any(line.strip() == row['old'] for line in text.split('\n'))
+
+
 def baseline_name(test):
     if test.startswith(TOP + ':'):
         return 'base-top'
@@ -599,9 +612,12 @@ def main():
         say('%s %-5s %s:%s pending top-level test, not run' % (row['id'], row['unit'],
                                                              row['file'], row['line']))
 
+    # A row whose old text is gone needs no unmutated run of its test
+    present = [row for row in to_run if old_text_present(row)]
+
     os.makedirs(OUT, exist_ok=True)
     tests = ([top_test] if top_test else []) + \
-        sorted(set(row['test'] for row in to_run if not row['test'].startswith(TOP + ':')),
+        sorted(set(row['test'] for row in present if not row['test'].startswith(TOP + ':')),
                key=lambda test: (TEST_ORDER.index(unit_target(test)), test))
     baseline = {}
     results = {}
@@ -617,6 +633,9 @@ def main():
                 % (test, outcome, seconds, cpu.get('build', 0), cpu.get('run', 0), detail))
 
         def job(row):
+            if suite_of(row) not in baseline:
+                account.cpu = {}
+                return run_mutant(row, 0) + ({},)
             outcome, seconds = baseline[suite_of(row)]
             if outcome != 'pass':
                 return 'not run', 0, 'unmutated %s: %s' % (suite_of(row), outcome), {}
