@@ -76,9 +76,16 @@ one cache in ``<build>/mutants/ccache``. Paths under the work tree are hashed
 relative to the build folder, so a copy reuses the object of every file that
 the mutant leaves unchanged. Verilator is run with ``--output-groups 0`` and
 ``--output-split 4000``, so that each split file is a compile unit of its own
-instead of one concatenated unit per build job. A one-line mutant changes
-only a few of the split files (four of 150 for M03), and the rest are cache
-hits. The unmutated copy of each test is built first and fills the cache for
+instead of one concatenated unit per build job. Its DFG optimization is
+off (``-fno-dfg``), because it numbers its temporaries across the whole
+model, so that one changed line renamed signals in most split files. Without
+it, the circular-logic warning that the adder trees of akb_bfn raise is
+turned off as in the coverage builds. A mutant then changes only a few of
+the generated files, and the rest are cache hits. With DFG, 101 of the 141
+C++ files of M18 differed from those of the unmutated build. Without it,
+four of the 169 generated files differed. A mutant that removes a signal of the model still
+changes the model header, which every split file includes, and so compiles
+in full (M04, M21, M22 and M23). The unmutated copy of each test is built first and fills the cache for
 the mutants of its testbench. The target still runs when ccache is missing,
 and then says so and compiles every copy in full.
 
@@ -207,6 +214,42 @@ average of 25 to 45. Each top-level row took about 150 s (build and cut
 test), a unit row 20 s to 210 s. A second full run of the final table with
 the cache filled by the first took 618 s (top-level rows about 35 s, unit
 rows 5 s to 160 s) and had the outcome of the table.
+
+Run time
+--------
+
+The figures below are CPU time (user and system) and were measured with
+``JOBS=2`` on the shared eight-core machine, each from an empty build folder
+and compiler cache. The total is that of ``make mutants`` as a whole, taken
+with ``/usr/bin/time``, and the parts are the runner's own counts per copy.
+The run before the change used the drawn tests, the 40,000-instruction cut,
+coverage in the wrapper build, one compile unit per build job and one mutant
+at a time with one compile job (``run.py --jobs 1 --copy-jobs 1``).
+
+=====================================  ===========  ===========
+Part                                   Before       After
+=====================================  ===========  ===========
+Programs, traces and model tests       84 s         83 s
+Unmutated runs                         1,021 s      1,073 s
+Top-level rows, build                  1,478 s      954 s
+Top-level rows, run                    146 s        97 s
+Unit rows                              1,641 s      409 s
+Whole target                           4,407 s      2,648 s
+Compiler cache hits                    445 of 748   1,771 of 3,183
+=====================================  ===========  ===========
+
+Both runs gave the outcome of the table. The After column was measured with
+``make mutants JOBS=2`` (two mutants at once), which took 24 minutes of wall
+time. Its unmutated runs include the full ``test-hist`` (216 s), run only for
+the gone row M14. The runner now leaves out the unmutated run of a test
+whose rows are all gone, which ``run.py --ids M10 M14 M05`` showed, but the
+full target was not timed again. The default ``JOBS`` was not measured,
+because the machine was shared. The aim of about 25 CPU minutes is not met.
+The largest remaining parts are the cold top-level build (226 s), the
+top-level rows that compile in full because the mutant changes the model
+header (M04, M21, M22 and M23, 155 s to 207 s each), the full
+``test-ftq`` that the waived row M07 keeps (204 s unmutated), and the two
+40,000-instruction runs of the waived row M16 (78 s).
 
 Survivors
 ---------
