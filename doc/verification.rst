@@ -90,7 +90,7 @@ the mutants of its testbench. The target still runs when ccache is missing,
 and then says so and compiles every copy in full.
 
 A row of a unit without a testbench of its own names one or two top-level
-tests in its test column (``top:quicksort.LOOP@2000,bst.LOOP``). These rows
+tests in its test column (``top:park_wait.2h.h0@10000``). These rows
 copy the RTL with the harness, the reference model and the test runner, build
 the simulator with ``make -f dv/dv.mk sim`` in the copy and run each named
 test with ``dv/scripts/run_tests.py``. The run is cut to the first
