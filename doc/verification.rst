@@ -223,8 +223,9 @@ The figures below are CPU time (user and system) and were measured with
 and compiler cache. The total is that of ``make mutants`` as a whole, taken
 with ``/usr/bin/time``, and the parts are the runner's own counts per copy.
 The run before the change used the drawn tests, the 40,000-instruction cut,
-coverage in the wrapper build, one compile unit per build job and one mutant
-at a time with one compile job (``run.py --jobs 1 --copy-jobs 1``).
+coverage in the top-level and wrapper builds, DFG, one compile unit per build
+job and one mutant at a time with one compile job (``run.py --jobs 1
+--copy-jobs 1`` in place of the default of two compile jobs).
 
 =====================================  ===========  ===========
 Part                                   Before       After
