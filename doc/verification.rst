@@ -69,28 +69,49 @@ target from the copy. A line that has moved is followed only where its text
 is unique in the file. ``MUTANT_COMMIT`` takes the copies from a commit
 instead of the work tree, and ``MUTANT_UNITS`` limits the run to some units.
 
-``MUTANT_JOBS`` mutants run at once, by default half of ``JOBS``. Every
-compile of a copy goes through ccache with one cache in
-``<build>/mutants/ccache``. Paths under the work tree are hashed relative to
-the build folder, so a unit copy reuses the objects of every file the mutant
-leaves unchanged. The target still runs when ccache is missing, and then says
-so and compiles every copy in full.
+``MUTANT_JOBS`` mutants run at once, by default ``JOBS``, and each copy
+compiles with one job. The copies are built without coverage, which the
+mutant runs do not record. Every compile of a copy goes through ccache with
+one cache in ``<build>/mutants/ccache``. Paths under the work tree are hashed
+relative to the build folder, so a copy reuses the object of every file that
+the mutant leaves unchanged. Verilator is run with ``--output-groups 0`` and
+``--output-split 4000``, so that each split file is a compile unit of its own
+instead of one concatenated unit per build job. Its DFG optimization is
+off (``-fno-dfg``), because it numbers its temporaries across the whole
+model, so that one changed line renamed signals in most split files. Without
+it, the circular-logic warning that the adder trees of akb_bfn raise is
+turned off as in the coverage builds. A mutant then changes only a few of
+the generated files, and the rest are cache hits. With DFG, 101 of the 141
+C++ files of M18 differed from those of the unmutated build. Without it,
+four of the 169 generated files differed. A mutant that removes a signal of the model still
+changes the model header, which every split file includes, and so compiles
+in full (M04, M21, M22 and M23). The unmutated copy of each test is built first and fills the cache for
+the mutants of its testbench. The target still runs when ccache is missing,
+and then says so and compiles every copy in full.
 
 A row of a unit without a testbench of its own names one or two top-level
-tests in its test column (``top:quicksort.LOOP,bst.LOOP``). These rows copy
-the RTL with the harness, the reference model and the test runner, build the
-simulator with ``make -f dv/dv.mk sim`` in the copy and run each named test
-with ``dv/scripts/run_tests.py``. The run is cut to the first 40,000
-instructions of its program or synthetic trace, which the target writes to
-``<build>/mutants/short`` from the full traces of ``make -f dv/dv.mk programs
-synthetic``. Every model check of the full test applies to the cut run. The
-first failing test kills the row. A failure with the reason "wall-clock
-time-out" is a time-out, while the testbench's cycle watchdog is a kill.
+tests in its test column (``top:park_wait.2h.h0@10000``). These rows
+copy the RTL with the harness, the reference model and the test runner, build
+the simulator with ``make -f dv/dv.mk sim`` in the copy and run each named
+test with ``dv/scripts/run_tests.py``. The run is cut to the first
+instructions of its program or synthetic trace, as many as the number after
+``@`` or 40,000 where the row gives none. The target writes the cut traces to
+``<build>/mutants/short/<count>`` from the full traces of ``make -f dv/dv.mk
+programs synthetic``. The unmutated copy runs every named test at the length
+of each row, so a cut run that fails there cannot count as a kill. Every
+model check of the full test applies to the cut run. The first failing test
+kills the row. A failure with the reason "wall-clock time-out" is a time-out,
+while the testbench's cycle watchdog is a kill. The harness's cycle limit is
+not used to cut a run, because reaching it fails the unmutated run as well.
 
-A mutant renumbers the optimized signals of the whole Verilator model, so
-almost no object of a top-level copy can be reused. These copies are
-compiled without optimization (``-O0`` as the last compiler flag), which
-shortens the build several times over and leaves the cut run short.
+The top-level copies, the harness and the model included, are compiled
+without optimization. A cold optimized build of the split files costs
+several times the CPU time of all the cut runs it would shorten.
+
+The runner adds up the CPU time (user and system) of the build and of the
+run of every copy and writes both to ``<build>/mutants/results.tsv``. Its
+last lines give the hit count of the compiler cache and the CPU time of the
+whole run.
 
 Each row ends in one of these outcomes.
 
@@ -119,10 +140,10 @@ no binary built counts as no-build. The 4-state step compiles and runs in one
 command, so a compile error there would be counted as a kill, and its note
 names the step.
 
-The catching test of each unit is listed below.
+The drawn test of each unit is listed below.
 
 =====================  ========================================
-Unit                   Catching test
+Unit                   Drawn test
 =====================  ========================================
 lib (``rtl/lib``)      ``make test-lib``
 akb_bfn                ``make -f dv/tb/bfn/bfn.mk test-bfn``
@@ -135,6 +156,17 @@ Other units            Top-level tests named in the row, cut short
 
 The other units are akb_pipe, akb_l0, akb_btb, akb_ind, akb_ras and
 akb_loop, which have no testbench of their own.
+
+A row's test may be changed only to another test that kills it, and the
+table's header gives the reason for each change. A killed unit row runs the
+first seed at the smallest size of its testbench, which the make variables
+after the target choose (``test-ftq FTQ_DEPTHS=4 FTQ_SEEDS=1``). Every seed
+and size of the full target failed for each of these rows. A killed
+top-level row names the one test that kills it, cut to the shortest of the
+steps 500, 1,000, 2,000, 5,000, 10,000, 20,000, 30,000 and 40,000
+instructions that still kills it. A killed run stops at its first failure,
+so the cut mainly shortens the unmutated runs. The waived rows M07 and M16
+keep their drawn tests and lengths.
 
 Results
 -------
@@ -182,6 +214,43 @@ average of 25 to 45. Each top-level row took about 150 s (build and cut
 test), a unit row 20 s to 210 s. A second full run of the final table with
 the cache filled by the first took 618 s (top-level rows about 35 s, unit
 rows 5 s to 160 s) and had the outcome of the table.
+
+Run time
+--------
+
+The figures below are CPU time (user and system) and were measured with
+``JOBS=2`` on the shared eight-core machine, each from an empty build folder
+and compiler cache. The total is that of ``make mutants`` as a whole, taken
+with ``/usr/bin/time``, and the parts are the runner's own counts per copy.
+The run before the change used the drawn tests, the 40,000-instruction cut,
+coverage in the top-level and wrapper builds, DFG, one compile unit per build
+job and one mutant at a time with one compile job (``run.py --jobs 1
+--copy-jobs 1`` in place of the default of two compile jobs).
+
+=====================================  ===========  ===========
+Part                                   Before       After
+=====================================  ===========  ===========
+Programs, traces and model tests       84 s         83 s
+Unmutated runs                         1,021 s      1,073 s
+Top-level rows, build                  1,478 s      954 s
+Top-level rows, run                    146 s        97 s
+Unit rows                              1,641 s      409 s
+Whole target                           4,407 s      2,648 s
+Compiler cache hits                    445 of 748   1,771 of 3,183
+=====================================  ===========  ===========
+
+Both runs gave the outcome of the table. The After column was measured with
+``make mutants JOBS=2`` (two mutants at once), which took 24 minutes of wall
+time. Its unmutated runs include the full ``test-hist`` (216 s), run only for
+the gone row M14. The runner now leaves out the unmutated run of a test
+whose rows are all gone, which ``run.py --ids M10 M14 M05`` showed, but the
+full target was not timed again. The default ``JOBS`` was not measured,
+because the machine was shared. The aim of about 25 CPU minutes is not met.
+The largest remaining parts are the cold top-level build (226 s), the
+top-level rows that compile in full because the mutant changes the model
+header (M04, M21, M22 and M23, 155 s to 207 s each), the full
+``test-ftq`` that the waived row M07 keeps (204 s unmutated), and the two
+40,000-instruction runs of the waived row M16 (78 s).
 
 Survivors
 ---------
