@@ -262,11 +262,15 @@ Row    Line                         Fault                                   Stat
 =====  ===========================  ======================================  ===========
 M07    ``rtl/akb_ftq_fetch.v`` 109  Reset value of ``ftq_req_idx_q`` is     Waived
                                     all ones instead of zero
+M09    ``rtl/akb_ftq_redirect.v``   Window offset of the decode redirect    Gone
+       232                          check is zero
 M10    ``rtl/akb_ftq_retire.v``     ``ftq_push && (...)`` becomes           Gone
        131                          ``ftq_push || (...)`` on the write of
                                     the retire hold queue
 M16    ``rtl/akb_l0.v`` 421         Reset value of ``l0_lru_q`` is all      Waived
                                     ones instead of zero
+M26    ``rtl/akb_train_build.v``    The displacement subtract of the        Gone
+       170                          training build drops its subtrahend
 M19    ``rtl/akb_loop_rule.v`` 58   A loop entry's trip count is cleared    Killed
                                     instead of set to the count that
                                     missed it
@@ -289,6 +293,14 @@ M10 lost its line when the retire hold queue was removed from akb_ftq_retire,
 because the interface now rules out a retire in the same cycle as a
 same-entry redirect (Arkabutla-BPU Interface, Retire). ``draw.py --add
 ftq:control:1`` drew M31 in its place, which the FTQ test kills.
+
+The timing changes to akb_ftq_redirect and akb_train_build removed the
+lines of M09 (the window offset now comes from per-hart index compares) and
+M26 (the subtract is split into halves). ``draw.py --add ftq:data:1`` and
+``draw.py --add train:data:1`` drew M33 and M34 in their place, and the FTQ
+and training tests kill both, at their full targets and at the subsets the
+table names. M08 moved one line down and is applied where its old text now
+stands.
 
 M19 survived the cut quicksort test. The cut matrix_check test at LOOP level
 kills it at cycle 2,199, where the prediction source of the committed slot 0

@@ -88,7 +88,7 @@ measured it. The suite is 16 programs in one-hart mode. Figures of
 | Port conflicts over the two-hart runs | 5.76% of cycles | none | `make test` |
 | Line and branch coverage of the shipped RTL | 100% and 100% | at least 90% each | `make coverage` |
 | Proofs at FTQ 4, stack 4 | 14 proofs: 6 unbounded, 6 bounded (depth 7 to 20), 2 covers; none fails | every proof passes | `make formal` |
-| Mutants | 30 rows in the count: 28 killed, 2 waived, 2 gone rows replaced | at most 2 waived | `make mutants` |
+| Mutants | 30 rows in the count: 28 killed, 2 waived, 4 gone rows replaced | at most 2 waived | `make mutants` |
 | Table state | 365,209 bits (44.6 KiB) | at most 48 KiB | `make synth` |
 | Table state in akb_bfn and akb_loop | 206,394 bits (25.2 KiB) | at most 32 KiB | `make synth` |
 | Whole design, all flops and macros | 419,578 bits (51.2 KiB) | | `make synth` |
