@@ -1105,41 +1105,24 @@ redirect at cycle 3,000 parked a block that never committed.
 Results
 -------
 
-``make test`` was not run as one command on the coverage build while the
-target was set up, because the machine was shared with other work. Its parts
-were run one after the other into the same data folder: the two-state
-wrapper testbench, every unit testbench (akb_bfn, akb_train, akb_hist,
-akb_ftq and akb_ctl) and all 52 top-level runs, in five invocations of the
-runner. All of these runs passed. ``make coverage`` then gave these figures.
+The figures come from ``make coverage`` in the 8-core ``.ci/run`` on a clean
+clone, on the data that its ``make test`` wrote: the two-state wrapper
+testbench, every unit testbench (akb_bfn, akb_train, akb_hist, akb_ftq and
+akb_ctl) and the 93 top-level runs, all of which passed, in 121 data files.
 
 =========================  ==============  ========
 Figure                     Measured        Target
 =========================  ==============  ========
-Lines                      1,664 of 1,672  90%
-                           (99.5%)
-Branches                   658 of 664      90%
-                           (99.1%)
-Cover properties hit       90 of 97        all
+Lines                      1,802 of 1,802  90%
+                           (100%)
+Branches                   680 of 680      90%
+                           (100%)
+Cover properties hit       101 of 101      all
 =========================  ==============  ========
 
 The report lists the files without procedural code (akb_hist_hash, akb_top
 and akb_train_post), which have no line or branch points. One exclusion
 applies, to the sizing functions of akb_bfn_csa that run only at
-elaboration.
-
-Every cover property of the test plan was hit. ``cp_hart_change`` was hit
-by the akb_ctl unit testbench only, because no top-level run of
-``make test`` uses two-hart mode. These cover properties of the checkers
-outside the plan were never hit:
-
-* ``cp_both_eligible`` and ``cp_redirect_both`` (akb_pipe), which need
-  two-hart mode at the top level,
-* ``cp_park_wait`` (akb_pipe), ``cp_hit_way3``, ``cp_alloc_lfsr`` and
-  ``cp_s1_far`` (akb_btb) and ``cp_wrap`` (akb_ras).
-
-``make coverage`` therefore fails today on its cover properties, while the
-line and branch figures are above their targets.
-
-The directed runs for checker covers were added after this measurement, and
-``make coverage`` was not run again with them. Their hits are given in the
-section on those runs.
+elaboration. The report fails on a data file that holds no points, because
+the akb_bfn unit testbench once wrote its points from the wrong simulation
+context and left files with only a header.

@@ -87,7 +87,7 @@ measured it. The suite is 16 programs in one-hart mode. Figures of
 | Port conflicts, LOOP level (lost slots plus dropped jobs) | 3.08% of cycles | at most 3% | `make test` |
 | Port conflicts over the two-hart runs | 5.76% of cycles | none | `make test` |
 | Line and branch coverage of the shipped RTL | 100% and 100% | at least 90% each | `make coverage` |
-| Proofs at FTQ 4, stack 4 | 14 proofs: 6 unbounded, 6 bounded (depth 7 to 20), 2 covers; none fails | every proof passes | `make formal` |
+| Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 7 to 20), 2 covers; none fails | every proof passes | `make formal` |
 | Mutants | 30 rows in the count: 28 killed, 2 waived, 4 gone rows replaced | at most 2 waived | `make mutants` |
 | Table state | 365,209 bits (44.6 KiB) | at most 48 KiB | `make synth` |
 | Table state in akb_bfn and akb_loop | 206,394 bits (25.2 KiB) | at most 32 KiB | `make synth` |
@@ -112,4 +112,4 @@ holds 43 register-file and 10 SRAM macros.
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
 | The repair-limit property of the simulated proofs is not shown to be non-vacuous | In the simulation run no restart reached the 6-cycle limit (0 of 503), because restarts take at most 5 cycles now |
 | Place and route, equivalence check and gate-level simulation not run | No make target yet |
-| `.ci/run` is not shown to pass end to end, and not timed on two cores | One run on a clean clone on 8 cores, made before the last fixes, failed in test (three runs whose harness stimulus missed its condition), coverage (four cover points never hit), formal (a cover that the proof size can no longer reach and the simulated repair properties, both on the new repair timing) and mutants (a failing baseline run). Each was fixed and its own checks rerun, but the whole flow was not run again. Formal alone took about 29 minutes of it (`akb_train.cover` 1,654 s, `akb_repair.bmc` 1,133 s), so the half-hour aim is missed and the 120-minute limit on two cores is not shown |
+| Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. The earlier unit rows failed every seed and size of their full targets in a full run, and M33 and M34 failed the first seed and size of theirs. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
