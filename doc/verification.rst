@@ -161,7 +161,9 @@ A row's test may be changed only to another test that kills it, and the
 table's header gives the reason for each change. A killed unit row runs the
 first seed at the smallest size of its testbench, which the make variables
 after the target choose (``test-ftq FTQ_DEPTHS=4 FTQ_SEEDS=1``). Every seed
-and size of the full target failed for each of these rows. A killed
+and size of the full target failed for each of these rows, M33 and M34
+included, which were run at their full targets and then at the subset they
+name. A killed
 top-level row names the one test that kills it, cut to the shortest of the
 steps 500, 1,000, 2,000, 5,000, 10,000, 20,000, 30,000 and 40,000
 instructions that still kills it. A killed run stops at its first failure,

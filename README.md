@@ -112,4 +112,4 @@ holds 43 register-file and 10 SRAM macros.
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
 | The repair-limit property of the simulated proofs is not shown to be non-vacuous | In the simulation run no restart reached the 6-cycle limit (0 of 503), because restarts take at most 5 cycles now |
 | Place and route, equivalence check and gate-level simulation not run | No make target yet |
-| Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. The earlier unit rows failed every seed and size of their full targets in a full run, and M33 and M34 failed the first seed and size of theirs. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
+| Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. Every unit row failed every seed and size of its full target in a full run. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
