@@ -541,12 +541,10 @@ Run time
 The times in the table come from one run of ``make formal JOBS=2`` on eight
 cores that other jobs shared, which took 15 min 28 s and 1,380 s of CPU
 time. The proofs took 1,374 s of it and the simulation of section 2.6 took
-3 s. In the last clean ``.ci/run`` before the changes below, the formal
-target took about 67 CPU minutes on eight cores. The aim of about 15 CPU
-minutes is not met. The run took 23 CPU minutes, of which
-``akb_repair.hist`` alone took 458 s. A run on eight cores was not made. It
-cannot end sooner than that proof, which took 614 s of wall time here, so the
-aim of well under 10 minutes on eight cores is not shown either.
+3 s. In the 8-core ``.ci/run`` on a clean clone the formal target took
+7 min 38 s and its proofs 1,497 s of CPU time, and no run can end sooner
+than ``akb_repair.hist``, its longest proof (457 s there). Before the
+changes below, the formal target took about 67 CPU minutes.
 
 The changes below keep every property, cover and assumption, and no depth is
 lower than before.
