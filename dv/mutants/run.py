@@ -691,7 +691,7 @@ def main():
     if stats:
         print(stats)
     print('wall time %d s with %d mutants at once on %d cores' % (time.time() - began, args.jobs,
-                                                                 os.cpu_count()))
+                                                                 len(os.sched_getaffinity(0))))
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print('CPU time %d s (user and system time of every command of the run)'
           % (usage.ru_utime + usage.ru_stime))

@@ -202,7 +202,7 @@ def main():
     ap.add_argument("--synthetic", required=True)
     ap.add_argument("--synthetic-names", required=True)
     ap.add_argument("--known", required=True)
-    ap.add_argument("--jobs", type=int, default=os.cpu_count())
+    ap.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--only", default="", help="comma-separated test names")
     ap.add_argument("--coverage", default="", help="folder for the coverage data of each run")
