@@ -75,8 +75,9 @@ built with Debian's `gcc-riscv64-unknown-elf` and
 
 The table gives each measured figure, its target and the make target that
 measured it. The suite is 16 programs in one-hart mode. Figures of
-`make test` and `make coverage` come from one `.ci/run` on a clean clone on
-8 cores, those of `make synth` from one run of that target.
+`make test`, `make coverage`, `make formal` and `make mutants` come from one
+`.ci/run` on a clean clone on 8 cores, those of `make synth` from one run of
+that target. The timings of both CI runs are broken down in `dv/README.rst`.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -85,7 +86,7 @@ measured it. The suite is 16 programs in one-hart mode. Figures of
 | Worst repair, execute redirect to next prediction, one hart | 5 cycles | at most 6 | `make test` |
 | Worst repair, two harts, full FTQ half reached | 5 cycles | at most 6 | `make test` |
 | Port conflicts, LOOP level (lost slots plus dropped jobs) | 3.08% of cycles | at most 3% | `make test` |
-| Port conflicts over the two-hart runs | 5.76% of cycles | none | `make test` |
+| Port conflicts over the two-hart runs | 5.75% of cycles | none | `make test` |
 | Line and branch coverage of the shipped RTL | 100% and 100% | at least 90% each | `make coverage` |
 | Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 7 to 20), 2 covers; none fails | every proof passes | `make formal` |
 | Mutants | 30 rows in the count: 28 killed, 2 waived, 4 gone rows replaced | at most 2 waived | `make mutants` |
@@ -94,6 +95,8 @@ measured it. The suite is 16 programs in one-hart mode. Figures of
 | Whole design, all flops and macros | 419,578 bits (51.2 KiB) | | `make synth` |
 | Cells, registers, area | 361,577, 66,298, 67,799 um2 | | `make synth` |
 | Worst setup slack at 2.604 ns, slow corner | +25.9 ps | 0 or more | `make synth` |
+| `.ci/run` on a clean clone, 8 cores | 22 min 58 s, every target passed | half an hour (aim) | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, 2 cores | 40 min 37 s, every target passed | at most 120 minutes | `.ci/run` (`make ci`) |
 
 The per-program and per-hart figures are printed by `make test`. The 36
 one-dimensional weight banks are 36 register-file macros, so the design
