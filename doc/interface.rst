@@ -277,8 +277,10 @@ one cycle                                flush-all
 Training write and prediction read of    The read returns the new data
 one row in one cycle
 Training and prediction on one           Prediction wins. Training waits for an
-RAM port                                 idle cycle, and at 12 queued jobs every
-                                         fourth P0 cycle is left to training
+RAM port                                 idle cycle. At 12 queued jobs, while the
+                                         oldest uncommitted job still waits for
+                                         a read, every fourth P0 cycle is left
+                                         to training
 Update buffer full                       The oldest job that has not committed
                                          is dropped and counted in DROPPED
 APB write during a drain or sweep        Accepted. The requested values are

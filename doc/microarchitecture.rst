@@ -114,8 +114,8 @@ Without this rule two restarts that become eligible in the same cycle could
 cost the older one a cycle of the repair limit. PC-valid bits
 are never cleared, so software starts every active hart with a flush-all after
 a hart-mode change. The picked block is issued with
-``pipe_valid_p0``, ``pipe_hart_p0`` and ``pipe_pc_p0``. Its reads of the BTB,
-the branch status table and the 2D weights are issued in the same cycle.
+``pipe_valid_p0``, ``pipe_hart_p0`` and ``pipe_pc_p0``. Its reads of the BTB
+and the branch status table are issued in the same cycle.
 An override or repair in the same cycle may kill the block, and its reads
 are still issued. The pick is worked out for each of the four values of the
 two harts' redirect valids, which then select the result, so that the late
@@ -132,8 +132,8 @@ The PC register of a hart is written in priority order:
 Training slot
 -------------
 
-A free-running two-bit counter counts cycles from reset. While the update
-buffer holds 12 or more jobs (``trn_level_high``), P0 issues no block in the
+A free-running two-bit counter counts cycles from reset. While
+``trn_level_high`` is set (section 8.3), P0 issues no block in the
 cycles in which the counter is 3, unless a hart whose next block is the first
 after a redirect is eligible. The restart block is never held back, so the
 repair limit holds. The cycle counts as a prediction lost to
@@ -392,9 +392,20 @@ The sum of slot s is
 with x_i = +1 when global outcome i-1 is taken and -1 otherwise, and y_j = +1
 when the outcome stored at recency-stack depth j is taken and -1 otherwise.
 An empty depth contributes zero. Both slots use the history as it was before
-the block, so one row read per bank serves the block. The sum is a 13-bit
+the block, so one row read per bank serves the block.
+
+The 2D row and the 36 1D rows are read together in P1 (``bfn_wread_p1``),
+and only for a block that can use the sum. A valid, non-blank P1 block at
+NEURAL or LOOP level reads its weights when the status row read in P0 holds
+NON_BIASED at one or more offsets from its start offset ``pc_p1[4:1]`` to 15.
+Any other block reads no weights and its sum is zero, so both ports stay free
+for training. The decision looks at the whole rest of the row rather than at
+the BTB slots, because the row arrives from the RAM early in P1 while the BTB
+slots follow the tag match late in the cycle. A NON_BIASED status at an offset
+that holds no slot of the block costs only a read that was not needed. The sum is a 13-bit
 signed value. It is formed as a carry-save tree of the 48 terms split across
-P2 and P3. A block that read no weights (BASE level or blank) has sum zero. The threshold starts at 105 and its training count at 0.
+P2 and P3. A block that read no weights (BASE level, blank, or no NON_BIASED status
+from its start offset on) has sum zero. The threshold starts at 105 and its training count at 0.
 
 Loop entry
 ----------
@@ -450,14 +461,14 @@ pc_fold9        ``P[8:0]^P[17:9]^P[26:18]^P[35:27]^P[44:36]^P[46:45]``
 path_fold8      ``H[7:0]^H[15:8]^H[23:16]^H[31:24]`` of the path H
 path_fold9      ``H[8:0]^H[17:9]^H[26:18]^H[31:27]``
 btb_set         ``P[8:0]^P[17:9]^key_fold9^{h,8'b0}``
-btb_tag         ``P[20:9]^P[32:21]^P[44:33]^P[46:45]^key_fold12``
+btb_tag         ``P[20:9]^P[32:21]^P[44:33]^P[46:45]^key_fold12^{h,11'b0}``
 bst_row         fold of R = P[46:4] in 8-bit chunks ``^key_fold8^{h,7'b0}``
 w2d_row         ``pc_fold8^key_fold8^{h,7'b0}``
 w1d_row (j)     ``w2d_row^tag[7:0]^{tag[11:8],4'b0}^pos^(37j mod 256)^path_fold8``
 ind_idx         ``pc_fold9^path_fold9^key_fold9^{h,8'b0}``
-ind_tag         ``P[19:9]^P[30:20]^P[41:31]^P[46:42]^key_fold11``, zero replaced by one
+ind_tag         ``P[19:9]^P[30:20]^P[41:31]^P[46:42]^key_fold11^{h,10'b0}``, zero replaced by one
 loop_set        ``Q[3:0]^Q[7:4]^key_fold8[3:0]^{h,3'b0}`` of the slot PC Q
-loop_tag        ``Q[17:8]^Q[27:18]^key_fold8``
+loop_tag        ``Q[17:8]^Q[27:18]^key_fold8^{h,9'b0}``
 rs_tag          ``Q[11:0]^Q[23:12]`` of the slot PC Q
 path_bits       ``Q[1:0]^Q[3:2]``
 ==============  ==================================================================
@@ -716,13 +727,20 @@ Update buffer
 -------------
 
 Jobs wait in a 16-entry buffer and complete in creation order. A job with
-status or weight work first reads the status and 2D rows (when the P0 read
-port is idle, ``bfn_rd0_grant``), and a job with weight work also reads the
-36 1D rows (when the P1 read port is idle, ``bfn_rd1_grant``). It then commits: in one cycle it writes the
-status row, the 2D row, the 1D rows, its loop updates and the threshold. A
-job's reads see every earlier job's writes. A job without status or weight
-work commits without reads. A job leaves the buffer when its last write is
-done.
+status work reads the status row on the P0 read port, granted
+(``bfn_rd0_grant``) in a cycle in which no P0 block reads the status table. A
+job with weight work reads the 2D row and the 36 1D rows on the P1 read port,
+granted (``bfn_rd1_grant``) in a cycle in which the P1 block reads no
+weights. Neither grant is given during the sweep. The read window is the
+oldest uncommitted job (A) and the next uncommitted job (B). Each port serves
+A when A still needs it and B otherwise, so the two reads of one job can be
+granted in either order or in the same cycle, and B can read ahead of A's
+commit. Data arrives in the cycle after the grant. A job commits in the first
+cycle in which it is A and holds every read it needs: in that cycle it writes
+the status row, the 2D row, the 1D rows, its loop updates and the threshold.
+A job's read data reflects every earlier job's writes, including a commit of
+A after B's read. A job without status or weight work commits without reads.
+A job leaves the buffer when its last write is done.
 
 The BTB and indirect writes of committed jobs follow in commit order, the
 first of them in the cycle after the commit at the earliest. A BTB write goes
@@ -759,8 +777,11 @@ Every job with status work writes its status row, with the mask set at the
 offsets of its status work. The 2D row is written when either slot trains,
 and 1D bank j when a slot trains and depth j is valid. The threshold and its
 count are written by every job in which a slot trains. A drop raises
-``trn_drop`` and the JOB_DROPPED event. ``trn_level_high`` is set while the
-buffer holds 12 or more jobs.
+``trn_drop`` and the JOB_DROPPED event. ``trn_level_high`` is set in a cycle
+in which, at its start, the buffer holds 12 or more jobs and job A has a read
+that it needs and that was not granted in an earlier cycle. A full buffer of
+jobs that wait only for their commit or for BTB and indirect writes therefore
+takes no block slot, because a slot would not help them.
 
 Status rule
 -----------
@@ -900,6 +921,9 @@ u_hist.hist_spec_q, hist_final_q,           History state vectors of both
 hist_rep_q                                  harts, hart h at ``h*HST_W``
 u_hist.hist_final_cnt_q, hist_rep_cnt_q     Loop counts of both harts
 u_ras.ras_ptr_q, ras_stack_q                Return stack pointers and entries
+u_bfn.bfn_wread_p1                          The P1 block reads its weights
+u_bfn.bfn_rd0_grant, bfn_rd1_grant          Training reads granted in this
+                                            cycle (section 8.3)
 u_train.trn_commit_valid                    A job commits in this cycle
 u_train.trn_bfn_*, trn_loop_*               Table writes of the commit
 u_train.trn_btb_valid with btb_wr_ready     BTB write in this cycle
