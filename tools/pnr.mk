@@ -1,0 +1,70 @@
+# ============================================================================
+# pnr.mk
+# Unit by unit synthesis and layout with gatesyn and laypnr
+# ============================================================================
+
+LAYPNR       ?= /usr/local/bin/laypnr
+PNR_DIR      := $(BUILD)/pnr
+PNR_UNITS    := $(UNITS)
+PNR_CORES    ?= 1
+PNR_CONFIG   := syn/config.mk
+PNR_SDC      := syn/akb_unit.sdc
+PNR_REPORT   := syn/pnr_report.py
+PNR_LIB_SRCS := rtl/lib/akb_ram_sp.v rtl/lib/akb_ram_1r1w.v rtl/lib/akb_clkgate.v
+
+# Where the stock flow keeps a unit's files
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+pnr_logs    = $(PNR_DIR)/$(1)/logs/asap7/$(1)/base
+pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
+
+# ----------------------------------------------------------------------------
+# All units
+# ----------------------------------------------------------------------------
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
+
+# A unit that fails still lets the others run (make -k), and the table then
+# fails on its missing reports.
+pnr:
+	-$(MAKE) -k $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) pnr-report
+
+pnr-report:
+	python3 $(PNR_REPORT) --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt
+
+# ----------------------------------------------------------------------------
+# Synthesis of one unit
+# ----------------------------------------------------------------------------
+
+# Flat netlist with every register in its written polarity, and the inner
+# stages beside it for the equivalence check
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@for lib in $(SYNTH_LIBS); do test -f $$lib || { echo "pnr: $$lib is missing"; exit 1; }; done
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$* $(call pnr_results,$*) $(call pnr_logs,$*)
+	cp $(PNR_SDC) $(PNR_DIR)/$*/$*.sdc
+	DESIGN_NAME=$* TMPDIR=/tmp $(GATESYN) --top $* $(addprefix --lib ,$(SYNTH_LIBS)) \
+	    --threads $(PNR_CORES) $(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
+	    --sdc $(PNR_SDC) --same-polarity --ignore-assertions --stages $(PNR_DIR)/$*/stages \
+	    -I rtl/include -D AKB_ASAP7_CELLS -o $(PNR_DIR)/$*/$*.synth.v \
+	    $(PNR_LIB_SRCS) $$(sed -e 's|//.*||' rtl/flist/$*.f) 2>&1 | tee $(PNR_DIR)/$*/synth.log
+	cp $(PNR_DIR)/$*/$*.synth.v $(call pnr_results,$*)/1_2_yosys.v
+	cp $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+
+# ----------------------------------------------------------------------------
+# Layout of one unit
+# ----------------------------------------------------------------------------
+
+# The -o options keep the stock flow from running its own synthesis over the
+# netlist placed in its results folder.
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-synth-%
+	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
+	    WORK_HOME=$(abspath $(PNR_DIR)/$*) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/$*.synth.v) \
+	    -o $(abspath $(call pnr_results,$*))/1_2_yosys.v \
+	    -o $(abspath $(call pnr_results,$*))/1_2_yosys.sdc \
+	    finish 2>&1 | tee $(PNR_DIR)/$*/flow.log
+	cp $(call pnr_results,$*)/6_final.v $(PNR_DIR)/$*/$*.final.v
+	cp $(call pnr_results,$*)/6_final.sdc $(PNR_DIR)/$*/$*.final.sdc
