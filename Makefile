@@ -51,6 +51,7 @@ COV_STAMP  := $(COV_DIR)/tests.done
 cov_arg     = $(if $(COV_VFLAGS),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
 
 include tools/flow.mk
+include tools/pnr.mk
 include dv/tb/unit.mk
 include dv/tb/bfn/bfn.mk
 include dv/tb/train/train.mk

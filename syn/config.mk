@@ -1,11 +1,12 @@
 # ============================================================================
 # config.mk
-# OpenROAD-flow-scripts settings for akb_top on ASAP7
+# OpenROAD-flow-scripts settings for akb_top and its units on ASAP7
 # ============================================================================
 
 export PLATFORM         = asap7
-export DESIGN_NAME      = akb_top
-export DESIGN_NICKNAME  = akb
+# A unit is laid out by giving its module as DESIGN_NAME
+export DESIGN_NAME     ?= akb_top
+export DESIGN_NICKNAME ?= akb
 
 SYN_HOME  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_HOME := $(patsubst %/,%,$(dir $(SYN_HOME)))
@@ -30,7 +31,11 @@ undefine akb_list_files
 
 export VERILOG_INCLUDE_DIRS = $(REPO_HOME)/rtl/include
 export VERILOG_DEFINES      = -D AKB_ASAP7_CELLS
+ifeq ($(DESIGN_NAME),akb_top)
 export SDC_FILE             = $(SYN_HOME)/akb_top.sdc
+else
+export SDC_FILE             = $(SYN_HOME)/akb_unit.sdc
+endif
 
 # ----------------------------------------------------------------------------
 # Macros and corners
@@ -57,3 +62,16 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.60
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
+
+# ----------------------------------------------------------------------------
+# Units
+# ----------------------------------------------------------------------------
+
+# A unit comes as one flat netlist. Its reset input is timed from the clock
+# tree on, once placement has buffered the reset nets.
+ifneq ($(DESIGN_NAME),akb_top)
+export SYNTH_HIERARCHICAL     = 0
+export PRE_CTS_TCL            = $(SYN_HOME)/pnr_time_resets.tcl
+export POST_FINAL_REPORT_TCL  = $(SYN_HOME)/pnr_final_checks.tcl
+export TNS_END_PERCENT        = 100
+endif

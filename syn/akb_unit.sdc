@@ -1,0 +1,339 @@
+# ============================================================================
+# akb_unit.sdc
+# Clock and port budgets of the units under akb_top
+# ============================================================================
+
+# ASAP7 libraries count time in picoseconds and capacitance in femtofarads
+set unit         $::env(DESIGN_NAME)
+set clk_period   2604
+set hold_arrival 20
+set port_load    2.0
+
+# ----------------------------------------------------------------------------
+# Clock
+# ----------------------------------------------------------------------------
+
+# The table clock of akb_bfn and akb_loop is clk behind a clock gate in
+# akb_top, so it is the same clock here.
+if {$unit in {akb_bfn akb_loop}} {
+  create_clock -name clk -period $clk_period [get_ports {clk clk_tables}]
+} else {
+  create_clock -name clk -period $clk_period [get_ports clk]
+}
+
+# ----------------------------------------------------------------------------
+# Port budgets
+# ----------------------------------------------------------------------------
+
+# Every net between two units is split where it leaves its driver. The share
+# is the part of the cycle spent before that point: an output of the driver
+# is given (1 - share) x period of output delay, and every reader takes
+# share x period of input delay, so the two sides add up to the cycle. Port
+# names are the net names of akb_top, so one entry serves both ends.
+#
+# A share is the arrival at the driver's border plus half the slack of the
+# worst path through the net, both taken from the timing of the synthesized
+# akb_top, rounded to 0.05. Outputs driven straight from a register get about
+# 0.15 to 0.30, and the late P0 and P1 results 0.50 to 0.80.
+#
+# Before placement the reset input is cut (see Exceptions).
+#
+# Every port of a unit must have an entry, or the constraints stop.
+
+set share [dict create]
+
+dict set share rst_n                  0.10
+
+# Inputs of akb_top, a quarter of the cycle as in akb_top.sdc
+dict set share psel_i                 0.25
+dict set share penable_i              0.25
+dict set share pwrite_i               0.25
+dict set share paddr_i                0.25
+dict set share pwdata_i               0.25
+dict set share pstrb_i                0.25
+dict set share pprot_i                0.25
+dict set share fetch_stall_i          0.25
+dict set share dec_valid_i            0.25
+dict set share dec_hart_i             0.25
+dict set share dec_ftq_idx_i          0.25
+dict set share dec_offset_i           0.25
+dict set share dec_kind_i             0.25
+dict set share dec_next_pc_i          0.25
+dict set share dec_call_i             0.25
+dict set share dec_compressed_i       0.25
+dict set share exe_valid_i            0.25
+dict set share exe_hart_i             0.25
+dict set share exe_ftq_idx_i          0.25
+dict set share exe_offset_i           0.25
+dict set share exe_taken_i            0.25
+dict set share exe_next_pc_i          0.25
+dict set share exe_type_i             0.25
+dict set share exe_compressed_i       0.25
+dict set share ret_valid_i            0.25
+dict set share ret_hart_i             0.25
+dict set share ret_ftq_idx_i          0.25
+dict set share ret_outcome_i          0.25
+
+# Driven by akb_ctl (prdata_o, pready_o, pslverr_o and ctl_pmu_event
+# leave akb_top, which keeps a quarter of the cycle for them)
+dict set share prdata_o               0.75
+dict set share pready_o               0.75
+dict set share pslverr_o              0.75
+dict set share ctl_ready              0.15
+dict set share ctl_level              0.30
+dict set share ctl_two_hart           0.25
+dict set share ctl_key0               0.20
+dict set share ctl_key1               0.20
+dict set share ctl_sweep              0.35
+dict set share ctl_sweep_row          0.40
+dict set share ctl_drain              0.35
+dict set share ctl_hart_hold          0.25
+dict set share ctl_clk_en_neural      0.55
+dict set share ctl_clk_en_loop        0.50
+dict set share ctl_pmu_event          0.75
+
+# Driven by akb_pipe
+dict set share pipe_valid_p0          0.50
+dict set share pipe_hart_p0           0.45
+dict set share pipe_pc_p0             0.50
+dict set share pipe_blank_p0          0.40
+dict set share pipe_valid_p1          0.35
+dict set share pipe_hart_p1           0.25
+dict set share pipe_pc_p1             0.20
+dict set share pipe_blank_p1          0.35
+dict set share pipe_valid_p2          0.40
+dict set share pipe_hart_p2           0.40
+dict set share pipe_pc_p2             0.40
+dict set share pipe_blank_p2          0.15
+dict set share pipe_valid_p3          0.35
+dict set share pipe_hart_p3           0.20
+dict set share pipe_pc_p3             0.15
+dict set share pipe_blank_p3          0.15
+dict set share pipe_slot_valid_p1     0.20
+dict set share pipe_slot_off_p1       0.20
+dict set share pipe_slot_type_p1      0.20
+dict set share pipe_slot_cmp_p1       0.25
+dict set share pipe_reach_p1          0.20
+dict set share pipe_taken_p1          0.20
+dict set share pipe_p1_override       0.55
+dict set share pipe_btb_dir_p3        0.30
+dict set share pipe_p3_override       0.60
+dict set share pipe_blk_p3            0.60
+dict set share pipe_cmt_valid         0.40
+dict set share pipe_cmt_hart          0.40
+dict set share pipe_cmt_idx           0.50
+dict set share pipe_cmt_entry         0.55
+dict set share pipe_cmt_target        0.65
+dict set share pipe_nonblank_busy     0.45
+dict set share pipe_events            0.85
+
+# Driven by akb_l0
+dict set share l0_hit_p0              0.75
+dict set share l0_next_pc_p0          0.80
+dict set share l0_hit_p1              0.30
+dict set share l0_s0_valid_p1         0.30
+dict set share l0_s0_off_p1           0.30
+dict set share l0_s0_taken_p1         0.35
+dict set share l0_s1_valid_p1         0.35
+dict set share l0_s1_off_p1           0.35
+dict set share l0_s1_taken_p1         0.35
+dict set share l0_s1_target_p1        0.40
+dict set share l0_hit_p3              0.15
+dict set share l0_idx_p3              0.15
+
+# Driven by akb_btb
+dict set share btb_hit_p1             0.40
+dict set share btb_way_p1             0.65
+dict set share btb_valid_ways_p1      0.55
+dict set share btb_entry_p1           0.45
+dict set share btb_end_p1             0.55
+dict set share btb_s0_valid_p1        0.70
+dict set share btb_s0_off_p1          0.45
+dict set share btb_s0_ctr_p1          0.45
+dict set share btb_s0_cmp_p1          0.75
+dict set share btb_s0_target_p1       0.65
+dict set share btb_s1_type_p1         0.45
+dict set share btb_s1_off_p1          0.45
+dict set share btb_s1_ctr_p1          0.75
+dict set share btb_s1_cmp_p1          0.75
+dict set share btb_s1_target_p1       0.65
+dict set share btb_wr_ready           0.60
+
+# Driven by akb_bfn
+dict set share bfn_status_p1          0.55
+dict set share bfn_dir_p3             0.50
+dict set share bfn_src_p3             0.50
+dict set share bfn_status_p3          0.35
+dict set share bfn_sum_p3             0.65
+dict set share bfn_theta              0.30
+dict set share bfn_tc                 0.30
+dict set share bfn_rd0_grant          0.65
+dict set share bfn_bst_rdata_tr       0.40
+dict set share bfn_w2d_rdata_tr       0.45
+dict set share bfn_rd1_grant          0.65
+dict set share bfn_w1d_rdata_tr       0.45
+
+# Driven by akb_loop
+dict set share loop_hit_p3            0.30
+dict set share loop_id_p3             0.15
+dict set share loop_dir_p3            0.30
+dict set share loop_use_p3            0.30
+dict set share loop_pred_p3           0.15
+
+# Driven by akb_ind
+dict set share ind_hit_p3             0.30
+dict set share ind_entry_p3           0.30
+dict set share ind_target_p3          0.30
+dict set share ind_wr_ready           0.55
+
+# Driven by akb_ras
+dict set share ras_top_p1             0.55
+dict set share ras_ckpt_ptr_p3        0.45
+dict set share ras_ckpt_top_p3        0.45
+
+# Driven by akb_hist
+dict set share hist_w1d_row_p1        0.65
+dict set share hist_rs_valid_p1       0.60
+dict set share hist_rs_out_p1         0.60
+dict set share hist_ghist_p1          0.60
+dict set share hist_path_p1           0.45
+dict set share hist_loop_cnt_p3       0.35
+dict set share hist_repairing         0.25
+dict set share hist_w1d_row_rt        0.75
+dict set share hist_rs_valid_rt       0.65
+dict set share hist_rs_out_rt         0.65
+dict set share hist_ghist_rt          0.65
+dict set share hist_path_rt           0.65
+dict set share hist_loop_cnt_rt       0.75
+dict set share hist_events            0.50
+
+# Driven by akb_ftq (fetch_*_o leave akb_top)
+dict set share fetch_valid_o          0.75
+dict set share fetch_hart_o           0.75
+dict set share fetch_ftq_idx_o        0.75
+dict set share fetch_pc_o             0.75
+dict set share fetch_end_o            0.75
+dict set share fetch_cross_o          0.75
+dict set share fetch_slot_valid_o     0.75
+dict set share fetch_slot_offset_o    0.75
+dict set share fetch_slot_taken_o     0.75
+dict set share fetch_next_pc_o        0.75
+dict set share ftq_free               0.25
+dict set share ftq_tail_idx           0.35
+dict set share ftq_head_idx           0.30
+dict set share ftq_nonblank           0.45
+dict set share ftq_empty              0.45
+dict set share ftq_rd_valid_rd        0.35
+dict set share ftq_rd_all_rd          0.40
+dict set share ftq_rd_idx_rd          0.40
+dict set share ftq_rd_off_rd          0.50
+dict set share ftq_rd_taken_rd        0.55
+dict set share ftq_rd_type_rd         0.45
+dict set share ftq_rd_next_pc_rd      0.65
+dict set share ftq_rd_ckpt_valid_rd   0.45
+dict set share ftq_rd_ras_ptr_rd      0.60
+dict set share ftq_rd_ras_top_rd      0.65
+dict set share ftq_rd_ras_op_rd       0.55
+dict set share ftq_rd_ras_push_rd     0.75
+dict set share ftq_rt_valid           0.35
+dict set share ftq_rt_hart            0.35
+dict set share ftq_rt_idx             0.35
+dict set share ftq_rt_outcome         0.35
+dict set share ftq_rt_entry           0.45
+dict set share ftq_rt_next_pc         0.65
+dict set share ftq_rt_disc_valid      0.60
+dict set share ftq_rt_disc_off        0.60
+dict set share ftq_rt_disc_type       0.60
+dict set share ftq_rt_disc_cmp        0.60
+dict set share ftq_rt_disc_taken      0.55
+dict set share ftq_events             0.75
+
+# Driven by akb_train
+dict set share trn_level_high         0.30
+dict set share trn_empty              0.50
+dict set share trn_drop               0.55
+dict set share trn_bfn_rd0_valid      0.55
+dict set share trn_bfn_bst_row        0.60
+dict set share trn_bfn_w2d_row        0.60
+dict set share trn_bfn_rd1_valid      0.55
+dict set share trn_bfn_w1d_row        0.65
+dict set share trn_bfn_bst_we         0.55
+dict set share trn_bfn_bst_wrow       0.50
+dict set share trn_bfn_bst_wdata      0.75
+dict set share trn_bfn_bst_wmask      0.60
+dict set share trn_bfn_w2d_we         0.60
+dict set share trn_bfn_w2d_wrow       0.50
+dict set share trn_bfn_w2d_wdata      0.65
+dict set share trn_bfn_w1d_we         0.60
+dict set share trn_bfn_w1d_wrow       0.50
+dict set share trn_bfn_w1d_wdata      0.65
+dict set share trn_bfn_theta_we       0.50
+dict set share trn_bfn_theta          0.75
+dict set share trn_bfn_tc             0.70
+dict set share trn_loop_valid         0.45
+dict set share trn_loop_hart          0.30
+dict set share trn_loop_slot_valid    0.45
+dict set share trn_loop_pc            0.30
+dict set share trn_loop_taken         0.40
+dict set share trn_loop_hit           0.40
+dict set share trn_loop_id            0.30
+dict set share trn_loop_cnt           0.40
+dict set share trn_loop_alloc         0.40
+dict set share trn_btb_valid          0.45
+dict set share trn_btb_set            0.40
+dict set share trn_btb_way            0.45
+dict set share trn_btb_alloc          0.45
+dict set share trn_btb_valid_ways     0.45
+dict set share trn_btb_entry          0.45
+dict set share trn_btb_pc             0.50
+dict set share trn_btb_s1_new         0.40
+dict set share trn_btb_s1_target      0.35
+dict set share trn_btb_s1_near        0.40
+dict set share trn_btb_s1_disp        0.45
+dict set share trn_ind_valid          0.50
+dict set share trn_ind_idx            0.40
+dict set share trn_ind_entry          0.50
+dict set share trn_events             0.70
+
+# OR of the event outputs of akb_pipe, akb_hist, akb_ftq and akb_train
+dict set share unit_events            0.85
+
+
+foreach direction {input output} {
+  set groups [dict create]
+  if {$direction eq "input"} {
+    set port_list [all_inputs -no_clocks]
+  } else {
+    set port_list [all_outputs]
+  }
+  foreach port $port_list {
+    regsub {\[[0-9]+\]$} [get_name $port] {} name
+    dict lappend groups $name $port
+  }
+  dict for {name ports} $groups {
+    if {![dict exists $share $name]} {
+      error "akb_unit.sdc: port $name of $unit has no budget"
+    }
+    set budget [expr {[dict get $share $name] * $clk_period}]
+    if {$direction eq "input"} {
+      set_input_delay -max $budget -clock clk $ports
+      set_input_delay -min $hold_arrival -clock clk $ports
+    } else {
+      set_output_delay -max [expr {$clk_period - $budget}] -clock clk $ports
+      set_output_delay -min [expr {-$hold_arrival}] -clock clk $ports
+    }
+  }
+}
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+
+# rst_n comes from the reset synchronizer of akb_top and reaches only the
+# asynchronous pins of the registers. Its paths mean nothing until placement
+# has buffered its fan-out, so it is cut here, and pnr_time_resets.tcl takes
+# the cut back at the start of clock tree synthesis.
+set_false_path -from [get_ports rst_n]

@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py
+# Table of the unit layouts from their flow reports
+# =============================================================================
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+CHECK_LINE = re.compile(
+    r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$"
+)
+COUNT_LINE = re.compile(r"^(nets|unrouted) (\d+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_json(path, keys):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    try:
+        data = json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path} does not parse: {error}") from error
+    values = {}
+    for key in keys:
+        if key not in data:
+            raise ReportError(f"{path} has no {key}")
+        values[key] = float(data[key])
+    return values
+
+
+def read_checks(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    counts = {}
+    corners = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line:
+            continue
+        count = COUNT_LINE.match(line)
+        check = CHECK_LINE.match(line)
+        if count:
+            counts[count.group(1)] = int(count.group(2))
+        elif check:
+            try:
+                corners[check.group(1)] = [float(value) for value in check.groups()[1:]]
+            except ValueError as error:
+                raise ReportError(f"{path}:{number}: {error}") from error
+        else:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    for name in ("nets", "unrouted"):
+        if name not in counts:
+            raise ReportError(f"{path} has no {name} line")
+    for corner in CORNERS:
+        if corner not in corners:
+            raise ReportError(f"{path} has no corner {corner}")
+    return counts, corners
+
+
+def read_unit(root, unit):
+    base = f"asap7/{unit}/base"
+    logs = root / unit / "logs" / base
+    reports = root / unit / "reports" / base
+    route = read_json(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    final = read_json(
+        logs / "6_report.json",
+        [
+            "finish__design__instance__count__stdcell",
+            "finish__design__instance__count__macros",
+            "finish__design__instance__area",
+            "finish__design__instance__utilization",
+        ],
+    )
+    counts, corners = read_checks(reports / "6_unit_checks.rpt")
+    return {
+        "nets": counts["nets"],
+        "unrouted": counts["unrouted"],
+        "drc": int(route["detailedroute__route__drc_errors"]),
+        "cells": int(final["finish__design__instance__count__stdcell"]),
+        "macros": int(final["finish__design__instance__count__macros"]),
+        "area": final["finish__design__instance__area"],
+        "util": final["finish__design__instance__utilization"],
+        "corners": corners,
+    }
+
+
+def passes(row):
+    if row["unrouted"] or row["drc"]:
+        return False
+    return all(
+        values[0] >= 0 and values[2] >= 0 for values in row["corners"].values()
+    )
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    header = (
+        f"{'unit':<10} {'nets':>7} {'unrouted':>8} {'drc':>4} "
+        + " ".join(
+            f"{corner + ' setup':>9} {corner + ' tns':>9} {corner + ' hold':>8} {corner + ' htns':>8}"
+            for corner in CORNERS
+        )
+        + f" {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5}  result"
+    )
+    print("Unit layouts at 2604 ps, slacks in ps (make pnr)")
+    print()
+    print(header)
+
+    errors = []
+    failed = []
+    for unit in args.units:
+        try:
+            row = read_unit(args.dir, unit)
+        except ReportError as error:
+            errors.append(f"{unit}: {error}")
+            print(f"{unit:<10} no result")
+            continue
+        timing = " ".join(
+            f"{values[0]:>9.1f} {values[1]:>9.1f} {values[2]:>8.1f} {values[3]:>8.1f}"
+            for values in (row["corners"][corner] for corner in CORNERS)
+        )
+        result = "pass" if passes(row) else "FAIL"
+        if result != "pass":
+            failed.append(unit)
+        print(
+            f"{unit:<10} {row['nets']:>7} {row['unrouted']:>8} {row['drc']:>4} {timing} "
+            f"{row['cells']:>7} {row['macros']:>6} {row['area']:>9.1f} {row['util']:>5.2f}  {result}"
+        )
+
+    print()
+    for error in errors:
+        print(f"error: {error}")
+    if failed:
+        print(f"failed: {' '.join(failed)}")
+    if errors:
+        return 2
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
