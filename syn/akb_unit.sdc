@@ -31,10 +31,14 @@ if {$unit in {akb_bfn akb_loop}} {
 # share x period of input delay, so the two sides add up to the cycle. Port
 # names are the net names of akb_top, so one entry serves both ends.
 #
-# A share is the arrival at the driver's border plus half the slack of the
-# worst path through the net, both taken from the timing of the synthesized
-# akb_top, rounded to 0.05. Outputs driven straight from a register get about
-# 0.15 to 0.30, and the late P0 and P1 results 0.50 to 0.80.
+# A share was first taken from the timing of the synthesized akb_top, as the
+# arrival at the driver's border plus half the slack of the worst path
+# through the net, and then moved net by net until the driver and its
+# readers kept about the same slack in their own layouts. Paths that cross
+# several units were spread the same way, among them the P3 loop prediction
+# (loop_id_p3, hist_loop_cnt_p3, loop_pred_p3, bfn_dir_p3, pipe_p3_override)
+# and the P1 slot decode (btb_*_p1, pipe_slot_*_p1). Probes that no unit
+# reads (pipe_p1_override, pipe_blank_p2, pipe_blank_p3) get 0.95.
 #
 # Before placement the reset input is cut (see Exceptions).
 #
@@ -81,13 +85,13 @@ dict set share pready_o               0.75
 dict set share pslverr_o              0.75
 dict set share ctl_ready              0.15
 dict set share ctl_level              0.30
-dict set share ctl_two_hart           0.25
-dict set share ctl_key0               0.20
-dict set share ctl_key1               0.20
-dict set share ctl_sweep              0.35
+dict set share ctl_two_hart           0.19
+dict set share ctl_key0               0.18
+dict set share ctl_key1               0.18
+dict set share ctl_sweep              0.30
 dict set share ctl_sweep_row          0.40
-dict set share ctl_drain              0.35
-dict set share ctl_hart_hold          0.25
+dict set share ctl_drain              0.30
+dict set share ctl_hart_hold          0.20
 dict set share ctl_clk_en_neural      0.55
 dict set share ctl_clk_en_loop        0.50
 dict set share ctl_pmu_event          0.75
@@ -98,31 +102,31 @@ dict set share pipe_hart_p0           0.45
 dict set share pipe_pc_p0             0.50
 dict set share pipe_blank_p0          0.40
 dict set share pipe_valid_p1          0.35
-dict set share pipe_hart_p1           0.25
-dict set share pipe_pc_p1             0.20
+dict set share pipe_hart_p1           0.22
+dict set share pipe_pc_p1             0.18
 dict set share pipe_blank_p1          0.35
 dict set share pipe_valid_p2          0.40
 dict set share pipe_hart_p2           0.40
 dict set share pipe_pc_p2             0.40
-dict set share pipe_blank_p2          0.15
+dict set share pipe_blank_p2          0.95
 dict set share pipe_valid_p3          0.35
-dict set share pipe_hart_p3           0.20
+dict set share pipe_hart_p3           0.15
 dict set share pipe_pc_p3             0.15
-dict set share pipe_blank_p3          0.15
-dict set share pipe_slot_valid_p1     0.20
-dict set share pipe_slot_off_p1       0.20
-dict set share pipe_slot_type_p1      0.20
-dict set share pipe_slot_cmp_p1       0.25
-dict set share pipe_reach_p1          0.20
-dict set share pipe_taken_p1          0.20
-dict set share pipe_p1_override       0.55
+dict set share pipe_blank_p3          0.95
+dict set share pipe_slot_valid_p1     0.55
+dict set share pipe_slot_off_p1       0.56
+dict set share pipe_slot_type_p1      0.55
+dict set share pipe_slot_cmp_p1       0.56
+dict set share pipe_reach_p1          0.55
+dict set share pipe_taken_p1          0.57
+dict set share pipe_p1_override       0.95
 dict set share pipe_btb_dir_p3        0.30
-dict set share pipe_p3_override       0.60
-dict set share pipe_blk_p3            0.60
-dict set share pipe_cmt_valid         0.40
-dict set share pipe_cmt_hart          0.40
+dict set share pipe_p3_override       0.67
+dict set share pipe_blk_p3            0.63
+dict set share pipe_cmt_valid         0.45
+dict set share pipe_cmt_hart          0.44
 dict set share pipe_cmt_idx           0.50
-dict set share pipe_cmt_entry         0.55
+dict set share pipe_cmt_entry         0.61
 dict set share pipe_cmt_target        0.65
 dict set share pipe_nonblank_busy     0.45
 dict set share pipe_events            0.85
@@ -130,13 +134,13 @@ dict set share pipe_events            0.85
 # Driven by akb_l0
 dict set share l0_hit_p0              0.75
 dict set share l0_next_pc_p0          0.80
-dict set share l0_hit_p1              0.30
-dict set share l0_s0_valid_p1         0.30
-dict set share l0_s0_off_p1           0.30
-dict set share l0_s0_taken_p1         0.35
+dict set share l0_hit_p1              0.40
+dict set share l0_s0_valid_p1         0.40
+dict set share l0_s0_off_p1           0.40
+dict set share l0_s0_taken_p1         0.40
 dict set share l0_s1_valid_p1         0.35
-dict set share l0_s1_off_p1           0.35
-dict set share l0_s1_taken_p1         0.35
+dict set share l0_s1_off_p1           0.30
+dict set share l0_s1_taken_p1         0.40
 dict set share l0_s1_target_p1        0.40
 dict set share l0_hit_p3              0.15
 dict set share l0_idx_p3              0.15
@@ -147,24 +151,24 @@ dict set share btb_way_p1             0.65
 dict set share btb_valid_ways_p1      0.55
 dict set share btb_entry_p1           0.45
 dict set share btb_end_p1             0.55
-dict set share btb_s0_valid_p1        0.70
-dict set share btb_s0_off_p1          0.45
+dict set share btb_s0_valid_p1        0.44
+dict set share btb_s0_off_p1          0.43
 dict set share btb_s0_ctr_p1          0.45
-dict set share btb_s0_cmp_p1          0.75
+dict set share btb_s0_cmp_p1          0.45
 dict set share btb_s0_target_p1       0.65
-dict set share btb_s1_type_p1         0.45
-dict set share btb_s1_off_p1          0.45
-dict set share btb_s1_ctr_p1          0.75
-dict set share btb_s1_cmp_p1          0.75
+dict set share btb_s1_type_p1         0.44
+dict set share btb_s1_off_p1          0.43
+dict set share btb_s1_ctr_p1          0.45
+dict set share btb_s1_cmp_p1          0.45
 dict set share btb_s1_target_p1       0.65
-dict set share btb_wr_ready           0.60
+dict set share btb_wr_ready           0.65
 
 # Driven by akb_bfn
 dict set share bfn_status_p1          0.55
-dict set share bfn_dir_p3             0.50
+dict set share bfn_dir_p3             0.54
 dict set share bfn_src_p3             0.50
 dict set share bfn_status_p3          0.35
-dict set share bfn_sum_p3             0.65
+dict set share bfn_sum_p3             0.50
 dict set share bfn_theta              0.30
 dict set share bfn_tc                 0.30
 dict set share bfn_rd0_grant          0.65
@@ -175,21 +179,21 @@ dict set share bfn_w1d_rdata_tr       0.45
 
 # Driven by akb_loop
 dict set share loop_hit_p3            0.30
-dict set share loop_id_p3             0.15
+dict set share loop_id_p3             0.13
 dict set share loop_dir_p3            0.30
-dict set share loop_use_p3            0.30
-dict set share loop_pred_p3           0.15
+dict set share loop_use_p3            0.40
+dict set share loop_pred_p3           0.47
 
 # Driven by akb_ind
 dict set share ind_hit_p3             0.30
 dict set share ind_entry_p3           0.30
 dict set share ind_target_p3          0.30
-dict set share ind_wr_ready           0.55
+dict set share ind_wr_ready           0.60
 
 # Driven by akb_ras
-dict set share ras_top_p1             0.55
-dict set share ras_ckpt_ptr_p3        0.45
-dict set share ras_ckpt_top_p3        0.45
+dict set share ras_top_p1             0.58
+dict set share ras_ckpt_ptr_p3        0.35
+dict set share ras_ckpt_top_p3        0.35
 
 # Driven by akb_hist
 dict set share hist_w1d_row_p1        0.65
@@ -197,14 +201,14 @@ dict set share hist_rs_valid_p1       0.60
 dict set share hist_rs_out_p1         0.60
 dict set share hist_ghist_p1          0.60
 dict set share hist_path_p1           0.45
-dict set share hist_loop_cnt_p3       0.35
-dict set share hist_repairing         0.25
+dict set share hist_loop_cnt_p3       0.37
+dict set share hist_repairing         0.24
 dict set share hist_w1d_row_rt        0.75
 dict set share hist_rs_valid_rt       0.65
 dict set share hist_rs_out_rt         0.65
 dict set share hist_ghist_rt          0.65
 dict set share hist_path_rt           0.65
-dict set share hist_loop_cnt_rt       0.75
+dict set share hist_loop_cnt_rt       0.80
 dict set share hist_events            0.50
 
 # Driven by akb_ftq (fetch_*_o leave akb_top)
@@ -224,15 +228,15 @@ dict set share ftq_head_idx           0.30
 dict set share ftq_nonblank           0.45
 dict set share ftq_empty              0.45
 dict set share ftq_rd_valid_rd        0.35
-dict set share ftq_rd_all_rd          0.40
+dict set share ftq_rd_all_rd          0.39
 dict set share ftq_rd_idx_rd          0.40
 dict set share ftq_rd_off_rd          0.50
 dict set share ftq_rd_taken_rd        0.55
 dict set share ftq_rd_type_rd         0.45
 dict set share ftq_rd_next_pc_rd      0.65
 dict set share ftq_rd_ckpt_valid_rd   0.45
-dict set share ftq_rd_ras_ptr_rd      0.60
-dict set share ftq_rd_ras_top_rd      0.65
+dict set share ftq_rd_ras_ptr_rd      0.63
+dict set share ftq_rd_ras_top_rd      0.70
 dict set share ftq_rd_ras_op_rd       0.55
 dict set share ftq_rd_ras_push_rd     0.75
 dict set share ftq_rt_valid           0.35
@@ -249,9 +253,9 @@ dict set share ftq_rt_disc_taken      0.55
 dict set share ftq_events             0.75
 
 # Driven by akb_train
-dict set share trn_level_high         0.30
+dict set share trn_level_high         0.29
 dict set share trn_empty              0.50
-dict set share trn_drop               0.55
+dict set share trn_drop               0.60
 dict set share trn_bfn_rd0_valid      0.55
 dict set share trn_bfn_bst_row        0.60
 dict set share trn_bfn_w2d_row        0.60
@@ -276,7 +280,7 @@ dict set share trn_loop_slot_valid    0.45
 dict set share trn_loop_pc            0.30
 dict set share trn_loop_taken         0.40
 dict set share trn_loop_hit           0.40
-dict set share trn_loop_id            0.30
+dict set share trn_loop_id            0.32
 dict set share trn_loop_cnt           0.40
 dict set share trn_loop_alloc         0.40
 dict set share trn_btb_valid          0.45
@@ -287,7 +291,7 @@ dict set share trn_btb_valid_ways     0.45
 dict set share trn_btb_entry          0.45
 dict set share trn_btb_pc             0.50
 dict set share trn_btb_s1_new         0.40
-dict set share trn_btb_s1_target      0.35
+dict set share trn_btb_s1_target      0.32
 dict set share trn_btb_s1_near        0.40
 dict set share trn_btb_s1_disp        0.45
 dict set share trn_ind_valid          0.50

@@ -75,3 +75,9 @@ export PRE_CTS_TCL            = $(SYN_HOME)/pnr_time_resets.tcl
 export POST_FINAL_REPORT_TCL  = $(SYN_HOME)/pnr_final_checks.tcl
 export TNS_END_PERCENT        = 100
 endif
+
+# akb_bfn holds 43 register-file macros, whose pins could not be reached
+# where the macro placer set them side by side
+ifeq ($(DESIGN_NAME),akb_bfn)
+export MACRO_PLACEMENT_TCL = $(SYN_HOME)/pnr_macro_columns.tcl
+endif
