@@ -23,8 +23,7 @@ foreach inst [$block getInsts] {
     lappend macros [list [[$inst getMaster] getName] [$inst getName] $inst]
   }
 }
-set macros [lsort -index 1 [lsort -index 0 $macros]]
-set macros [lsort -stable -index 0 $macros]
+set macros [lsort -index 1 $macros]
 
 set x [expr {$core_x0 + $channel}]
 set y [expr {$core_y0 + $gap}]
