@@ -110,15 +110,15 @@ dict set share pipe_hart_p2           0.40
 dict set share pipe_pc_p2             0.40
 dict set share pipe_blank_p2          0.95
 dict set share pipe_valid_p3          0.35
-dict set share pipe_hart_p3           0.15
+dict set share pipe_hart_p3           0.13
 dict set share pipe_pc_p3             0.15
 dict set share pipe_blank_p3          0.95
 dict set share pipe_slot_valid_p1     0.55
 dict set share pipe_slot_off_p1       0.56
 dict set share pipe_slot_type_p1      0.55
 dict set share pipe_slot_cmp_p1       0.56
-dict set share pipe_reach_p1          0.55
-dict set share pipe_taken_p1          0.57
+dict set share pipe_reach_p1          0.56
+dict set share pipe_taken_p1          0.60
 dict set share pipe_p1_override       0.95
 dict set share pipe_btb_dir_p3        0.30
 dict set share pipe_p3_override       0.67
@@ -126,10 +126,10 @@ dict set share pipe_blk_p3            0.63
 dict set share pipe_cmt_valid         0.45
 dict set share pipe_cmt_hart          0.44
 dict set share pipe_cmt_idx           0.50
-dict set share pipe_cmt_entry         0.61
+dict set share pipe_cmt_entry         0.62
 dict set share pipe_cmt_target        0.65
 dict set share pipe_nonblank_busy     0.45
-dict set share pipe_events            0.85
+dict set share pipe_events            0.87
 
 # Driven by akb_l0
 dict set share l0_hit_p0              0.75
@@ -165,24 +165,24 @@ dict set share btb_wr_ready           0.65
 
 # Driven by akb_bfn
 dict set share bfn_status_p1          0.55
-dict set share bfn_dir_p3             0.54
-dict set share bfn_src_p3             0.50
+dict set share bfn_dir_p3             0.508
+dict set share bfn_src_p3             0.48
 dict set share bfn_status_p3          0.35
 dict set share bfn_sum_p3             0.50
-dict set share bfn_theta              0.30
+dict set share bfn_theta              0.25
 dict set share bfn_tc                 0.30
 dict set share bfn_rd0_grant          0.65
-dict set share bfn_bst_rdata_tr       0.40
+dict set share bfn_bst_rdata_tr       0.404
 dict set share bfn_w2d_rdata_tr       0.45
 dict set share bfn_rd1_grant          0.65
-dict set share bfn_w1d_rdata_tr       0.45
+dict set share bfn_w1d_rdata_tr       0.42
 
 # Driven by akb_loop
 dict set share loop_hit_p3            0.30
-dict set share loop_id_p3             0.13
+dict set share loop_id_p3             0.11
 dict set share loop_dir_p3            0.30
 dict set share loop_use_p3            0.40
-dict set share loop_pred_p3           0.47
+dict set share loop_pred_p3           0.447
 
 # Driven by akb_ind
 dict set share ind_hit_p3             0.30
@@ -201,7 +201,7 @@ dict set share hist_rs_valid_p1       0.60
 dict set share hist_rs_out_p1         0.60
 dict set share hist_ghist_p1          0.60
 dict set share hist_path_p1           0.45
-dict set share hist_loop_cnt_p3       0.37
+dict set share hist_loop_cnt_p3       0.34
 dict set share hist_repairing         0.24
 dict set share hist_w1d_row_rt        0.75
 dict set share hist_rs_valid_rt       0.65
@@ -259,18 +259,18 @@ dict set share trn_drop               0.60
 dict set share trn_bfn_rd0_valid      0.55
 dict set share trn_bfn_bst_row        0.60
 dict set share trn_bfn_w2d_row        0.60
-dict set share trn_bfn_rd1_valid      0.55
+dict set share trn_bfn_rd1_valid      0.52
 dict set share trn_bfn_w1d_row        0.65
 dict set share trn_bfn_bst_we         0.55
 dict set share trn_bfn_bst_wrow       0.50
-dict set share trn_bfn_bst_wdata      0.75
+dict set share trn_bfn_bst_wdata      0.759
 dict set share trn_bfn_bst_wmask      0.60
 dict set share trn_bfn_w2d_we         0.60
 dict set share trn_bfn_w2d_wrow       0.50
-dict set share trn_bfn_w2d_wdata      0.65
+dict set share trn_bfn_w2d_wdata      0.69
 dict set share trn_bfn_w1d_we         0.60
 dict set share trn_bfn_w1d_wrow       0.50
-dict set share trn_bfn_w1d_wdata      0.65
+dict set share trn_bfn_w1d_wdata      0.68
 dict set share trn_bfn_theta_we       0.50
 dict set share trn_bfn_theta          0.75
 dict set share trn_bfn_tc             0.70
@@ -300,7 +300,7 @@ dict set share trn_ind_entry          0.50
 dict set share trn_events             0.70
 
 # OR of the event outputs of akb_pipe, akb_hist, akb_ftq and akb_train
-dict set share unit_events            0.85
+dict set share unit_events            0.87
 
 
 foreach direction {input output} {

@@ -77,7 +77,9 @@ export TNS_END_PERCENT        = 100
 endif
 
 # akb_bfn holds 43 register-file macros, whose pins could not be reached
-# where the macro placer set them side by side
+# where the macro placer set them side by side, and whose late clocks need
+# more hold buffers than the stock repair allows
 ifeq ($(DESIGN_NAME),akb_bfn)
 export MACRO_PLACEMENT_TCL = $(SYN_HOME)/pnr_macro_columns.tcl
+export POST_CTS_TCL        = $(SYN_HOME)/pnr_hold_repair.tcl
 endif
