@@ -30,7 +30,7 @@ pnr:
 	$(MAKE) pnr-report
 
 pnr-report:
-	python3 $(PNR_REPORT) --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt
+	python3 $(PNR_REPORT) --dir $(PNR_DIR) --sdc $(PNR_SDC) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt
 
 # ----------------------------------------------------------------------------
 # Synthesis of one unit
