@@ -16,6 +16,8 @@ CHECK_LINE = re.compile(
     r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$"
 )
 COUNT_LINE = re.compile(r"^(nets|unrouted) (\d+)$")
+SHARE_LINE = re.compile(r"^dict set share (\S+)\s+(\S+)")
+PORT_LINE = re.compile(r"^\s*(?:input|output)\s+(?:\[[^]]*\]\s*)?\\?([A-Za-z_]\w*)")
 
 
 class ReportError(Exception):
@@ -66,7 +68,38 @@ def read_checks(path):
     return counts, corners
 
 
-def read_unit(root, unit):
+def read_shares(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    shares = {}
+    for line in path.read_text().splitlines():
+        match = SHARE_LINE.match(line)
+        if match:
+            shares[match.group(1)] = match.group(2)
+    return shares
+
+
+def check_budgets(root, unit, sdc):
+    """The layout must have been made with the budgets now in the SDC."""
+    netlist = root / unit / f"{unit}.synth.v"
+    if not netlist.is_file():
+        raise ReportError(f"{netlist} is missing")
+    ports = set()
+    for line in netlist.read_text().splitlines():
+        match = PORT_LINE.match(line)
+        if match:
+            ports.add(match.group(1))
+    if not ports:
+        raise ReportError(f"{netlist} declares no ports")
+    used = read_shares(root / unit / f"{unit}.sdc")
+    now = read_shares(sdc)
+    stale = sorted(port for port in ports if used.get(port) != now.get(port))
+    if stale:
+        raise ReportError(f"laid out with other budgets for {', '.join(stale)}")
+
+
+def read_unit(root, unit, sdc):
+    check_budgets(root, unit, sdc)
     base = f"asap7/{unit}/base"
     logs = root / unit / "logs" / base
     reports = root / unit / "reports" / base
@@ -104,6 +137,7 @@ def passes(row):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("--sdc", required=True, type=Path)
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -123,7 +157,7 @@ def main():
     failed = []
     for unit in args.units:
         try:
-            row = read_unit(args.dir, unit)
+            row = read_unit(args.dir, unit, args.sdc)
         except ReportError as error:
             errors.append(f"{unit}: {error}")
             print(f"{unit:<10} no result")
