@@ -82,4 +82,5 @@ endif
 ifeq ($(DESIGN_NAME),akb_bfn)
 export MACRO_PLACEMENT_TCL = $(SYN_HOME)/pnr_macro_columns.tcl
 export POST_CTS_TCL        = $(SYN_HOME)/pnr_hold_repair.tcl
+export CORE_UTILIZATION    = 35
 endif

@@ -7,7 +7,7 @@
 # edge. Placed side by side they left no room to reach those pins, so every
 # macro sits unmirrored (R0) with a routing channel on its left, stacked in
 # columns from the left edge of the core.
-set channel  7.0
+set channel  9.0
 set gap      1.2
 
 set block [ord::get_db_block]
