@@ -1126,3 +1126,52 @@ applies, to the sizing functions of akb_bfn_csa that run only at
 elaboration. The report fails on a data file that holds no points, because
 the akb_bfn unit testbench once wrote its points from the wrong simulation
 context and left files with only a header.
+Layout
+======
+
+``make pnr`` lays out each of the eleven units under ``akb_top`` on its own
+(README, Unit layouts). A unit passes when every net is routed, the router
+leaves no design-rule fault, and neither setup nor hold slack is negative at
+the WC or the BC corner at 2.604 ns. ``syn/pnr_report.py`` checks this from
+the reports of the flow and of the final check step
+(``syn/pnr_final_checks.tcl``), which counts the nets that have a driver and
+a reader but no wires and takes the worst and total negative slack of each
+corner after extraction.
+
+What was run
+------------
+
+Every unit was synthesized and laid out by ``make pnr-<unit>`` with the
+final ``syn/akb_unit.sdc`` and ``syn/config.mk``, one unit per make call and
+up to five side by side on one or two cores each, and the table was printed
+by ``make pnr-report``. The figures of each unit are in the README (Measured
+results). The table also checks that the budgets each layout was made with
+match the constraints file for every port of the unit.
+
+Earlier runs of the same flow set the port budgets. The budgets went
+through five versions, each laid out on the units whose ports it changed.
+After each, the slack at every border was read from the layouts (the worst
+slack of the paths from each input and to each output), and the share of
+each net was moved so that its driver and its readers kept about the same
+slack. Synthesis of a unit meets tighter budgets with faster
+logic, so a reader that looked short of time in one round could meet a
+tighter budget in the next.
+
+akb_bfn took four layouts. With the stock macro placer, which set the
+register files side by side, the router left 1,471 faults at their pins.
+With the macros in columns and 7 um channels it left 3, and then 22 once
+the hold repair had added its buffers, all spacing faults at the pins of one
+column. With 9 um channels and a core utilization of 35% it left none.
+
+What was not run
+----------------
+
+- ``akb_top`` was not laid out. Its paths between units are covered only by
+  the port budgets of ``syn/akb_unit.sdc``, which split each net between its
+  two ends. A layout of the top level with the units as blocks was not run.
+- The only design-rule check is the router's own. ASAP7 has no sign-off
+  deck in the flow beyond it, and KLayout's DRC and LVS were not run.
+- The equivalence check of the routed netlists and their gate-level
+  simulation are not part of ``make pnr``.
+- IR drop, crosstalk and antenna figures beyond the flow's own repair were
+  not reviewed.

@@ -62,7 +62,8 @@ the last `make test` (running it first when the data is missing or older
 than the sources) into the line, branch and cover point figures of
 `build/coverage/report.txt`. `make mutants` runs the mutant table and
 `make formal` the proofs. `make synth` synthesizes the full design and
-prints the storage report. The tools behind each step are listed in
+prints the storage report, and `make pnr` lays out each unit (Unit
+layouts). The tools behind each step are listed in
 `tools/README.rst`, and the verification environment is described in
 `dv/README.rst`.
 
@@ -71,6 +72,27 @@ simulator binary, because Debian does not serve Spike. The test programs are
 built with Debian's `gcc-riscv64-unknown-elf` and
 `picolibc-riscv64-unknown-elf`.
 
+## Unit layouts
+
+At 361,577 cells the design is too large for one layout run, so `make pnr`
+lays it out unit by unit. Each of the eleven units under `akb_top` is
+synthesized on its own into a flat netlist and then placed and routed on
+ASAP7 by the stock OpenROAD-flow-scripts flow with the router, at 2.604 ns
+and at both corners (WC and BC). Every unit goes at its
+full size with its own macros, because the largest (akb_hist, about 140,000
+cells before layout) fits the machine. `akb_top` itself is not laid out.
+
+All units share `syn/config.mk` and `syn/akb_unit.sdc`. The constraints give
+every port a share of the cycle that matches the path it belongs to in
+`akb_top`, so that the two ends of each net between units add up to one
+cycle. The macros of akb_bfn are placed in columns with routing channels by
+`syn/pnr_macro_columns.tcl`, because the macro placer set them side by side
+and their pins could not be reached. `syn/pnr_report.py` prints one table of
+nets, routing faults, slacks per corner, cells, area and utilization. It
+fails on a missing report or corner, an unparsed line, a layout made with
+other budgets than those in the constraints, and a unit that misses.
+`make pnr` is not part of `make ci`.
+
 ## Measured results
 
 The table gives each measured figure, its target and the make target that
@@ -78,6 +100,9 @@ measured it. The suite is 16 programs in one-hart mode. Figures of
 `make test`, `make coverage`, `make formal` and `make mutants` come from one
 `.ci/run` on a clean clone on 8 cores, those of `make synth` from one run of
 that target. The timings of both CI runs are broken down in `dv/README.rst`.
+The layout figures come from one `make pnr-<unit>` run of each unit, as
+`make pnr-report` prints them. Their cells are counted after layout, with
+tap cells and the buffers of timing repair but without fillers.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -95,6 +120,17 @@ that target. The timings of both CI runs are broken down in `dv/README.rst`.
 | Whole design, all flops and macros | 419,578 bits (51.2 KiB) | | `make synth` |
 | Cells, registers, area | 361,577, 66,298, 67,799 um2 | | `make synth` |
 | Worst setup slack at 2.604 ns, slow corner | +25.9 ps | 0 or more | `make synth` |
+| Layout of akb_ctl: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 1,521, 0, 195.0 um2, +145.8 / +271.6 ps, +26.5 / +14.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_pipe: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 11,715, 0, 1,421.3 um2, +12.9 / +129.8 ps, +46.6 / +14.8 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_l0: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 39,331, 0, 5,130.2 um2, +82.4 / +226.3 ps, +66.4 / +30.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_btb: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 9,627, 8, 6,597.7 um2, +65.7 / +261.6 ps, +58.9 / +6.8 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_bfn: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 49,032, 43, 14,494.3 um2, +36.1 / +106.1 ps, +64.7 / +9.5 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_loop: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 12,034, 0, 1,699.2 um2, +16.1 / +147.6 ps, +44.1 / +20.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_ind: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 1,950, 2, 881.3 um2, +124.8 / +263.7 ps, +31.6 / +15.4 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_ras: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 14,361, 0, 1,930.9 um2, +71.8 / +491.8 ps, +38.8 / +17.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_hist: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 166,722, 0, 20,927.1 um2, +21.9 / +296.3 ps, +78.8 / +36.4 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_ftq: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 98,572, 0, 13,201.0 um2, +40.0 / +352.4 ps, +83.4 / +38.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_train: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 89,774, 0, 11,361.0 um2, +26.3 / +353.4 ps, +74.9 / +19.7 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
 | `.ci/run` on a clean clone, 8 cores | 22 min 58 s, every target passed | half an hour (aim) | `.ci/run` (`make ci`) |
 | `.ci/run` on a clean clone, 2 cores | 40 min 37 s, every target passed | at most 120 minutes | `.ci/run` (`make ci`) |
 
@@ -114,5 +150,7 @@ holds 43 register-file and 10 SRAM macros.
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states (tail equal to head plus count within the half, window entry held until cleared). No equivalence proof was run; the FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
 | The repair-limit property of the simulated proofs is not shown to be non-vacuous | In the simulation run no restart reached the 6-cycle limit (0 of 503), because restarts take at most 5 cycles now |
-| Place and route, equivalence check and gate-level simulation not run | No make target yet |
+| Equivalence check and gate-level simulation not run | No make target yet |
+| The top level is not laid out (`make pnr`) | Each unit is laid out alone, so the paths between units are held only by the port budgets of `syn/akb_unit.sdc`. The budgets were moved net by net on the results of earlier unit layouts until both ends of each net met. The P3 loop prediction crosses akb_loop, akb_hist, akb_loop again, akb_bfn and akb_pipe before its registers in akb_ftq, akb_hist and akb_ras, and keeps only some 20 ps at each unit, so a top-level layout with real wires between the units may miss there |
+| akb_bfn needs some 22,000 hold buffers (`make pnr`) | Its macro clocks arrive some 250 ps after the port clock at the slow corner, while the budgets let input data arrive 20 ps after it, so nearly every macro input is padded. Clock trees balanced across the top level would need few of them. The hold budget of the ports was not refined |
 | Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. Every unit row failed every seed and size of its full target in a full run. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
