@@ -3,7 +3,7 @@
 # Unit by unit synthesis and layout with gatesyn and laypnr
 # ============================================================================
 
-LAYPNR       ?= /usr/local/bin/laypnr
+LAYPNR       ?= $(shell command -v laypnr)
 PNR_DIR      := $(BUILD)/pnr
 PNR_UNITS    := $(UNITS)
 PNR_CORES    ?= 1
@@ -59,6 +59,7 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 # The -o options keep the stock flow from running its own synthesis over the
 # netlist placed in its results folder.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-synth-%
+	@test -n "$(LAYPNR)" || { echo "pnr: laypnr is not on the path"; exit 1; }
 	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
 	    WORK_HOME=$(abspath $(PNR_DIR)/$*) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
