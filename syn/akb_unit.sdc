@@ -3,7 +3,10 @@
 # Clock and port budgets of the units under akb_top
 # ============================================================================
 
-# ASAP7 libraries count time in picoseconds and capacitance in femtofarads
+# ASAP7 libraries count time in picoseconds and capacitance in femtofarads.
+# hold_arrival is the earliest change at a border after the port clock, a
+# register's clock-to-output at the fast corner. It leaves out the clock
+# tree delay of the driving unit, which the readers pay for in hold buffers.
 set unit         $::env(DESIGN_NAME)
 set clk_period   2604
 set hold_arrival 20
