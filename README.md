@@ -151,6 +151,6 @@ holds 43 register-file and 10 SRAM macros.
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
 | The repair-limit property of the simulated proofs is not shown to be non-vacuous | In the simulation run no restart reached the 6-cycle limit (0 of 503), because restarts take at most 5 cycles now |
 | Equivalence check and gate-level simulation not run | No make target yet |
-| The top level is not laid out (`make pnr`) | Each unit is laid out alone, so the paths between units are held only by the port budgets of `syn/akb_unit.sdc`. The budgets were moved net by net on the results of earlier unit layouts until both ends of each net met. The P3 loop prediction crosses akb_loop, akb_hist, akb_loop again, akb_bfn and akb_pipe before its registers in akb_ftq, akb_hist and akb_ras, and keeps only some 20 ps at each unit, so a top-level layout with real wires between the units may miss there |
+| The top level is not laid out (`make pnr`) | Each unit is laid out alone, so the paths between units are held only by the port budgets of `syn/akb_unit.sdc`. The budgets were moved net by net on the results of earlier unit layouts until both ends of each net met. The P3 loop prediction crosses akb_loop, akb_hist, akb_loop again, akb_bfn and akb_pipe before its registers in akb_ftq, akb_hist and akb_ras, and keeps only some 10 to 30 ps in each of them (the worst setup paths of akb_pipe and akb_loop are on it), so a top-level layout with real wires between the units may miss there |
 | akb_bfn needs some 22,000 hold buffers (`make pnr`) | Its macro clocks arrive some 250 ps after the port clock at the slow corner, while the budgets let input data arrive 20 ps after it, so nearly every macro input is padded. Clock trees balanced across the top level would need few of them. The hold budget of the ports was not refined |
 | Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. Every unit row failed every seed and size of its full target in a full run. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
