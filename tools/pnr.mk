@@ -5,7 +5,9 @@
 
 LAYPNR       ?= $(shell command -v laypnr)
 PNR_DIR      := $(BUILD)/pnr
-PNR_UNITS    := $(UNITS)
+# Largest first, so that make -j pnr ends soonest
+PNR_UNITS    := akb_hist akb_ftq akb_train akb_bfn akb_l0 akb_ras akb_loop \
+                akb_pipe akb_btb akb_ind akb_ctl
 PNR_CORES    ?= 1
 PNR_CONFIG   := syn/config.mk
 PNR_SDC      := syn/akb_unit.sdc
@@ -57,10 +59,12 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 # ----------------------------------------------------------------------------
 
 # The -o options keep the stock flow from running its own synthesis over the
-# netlist placed in its results folder.
+# netlist placed in its results folder. The stock flow runs serially and
+# stops at its first error (-j1 -S), because its rules for the constraint
+# copies race under -j and the -k of make pnr must not reach it.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-synth-%
 	@test -n "$(LAYPNR)" || { echo "pnr: laypnr is not on the path"; exit 1; }
-	$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+	$(MAKE) -j1 -S -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
 	    WORK_HOME=$(abspath $(PNR_DIR)/$*) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
 	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/$*.synth.v) \
