@@ -1146,7 +1146,10 @@ final ``syn/akb_unit.sdc`` and ``syn/config.mk``, one unit per make call and
 up to five side by side on one or two cores each, and the table was printed
 by ``make pnr-report``. The figures of each unit are in the README (Measured
 results). The table also checks that the budgets each layout was made with
-match the constraints file for every port of the unit.
+match the constraints file for every port of the unit. ``make -j5 pnr
+PNR_CORES=1`` was then run once in a separate build folder and printed the
+same table, figure for figure, in 14 minutes, of which akb_hist took 12
+(peak memory 2.6 GB).
 
 Earlier runs of the same flow set the port budgets. The budgets went
 through five versions, each laid out on the units whose ports it changed.
