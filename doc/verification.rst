@@ -1148,8 +1148,8 @@ by ``make pnr-report``. The figures of each unit are in the README (Measured
 results). The table also checks that the budgets each layout was made with
 match the constraints file for every port of the unit. ``make -j5 pnr
 PNR_CORES=1`` was then run once in a separate build folder and printed the
-same table, figure for figure, in 14 minutes, of which akb_hist took 12
-(peak memory 2.6 GB).
+same table, figure for figure, in 14 minutes, of which the layout steps of
+akb_hist took 12 (peak memory 2.6 GB).
 
 Earlier runs of the same flow set the port budgets. The budgets went
 through five versions, each laid out on the units whose ports it changed.

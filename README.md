@@ -80,7 +80,7 @@ synthesized on its own into a flat netlist and then placed and routed on
 ASAP7 by the stock OpenROAD-flow-scripts flow with the router, at 2.604 ns
 and at both corners (WC and BC). Every unit goes at its
 full size with its own macros, because the largest (akb_hist, about 140,000
-cells before layout) fits the machine: its layout took 12 minutes on one
+cells before layout) fits the machine: its layout steps took 12 minutes on one
 core and 2.6 GB, and `make -j5 pnr` took 14 minutes for all units. `akb_top`
 itself is not laid out.
 
