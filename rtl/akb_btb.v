@@ -212,8 +212,8 @@ module akb_btb (
   // ---------------------------------------------------------------------------
   // Tag match
   // ---------------------------------------------------------------------------
-  wire [AKB_BTB_TAG_W-1:0] btb_tag0_p1 = akb_btb_tag(pipe_pc_p1, ctl_key0);
-  wire [AKB_BTB_TAG_W-1:0] btb_tag1_p1 = akb_btb_tag(pipe_pc_p1, ctl_key1);
+  wire [AKB_BTB_TAG_W-1:0] btb_tag0_p1 = akb_btb_tag(pipe_pc_p1, ctl_key0, 1'b0);
+  wire [AKB_BTB_TAG_W-1:0] btb_tag1_p1 = akb_btb_tag(pipe_pc_p1, ctl_key1, 1'b1);
   wire [AKB_BTB_TAG_W-1:0] btb_tag_p1 = btb_hart_p1 ? btb_tag1_p1 : btb_tag0_p1;
 
   wire [UPPER_W-1:0] btb_upper_inc_p1 = pipe_pc_p1[AKB_PC_W-1:NEAR_W] + 1'b1;

@@ -118,8 +118,8 @@ module akb_ind (
   wire [ENTRY_W-1:0] ind_entry_p2 = ind_half_p2 ? ind_ram_rdata[ENTRY_W+:ENTRY_W]
                                                 : ind_ram_rdata[0+:ENTRY_W];
 
-  wire [AKB_IND_TAG_W-1:0] ind_tag0_p2 = akb_ind_tag(pipe_pc_p2, ctl_key0);
-  wire [AKB_IND_TAG_W-1:0] ind_tag1_p2 = akb_ind_tag(pipe_pc_p2, ctl_key1);
+  wire [AKB_IND_TAG_W-1:0] ind_tag0_p2 = akb_ind_tag(pipe_pc_p2, ctl_key0, 1'b0);
+  wire [AKB_IND_TAG_W-1:0] ind_tag1_p2 = akb_ind_tag(pipe_pc_p2, ctl_key1, 1'b1);
   wire [AKB_IND_TAG_W-1:0] ind_tag_p2 = ind_hart_p2 ? ind_tag1_p2 : ind_tag0_p2;
 
   wire ind_hit_p2 = ind_rd_p2 & (ind_entry_p2[AKB_IE_TAG_LSB+:AKB_IND_TAG_W] == ind_tag_p2);

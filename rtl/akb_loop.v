@@ -87,7 +87,8 @@ module akb_loop (
     akb_loop_set(loop_s0_pc_p1, loop_key_p1, pipe_hart_p1)
   };
   assign loop_tag_p1 = {
-    akb_loop_tag(loop_s1_pc_p1, loop_key_p1), akb_loop_tag(loop_s0_pc_p1, loop_key_p1)
+    akb_loop_tag(loop_s1_pc_p1, loop_key_p1, pipe_hart_p1),
+    akb_loop_tag(loop_s0_pc_p1, loop_key_p1, pipe_hart_p1)
   };
 
   reg [      AKB_SLOTS-1:0] loop_look_p2;
@@ -218,7 +219,7 @@ module akb_loop (
   wire [AKB_KEY_W-1:0] loop_key_tr = trn_loop_hart ? ctl_key1 : ctl_key0;
 
   wire [ AKB_PC_W-1:0] loop_s0_pc_tr = trn_loop_pc[AKB_PC_W-1:0];
-  wire [    TAG_W-1:0] loop_s0_tag_tr = akb_loop_tag(loop_s0_pc_tr, loop_key_tr);
+  wire [    TAG_W-1:0] loop_s0_tag_tr = akb_loop_tag(loop_s0_pc_tr, loop_key_tr, trn_loop_hart);
   wire [    SET_W-1:0] loop_s0_set_tr = akb_loop_set(loop_s0_pc_tr, loop_key_tr, trn_loop_hart);
   wire [     ID_W-1:0] loop_s0_id_tr = trn_loop_id[ID_W-1:0];
   wire [    CNT_W-1:0] loop_s0_cnt_tr = trn_loop_cnt[CNT_W-1:0];
@@ -291,7 +292,7 @@ module akb_loop (
   // the clock behind the late training inputs.
 
   wire [AKB_PC_W-1:0] loop_s1_pc_tr = trn_loop_pc[2*AKB_PC_W-1:AKB_PC_W];
-  wire [TAG_W-1:0] loop_s1_tag_tr = akb_loop_tag(loop_s1_pc_tr, loop_key_tr);
+  wire [TAG_W-1:0] loop_s1_tag_tr = akb_loop_tag(loop_s1_pc_tr, loop_key_tr, trn_loop_hart);
   wire [SET_W-1:0] loop_s1_set_tr = akb_loop_set(loop_s1_pc_tr, loop_key_tr, trn_loop_hart);
   wire [ID_W-1:0] loop_s1_id_tr = trn_loop_id[2*ID_W-1:ID_W];
   wire [CNT_W-1:0] loop_s1_cnt_tr = trn_loop_cnt[2*CNT_W-1:CNT_W];

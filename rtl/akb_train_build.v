@@ -157,13 +157,13 @@ module akb_train_build #(
   wire [AKB_KEY_W-1:0] trn_key_b1 = trn_hart_b1 ? ctl_key1 : ctl_key0;
 
   wire [AKB_BTB_SET_W-1:0] trn_btb_set_b1 = akb_btb_set(trn_pc_b1, trn_key_b1, trn_hart_b1);
-  wire [AKB_BTB_TAG_W-1:0] trn_btb_tag_b1 = akb_btb_tag(trn_pc_b1, trn_key_b1);
+  wire [AKB_BTB_TAG_W-1:0] trn_btb_tag_b1 = akb_btb_tag(trn_pc_b1, trn_key_b1, trn_hart_b1);
   wire [AKB_BST_ROW_W-1:0] trn_bst_row_b1 = akb_bst_row(trn_pc_b1, trn_key_b1, trn_hart_b1);
   wire [AKB_W2D_ROW_W-1:0] trn_w2d_row_b1 = akb_w2d_row(trn_pc_b1, trn_key_b1, trn_hart_b1);
   wire [AKB_IND_IDX_W-1:0] trn_ind_idx_b1 = akb_ind_idx(
       trn_pc_b1, trn_path_b1, trn_key_b1, trn_hart_b1
   );
-  wire [AKB_IND_TAG_W-1:0] trn_ind_tag_b1 = akb_ind_tag(trn_pc_b1, trn_key_b1);
+  wire [AKB_IND_TAG_W-1:0] trn_ind_tag_b1 = akb_ind_tag(trn_pc_b1, trn_key_b1, trn_hart_b1);
 
   // The upper part of a displacement is computed for both borrows and picked
   // by the lower part. A single 47-bit subtract was built as a ripple chain

@@ -63,7 +63,9 @@ endfunction
 function [11:0] akb_btb_tag;
   input [46:0] hash_pc;
   input [31:0] hash_key;
-  akb_btb_tag = hash_pc[20:9] ^ hash_pc[32:21] ^ hash_pc[44:33] ^ {10'd0, hash_pc[46:45]} ^ akb_key_fold12(hash_key);
+  input        hash_hart;
+  akb_btb_tag = hash_pc[20:9] ^ hash_pc[32:21] ^ hash_pc[44:33] ^ {10'd0, hash_pc[46:45]} ^ akb_key_fold12(hash_key)
+              ^ {hash_hart, 11'd0};
 endfunction
 
 // -----------------------------------------------------------------------------
@@ -121,9 +123,11 @@ endfunction
 function [10:0] akb_ind_tag;
   input [46:0] hash_pc;
   input [31:0] hash_key;
+  input        hash_hart;
   reg   [10:0] hash_raw;
   begin
-    hash_raw    = hash_pc[19:9] ^ hash_pc[30:20] ^ hash_pc[41:31] ^ {6'd0, hash_pc[46:42]} ^ akb_key_fold11(hash_key);
+    hash_raw    = hash_pc[19:9] ^ hash_pc[30:20] ^ hash_pc[41:31] ^ {6'd0, hash_pc[46:42]} ^ akb_key_fold11(hash_key)
+                ^ {hash_hart, 10'd0};
     akb_ind_tag = {hash_raw[10:1], hash_raw[0] | (hash_raw == 11'd0)};
   end
 endfunction
@@ -145,7 +149,8 @@ endfunction
 function [9:0] akb_loop_tag;
   input [46:0] hash_pc;
   input [31:0] hash_key;
-  akb_loop_tag = hash_pc[17:8] ^ hash_pc[27:18] ^ {2'd0, akb_key_fold8(hash_key)};
+  input        hash_hart;
+  akb_loop_tag = hash_pc[17:8] ^ hash_pc[27:18] ^ {2'd0, akb_key_fold8(hash_key)} ^ {hash_hart, 9'd0};
 endfunction
 
 // -----------------------------------------------------------------------------
