@@ -31,8 +31,8 @@ module akb_bfn #(
     input  wire [            1:0] loop_pred_p3,
     input  wire                   trn_bfn_rd0_valid,
     input  wire [            7:0] trn_bfn_bst_row,
-    input  wire [            7:0] trn_bfn_w2d_row,
     input  wire                   trn_bfn_rd1_valid,
+    input  wire [            7:0] trn_bfn_w2d_row,
     input  wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_row,
     input  wire                   trn_bfn_bst_we,
     input  wire [            7:0] trn_bfn_bst_wrow,
@@ -56,8 +56,8 @@ module akb_bfn #(
     output wire [            5:0] bfn_tc,
     output wire                   bfn_rd0_grant,
     output wire [           31:0] bfn_bst_rdata_tr,
-    output wire [          167:0] bfn_w2d_rdata_tr,
     output wire                   bfn_rd1_grant,
+    output wire [          167:0] bfn_w2d_rdata_tr,
     output wire [RS_DEPTH*14-1:0] bfn_w1d_rdata_tr
 );
 
@@ -69,6 +69,7 @@ module akb_bfn #(
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer OFFSETS = AKB_BST_ROW_BITS / 2;
   localparam integer W1D_BITS = RS_DEPTH * AKB_W1D_ROW_BITS;
   localparam integer SLOT_W2D_BITS = AKB_W2D_TERMS * AKB_W_W;
   localparam integer TERMS = AKB_W2D_TERMS + RS_DEPTH;
@@ -84,7 +85,7 @@ module akb_bfn #(
   endfunction
 
   // ===========================================================================
-  // P0 table reads
+  // P0 status read and P1 weight rows
   // ===========================================================================
 
   wire bfn_neural_level = (ctl_level == AKB_LVL_NEURAL) || (ctl_level == AKB_LVL_LOOP);
@@ -94,9 +95,30 @@ module akb_bfn #(
   wire [AKB_BST_ROW_W-1:0] bfn_bst_row_p0 = akb_bst_row(pipe_pc_p0, bfn_key_p0, pipe_hart_p0);
   wire [AKB_W2D_ROW_W-1:0] bfn_w2d_row_p0 = akb_w2d_row(pipe_pc_p0, bfn_key_p0, pipe_hart_p0);
 
+  // Offsets from the block start on
+  reg  [      OFFSETS-1:0] bfn_from_p0;
+  integer offset;
+
+  always @* begin
+    for (offset = 0; offset < OFFSETS; offset = offset + 1) begin
+      bfn_from_p0[offset] = (offset[AKB_OFF_W-1:0] >= pipe_pc_p0[AKB_OFF_W-1:0]);
+    end
+  end
+
+  // The 2D row and the offset mask go to P1 as registers, to keep the hash
+  // and the compare out of the weight read path.
+  reg  [      OFFSETS-1:0] bfn_from_p1;
+  reg  [AKB_W2D_ROW_W-1:0] bfn_w2d_row_p1;
+
+  always @(posedge clk) begin
+    bfn_from_p1    <= bfn_from_p0;
+    bfn_w2d_row_p1 <= bfn_w2d_row_p0;
+  end
+
   wire [AKB_BST_ROW_BITS-1:0] bfn_bst_rdata;
   wire [AKB_W2D_ROW_BITS-1:0] bfn_w2d_rdata;
   wire [W1D_BITS-1:0] bfn_w1d_rdata;
+  wire bfn_wread_p1;
 
   akb_bfn_tables #(
       .RS_DEPTH(RS_DEPTH)
@@ -107,13 +129,14 @@ module akb_bfn #(
       .ctl_sweep_row    (ctl_sweep_row),
       .bfn_read_p0      (bfn_read_p0),
       .bfn_bst_row_p0   (bfn_bst_row_p0),
-      .bfn_w2d_row_p0   (bfn_w2d_row_p0),
       .bfn_read_p1      (bfn_read_p1),
+      .bfn_from_p1      (bfn_from_p1),
+      .bfn_w2d_row_p1   (bfn_w2d_row_p1),
       .bfn_w1d_row_p1   (hist_w1d_row_p1),
       .trn_bfn_rd0_valid(trn_bfn_rd0_valid),
       .trn_bfn_bst_row  (trn_bfn_bst_row),
-      .trn_bfn_w2d_row  (trn_bfn_w2d_row),
       .trn_bfn_rd1_valid(trn_bfn_rd1_valid),
+      .trn_bfn_w2d_row  (trn_bfn_w2d_row),
       .trn_bfn_w1d_row  (trn_bfn_w1d_row),
       .trn_bfn_bst_we   (trn_bfn_bst_we),
       .trn_bfn_bst_wrow (trn_bfn_bst_wrow),
@@ -125,6 +148,7 @@ module akb_bfn #(
       .trn_bfn_w1d_we   (trn_bfn_w1d_we),
       .trn_bfn_w1d_wrow (trn_bfn_w1d_wrow),
       .trn_bfn_w1d_wdata(trn_bfn_w1d_wdata),
+      .bfn_wread_p1     (bfn_wread_p1),
       .bfn_rd0_grant    (bfn_rd0_grant),
       .bfn_rd1_grant    (bfn_rd1_grant),
       .bfn_bst_rdata    (bfn_bst_rdata),
@@ -132,9 +156,9 @@ module akb_bfn #(
       .bfn_w1d_rdata    (bfn_w1d_rdata)
   );
 
-  assign bfn_bst_rdata_tr   = bfn_bst_rdata;
-  assign bfn_w2d_rdata_tr   = bfn_w2d_rdata;
-  assign bfn_w1d_rdata_tr   = bfn_w1d_rdata;
+  assign bfn_bst_rdata_tr = bfn_bst_rdata;
+  assign bfn_w2d_rdata_tr = bfn_w2d_rdata;
+  assign bfn_w1d_rdata_tr = bfn_w1d_rdata;
 
   // ===========================================================================
   // P1 statuses and stage register
@@ -143,28 +167,25 @@ module akb_bfn #(
   assign bfn_status_p1[1:0] = bfn_read_p1 ? bfn_bst_rdata[2*btb_s0_off_p1+:2] : AKB_ST_UNSEEN;
   assign bfn_status_p1[3:2] = bfn_read_p1 ? bfn_bst_rdata[2*btb_s1_off_p1+:2] : AKB_ST_UNSEEN;
 
-  reg                        bfn_neural_p2;
-  reg [                 3:0] bfn_status_p2;
-  reg [AKB_W2D_ROW_BITS-1:0] bfn_w2d_p2;
-  reg [    AKB_UNFILT_W-1:0] bfn_ghist_p2;
-  reg [        RS_DEPTH-1:0] bfn_rs_valid_p2;
-  reg [        RS_DEPTH-1:0] bfn_rs_out_p2;
+  reg                    bfn_neural_p2;
+  reg [             3:0] bfn_status_p2;
+  reg [AKB_UNFILT_W-1:0] bfn_ghist_p2;
+  reg [    RS_DEPTH-1:0] bfn_rs_valid_p2;
+  reg [    RS_DEPTH-1:0] bfn_rs_out_p2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bfn_neural_p2 <= 1'b0;
       bfn_status_p2 <= {2{AKB_ST_UNSEEN}};
     end else begin
-      bfn_neural_p2 <= bfn_read_p1;
+      bfn_neural_p2 <= bfn_wread_p1;
       bfn_status_p2 <= bfn_status_p1;
     end
   end
 
-  // The 2D row is held here because the next P0 read replaces the RAM output
-  // while this block is in P2.
+  // The weight rows reach P2 straight from the RAMs. Only the history is held.
   always @(posedge clk) begin
     if (bfn_read_p1) begin
-      bfn_w2d_p2      <= bfn_w2d_rdata;
       bfn_ghist_p2    <= hist_ghist_p1;
       bfn_rs_valid_p2 <= hist_rs_valid_p1;
       bfn_rs_out_p2   <= hist_rs_out_p1;
@@ -212,11 +233,11 @@ module akb_bfn #(
       wire [           AKB_SUM_W-1:0] bfn_sum;
 
       // Bias
-      assign bfn_terms_p2[AKB_SUM_W-1:0] = extend_weight(bfn_w2d_p2[slot*SLOT_W2D_BITS+:AKB_W_W]);
+      assign bfn_terms_p2[AKB_SUM_W-1:0] = extend_weight(bfn_w2d_rdata[slot*SLOT_W2D_BITS+:AKB_W_W]);
 
       // Unfiltered outcomes
       for (term = 1; term < AKB_W2D_TERMS; term = term + 1) begin : g_w2d
-        wire [AKB_W_W-1:0] bfn_weight = bfn_w2d_p2[slot*SLOT_W2D_BITS+term*AKB_W_W+:AKB_W_W];
+        wire [AKB_W_W-1:0] bfn_weight = bfn_w2d_rdata[slot*SLOT_W2D_BITS+term*AKB_W_W+:AKB_W_W];
 
         assign bfn_terms_p2[term*AKB_SUM_W+:AKB_SUM_W] = extend_weight(
             bfn_ghist_p2[term-1] ? bfn_weight : ~bfn_weight

@@ -12,13 +12,14 @@ module akb_bfn_tables #(
     input  wire [            7:0] ctl_sweep_row,
     input  wire                   bfn_read_p0,
     input  wire [            7:0] bfn_bst_row_p0,
-    input  wire [            7:0] bfn_w2d_row_p0,
     input  wire                   bfn_read_p1,
+    input  wire [           15:0] bfn_from_p1,
+    input  wire [            7:0] bfn_w2d_row_p1,
     input  wire [ RS_DEPTH*8-1:0] bfn_w1d_row_p1,
     input  wire                   trn_bfn_rd0_valid,
     input  wire [            7:0] trn_bfn_bst_row,
-    input  wire [            7:0] trn_bfn_w2d_row,
     input  wire                   trn_bfn_rd1_valid,
+    input  wire [            7:0] trn_bfn_w2d_row,
     input  wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_row,
     input  wire                   trn_bfn_bst_we,
     input  wire [            7:0] trn_bfn_bst_wrow,
@@ -30,6 +31,7 @@ module akb_bfn_tables #(
     input  wire [   RS_DEPTH-1:0] trn_bfn_w1d_we,
     input  wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_wrow,
     input  wire [RS_DEPTH*14-1:0] trn_bfn_w1d_wdata,
+    output wire                   bfn_wread_p1,
     output wire                   bfn_rd0_grant,
     output wire                   bfn_rd1_grant,
     output wire [           31:0] bfn_bst_rdata,
@@ -44,26 +46,16 @@ module akb_bfn_tables #(
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer OFFSETS = AKB_BST_ROW_BITS / 2;
   localparam integer BST_WORDS = AKB_BST_ROWS / 2;
   localparam integer BST_WORD_W = AKB_BST_ROW_W - 1;
   localparam integer BST_WORD_BITS = 2 * AKB_BST_ROW_BITS;
 
   // ---------------------------------------------------------------------------
-  // Read grants
-  // ---------------------------------------------------------------------------
-  // Prediction owns both read ports. Training gets a port only in a cycle in
-  // which the stage that reads it carries no table read.
-
-  assign bfn_rd0_grant = trn_bfn_rd0_valid & ~bfn_read_p0 & ~ctl_sweep;
-  assign bfn_rd1_grant = trn_bfn_rd1_valid & ~bfn_read_p1 & ~ctl_sweep;
-
-  wire                        bfn_rd0_en = bfn_read_p0 | bfn_rd0_grant;
-  wire                        bfn_rd1_en = bfn_read_p1 | bfn_rd1_grant;
-
-  // ---------------------------------------------------------------------------
   // Branch status table
   // ---------------------------------------------------------------------------
 
+  wire                        bfn_rd0_en = bfn_read_p0 | bfn_rd0_grant;
   wire [   AKB_BST_ROW_W-1:0] bfn_bst_raddr = bfn_read_p0 ? bfn_bst_row_p0 : trn_bfn_bst_row;
   wire [   AKB_BST_ROW_W-1:0] bfn_bst_waddr = ctl_sweep ? ctl_sweep_row : trn_bfn_bst_wrow;
   wire [   BST_WORD_BITS-1:0] bfn_bst_word_rdata;
@@ -105,6 +97,43 @@ module akb_bfn_tables #(
                                           bfn_bst_word_rdata[AKB_BST_ROW_BITS-1:0];
 
   // ---------------------------------------------------------------------------
+  // Weight read decision
+  // ---------------------------------------------------------------------------
+  // Both halves of the status word are searched before the half select, so
+  // that the select is the last gate ahead of the weight read enables.
+
+  reg [1:0] bfn_half_usable;
+  integer   offset;
+  integer   half;
+
+  always @* begin
+    bfn_half_usable = 2'b00;
+    for (half = 0; half < 2; half = half + 1) begin
+      for (offset = 0; offset < OFFSETS; offset = offset + 1) begin
+        if (bfn_from_p1[offset] &&
+            (bfn_bst_word_rdata[half*AKB_BST_ROW_BITS+2*offset+:2] == AKB_ST_NON_BIASED)) begin
+          bfn_half_usable[half] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign bfn_wread_p1 = bfn_read_p1 & bfn_half_usable[bfn_bst_half_q];
+
+  // ---------------------------------------------------------------------------
+  // Read grants
+  // ---------------------------------------------------------------------------
+  // Prediction owns both read ports. Training gets the status port in a cycle
+  // without a P0 status read and the weight port in a cycle without a P1
+  // weight read. The weight port is enabled for a training request whatever
+  // the decision, because the decision only picks the address.
+
+  assign bfn_rd0_grant = trn_bfn_rd0_valid & ~bfn_read_p0 & ~ctl_sweep;
+  assign bfn_rd1_grant = trn_bfn_rd1_valid & ~bfn_wread_p1 & ~ctl_sweep;
+
+  wire bfn_rd1_en = bfn_wread_p1 | (trn_bfn_rd1_valid & ~ctl_sweep);
+
+  // ---------------------------------------------------------------------------
   // 2D weights
   // ---------------------------------------------------------------------------
 
@@ -114,8 +143,8 @@ module akb_bfn_tables #(
       .ADDR_W(AKB_W2D_ROW_W)
   ) u_w2d (
       .clk      (clk_tables),
-      .ram_ren  (bfn_rd0_en),
-      .ram_raddr(bfn_read_p0 ? bfn_w2d_row_p0 : trn_bfn_w2d_row),
+      .ram_ren  (bfn_rd1_en),
+      .ram_raddr(bfn_wread_p1 ? bfn_w2d_row_p1 : trn_bfn_w2d_row),
       .ram_rdata(bfn_w2d_rdata),
       .ram_wen  (ctl_sweep | trn_bfn_w2d_we),
       .ram_waddr(ctl_sweep ? ctl_sweep_row : trn_bfn_w2d_wrow),
@@ -133,7 +162,7 @@ module akb_bfn_tables #(
 
   generate
     for (bank = 0; bank < RS_DEPTH; bank = bank + 1) begin : g_w1d
-      wire [AKB_W1D_ROW_W-1:0] bfn_raddr = bfn_read_p1 ?
+      wire [AKB_W1D_ROW_W-1:0] bfn_raddr = bfn_wread_p1 ?
           bfn_w1d_row_p1[bank*AKB_W1D_ROW_W+:AKB_W1D_ROW_W] :
           trn_bfn_w1d_row[bank*AKB_W1D_ROW_W+:AKB_W1D_ROW_W];
       wire [AKB_W1D_ROW_W-1:0] bfn_waddr = ctl_sweep ?

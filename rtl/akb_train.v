@@ -39,8 +39,8 @@ module akb_train #(
     input wire [            5:0] bfn_tc,
     input wire                   bfn_rd0_grant,
     input wire [           31:0] bfn_bst_rdata_tr,
-    input wire [          167:0] bfn_w2d_rdata_tr,
     input wire                   bfn_rd1_grant,
+    input wire [          167:0] bfn_w2d_rdata_tr,
     input wire [RS_DEPTH*14-1:0] bfn_w1d_rdata_tr,
 
     input wire btb_wr_ready,
@@ -54,8 +54,8 @@ module akb_train #(
     // Neural table reads and writes
     output wire                   trn_bfn_rd0_valid,
     output wire [            7:0] trn_bfn_bst_row,
-    output wire [            7:0] trn_bfn_w2d_row,
     output wire                   trn_bfn_rd1_valid,
+    output wire [            7:0] trn_bfn_w2d_row,
     output wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_row,
     output wire                   trn_bfn_bst_we,
     output wire [            7:0] trn_bfn_bst_wrow,
@@ -156,6 +156,7 @@ module akb_train #(
   wire             trn_b_valid;
   wire [JOB_W-1:0] trn_b_job;
   wire             trn_commit_valid;
+  wire             trn_a_wait;
   wire             trn_a_pop;
   wire             trn_b_pop;
   wire             trn_post_valid;
@@ -181,6 +182,7 @@ module akb_train #(
       .trn_b_valid      (trn_b_valid),
       .trn_b_job        (trn_b_job),
       .trn_commit       (trn_commit_valid),
+      .trn_a_wait       (trn_a_wait),
       .trn_a_pop        (trn_a_pop),
       .trn_b_pop        (trn_b_pop),
       .trn_post_valid   (trn_post_valid),
@@ -211,17 +213,18 @@ module akb_train #(
       .trn_a_pop          (trn_a_pop),
       .trn_b_pop          (trn_b_pop),
       .trn_commit         (trn_commit_valid),
+      .trn_a_wait         (trn_a_wait),
       .bfn_theta          (bfn_theta),
       .bfn_tc             (bfn_tc),
       .bfn_rd0_grant      (bfn_rd0_grant),
       .bfn_bst_rdata_tr   (bfn_bst_rdata_tr),
-      .bfn_w2d_rdata_tr   (bfn_w2d_rdata_tr),
       .bfn_rd1_grant      (bfn_rd1_grant),
+      .bfn_w2d_rdata_tr   (bfn_w2d_rdata_tr),
       .bfn_w1d_rdata_tr   (bfn_w1d_rdata_tr),
       .trn_bfn_rd0_valid  (trn_bfn_rd0_valid),
       .trn_bfn_bst_row    (trn_bfn_bst_row),
-      .trn_bfn_w2d_row    (trn_bfn_w2d_row),
       .trn_bfn_rd1_valid  (trn_bfn_rd1_valid),
+      .trn_bfn_w2d_row    (trn_bfn_w2d_row),
       .trn_bfn_w1d_row    (trn_bfn_w1d_row),
       .trn_bfn_bst_we     (trn_bfn_bst_we),
       .trn_bfn_bst_wrow   (trn_bfn_bst_wrow),

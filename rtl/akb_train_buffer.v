@@ -21,6 +21,7 @@ module akb_train_buffer #(
     output wire                       trn_b_valid,
     output wire [10*RS_DEPTH+329-1:0] trn_b_job,
     input  wire                       trn_commit,
+    input  wire                       trn_a_wait,
     output wire                       trn_a_pop,
     output wire                       trn_b_pop,
 
@@ -320,7 +321,9 @@ module akb_train_buffer #(
   // ===========================================================================
   // Status
   // ===========================================================================
-  assign trn_level_high = (trn_held >= CNT_HIGH);
+  // Jobs that wait only for their commit or their BTB and indirect writes
+  // gain nothing from a training slot, so they do not raise the level.
+  assign trn_level_high = (trn_held >= CNT_HIGH) & trn_a_wait;
   assign trn_empty = (trn_held == {CNT_W{1'b0}}) & ~trn_bld_busy;
 
 endmodule

@@ -628,7 +628,7 @@ module akb_train_build #(
   // ===========================================================================
   // B2: job record
   // ===========================================================================
-  wire trn_need0_b2 = (|trn_src_b2) | (|trn_train_b2);
+  wire trn_need0_b2 = |trn_src_b2;
   wire trn_need1_b2 = |trn_train_b2;
 
   reg [AKB_TJ_W-1:0] trn_job_b2;
@@ -671,7 +671,8 @@ module akb_train_build #(
   end
 
   assign trn_bld_valid_b2 = trn_valid_b2
-                          & (trn_need0_b2 | (|trn_loop_sv_b2) | trn_btb_we_b2 | trn_ind_we_b2);
+                          & (trn_need0_b2 | trn_need1_b2 | (|trn_loop_sv_b2) | trn_btb_we_b2
+                             | trn_ind_we_b2);
   assign trn_bld_job_b2 = trn_job_b2;
   assign trn_bld_busy = trn_valid_b1 | trn_valid_b2;
 

@@ -20,6 +20,7 @@ module akb_train_rmw #(
     input  wire                       trn_a_pop,
     input  wire                       trn_b_pop,
     output wire                       trn_commit,
+    output wire                       trn_a_wait,
 
     // Threshold and count of the commit cycle
     input wire [7:0] bfn_theta,
@@ -28,13 +29,13 @@ module akb_train_rmw #(
     // Read ports, data one cycle after the grant
     input  wire                   bfn_rd0_grant,
     input  wire [           31:0] bfn_bst_rdata_tr,
-    input  wire [          167:0] bfn_w2d_rdata_tr,
     input  wire                   bfn_rd1_grant,
+    input  wire [          167:0] bfn_w2d_rdata_tr,
     input  wire [RS_DEPTH*14-1:0] bfn_w1d_rdata_tr,
     output wire                   trn_bfn_rd0_valid,
     output wire [            7:0] trn_bfn_bst_row,
-    output wire [            7:0] trn_bfn_w2d_row,
     output wire                   trn_bfn_rd1_valid,
+    output wire [            7:0] trn_bfn_w2d_row,
     output wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_row,
 
     // Commit writes
@@ -71,8 +72,9 @@ module akb_train_rmw #(
   localparam integer PC_W = AKB_PC_W;
   localparam integer W_W = AKB_W_W;
   localparam integer RS_W = RS_DEPTH * AKB_W1D_ROW_W;
-  localparam integer ROW0_W = AKB_BST_ROW_BITS + AKB_W2D_ROW_BITS;
-  localparam integer ROW1_W = RS_DEPTH * AKB_W1D_ROW_BITS;
+  localparam integer ROW0_W = AKB_BST_ROW_BITS;
+  localparam integer W1D_W = RS_DEPTH * AKB_W1D_ROW_BITS;
+  localparam integer ROW1_W = AKB_W2D_ROW_BITS + W1D_W;
   localparam integer SLOT2D_W = AKB_W2D_TERMS * W_W;
   localparam [W_W-1:0] W_MAX = 7'sd63;
   localparam [W_W-1:0] W_MIN = -7'sd64;
@@ -116,6 +118,7 @@ module akb_train_rmw #(
   // ===========================================================================
   // Read data sets
   // ===========================================================================
+  // Port 0 brings the status row and port 1 the 2D row above the 1D rows.
   // Two register sets hold the read data of the window. trn_wsel_q names the
   // set of the oldest job; the sets swap roles when that job leaves.
   reg trn_wsel_q;
@@ -134,8 +137,8 @@ module akb_train_rmw #(
   wire [1:0] trn_arr0 = {trn_fly0_q & trn_fly0_set_q, trn_fly0_q & ~trn_fly0_set_q};
   wire [1:0] trn_arr1 = {trn_fly1_q & trn_fly1_set_q, trn_fly1_q & ~trn_fly1_set_q};
 
-  wire [ROW0_W-1:0] trn_live0 = {bfn_w2d_rdata_tr, bfn_bst_rdata_tr};
-  wire [ROW1_W-1:0] trn_live1 = bfn_w1d_rdata_tr;
+  wire [ROW0_W-1:0] trn_live0 = bfn_bst_rdata_tr;
+  wire [ROW1_W-1:0] trn_live1 = {bfn_w2d_rdata_tr, bfn_w1d_rdata_tr};
 
   wire trn_a_got0 = trn_has0_q[trn_set_a] | trn_arr0[trn_set_a];
   wire trn_a_got1 = trn_has1_q[trn_set_a] | trn_arr1[trn_set_a];
@@ -155,9 +158,13 @@ module akb_train_rmw #(
 
   assign trn_bfn_rd0_valid = trn_a_req0 | trn_b_req0;
   assign trn_bfn_bst_row   = trn_a_req0 ? trn_a_bst_row : trn_b_bst_row;
-  assign trn_bfn_w2d_row   = trn_a_req0 ? trn_a_w2d_row : trn_b_w2d_row;
   assign trn_bfn_rd1_valid = trn_a_req1 | trn_b_req1;
+  assign trn_bfn_w2d_row   = trn_a_req1 ? trn_a_w2d_row : trn_b_w2d_row;
   assign trn_bfn_w1d_row   = trn_a_req1 ? trn_a_w1d_row : trn_b_w1d_row;
+
+  // The oldest job still waits for a read that was not granted before this
+  // cycle. Everything here is a register, for the training slot of P0.
+  assign trn_a_wait = trn_a_req0 | trn_a_req1;
 
   wire trn_rd0_set = trn_a_req0 ? trn_set_a : trn_set_b;
   wire trn_rd1_set = trn_a_req1 ? trn_set_a : trn_set_b;
@@ -167,8 +174,9 @@ module akb_train_rmw #(
   // ===========================================================================
   assign trn_commit = trn_a_valid & (~trn_a_need0 | trn_a_got0) & (~trn_a_need1 | trn_a_got1);
 
-  wire [AKB_BST_ROW_BITS-1:0] trn_a_bst = trn_a_row0[0+:AKB_BST_ROW_BITS];
-  wire [AKB_W2D_ROW_BITS-1:0] trn_a_w2d = trn_a_row0[AKB_BST_ROW_BITS+:AKB_W2D_ROW_BITS];
+  wire [AKB_BST_ROW_BITS-1:0] trn_a_bst = trn_a_row0;
+  wire [AKB_W2D_ROW_BITS-1:0] trn_a_w2d = trn_a_row1[W1D_W+:AKB_W2D_ROW_BITS];
+  wire [           W1D_W-1:0] trn_a_w1d = trn_a_row1[0+:W1D_W];
 
   wire [                 2:0] trn_a_src = trn_a_job[AKB_TJ_SRC_LSB+:3];
   wire [                11:0] trn_a_off = trn_a_job[AKB_TJ_OFF_LSB+:12];
@@ -210,7 +218,7 @@ module akb_train_rmw #(
   // Weight rule
   // ---------------------------------------------------------------------------
   reg [AKB_W2D_ROW_BITS-1:0] trn_w2d_new;
-  reg [          ROW1_W-1:0] trn_w1d_new;
+  reg [           W1D_W-1:0] trn_w1d_new;
   reg                        trn_x;
 
   always @* begin
@@ -226,12 +234,12 @@ module akb_train_rmw #(
       end
     end
 
-    trn_w1d_new = trn_a_row1;
+    trn_w1d_new = trn_a_w1d;
     for (depth = 0; depth < RS_DEPTH; depth = depth + 1) begin
       for (slot = 0; slot < 2; slot = slot + 1) begin
         if (trn_train[slot] && trn_a_rs_valid[depth]) begin
           trn_w1d_new[depth*AKB_W1D_ROW_BITS+slot*W_W+:W_W] = trn_w_step(
-            trn_a_row1[depth*AKB_W1D_ROW_BITS+slot*W_W+:W_W],
+            trn_a_w1d[depth*AKB_W1D_ROW_BITS+slot*W_W+:W_W],
             trn_a_rs_out[depth] == trn_a_taken[slot]
           );
         end
@@ -314,13 +322,13 @@ module akb_train_rmw #(
   // Forwarding of the commit into the younger job's data
   // ===========================================================================
   wire [ROW0_W-1:0] trn_fwd_mask0;
-  wire [ROW0_W-1:0] trn_fwd_data0 = {trn_w2d_new, trn_bst_new};
+  wire [ROW0_W-1:0] trn_fwd_data0 = trn_bst_new;
   wire [ROW1_W-1:0] trn_fwd_mask1;
-  wire [ROW1_W-1:0] trn_fwd_data1 = trn_w1d_new;
+  wire [ROW1_W-1:0] trn_fwd_data1 = {trn_w2d_new, trn_w1d_new};
 
-  assign trn_fwd_mask0[0+:AKB_BST_ROW_BITS] =
+  assign trn_fwd_mask0 =
       trn_bst_mask & {AKB_BST_ROW_BITS{trn_bfn_bst_we & (trn_a_bst_row == trn_b_bst_row)}};
-  assign trn_fwd_mask0[AKB_BST_ROW_BITS+:AKB_W2D_ROW_BITS] =
+  assign trn_fwd_mask1[W1D_W+:AKB_W2D_ROW_BITS] =
       {AKB_W2D_ROW_BITS{trn_bfn_w2d_we & (trn_a_w2d_row == trn_b_w2d_row)}};
 
   genvar bank;

@@ -12,7 +12,10 @@ module akb_bfn_chk #(
     input logic                ctl_sweep,
     input logic                bfn_read_p0,
     input logic                bfn_read_p1,
+    input logic                bfn_wread_p1,
     input logic                bfn_neural_p2,
+    input logic [         3:0] pipe_off_p0,
+    input logic [        31:0] bfn_bst_rdata,
     input logic [         1:0] pipe_btb_dir_p3,
     input logic [         1:0] loop_use_p3,
     input logic [         1:0] loop_pred_p3,
@@ -34,7 +37,7 @@ module akb_bfn_chk #(
     input logic                bfn_rd0_grant,
     input logic                bfn_rd1_grant,
     input logic [         7:0] bfn_bst_row_p0,
-    input logic [         7:0] bfn_w2d_row_p0,
+    input logic [         7:0] bfn_w2d_row_p1,
     input logic [RS_DEPTH*8-1:0] bfn_w1d_row_p1,
     input logic [         7:0] trn_bfn_bst_wrow,
     input logic [         7:0] trn_bfn_w2d_wrow,
@@ -84,31 +87,59 @@ module akb_bfn_chk #(
 
   ap_rd0_grant_idle :
   assert property (bfn_rd0_grant |-> !bfn_read_p0)
-  else $error("status/2D grant while P0 reads");
+  else $error("status grant while P0 reads");
 
   ap_rd1_grant_idle :
-  assert property (bfn_rd1_grant |-> !bfn_read_p1)
-  else $error("1D grant while P1 reads");
+  assert property (bfn_rd1_grant |-> !bfn_wread_p1)
+  else $error("weight grant while P1 reads weights");
 
   ap_rd0_grant_asked :
   assert property (bfn_rd0_grant |-> trn_bfn_rd0_valid)
-  else $error("status/2D grant without a request");
+  else $error("status grant without a request");
 
   ap_rd1_grant_asked :
   assert property (bfn_rd1_grant |-> trn_bfn_rd1_valid)
-  else $error("1D grant without a request");
+  else $error("weight grant without a request");
 
   ap_rd0_grant_given :
   assert property (trn_bfn_rd0_valid && !bfn_read_p0 && !ctl_sweep |-> bfn_rd0_grant)
-  else $error("idle status/2D read port withheld");
+  else $error("idle status read port withheld");
 
   ap_rd1_grant_given :
-  assert property (trn_bfn_rd1_valid && !bfn_read_p1 && !ctl_sweep |-> bfn_rd1_grant)
-  else $error("idle 1D read port withheld");
+  assert property (trn_bfn_rd1_valid && !bfn_wread_p1 && !ctl_sweep |-> bfn_rd1_grant)
+  else $error("idle weight read port withheld");
 
   ap_grant_sweep :
   assert property (ctl_sweep |-> !bfn_rd0_grant && !bfn_rd1_grant)
   else $error("read grant during the sweep");
+
+  // ---------------------------------------------------------------------------
+  // Weight read decision
+  // ---------------------------------------------------------------------------
+
+  // Start offset of the P1 block and a NON_BIASED status from it on
+  logic [3:0] chk_start_p1;
+  logic       chk_usable_p1;
+
+  always_ff @(posedge clk) begin
+    chk_start_p1 <= pipe_off_p0;
+  end
+
+  always_comb begin
+    chk_usable_p1 = 1'b0;
+    for (int offset = 0; offset < 16; offset++) begin
+      if (offset >= int'(chk_start_p1) && bfn_bst_rdata[2*offset+:2] == AKB_ST_NON_BIASED)
+        chk_usable_p1 = 1'b1;
+    end
+  end
+
+  ap_wread_rule :
+  assert property (chk_past_valid |-> bfn_wread_p1 == (bfn_read_p1 && chk_usable_p1))
+  else $error("P1 weight read does not follow the status row");
+
+  ap_wread_neural :
+  assert property (chk_past_valid |=> bfn_neural_p2 == $past(bfn_wread_p1))
+  else $error("sum kept for a block without a weight read");
 
   // ---------------------------------------------------------------------------
   // Training inputs
@@ -241,10 +272,10 @@ module akb_bfn_chk #(
     chk_row_conflict = 1'b0;
     if (bfn_read_p0 && trn_bfn_bst_we && bfn_bst_row_p0[7:1] == trn_bfn_bst_wrow[7:1])
       chk_row_conflict = 1'b1;
-    if (bfn_read_p0 && trn_bfn_w2d_we && bfn_w2d_row_p0 == trn_bfn_w2d_wrow)
+    if (bfn_wread_p1 && trn_bfn_w2d_we && bfn_w2d_row_p1 == trn_bfn_w2d_wrow)
       chk_row_conflict = 1'b1;
     for (int bank = 0; bank < RS_DEPTH; bank++) begin
-      if (bfn_read_p1 && trn_bfn_w1d_we[bank] &&
+      if (bfn_wread_p1 && trn_bfn_w1d_we[bank] &&
           bfn_w1d_row_p1[bank*8+:8] == trn_bfn_w1d_wrow[bank*8+:8])
         chk_row_conflict = 1'b1;
     end
@@ -255,5 +286,13 @@ module akb_bfn_chk #(
 
   cp_train_row_conflict :
   cover property (!ctl_sweep && chk_row_conflict);
+
+  cp_weight_read_skipped :
+  cover property (bfn_read_p1 && !bfn_wread_p1 && bfn_rd1_grant);
+
+  // A weight read for a NON_BIASED status that no slot of the block uses
+  cp_weight_read_unused :
+  cover property (bfn_wread_p1 && bfn_status_p1[1:0] != AKB_ST_NON_BIASED &&
+      bfn_status_p1[3:2] != AKB_ST_NON_BIASED);
 
 endmodule

@@ -19,8 +19,9 @@ module akb_train_chk #(
     input logic                trn_drop,
     input logic                trn_bfn_rd0_valid,
     input logic [         7:0] trn_bfn_bst_row,
-    input logic [         7:0] trn_bfn_w2d_row,
     input logic                trn_bfn_rd1_valid,
+    input logic [         7:0] trn_bfn_w2d_row,
+    input logic [RS_DEPTH*8-1:0] trn_bfn_w1d_row,
     input logic                trn_bfn_bst_we,
     input logic                trn_bfn_w2d_we,
     input logic [RS_DEPTH-1:0] trn_bfn_w1d_we,
@@ -54,7 +55,20 @@ module akb_train_chk #(
     input logic [        15:0] trn_a_hot,
     input logic [        15:0] trn_used,
     input logic                trn_fly0,
-    input logic                trn_fly1
+    input logic                trn_fly1,
+    input logic                trn_push,
+    input logic [         3:0] trn_new_idx,
+    input logic [         3:0] trn_b_idx,
+    input logic                trn_a_need0,
+    input logic                trn_a_need1,
+    input logic                trn_b_need0,
+    input logic                trn_b_need1,
+    input logic [         7:0] trn_a_bst_row,
+    input logic [         7:0] trn_b_bst_row,
+    input logic [         7:0] trn_a_w2d_row,
+    input logic [         7:0] trn_b_w2d_row,
+    input logic [RS_DEPTH*8-1:0] trn_a_w1d_row,
+    input logic [RS_DEPTH*8-1:0] trn_b_w1d_row
 );
 
   // Shared definitions, most of them unused here
@@ -88,9 +102,69 @@ module akb_train_chk #(
   assert property ($countones(trn_used) == 32'(chk_held))
   else $error("used records do not match the queues");
 
+  // --------------------------------------------------------------------------
+  // Read window
+  // --------------------------------------------------------------------------
+  // A ghost bit per buffer entry records a grant given in an earlier cycle.
+  // Each port serves the oldest job when it still needs the port, else the
+  // next one.
+
+  logic [JOBS-1:0] chk_got0_q;
+  logic [JOBS-1:0] chk_got1_q;
+  logic            chk_a_want0;
+  logic            chk_a_want1;
+  logic            chk_b_want0;
+  logic            chk_b_want1;
+  logic            chk_a_wait;
+  logic [     3:0] chk_serve0;
+  logic [     3:0] chk_serve1;
+  logic [JOBS-1:0] chk_clear;
+
+  assign chk_a_want0 = trn_a_valid && trn_a_need0 && !chk_got0_q[trn_a_idx];
+  assign chk_a_want1 = trn_a_valid && trn_a_need1 && !chk_got1_q[trn_a_idx];
+  assign chk_b_want0 = trn_b_valid && trn_b_need0 && !chk_got0_q[trn_b_idx];
+  assign chk_b_want1 = trn_b_valid && trn_b_need1 && !chk_got1_q[trn_b_idx];
+  assign chk_a_wait  = chk_a_want0 || chk_a_want1;
+  assign chk_serve0  = chk_a_want0 ? trn_a_idx : trn_b_idx;
+  assign chk_serve1  = chk_a_want1 ? trn_a_idx : trn_b_idx;
+  assign chk_clear   = trn_push ? (JOBS'(1) << trn_new_idx) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_got0_q <= '0;
+      chk_got1_q <= '0;
+    end else begin
+      chk_got0_q <= (chk_got0_q | (bfn_rd0_grant ? (JOBS'(1) << chk_serve0) : '0)) & ~chk_clear;
+      chk_got1_q <= (chk_got1_q | (bfn_rd1_grant ? (JOBS'(1) << chk_serve1) : '0)) & ~chk_clear;
+    end
+  end
+
+  ap_rd0_request :
+  assert property (trn_bfn_rd0_valid == (chk_a_want0 || chk_b_want0))
+  else $error("status read request does not match the window");
+
+  ap_rd1_request :
+  assert property (trn_bfn_rd1_valid == (chk_a_want1 || chk_b_want1))
+  else $error("weight read request does not match the window");
+
+  ap_rd0_order :
+  assert property (trn_bfn_rd0_valid |->
+      trn_bfn_bst_row == (chk_a_want0 ? trn_a_bst_row : trn_b_bst_row))
+  else $error("status read for the wrong job of the window");
+
+  ap_rd1_order :
+  assert property (trn_bfn_rd1_valid |->
+      trn_bfn_w2d_row == (chk_a_want1 ? trn_a_w2d_row : trn_b_w2d_row) &&
+      trn_bfn_w1d_row == (chk_a_want1 ? trn_a_w1d_row : trn_b_w1d_row))
+  else $error("weight read for the wrong job of the window");
+
+  ap_commit_rule :
+  assert property (trn_commit_valid == (trn_a_valid && !chk_a_wait))
+  else $error("commit does not follow the reads of the oldest job");
+
   ap_level_high :
-  assert property (trn_level_high == (chk_held >= 6'(AKB_TRAIN_SLOT_LEVEL)))
-  else $error("trn_level_high does not follow the buffer level");
+  assert property (trn_level_high == (chk_held >= 6'(AKB_TRAIN_SLOT_LEVEL) && chk_a_wait))
+  else $error("trn_level_high does not follow the level rule");
 
   ap_empty :
   assert property (trn_empty |-> !trn_a_valid && !trn_post_valid && !trn_bfn_rd0_valid
@@ -186,10 +260,11 @@ module akb_train_chk #(
 
   ap_fly1 :
   assert property (trn_fly1 |-> $past(bfn_rd1_grant))
-  else $error("1D read data taken without a grant");
+  else $error("weight read data taken without a grant");
 
   ap_rows_known :
-  assert property (trn_bfn_rd0_valid |-> !$isunknown({trn_bfn_bst_row, trn_bfn_w2d_row}))
+  assert property ((trn_bfn_rd0_valid |-> !$isunknown(trn_bfn_bst_row)) and
+      (trn_bfn_rd1_valid |-> !$isunknown({trn_bfn_w2d_row, trn_bfn_w1d_row})))
   else $error("read row unknown");
 
   // --------------------------------------------------------------------------
@@ -249,6 +324,15 @@ module akb_train_chk #(
 
   cp_full :
   cover property (chk_held == 6'(JOBS));
+
+  cp_level_without_wait :
+  cover property (chk_held >= 6'(AKB_TRAIN_SLOT_LEVEL) && !trn_level_high);
+
+  cp_weight_read_ahead :
+  cover property (bfn_rd1_grant && !chk_a_want1 && chk_b_want1);
+
+  cp_reads_both_ports :
+  cover property (bfn_rd0_grant && bfn_rd1_grant);
 
   cp_weight_only :
   cover property (trn_bfn_w2d_we && !trn_bfn_bst_we);

@@ -7,8 +7,8 @@
 // Control and addresses
 // -----------------------------------------------------------------------------
 localparam integer AKB_TJ_HART_BIT       = 0;
-localparam integer AKB_TJ_NEED0_BIT      = 1;   // status and 2D rows must be read
-localparam integer AKB_TJ_NEED1_BIT      = 2;   // 1D rows must be read
+localparam integer AKB_TJ_NEED0_BIT      = 1;   // status row must be read
+localparam integer AKB_TJ_NEED1_BIT      = 2;   // 2D and 1D rows must be read
 localparam integer AKB_TJ_BTB_WE_BIT     = 3;
 localparam integer AKB_TJ_IND_WE_BIT     = 4;
 localparam integer AKB_TJ_PC_LSB         = 5;   // 47 bits, block PC
