@@ -402,7 +402,11 @@ Any other block reads no weights and its sum is zero, so both ports stay free
 for training. The decision looks at the whole rest of the row rather than at
 the BTB slots, because the row arrives from the RAM early in P1 while the BTB
 slots follow the tag match late in the cycle. A NON_BIASED status at an offset
-that holds no slot of the block costs only a read that was not needed. The sum is a 13-bit
+that holds no slot of the block costs only a read that was not needed. The 2D
+and 1D rows reach P2 straight from their RAMs. The indirect read of P1 is not
+gated in this way, because an indirect write already goes ahead while P1 reads
+the other half of the table, and gating would need the BTB slot type, which
+is known only after the late tag match. The sum is a 13-bit
 signed value. It is formed as a carry-save tree of the 48 terms split across
 P2 and P3. A block that read no weights (BASE level, blank, or no NON_BIASED status
 from its start offset on) has sum zero. The threshold starts at 105 and its training count at 0.
