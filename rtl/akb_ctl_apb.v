@@ -169,11 +169,21 @@ module akb_ctl_apb (
   // ===========================================================================
   // Dropped-job counter
   // ===========================================================================
+  // A drop is added one cycle late from a register, and the register value
+  // joins the count again, so DROPPED reads as if it were counted at once.
+  // trn_drop arrives late in the cycle and would otherwise ripple through the
+  // carry chain of the increment.
+  reg         ctl_drop_pend_q;
+  wire        ctl_dropped_full = (ctl_dropped_q == 32'hFFFF_FFFF);
+  wire [31:0] ctl_dropped_now = ctl_dropped_q + {31'd0, ctl_drop_pend_q & ~ctl_dropped_full};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctl_dropped_q <= AKB_DROPPED_RESET;
-    end else if (trn_drop && (ctl_dropped_q != 32'hFFFF_FFFF)) begin
-      ctl_dropped_q <= ctl_dropped_q + 32'd1;
+      ctl_drop_pend_q <= 1'b0;
+      ctl_dropped_q   <= AKB_DROPPED_RESET;
+    end else begin
+      ctl_drop_pend_q <= trn_drop;
+      ctl_dropped_q   <= ctl_dropped_now;
     end
   end
 
@@ -193,7 +203,7 @@ module akb_ctl_apb (
     if (ctl_sel_ctrl) ctl_rdata = ctl_ctrl_rd;
     if (ctl_sel_status) ctl_rdata = ctl_status_rd;
     if (ctl_sel_theta) ctl_rdata = {24'd0, bfn_theta};
-    if (ctl_sel_drop) ctl_rdata = ctl_dropped_q;
+    if (ctl_sel_drop) ctl_rdata = ctl_dropped_now;
   end
 
   assign pready_o  = ctl_ready;
