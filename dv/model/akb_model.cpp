@@ -182,7 +182,6 @@ void Model::do_reset() {
     p3_.reset();
     last_pick_ = 1;
     prev_in_ = PortIn{};
-    held_retires_.clear();
     jobs_.clear();
     arrivals_.clear();
     dropped_ = 0;
@@ -228,7 +227,20 @@ int Model::held_inflight(int hart) const {
     return n;
 }
 
-bool Model::level_high() const { return (int)jobs_.size() >= TRAIN_SLOT_LEVEL; }
+// A full buffer of jobs that wait only for their commit or their BTB and
+// indirect writes takes no block slot
+bool Model::level_high() const {
+    if ((int)jobs_.size() < TRAIN_SLOT_LEVEL) return false;
+    auto a = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
+    return a != jobs_.end() && !holds_reads(*a);
+}
+
+// Read data arrives in the cycle after the grant
+bool Model::holds_reads(const Job& j) const {
+    bool rd0 = !j.status_work || (j.rd0_granted && j.rd0_cycle < cyc_);
+    bool rd1 = !j.weight_work || (j.rd1_granted && j.rd1_cycle < cyc_);
+    return rd0 && rd1;
+}
 
 // =============================================================================
 // Pseudo-LRU, LFSR, BTB targets
@@ -292,7 +304,7 @@ void Model::read_p0(Block& b) {
     uint32_t k = key(h);
 
     // BTB
-    uint32_t set = btb_set(b.pc, k, h), tag = btb_tag(b.pc, k);
+    uint32_t set = btb_set(b.pc, k, h), tag = btb_tag(b.pc, k, h);
     b.bvld = 0;
     b.bhit = false;
     for (int w = 0; w < BTB_WAYS; w++) {
@@ -306,9 +318,8 @@ void Model::read_p0(Block& b) {
         }
     }
 
-    // Status and 2D rows
+    // Status row
     b.bst = level_ == LVL_BASE ? 0u : bst_[bst_row(b.pc, k, h)];
-    b.w2d = w2d_[w2d_row(b.pc, k, h)];
 
     // L0
     uint32_t kf = key_fold8(k);
@@ -334,14 +345,28 @@ void Model::read_p1(Block& b) {
     b.ras_top = b.rtop;
     if (b.blank) return;
 
-    uint32_t w2 = w2d_row(b.pc, k, h);
-    for (int d = 0; d < RS_DEPTH; d++) {
-        const StackEntry& e = b.hist_before.stack[d];
-        uint32_t row = w1d_row(w2, e.tag, e.pos, d + 1, b.hist_before.path);
-        b.w1d[d] = w1d_[d][row];
+    // Weights, only for a block that can use its sum
+    b.wread = weight_read(b);
+    if (b.wread) {
+        uint32_t w2 = w2d_row(b.pc, k, h);
+        b.w2d = w2d_[w2];
+        for (int d = 0; d < RS_DEPTH; d++) {
+            const StackEntry& e = b.hist_before.stack[d];
+            uint32_t row = w1d_row(w2, e.tag, e.pos, d + 1, b.hist_before.path);
+            b.w1d[d] = w1d_[d][row];
+        }
     }
     b.ind_index = ind_idx(b.pc, b.hist_before.path, k, h);
     b.ient = ind_[b.ind_index];
+}
+
+// The decision takes the whole status row from the start offset on, because
+// the BTB slots are not known early enough in P1
+bool Model::weight_read(const Block& b) const {
+    if (b.blank || level_ == LVL_BASE) return false;
+    for (int off = (int)(b.pc & 0xf); off < 16; off++)
+        if ((int)((b.bst >> (2 * off)) & 3) == ST_NON_BIASED) return true;
+    return false;
 }
 
 void Model::read_loop(Block& b) {
@@ -353,7 +378,7 @@ void Model::read_loop(Block& b) {
         sp.lhit = false;
         if (!sp.valid || sp.type != BR_COND) continue;
         uint64_t q = slot_pc(b.pc, sp.off);
-        uint32_t set = loop_set(q, k, b.hart), tag = loop_tag(q, k);
+        uint32_t set = loop_set(q, k, b.hart), tag = loop_tag(q, k, b.hart);
         for (int w = 0; w < LOOP_WAYS; w++) {
             const LoopEntry& e = loop_[set * LOOP_WAYS + w];
             if (e.valid && e.tag == tag) {
@@ -452,7 +477,7 @@ void Model::decide_p3(Block& b) {
             if (!e.valid) continue;
             sum += e.out ? b.w1d[d][s] : -b.w1d[d][s];
         }
-        b.slot[s].sum = level_ == LVL_BASE ? 0 : sum;
+        b.slot[s].sum = b.wread ? sum : 0;
     }
 
     // Directions
@@ -482,7 +507,7 @@ void Model::decide_p3(Block& b) {
     }
 
     // Targets
-    b.ihit = field(b.ient, IE_TAG_LSB, 11) == ind_tag(p, key(h));
+    b.ihit = field(b.ient, IE_TAG_LSB, 11) == ind_tag(p, key(h), h);
     for (int s = 0; s < SLOTS; s++) b.slot[s].target = b.slot[s].p1_target;
     SlotPred& s0 = b.slot[0];
     SlotPred& s1 = b.slot[1];
@@ -733,9 +758,11 @@ void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
         for (auto& s : u) hist_update(final_[h], &final_cnt_[h], s);
         l0_pending_ = b;
         const SlotPred& s1 = b.slot[1];
-        if (s1.valid && (s1.type == BR_IJUMP || s1.type == BR_ICALL) && ind_tag_hash(b.pc, key(h)) == 0 &&
-            field(b.ient, IE_TAG_LSB, 11) == 0)
+        if (s1.valid && (s1.type == BR_IJUMP || s1.type == BR_ICALL) && ind_tag_hash(b.pc, key(h), h) == 0 &&
+            field(b.ient, IE_TAG_LSB, 11) == 0) {
             stats_.ind_swept_zero++;
+            if (!stats_.ind_swept_zero_sweep.empty()) stats_.ind_swept_zero_sweep.back()++;
+        }
         for (int s = 0; s < SLOTS; s++)
             if (b.slot[s].valid && b.slot[s].reach && b.slot[s].src == SRC_LOOP && b.slot[s].type == BR_COND)
                 pmu_expect_ |= 1u << EV_LOOP_OVERRIDE;
@@ -990,12 +1017,9 @@ void Model::process_redirects(const PortIn& in) {
 // =============================================================================
 // Retire and training jobs
 // =============================================================================
-void Model::process_retire(const PortIn& in_now) {
-    // A retire is processed in the cycle after the port, never held
-    if (in_now.ret_valid) held_retires_.push_back(in_now);
-    if (held_retires_.size() > 4) fail("retire", "held retire queue", "at most 4", std::to_string(held_retires_.size()));
-    if (held_retires_.empty()) return;
-    PortIn in = held_retires_.front();
+void Model::process_retire(const PortIn& in) {
+    // A retire is processed in the cycle after the port
+    if (!in.ret_valid) return;
     int h = in.ret_hart, idx = in.ret_idx;
 
     // The retire port rule leaves nothing to hold
@@ -1004,7 +1028,6 @@ void Model::process_retire(const PortIn& in_now) {
     if (dec_same || exe_same)
         fail("retire hart " + std::to_string(h) + " idx " + std::to_string(idx), "port rule",
              "no redirect of the same entry in the retire's cycle", exe_same ? "execute redirect" : "decode redirect");
-    held_retires_.pop_front();
     if (count_[h] == 0 || idx != head_[h]) {
         fail("retire hart " + std::to_string(h), "ret_ftq_idx", "head " + std::to_string(head_[h]) +
              (count_[h] ? "" : " (empty)"), std::to_string(idx));
@@ -1129,7 +1152,6 @@ void Model::decide_work(Job& j) const {
     }
     j.disc_status = neural && j.e.disc.valid && j.e.disc.type == BR_COND;
     j.status_work |= j.disc_status;
-    j.neural_work = j.status_work || j.weight_work;
 }
 
 void Model::build_btb(Job& j) {
@@ -1139,7 +1161,7 @@ void Model::build_btb(Job& j) {
     j.btb_way = b.bway;
     j.btb_vld = b.bvld;
     j.btb_set = btb_set(p, j.key, j.hart);
-    j.btb_tag = btb_tag(p, j.key);
+    j.btb_tag = btb_tag(p, j.key, j.hart);
 
     // Start from the recorded entry
     uint64_t e = b.bhit ? b.bent : 0;
@@ -1332,7 +1354,7 @@ void Model::build_ind(Job& j) {
     } else {
         if (ctr == 0) {
             e = 0;
-            e = put(e, IE_TAG_LSB, 11, ind_tag(b.pc, j.key));
+            e = put(e, IE_TAG_LSB, 11, ind_tag(b.pc, j.key, j.hart));
             e = put(e, IE_TGT_LSB, 21, tgt);
         } else {
             e = put(e, IE_CTR_LSB, 2, (uint64_t)(ctr - 1));
@@ -1432,7 +1454,7 @@ void Model::train_loop(Job& j) {
         if (!j.loop_slot[s]) continue;
         bool t = o == OUT_TAKEN;
         uint64_t q = slot_pc(b.pc, sp.off);
-        uint32_t tag = loop_tag(q, j.key);
+        uint32_t tag = loop_tag(q, j.key, j.hart);
         if (sp.lhit) {
             LoopEntry& e = loop_[sp.lid];
             if (!e.valid || e.tag != tag) continue;
@@ -1461,8 +1483,18 @@ void Model::train_loop(Job& j) {
 
 void Model::apply_job_commit(const Probe& pr) {
     auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
+    if (!pr.trn_commit) {
+        if (it != jobs_.end() && holds_reads(*it))
+            fail("job " + std::to_string(it->serial) + " holds its reads", "trn_commit_valid", "1", "0");
+        return;
+    }
     if (it == jobs_.end()) return fail("job commit", "trn_commit_valid", "0 (no job waiting)", "1");
     Job& j = *it;
+    if (!holds_reads(j))
+        return fail("job " + std::to_string(j.serial) + " commit", "trn_commit_valid",
+                    std::string("0 (") + (j.status_work && !(j.rd0_granted && j.rd0_cycle < cyc_) ? "status" : "weight") +
+                        " read data not yet returned)",
+                    "1");
     log("job " + std::to_string(j.serial) + " commits");
     if (j.e.blk.epoch != epoch_)
         fail("job commit", "settings", "job of the settings in force", "job created under older settings");
@@ -1649,6 +1681,63 @@ void Model::apply_ind_write(const Probe& pr) {
     j.ind_done = true;
     stats_.ind_writes++;
     if (!j.btb_write || j.btb_done) jobs_.erase(it);
+}
+
+// =============================================================================
+// Training reads
+// =============================================================================
+// The window is the oldest two uncommitted jobs at the start of the cycle.
+// Each port serves A while A still needs it, else B.
+void Model::grant_reads(const Probe& pr) {
+    std::array<Job*, 2> window{nullptr, nullptr};
+    int n = 0;
+    for (Job& j : jobs_) {
+        if (j.committed) continue;
+        window[n++] = &j;
+        if (n == 2) break;
+    }
+    Job* g0 = nullptr;
+    Job* g1 = nullptr;
+    bool p0_reads = pr.p0_valid && !pr.p0_blank;
+    bool p1_reads = p1_ && weight_read(*p1_);
+    for (Job* j : window) {
+        if (!j) continue;
+        if (!g0 && j->status_work && !j->rd0_granted) g0 = j;
+        if (!g1 && j->weight_work && !j->rd1_granted) g1 = j;
+    }
+    if (p0_reads || sweep_) g0 = nullptr;
+    if (p1_reads || sweep_) g1 = nullptr;
+
+    if (pr.have_grants) {
+        std::string ev = "training reads";
+        if (pr.wread_p1 != p1_reads)
+            return fail("P1" + std::string(p1_ ? " pc " + hex64(p1_->pc << 1) : ""), "bfn_wread_p1",
+                        std::to_string(p1_reads), std::to_string(pr.wread_p1));
+        auto busy = [](bool reads, const char* what) { return std::string(reads ? what : "no job waits"); };
+        if (pr.rd0_grant != (g0 != nullptr))
+            return fail(ev, "bfn_rd0_grant",
+                        g0 ? "1 (status row of job " + std::to_string(g0->serial) + ")"
+                           : "0 (" + busy(p0_reads, "P0 block reads the status table") + ")",
+                        std::to_string(pr.rd0_grant));
+        if (pr.rd1_grant != (g1 != nullptr))
+            return fail(ev, "bfn_rd1_grant",
+                        g1 ? "1 (weight rows of job " + std::to_string(g1->serial) + ")"
+                           : "0 (" + busy(p1_reads, "P1 block reads its weights") + ")",
+                        std::to_string(pr.rd1_grant));
+    }
+    if (p1_reads) stats_.weight_reads++;
+    if (g0) {
+        g0->rd0_granted = true;
+        g0->rd0_cycle = cyc_;
+        stats_.rd0_grants++;
+        log("job " + std::to_string(g0->serial) + " status read granted");
+    }
+    if (g1) {
+        g1->rd1_granted = true;
+        g1->rd1_cycle = cyc_;
+        stats_.rd1_grants++;
+        log("job " + std::to_string(g1->serial) + " weight read granted");
+    }
 }
 
 // =============================================================================
@@ -1912,6 +2001,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         ready_ = true;
         ready_cycle_ = cyc_;
         sweep_ = true;
+        stats_.ind_swept_zero_sweep.push_back(0);
         if (!ras_seeded_) {
             for (int h = 0; h < HARTS; h++)
                 for (int i = 0; i < RAS_DEPTH; i++) ras_[h][i] = pr.ras_stack.get((h * RAS_DEPTH + i) * PC_W, PC_W);
@@ -1972,7 +2062,8 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     check_fetch(in, pr);
 
     // Training writes of this cycle, seen by this cycle's reads
-    if (pr.trn_commit) apply_job_commit(pr);
+    grant_reads(pr);
+    apply_job_commit(pr);
     if (pr.trn_btb_write) apply_btb_write(pr);
     if (pr.trn_ind_write) apply_ind_write(pr);
 
@@ -2019,17 +2110,15 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         if (repairing_[h]) pmu_expect_ |= 1u << EV_REPAIR_CYCLE;
     }
     bool fa_first = false;
-    PortIn ret_in = prev_in_;
     if (prev_in_.exe_valid && prev_in_.exe_type == RD_FLUSH_ALL) {
-        int rh = held_retires_.empty() ? (prev_in_.ret_valid ? prev_in_.ret_hart : -1) : held_retires_.front().ret_hart;
-        fa_first = rh == prev_in_.exe_hart;
+        fa_first = prev_in_.ret_valid && prev_in_.ret_hart == prev_in_.exe_hart;
     }
     if (fa_first) {
-        process_retire(ret_in);
+        process_retire(prev_in_);
         process_redirects(prev_in_);
     } else {
         process_redirects(prev_in_);
-        process_retire(ret_in);
+        process_retire(prev_in_);
     }
     job_arrivals();
     if (pr.trn_drop != drop_expected_)
@@ -2069,13 +2158,18 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
             committed = true;
         }
     }
-    for (int h = 0; h < HARTS && !failed_ && !committed; h++) {
-        if (park_start_[h] && park_[h] && count_start_[h] < half_size()) {
-            Block b = *park_[h];
-            park_[h].reset();
-            commit_block(b, pr, true);
-            committed = true;
+    bool p3_committed = committed;
+    for (int h = 0; h < HARTS && !failed_; h++) {
+        if (!(park_start_[h] && park_[h] && count_start_[h] < half_size())) continue;
+        if (p3_committed && p3_ && p3_->hart != h) {
+            stats_.park_wait++;
+            log("parked block of hart " + std::to_string(h) + " waits for the P3 commit");
         }
+        if (committed) continue;
+        Block b = *park_[h];
+        park_[h].reset();
+        commit_block(b, pr, true);
+        committed = true;
     }
     if (!committed && pr.cmt_valid) fail("commit bus", "pipe_cmt_valid", "0", "1");
 
@@ -2162,6 +2256,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
             if (reinit_pending_) {
                 clear_tables_for_sweep();
                 l0_start_ = l0_;
+                stats_.ind_swept_zero_sweep.push_back(0);
             }
             reinit_pending_ = false;
             drain_ = false;

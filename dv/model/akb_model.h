@@ -140,7 +140,6 @@ struct Block {
     int      bvld = 0;
     uint64_t bent = 0;
     uint32_t bst  = 0;
-    std::array<std::array<int, W2D_TERMS>, SLOTS> w2d{};
     bool     l0hit = false;
     int      l0idx = 0;
     L0Entry  l0e;
@@ -148,6 +147,8 @@ struct Block {
 
     // P1
     Hist     hist_before;
+    bool     wread = false;
+    std::array<std::array<int, W2D_TERMS>, SLOTS> w2d{};
     std::array<std::array<int, SLOTS>, RS_DEPTH> w1d{};
     uint32_t ind_index = 0;
     uint64_t ient = 0;
@@ -188,7 +189,6 @@ struct Job {
     uint32_t key  = 0;
     int      level = LVL_LOOP;
     int      outcome[SLOTS] = {0, 0};
-    bool     neural_work = false;      // status or weight work: reads of the status and 2D rows
     bool     status_work = false;
     bool     weight_work = false;
     bool     loop_work = false;
@@ -202,6 +202,10 @@ struct Job {
     uint32_t ghist = 0;
     uint32_t ind_index = 0;
     uint32_t loop_count[SLOTS] = {0, 0};
+    bool     rd0_granted = false;      // status row, P0 read port
+    bool     rd1_granted = false;      // 2D and 1D rows, P1 read port
+    uint64_t rd0_cycle = 0;
+    uint64_t rd1_cycle = 0;
     bool     committed = false;
     uint64_t commit_cycle = 0;
     bool     btb_write = false;
@@ -309,6 +313,12 @@ struct Probe {
     bool     trn_ind_write = false;
     bool     trn_drop = false;
 
+    // Weight read of the P1 block and training read grants
+    bool     have_grants = false;
+    bool     wread_p1 = false;
+    bool     rd0_grant = false;
+    bool     rd1_grant = false;
+
     // Write ports of the training unit
     bool     have_writes = false;
     bool     bst_we = false;
@@ -359,6 +369,9 @@ struct Stats {
     uint64_t ind_writes = 0;
     uint64_t btb_skips = 0;
     uint64_t train_slots = 0;
+    uint64_t weight_reads = 0;
+    uint64_t rd0_grants = 0;
+    uint64_t rd1_grants = 0;
     uint64_t repairs = 0;
     uint64_t fetches = 0;
     uint64_t retires = 0;
@@ -369,6 +382,8 @@ struct Stats {
     uint64_t nb_turn_inflight = 0;     // ... with two or more held entries of the old status
     uint64_t nb_wrong_path = 0;        // NON_BIASED slot 1 removed by a redirect at NON_BIASED slot 0
     uint64_t ind_swept_zero = 0;       // indirect slot 1 with tag hash zero reading a zero-tag entry
+    std::vector<uint64_t> ind_swept_zero_sweep;   // the same, counted after each sweep
+    uint64_t park_wait = 0;            // parked restart block held while the other hart commits at P3
 };
 
 // -----------------------------------------------------------------------------
@@ -406,6 +421,8 @@ public:
     bool     drain_ready() const { return drain_condition(); }
     bool     hart_change_pending() const { return hart_change_pending_; }
     uint64_t settings_epoch() const { return epoch_; }
+    bool     parked(int hart) const { return park_[hart].has_value(); }
+    bool     p1_live(int hart) const { return p1_ && p1_->hart == hart && !p1_->killed && !p1_->blank; }
 
     // Direct table access for unit tests
     uint64_t btb_raw(int set, int way) const { return btb_[set][way]; }
@@ -538,7 +555,6 @@ private:
     };
     std::array<Window, HARTS> window_{};
     PortIn   prev_in_;
-    std::deque<PortIn> held_retires_;
 
     // Training
     struct BtbWriteRecord {
@@ -592,6 +608,7 @@ public:
     void     read_loop(Block& b);
     void     decide_p1(Block& b);
     void     decide_p3(Block& b);
+    bool     weight_read(const Block& b) const;
     void     set_l0(int i, const L0Entry& e) { l0_[i] = e; }
     void     set_loop(int i, const LoopEntry& e) { loop_[i] = e; }
     void     set_ind(int i, uint64_t v) { ind_[i] = v; }
@@ -641,6 +658,8 @@ private:
     bool     eligible(int hart, bool ignore_train) const;
     int      held_inflight(int hart) const;
     bool     level_high() const;
+    bool     holds_reads(const Job& j) const;
+    void     grant_reads(const Probe& pr);
 };
 
 }  // namespace akb

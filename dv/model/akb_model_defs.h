@@ -227,8 +227,9 @@ inline uint32_t path_fold9(uint32_t h) { return chunk_fold(h, 32, 9); }
 inline uint32_t btb_set(uint64_t p, uint32_t k, int h) {
     return (uint32_t)(field(p, 0, 9) ^ field(p, 9, 9) ^ key_fold9(k) ^ ((uint32_t)h << 8)) & 0x1ff;
 }
-inline uint32_t btb_tag(uint64_t p, uint32_t k) {
-    return (uint32_t)(field(p, 9, 12) ^ field(p, 21, 12) ^ field(p, 33, 12) ^ field(p, 45, 2) ^ key_fold12(k)) & 0xfff;
+inline uint32_t btb_tag(uint64_t p, uint32_t k, int h) {
+    return (uint32_t)(field(p, 9, 12) ^ field(p, 21, 12) ^ field(p, 33, 12) ^ field(p, 45, 2) ^ key_fold12(k) ^
+                      ((uint32_t)h << 11)) & 0xfff;
 }
 inline uint32_t bst_row(uint64_t p, uint32_t k, int h) {
     uint64_t region = field(p, 4, 43);
@@ -244,18 +245,19 @@ inline uint32_t w1d_row(uint32_t w2d, uint32_t tag, uint32_t pos, int depth, uin
 inline uint32_t ind_idx(uint64_t p, uint32_t path, uint32_t k, int h) {
     return (pc_fold9(p) ^ path_fold9(path) ^ key_fold9(k) ^ ((uint32_t)h << 8)) & 0x1ff;
 }
-inline uint32_t ind_tag_hash(uint64_t p, uint32_t k) {
-    return (uint32_t)(field(p, 9, 11) ^ field(p, 20, 11) ^ field(p, 31, 11) ^ field(p, 42, 5) ^ key_fold11(k)) & 0x7ff;
+inline uint32_t ind_tag_hash(uint64_t p, uint32_t k, int h) {
+    return (uint32_t)(field(p, 9, 11) ^ field(p, 20, 11) ^ field(p, 31, 11) ^ field(p, 42, 5) ^ key_fold11(k) ^
+                      ((uint32_t)h << 10)) & 0x7ff;
 }
-inline uint32_t ind_tag(uint64_t p, uint32_t k) {
-    uint32_t t = ind_tag_hash(p, k);
+inline uint32_t ind_tag(uint64_t p, uint32_t k, int h) {
+    uint32_t t = ind_tag_hash(p, k, h);
     return t == 0 ? 1 : t;
 }
 inline uint32_t loop_set(uint64_t q, uint32_t k, int h) {
     return (uint32_t)(field(q, 0, 4) ^ field(q, 4, 4) ^ (key_fold8(k) & 0xf) ^ ((uint32_t)h << 3)) & 0xf;
 }
-inline uint32_t loop_tag(uint64_t q, uint32_t k) {
-    return (uint32_t)(field(q, 8, 10) ^ field(q, 18, 10) ^ key_fold8(k)) & 0x3ff;
+inline uint32_t loop_tag(uint64_t q, uint32_t k, int h) {
+    return (uint32_t)(field(q, 8, 10) ^ field(q, 18, 10) ^ key_fold8(k) ^ ((uint32_t)h << 9)) & 0x3ff;
 }
 inline uint32_t rs_tag(uint64_t q) { return (uint32_t)(field(q, 0, 12) ^ field(q, 12, 12)); }
 inline uint32_t path_bits(uint64_t q) { return (uint32_t)(field(q, 0, 2) ^ field(q, 2, 2)); }

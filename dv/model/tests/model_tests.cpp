@@ -57,8 +57,14 @@ static void test_hashes() {
     uint64_t p = 0x123456789abull;
     CHECK_EQ(btb_set(p, 0, 1) ^ btb_set(p, 0, 0), 0x100);
     CHECK_EQ(btb_set(p, 0, 0), ((p & 0x1ff) ^ ((p >> 9) & 0x1ff)));
-    CHECK_EQ(btb_tag(p, 0), (((p >> 9) & 0xfff) ^ ((p >> 21) & 0xfff) ^ ((p >> 33) & 0xfff) ^ ((p >> 45) & 3)));
-    CHECK_EQ(btb_tag(p, 0x1000u) ^ btb_tag(p, 0), 0x001);
+    CHECK_EQ(btb_tag(p, 0, 0), (((p >> 9) & 0xfff) ^ ((p >> 21) & 0xfff) ^ ((p >> 33) & 0xfff) ^ ((p >> 45) & 3)));
+    CHECK_EQ(btb_tag(p, 0x1000u, 0) ^ btb_tag(p, 0, 0), 0x001);
+
+    // The hart flips the top bit of every tag
+    CHECK_EQ(btb_tag(p, 0, 1) ^ btb_tag(p, 0, 0), 0x800);
+    CHECK_EQ(btb_tag(p, 0x5a17c3e9u, 1) ^ btb_tag(p, 0x5a17c3e9u, 0), 0x800);
+    CHECK_EQ(ind_tag_hash(p, 0, 1) ^ ind_tag_hash(p, 0, 0), 0x400);
+    CHECK_EQ(loop_tag(p, 0, 1) ^ loop_tag(p, 0, 0), 0x200);
 
     // Status row depends only on the region
     CHECK_EQ(bst_row(0x1230, 0, 0), bst_row(0x123f, 0, 0));
@@ -74,12 +80,17 @@ static void test_hashes() {
 
     // Indirect, loop, recency-stack and path inputs
     CHECK_EQ(ind_idx(0, 0, 0, 1), 0x100);
-    CHECK_EQ(ind_tag(1ull << 9, 0), 1);
-    CHECK_EQ(ind_tag(1ull << 42, 0), 1);
+    CHECK_EQ(ind_tag(1ull << 9, 0, 0), 1);
+    CHECK_EQ(ind_tag(1ull << 42, 0, 0), 1);
+    // A hash of zero for hart 0 is 0x400 for hart 1, and 0x400 of hart 0 is
+    // zero for hart 1, replaced by one
+    CHECK_EQ(ind_tag(1ull << 9, 0, 1), 0x401);
+    CHECK_EQ(ind_tag(1ull << 19, 0, 1), 1);
     CHECK_EQ(loop_set(0x12, 0, 0), 0x3);
     CHECK_EQ(loop_set(0x12, 0, 1), 0xb);
-    CHECK_EQ(loop_tag(0x3ff00, 0), 0x3ff);
-    CHECK_EQ(loop_tag(0, 0x01010101u), 0);
+    CHECK_EQ(loop_tag(0x3ff00, 0, 0), 0x3ff);
+    CHECK_EQ(loop_tag(0, 0x01010101u, 0), 0);
+    CHECK_EQ(loop_tag(0x3ff00, 0, 1), 0x1ff);
     CHECK_EQ(rs_tag(0xabcdef), 0x753);
     CHECK_EQ(path_bits(0xe), 0x1);
 
@@ -315,6 +326,7 @@ static void test_decisions() {
     b.bent = btb_entry(0, true, true, 3, 8, 2, BR_COND, 9, 0x40, false, 1);
     b.bst = (ST_BIASED_NT << 6) | (ST_NON_BIASED << 18);
     m.decide_p1(b);
+    b.wread = true;
     b.w2d = {};
     b.w2d[1][0] = -5;
     b.hist_before = Hist{};
@@ -337,6 +349,13 @@ static void test_decisions() {
     b.w1d[4][1] = 20;
     m.decide_p3(b);
     CHECK_EQ(b.slot[1].sum, -7 + 3 + 20);
+
+    // A block that read no weights has sum zero
+    b.wread = false;
+    m.decide_p3(b);
+    CHECK_EQ(b.slot[1].sum, 0);
+    CHECK(b.slot[1].taken);
+    b.wread = true;
 
     // Loop override with the speculative count
     b.slot[1].lhit = true;
@@ -364,7 +383,7 @@ static void test_decisions() {
     // Indirect hit replaces the target of an IJUMP slot
     b.bent = btb_entry(0, false, false, 0, 0, 0, BR_IJUMP, 7, 0x80, false, 0);
     m.decide_p1(b);
-    b.ient = put(put(0, IE_TAG_LSB, 11, ind_tag(pc, 0)), IE_TGT_LSB, 21, 0x1555);
+    b.ient = put(put(0, IE_TAG_LSB, 11, ind_tag(pc, 0, 0)), IE_TGT_LSB, 21, 0x1555);
     m.decide_p3(b);
     CHECK(b.ihit);
     CHECK_EQ(b.next, ((pc >> 21) << 21) | 0x1555);
@@ -374,6 +393,39 @@ static void test_decisions() {
 // -----------------------------------------------------------------------------
 // Training rules
 // -----------------------------------------------------------------------------
+// -----------------------------------------------------------------------------
+// Weight read in P1
+// -----------------------------------------------------------------------------
+static void test_weight_read() {
+    current = "weight read";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    Block b;
+    b.pc = 0x40000016;   // offset 6
+    b.bst = 0;
+    CHECK(!m.weight_read(b));
+
+    // NON_BIASED below the start offset does not count, at or above it does
+    b.bst = (uint32_t)ST_NON_BIASED << 10;
+    CHECK(!m.weight_read(b));
+    b.bst = (uint32_t)ST_NON_BIASED << 12;
+    CHECK(m.weight_read(b));
+    b.bst = (uint32_t)ST_NON_BIASED << 30;
+    CHECK(m.weight_read(b));
+    b.bst = ((uint32_t)ST_BIASED_T << 12) | ((uint32_t)ST_BIASED_NT << 30) | 0x3ffu;
+    CHECK(!m.weight_read(b));
+
+    // Blank blocks and BASE level never read
+    b.bst = (uint32_t)ST_NON_BIASED << 30;
+    b.blank = true;
+    CHECK(!m.weight_read(b));
+    b.blank = false;
+    m.force_settings(LVL_NEURAL, false, false, 0, 0);
+    CHECK(m.weight_read(b));
+    m.force_settings(LVL_BASE, false, false, 0, 0);
+    CHECK(!m.weight_read(b));
+}
+
 static Job make_job(Model& m, uint64_t pc, uint64_t bent, bool bhit, int out0, int out1) {
     Job j;
     j.e.blk.pc = pc;
@@ -396,7 +448,7 @@ static void test_btb_rule() {
     Model m;
     m.force_settings(LVL_LOOP, false, false, 0, 0);
     uint64_t pc = 0x40000010;
-    uint32_t tag = btb_tag(pc, 0);
+    uint32_t tag = btb_tag(pc, 0, 0);
 
     // Counter step, no other change
     uint64_t e = btb_entry(tag, false, true, 2, 6, 1, BR_NONE, 0, 0, false, 0);
@@ -507,7 +559,7 @@ static void test_btb_repeat() {
     Model m;
     m.force_settings(LVL_LOOP, false, false, 0, 0);
     uint64_t pc = 0x40000010;
-    uint32_t tag = btb_tag(pc, 0);
+    uint32_t tag = btb_tag(pc, 0, 0);
     uint64_t e = btb_entry(tag, false, true, 2, 6, 1, BR_NONE, 0, 0, false, 0);
 
     // The first write is kept, an equal one after it is skipped
@@ -536,7 +588,7 @@ static void test_ind_rule() {
     current = "indirect rule";
     Model m;
     uint64_t pc = 0x40000010;
-    uint64_t e = btb_entry(btb_tag(pc, 0), false, false, 0, 0, 0, BR_IJUMP, 5, 16, false, 0);
+    uint64_t e = btb_entry(btb_tag(pc, 0, 0), false, false, 0, 0, 0, BR_IJUMP, 5, 16, false, 0);
     Job j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_TAKEN);
     uint64_t t = (pc & ~0x1fffffull) | 0x777;
     j.e.next = t;
@@ -546,7 +598,7 @@ static void test_ind_rule() {
     j.e.blk.ient = put(0, IE_CTR_LSB, 2, 0);
     m.build_ind(j);
     CHECK(j.ind_write);
-    CHECK_EQ(field(j.ind_entry, IE_TAG_LSB, 11), ind_tag(pc, 0));
+    CHECK_EQ(field(j.ind_entry, IE_TAG_LSB, 11), ind_tag(pc, 0, 0));
     CHECK_EQ(field(j.ind_entry, IE_TGT_LSB, 21), 0x777);
     CHECK_EQ(field(j.ind_entry, IE_CTR_LSB, 2), 0);
     // Miss with a counter lowers it
@@ -582,7 +634,7 @@ static void test_bfn_rules() {
     Model m;
     m.force_settings(LVL_NEURAL, false, false, 0, 0);
     uint64_t pc = 0x40000010;
-    uint32_t tag = btb_tag(pc, 0);
+    uint32_t tag = btb_tag(pc, 0, 0);
     uint64_t e = btb_entry(tag, false, true, 2, 6, 1, BR_COND, 7, 8, false, 1);
     Job j = make_job(m, pc, e, true, OUT_TAKEN, OUT_NOT_TAKEN);
     uint32_t row = bst_row(pc, 0, 0);
@@ -663,7 +715,7 @@ static void test_job_work() {
     Model m;
     m.force_settings(LVL_LOOP, false, false, 0, 0);
     uint64_t pc = 0x40000010;
-    uint64_t e = btb_entry(btb_tag(pc, 0), false, true, 2, 6, 1, BR_COND, 7, 8, false, 1);
+    uint64_t e = btb_entry(btb_tag(pc, 0, 0), false, true, 2, 6, 1, BR_COND, 7, 8, false, 1);
     Job j = make_job(m, pc, e, true, OUT_TAKEN, OUT_NOT_TAKEN);
     j.e.blk.slot[0].stat = ST_BIASED_T;
     j.e.blk.slot[1].stat = ST_NON_BIASED;
@@ -690,9 +742,9 @@ static void test_loop_rule() {
     Model m;
     m.force_settings(LVL_LOOP, false, false, 0, 0);
     uint64_t pc = 0x40000010;
-    uint64_t e = btb_entry(btb_tag(pc, 0), false, true, 2, 6, 1, BR_NONE, 0, 0, false, 0);
+    uint64_t e = btb_entry(btb_tag(pc, 0, 0), false, true, 2, 6, 1, BR_NONE, 0, 0, false, 0);
     uint64_t q = slot_pc(pc, 2);
-    uint32_t set = loop_set(q, 0, 0), tag = loop_tag(q, 0);
+    uint32_t set = loop_set(q, 0, 0), tag = loop_tag(q, 0, 0);
 
     // Allocation on a wrong final direction without a hit
     Job j = make_job(m, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
@@ -773,6 +825,7 @@ int main() {
     test_update();
     test_plru_lfsr();
     test_decisions();
+    test_weight_read();
     test_btb_rule();
     test_btb_repeat();
     test_ind_rule();
