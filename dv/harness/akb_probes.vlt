@@ -17,6 +17,9 @@ public_flat_rd -module "akb_hist"  -var "hist_final_cnt_q"
 public_flat_rd -module "akb_hist"  -var "hist_rep_cnt_q"
 public_flat_rd -module "akb_ras"   -var "ras_ptr_q"
 public_flat_rd -module "akb_ras"   -var "ras_stack_q"
+public_flat_rd -module "akb_bfn"   -var "bfn_wread_p1"
+public_flat_rd -module "akb_bfn"   -var "bfn_rd0_grant"
+public_flat_rd -module "akb_bfn"   -var "bfn_rd1_grant"
 public_flat_rd -module "akb_train" -var "trn_*"
 public_flat_rd -module "akb_train" -var "btb_wr_ready"
 public_flat_rd -module "akb_train" -var "ind_wr_ready"

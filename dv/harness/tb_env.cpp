@@ -427,9 +427,15 @@ void Env::drive(PortIn& in, bool ready) {
     // Retire one block, the hart not served last first
     bool retired = false;
     if (!edge_hold) {
-        int first = 1 - last_retire_hart_;
+        int first = park_step_now_ ? opt_.force_hart : 1 - last_retire_hart_;
         for (int k = 0; k < HARTS && !retired; k++) retired = try_retire(in, (first + k) % HARTS);
     }
+    if (park_step_now_ && step_retire_) {
+        // Missed its cycle: try again at the next one that fits
+        step_retire_ = false;
+        parked_step_ = false;
+    }
+    park_step_now_ = false;
     if (edge && apb_phase_ == 2 && retired && (exe_driven_ || dec_driven_)) res_.drain_edges++;
 
     // Interrupts, and the flush-alls of a hart-mode change
@@ -594,11 +600,12 @@ void Env::decode_block(HartState& hs, FetchedBlock& b) {
     }
 
     // A slot predicted taken at offset 0 of a block that starts inside the
-    // previous block's 4-byte instruction names no instruction. Entries of
-    // the other hart alias this way, as the hart bit only changes the set.
+    // previous block's 4-byte instruction names no instruction. Only an
+    // entry of another PC that aliases in set and tag predicts it.
     if (b.carry_in)
         for (int s = 0; s < 2; s++)
             if (((b.slot_taken >> s) & 1) && b.slot_off[s] == 0) {
+                res_.alias_slots++;
                 Redirect r;
                 r.exe = false;
                 r.hart = b.hart;
@@ -649,6 +656,7 @@ void Env::decode_block(HartState& hs, FetchedBlock& b) {
             // that the branch stays older than the redirect and resolves
             if (covered != off && d.type != BR_NONE) r.off = covered;
             if (d.type == BR_NONE || covered != off) {
+                res_.alias_slots++;
                 r.type = DEC_NOT_BRANCH;
                 r.next = d.pc + (uint64_t)d.len;
                 schedule(r);
@@ -870,8 +878,15 @@ void Env::try_force(const Probe& pr, const Model& model) {
     // second redirect can meet a full half.
     if (y && !queued && res_.forced > 0 && y->serial <= force_serial_ && model.held_count(h) == model.half_size() &&
         cyc_ > force_done_cycle_ + 30 && !parked_step_) {
-        step_retire_ = true;
-        parked_step_ = true;
+        // With --park-wait the retire goes out while the other hart has a
+        // block in P1. The entry is free two cycles later, as that block
+        // commits at P3, so the parked block waits one more cycle.
+        bool timed = !opt_.park_wait || (model.parked(h) && model.p1_live(1 - h));
+        if (timed) {
+            step_retire_ = true;
+            parked_step_ = true;
+            park_step_now_ = opt_.park_wait;
+        }
     }
     if (!y || !y->walked || y->wrong_path || (y->pending && !queued) || y->corrected || y->final_block ||
         y->exec.empty() || y->insns.empty())

@@ -153,6 +153,7 @@ struct Options {
     ApbOp       force_apb_op;
     bool        late_decode = false;    // stale decode redirects one and two cycles after each repair
     uint64_t    repair_limit = 0;       // fails a forced redirect repaired later, 0 for none
+    bool        park_wait = false;      // free the parked restart block's entry as the other hart reaches P3
 
     // Reset cases
     uint64_t    idle_start = 0;         // no APB access or hart start before this cycle
@@ -176,6 +177,7 @@ struct Results {
     uint64_t late_sent = 0;
     uint64_t late_dropped = 0;
     uint64_t cross_blocks = 0;
+    uint64_t alias_slots = 0;       // taken slots at no instruction or inside one
 
     // Per hart and per hart mode
     uint64_t hart_insns[akb::HARTS] = {0, 0};
@@ -288,6 +290,7 @@ private:
     bool     force_inflight_ = false;
     bool     step_retire_ = false;
     bool     parked_step_ = false;   // the one retire given to a parked restart block
+    bool     park_step_now_ = false; // that retire must go out in the coming cycle
     uint64_t force_done_cycle_ = 0;
     bool     drain_edge_armed_ = false;
     bool     drain_edge_now_ = false;

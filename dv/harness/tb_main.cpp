@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_main.cpp : top-level harness of akb_top under Verilator
 // =============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -86,6 +87,10 @@ static void read_probes(Vakb_top* top, Probe& pr) {
     pr.trn_btb_write = SIG(u_train__DOT__trn_btb_valid) && SIG(u_train__DOT__btb_wr_ready);
     pr.trn_ind_write = SIG(u_train__DOT__trn_ind_valid) && SIG(u_train__DOT__ind_wr_ready);
     pr.trn_drop = SIG(u_train__DOT__trn_drop);
+    pr.have_grants = true;
+    pr.wread_p1 = SIG(u_bfn__DOT__bfn_wread_p1);
+    pr.rd0_grant = SIG(u_bfn__DOT__bfn_rd0_grant);
+    pr.rd1_grant = SIG(u_bfn__DOT__bfn_rd1_grant);
 
     pr.have_writes = true;
     pr.bst_we = SIG(u_train__DOT__trn_bfn_bst_we);
@@ -162,7 +167,7 @@ static void usage() {
                  "usage: akb_tb --program STEM [--name NAME] [--level 0|1|2] [--seed N] [--stall PERCENT]\n"
                  "              [--reset-at CYCLE] [--max-cycles N] [--apb CYCLE:ADDR:DATA]... [--verbose CYCLE]\n"
                  "              [--hold-retire START:LENGTH] [--force-redirect N] [--force-apb ADDR:DATA]\n"
-                 "              [--late-decode] [--repair-limit CYCLES] [--force-hart H]\n"
+                 "              [--late-decode] [--repair-limit CYCLES] [--force-hart H] [--park-wait]\n"
                  "              [--two-hart] [--program1 STEM] [--resolve H:MIN:MAX] [--interrupt H:CYCLE]...\n"
                  "              [--mode-change CYCLE]... [--drain-edge] [--require COUNTER]...\n"
                  "              [--idle-start CYCLES] [--first-apb ADDR:DATA]\n"
@@ -216,6 +221,7 @@ int main(int argc, char** argv) {
                                          (uint32_t)std::stoul(v.substr(c + 1), nullptr, 0), 0xf, 1, false, "forced"};
         }
         else if (a == "--late-decode") opt.late_decode = true;
+        else if (a == "--park-wait") opt.park_wait = true;
         else if (a == "--force-hart") opt.force_hart = std::stoi(next()) & 1;
         else if (a == "--two-hart") opt.two_hart = true;
         else if (a == "--program1") stem1 = next();
@@ -391,15 +397,25 @@ int main(int argc, char** argv) {
 #endif
 
     // Corner-case counts, printed for every run and required by some
+    // ind_swept_zero_each is the smallest count after any one sweep
     const Stats& ms = model.stats();
+    const std::vector<uint64_t>& by_sweep = ms.ind_swept_zero_sweep;
+    uint64_t each = by_sweep.empty() ? 0 : *std::min_element(by_sweep.begin(), by_sweep.end());
+    std::string sweep_list;
+    for (uint64_t n : by_sweep) sweep_list += (sweep_list.empty() ? "" : ",") + std::to_string(n);
     const std::pair<const char*, uint64_t> corners[] = {
         {"nb_turn", ms.nb_turn},
         {"nb_turn_inflight", ms.nb_turn_inflight},
         {"nb_wrong_path", ms.nb_wrong_path},
         {"ind_swept_zero", ms.ind_swept_zero},
+        {"ind_swept_zero_each", each},
+        {"park_wait", ms.park_wait},
         {"reset_checks", reset_checks},
     };
-    std::string corner_text;
+    std::string corner_text = " ind_swept_zero_sweeps=" + (sweep_list.empty() ? std::string("-") : sweep_list) +
+                              " wread=" + std::to_string(ms.weight_reads) + " rd0=" + std::to_string(ms.rd0_grants) +
+                              " rd1=" + std::to_string(ms.rd1_grants) +
+                              " alias=" + std::to_string(env.results().alias_slots);
     for (const auto& c : corners) corner_text += std::string(" ") + c.first + "=" + std::to_string(c.second);
     for (const std::string& name : required) {
         const std::pair<const char*, uint64_t>* c = nullptr;

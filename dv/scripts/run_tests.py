@@ -110,6 +110,11 @@ def two_hart_tests(args, programs):
         irq = ["--interrupt", f"0:{15000 + 4000 * i}", "--interrupt", f"1:{26000 + 3000 * i}"]
         add(f"pair.{a}+{b}", a, b, ["--two-hart"] + timing + irq)
 
+    # One program on both harts at the same addresses. No prediction of one
+    # hart may come from an entry of the other.
+    add("same_address.2h", "interp_switch", "interp_switch", ["--two-hart"] + timing +
+        ["--interrupt", "0:15000", "--interrupt", "1:26000"])
+
     # Hart-mode changes under traffic, both directions
     add("mode.1to2to1", "quicksort", "interp_switch", timing + ["--mode-change", "12000", "--mode-change", "40000"])
     add("mode.2to1to2", "interp_call", "bst", ["--two-hart"] + timing +
@@ -154,7 +159,8 @@ def two_hart_tests(args, programs):
         # The same later in the run, so that the parked restart block gets
         # its free entry while the other hart commits at P3
         add(f"park_wait.2h.h{h}", *pair, ["--two-hart", "--hold-retire", "5000:3000",
-            "--force-redirect", "2", "--force-hart", str(h)] + limit, stem_dir=syn)
+            "--force-redirect", "2", "--force-hart", str(h), "--park-wait", "--require", "park_wait"] + limit,
+            stem_dir=syn)
     return tests
 
 
@@ -173,9 +179,14 @@ def two_hart_summary(tests, results):
               f"{fl.get('cross_repair', '-'):>5s}  {r['status']}")
 
     # Redirects of both harts in one cycle and redirects during the other
-    # hart's repair must occur in the program pairs
+    # hart's repair must occur in the program pairs. The same-address run
+    # must predict no slot at a place that holds no branch.
     for t, r in rows:
         fl = r.get("fields")
+        if t["name"].startswith("same_address.") and r["status"] == "PASS" and fl:
+            if fl.get("alias") != "0":
+                r["status"] = "FAIL"
+                r["detail"] = f"condition not met: {fl.get('alias', 'no')} predicted slots at no branch"
         if t["name"].startswith("pair.") and r["status"] == "PASS" and fl:
             if int(fl["dual"]) == 0 or int(fl["cross_repair"]) == 0:
                 r["status"] = "FAIL"
@@ -264,7 +275,7 @@ def main():
         ("status_turn_inflight", "syn_status_turn", 2, ["--require", "nb_turn_inflight"]),
         ("wrong_path_nonbiased", "syn_wrong_path", 2, ["--require", "nb_wrong_path"]),
         ("swept_indirect", "syn_swept_ind", 2, ["--require", "ind_swept_zero"]),
-        ("swept_indirect_reset", "syn_swept_ind", 2, ["--require", "ind_swept_zero", "--reset-at", "20000"]),
+        ("swept_indirect_reset", "syn_swept_ind", 2, ["--require", "ind_swept_zero_each", "--reset-at", "20000"]),
         ("btb_set_full", "syn_btb_ways", 2, []),
         ("btb_set_full.keyed", "syn_btb_ways", 2, keyed),
         ("ras_wrap", "syn_deep_call", 2, []),
@@ -344,12 +355,14 @@ def main():
               f"{fl.get('dropped', '-'):>7s} {r.get('seconds', 0):7.0f}  {r['status']}")
 
     # Corner-case counts of every run
-    counts = ("nb_turn", "nb_turn_inflight", "nb_wrong_path", "ind_swept_zero")
+    counts = ("nb_turn", "nb_turn_inflight", "nb_wrong_path", "ind_swept_zero_sweeps", "park_wait", "alias")
+    widths = (8, 10, 10, 12, 9, 7)
     print()
-    print(f"{'test':28s} {'turns':>8s} {'in flight':>10s} {'wrong path':>10s} {'swept ind':>10s}")
+    print(f"{'test':28s} {'turns':>8s} {'in flight':>10s} {'wrong path':>10s} {'swept ind':>12s} "
+          f"{'park wait':>9s} {'alias':>7s}")
     for t in tests:
         fl = results[t["name"]].get("fields", {})
-        print(f"{t['name']:28s} " + " ".join(f"{fl.get(c, '-'):>{w}s}" for c, w in zip(counts, (8, 10, 10, 10))))
+        print(f"{t['name']:28s} " + " ".join(f"{fl.get(c, '-'):>{w}s}" for c, w in zip(counts, widths)))
 
     # Targets over the program suite
     def suite(level):
