@@ -28,12 +28,12 @@ BFN_VFLAGS := --cc --exe --build $(call unit_vflags,-O1) --assert $(COV_VFLAGS) 
 # Build, one model per stack depth
 # -----------------------------------------------------------------------------
 
-$(BFN_OUT)/rs%/Vakb_bfn: $(BFN_TB_DIR)/tb_bfn.cpp $(BFN_RTL) $(BFN_CHK) rtl/include/akb_defs.vh \
-                          rtl/include/akb_hash.vh
+$(BFN_OUT)/rs%/Vakb_bfn: $(BFN_TB_DIR)/tb_bfn.cpp $(BFN_TB_DIR)/bfn.vlt $(BFN_RTL) $(BFN_CHK) \
+                          rtl/include/akb_defs.vh rtl/include/akb_hash.vh
 	@mkdir -p $(@D)
 	$(VERILATOR) $(BFN_VFLAGS) -GRS_DEPTH=$* -Mdir $(@D) -o Vakb_bfn \
 	  -CFLAGS "-std=c++17 -DRS_DEPTH=$*" \
-	  $(BFN_RTL) $(BFN_CHK) $(abspath $(BFN_TB_DIR)/tb_bfn.cpp) > $(@D)/build.log 2>&1 || \
+	  $(BFN_TB_DIR)/bfn.vlt $(BFN_RTL) $(BFN_CHK) $(abspath $(BFN_TB_DIR)/tb_bfn.cpp) > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
 
 # -----------------------------------------------------------------------------

@@ -14,6 +14,7 @@
 #include <type_traits>
 
 #include "Vakb_bfn.h"
+#include "Vakb_bfn___024root.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -154,8 +155,8 @@ struct Drive {
 
   bool rd0_valid = false;
   int rd0_bst_row = 0;
-  int rd0_w2d_row = 0;
   bool rd1_valid = false;
+  int rd1_w2d_row = 0;
   int rd1_row[RS_DEPTH] = {};
 
   bool bst_we = false;
@@ -173,11 +174,12 @@ struct Drive {
   int tc = 0;
 };
 
-// A P0 read as the model saw it
+// The P0 status read of the block now in P1
 struct ReadP0 {
   bool read = false;
   uint32_t status = 0;
-  int w2d[2][kTerms2d] = {};
+  int start = 0;
+  int w2d_row = 0;
 };
 
 // Expected P3 outputs of one cycle
@@ -226,6 +228,20 @@ class Bench {
     return sext7(bits(7));
   }
 
+  // Probe of the weight read, public through bfn.vlt
+  bool wread_probe() const { return dut_->rootp->akb_bfn__DOT__bfn_wread_p1; }
+
+  // Status row with NON_BIASED at the offsets of the mask and a random
+  // other status elsewhere
+  uint32_t status_row(uint32_t nb_mask) {
+    uint32_t row = 0;
+    for (int offset = 0; offset < 16; offset++) {
+      const uint32_t status = ((nb_mask >> offset) & 1) ? kNonBiased : static_cast<uint32_t>(rng_() % 3);
+      row |= status << (2 * offset);
+    }
+    return row;
+  }
+
   // Cycle pieces
   void reset(int level);
   void cycle(const Drive& drive);
@@ -233,12 +249,16 @@ class Bench {
   void check(const Drive& drive);
   void advance_model(const Drive& drive);
   void fail(const char* what, long long expected, long long actual);
+  bool weight_read(const Drive& drive) const;
+  bool grant0(const Drive& drive) const;
+  bool grant1(const Drive& drive) const;
 
   // Phases
   void sweep(int level);
   void random_phase(int level, int cycles, int write_percent, int hist_mode);
   void fill(int level, int mode);
   void drain(int level);
+  void directed(int level);
   Drive idle(int level);
   Drive random_drive(int level, int write_percent, int hist_mode);
 
@@ -257,8 +277,8 @@ class Bench {
   std::deque<ExpectP3> expect_;    // front is the block now in P3
   bool rd0_pending_ = false;
   uint32_t rd0_status_ = 0;
-  int rd0_w2d_[2][kTerms2d] = {};
   bool rd1_pending_ = false;
+  int rd1_w2d_[2][kTerms2d] = {};
   int rd1_w1d_[RS_DEPTH][2] = {};
 
   // Counts
@@ -269,7 +289,15 @@ class Bench {
   long long sources_[4] = {0, 0, 0, 0};
   long long rd0_grants_ = 0;
   long long rd1_grants_ = 0;
-  long long collisions_ = 0;
+  long long both_grants_ = 0;     // status and weight grants in one cycle
+  long long alone_grants_ = 0;    // one port granted while the other request waits
+  long long skipped_reads_ = 0;   // valid non-blank neural P1 blocks without a weight read
+  long long below_start_ = 0;     // of those, NON_BIASED only below the start offset
+  long long only_last_ = 0;       // weight reads on NON_BIASED at offset 15 alone
+  long long taken_port_ = 0;      // weight grants while a P1 block could have read
+  long long status_collisions_ = 0;
+  long long w2d_collisions_ = 0;
+  long long w1d_collisions_ = 0;
   long long resets_ = 0;
   int sum_seen_min_ = 0;
   int sum_seen_max_ = 0;
@@ -317,7 +345,7 @@ void Bench::apply(const Drive& drive) {
 
   dut.trn_bfn_rd0_valid = drive.rd0_valid;
   dut.trn_bfn_bst_row = drive.rd0_bst_row;
-  dut.trn_bfn_w2d_row = drive.rd0_w2d_row;
+  dut.trn_bfn_w2d_row = drive.rd1_w2d_row;
   dut.trn_bfn_rd1_valid = drive.rd1_valid;
   for (int bank = 0; bank < RS_DEPTH; bank++) put(dut.trn_bfn_w1d_row, 8 * bank, 8, drive.rd1_row[bank]);
 
@@ -344,32 +372,54 @@ void Bench::apply(const Drive& drive) {
   dut.trn_bfn_tc = drive.tc & 0x3f;
 }
 
+// The P1 block reads its 2D and 1D rows when the status row of its P0 read
+// holds NON_BIASED at its start offset or above
+bool Bench::weight_read(const Drive& drive) const {
+  const bool neural_level = drive.level == kNeural || drive.level == kLoop;
+  if (!drive.valid_p1 || drive.blank_p1 || !neural_level || !read_p1_.read) return false;
+  for (int offset = read_p1_.start; offset < 16; offset++) {
+    if (((read_p1_.status >> (2 * offset)) & 3) == kNonBiased) return true;
+  }
+  return false;
+}
+
+bool Bench::grant0(const Drive& drive) const {
+  const bool neural_level = drive.level == kNeural || drive.level == kLoop;
+  const bool read_p0 = drive.valid_p0 && !drive.blank_p0 && neural_level;
+  return drive.rd0_valid && !read_p0 && !drive.sweep;
+}
+
+bool Bench::grant1(const Drive& drive) const {
+  return drive.rd1_valid && !weight_read(drive) && !drive.sweep;
+}
+
 void Bench::check(const Drive& drive) {
   Vakb_bfn& dut = *dut_;
   const bool neural_level = drive.level == kNeural || drive.level == kLoop;
-  const bool read_p0 = drive.valid_p0 && !drive.blank_p0 && neural_level;
   const bool read_p1 = drive.valid_p1 && !drive.blank_p1 && neural_level;
 
-  // Grants
-  const bool grant0 = drive.rd0_valid && !read_p0 && !drive.sweep;
-  const bool grant1 = drive.rd1_valid && !read_p1 && !drive.sweep;
-  checks_ += 2;
-  if (dut.bfn_rd0_grant != grant0) fail("bfn_rd0_grant", grant0, dut.bfn_rd0_grant);
-  if (dut.bfn_rd1_grant != grant1) fail("bfn_rd1_grant", grant1, dut.bfn_rd1_grant);
+  // Weight read and grants
+  const bool wread = weight_read(drive);
+  const bool want0 = grant0(drive);
+  const bool want1 = grant1(drive);
+  checks_ += 3;
+  if (wread_probe() != wread) fail("bfn_wread_p1", wread, wread_probe());
+  if (dut.bfn_rd0_grant != want0) fail("bfn_rd0_grant", want0, dut.bfn_rd0_grant);
+  if (dut.bfn_rd1_grant != want1) fail("bfn_rd1_grant", want1, dut.bfn_rd1_grant);
 
   // Training read data of the last cycle's grants
   if (rd0_pending_) {
     checks_++;
     if (dut.bfn_bst_rdata_tr != rd0_status_) fail("bfn_bst_rdata_tr", rd0_status_, dut.bfn_bst_rdata_tr);
+  }
+  if (rd1_pending_) {
     for (int slot = 0; slot < 2; slot++) {
       for (int term = 0; term < kTerms2d; term++) {
         checks_++;
         const int actual = sext7(get(dut.bfn_w2d_rdata_tr, 84 * slot + 7 * term, 7));
-        if (actual != rd0_w2d_[slot][term]) fail("bfn_w2d_rdata_tr", rd0_w2d_[slot][term], actual);
+        if (actual != rd1_w2d_[slot][term]) fail("bfn_w2d_rdata_tr", rd1_w2d_[slot][term], actual);
       }
     }
-  }
-  if (rd1_pending_) {
     for (int bank = 0; bank < RS_DEPTH; bank++) {
       for (int slot = 0; slot < 2; slot++) {
         checks_++;
@@ -432,8 +482,9 @@ void Bench::advance_model(const Drive& drive) {
   const bool neural_level = drive.level == kNeural || drive.level == kLoop;
   const bool read_p0 = drive.valid_p0 && !drive.blank_p0 && neural_level;
   const bool read_p1 = drive.valid_p1 && !drive.blank_p1 && neural_level;
-  const bool grant0 = drive.rd0_valid && !read_p0 && !drive.sweep;
-  const bool grant1 = drive.rd1_valid && !read_p1 && !drive.sweep;
+  const bool wread = weight_read(drive);
+  const bool want0 = grant0(drive);
+  const bool want1 = grant1(drive);
 
   // Writes
   if (drive.sweep) {
@@ -465,15 +516,20 @@ void Bench::advance_model(const Drive& drive) {
     }
   }
 
-  // P1 sum from the 2D row read in P0 and the 1D rows read now
+  // P1 sum from the 2D and 1D rows read now, zero without a weight read
   ExpectP3 expect;
   if (read_p1) {
     for (int slot = 0; slot < 2; slot++) {
       expect.status[slot] = static_cast<int>((read_p1_.status >> (2 * drive.off_p1[slot])) & 3);
-      int sum = read_p1_.w2d[slot][0];
+    }
+  }
+  if (wread) {
+    const int (*w2d)[kTerms2d] = tables_.w2d[read_p1_.w2d_row];
+    for (int slot = 0; slot < 2; slot++) {
+      int sum = w2d[slot][0];
       for (int i = 1; i < kTerms2d; i++) {
         const int x = drive.ghist_p1[i - 1] ? 1 : -1;
-        sum += x * read_p1_.w2d[slot][i];
+        sum += x * w2d[slot][i];
       }
       for (int depth = 0; depth < RS_DEPTH; depth++) {
         if (!drive.rs_valid_p1[depth]) continue;
@@ -485,41 +541,57 @@ void Bench::advance_model(const Drive& drive) {
       if (sum > sum_seen_max_) sum_seen_max_ = sum;
     }
     neural_sums_++;
+    if (drive.w2d_we && drive.w2d_wrow == read_p1_.w2d_row) w2d_collisions_++;
     for (int bank = 0; bank < RS_DEPTH; bank++) {
-      if (drive.w1d_we[bank] && drive.w1d_wrow[bank] == drive.w1d_row_p1[bank]) collisions_++;
+      if (drive.w1d_we[bank] && drive.w1d_wrow[bank] == drive.w1d_row_p1[bank]) w1d_collisions_++;
+    }
+    int first = 16;
+    for (int offset = 15; offset >= read_p1_.start; offset--) {
+      if (((read_p1_.status >> (2 * offset)) & 3) == kNonBiased) first = offset;
+    }
+    if (first == 15) only_last_++;
+  } else if (read_p1) {
+    skipped_reads_++;
+    for (int offset = 0; offset < read_p1_.start; offset++) {
+      if (((read_p1_.status >> (2 * offset)) & 3) == kNonBiased) {
+        below_start_++;
+        break;
+      }
     }
   }
   expect_.push_back(expect);
   while (expect_.size() > 2) expect_.pop_front();
 
-  // P0 reads
+  // P0 status read
   ReadP0 next;
   if (read_p0) {
     const uint32_t key = drive.key[drive.hart_p0];
     const int srow = static_cast<int>(bst_row(drive.pc_p0, key, drive.hart_p0));
-    const int wrow = static_cast<int>(w2d_row(drive.pc_p0, key, drive.hart_p0));
     next.read = true;
     next.status = tables_.status[srow];
-    std::memcpy(next.w2d, tables_.w2d[wrow], sizeof(next.w2d));
-    if (drive.w2d_we && drive.w2d_wrow == wrow) collisions_++;
-    if (drive.bst_we && drive.bst_wrow == srow) collisions_++;
+    next.start = static_cast<int>(drive.pc_p0 & 0xf);
+    next.w2d_row = static_cast<int>(w2d_row(drive.pc_p0, key, drive.hart_p0));
+    if (drive.bst_we && drive.bst_wrow == srow) status_collisions_++;
   }
   read_p1_ = next;
 
   // Training reads
-  rd0_pending_ = grant0;
-  if (grant0) {
+  rd0_pending_ = want0;
+  if (want0) {
     rd0_grants_++;
     rd0_status_ = tables_.status[drive.rd0_bst_row];
-    std::memcpy(rd0_w2d_, tables_.w2d[drive.rd0_w2d_row], sizeof(rd0_w2d_));
   }
-  rd1_pending_ = grant1;
-  if (grant1) {
+  rd1_pending_ = want1;
+  if (want1) {
     rd1_grants_++;
+    std::memcpy(rd1_w2d_, tables_.w2d[drive.rd1_w2d_row], sizeof(rd1_w2d_));
     for (int bank = 0; bank < RS_DEPTH; bank++) {
       for (int slot = 0; slot < 2; slot++) rd1_w1d_[bank][slot] = tables_.w1d[bank][drive.rd1_row[bank]][slot];
     }
+    if (read_p1 && !wread) taken_port_++;
   }
+  if (want0 && want1) both_grants_++;
+  if ((want0 && drive.rd1_valid && !want1) || (want1 && drive.rd0_valid && !want0)) alone_grants_++;
 
   // Threshold
   if (drive.sweep) {
@@ -654,11 +726,11 @@ Drive Bench::random_drive(int level, int write_percent, int hist_mode) {
   // Training reads
   drive.rd0_valid = chance(30);
   drive.rd0_bst_row = static_cast<int>(bits(8));
-  drive.rd0_w2d_row = static_cast<int>(bits(8));
+  drive.rd1_w2d_row = static_cast<int>(bits(8));
   drive.rd1_valid = chance(30);
   for (int bank = 0; bank < RS_DEPTH; bank++) drive.rd1_row[bank] = static_cast<int>(bits(8));
 
-  // Training writes, often on the row being read for prediction
+  // Training writes, often on a row that P0 or P1 reads for prediction
   const uint32_t key = key_[drive.hart_p0];
   if (chance(write_percent)) {
     drive.bst_we = true;
@@ -669,8 +741,7 @@ Drive Bench::random_drive(int level, int write_percent, int hist_mode) {
   }
   if (chance(write_percent)) {
     drive.w2d_we = true;
-    drive.w2d_wrow = chance(30) ? static_cast<int>(w2d_row(drive.pc_p0, key, drive.hart_p0))
-                                : static_cast<int>(bits(8));
+    drive.w2d_wrow = chance(30) && read_p1_.read ? read_p1_.w2d_row : static_cast<int>(bits(8));
     for (int slot = 0; slot < 2; slot++) {
       for (int term = 0; term < kTerms2d; term++) drive.w2d_wdata[slot][term] = weight();
     }
@@ -723,7 +794,15 @@ void Bench::fill(int level, int mode) {
     Drive drive = random_drive(level, 0, 0);
     drive.bst_we = true;
     drive.bst_wrow = row;
-    drive.bst_wdata = mode == 0 ? static_cast<uint32_t>(bits(32)) : 0xffffffffu;
+    if (mode != 0) {
+      drive.bst_wdata = 0xffffffffu;
+    } else if (chance(50)) {
+      drive.bst_wdata = static_cast<uint32_t>(bits(32));
+    } else {
+      uint32_t nb_mask = 0;
+      for (int offset = 0; offset < 16; offset++) nb_mask |= static_cast<uint32_t>(chance(8)) << offset;
+      drive.bst_wdata = status_row(nb_mask);
+    }
     drive.bst_wmask = 0xffffffffu;
     drive.w2d_we = true;
     drive.w2d_wrow = row;
@@ -752,6 +831,143 @@ void Bench::fill(int level, int mode) {
   }
 }
 
+// Status row, 2D row and 1D rows of one training job
+static void ask(Drive& drive, const Drive& job, bool status, bool weights) {
+  drive.rd0_valid = status;
+  drive.rd0_bst_row = job.rd0_bst_row;
+  drive.rd1_valid = weights;
+  drive.rd1_w2d_row = job.rd1_w2d_row;
+  for (int bank = 0; bank < RS_DEPTH; bank++) drive.rd1_row[bank] = job.rd1_row[bank];
+}
+
+void Bench::directed(int level) {
+  drain(level);
+
+  // NON_BIASED only below the start offset, only at offset 15, at the start
+  // offset, and nowhere
+  struct Case {
+    int start;
+    uint32_t nb_mask;
+    bool read;
+  } cases[] = {{8, 0x00ff, false}, {15, 0x7fff, false}, {1, 0x0001, false}, {0, 0x8000, true},
+               {9, 0x8000, true},  {15, 0x8000, true},  {5, 0x0020, true},  {0, 0x0000, false}};
+  for (const Case& test : cases) {
+    for (int trial = 0; trial < 8; trial++) {
+      const int hart = static_cast<int>(bits(1));
+      const uint64_t pc = (bits(47) & ~uint64_t(0xf)) | static_cast<uint64_t>(test.start);
+      const uint32_t key = key_[hart];
+
+      Drive write = idle(level);
+      write.bst_we = true;
+      write.bst_wrow = static_cast<int>(bst_row(pc, key, hart));
+      write.bst_wdata = status_row(test.nb_mask);
+      write.bst_wmask = 0xffffffffu;
+      cycle(write);
+
+      Drive p0 = idle(level);
+      p0.valid_p0 = true;
+      p0.hart_p0 = hart;
+      p0.pc_p0 = pc;
+      cycle(p0);
+
+      Drive p1 = idle(level);
+      p1.rd1_valid = true;
+      p1.rd1_w2d_row = static_cast<int>(bits(8));
+      for (int bank = 0; bank < RS_DEPTH; bank++) p1.rd1_row[bank] = static_cast<int>(bits(8));
+      if (weight_read(p1) != test.read) fail("directed weight read", test.read, !test.read);
+      cycle(p1);
+      cycle(idle(level));
+      cycle(idle(level));
+    }
+  }
+
+  // One job's two reads granted in one cycle, status first and weights first
+  for (int trial = 0; trial < 16; trial++) {
+    Drive job;
+    job.rd0_bst_row = static_cast<int>(bits(8));
+    job.rd1_w2d_row = static_cast<int>(bits(8));
+    for (int bank = 0; bank < RS_DEPTH; bank++) job.rd1_row[bank] = static_cast<int>(bits(8));
+
+    Drive both = idle(level);
+    ask(both, job, true, true);
+    if (!grant0(both) || !grant1(both)) fail("directed grants in one cycle", 1, 0);
+    cycle(both);
+    cycle(idle(level));
+
+    const int hart = static_cast<int>(bits(1));
+    const uint64_t pc = bits(47);
+    Drive write = idle(level);
+    write.bst_we = true;
+    write.bst_wrow = static_cast<int>(bst_row(pc, key_[hart], hart));
+    write.bst_wdata = status_row(0xffff);
+    write.bst_wmask = 0xffffffffu;
+    cycle(write);
+    Drive p0 = idle(level);
+    p0.valid_p0 = true;
+    p0.hart_p0 = hart;
+    p0.pc_p0 = pc;
+    cycle(p0);
+    Drive status_first = idle(level);
+    ask(status_first, job, true, true);
+    if (!grant0(status_first) || grant1(status_first)) fail("directed status grant first", 1, 0);
+    cycle(status_first);
+    Drive weights_later = idle(level);
+    ask(weights_later, job, false, true);
+    if (!grant1(weights_later)) fail("directed weight grant later", 1, 0);
+    cycle(weights_later);
+    cycle(idle(level));
+
+    Drive weights_first = idle(level);
+    weights_first.valid_p0 = true;
+    weights_first.hart_p0 = static_cast<int>(bits(1));
+    weights_first.pc_p0 = bits(47);
+    ask(weights_first, job, true, true);
+    if (grant0(weights_first) || !grant1(weights_first)) fail("directed weight grant first", 1, 0);
+    cycle(weights_first);
+    Drive status_later = idle(level);
+    ask(status_later, job, true, false);
+    if (!grant0(status_later)) fail("directed status grant later", 1, 0);
+    cycle(status_later);
+    cycle(idle(level));
+    cycle(idle(level));
+  }
+
+  // Training writes to the rows that a block reads in the same cycle
+  for (int trial = 0; trial < 16; trial++) {
+    const int hart = static_cast<int>(bits(1));
+    const uint64_t pc = bits(47);
+    Drive p0 = idle(level);
+    p0.valid_p0 = true;
+    p0.hart_p0 = hart;
+    p0.pc_p0 = pc;
+    p0.bst_we = true;
+    p0.bst_wrow = static_cast<int>(bst_row(pc, key_[hart], hart));
+    p0.bst_wdata = status_row(0x8000 | static_cast<uint32_t>(bits(16)));
+    p0.bst_wmask = chance(50) ? 0xffffffffu : 0xc0000000u | static_cast<uint32_t>(bits(30));
+    cycle(p0);
+
+    Drive p1 = idle(level);
+    for (int i = 0; i < 11; i++) p1.ghist_p1[i] = chance(50);
+    for (int depth = 0; depth < RS_DEPTH; depth++) {
+      p1.rs_valid_p1[depth] = chance(80);
+      p1.rs_out_p1[depth] = chance(50);
+      p1.w1d_we[depth] = true;
+      p1.w1d_wrow[depth] = p1.w1d_row_p1[depth];
+      for (int slot = 0; slot < 2; slot++) p1.w1d_wdata[depth][slot] = weight();
+    }
+    p1.w2d_we = true;
+    p1.w2d_wrow = read_p1_.w2d_row;
+    for (int slot = 0; slot < 2; slot++) {
+      for (int term = 0; term < kTerms2d; term++) p1.w2d_wdata[slot][term] = weight();
+    }
+    if (!weight_read(p1)) fail("directed same-row weight read", 1, 0);
+    cycle(p1);
+    cycle(idle(level));
+    cycle(idle(level));
+  }
+  drain(level);
+}
+
 void Bench::random_phase(int level, int cycles, int write_percent, int hist_mode) {
   for (int i = 0; i < cycles; i++) cycle(random_drive(level, write_percent, hist_mode));
   drain(level);
@@ -778,6 +994,7 @@ int Bench::run() {
 
   // Random tables and traffic in every level, keys changed between phases
   fill(kNeural, 0);
+  directed(kNeural);
   static const int kLevels[] = {kNeural, kLoop, kBase, kLoop, kNeural, kBase, kLoop};
   for (int round = 0; round < 3; round++) {
     for (int level : kLevels) {
@@ -795,6 +1012,7 @@ int Bench::run() {
     sweep(round == 1 ? kBase : kLoop);
     random_phase(kNeural, 300, 0, 0);
     fill(kLoop, 0);
+    directed(kLoop);
   }
 
   // Coverage of what the test claims to exercise
@@ -808,9 +1026,17 @@ int Bench::run() {
       {"source biased", sources_[kBiased], 1000},
       {"source loop", sources_[kLoopSrc], 1000},
       {"source neural", sources_[kNeuralSrc], 1000},
-      {"status/2D grants", rd0_grants_, 1000},
-      {"1D grants", rd1_grants_, 1000},
-      {"same-row write and read", collisions_, 1000},
+      {"status grants", rd0_grants_, 1000},
+      {"weight grants", rd1_grants_, 1000},
+      {"grants of both ports at once", both_grants_, 100},
+      {"one grant, other port busy", alone_grants_, 100},
+      {"weight grant beside a P1 block", taken_port_, 100},
+      {"blocks without weight read", skipped_reads_, 1000},
+      {"NON_BIASED below start only", below_start_, 40},
+      {"NON_BIASED at offset 15 only", only_last_, 40},
+      {"status write beside its read", status_collisions_, 100},
+      {"2D write beside its read", w2d_collisions_, 100},
+      {"1D write beside its read", w1d_collisions_, 1000},
       {"resets in mid-traffic", resets_ - 1, 3},
       {"sum at its minimum", sum_seen_min_ == kSumMin, 1},
       {"sum at its maximum", sum_seen_max_ == kSumMax, 1},
@@ -818,7 +1044,7 @@ int Bench::run() {
   int missed = 0;
   for (const Goal& goal : goals) {
     if (verbose_ || goal.seen < goal.need) {
-      std::printf("%-26s %lld (need %lld)\n", goal.name, goal.seen, goal.need);
+      std::printf("%-32s %lld (need %lld)\n", goal.name, goal.seen, goal.need);
     }
     if (goal.seen < goal.need) missed++;
   }
