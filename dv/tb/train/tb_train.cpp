@@ -185,9 +185,9 @@ static uint64_t path_fold9(uint32_t h) {
 static int btb_set(uint64_t p, uint32_t k, int hart) {
   return static_cast<int>(field(p, 0, 9) ^ field(p, 9, 9) ^ key_fold9(k) ^ (uint64_t(hart) << 8));
 }
-static int btb_tag(uint64_t p, uint32_t k) {
+static int btb_tag(uint64_t p, uint32_t k, int hart) {
   return static_cast<int>(field(p, 9, 12) ^ field(p, 21, 12) ^ field(p, 33, 12) ^ field(p, 45, 2) ^
-                          key_fold12(k));
+                          key_fold12(k) ^ (uint64_t(hart) << 11));
 }
 static int bst_row(uint64_t p, uint32_t k, int hart) {
   const uint64_t r = p >> 4;
@@ -200,9 +200,9 @@ static int w2d_row(uint64_t p, uint32_t k, int hart) {
 static int ind_idx(uint64_t p, uint32_t path, uint32_t k, int hart) {
   return static_cast<int>(pc_fold9(p) ^ path_fold9(path) ^ key_fold9(k) ^ (uint64_t(hart) << 8));
 }
-static int ind_tag(uint64_t p, uint32_t k) {
+static int ind_tag(uint64_t p, uint32_t k, int hart) {
   const int t = static_cast<int>(field(p, 9, 11) ^ field(p, 20, 11) ^ field(p, 31, 11) ^ field(p, 42, 5) ^
-                                 key_fold11(k));
+                                 key_fold11(k) ^ (uint64_t(hart) << 10));
   return t == 0 ? 1 : t;
 }
 
@@ -271,8 +271,8 @@ struct Job {
   uint64_t serial = 0;
   int hart = 0;
   uint64_t pc = 0;
-  bool need_rd0 = false;  // status and 2D rows
-  bool need_rd1 = false;  // 1D rows
+  bool need_rd0 = false;  // status row, on the P0 port
+  bool need_rd1 = false;  // 2D and 1D rows, on the P1 port
   int bst_row = 0;
   int w2d_row = 0;
   int w1d_row[RS_DEPTH] = {};
@@ -296,9 +296,10 @@ struct Job {
   IndWrite ind;
   // Buffer state
   bool committed = false;
-  bool read0 = false;  // status and 2D read granted
-  bool read1 = false;  // 1D read granted
+  bool read0 = false;  // status read granted
+  bool read1 = false;  // weight read granted
   uint64_t read0_cycle = 0;
+  uint64_t read1_cycle = 0;
   bool btb_done = false;
   bool ind_done = false;
   uint64_t commit_cycle = 0;
@@ -440,7 +441,7 @@ static Created build_job(const Retire& r, const Settings& s, uint64_t serial, ui
   if (r.bhit) {
     e = decode(r.bent);
   } else {
-    e.tag = btb_tag(r.pc, key);
+    e.tag = btb_tag(r.pc, key, r.hart);
   }
   if (e.v0 && resolved(0)) e.ctr0 = counter_step(e.ctr0, eo[0] == kTaken);
   if (e.typ1 == kCond && resolved(1)) e.ctr1 = counter_step(e.ctr1, eo[1] == kTaken);
@@ -561,7 +562,7 @@ static Created build_job(const Retire& r, const Settings& s, uint64_t serial, ui
       ie = with_field(ie, 0, 2, ctr - 1);
     }
   } else if (ctr == 0) {
-    ie = (static_cast<uint64_t>(ind_tag(r.pc, key)) << 23) | (target << 2);
+    ie = (static_cast<uint64_t>(ind_tag(r.pc, key, r.hart)) << 23) | (target << 2);
   } else {
     ie = with_field(ie, 0, 2, ctr - 1);
   }
@@ -579,9 +580,9 @@ static void decide(Created& c, int theta) {
     const bool small = (j.sum[i] < 0 ? -j.sum[i] : j.sum[i]) <= theta;
     j.train[i] = j.nb[i] && (j.wrong[i] || small);
   }
+  j.need_rd0 = j.src[0] || j.src[1] || j.src[2];
   j.need_rd1 = j.train[0] || j.train[1];
-  j.need_rd0 = j.src[0] || j.src[1] || j.src[2] || j.need_rd1;
-  c.create = j.need_rd0 || j.loop_slot[0] || j.loop_slot[1] || j.btb_we || j.ind_we;
+  c.create = j.need_rd0 || j.need_rd1 || j.loop_slot[0] || j.loop_slot[1] || j.btb_we || j.ind_we;
   c.decided = true;
 }
 
@@ -709,6 +710,7 @@ struct Knobs {
   int edge_pct = 10;     // sums on the boundary that the next threshold move shifts
   int brink_every = 0;   // cycles between pushes of the count to a limit, 0 for none
   int repeat_pct = 0;    // retires that repeat the previous retire
+  bool no_read = false;  // resolved slots that change no status and train no weight
   bool sweep = false;
 };
 
@@ -735,7 +737,13 @@ struct Counts {
   uint64_t resets = 0;
   uint64_t read0_grants = 0;
   uint64_t read1_grants = 0;
-  uint64_t split_reads = 0;  // 1D read granted two or more cycles after the status read
+  uint64_t status_first = 0;    // jobs whose weight read came in a later cycle
+  uint64_t weights_first = 0;   // jobs whose status read came in a later cycle
+  uint64_t same_cycle = 0;      // jobs whose two reads came in one cycle
+  uint64_t read_ahead = 0;      // reads of job B granted before the commit of A
+  uint64_t stale_fixed = 0;     // commits whose read preceded the last commit to their row
+  uint64_t level_high = 0;
+  uint64_t high_no_read = 0;    // cycles at 12 or more jobs with A waiting for no read
 };
 
 class Bench {
@@ -795,6 +803,8 @@ class Bench {
   uint64_t last_commit_cycle_ = 0;
   int last_bst_row_ = -1;
   int last_w2d_row_ = -1;
+  bool last_w1d_we_[RS_DEPTH] = {};
+  int last_w1d_row_[RS_DEPTH] = {};
 
   // Last committed BTB write, for the skip of a repeated write
   bool last_btb_valid_ = false;
@@ -841,7 +851,7 @@ Retire Bench::make_retire(const Knobs& k) {
   r.bway = static_cast<int>(rnd(4));
   r.bvld = static_cast<int>(rnd(16));
   Entry e;
-  e.tag = pct(80) ? btb_tag(r.pc, key) : static_cast<int>(rnd(4096));
+  e.tag = pct(80) ? btb_tag(r.pc, key, r.hart) : static_cast<int>(rnd(4096));
   e.v0 = pct(60);
   static const int types[] = {kNone, kCond, kCond, kJump, kCall, kRet, kIjump, kIcall, kIjump};
   e.typ1 = types[rnd(9)];
@@ -922,6 +932,21 @@ Retire Bench::make_retire(const Knobs& k) {
   r.disc_off = static_cast<int>(rnd(16));
   r.disc_cmp = pct(50);
   r.disc_taken = pct(90);
+
+  // Slots that agree with a large sum and a conditional discovered branch
+  // left out, so that the job has only loop, BTB and indirect work
+  if (k.no_read) {
+    for (int s = 0; s < 2; s++) {
+      SlotRec& slot = r.slot[s];
+      slot.stat = kNonBiased;
+      slot.sum = (tab_.theta + 8 + static_cast<int>(rnd(500))) * (pct(50) ? 1 : -1);
+      slot.lhit = pct(70);
+      if (r.outcome[s] == kTaken || r.outcome[s] == kNotTaken) {
+        r.outcome[s] = slot.sum >= 0 ? kTaken : kNotTaken;
+      }
+    }
+    if (r.disc_type == kCond) r.disc_type = kJump;
+  }
 
   // Indirect entry as read
   r.ihit = pct(50);
@@ -1008,7 +1033,7 @@ void Bench::drive_reads() {
   Bits junk1(RS_DEPTH * 14);
   for (auto& w : junk1.word) w = static_cast<uint32_t>(rng_());
   dut_->bfn_bst_rdata_tr = rd0_next_ ? bst_next_ : static_cast<uint32_t>(rng_());
-  put(dut_->bfn_w2d_rdata_tr, rd0_next_ ? w2d_next_ : junk0);
+  put(dut_->bfn_w2d_rdata_tr, rd1_next_ ? w2d_next_ : junk0);
   put(dut_->bfn_w1d_rdata_tr, rd1_next_ ? w1d_next_ : junk1);
   dut_->bfn_theta = static_cast<uint8_t>(tab_.theta);
   dut_->bfn_tc = static_cast<uint8_t>(tab_.tc & 0x3f);
@@ -1099,10 +1124,11 @@ void Bench::step(const Knobs& k) {
   rd1_next_ = grant1;
   if (grant0) {
     bst_next_ = tab_.bst[dut_->trn_bfn_bst_row];
-    w2d_next_ = tab_.w2d[dut_->trn_bfn_w2d_row];
     if (dut_->trn_bfn_bst_we && dut_->trn_bfn_bst_wrow == dut_->trn_bfn_bst_row) cnt_.same_cycle_read++;
   }
   if (grant1) {
+    w2d_next_ = tab_.w2d[dut_->trn_bfn_w2d_row];
+    if (dut_->trn_bfn_w2d_we && dut_->trn_bfn_w2d_wrow == dut_->trn_bfn_w2d_row) cnt_.same_cycle_read++;
     const Bits rows = take(dut_->trn_bfn_w1d_row, RS_DEPTH * 8);
     for (int d = 0; d < RS_DEPTH; d++) {
       w1d_next_.set(14 * d, 14, tab_.w1d[d][rows.get(8 * d, 8)]);
@@ -1127,54 +1153,62 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
     if (!c.decided && c.cycle < cycle_) decide(c, tab_.theta);
   }
 
-  // Level and empty
-  if (dut_->trn_level_high != (held_start >= kLevelHigh)) {
-    snprintf(text, sizeof text, "held %d level_high %d", held_start, dut_->trn_level_high);
+  // Read window: A and B are the two oldest uncommitted jobs
+  Job* window[2] = {nullptr, nullptr};
+  int in_window = 0;
+  for (auto& j : jobs_) {
+    if (!j.committed && in_window < 2) window[in_window++] = &j;
+  }
+  Job* oldest = window[0];
+  auto wants0 = [](const Job* j) { return j && j->need_rd0 && !j->read0; };
+  auto wants1 = [](const Job* j) { return j && j->need_rd1 && !j->read1; };
+  Job* reader0 = wants0(window[0]) ? window[0] : (wants0(window[1]) ? window[1] : nullptr);
+  Job* reader1 = wants1(window[0]) ? window[0] : (wants1(window[1]) ? window[1] : nullptr);
+
+  // Level and empty. A read granted in an earlier cycle no longer counts.
+  const bool waiting = wants0(oldest) || wants1(oldest);
+  const bool level_high = held_start >= kLevelHigh && waiting;
+  if (dut_->trn_level_high != level_high) {
+    snprintf(text, sizeof text, "held %d job A %llu waiting for a read %d, level_high %d", held_start,
+             oldest ? static_cast<unsigned long long>(oldest->serial) : 0ULL, waiting,
+             dut_->trn_level_high);
     fail("trn_level_high", text);
   }
+  if (level_high) cnt_.level_high++;
+  if (held_start >= kLevelHigh && !waiting) cnt_.high_no_read++;
   bool outstanding = false;
   for (const auto& c : retired_) outstanding |= c.create || !c.decided;
   if (dut_->trn_empty && (held_start != 0 || outstanding)) fail("trn_empty high with work held");
   if (held_start == kJobs) cnt_.full_cycles++;
 
-  // Requested rows belong to a held uncommitted job
-  Job* reader0 = nullptr;
-  Job* reader1 = nullptr;
-  if (dut_->trn_bfn_rd0_valid) {
-    bool found = false;
-    for (auto& j : jobs_) {
-      const bool same = !j.committed && j.need_rd0 && j.bst_row == dut_->trn_bfn_bst_row &&
-                        j.w2d_row == dut_->trn_bfn_w2d_row;
-      found |= same;
-      if (same && !j.read0 && !reader0) reader0 = &j;
-    }
-    if (!found) fail("status read of rows no uncommitted job needs");
-    if (found && !reader0) fail("status read of rows that every matching job has read");
+  // Each port asks for A while A still needs it, else for B. No grant comes
+  // during the sweep, so a request there is left open.
+  if (dut_->trn_bfn_rd0_valid && !reader0) fail("status read request with no read waiting in the window");
+  if (!dut_->trn_bfn_rd0_valid && reader0 && !k.sweep) {
+    fail("no status read request", "job " + std::to_string(reader0->serial));
   }
-  if (dut_->trn_bfn_rd1_valid) {
+  if (dut_->trn_bfn_rd0_valid && reader0 && dut_->trn_bfn_bst_row != reader0->bst_row) {
+    snprintf(text, sizeof text, "job %llu row %d want %d", static_cast<unsigned long long>(reader0->serial),
+             dut_->trn_bfn_bst_row, reader0->bst_row);
+    fail("status read row", text);
+  }
+  if (dut_->trn_bfn_rd1_valid && !reader1) fail("weight read request with no read waiting in the window");
+  if (!dut_->trn_bfn_rd1_valid && reader1 && !k.sweep) {
+    fail("no weight read request", "job " + std::to_string(reader1->serial));
+  }
+  if (dut_->trn_bfn_rd1_valid && reader1) {
     const Bits rows = take(dut_->trn_bfn_w1d_row, RS_DEPTH * 8);
-    bool found = false;
-    for (auto& j : jobs_) {
-      if (j.committed || !j.need_rd1) continue;
-      bool same = true;
-      for (int d = 0; d < RS_DEPTH; d++) same &= rows.get(8 * d, 8) == uint64_t(j.w1d_row[d]);
-      found |= same;
-      if (same && !j.read1 && !reader1) reader1 = &j;
-    }
-    if (!found) fail("1D read of rows no uncommitted job needs");
-    if (found && !reader1) fail("1D read of rows that every matching job has read");
+    bool same = dut_->trn_bfn_w2d_row == reader1->w2d_row;
+    for (int d = 0; d < RS_DEPTH; d++) same &= rows.get(8 * d, 8) == uint64_t(reader1->w1d_row[d]);
+    if (!same) fail("weight read rows", "job " + std::to_string(reader1->serial));
   }
 
-  // Commit of the oldest uncommitted job, all of its writes in this cycle
+  // Job A commits in the first cycle in which it holds every read it needs,
+  // with all of its writes in that cycle
   const Bits w1d_we = take(dut_->trn_bfn_w1d_we, RS_DEPTH);
   const bool any_w1d = w1d_we != Bits(RS_DEPTH);
-  Job* oldest = nullptr;
-  for (auto& j : jobs_) {
-    if (!j.committed) {
-      oldest = &j;
-      break;
-    }
-  }
+  const bool ready = oldest && !waiting;
+  if (ready && !commit) fail("no commit of job A holding its reads", "job " + std::to_string(oldest->serial));
   if (commit) {
     if (!oldest) {
       fail("commit with no uncommitted job");
@@ -1182,7 +1216,7 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
       Job& j = *oldest;
       const Expected x = commit_rule(j, tab_);
       if (j.need_rd0 && !j.read0) fail("commit before the status read was granted");
-      if (j.need_rd1 && !j.read1) fail("commit before the 1D read was granted");
+      if (j.need_rd1 && !j.read1) fail("commit before the weight read was granted");
       if (dut_->trn_bfn_bst_we != x.bst_we) fail("status write enable");
       if (x.bst_we) {
         if (dut_->trn_bfn_bst_wrow != j.bst_row) fail("status row");
@@ -1255,13 +1289,32 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
         if (j.nb[s] && (j.wrong[s] || small_now) != j.train[s]) cnt_.late_theta++;
       }
 
-      if (j.need_rd0 && last_commit_cycle_ + 1 == cycle_ &&
-          (j.bst_row == last_bst_row_ || j.w2d_row == last_w2d_row_)) {
+      if ((j.need_rd0 || j.need_rd1) && last_commit_cycle_ + 1 == cycle_ &&
+          ((j.need_rd0 && j.bst_row == last_bst_row_) || (j.need_rd1 && j.w2d_row == last_w2d_row_))) {
         cnt_.overlap++;
+      }
+
+      // A read granted before the last commit misses that commit's writes,
+      // which the unit must apply to the held data
+      bool stale = (j.need_rd0 && j.read0_cycle < last_commit_cycle_ && j.bst_row == last_bst_row_) ||
+                   (j.need_rd1 && j.read1_cycle < last_commit_cycle_ && j.w2d_row == last_w2d_row_);
+      for (int d = 0; d < RS_DEPTH; d++) {
+        stale |= j.need_rd1 && j.read1_cycle < last_commit_cycle_ && last_w1d_we_[d] &&
+                 j.w1d_row[d] == last_w1d_row_[d];
+      }
+      if (stale) cnt_.stale_fixed++;
+      if (j.need_rd0 && j.need_rd1) {
+        if (j.read0_cycle < j.read1_cycle) cnt_.status_first++;
+        if (j.read1_cycle < j.read0_cycle) cnt_.weights_first++;
+        if (j.read0_cycle == j.read1_cycle) cnt_.same_cycle++;
       }
       last_commit_cycle_ = cycle_;
       last_bst_row_ = x.bst_we ? j.bst_row : -1;
       last_w2d_row_ = x.w2d_we ? j.w2d_row : -1;
+      for (int d = 0; d < RS_DEPTH; d++) {
+        last_w1d_we_[d] = x.w1d_we[d];
+        last_w1d_row_[d] = j.w1d_row[d];
+      }
 
       // A BTB write equal to the last committed one is skipped, except an
       // allocation among four valid ways
@@ -1290,14 +1343,16 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
     fail("table write outside a commit");
   }
 
-  // Each granted read belongs to the oldest matching job that has not read yet
+  // A grant answers the request of this cycle
   if (dut_->bfn_rd0_grant && reader0) {
     reader0->read0 = true;
     reader0->read0_cycle = cycle_;
+    if (reader0 != oldest) cnt_.read_ahead++;
   }
   if (dut_->bfn_rd1_grant && reader1) {
     reader1->read1 = true;
-    if (reader1->need_rd0 && reader1->read0 && reader1->read0_cycle + 2 <= cycle_) cnt_.split_reads++;
+    reader1->read1_cycle = cycle_;
+    if (reader1 != oldest) cnt_.read_ahead++;
   }
   if (dut_->bfn_rd0_grant) cnt_.read0_grants++;
   if (dut_->bfn_rd1_grant) cnt_.read1_grants++;
@@ -1539,13 +1594,28 @@ int Bench::run() {
     sparse.retire_pct = 40;
     phase("sparse-reads", sparse, 1500);
 
-    // 1D reads held back for cycles after the status read of their job
+    // Weight reads held back for cycles after the status read of their
+    // job, and the other way round
     Knobs split = normal;
     split.neural_pct = 95;
     split.retire_pct = 50;
     split.grant0_pct = 100;
     split.grant1_pct = 10;
     phase("split-reads", split, 1000);
+    split.grant0_pct = 10;
+    split.grant1_pct = 100;
+    phase("split-reads-2", split, 1000);
+
+    // A buffer full of jobs that need no read, waiting for their BTB and
+    // indirect writes, takes no block slot
+    drain(2000);
+    Knobs quiet = normal;
+    quiet.retire_pct = 100;
+    quiet.no_read = true;
+    quiet.btb_ready_pct = 0;
+    quiet.ind_ready_pct = 0;
+    phase("no-read-full", quiet, 300);
+    drain(2000);
 
     // Threshold moves under held jobs whose sums sit on it
     Knobs edge = normal;
@@ -1617,11 +1687,19 @@ int Bench::run() {
          static_cast<unsigned long long>(cnt_.same_cycle_read),
          static_cast<unsigned long long>(cnt_.full_cycles),
          static_cast<unsigned long long>(cnt_.sweep_retires));
-  printf("  status reads %llu, 1D reads %llu, 1D reads two or more cycles after the status read "
+  printf("  status reads %llu, weight reads %llu, status read first %llu, weight read first %llu, "
+         "both in one cycle %llu, reads of job B %llu, reads older than the last commit to their row "
          "%llu\n",
          static_cast<unsigned long long>(cnt_.read0_grants),
          static_cast<unsigned long long>(cnt_.read1_grants),
-         static_cast<unsigned long long>(cnt_.split_reads));
+         static_cast<unsigned long long>(cnt_.status_first),
+         static_cast<unsigned long long>(cnt_.weights_first),
+         static_cast<unsigned long long>(cnt_.same_cycle),
+         static_cast<unsigned long long>(cnt_.read_ahead),
+         static_cast<unsigned long long>(cnt_.stale_fixed));
+  printf("  level high %llu cycles, 12 or more jobs with job A waiting for no read %llu cycles\n",
+         static_cast<unsigned long long>(cnt_.level_high),
+         static_cast<unsigned long long>(cnt_.high_no_read));
 
   // The stimulus must have reached the cases it is for
   struct Goal {
@@ -1631,7 +1709,13 @@ int Bench::run() {
                {"drops of the new job", cnt_.dropped_new},
                {"back-to-back commits on one row", cnt_.overlap},
                {"reads beside a commit of their row", cnt_.same_cycle_read},
-               {"1D reads two or more cycles after the status read", cnt_.split_reads},
+               {"weight reads after the status read of their job", cnt_.status_first},
+               {"status reads after the weight read of their job", cnt_.weights_first},
+               {"status and weight reads of a job in one cycle", cnt_.same_cycle},
+               {"reads of job B", cnt_.read_ahead},
+               {"reads older than the last commit to their row", cnt_.stale_fixed},
+               {"cycles with the level high", cnt_.level_high},
+               {"12 or more jobs with job A waiting for no read", cnt_.high_no_read},
                {"threshold moves", cnt_.theta_moves},
                {"commits without reads", cnt_.no_read},
                {"weight writes without a status write", cnt_.weight_only},
