@@ -785,7 +785,8 @@ count are written by every job in which a slot trains. A drop raises
 in which, at its start, the buffer holds 12 or more jobs and job A has a read
 that it needs and that was not granted in an earlier cycle. A full buffer of
 jobs that wait only for their commit or for BTB and indirect writes therefore
-takes no block slot, because a slot would not help them.
+takes no block slot, although a slot would let their BTB and indirect writes
+go ahead.
 
 Status rule
 -----------
