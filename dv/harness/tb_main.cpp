@@ -412,7 +412,11 @@ int main(int argc, char** argv) {
         {"park_wait", ms.park_wait},
         {"reset_checks", reset_checks},
     };
-    std::string corner_text = " ind_swept_zero_sweeps=" + (sweep_list.empty() ? std::string("-") : sweep_list) +
+    std::string delays;
+    for (int n = 0; n < 64; n++)
+        if ((ms.hart_apply_delays >> n) & 1) delays += (delays.empty() ? "" : ",") + std::to_string(n);
+    std::string corner_text = " hart_delays=" + (delays.empty() ? std::string("-") : delays) +
+                              " ind_swept_zero_sweeps=" + (sweep_list.empty() ? std::string("-") : sweep_list) +
                               " wread=" + std::to_string(ms.weight_reads) + " rd0=" + std::to_string(ms.rd0_grants) +
                               " rd1=" + std::to_string(ms.rd1_grants) +
                               " alias=" + std::to_string(env.results().alias_slots);

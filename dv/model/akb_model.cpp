@@ -1848,20 +1848,31 @@ void Model::apply_settings() {
 
 // The hart mode changes once both FTQ halves, the pipeline and the park
 // registers are empty. The halves then start at their base entries.
-void Model::apply_hart_mode() {
+void Model::apply_hart_mode(bool p0_issue) {
     if (!hart_change_pending_ || drain_) return;
     for (int h = 0; h < HARTS; h++)
-        if (count_[h] || park_[h]) return;
-    if (p1_ || p2_ || p3_ || !jobs_.empty() || !arrivals_.empty()) {
+        if (count_[h] || park_[h]) {
+            hart_cond_cycle_ = 0;
+            return;
+        }
+    // Blocks killed in this cycle no longer count
+    auto live = [](const std::optional<Block>& b) { return b && !b->killed; };
+    if (live(p1_) || live(p2_) || live(p3_) || !jobs_.empty() || !arrivals_.empty()) {
         hart_cond_cycle_ = 0;
         return;
     }
     if (!hart_cond_cycle_) hart_cond_cycle_ = cyc_;
-    if (cyc_ < hart_cond_cycle_ + (uint64_t)hart_apply_delay) return;
+    // The delay is open in the specification. The first P0 issue inside the
+    // window marks the change, else it applies at the window's end.
+    uint64_t waited = cyc_ - hart_cond_cycle_;
+    if (waited < (uint64_t)hart_apply_min || (waited < (uint64_t)hart_apply_max && !p0_issue)) return;
+    log("hart mode change " + std::to_string(waited) + " cycles after its condition");
+    if (p0_issue) stats_.hart_apply_delays |= 1ull << std::min<uint64_t>(waited, 63);
     if (req_two_hart_ != two_hart_) epoch_++;
     two_hart_ = req_two_hart_;
     hart_change_pending_ = false;
     hart_apply_cycle_ = cyc_;
+    hart_cond_cycle_ = 0;
     for (int h = 0; h < HARTS; h++) head_[h] = tail_[h] = half_base(h);
     log(std::string("hart mode applied: ") + (two_hart_ ? "two harts" : "one hart"));
 }
@@ -2194,7 +2205,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     }
 
     // Hart-mode change, once its conditions hold
-    apply_hart_mode();
+    apply_hart_mode(pr.p0_valid);
 
     // P0 issue
     train_blocked_ = false;

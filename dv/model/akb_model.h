@@ -373,6 +373,7 @@ struct Stats {
     uint64_t rd0_grants = 0;
     uint64_t rd1_grants = 0;
     uint64_t repairs = 0;
+    uint64_t hart_apply_delays = 0;    // bit n: a hart-mode change marked by a P0 issue n cycles after its condition
     uint64_t fetches = 0;
     uint64_t retires = 0;
     uint64_t checks = 0;
@@ -461,7 +462,8 @@ public:
     bool ras_fix_on_p3 = true;     // restore the RAS of a P3 override from its checkpoint
     int  loop_read_stage = 1;
     int  job_delay = 2;            // cycles from retire processing to the job's arrival in the buffer
-    int  hart_apply_delay = 2;     // cycles from an empty FTQ, pipeline and buffer to the new hart mode
+    int  hart_apply_min = 1;       // cycles from an empty FTQ, pipeline and buffer to the new hart mode
+    int  hart_apply_max = 4;
     bool verbose = false;
     void log(const std::string& s) const;
 
@@ -654,7 +656,7 @@ private:
     void     check_pmu(const Probe& pr);
     bool     drain_condition() const;
     void     apply_settings();
-    void     apply_hart_mode();
+    void     apply_hart_mode(bool p0_issue);
     bool     eligible(int hart, bool ignore_train) const;
     int      held_inflight(int hart) const;
     bool     level_high() const;
