@@ -431,7 +431,7 @@ void Env::drive(PortIn& in, bool ready) {
         for (int k = 0; k < HARTS && !retired; k++) retired = try_retire(in, (first + k) % HARTS);
     }
     if (park_step_now_ && step_retire_) {
-        // Missed its cycle: try again at the next one that fits
+        // A retire that missed its cycle waits for the next one that fits
         step_retire_ = false;
         parked_step_ = false;
     }

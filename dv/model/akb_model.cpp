@@ -1862,8 +1862,8 @@ void Model::apply_hart_mode(bool p0_issue) {
         return;
     }
     if (!hart_cond_cycle_) hart_cond_cycle_ = cyc_;
-    // The delay is open in the specification. The first P0 issue inside the
-    // window marks the change, else it applies at the window's end.
+    // The design applies the change two or three cycles after the condition.
+    // The first P0 issue inside the window marks it, else the window's end.
     uint64_t waited = cyc_ - hart_cond_cycle_;
     if (waited < (uint64_t)hart_apply_min || (waited < (uint64_t)hart_apply_max && !p0_issue)) return;
     log("hart mode change " + std::to_string(waited) + " cycles after its condition");

@@ -373,7 +373,7 @@ struct Stats {
     uint64_t rd0_grants = 0;
     uint64_t rd1_grants = 0;
     uint64_t repairs = 0;
-    uint64_t hart_apply_delays = 0;    // bit n: a hart-mode change marked by a P0 issue n cycles after its condition
+    uint64_t hart_apply_delays = 0;    // bit n set by a hart-mode change seen n cycles after its condition
     uint64_t fetches = 0;
     uint64_t retires = 0;
     uint64_t checks = 0;
