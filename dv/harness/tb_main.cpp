@@ -169,7 +169,7 @@ static void usage() {
                  "              [--hold-retire START:LENGTH] [--force-redirect N] [--force-apb ADDR:DATA]\n"
                  "              [--late-decode] [--repair-limit CYCLES] [--force-hart H] [--park-wait]\n"
                  "              [--two-hart] [--program1 STEM] [--resolve H:MIN:MAX] [--interrupt H:CYCLE]...\n"
-                 "              [--mode-change CYCLE]... [--drain-edge] [--require COUNTER]...\n"
+                 "              [--mode-change CYCLE]... [--drain-edge] [--pair-redirects] [--require COUNTER]...\n"
                  "              [--idle-start CYCLES] [--first-apb ADDR:DATA]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
@@ -222,6 +222,7 @@ int main(int argc, char** argv) {
         }
         else if (a == "--late-decode") opt.late_decode = true;
         else if (a == "--park-wait") opt.park_wait = true;
+        else if (a == "--pair-redirects") opt.pair_redirects = true;
         else if (a == "--force-hart") opt.force_hart = std::stoi(next()) & 1;
         else if (a == "--two-hart") opt.two_hart = true;
         else if (a == "--program1") stem1 = next();

@@ -108,7 +108,7 @@ def two_hart_tests(args, programs):
     for i, (a, b) in enumerate(PAIRS):
         # One interrupt per hart, at cycles where the other hart runs
         irq = ["--interrupt", f"0:{15000 + 4000 * i}", "--interrupt", f"1:{26000 + 3000 * i}"]
-        add(f"pair.{a}+{b}", a, b, ["--two-hart"] + timing + irq)
+        add(f"pair.{a}+{b}", a, b, ["--two-hart", "--pair-redirects"] + timing + irq)
 
     # One program on both harts at the same addresses. No prediction of one
     # hart may come from an entry of the other.
