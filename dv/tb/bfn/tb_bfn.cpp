@@ -840,6 +840,7 @@ static void ask(Drive& drive, const Drive& job, bool status, bool weights) {
   for (int bank = 0; bank < RS_DEPTH; bank++) drive.rd1_row[bank] = job.rd1_row[bank];
 }
 
+// Directed cases of the weight read, the grants and same-row writes
 void Bench::directed(int level) {
   drain(level);
 
