@@ -313,11 +313,15 @@ M22 and M23 survived the cut repair_full test, which showed no difference at
 the commit bus. The cut repair_full_twice test kills both at cycle 3,256, the
 commit of a parked block, so both rows name that test.
 
-M30 lets a job see its status and 2D rows only in the cycle their read
-returns. The training testbench checks that every status read and every 1D
-read is requested by a job that has not read yet, and its split-reads phase
-kills the mutant in every seed and depth of
-``make -f dv/tb/train/train.mk test-train``.
+M30 keeps the held flag of a job's read 0 from setting, so the job sees
+that read only in the cycle in which it returns.
+The training testbench checks in every cycle that each read port requests
+the rows of job A while A still needs that port, else those of job B, and
+nothing else. After the status and weight reads were split onto the two
+ports, ``run.py --ids M30 M34`` killed both rows at their subset
+(``test-train TRAIN_DEPTHS=4 TRAIN_SEEDS=1``). M30 failed at cycle 76 of
+the random phase on a status read request with no read waiting in the
+window. Its text now stands at line 386, where the runner applies it.
 
 M16 resets the L0 replacement state to all ones. The initialization sweep
 starts with every reset (``ctl_sweep_q`` resets to one) and clears the state
