@@ -723,6 +723,10 @@ The proofs leave these points open:
   the other hart's park register are left out as section 2.2 says.
 * That every entry is eventually retired or discarded depends on the back
   end and is not proved.
+* The train proof drives both read grants as free inputs and gives every
+  job status work, so the read window, the commit timing and the level rule
+  of ``trn_level_high`` are not proved. The training unit testbench checks
+  them in every cycle.
 
 Simulation of the properties
 ----------------------------
@@ -742,7 +746,9 @@ failed in this run while a restart could take 6 cycles. Restarts now take at
 most 5, and a copy tightened to four cycles was not run, so that the check
 is not vacuous is shown for the earlier timing only. The table gives what the run
 with seed 1 in ``make formal`` (section 2.1.1) reached. Seeds 1 to 10 passed
-on an earlier state of the design, and only seed 1 was run on this one.
+on an earlier state of the design, and only seed 1 was run on this one. With
+the training reads split onto the status and weight ports, seed 1 passed and
+reached the same counts.
 
 .. list-table::
    :header-rows: 1
