@@ -744,6 +744,7 @@ struct Counts {
   uint64_t stale_fixed = 0;     // commits whose read preceded the last commit to their row
   uint64_t level_high = 0;
   uint64_t high_no_read = 0;    // cycles at 12 or more jobs with A waiting for no read
+  uint64_t quiet_high = 0;      // of those, in a phase of jobs without reads
 };
 
 class Bench {
@@ -1176,6 +1177,7 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
   }
   if (level_high) cnt_.level_high++;
   if (held_start >= kLevelHigh && !waiting) cnt_.high_no_read++;
+  if (held_start >= kLevelHigh && !waiting && k.no_read) cnt_.quiet_high++;
   bool outstanding = false;
   for (const auto& c : retired_) outstanding |= c.create || !c.decided;
   if (dut_->trn_empty && (held_start != 0 || outstanding)) fail("trn_empty high with work held");
@@ -1697,9 +1699,11 @@ int Bench::run() {
          static_cast<unsigned long long>(cnt_.same_cycle),
          static_cast<unsigned long long>(cnt_.read_ahead),
          static_cast<unsigned long long>(cnt_.stale_fixed));
-  printf("  level high %llu cycles, 12 or more jobs with job A waiting for no read %llu cycles\n",
+  printf("  level high %llu cycles, 12 or more jobs with job A waiting for no read %llu cycles, "
+         "%llu of them with jobs that need no read\n",
          static_cast<unsigned long long>(cnt_.level_high),
-         static_cast<unsigned long long>(cnt_.high_no_read));
+         static_cast<unsigned long long>(cnt_.high_no_read),
+         static_cast<unsigned long long>(cnt_.quiet_high));
 
   // The stimulus must have reached the cases it is for
   struct Goal {
@@ -1716,6 +1720,7 @@ int Bench::run() {
                {"reads older than the last commit to their row", cnt_.stale_fixed},
                {"cycles with the level high", cnt_.level_high},
                {"12 or more jobs with job A waiting for no read", cnt_.high_no_read},
+               {"12 or more jobs that need no read", cnt_.quiet_high},
                {"threshold moves", cnt_.theta_moves},
                {"commits without reads", cnt_.no_read},
                {"weight writes without a status write", cnt_.weight_only},
