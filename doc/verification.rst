@@ -313,11 +313,15 @@ M22 and M23 survived the cut repair_full test, which showed no difference at
 the commit bus. The cut repair_full_twice test kills both at cycle 3,256, the
 commit of a parked block, so both rows name that test.
 
-M30 lets a job see its status and 2D rows only in the cycle their read
-returns. The training testbench checks that every status read and every 1D
-read is requested by a job that has not read yet, and its split-reads phase
-kills the mutant in every seed and depth of
-``make -f dv/tb/train/train.mk test-train``.
+M30 keeps the held flag of a job's read 0 from setting, so the job sees
+that read only in the cycle in which it returns.
+The training testbench checks in every cycle that each read port requests
+the rows of job A while A still needs that port, else those of job B, and
+nothing else. After the status and weight reads were split onto the two
+ports, ``run.py --ids M30 M34`` killed both rows at their subset
+(``test-train TRAIN_DEPTHS=4 TRAIN_SEEDS=1``). M30 failed at cycle 76 of
+the random phase on a status read request with no read waiting in the
+window. Its text now stands at line 386, where the runner applies it.
 
 M16 resets the L0 replacement state to all ones. The initialization sweep
 starts with every reset (``ctl_sweep_q`` resets to one) and clears the state
@@ -719,6 +723,10 @@ The proofs leave these points open:
   the other hart's park register are left out as section 2.2 says.
 * That every entry is eventually retired or discarded depends on the back
   end and is not proved.
+* The train proof drives both read grants as free inputs and gives every
+  job status work, so the read window, the commit timing and the level rule
+  of ``trn_level_high`` are not proved. The training unit testbench checks
+  them in every cycle.
 
 Simulation of the properties
 ----------------------------
@@ -738,7 +746,9 @@ failed in this run while a restart could take 6 cycles. Restarts now take at
 most 5, and a copy tightened to four cycles was not run, so that the check
 is not vacuous is shown for the earlier timing only. The table gives what the run
 with seed 1 in ``make formal`` (section 2.1.1) reached. Seeds 1 to 10 passed
-on an earlier state of the design, and only seed 1 was run on this one.
+on an earlier state of the design, and only seed 1 was run on this one. With
+the training reads split onto the status and weight ports, seed 1 passed and
+reached the same counts.
 
 .. list-table::
    :header-rows: 1
