@@ -409,17 +409,18 @@ void Env::drive(PortIn& in, bool ready) {
     }
     int d = pick(dec_queue_);
 
-    // With --pair-redirects a decode redirect waits one cycle, once, when an
-    // execute redirect of the other hart is due in that cycle, so that
-    // redirects of both harts meet at the ports
+    // With --pair-redirects a decode redirect waits, once and for up to four
+    // cycles, for an execute redirect of the other hart that is due by then,
+    // so that redirects of both harts meet at the ports
     if (opt_.pair_redirects && d >= 0 && !dec_queue_[d].stale && !dec_queue_[d].deferred &&
         !(e >= 0 && exe_last_.hart != dec_queue_[d].hart)) {
         int h = dec_queue_[d].hart;
-        bool other_due = std::any_of(exe_queue_.begin(), exe_queue_.end(), [&](const Redirect& x) {
-            return x.hart != h && x.due == cyc_ + 1 && !x.stale && x.serial != 0;
-        });
-        if (other_due) {
-            dec_queue_[d].due = cyc_ + 1;
+        uint64_t meet = 0;
+        for (const Redirect& x : exe_queue_)
+            if (x.hart != h && x.due > cyc_ && x.due <= cyc_ + 4 && !x.stale && x.serial != 0 && (!meet || x.due < meet))
+                meet = x.due;
+        if (meet) {
+            dec_queue_[d].due = meet;
             dec_queue_[d].deferred = true;
             d = -1;
         }

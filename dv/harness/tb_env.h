@@ -106,7 +106,7 @@ struct Redirect {
     bool     stale = false;           // wrong-path redirect already in flight, driven at due or never
     bool     forced = false;
     bool     late = false;
-    bool     deferred = false;        // held one cycle to meet the other hart's execute redirect
+    bool     deferred = false;        // held to meet the other hart's execute redirect
 };
 
 // APB transaction
@@ -155,7 +155,7 @@ struct Options {
     bool        late_decode = false;    // stale decode redirects one and two cycles after each repair
     uint64_t    repair_limit = 0;       // fails a forced redirect repaired later, 0 for none
     bool        park_wait = false;      // free the parked restart block's entry as the other hart reaches P3
-    bool        pair_redirects = false; // hold a decode redirect a cycle to meet the other hart's execute redirect
+    bool        pair_redirects = false; // hold a decode redirect to meet the other hart's execute redirect
 
     // Reset cases
     uint64_t    idle_start = 0;         // no APB access or hart start before this cycle
