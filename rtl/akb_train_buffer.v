@@ -321,8 +321,8 @@ module akb_train_buffer #(
   // ===========================================================================
   // Status
   // ===========================================================================
-  // Jobs that wait only for their commit or their BTB and indirect writes
-  // gain nothing from a training slot, so they do not raise the level.
+  // Only a read of the oldest uncommitted job raises the level. Jobs that
+  // wait for their commit or their BTB and indirect writes do not.
   assign trn_level_high = (trn_held >= CNT_HIGH) & trn_a_wait;
   assign trn_empty = (trn_held == {CNT_W{1'b0}}) & ~trn_bld_busy;
 
