@@ -75,18 +75,20 @@ built with Debian's `gcc-riscv64-unknown-elf` and
 
 The table gives each measured figure, its target and the make target that
 measured it. The suite is 16 programs in one-hart mode. Figures of
-`make test`, `make coverage`, `make formal` and `make mutants` come from one
-`.ci/run` on a clean clone on 8 cores, those of `make synth` from one run of
-that target. The timings of both CI runs are broken down in `dv/README.rst`.
+`make test` come from one run of that target on 3 cores after the weight
+reads moved to P1. Those of `make coverage`, `make formal` and `make mutants`
+come from one `.ci/run` on a clean clone on 8 cores before that change, and
+those of `make synth` from one run of that target. The timings of both CI
+runs are broken down in `dv/README.rst`.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Suite MPKI, BASE level | 26.89 | | `make test` |
-| Suite MPKI, LOOP level | 17.51 (34.9% below BASE) | at least 20% below BASE | `make test` |
+| Suite MPKI, BASE level | 26.97 | | `make test` |
+| Suite MPKI, LOOP level | 17.42 (35.4% below BASE) | at least 20% below BASE | `make test` |
 | Worst repair, execute redirect to next prediction, one hart | 5 cycles | at most 6 | `make test` |
 | Worst repair, two harts, full FTQ half reached | 5 cycles | at most 6 | `make test` |
-| Port conflicts, LOOP level (lost slots plus dropped jobs) | 3.08% of cycles | at most 3% | `make test` |
-| Port conflicts over the two-hart runs | 5.75% of cycles | none | `make test` |
+| Port conflicts, LOOP level (lost slots plus dropped jobs) | 2.21% of cycles (0.64% lost slots, 1.58% dropped jobs) | at most 3% | `make test` |
+| Port conflicts over the two-hart runs | 1.26% of cycles | none | `make test` |
 | Line and branch coverage of the shipped RTL | 100% and 100% | at least 90% each | `make coverage` |
 | Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 7 to 20), 2 covers; none fails | every proof passes | `make formal` |
 | Mutants | 30 rows in the count: 28 killed, 2 waived, 4 gone rows replaced | at most 2 waived | `make mutants` |
@@ -107,9 +109,7 @@ holds 43 register-file and 10 SRAM macros.
 | Item | Reason |
 |---|---|
 | Setup slack is +25.9 ps, a thin margin (`make synth`) | Synthesis trades spare time for area, and its worst path moved between -214 ps and +26 ps over six runs that differed by small RTL changes. Its own layout estimate meets the clock by 5 ps. Paths near the limit are the training job index into the loop entries (+63 ps) and the dropped-job counter (+97 ps) |
-| Port conflicts are 3.08% against 3% (`make test`) | Two attempts: BTB writes beside a read of the other RAM half (no gain), then repeated BTB writes skipped (from 3.6%). Issuing in the cycle of the last replay step, which the two-hart repair limit needs, leaves one idle read cycle less per repair |
-| Port conflicts over the two-hart runs are 5.75% | No target. Two harts share P0, so idle read cycles are rare |
-| Two programs linked at the same addresses alias between the harts | The hart bit changes the BTB set but not its tag, so such predictions can name an offset inside an instruction. The harness decodes them as no branch |
+| Dropped jobs are now most of the port conflicts (1.58% of LOOP-level cycles, `make test`) | The training slot is taken only while the oldest job waits for a read, so a buffer that waits on commits or BTB and indirect writes drops jobs instead of taking block slots |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, followed by the model |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states (tail equal to head plus count within the half, window entry held until cleared). No equivalence proof was run; the FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
