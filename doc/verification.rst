@@ -674,8 +674,22 @@ leaves a choice open.
      - The slot is reached again with the redirect direction, because the
        entry ends at the redirected instruction
    * - The cycle in which a retire reaches training
-     - The cycle after the port, or up to two cycles later. The model keeps
-       this slack from the time of the retire hold queue
+     - The cycle after the port. The job enters the update buffer two cycles
+       later
+   * - The first cycle in which a job is in the read window
+     - The cycle after the one in which it enters the buffer, because the
+       window and the full test are taken from the buffer at the start of
+       the cycle. A job without reads commits there at the earliest, when it
+       is job A
+   * - The cycle from which a job holds a read
+     - The cycle after its grant, in which the data arrives. A job commits one
+       cycle after its last grant at the earliest
+   * - The weight read of a P1 block killed in the same cycle
+     - The read is made and the P1 port gives no grant, because
+       ``pipe_valid_p1`` does not include kills of the current cycle
+   * - A job dropped after a grant
+     - The grant is spent. The job after it in the window is served from the
+       next cycle
 
 Known issues
 ------------
@@ -820,15 +834,17 @@ testbench notes (Model conventions).
 A redirect accepted while a hart-mode change is pending is not held to the
 repair limit, because its hart issues nothing until the change applies.
 
-Two programs linked at the same addresses alias between the harts. The hart
-bit changes only the BTB set and not the tag, so the entry of hart 1 at PC
-``X`` is the entry of hart 0 at ``X ^ 0x200``. The indirect, status, weight
-and loop indices take the hart into one index bit in the same way. Such predictions can name an
-offset inside an instruction. The harness decodes them as NOT_BRANCH: at
-offset 0 for a block that starts in the second half of the previous block's
-last instruction, and at the slot's own offset for a slot inside a 4-byte
-branch, so that the branch stays older than the decode redirect and its
-execute redirect is taken.
+The hart is folded into the BTB, indirect and loop tags as well as into
+every index, so two programs linked at the same addresses share no entry.
+``same_address.2h`` runs ``interp_switch`` on both harts and fails unless
+every compare holds and no predicted taken slot names a place without a
+branch (``alias`` in the run line). An entry of another PC that matches in
+set and tag would predict such a slot. The harness decodes it as NOT_BRANCH:
+at offset 0 for a block that starts in the second half of the previous
+block's last instruction, and at the slot's own offset for a slot inside a
+4-byte branch, so that the branch stays older than the decode redirect and
+its execute redirect is taken. Before the hart entered the tags, the entry of
+hart 1 at PC ``X`` was the entry of hart 0 at ``X ^ 0x200``.
 
 Top-level corner cases
 ======================
@@ -857,7 +873,14 @@ Counter               Occurrence
 ``ind_swept_zero``    A committed block with an IJUMP or ICALL in slot 1, whose
                       indirect tag hash is zero before the replacement by one,
                       read an indirect entry whose tag is zero
+``park_wait``         A parked restart block has a free entry at the start of
+                      the cycle and waits, because a block of the other hart
+                      commits from P3
 ====================  =========================================================
+
+``ind_swept_zero`` is also counted after each sweep on its own. The run line
+lists the counts (``ind_swept_zero_sweeps``), and ``ind_swept_zero_each`` is
+the smallest of them.
 
 The cases are checked by the model's usual comparisons. Held instances keep
 their recorded status, which the commit bus, the history probes and the
@@ -894,15 +917,15 @@ Run                       Program              Stimulus and required count
 ``swept_indirect_reset``  ``syn_swept_ind``    As ``swept_indirect`` with a reset
                                                at cycle 20,000, so a second
                                                sweep precedes the case.
-                                               ``ind_swept_zero``
+                                               ``ind_swept_zero_each``, so the
+                                               case must occur after each of
+                                               the two sweeps
 ========================  ===================  ==================================
 
 The not-taken trip is mispredicted by its bias and restarts at the
 fall-through block. Entering each loop there first puts that block in the
 BTB, so the trips after the turn are predicted with the old status while
-the job that turns it waits. The count of ``swept_indirect_reset`` is not
-split by sweep, so the run would also pass if the case occurred only after
-the first one.
+the job that turns it waits.
 
 In the run of ``make -f dv/dv.mk test`` on the corner-case commit,
 ``status_turn_inflight`` counted 84 turns with held instances among its 96
@@ -1071,36 +1094,53 @@ Run                        Program             Stimulus
 ``ras_wrap``               ``syn_deep_call``   A recursion 40 calls deep, so the
                                                return stack pointer wraps
 ``park_wait.2h.hH``        ``syn_cross``       As ``repair_full.2h.hH`` with the
-                                               hold at cycle 5,000. The parked
-                                               restart block of hart H gets its
-                                               free entry while the other hart
-                                               commits at P3
+                                               hold at cycle 5,000. The retire
+                                               that frees an entry for the
+                                               parked restart block of hart H
+                                               goes out while a block of the
+                                               other hart is in P1, so the entry
+                                               is free as that block commits at
+                                               P3. ``park_wait``
 =========================  ==================  ===================================
 
 The table gives the hits of the runs, each read from its own data file of
-``make -f dv/dv.mk test ONLY=...`` on the coverage build. The counts of
+``make -f dv/dv.mk test`` on the coverage build after the weight reads moved
+to P1 (the ``pair.*`` runs from ``make -f dv/dv.mk test ONLY=...`` with the
+final pairing of redirects). The counts of
 ``btb_set_full.keyed`` and of the BASE and LOOP runs of the two programs
 are of the same order. ``cp_both_eligible`` was hit in every two-hart run
-that was run, and ``cp_redirect_both`` also in ``pair.bst+huffman`` (29) and
+that was run, and ``cp_redirect_both`` also in ``pair.bst+huffman`` (42) and
 ``repair_full.2h.h0`` (2).
 
 ======================  ========================  =======
 Property                Run                       Hits
 ======================  ========================  =======
-``cp_hit_way3``         ``btb_set_full``          2,711
-``cp_alloc_lfsr``       ``btb_set_full``          3,612
+``cp_hit_way3``         ``btb_set_full``          2,652
+``cp_alloc_lfsr``       ``btb_set_full``          3,577
 ``cp_s1_far``           ``btb_set_full``          5,996
-``cp_wrap``             ``ras_wrap``              439
+``cp_wrap``             ``ras_wrap``              473
 ``cp_park_wait``        ``park_wait.2h.h0``       3
 ``cp_park_wait``        ``park_wait.2h.h1``       3
-``cp_both_eligible``    ``pair.trie+heapsort``    257,031
-``cp_redirect_both``    ``pair.trie+heapsort``    158
+``cp_both_eligible``    ``pair.trie+heapsort``    272,346
+``cp_redirect_both``    ``pair.trie+heapsort``    8
 ======================  ========================  =======
 
-``cp_park_wait`` depends on the cycle in which the parked block gets its
-entry, so a change of the seed or of the hold can lose the hit.
-``repair_full.2h.h0`` does not hit it, and runs with a single forced
-redirect at cycle 3,000 parked a block that never committed.
+``cp_park_wait`` no longer rests on the seed. With ``--park-wait`` the
+harness sends the one retire for the parked block only in a cycle in which
+the model holds a live block of the other hart in P1, and sends it again
+later when the retire port refuses it. The run fails when the model's
+``park_wait`` count stays zero, and in both runs that count equalled the
+cover's hits. A kill of that P1 block before P3 would still lose the case,
+which the required count then reports.
+
+Most redirects of both harts in one cycle came from decode redirects of
+predictions that one hart made from the other hart's entries. With the hart
+in the tags these are gone, and ``pair.trie+heapsort`` met the condition in
+no cycle. The program pairs therefore run with ``--pair-redirects``, which
+holds a decode redirect for up to four cycles, once, until an execute
+redirect of the other hart is due. ``repair_full.2h.h0`` does not hit the
+cover, and runs with a single forced redirect at cycle 3,000 parked a block
+that never committed.
 
 Results
 -------
