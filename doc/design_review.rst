@@ -9,8 +9,8 @@ Findings
 
 The plan was reviewed before design by reviewers who had no part in it. They
 worked concrete cases through it and reported only faults they could show.
-A second reading of the plan against the requirements added the last three
-rows. The table gives each failing case, its severity, the fix now in the
+A second reading of the plan against the requirements added three
+rows. The last two rows come from known issues of the top-level runs. The table gives each failing case, its severity, the fix now in the
 specification or the reason for none, and the test that covers it. The
 status column says whether that test runs in ``make test`` and passes (Runs),
 covers the case only in part (Partly), fails (Fails) or does not exist yet
@@ -89,10 +89,11 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - High
      - At 12 queued jobs every fourth P0 cycle is left to training and
        counted as a lost prediction
-     - Port-conflict figure of the LOOP-level suite in one-hart mode. It misses
-       the target (known issue). ``make test`` also prints the figure over
-       the cycles of the two-hart runs, which has no target
-     - Fails
+     - Port-conflict figure of the LOOP-level suite in one-hart mode, which
+       meets the target since the fix of the port-conflict row below.
+       ``make test`` also prints the figure over the cycles of the two-hart
+       runs, which has no target
+     - Runs
    * - A correct L0 indirect target is overridden in P1
      - High
      - P1 keeps the L0 target of an indirect slot and P3 checks it against
@@ -156,4 +157,24 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
        repair reaches P0 within 5 cycles
      - The proof ``akb_progress.two_hart`` and ``target_repair_modes`` over
        the two-hart runs
+     - Runs
+   * - Prediction reads the 2D row in P0 and the 1D rows in P1 for every
+       block, so training finds few idle read cycles. Port conflicts over
+       the LOOP-level suite were 3.08% of cycles against 3%
+     - High
+     - Weights are read in P1, and only by a block whose status row holds
+       NON_BIASED from its start offset on. Status reads use the P0 port and
+       weight reads the P1 port, for the oldest two uncommitted jobs. The
+       training slot is taken only while the oldest job waits for a read
+     - ``target_train_slots`` over the LOOP-level suite. Every top-level run
+       compares ``bfn_wread_p1``, both grants and every job commit with the
+       model
+     - Runs
+   * - Two programs linked at the same addresses alias between the harts.
+       The hart changes the BTB set but not the tag, so hart 1 can hit an
+       entry of hart 0 and predict a slot inside an instruction
+     - Medium
+     - The hart is folded into the BTB, indirect and loop tags
+     - ``same_address.2h``, which fails on any predicted slot without a
+       branch, and the hash unit tests of the model
      - Runs
