@@ -94,8 +94,9 @@ lint-chk:
 # Tests
 # ----------------------------------------------------------------------------
 
-# Unit testbenches of the units that have their own, and the reset testbench
-UNIT_TESTS := test-bfn test-train test-hist test-ftq test-ctl test-reset
+# Unit testbenches of the units that have their own, the reset testbench and
+# the register map check
+UNIT_TESTS := test-bfn test-train test-hist test-ftq test-ctl test-reset test-regs
 
 .PHONY: test-units test-dv-prep
 
@@ -125,6 +126,12 @@ test-dv:
 	$(MAKE) -f dv/dv.mk test DV_COV_DIR=$(COV_DATA)/dv
 
 test-lib: test-lib-2state test-lib-4state
+
+# C header and Verilog include against the interface register table
+.PHONY: test-regs
+test-regs:
+	python3 dv/scripts/check_regs.py --doc doc/interface.rst --header sw/include/akb_regs.h \
+	    --include rtl/include/akb_regs.vh
 
 test-lib-2state:
 	@mkdir -p $(LIB_TB_DIR)

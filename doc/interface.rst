@@ -196,25 +196,30 @@ strobe low keep their value. Reads ignore ``pprot_i``.
 Registers
 =========
 
-The table gives the register map. The C header ``sw/include/akb_regs.h``
-defines the same offsets and fields.
+The table gives the register map with the value of each register while the
+block is in reset. The C header ``sw/include/akb_regs.h`` and the Verilog
+include ``rtl/include/akb_regs.vh`` define the same offsets, fields and reset
+values, and ``make test-regs`` fails on any difference between them and this
+table.
 
-======  ==========  ====  ==========================================================
-Offset  Name        Type  Fields
-======  ==========  ====  ==========================================================
-0x000   ID          RO    31:0 identifier 0x414B4201
-0x004   CTRL        RW    1:0 level (0 BASE, 1 NEURAL, 2 LOOP, 3 reserved),
-                          4 two-hart mode, 8 keyed isolation,
-                          16 re-initialize (write 1, reads 0)
-0x008   STATUS      RO    0 drain active, 1 sweep active, 3:2 applied level,
-                          4 applied two-hart mode, 5 applied keyed, 8 ready
-0x00C   KEY0        WO    31:0 domain key of hart 0, reads zero
-0x010   KEY1        WO    31:0 domain key of hart 1, reads zero
-0x014   THRESHOLD   RO    7:0 adaptive training threshold
-0x018   DROPPED     RO    31:0 dropped training jobs, saturating
-======  ==========  ====  ==========================================================
+======  ==========  ====  ==========  ==========================================================
+Offset  Name        Type  Reset       Fields
+======  ==========  ====  ==========  ==========================================================
+0x000   ID          RO    0x414B4201  31:0 identifier 0x414B4201
+0x004   CTRL        RW    0x00000002  1:0 level (0 BASE, 1 NEURAL, 2 LOOP, 3 reserved),
+                                      4 two-hart mode, 8 keyed isolation,
+                                      16 re-initialize (write 1, reads 0)
+0x008   STATUS      RO    0x0000000A  0 drain active, 1 sweep active, 3:2 applied level,
+                                      4 applied two-hart mode, 5 applied keyed, 8 ready
+0x00C   KEY0        WO    0x00000000  31:0 domain key of hart 0, reads zero
+0x010   KEY1        WO    0x00000000  31:0 domain key of hart 1, reads zero
+0x014   THRESHOLD   RO    0x00000069  7:0 adaptive training threshold
+0x018   DROPPED     RO    0x00000000  31:0 dropped training jobs, saturating
+======  ==========  ====  ==========  ==========================================================
 
-CTRL reads return the requested settings, and STATUS gives the applied ones.
+An access can complete only once ``ready_o`` is high, so a STATUS read during
+the sweep after reset returns 0x0000010A. CTRL reads return the requested
+settings, and STATUS gives the applied ones.
 A write that changes the level, the isolation mode or a key, or that sets
 re-initialize, starts a drain. During the drain every predicted block is
 blank, and the drain ends when no block predicted under the old settings is
