@@ -1,4 +1,4 @@
-// ============================================================================
+// =============================================================================
 // slang.f
-// slang lint waivers, one reason per line
-// ============================================================================
+// Slang lint waivers, one reason per line
+// =============================================================================

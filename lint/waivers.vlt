@@ -1,7 +1,7 @@
-// ============================================================================
+// =============================================================================
 // waivers.vlt
-// Lint waivers for Verilator, with a reason on each line
-// ============================================================================
+// Lint waivers for Verilator, one reason per line
+// =============================================================================
 
 `verilator_config
 

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_btb_decode.v : slot target decode of one BTB way
+// akb_btb_decode.v
+// Slot target decode of one BTB way
 // =============================================================================
 
 module akb_btb_decode (

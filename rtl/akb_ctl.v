@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ctl.v : Modes, drain, sweep, clock enables and PMU events
+// akb_ctl.v
+// Modes, drain, sweep, clock enables and PMU events
 // =============================================================================
 
 module akb_ctl (

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ctl_apb.v : APB4 slave and configuration registers
+// akb_ctl_apb.v
+// APB4 slave and configuration registers
 // =============================================================================
 
 module akb_ctl_apb (

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ftq_correct.v : Slot and discovered-branch correction of one entry
+// akb_ftq_correct.v
+// Slot and discovered-branch correction of one entry
 // =============================================================================
 
 module akb_ftq_correct (

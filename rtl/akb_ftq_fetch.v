@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ftq_fetch.v : Fetch request register and hart selection
+// akb_ftq_fetch.v
+// Fetch request register and hart selection
 // =============================================================================
 
 module akb_ftq_fetch (

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ftq_redirect.v : Redirect intake, arbitration and entry correction
+// akb_ftq_redirect.v
+// Redirect intake, arbitration and entry correction
 // =============================================================================
 
 module akb_ftq_redirect (

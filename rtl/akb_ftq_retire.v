@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ftq_retire.v : Retire intake and retire outputs
+// akb_ftq_retire.v
+// Retire intake and retire outputs
 // =============================================================================
 
 module akb_ftq_retire (

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ftq_store.v : FTQ entry array with commit and correction writes
+// akb_ftq_store.v
+// FTQ entry array with commit and correction writes
 // =============================================================================
 
 module akb_ftq_store #(

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ind.v : 512-entry tagged indirect target predictor
+// akb_ind.v
+// 512-entry tagged indirect target predictor
 // =============================================================================
 
 module akb_ind (

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_l0.v : 32-entry fully associative next-block predictor
+// akb_l0.v
+// 32-entry fully associative next-block predictor
 // =============================================================================
 
 module akb_l0 (

@@ -1,9 +1,7 @@
 // =============================================================================
-// akb_top.v : Arkabutla branch prediction unit top level
+// akb_top.v
+// Arkabutla branch prediction unit top level
 // =============================================================================
-// Signal prefixes name the unit that drives the signal (pipe_, l0_, btb_, bfn_,
-// loop_, ind_, ras_, hist_, ftq_, trn_, ctl_); suffixes name the stage (_p0 to
-// _p3 prediction, _rd redirect, _rt retire, _tr training).
 
 module akb_top #(
     parameter integer FTQ_DEPTH     = 48,

@@ -1,7 +1,7 @@
-# ============================================================================
+# ==============================================================================
 # akb_unit.sdc
 # Clock and port budgets of the units under akb_top
-# ============================================================================
+# ==============================================================================
 
 # ASAP7 libraries count time in picoseconds and capacitance in femtofarads.
 # hold_arrival is the earliest change at a border after the port clock, a

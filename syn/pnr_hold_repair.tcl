@@ -1,7 +1,7 @@
-# ============================================================================
+# ==============================================================================
 # pnr_hold_repair.tcl
-# Hold repair without the buffer limit after clock tree synthesis
-# ============================================================================
+# Hold repair without buffer limit after clock tree synthesis
+# ==============================================================================
 
 # The macro clocks of akb_bfn arrive some 250 ps after the port clock, while
 # the port budgets let data arrive 20 ps after it, so thousands of macro

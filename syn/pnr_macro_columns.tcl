@@ -1,7 +1,7 @@
-# ============================================================================
+# ==============================================================================
 # pnr_macro_columns.tcl
 # Places a unit's macros in columns with pin channels
-# ============================================================================
+# ==============================================================================
 
 # The register-file macros carry all their signal pins on M4 along the left
 # edge. Placed side by side they left no room to reach those pins, so every

@@ -1,9 +1,7 @@
-// ============================================================================
+// =============================================================================
 // akb_fv_model.svh
 // History update, entry correction and return stack rules
-// ============================================================================
-// Include inside a module body after akb_defs.vh and akb_hash.vh, with
-// RS_DEPTH and RAS_DEPTH declared.
+// =============================================================================
 
 localparam int HST_W = AKB_GHIST_W + AKB_PATH_W + RS_DEPTH * AKB_RS_ENTRY_W;
 localparam int CE_W  = AKB_CE_W;

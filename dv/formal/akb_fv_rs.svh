@@ -1,9 +1,7 @@
-// ============================================================================
+// =============================================================================
 // akb_fv_rs.svh
 // Recency stack checks on one history state vector
-// ============================================================================
-// Include inside a module body after akb_defs.vh, with RS_DEPTH and HST_W
-// declared.
+// =============================================================================
 
 function automatic logic [AKB_RS_ENTRY_W-1:0] rs_entry(input logic [HST_W-1:0] hist, input int depth);
   return hist[AKB_HST_RS_LSB+(depth-1)*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];

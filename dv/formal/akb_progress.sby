@@ -1,7 +1,7 @@
-# =============================================================================
+# ==============================================================================
 # akb_progress.sby
 # Restart block within the repair limit
-# =============================================================================
+# ==============================================================================
 
 [tasks]
 one_hart

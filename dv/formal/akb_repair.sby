@@ -1,7 +1,7 @@
-# =============================================================================
+# ==============================================================================
 # akb_repair.sby
-# Repair to the committed path on the history unit and return stack
-# =============================================================================
+# Committed-path repair of the histories and return stack
+# ==============================================================================
 
 [tasks]
 hist

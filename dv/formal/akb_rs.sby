@@ -1,7 +1,7 @@
-# =============================================================================
+# ==============================================================================
 # akb_rs.sby
 # Recency stack order on the history unit
-# =============================================================================
+# ==============================================================================
 
 [tasks]
 prefix

@@ -1,7 +1,7 @@
-# =============================================================================
+# ==============================================================================
 # akb_train.sby
-# Train once and in order on the FTQ and training unit
-# =============================================================================
+# FTQ entries train once and in order
+# ==============================================================================
 
 [tasks]
 retire

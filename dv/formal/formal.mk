@@ -1,10 +1,7 @@
-# =============================================================================
+# ==============================================================================
 # formal.mk
 # Proofs of the repair, train-once and recency stack invariants
-# =============================================================================
-#
-# make -f dv/formal/formal.mk formal [BUILD=dir] [JOBS=n]
-# make -f dv/formal/formal.mk formal-sva [FORMAL_SVA_SEED=n]
+# ==============================================================================
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_cov.vlt : line coverage limited to the design
+// akb_cov.vlt
+// Line coverage limited to the design
 // =============================================================================
 `verilator_config
 

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_probes.vlt : probe signals read by the harness
+// akb_probes.vlt
+// Probe signals read by the harness
 // =============================================================================
 `verilator_config
 

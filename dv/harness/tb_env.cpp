@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_env.cpp : program image, decode, fetch and back-end models
+// tb_env.cpp
+// Program image, decode, fetch and back-end models
 // =============================================================================
 #include "tb_env.h"
 

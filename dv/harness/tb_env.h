@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_env.h : program image, decode, fetch and back-end models
+// tb_env.h
+// Program image, decode, fetch and back-end models
 // =============================================================================
 #pragma once
 

@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_main.cpp : top-level harness of akb_top under Verilator
+// tb_main.cpp
+// Top-level harness of akb_top under Verilator
 // =============================================================================
 #include <algorithm>
 #include <cstdio>

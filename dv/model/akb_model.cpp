@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_model.cpp : fetch-block reference model of the prediction unit
+// akb_model.cpp
+// Fetch-block reference model of the prediction unit
 // =============================================================================
 #include "akb_model.h"
 

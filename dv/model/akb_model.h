@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_model.h : fetch-block reference model of the prediction unit
+// akb_model.h
+// Fetch-block reference model of the prediction unit
 // =============================================================================
 #pragma once
 

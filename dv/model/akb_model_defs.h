@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_model_defs.h : constants, bit vectors and hashes of the model
+// akb_model_defs.h
+// Constants, bit vectors and hashes of the model
 // =============================================================================
 #pragma once
 

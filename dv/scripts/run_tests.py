@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-# =============================================================================
-# run_tests.py : run the top-level tests in parallel and summarize
-# =============================================================================
+# ==============================================================================
+# run_tests.py
+# Run the top-level tests in parallel and summarize
+# ==============================================================================
 
 import argparse
 import concurrent.futures

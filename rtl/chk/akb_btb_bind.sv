@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_btb_bind.sv : binds the checker into the main BTB
+// akb_btb_bind.sv
+// Binds the checker into the main BTB
 // =============================================================================
 
 bind akb_btb akb_btb_chk u_akb_btb_chk (

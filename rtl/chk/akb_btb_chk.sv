@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_btb_chk.sv : bound checker of the main BTB
+// akb_btb_chk.sv
+// Bound checker of the main BTB
 // =============================================================================
 
 module akb_btb_chk (

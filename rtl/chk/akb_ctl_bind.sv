@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ctl_bind.sv : Binds the control checker
+// akb_ctl_bind.sv
+// Binds the control checker
 // =============================================================================
 
 bind akb_ctl akb_ctl_chk u_akb_ctl_chk (

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ctl_chk.sv : Bound checker for the APB slave and mode control
+// akb_ctl_chk.sv
+// Bound checker for the APB slave and mode control
 // =============================================================================
 
 module akb_ctl_chk (

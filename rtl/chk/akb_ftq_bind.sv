@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ftq_bind.sv : Binds the fetch target queue checker
+// akb_ftq_bind.sv
+// Binds the fetch target queue checker
 // =============================================================================
 
 bind akb_ftq akb_ftq_chk #(

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ftq_chk.sv : Bound checker for the fetch target queue
+// akb_ftq_chk.sv
+// Bound checker for the fetch target queue
 // =============================================================================
 
 module akb_ftq_chk #(

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ind_bind.sv : binds the checker into the indirect predictor
+// akb_ind_bind.sv
+// Binds the checker into the indirect predictor
 // =============================================================================
 
 bind akb_ind akb_ind_chk u_akb_ind_chk (

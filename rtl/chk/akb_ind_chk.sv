@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ind_chk.sv : bound checker of the indirect predictor
+// akb_ind_chk.sv
+// Bound checker of the indirect predictor
 // =============================================================================
 
 module akb_ind_chk (

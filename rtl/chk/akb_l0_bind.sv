@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_l0_bind.sv : binds the checker into the L0 predictor
+// akb_l0_bind.sv
+// Binds the checker into the L0 predictor
 // =============================================================================
 
 bind akb_l0 akb_l0_chk #(

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_l0_chk.sv : bound checker of the L0 predictor
+// akb_l0_chk.sv
+// Bound checker of the L0 predictor
 // =============================================================================
 
 module akb_l0_chk #(

@@ -1,8 +1,7 @@
 // =============================================================================
-// akb_hash.vh : index, tag and fold functions shared by the units
+// akb_hash.vh
+// Index, tag and fold functions shared by the units
 // =============================================================================
-// Every function takes pc[47:1] as a 47-bit value, the effective 32-bit key
-// (zero in shared mode) and the hart. Include inside a module body.
 
 // -----------------------------------------------------------------------------
 // Key folds
@@ -53,6 +52,8 @@ endfunction
 // -----------------------------------------------------------------------------
 // BTB set and tag (block PC)
 // -----------------------------------------------------------------------------
+// The index and tag functions take pc[47:1], the effective key, which is zero
+// in shared mode, and the hart.
 function [8:0] akb_btb_set;
   input [46:0] hash_pc;
   input [31:0] hash_key;

@@ -1,7 +1,7 @@
 // =============================================================================
-// akb_train_job.vh : training job record layout
+// akb_train_job.vh
+// Training job record layout
 // =============================================================================
-// Include inside a module body after RS_DEPTH is declared.
 
 // -----------------------------------------------------------------------------
 // Control and addresses

@@ -1,5 +1,6 @@
 /* =============================================================================
- * akb_regs.h : Arkabutla-BPU APB register map
+ * akb_regs.h
+ * Arkabutla-BPU APB register map
  * ========================================================================== */
 
 #ifndef AKB_REGS_H

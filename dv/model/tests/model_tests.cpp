@@ -1,5 +1,6 @@
 // =============================================================================
-// model_tests.cpp : unit tests of the reference model rules
+// model_tests.cpp
+// Unit tests of the reference model rules
 // =============================================================================
 #include <cstdio>
 #include <cstdlib>

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ctl_tb.sv : Self-checking testbench for the registers and mode control
+// akb_ctl_tb.sv
+// Self-checking testbench for the registers and mode control
 // =============================================================================
 
 module akb_ctl_tb;

@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_ftq_tb.sv : Self-checking FTQ testbench with a queue model
+// akb_ftq_tb.sv
+// Self-checking FTQ testbench with a queue model
 // =============================================================================
 
 module akb_ftq_tb #(

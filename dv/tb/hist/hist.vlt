@@ -1,7 +1,7 @@
-// ============================================================================
+// =============================================================================
 // hist.vlt
 // State registers the testbench reads by name
-// ============================================================================
+// =============================================================================
 
 `verilator_config
 

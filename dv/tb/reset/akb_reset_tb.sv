@@ -1,5 +1,6 @@
 // =============================================================================
-// akb_reset_tb.sv : Reset from unknown state, ready and first transfers
+// akb_reset_tb.sv
+// Reset from unknown state, ready and first transfers
 // =============================================================================
 
 module akb_reset_tb;
