@@ -56,7 +56,7 @@ is the start of the next region, ``{pc[47:5] + 1, 5'b0}``. The PC of slot s is
 compressed and 4 bytes otherwise.
 
 The effective key of a hart is KEY0 or KEY1 in keyed mode and zero in shared
-mode. Keys and modes change only after a drain (section 11), so they are
+mode. Keys and modes change only after a drain (Modes, drain and sweep), so they are
 constant while any block predicted under them is in flight.
 
 Branch types use the codes of the table. The same codes appear in the BTB,
@@ -82,6 +82,12 @@ NOT_TAKEN (2) and TAKEN (3). Predictor levels are BASE (0), NEURAL (1) and
 LOOP (2, neural plus loop). All encodings and field positions are the
 localparams of ``rtl/include/akb_defs.vh``.
 
+A signal name begins with the unit that drives it (``pipe_``, ``l0_``,
+``btb_``, ``bfn_``, ``loop_``, ``ind_``, ``ras_``, ``hist_``, ``ftq_``,
+``trn_`` or ``ctl_``) and ends with its stage (``_p0`` to ``_p3`` for
+prediction, ``_rd`` for redirect, ``_rt`` for retire and ``_tr`` for
+training).
+
 Prediction pipeline
 ===================
 
@@ -94,7 +100,7 @@ from the back end after ``ready_o`` rises), which loads its PC register.
 
 A hart is eligible in a cycle when all of these hold:
 
-* its PC is valid and the hart-mode hold of section 11 is not active,
+* its PC is valid and the hart-mode hold (Modes, drain and sweep) is not active,
 * it has no redirect accepted in this cycle and is not repairing
   (``hist_repairing``),
 * its park register is empty,
@@ -133,7 +139,7 @@ Training slot
 -------------
 
 A free-running two-bit counter counts cycles from reset. While
-``trn_level_high`` is set (section 8.3), P0 issues no block in the
+``trn_level_high`` is set (Update buffer), P0 issues no block in the
 cycles in which the counter is 3, unless a hart whose next block is the first
 after a redirect is eligible. The restart block is never held back, so the
 repair limit holds. The cycle counts as a prediction lost to
@@ -154,8 +160,8 @@ Stage valid and kills
 not include kills of the current cycle. A unit that changes state in a stage
 must give priority to the events that kill that stage: a repair of the hart
 kills P0 to P3 and the park register; a P3 override kills P0 to P2 of the
-same hart; a P1 override kills P0 of the same hart. The commit bus of
-section 3.7 already excludes killed blocks.
+same hart; a P1 override kills P0 of the same hart. The commit bus (Commit bus
+and park register) already excludes killed blocks.
 
 P1 decision
 -----------
@@ -184,7 +190,7 @@ the end flag is set, else the sequential successor.
 P1 overrides when the block is valid, not blank, and its P1 next PC differs
 from the PC that P0 loaded after it. This includes an L0 hit on a BTB miss.
 P1 drives ``pipe_slot_*_p1``, ``pipe_reach_p1`` and ``pipe_taken_p1`` for the
-RAS and history updates of section 6.
+RAS and history updates (Histories).
 
 P3 decision
 -----------
@@ -303,7 +309,7 @@ cycle of the write. Overwriting a far-region entry retargets its stale users,
 which costs only mispredictions.
 
 The BTB set and tag are ``akb_btb_set`` and ``akb_btb_tag`` of the block PC
-(section 5). Way w of set s is the RAM pair of way w at row ``s[7:0]``, with
+(Hashes). Way w of set s is the RAM pair of way w at row ``s[7:0]``, with
 ``s[8]`` selecting the RAM of the pair. A lookup hits on the lowest valid way
 whose tag matches. A way is valid when slot 0 is valid or slot 1 is not NONE.
 A training write names a way, or asks for allocation. Allocation takes the
@@ -551,7 +557,7 @@ Replay record
 akb_hist keeps, for every FTQ entry, the inputs of the update function: per
 slot the reach bit, type class (conditional or not), direction, status,
 rs_tag, path_bits and the loop hit, entry and direction. It is written by the
-commit bus and corrected by redirects (section 7.3).
+commit bus and corrected by redirects (Correction of entry k).
 
 Redirects and repair
 ====================
@@ -870,8 +876,8 @@ the slot also had no recorded hit.
 
 The entry is written when it differs from the recorded entry, or when the
 lookup missed and the new entry holds a branch, unless the write repeats the
-last one (section 8.3). A miss allocates a way by the
-BTB rule of section 4.1.
+last one (Update buffer). A miss allocates a way by the
+allocation rule of the BTB entry.
 
 Indirect rule
 -------------
@@ -928,7 +934,7 @@ u_hist.hist_final_cnt_q, hist_rep_cnt_q     Loop counts of both harts
 u_ras.ras_ptr_q, ras_stack_q                Return stack pointers and entries
 u_bfn.bfn_wread_p1                          The P1 block reads its weights
 u_bfn.bfn_rd0_grant, bfn_rd1_grant          Training reads granted in this
-                                            cycle (section 8.3)
+                                            cycle (Update buffer)
 u_train.trn_commit_valid                    A job commits in this cycle
 u_train.trn_bfn_*, trn_loop_*               Table writes of the commit
 u_train.trn_btb_valid with btb_wr_ready     BTB write in this cycle
