@@ -1,21 +1,8 @@
 #!/usr/bin/env python3
-# =============================================================================
+# ==============================================================================
 # spike_trace.py
 # Spike commit log to instruction trace converter
-# =============================================================================
-#
-# The log is what spike -l --log-commits --log=FILE writes: disassembly and
-# symbol lines are skipped, and any other line that is not a commit is an
-# error.
-#
-# Trace format, one committed instruction per line, in commit order:
-#
-#   <pc> <bits> <length>
-#
-# pc and bits are lowercase hex without 0x, separated by single spaces. bits
-# has 8 digits for a 4-byte instruction and 4 digits for a 2-byte one, and
-# length is 2 or 4. The trace starts with the first instruction at 0x80000000
-# and ends with the store to tohost.
+# ==============================================================================
 
 import argparse
 import importlib.util
@@ -25,6 +12,8 @@ import sys
 
 RESET_PC = 0x80000000
 
+# Log of spike -l --log-commits. Disassembly and symbol lines are skipped, and
+# any other line that is not a commit is an error.
 COMMIT_LINE = re.compile(
     r"^core\s+(\d+):\s+(\d)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)$")
 DISASSEMBLY_LINE = re.compile(

@@ -1,12 +1,8 @@
 #!/usr/bin/env python3
-# =============================================================================
-# gen_synthetic.py : synthetic programs with their committed paths
-# =============================================================================
-#
-# Each program is assembled here into a flat image and run by a small RV64I
-# interpreter. The outputs match the Spike-derived traces: NAME.bin, NAME.base
-# and NAME.trace with lines "<pc hex> <insn hex> <length>", ending with the
-# store to tohost.
+# ==============================================================================
+# gen_synthetic.py
+# Synthetic programs with their committed paths
+# ==============================================================================
 
 import argparse
 import os
