@@ -160,30 +160,6 @@ order in which a branch resolves and then retires. A bound checker asserts
 the rule at the port. A retire in the cycle after the redirect reports the
 corrected entry.
 
-Ready and reset
-===============
-
-``rst_n`` resets the whole block, which is one clock domain. The reset is
-synchronized inside akb_top, so it takes effect at once and ends two cycles
-after ``rst_n`` rises. A reset clears every control register, the FTQ, the
-histories, the L0, the loop table, the threshold, the return-stack pointers
-and every register of the APB block. Settings return to their reset values
-(LOOP level, one hart, shared isolation, keys zero). The RAMs keep their
-contents and are cleared by the initialization sweep that follows every
-reset.
-
-``ready_o`` rises in the cycle after the internal reset ends and stays high
-until the next reset. From the assertion of ``rst_n`` on, ``ready_o``,
-``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and ``pmu_event_o`` are never
-unknown, and neither are the fetch fields while ``fetch_valid_o`` is high nor
-``prdata_o`` in a read completed with ``pready_o`` high. No port accepts a transfer while ``ready_o`` is low:
-redirects and retires are ignored and APB accesses wait with ``pready_o``
-low. The back end must not drive a redirect or retire before ``ready_o``
-rises. A transfer in the first cycle in which ``ready_o`` is high is
-accepted. The sweep runs for 256 cycles after reset. Meanwhile every
-predicted block is blank (sequential, with no slots), and redirects and
-retires work.
-
 APB4 port
 =========
 
@@ -226,9 +202,9 @@ blank, and the drain ends when no block predicted under the old settings is
 held or in flight and no training work remains. The new settings then apply,
 and a re-initialize runs the 256-cycle sweep. A change of the hart mode also
 waits until both FTQ halves are empty, which the back end brings about by
-retiring or flushing every block of both harts. Software ends that change with a
-flush-all of each active hart, and a hart that receives a redirect while the
-change is pending issues nothing until it is applied. Tables are not cleared
+retiring or flushing every block of both harts. Neither hart issues a block from
+the write until that change applies, and software ends it with a flush-all
+of each active hart. Tables are not cleared
 by a key change.
 
 PMU events
@@ -259,45 +235,153 @@ Bit   Event           Occurrence
 15    L0_HIT          A predicted block hit in the L0
 ====  ==============  ==========================================================
 
+Reset
+=====
+
+``rst_n`` resets the whole block, which is one clock domain. The reset is
+synchronized inside akb_top, so it takes effect at once, with no clock edge,
+and ends two cycles after ``rst_n`` rises. A reset clears every control
+register, the FTQ, the histories, the L0, the loop table, the far-region
+table of the BTB, the threshold, the return-stack pointers, the update buffer
+and every register of the APB block. Settings return to their reset values
+(LOOP level, one hart, shared isolation, keys zero). The RAMs keep their
+contents and are cleared by the 256-cycle initialization sweep that starts
+when the internal reset ends.
+
+``ready_o`` rises at the third rising edge of ``clk`` after ``rst_n`` rises,
+which is the cycle after the internal reset ends, and stays high until the
+next reset. From the assertion of ``rst_n`` on, ``ready_o``,
+``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and ``pmu_event_o`` are never
+unknown, and neither are the fetch fields while ``fetch_valid_o`` is high nor
+``prdata_o`` in a read completed with ``pready_o`` high. No port accepts a
+transfer while ``ready_o`` is low. The back end must not drive a redirect or
+retire before ``ready_o`` rises. During the sweep every predicted block is
+blank (sequential, with no slots), and redirects, retires and APB accesses
+work.
+
+The table gives each port group while ``rst_n`` is low and in the first cycle
+in which ``ready_o`` is high.
+
+===================  ================================  ==========================================
+Ports                During reset                      First cycle with ``ready_o`` high
+===================  ================================  ==========================================
+``ready_o``          Low at once                       High
+Fetch request        ``fetch_valid_o`` low at once,    ``fetch_valid_o`` low. The first request
+                     fields zero                       of a hart follows its first flush-all
+``fetch_stall_i``    Ignored                           Sampled only while ``fetch_valid_o`` is
+                                                       high
+Decode redirect      Ignored                           Accepted. It is dropped because no entry
+                                                       is held
+Execute redirect     Ignored                           Accepted. A flush-all is taken and its
+                                                       restart block is predicted within the
+                                                       restart limit. Any other type is dropped
+Retire               Ignored                           Accepted and ignored, because the FTQ is
+                                                       empty
+APB                  ``pready_o`` low at once, an      Completes without a wait state. An access
+                     access waits. ``pslverr_o`` low,  whose setup phase came in the last cycle
+                     ``prdata_o`` zero                 with ``ready_o`` low, or one held across
+                                                       the reset, completes in this cycle
+``pmu_event_o``      Zero at once                      Zero
+===================  ================================  ==========================================
+
+A reset in mid-traffic ends every transfer at once. The blocks that were
+fetched, the redirects and retires in flight and the training jobs not yet
+written are lost, and a training write that meets the falling edge of
+``rst_n`` may or may not reach its RAM, which the sweep clears in any case.
+The back end must drop every block it fetched before the reset and start each
+hart again with a flush-all once ``ready_o`` is high. A retire or redirect
+that names an entry of the old traffic can name a new entry with the same
+index, so it must not be sent. An APB access that was in its access phase
+when ``rst_n`` fell does not complete and has no effect. A requester that
+keeps it on the bus completes it once ``ready_o`` is high.
+
 Meeting requests
 ================
 
-The table gives the outcome wherever requests meet on one resource.
+Requests reach the FTQ one cycle after they are valid at the ports, and
+redirects and retires that were valid in one cycle are applied in one cycle.
+The table gives the outcome wherever two requests meet on one entry, row,
+register or hart. Each case names the port cycle in which both are valid.
 
 =======================================  ===========================================
 Case                                     Outcome
 =======================================  ===========================================
-Decode and execute redirect, one hart,   Flush-all wins, otherwise the older
-one cycle                                instruction by FTQ order and offset,
-                                         execute on a tie. The other is dropped
-Redirects for both harts in one cycle    Both taken, each repaired by its own
-                                         engine within the same limit
+Decode and execute redirect of one       Flush-all wins, otherwise the older
+hart                                     instruction by FTQ order and offset,
+                                         execute on a tie. The other is dropped.
+                                         A redirect that fails its own checks
+                                         leaves the other one to be taken
+Redirects of both harts (decode for one  Both taken, each repaired by its own
+hart, execute for the other)             engine within the same limit
+Redirect during the window of an         Dropped unless it is a flush-all or
+accepted redirect of its hart            names an older instruction. After a
+                                         flush-all only a flush-all passes. The
+                                         window closes at the hart's next
+                                         accepted fetch request
 Redirect during a repair                 Taken under the window rule, and the
                                          repair restarts from its base
-Redirect and retire naming one entry     Not allowed (Retire). A retire one
-in one cycle                             cycle or more after the redirect
-                                         reports the corrected entry
-Flush-all and retire of one hart in      The retire is applied first, then the
-one cycle                                flush-all
-Training write and prediction read of    The read returns the new data
-one row in one cycle
-Training and prediction on one           Prediction wins. Training waits for an
-RAM port                                 idle cycle. At 12 queued jobs, while the
+Redirect and retire of one hart naming   Not allowed (Retire). A bound checker
+one entry                                asserts it. A retire one cycle or more
+                                         after the redirect reports the
+                                         corrected entry
+Redirect and retire of one hart naming   The order is free. The retire removes
+other entries                            the head and the redirect discards the
+                                         entries after its own
+Flush-all and retire of one hart         The retire is applied first, then the
+                                         flush-all, which restores the return
+                                         stack from the entry after the head
+Retire in the cycle after a flush-all    Ignored, because the flush-all has
+of its hart                              emptied the hart's FTQ half
+Redirect and retire of different harts   The order is free
+Redirect taken while a fetch request of  The request is withdrawn in that cycle,
+a younger entry is held (of any entry    and the next request is the redirect's
+for a flush-all)                         first new block. A request of the
+                                         redirect's own entry stays as it was
+Redirect at the youngest entry of a      The restart block is admitted and waits
+full FTQ half                            in a park register for a free entry, so
+                                         the restart limit holds
+Training write and prediction read of    The read returns the new data in the
+one row of the status or weight RAMs     written bits and the old data in the
+                                         others
+Training write and prediction read of    The write waits for a cycle in which
+one BTB or indirect RAM                  prediction does not read that RAM.
+                                         Writes also wait during the sweep
+Training write and prediction read of    The read returns the entry as it was
+one loop entry                           before the write
+Training read and prediction read of     Prediction wins. Training waits for an
+one status or weight RAM port            idle cycle. At 12 queued jobs, while the
                                          oldest uncommitted job still waits for
                                          a read, every fourth P0 cycle is left
                                          to training
-Update buffer full                       The oldest job that has not committed
-                                         is dropped and counted in DROPPED
-APB write during a drain or sweep        Accepted. The requested values are
-                                         applied at the end of the drain in
-                                         progress or of a new one
+Job arrival with the update buffer       The oldest job that has not committed
+full                                     is dropped and counted in DROPPED
+APB write during a drain                 Accepted without a wait state. CTRL
+                                         reads the new value at once. The drain
+                                         goes on, and the requested values
+                                         apply at its end. A write in the cycle
+                                         in which the drain ends starts a new
+                                         drain, which applies it
+APB write during a sweep                 Accepted. A drain that it starts waits
+                                         for the end of the sweep, so the sweep
+                                         runs under one set of settings
+Re-initialize during a drain or sweep    The sweep that it requests runs after
+                                         the drain in progress ends
+Level, isolation or key change with a    The redirect is taken and repaired as
+redirect pending                         usual, and its restart blocks are
+                                         blank. The drain ends once the
+                                         discarded blocks are gone and the
+                                         blocks predicted under the old
+                                         settings have retired
+Hart-mode change with a redirect         From the write on, neither hart issues
+pending                                  a block until the change applies. The
+                                         redirect is taken and repaired, and the
+                                         back end empties both FTQ halves by
+                                         retiring or flushing their blocks
 Settings change with the FTQ full and    The drain waits for the redirect's
 a redirect pending                       repair and the retires that empty the
                                          old entries. Blank blocks keep fetch
                                          fed, so a block ending in an
                                          instruction that crosses into the next
                                          region still retires
-Redirect at the youngest entry of a      The restart block is admitted and waits
-full FTQ half                            in a park register for a free entry, so
-                                         the restart limit holds
+Reset during traffic                     Every transfer ends at once (Reset)
 =======================================  ===========================================
