@@ -4,6 +4,907 @@ Arkabutla-BPU Verification
 
 .. sectnum::
 
+Testbench
+=========
+
+The top-level testbench is a C++ harness around the Verilated ``akb_top``
+with the bound checkers of ``rtl/chk`` and assertions on. It drives the
+ports from an I-cache, decode and back-end model that follows one committed
+path per hart and fetches the wrong path until each redirect is taken. Its
+parts, its stimulus and its two-hart runs are described in Arkabutla-BPU
+Top-Level Verification (Structure, Stimulus, Two harts). The units akb_bfn,
+akb_train, akb_hist, akb_ftq and akb_ctl have unit testbenches of their own,
+and the RAM, clock-gate and reset wrappers have one testbench together.
+Every testbench is self-checking and ends with a line ``NAME: N passed, M
+failed``.
+
+Reference model
+===============
+
+The reference model in ``dv/model`` is a fetch-block model written from the
+microarchitecture and interface specifications alone. It runs in lockstep
+with the design, predicts every P0 issue, override, commit entry, fetch
+request, repair, weight read, training read grant, job commit and PMU event,
+and stops the run at the first difference. Its readings of points that the
+specifications leave open, and the outputs that it does not compare, are
+listed in Arkabutla-BPU Top-Level Verification (Model conventions, What is
+not checked). ``make -f dv/dv.mk model-tests`` runs the unit tests of its
+hashes, update function, training rules, LFSR and pseudo-LRU, and
+``make test`` runs them before the top-level suite.
+
+Test list
+=========
+
+``make test`` runs every test of the table. The unit and wrapper tests run in
+parallel first, and the top-level suite follows with one run per core, each
+under a wall-clock limit of 900 s and a watchdog that fails a run in which no
+block retires for 10,000 cycles.
+
+================  ==============================  ==========================================
+Target            Testbench                       Checks
+================  ==============================  ==========================================
+``test-lib``      ``dv/tb/lib``                   RAM, clock-gate and reset wrappers against
+                                                  a reference, in the two-state and the
+                                                  four-state simulator
+``test-bfn``      ``dv/tb/bfn``                   Neural sum, direction, weight reads and
+                                                  read grants of akb_bfn
+``test-train``    ``dv/tb/train``                 Job creation, read window, commits and
+                                                  writes of akb_train
+``test-hist``     ``dv/tb/hist``                  Histories, snapshots, replica and repair
+                                                  of akb_hist
+``test-ftq``      ``dv/tb/ftq``                   Queue, redirects, retire and fetch
+                                                  requests of akb_ftq against a queue model
+``test-ctl``      ``dv/tb/ctl``                   APB registers, drain, sweep and modes of
+                                                  akb_ctl
+``test-reset``    ``dv/tb/reset``                 Reset of akb_top from an unknown state in
+                                                  the four-state simulator (Reset testbench)
+``test-regs``     ``dv/scripts/check_regs.py``    Offsets, field positions, widths and
+                                                  reset values of the C header and the
+                                                  Verilog include against Arkabutla-BPU
+                                                  Interface (Registers)
+``test-dv``       Top-level harness and           Model unit tests, every program of the
+                  reference model                 suite and every synthetic program at
+                                                  levels BASE and LOOP, the directed,
+                                                  two-hart, corner-case and reset runs
+================  ==============================  ==========================================
+
+The top-level runs and their options are listed in Arkabutla-BPU Top-Level
+Verification (Running). A test listed in ``dv/tests/known_issues.txt`` is
+shown as failed-known and does not fail the target. The results of the
+release run of ``make test`` are given in the README (Measured results).
+
+Reset testbench
+---------------
+
+``make test-reset`` runs ``dv/tb/reset`` on akb_top with the macro models in
+the four-state simulator, from an unknown state, with one seed. The reset
+falls at time zero after every process has reached its first event control,
+so every asynchronous reset sees a real falling edge, and the clock runs from
+the start. No bound checker is read.
+
+The testbench checks the following, sampling the outputs ten times a cycle
+between clock edges.
+
+* ``ready_o``, ``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and
+  ``pmu_event_o`` are known from the assertion of reset on. The fetch fields
+  are known while ``fetch_valid_o`` is high (a slot's offset and taken bit
+  while its valid bit is set), and ``prdata_o`` in a read with ``pready_o``
+  high.
+* ``ready_o`` is low during reset and at the first two rising edges after
+  ``rst_n`` rises, and high from the third on. ``pready_o`` is never high
+  while ``ready_o`` is low, and an APB read held across the reset waits.
+* A flush-all, a decode redirect and a retire driven in the two cycles before
+  ``ready_o`` rises are ignored: no FLUSH event follows them and the first
+  fetch request starts at the target of the later flush-all.
+* In the first cycle in which ``ready_o`` is high, an APB read of ID
+  completes with the identifier and no error, a flush-all is taken (one FLUSH
+  event), and a retire is registered at the retire intake. The FTQ is empty
+  then, so the retire names no held entry and is ignored by rule, and the
+  testbench reads the intake register ``u_ftq.u_retire.ftq_in_valid_q`` by
+  hierarchical name to see that it was accepted.
+* For 700 cycles after that, through the 256-cycle sweep and beyond, fetch
+  requests are accepted with a random stall and retired in order six cycles
+  later, and every fetched block retires.
+
+The run with the current RTL found no unknown output. A copy of akb_ctl whose
+PMU event register has no reset fails the test from the first sample.
+
+Two-hart operation
+------------------
+
+The top-level harness runs both harts at once, each on its own program
+trace with its own back-end timing and wrong-path fetch, in lockstep with the
+reference model. Every fetch request, repair and table write is compared as
+in one-hart runs. The runs and their stimulus are listed in Arkabutla-BPU
+Top-Level Verification (Two harts). ``make -f dv/dv.mk test`` prints the instructions and MPKI
+of each hart for these runs, the port conflicts over all two-hart cycles
+(no target) and ``target_repair_modes``, the worst repair latency in each
+hart mode against the limit of 6 cycles.
+
+The hold of every hart while a hart-mode change is pending is given in
+Arkabutla-BPU Interface (Registers). The model's readings of the points of
+the change that the specification leaves open (its condition and delay, and
+the FTQ indices afterwards) are listed in Arkabutla-BPU Top-Level
+Verification (Model conventions).
+
+A redirect accepted while a hart-mode change is pending is not held to the
+repair limit, because its hart issues nothing until the change applies.
+
+The hart is folded into the BTB, indirect and loop tags as well as into
+every index, so two programs linked at the same addresses share no entry.
+``same_address.2h`` runs ``interp_switch`` on both harts and fails unless
+every compare holds and no predicted taken slot names a place without a
+branch (``alias`` in the run line). An entry of another PC that matches in
+set and tag would predict such a slot. The harness decodes it as NOT_BRANCH:
+at offset 0 for a block that starts in the second half of the previous
+block's last instruction, and at the slot's own offset for a slot inside a
+4-byte branch, so that the branch stays older than the decode redirect and
+its execute redirect is taken. Before the hart entered the tags, the entry of
+hart 1 at PC ``X`` was the entry of hart 0 at ``X ^ 0x200``.
+
+Top-level corner cases
+----------------------
+
+The program suite reaches some corner cases of the requirements only by
+chance. The reference model counts each occurrence, and every run of
+``make -f dv/dv.mk test`` prints the counts in a second table after the run
+table, the suite programs included. A directed run on a synthetic program of
+its own forces each case and fails when its count is zero (``--require``).
+
+Counters
+~~~~~~~~
+
+The model counts the cases of the table.
+
+====================  =========================================================
+Counter               Occurrence
+====================  =========================================================
+``nb_turn``           A job's status write turns a biased offset NON_BIASED
+``nb_turn_inflight``  The same, while two or more held FTQ entries have a
+                      conditional slot at that status row and offset whose
+                      recorded status is the old one
+``nb_wrong_path``     An accepted redirect at slot 0 of an entry removes a
+                      slot 1 that the prediction reached, and both slots are
+                      conditional with a recorded status of NON_BIASED
+``ind_swept_zero``    A committed block with an IJUMP or ICALL in slot 1, whose
+                      indirect tag hash is zero before the replacement by one,
+                      read an indirect entry whose tag is zero
+``park_wait``         A parked restart block has a free entry at the start of
+                      the cycle and waits, because a block of the other hart
+                      commits from P3
+====================  =========================================================
+
+``ind_swept_zero`` is also counted after each sweep on its own. The run line
+lists the counts (``ind_swept_zero_sweeps``), and ``ind_swept_zero_each`` is
+the smallest of them.
+
+The cases are checked by the model's usual comparisons. Held instances keep
+their recorded status, which the commit bus, the history probes and the
+training writes of their jobs must follow. A wrong-path slot 1 enters H_spec
+and H_final with its NON_BIASED status, so it moves to the front of the
+recency stack, and the history probes after the repair must show it removed.
+A hit on a swept entry would set the ``ihit`` bit of the commit entry and
+change the slot 1 target, both compared at every commit.
+
+Runs
+~~~~
+
+The table lists the directed runs, all at level LOOP in one-hart mode.
+
+========================  ===================  ==================================
+Run                       Program              Stimulus and required count
+========================  ===================  ==================================
+``status_turn_inflight``  ``syn_status_turn``  96 loops of 100 trips, each with
+                                               an inner branch taken in every
+                                               trip but the 50th, and entered
+                                               at that branch's fall-through.
+                                               ``nb_turn_inflight``
+``wrong_path_nonbiased``  ``syn_wrong_path``   Two branches on independent random
+                                               bits in one region, the first
+                                               jumping to another region, 3,000
+                                               iterations. ``nb_wrong_path``
+``swept_indirect``        ``syn_swept_ind``    An indirect jump over four targets
+                                               after two random branches, placed
+                                               in the 1 KiB at 1 MiB above the
+                                               program base, where every block
+                                               PC has an indirect tag hash of
+                                               zero in shared mode.
+                                               ``ind_swept_zero``
+``swept_indirect_reset``  ``syn_swept_ind``    As ``swept_indirect`` with a reset
+                                               at cycle 20,000, so a second
+                                               sweep precedes the case.
+                                               ``ind_swept_zero_each``, so the
+                                               case must occur after each of
+                                               the two sweeps
+========================  ===================  ==================================
+
+The not-taken trip is mispredicted by its bias and restarts at the
+fall-through block. Entering each loop there first puts that block in the
+BTB, so the trips after the turn are predicted with the old status while
+the job that turns it waits.
+
+In the run of ``make -f dv/dv.mk test`` on the corner-case commit,
+``status_turn_inflight`` counted 84 turns with held instances among its 96
+inner branches, ``wrong_path_nonbiased`` 598 wrong-path slots and
+``swept_indirect`` 75 swept reads. Over the LOOP-level suite programs the
+first case occurred at most twice per program and the last never, while
+wrong-path slots occurred in every program but two.
+
+``interp_switch.LOOP.seed2`` runs ``interp_switch`` at level LOOP with seed 2
+for both the harness and the simulator, in place of the seed taken from the
+run's name. In that run a discovered branch moves a conditional slot 0 into
+slot 1, and the jobs after it repeat the write, so it checks that the model
+and the design agree on ``trn_btb_s1_new`` and on which BTB writes are
+skipped as repeats.
+
+Reset
+~~~~~
+
+The harness starts every run through a reset as Arkabutla-BPU Top-Level
+Verification (Stimulus) describes, and checks the outputs from every
+assertion of ``rst_n`` until ``ready_o`` rises. The model checks ``ready_o``
+as well. A reset in mid-traffic is checked right after ``rst_n`` falls,
+before the next clock edge.
+
+The table lists the reset runs, all at level LOOP and all but the last on
+``syn_cross``.
+
+============================  =====================================================
+Run                           Stimulus
+============================  =====================================================
+``reset_power_up``            The standard start and the whole program, a further
+                              simulator seed for the checks from time zero
+``reset_idle``                No APB access and no hart start before cycle 700, and
+                              a second reset at cycle 150, during the sweep with no
+                              traffic
+``reset_first_apb``           The access that waits through the reset is a CTRL
+                              write of level NEURAL
+``reset_first_cycle``         Reset at cycle 8,000 in mid-traffic, then the whole
+                              program again
+``interp_switch.reset_mid``   Reset at cycle 30,000 of ``interp_switch``
+============================  =====================================================
+
+A retire in the first ready cycle is not driven by the harness. The FTQ is
+empty until the block of the first flush-all commits, so such a retire names
+no held entry and is ignored (Arkabutla-BPU Interface, Reset). The reset
+testbench drives one and checks that it is accepted at the intake.
+
+Coverage
+========
+
+Line and branch coverage is measured on the shipped RTL, the files
+``rtl/*.v`` and ``rtl/lib/*.v``. Checkers, macro models and testbench code
+are left out. Every simulator of ``make test`` is built with Verilator's
+``--coverage-line`` and ``--coverage-user`` and writes one data file per run
+under ``build/coverage/data``: the two-state wrapper testbench, the unit
+testbenches and every top-level run. ``make coverage`` merges the files with
+``verilator_coverage``, writes the annotated sources and the report
+``build/coverage/report.txt``, and prints the report. It reuses the data of a
+finished ``make test`` that is newer than every source and runs the tests
+first otherwise.
+
+A line is covered when a block that holds it ran. A branch is one arm of an
+``if``, a ``case`` or a conditional operator as Verilator counts it, and is
+covered when the arm ran. Counts of the instances of one module are summed. The target
+fails below 90% of lines or 90% of branches, when a cover property was never
+hit, when a cover point of the table below is missing from the data, when a
+data set of a test target is missing and on any unparsed data line.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with the source
+line range, the text the first line must still hold and the reason. The
+script applies them and lists them in the report. An exclusion whose text no
+longer matches the source, or that matches no point, fails the target.
+
+Cover points
+------------
+
+The test plan asks for these cover properties, in the bound checkers of
+``rtl/chk``. The report gives the hits of each, summed over the instances and
+over both harts. Every other cover property of the checkers is reported and
+must be hit as well.
+
+============================  ============================================
+Property                      Event
+============================  ============================================
+``cp_level_change``           Applied level changes
+``cp_hart_change``            Applied hart mode changes
+``cp_key_change``             An effective key changes in keyed mode
+``cp_reinit_sweep``           A re-initialize starts the table sweep
+``cp_repair_empty``           Repair with only the named entry held
+``cp_repair_half``            Repair with at least half of the hart's
+                              entries held and one free
+``cp_repair_full``            Repair with every entry of the hart held
+``cp_repair_snapshot``        Replay from a snapshot
+``cp_repair_replica``         Replay from the replica
+``cp_rs_evict``               A P1 update pushes the deepest valid entry
+                              out of H_spec
+``cp_rs_return``              A repair load brings the last evicted tag
+                              back into H_spec
+``cp_both_non_biased``        A P1 read with both slots NON_BIASED
+``cp_train_row_conflict``     A training write and a prediction read of
+                              the same RAM row of one weight or status
+                              bank in one cycle
+``cp_drop``                   A job is dropped from the update buffer
+``cp_event_p1_override``      PMU event P1_OVERRIDE
+``cp_event_p3_override``      PMU event P3_OVERRIDE
+``cp_event_dec_redirect``     PMU event DEC_REDIRECT
+``cp_event_exe_redirect``     PMU event EXE_REDIRECT
+``cp_event_flush``            PMU event FLUSH
+``cp_event_repair_cycle``     PMU event REPAIR_CYCLE
+``cp_event_ftq_full``         PMU event FTQ_FULL
+``cp_event_job_created``      PMU event JOB_CREATED
+``cp_event_job_dropped``      PMU event JOB_DROPPED
+``cp_event_train_slot``       PMU event TRAIN_SLOT
+``cp_event_loop_override``    PMU event LOOP_OVERRIDE
+``cp_event_ind_hit``          PMU event IND_HIT
+``cp_event_fetch``            PMU event FETCH
+``cp_event_retire``           PMU event RETIRE
+``cp_event_blank``            PMU event BLANK
+``cp_event_l0_hit``           PMU event L0_HIT
+``cp_error_unmapped``         Error response to an unmapped address
+``cp_error_reserved``         Error response to the reserved level in CTRL
+``cp_error_read_only``        Error response to a privileged write of a
+                              read-only register
+``cp_error_unprivileged``     Error response to an unprivileged write of a
+                              writable register
+============================  ============================================
+
+The repair classes count the entries the hart holds in the cycle in which
+the redirect is accepted, against the size of its half (48 in one-hart mode,
+24 in two-hart mode). A flush-all is no repair in these classes.
+
+Directed runs for checker covers
+--------------------------------
+
+Some cover properties of the checkers outside the plan need stimulus that
+the program suite does not give. The runs of the table are part of
+``make test`` and provide it. ``syn_btb_ways`` and ``syn_deep_call`` also run
+at levels BASE and LOOP with the other synthetic programs.
+
+=========================  ==================  ===================================
+Run                        Program             Stimulus
+=========================  ==================  ===================================
+``btb_set_full``           ``syn_btb_ways``    Five blocks share one BTB set
+                                               (0x100 with a zero key). Four
+                                               run every iteration and the
+                                               fifth every fourth one, so the set
+                                               stays full, allocations take the
+                                               LFSR way and way 3 hits. Each
+                                               iteration also leaves through an
+                                               indirect jump in slot 1 to a block
+                                               1.5 MiB away and returns through
+                                               another, beyond the near range
+``btb_set_full.keyed``     ``syn_btb_ways``    As ``btb_set_full`` in keyed mode,
+                                               where the key moves the shared set
+``ras_wrap``               ``syn_deep_call``   A recursion 40 calls deep, so the
+                                               return stack pointer wraps
+``park_wait.2h.hH``        ``syn_cross``       As ``repair_full.2h.hH`` with the
+                                               hold at cycle 5,000. The retire
+                                               that frees an entry for the
+                                               parked restart block of hart H
+                                               goes out while a block of the
+                                               other hart is in P1, so the entry
+                                               is free as that block commits at
+                                               P3. ``park_wait``
+=========================  ==================  ===================================
+
+The table gives the hits of the runs, each read from its own data file of
+``make -f dv/dv.mk test`` on the coverage build after the weight reads moved
+to P1 (the ``pair.*`` runs from ``make -f dv/dv.mk test ONLY=...`` with the
+final pairing of redirects). The counts of
+``btb_set_full.keyed`` and of the BASE and LOOP runs of the two programs
+are of the same order. ``cp_both_eligible`` was hit in every two-hart run
+that was run, and ``cp_redirect_both`` also in ``pair.bst+huffman`` (42) and
+``repair_full.2h.h0`` (2).
+
+======================  ========================  =======
+Property                Run                       Hits
+======================  ========================  =======
+``cp_hit_way3``         ``btb_set_full``          2,652
+``cp_alloc_lfsr``       ``btb_set_full``          3,577
+``cp_s1_far``           ``btb_set_full``          5,996
+``cp_wrap``             ``ras_wrap``              473
+``cp_park_wait``        ``park_wait.2h.h0``       3
+``cp_park_wait``        ``park_wait.2h.h1``       3
+``cp_both_eligible``    ``pair.trie+heapsort``    272,346
+``cp_redirect_both``    ``pair.trie+heapsort``    8
+======================  ========================  =======
+
+``cp_park_wait`` no longer rests on the seed. With ``--park-wait`` the
+harness sends the one retire for the parked block only in a cycle in which
+the model holds a live block of the other hart in P1, and sends it again
+later when the retire port refuses it. The run fails when the model's
+``park_wait`` count stays zero, and in both runs that count equalled the
+cover's hits. A kill of that P1 block before P3 would still lose the case,
+which the required count then reports.
+
+Most redirects of both harts in one cycle came from decode redirects of
+predictions that one hart made from the other hart's entries. With the hart
+in the tags these are gone, and ``pair.trie+heapsort`` met the condition in
+no cycle. The program pairs therefore run with ``--pair-redirects``, which
+holds a decode redirect for up to four cycles, once, until an execute
+redirect of the other hart is due. ``repair_full.2h.h0`` does not hit the
+cover, and runs with a single forced redirect at cycle 3,000 parked a block
+that never committed.
+
+Results
+-------
+
+The figures come from ``make coverage`` in the 8-core ``.ci/run`` on a clean
+clone, on the data that its ``make test`` wrote: the two-state wrapper
+testbench, every unit testbench (akb_bfn, akb_train, akb_hist, akb_ftq and
+akb_ctl) and the 93 top-level runs, all of which passed, in 121 data files.
+
+=========================  ==============  ========
+Figure                     Measured        Target
+=========================  ==============  ========
+Lines                      1,802 of 1,802  90%
+                           (100%)
+Branches                   680 of 680      90%
+                           (100%)
+Cover properties hit       101 of 101      all
+=========================  ==============  ========
+
+The report lists the files without procedural code (akb_hist_hash, akb_top
+and akb_train_post), which have no line or branch points. One exclusion
+applies, to the sizing functions of akb_bfn_csa that run only at
+elaboration. The report fails on a data file that holds no points, because
+the akb_bfn unit testbench once wrote its points from the wrong simulation
+context and left files with only a header.
+Formal proofs
+=============
+
+SymbiYosys proves the three invariants of the requirements at the proof size:
+``FTQ_DEPTH`` 4, ``RS_DEPTH`` 4 and ``SNAP_INTERVAL`` 2, with a return stack
+of four entries (``RAS_DEPTH`` 4). It also proves the ordering, nothing-lost
+and progress properties of the block: the occupancy of each FTQ half, the
+fate of every training job and the repair limit. Each proof runs on the
+smallest part of the design that holds its property. A wrapper in
+``dv/formal`` drives the unit inputs freely, an environment restricts them to
+the input rules (Input rules), and a property module observes the unit ports
+and the probe registers that Arkabutla-BPU Microarchitecture lists under
+Probe points. The expected values come from shadow models written from that
+specification: the update function (Histories, Update function), the
+correction of entry k and the repair base (Redirects and repair), and the
+return stack rule (Tables, Return stack).
+
+Yosys reads the sources through read_slang, which takes immediate assertions
+and a clocked assertion of one expression, so the proof properties have that
+form. Simulation of the properties gives the same properties as concurrent assertions.
+
+``make -f dv/formal/formal.mk formal`` runs every proof in parallel, ``JOBS``
+at a time and the longest first, and prints one line per proof with its
+outcome, the depth of a bounded proof, the wall time and the CPU time (user
+and system time of the proof and every process it started). It then prints
+the CPU time of all proofs and runs the simulation of the properties.
+It fails on a failed proof, on an undecided or timed-out proof, on a missing
+result and on a failed simulation. A failure of a check listed in section
+2.4 is reported and does not fail the target.
+
+Proofs
+------
+
+The table lists the proofs. Invariant 1 is repair to the committed path,
+invariant 2 is train once and in order or discard, and invariant 3 is the
+recency stack order. A proof by abc pdr or by induction is unbounded. The
+last column gives the CPU time of the proof, and Run time explains the
+engines and the run times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 5 37 16 10 14
+
+   * - Proof
+     - Inv.
+     - Property
+     - Scope
+     - Engine
+     - Result, CPU time
+   * - ``akb_rs.prefix``
+     - 3
+     - Valid entries of H_spec, H_final and the replica of both harts fill
+       the stack from depth 1
+     - akb_hist
+     - abc pdr
+     - Proved, 34 s
+   * - ``akb_rs.order_rep``
+     - 3
+     - Positions of valid replica entries grow with depth and are equal only
+       when both saturate at 255, which implies that they never fall
+     - akb_hist
+     - abc pdr after dc2
+     - Proved, 192 s
+   * - ``akb_rs.order_final_spec``
+     - 3
+     - The same order in H_final and H_spec
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 10, 70 s
+   * - ``akb_rs.unique_rep``
+     - 3
+     - No tag twice among valid replica entries
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 20, 18 s
+   * - ``akb_rs.unique_final``
+     - 3
+     - No tag twice in H_final
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 7, 21 s
+   * - ``akb_rs.unique_spec``
+     - 3
+     - No tag twice in H_spec
+     - akb_hist
+     - abc bmc3
+     - Bounded to depth 7, 29 s
+   * - ``akb_rs.update``
+     - 3
+     - The update function of two slots equals the specification's for any
+       input, and keeps prefix, unique tags and order
+     - akb_hist_update
+     - smtbmc yices
+     - Proved, 6 s
+   * - ``akb_repair.hist``
+     - 1
+     - When a repair ends, H_spec and H_final equal the history of the
+       committed path and the count of a watched loop entry (37) equals its
+       committed value
+     - akb_hist, akb_ras, pipeline and FTQ stand-ins
+     - abc bmc3 after dc2
+     - Bounded to depth 12, 458 s
+   * - ``akb_repair.ras``
+     - 1
+     - When a repair ends, the return stack pointer equals the committed
+       pointer, and the return stack equals the stack rule of the
+       specification
+     - as above
+     - abc bmc3 after dc2
+     - Bounded to depth 12, 66 s
+   * - ``akb_repair.replica``
+     - 1
+     - The replica equals the retired path in every cycle
+     - as above
+     - abc bmc3 after dc2
+     - Bounded to depth 12, 34 s
+   * - ``akb_repair.cover``
+     - 1
+     - A repair of each hart reaches the check
+     - as above
+     - btor btormc
+     - Covered to depth 10, 23 s
+   * - ``akb_train.retire``
+     - 2
+     - A retire that reaches training names the head of its hart, held and
+       not discarded, with the entry's own PC and blank bit, and a retire at
+       the port reaches training once. The head and tail of each hart follow
+       the model, and the occupancy of each hart stays within its half (the
+       whole FTQ for hart 0 in one-hart mode, none for hart 1), with the free
+       count equal to the half size less the occupancy
+     - akb_ftq, akb_train
+     - abc pdr
+     - Proved, 166 s
+   * - ``akb_train.jobs``
+     - 2
+     - Jobs commit once and in creation order or are dropped, and an arriving
+       job is in the buffer in the next cycle. The jobs waiting in the buffer
+       are exactly those created and neither committed nor dropped, so every
+       job leaves by a commit or by a drop, which the DROPPED register counts
+     - akb_ftq, akb_train
+     - abc bmc3 after dc2
+     - Bounded to depth 20, 145 s
+   * - ``akb_train.cover``
+     - 2
+     - A job commits, a retire arrives in the cycle after a redirect of its
+       entry, and a retire reaches training beside a flush-all of its hart
+     - akb_ftq, akb_train
+     - btor btormc
+     - Covered to depth 14, 101 s
+   * - ``akb_progress.one_hart``
+     - \-
+     - After an accepted redirect the restart block of the hart issues in P0
+       within 6 cycles of the port, unless a newer redirect of the hart is
+       accepted first
+     - akb_pipe_select, akb_hist at ``SNAP_INTERVAL`` 8
+     - abc pdr
+     - Proved, 5 s
+   * - ``akb_progress.two_hart``
+     - \-
+     - The same in two-hart mode
+     - as above
+     - abc pdr
+     - Proved, 6 s
+
+A bounded proof covers every run of the proof size up to its depth, and no
+run that is longer. The table gives what each depth holds. Runs that need
+more cycles are listed in Limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Proof
+     - What the depth holds
+   * - ``akb_rs.order_final_spec``, ``akb_rs.unique_final``,
+       ``akb_rs.unique_spec``
+     - Reset (3 cycles) and at least four cycles of updates, at up to two
+       updates a cycle, which is enough to fill the four-entry stack. No
+       cover checks that the stack fills within the depth. The simulation of
+       the properties fills it
+   * - ``akb_rs.unique_rep``
+     - The replica changes only at retire, at most one block a cycle. Twenty
+       cycles hold reset and more than twice the stack depth of retires
+   * - ``akb_repair.hist``, ``akb_repair.ras``, ``akb_repair.replica``
+     - ``akb_repair.cover`` reaches a finished repair of each hart in step 4
+       (the fifth cycle), so depth 12 holds such a repair and seven more
+       cycles
+   * - ``akb_train.jobs``
+     - ``akb_train.cover`` reaches the first job commit in step 13 (the
+       14th cycle), so depth 20 holds it and six more cycles. The drop of a
+       full buffer needs 16 waiting jobs and is not reached
+   * - Covers
+     - A cover passes at the first depth that reaches every cover statement
+
+The proofs of the restart limit run at the real ``SNAP_INTERVAL`` of 8 and
+the real FTQ of 48 entries, because the replay length depends on the
+snapshot interval and not on the proof size. Only ``hist_repairing`` of
+akb_hist is observed, so the proof keeps its replay control and drops the
+history data path, and the history inputs of P1, P3 and the commit bus are
+tied off. akb_hist and the P0 select of akb_pipe are real RTL, and every
+other input is free within the input rules.
+
+Run time
+~~~~~~~~
+
+The times in the table come from one run of ``make formal JOBS=2`` on eight
+cores that other jobs shared, which took 15 min 28 s and 1,380 s of CPU
+time. The proofs took 1,374 s of it and the simulation of the properties took
+3 s. In the 8-core ``.ci/run`` on a clean clone the formal target took
+7 min 38 s and its proofs 1,497 s of CPU time, and no run can end sooner
+than ``akb_repair.hist``, its longest proof (457 s there). Before the
+changes below, the formal target took about 67 CPU minutes.
+
+The changes below keep every property, cover and assumption, and no depth is
+lower than before.
+
+* The repair check is split into three tasks by the ``CHECK_MASK`` parameter
+  of the property module: the histories and the watched loop count
+  (``hist``), the return stack (``ras``) and the replica (``replica``). The
+  history unit and the return stack share only the stand-ins, so each task
+  holds a smaller model, and the three run in parallel.
+* ``akb_repair`` and ``akb_train.jobs`` run peepopt after prep. It turns a
+  part select at a multiple of the entry width (the job store of the
+  training buffer and the FTQ records of the repair stand-in) into a word
+  select. Without it the select becomes a shifter over the whole store,
+  which made building the model the longest step of ``akb_train.jobs``.
+* The covers run on btormc in place of smtbmc with yices.
+  ``akb_train.cover`` took 1,654 s in that ``.ci/run``.
+* ``akb_repair.hist``, ``akb_repair.ras``, ``akb_repair.replica``,
+  ``akb_train.jobs`` and ``akb_rs.order_rep`` rewrite the AIG with dc2 of ABC
+  before bmc3 or pdr. The rewrite is combinational and keeps the sequential
+  behaviour.
+
+The bit-level models of ``akb_rs`` (other than ``akb_rs.update``),
+``akb_repair`` and ``akb_train.jobs`` keep memory_map, opt -full, techmap and
+opt -fast ahead of setundef -zero. Without them a read beyond the end of a
+memory or vector leaves x bits after the mapping that sby runs itself, and
+its AIGER step rejects them. ``multiclock`` is off, the default, so
+async2sync turns the asynchronous resets into synchronous ones.
+
+Tried and not taken, each in one run of the task alone under sby: btormc for
+the bounded proofs (slower from step 8 on), smtbmc with yices for the repair
+check (slower from step 10 on), scorr ahead of bmc3 (no register removed),
+dc2 ahead of pdr in ``akb_train.retire`` (slower), peepopt in ``akb_rs`` (no
+gain) and a split of ``akb_repair.hist`` into one-hart and two-hart runs. That
+split halves the longest proof, but each half builds the whole model again,
+so the CPU time grows. The covers are not split by cover statement, because
+the job commit alone sets the depth that ``akb_train.cover`` reaches.
+
+Input rules
+-----------
+
+The environments assume only the rules of the table, each from the named
+section of Arkabutla-BPU Microarchitecture or Arkabutla-BPU Interface. The stand-ins in the repair proof produce the
+pipeline and FTQ behaviour by construction and assume the same rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Section
+   * - The run starts in reset, and a unit in reset drives no transfer
+     - Interface, Ready and reset
+   * - The hart mode is fixed in a run, because a change waits for both FTQ
+       halves to empty
+     - Microarchitecture, Modes, drain and sweep
+   * - A hart issues blocks only after a redirect has started it
+     - Microarchitecture, Hart select and P0
+   * - A block of a hart is in P1 no earlier than one cycle, and is
+       committed no earlier than three cycles, after a cycle in which a
+       redirect of the hart was accepted or the hart was repairing
+     - Microarchitecture, Hart select and P0, Repair
+   * - The commit bus writes the tail of a hart with a free entry and never
+       in the cycle of an accepted redirect of that hart
+     - Microarchitecture, Commit bus and park register, Discard
+   * - A P3 override kills P1 and P2 of its hart, and a redirect kills every
+       stage of its hart and empties its park register
+     - Microarchitecture, Stage valid and kills, Commit bus and park
+       register
+   * - A redirect names an entry the hart holds. A non-conditional branch is
+       taken, a redirect without a branch is not, and the offset lies inside
+       the block as corrected so far
+     - Microarchitecture, Intake, Correction of entry k
+   * - A retire names the head of a hart that holds entries, one block of a
+       hart is in flight at a time, and its outcomes describe the entry as
+       corrected (UNREACHED when not reached, TAKEN when taken, NOT_TAKEN or
+       NOT_BRANCH otherwise)
+     - Interface, Retire
+   * - A retire is never valid in the same cycle as a decode or execute
+       redirect of its hart that names the same entry, other than a
+       flush-all
+     - Interface, Retire
+   * - Slot 0 holds a conditional branch, slot 1 any type, and valid slots
+       lie at or after the block start in offset order
+     - Microarchitecture, BTB entry, P1 decision
+
+The proofs also narrow the scope where the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Proof
+     - Narrowed scope
+   * - ``akb_repair``
+     - P0 issues with credit for an FTQ entry, so every surviving P3 block
+       commits and the park register path is not taken. One loop entry is
+       watched. Return stack entries not written since reset are not
+       compared, because reset leaves their value open
+   * - ``akb_train``
+     - NEURAL or LOOP level, shared mode and no sweep. Slot 0 of every block
+       that is not blank is a reached conditional slot with status work
+       (UNSEEN, or biased against its predicted outcome), and redirects fall
+       behind it, so every retired block creates a job and every job writes
+       the status row that names it
+   * - ``akb_progress``
+     - While a hart waits for its restart block, the mode hold of a drain is
+       off and the park register of the other hart is not ready to commit.
+       Both delay P0 by design (Modes, drain and sweep, and Commit bus and
+       park register), and the top-level test measures the limit with them
+   * - ``akb_rs``
+     - None beyond the input rules. The unit inputs are otherwise free
+
+Readings of the specification
+-----------------------------
+
+The shadow models take the readings of the table where the specification
+leaves a choice open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Reading
+   * - A redirect with a branch at the offset of a slot that an earlier
+       redirect removed
+     - The slot is reached again with the redirect direction, because the
+       entry ends at the redirected instruction
+   * - The cycle in which a retire reaches training
+     - The cycle after the port. The job enters the update buffer two cycles
+       later
+   * - The first cycle in which a job is in the read window
+     - The cycle after the one in which it enters the buffer, because the
+       window and the full test are taken from the buffer at the start of
+       the cycle. A job without reads commits there at the earliest, when it
+       is job A
+   * - The cycle from which a job holds a read
+     - The cycle after its grant, in which the data arrives. A job commits one
+       cycle after its last grant at the earliest
+   * - The weight read of a P1 block killed in the same cycle
+     - The read is made and the P1 port gives no grant, because
+       ``pipe_valid_p1`` does not include kills of the current cycle
+   * - A job dropped after a grant
+     - The grant is spent. The job after it in the window is served from the
+       next cycle
+
+Known issues
+------------
+
+No proof fails on the design. The restart limit in two-hart mode
+(``akb_progress.two_hart``) failed while two restart blocks that became
+ready in the same cycle could put one of them 7 cycles after its port. P0
+now picks a waiting restart first, the older ahead, and a hart issues in the
+cycle of its last replay step, and the proof passes unbounded in the
+``.ci/run`` on the integrated design.
+
+At the proof size a replay holds at most two entries, one step, so
+``hist_repairing`` never rises there and the cover of a repair with a
+multi-step replay cannot be reached. That cover was removed from
+``akb_repair.cover``, and multi-step replays are checked by the top-level
+runs, which compare every repaired history.
+
+Limits
+------
+
+The proofs leave these points open:
+
+* Order and unique tags of H_final and H_spec are bounded. An unbounded
+  proof needs an invariant on the snapshot store, which is not a probe
+  point. The update function itself is proved for any input
+  (``akb_rs.update``), but that the history copies are loaded only from one
+  another and from that function is not proved.
+* Invariant 1 and the job properties of invariant 2 are bounded to the
+  depths of Proofs. The retire properties of invariant 2 and the FTQ
+  occupancy are unbounded.
+* The drop rule of a full update buffer is not reached within depth 20. It
+  is checked only in the simulation of the properties. The DROPPED register
+  itself lies in akb_ctl, outside the proof, which shows only that every job
+  that leaves without a commit raises ``trn_drop``.
+* Not covered: the park register, a trap that retires reached slots as
+  UNREACHED before its flush-all, keyed mode, the sweep, BASE level and
+  loop entries other than the watched one.
+* The restart limit is proved for P0 and the repair control of akb_hist.
+  That the FTQ accepts a redirect in the cycle after the port is taken from
+  the specification (Redirects and repair, Intake), and the drain hold and
+  the other hart's park register are left out as Input rules says.
+* That every entry is eventually retired or discarded depends on the back
+  end and is not proved.
+* The train proof drives both read grants as free inputs and gives every
+  job status work, so the read window, the commit timing and the level rule
+  of ``trn_level_high`` are not proved. The training unit testbench checks
+  them in every cycle.
+
+Simulation of the properties
+----------------------------
+
+``akb_formal_sva.sv`` holds the same properties as concurrent assertions in
+four checkers, bound into akb_hist and into the property modules and the
+progress top. ``make -f dv/formal/formal.mk formal-sva`` runs them in the
+simulator with a random legal stimulus of its own at the proof size, in
+which every input rule is an assertion. Each stand-in runs
+4,000 cycles with a reset halfway, the repair and train stand-ins in one-
+and two-hart mode and the progress top in one-hart mode at the real snapshot
+interval. The two-hart progress case is not simulated, because it was a
+known failure when the simulation was written (Known issues). The properties use implication, cycle delays, delay
+ranges and consecutive repetition only, all of which Verilator checks as
+well. A copy of the repair-limit check tightened to five cycles from the port
+failed in this run while a restart could take 6 cycles. Restarts now take at
+most 5, and a copy tightened to four cycles was not run, so that the check
+is not vacuous is shown for the earlier timing only. The table gives what the run
+with seed 1 in ``make formal`` (Run time) reached. Seeds 1 to 10 passed
+on an earlier state of the design, and only seed 1 was run on this one. With
+the training reads split onto the status and weight ports, seed 1 passed and
+reached the same counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stand-in
+     - Reached
+   * - Repair, one hart
+     - 532 repairs checked after 183 partial redirects and 92
+       flush-alls, 384 P3 overrides, 48 retires with NOT_BRANCH, recency
+       stack full in 3,812 cycles
+   * - Repair, two harts
+     - 1,093 repairs checked after 308 partial redirects and 257
+       flush-alls, 365 P3 overrides, 29 retires with NOT_BRANCH, recency
+       stack full in 3,240 cycles
+   * - Train, one hart
+     - 1,043 retires, 665 job commits, 229 drops, 41 retires in the cycle
+       after a redirect of their entry, 12 retires beside a flush-all
+   * - Train, two harts
+     - 1,160 retires, 701 job commits, 328 drops, 42 retires in the cycle
+       after a redirect of their entry, 5 retires beside a flush-all
+   * - Progress, one hart
+     - 503 accepted redirects. No restart block issued at the limit of 6
+       cycles, because restarts now take at most 5
+
 Mutants
 =======
 
@@ -334,848 +1235,9 @@ Not run
 -------
 
 Every row of the count ran. The wrapper test runs its 4-state step as one
-command, so a compile error there would still count as a kill (section 1.2).
+command, so a compile error there would still count as a kill (Running).
 No mcy run has been made.
 
-Formal proofs
-=============
-
-SymbiYosys proves the three invariants of the requirements at the proof size:
-``FTQ_DEPTH`` 4, ``RS_DEPTH`` 4 and ``SNAP_INTERVAL`` 2, with a return stack
-of four entries (``RAS_DEPTH`` 4). It also proves the ordering, nothing-lost
-and progress properties of the block: the occupancy of each FTQ half, the
-fate of every training job and the repair limit. Each proof runs on the
-smallest part of the design that holds its property. A wrapper in
-``dv/formal`` drives the unit inputs freely, an environment restricts them to
-the input rules of section 2.2, and a property module observes the unit ports
-and the probe registers that Arkabutla-BPU Microarchitecture lists under
-Probe points. The expected values come from shadow models written from that
-specification: the update function (Histories, Update function), the
-correction of entry k and the repair base (Redirects and repair), and the
-return stack rule (Tables, Return stack).
-
-Yosys reads the sources through read_slang, which takes immediate assertions
-and a clocked assertion of one expression, so the proof properties have that
-form. Section 2.6 gives the same properties as concurrent assertions.
-
-``make -f dv/formal/formal.mk formal`` runs every proof in parallel, ``JOBS``
-at a time and the longest first, and prints one line per proof with its
-outcome, the depth of a bounded proof, the wall time and the CPU time (user
-and system time of the proof and every process it started). It then prints
-the CPU time of all proofs and runs the simulation of section 2.6.
-It fails on a failed proof, on an undecided or timed-out proof, on a missing
-result and on a failed simulation. A failure of a check listed in section
-2.4 is reported and does not fail the target.
-
-Proofs
-------
-
-The table lists the proofs. Invariant 1 is repair to the committed path,
-invariant 2 is train once and in order or discard, and invariant 3 is the
-recency stack order. A proof by abc pdr or by induction is unbounded. The
-last column gives the CPU time of the proof, and section 2.1.1 explains the
-engines and the run times.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 5 37 16 10 14
-
-   * - Proof
-     - Inv.
-     - Property
-     - Scope
-     - Engine
-     - Result, CPU time
-   * - ``akb_rs.prefix``
-     - 3
-     - Valid entries of H_spec, H_final and the replica of both harts fill
-       the stack from depth 1
-     - akb_hist
-     - abc pdr
-     - Proved, 34 s
-   * - ``akb_rs.order_rep``
-     - 3
-     - Positions of valid replica entries grow with depth and are equal only
-       when both saturate at 255, which implies that they never fall
-     - akb_hist
-     - abc pdr after dc2
-     - Proved, 192 s
-   * - ``akb_rs.order_final_spec``
-     - 3
-     - The same order in H_final and H_spec
-     - akb_hist
-     - abc bmc3
-     - Bounded to depth 10, 70 s
-   * - ``akb_rs.unique_rep``
-     - 3
-     - No tag twice among valid replica entries
-     - akb_hist
-     - abc bmc3
-     - Bounded to depth 20, 18 s
-   * - ``akb_rs.unique_final``
-     - 3
-     - No tag twice in H_final
-     - akb_hist
-     - abc bmc3
-     - Bounded to depth 7, 21 s
-   * - ``akb_rs.unique_spec``
-     - 3
-     - No tag twice in H_spec
-     - akb_hist
-     - abc bmc3
-     - Bounded to depth 7, 29 s
-   * - ``akb_rs.update``
-     - 3
-     - The update function of two slots equals the specification's for any
-       input, and keeps prefix, unique tags and order
-     - akb_hist_update
-     - smtbmc yices
-     - Proved, 6 s
-   * - ``akb_repair.hist``
-     - 1
-     - When a repair ends, H_spec and H_final equal the history of the
-       committed path and the count of a watched loop entry (37) equals its
-       committed value
-     - akb_hist, akb_ras, pipeline and FTQ stand-ins
-     - abc bmc3 after dc2
-     - Bounded to depth 12, 458 s
-   * - ``akb_repair.ras``
-     - 1
-     - When a repair ends, the return stack pointer equals the committed
-       pointer, and the return stack equals the stack rule of the
-       specification
-     - as above
-     - abc bmc3 after dc2
-     - Bounded to depth 12, 66 s
-   * - ``akb_repair.replica``
-     - 1
-     - The replica equals the retired path in every cycle
-     - as above
-     - abc bmc3 after dc2
-     - Bounded to depth 12, 34 s
-   * - ``akb_repair.cover``
-     - 1
-     - A repair of each hart reaches the check
-     - as above
-     - btor btormc
-     - Covered to depth 10, 23 s
-   * - ``akb_train.retire``
-     - 2
-     - A retire that reaches training names the head of its hart, held and
-       not discarded, with the entry's own PC and blank bit, and a retire at
-       the port reaches training once. The head and tail of each hart follow
-       the model, and the occupancy of each hart stays within its half (the
-       whole FTQ for hart 0 in one-hart mode, none for hart 1), with the free
-       count equal to the half size less the occupancy
-     - akb_ftq, akb_train
-     - abc pdr
-     - Proved, 166 s
-   * - ``akb_train.jobs``
-     - 2
-     - Jobs commit once and in creation order or are dropped, and an arriving
-       job is in the buffer in the next cycle. The jobs waiting in the buffer
-       are exactly those created and neither committed nor dropped, so every
-       job leaves by a commit or by a drop, which the DROPPED register counts
-     - akb_ftq, akb_train
-     - abc bmc3 after dc2
-     - Bounded to depth 20, 145 s
-   * - ``akb_train.cover``
-     - 2
-     - A job commits, a retire arrives in the cycle after a redirect of its
-       entry, and a retire reaches training beside a flush-all of its hart
-     - akb_ftq, akb_train
-     - btor btormc
-     - Covered to depth 14, 101 s
-   * - ``akb_progress.one_hart``
-     - \-
-     - After an accepted redirect the restart block of the hart issues in P0
-       within 6 cycles of the port, unless a newer redirect of the hart is
-       accepted first
-     - akb_pipe_select, akb_hist at ``SNAP_INTERVAL`` 8
-     - abc pdr
-     - Proved, 5 s
-   * - ``akb_progress.two_hart``
-     - \-
-     - The same in two-hart mode
-     - as above
-     - abc pdr
-     - Proved, 6 s
-
-A bounded proof covers every run of the proof size up to its depth, and no
-run that is longer. The table gives what each depth holds. Runs that need
-more cycles are listed in section 2.5.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Proof
-     - What the depth holds
-   * - ``akb_rs.order_final_spec``, ``akb_rs.unique_final``,
-       ``akb_rs.unique_spec``
-     - Reset (3 cycles) and at least four cycles of updates, at up to two
-       updates a cycle, which is enough to fill the four-entry stack. No
-       cover checks that the stack fills within the depth. The simulation of
-       section 2.6 fills it
-   * - ``akb_rs.unique_rep``
-     - The replica changes only at retire, at most one block a cycle. Twenty
-       cycles hold reset and more than twice the stack depth of retires
-   * - ``akb_repair.hist``, ``akb_repair.ras``, ``akb_repair.replica``
-     - ``akb_repair.cover`` reaches a finished repair of each hart in step 4
-       (the fifth cycle), so depth 12 holds such a repair and seven more
-       cycles
-   * - ``akb_train.jobs``
-     - ``akb_train.cover`` reaches the first job commit in step 13 (the
-       14th cycle), so depth 20 holds it and six more cycles. The drop of a
-       full buffer needs 16 waiting jobs and is not reached
-   * - Covers
-     - A cover passes at the first depth that reaches every cover statement
-
-The proofs of the restart limit run at the real ``SNAP_INTERVAL`` of 8 and
-the real FTQ of 48 entries, because the replay length depends on the
-snapshot interval and not on the proof size. Only ``hist_repairing`` of
-akb_hist is observed, so the proof keeps its replay control and drops the
-history data path, and the history inputs of P1, P3 and the commit bus are
-tied off. akb_hist and the P0 select of akb_pipe are real RTL, and every
-other input is free within the rules of section 2.2.
-
-Run time
-~~~~~~~~
-
-The times in the table come from one run of ``make formal JOBS=2`` on eight
-cores that other jobs shared, which took 15 min 28 s and 1,380 s of CPU
-time. The proofs took 1,374 s of it and the simulation of section 2.6 took
-3 s. In the 8-core ``.ci/run`` on a clean clone the formal target took
-7 min 38 s and its proofs 1,497 s of CPU time, and no run can end sooner
-than ``akb_repair.hist``, its longest proof (457 s there). Before the
-changes below, the formal target took about 67 CPU minutes.
-
-The changes below keep every property, cover and assumption, and no depth is
-lower than before.
-
-* The repair check is split into three tasks by the ``CHECK_MASK`` parameter
-  of the property module: the histories and the watched loop count
-  (``hist``), the return stack (``ras``) and the replica (``replica``). The
-  history unit and the return stack share only the stand-ins, so each task
-  holds a smaller model, and the three run in parallel.
-* ``akb_repair`` and ``akb_train.jobs`` run peepopt after prep. It turns a
-  part select at a multiple of the entry width (the job store of the
-  training buffer and the FTQ records of the repair stand-in) into a word
-  select. Without it the select becomes a shifter over the whole store,
-  which made building the model the longest step of ``akb_train.jobs``.
-* The covers run on btormc in place of smtbmc with yices.
-  ``akb_train.cover`` took 1,654 s in that ``.ci/run``.
-* ``akb_repair.hist``, ``akb_repair.ras``, ``akb_repair.replica``,
-  ``akb_train.jobs`` and ``akb_rs.order_rep`` rewrite the AIG with dc2 of ABC
-  before bmc3 or pdr. The rewrite is combinational and keeps the sequential
-  behaviour.
-
-The bit-level models of ``akb_rs`` (other than ``akb_rs.update``),
-``akb_repair`` and ``akb_train.jobs`` keep memory_map, opt -full, techmap and
-opt -fast ahead of setundef -zero. Without them a read beyond the end of a
-memory or vector leaves x bits after the mapping that sby runs itself, and
-its AIGER step rejects them. ``multiclock`` is off, the default, so
-async2sync turns the asynchronous resets into synchronous ones.
-
-Tried and not taken, each in one run of the task alone under sby: btormc for
-the bounded proofs (slower from step 8 on), smtbmc with yices for the repair
-check (slower from step 10 on), scorr ahead of bmc3 (no register removed),
-dc2 ahead of pdr in ``akb_train.retire`` (slower), peepopt in ``akb_rs`` (no
-gain) and a split of ``akb_repair.hist`` into one-hart and two-hart runs. That
-split halves the longest proof, but each half builds the whole model again,
-so the CPU time grows. The covers are not split by cover statement, because
-the job commit alone sets the depth that ``akb_train.cover`` reaches.
-
-Input rules
------------
-
-The environments assume only the rules of the table, each from the named
-section of Arkabutla-BPU Microarchitecture or Arkabutla-BPU Interface. The stand-ins in the repair proof produce the
-pipeline and FTQ behaviour by construction and assume the same rules.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Rule
-     - Section
-   * - The run starts in reset, and a unit in reset drives no transfer
-     - Interface, Ready and reset
-   * - The hart mode is fixed in a run, because a change waits for both FTQ
-       halves to empty
-     - Microarchitecture, Modes, drain and sweep
-   * - A hart issues blocks only after a redirect has started it
-     - Microarchitecture, Hart select and P0
-   * - A block of a hart is in P1 no earlier than one cycle, and is
-       committed no earlier than three cycles, after a cycle in which a
-       redirect of the hart was accepted or the hart was repairing
-     - Microarchitecture, Hart select and P0, Repair
-   * - The commit bus writes the tail of a hart with a free entry and never
-       in the cycle of an accepted redirect of that hart
-     - Microarchitecture, Commit bus and park register, Discard
-   * - A P3 override kills P1 and P2 of its hart, and a redirect kills every
-       stage of its hart and empties its park register
-     - Microarchitecture, Stage valid and kills, Commit bus and park
-       register
-   * - A redirect names an entry the hart holds. A non-conditional branch is
-       taken, a redirect without a branch is not, and the offset lies inside
-       the block as corrected so far
-     - Microarchitecture, Intake, Correction of entry k
-   * - A retire names the head of a hart that holds entries, one block of a
-       hart is in flight at a time, and its outcomes describe the entry as
-       corrected (UNREACHED when not reached, TAKEN when taken, NOT_TAKEN or
-       NOT_BRANCH otherwise)
-     - Interface, Retire
-   * - A retire is never valid in the same cycle as a decode or execute
-       redirect of its hart that names the same entry, other than a
-       flush-all
-     - Interface, Retire
-   * - Slot 0 holds a conditional branch, slot 1 any type, and valid slots
-       lie at or after the block start in offset order
-     - Microarchitecture, BTB entry, P1 decision
-
-The proofs also narrow the scope where the table says so.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Proof
-     - Narrowed scope
-   * - ``akb_repair``
-     - P0 issues with credit for an FTQ entry, so every surviving P3 block
-       commits and the park register path is not taken. One loop entry is
-       watched. Return stack entries not written since reset are not
-       compared, because reset leaves their value open
-   * - ``akb_train``
-     - NEURAL or LOOP level, shared mode and no sweep. Slot 0 of every block
-       that is not blank is a reached conditional slot with status work
-       (UNSEEN, or biased against its predicted outcome), and redirects fall
-       behind it, so every retired block creates a job and every job writes
-       the status row that names it
-   * - ``akb_progress``
-     - While a hart waits for its restart block, the mode hold of a drain is
-       off and the park register of the other hart is not ready to commit.
-       Both delay P0 by design (Modes, drain and sweep, and Commit bus and
-       park register), and the top-level test measures the limit with them
-   * - ``akb_rs``
-     - None beyond the input rules. The unit inputs are otherwise free
-
-Readings of the specification
------------------------------
-
-The shadow models take the readings of the table where the specification
-leaves a choice open.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Case
-     - Reading
-   * - A redirect with a branch at the offset of a slot that an earlier
-       redirect removed
-     - The slot is reached again with the redirect direction, because the
-       entry ends at the redirected instruction
-   * - The cycle in which a retire reaches training
-     - The cycle after the port. The job enters the update buffer two cycles
-       later
-   * - The first cycle in which a job is in the read window
-     - The cycle after the one in which it enters the buffer, because the
-       window and the full test are taken from the buffer at the start of
-       the cycle. A job without reads commits there at the earliest, when it
-       is job A
-   * - The cycle from which a job holds a read
-     - The cycle after its grant, in which the data arrives. A job commits one
-       cycle after its last grant at the earliest
-   * - The weight read of a P1 block killed in the same cycle
-     - The read is made and the P1 port gives no grant, because
-       ``pipe_valid_p1`` does not include kills of the current cycle
-   * - A job dropped after a grant
-     - The grant is spent. The job after it in the window is served from the
-       next cycle
-
-Known issues
-------------
-
-No proof fails on the design. The restart limit in two-hart mode
-(``akb_progress.two_hart``) failed while two restart blocks that became
-ready in the same cycle could put one of them 7 cycles after its port. P0
-now picks a waiting restart first, the older ahead, and a hart issues in the
-cycle of its last replay step, and the proof passes unbounded in the
-``.ci/run`` on the integrated design.
-
-At the proof size a replay holds at most two entries, one step, so
-``hist_repairing`` never rises there and the cover of a repair with a
-multi-step replay cannot be reached. That cover was removed from
-``akb_repair.cover``, and multi-step replays are checked by the top-level
-runs, which compare every repaired history.
-
-Limits
-------
-
-The proofs leave these points open:
-
-* Order and unique tags of H_final and H_spec are bounded. An unbounded
-  proof needs an invariant on the snapshot store, which is not a probe
-  point. The update function itself is proved for any input
-  (``akb_rs.update``), but that the history copies are loaded only from one
-  another and from that function is not proved.
-* Invariant 1 and the job properties of invariant 2 are bounded to the
-  depths of section 2.1. The retire properties of invariant 2 and the FTQ
-  occupancy are unbounded.
-* The drop rule of a full update buffer is not reached within depth 20. It
-  is checked only in the simulation of section 2.6. The DROPPED register
-  itself lies in akb_ctl, outside the proof, which shows only that every job
-  that leaves without a commit raises ``trn_drop``.
-* Not covered: the park register, a trap that retires reached slots as
-  UNREACHED before its flush-all, keyed mode, the sweep, BASE level and
-  loop entries other than the watched one.
-* The restart limit is proved for P0 and the repair control of akb_hist.
-  That the FTQ accepts a redirect in the cycle after the port is taken from
-  the specification (Redirects and repair, Intake), and the drain hold and
-  the other hart's park register are left out as section 2.2 says.
-* That every entry is eventually retired or discarded depends on the back
-  end and is not proved.
-* The train proof drives both read grants as free inputs and gives every
-  job status work, so the read window, the commit timing and the level rule
-  of ``trn_level_high`` are not proved. The training unit testbench checks
-  them in every cycle.
-
-Simulation of the properties
-----------------------------
-
-``akb_formal_sva.sv`` holds the same properties as concurrent assertions in
-four checkers, bound into akb_hist and into the property modules and the
-progress top. ``make -f dv/formal/formal.mk formal-sva`` runs them in the
-simulator with a random legal stimulus of its own at the proof size, in
-which every input rule of section 2.2 is an assertion. Each stand-in runs
-4,000 cycles with a reset halfway, the repair and train stand-ins in one-
-and two-hart mode and the progress top in one-hart mode at the real snapshot
-interval. The two-hart progress case is not simulated, because it was a
-known failure when the simulation was written (section 2.4). The properties use implication, cycle delays, delay
-ranges and consecutive repetition only, all of which Verilator checks as
-well. A copy of the repair-limit check tightened to five cycles from the port
-failed in this run while a restart could take 6 cycles. Restarts now take at
-most 5, and a copy tightened to four cycles was not run, so that the check
-is not vacuous is shown for the earlier timing only. The table gives what the run
-with seed 1 in ``make formal`` (section 2.1.1) reached. Seeds 1 to 10 passed
-on an earlier state of the design, and only seed 1 was run on this one. With
-the training reads split onto the status and weight ports, seed 1 passed and
-reached the same counts.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Stand-in
-     - Reached
-   * - Repair, one hart
-     - 532 repairs checked after 183 partial redirects and 92
-       flush-alls, 384 P3 overrides, 48 retires with NOT_BRANCH, recency
-       stack full in 3,812 cycles
-   * - Repair, two harts
-     - 1,093 repairs checked after 308 partial redirects and 257
-       flush-alls, 365 P3 overrides, 29 retires with NOT_BRANCH, recency
-       stack full in 3,240 cycles
-   * - Train, one hart
-     - 1,043 retires, 665 job commits, 229 drops, 41 retires in the cycle
-       after a redirect of their entry, 12 retires beside a flush-all
-   * - Train, two harts
-     - 1,160 retires, 701 job commits, 328 drops, 42 retires in the cycle
-       after a redirect of their entry, 5 retires beside a flush-all
-   * - Progress, one hart
-     - 503 accepted redirects. No restart block issued at the limit of 6
-       cycles, because restarts now take at most 5
-
-Reset testbench
-===============
-
-``make test-reset`` runs ``dv/tb/reset`` on akb_top with the macro models in
-the four-state simulator, from an unknown state, with one seed. The reset
-falls at time zero after every process has reached its first event control,
-so every asynchronous reset sees a real falling edge, and the clock runs from
-the start. No bound checker is read.
-
-The testbench checks the following, sampling the outputs ten times a cycle
-between clock edges.
-
-* ``ready_o``, ``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and
-  ``pmu_event_o`` are known from the assertion of reset on. The fetch fields
-  are known while ``fetch_valid_o`` is high (a slot's offset and taken bit
-  while its valid bit is set), and ``prdata_o`` in a read with ``pready_o``
-  high.
-* ``ready_o`` is low during reset and at the first two rising edges after
-  ``rst_n`` rises, and high from the third on. ``pready_o`` is never high
-  while ``ready_o`` is low, and an APB read held across the reset waits.
-* A flush-all, a decode redirect and a retire driven in the two cycles before
-  ``ready_o`` rises are ignored: no FLUSH event follows them and the first
-  fetch request starts at the target of the later flush-all.
-* In the first cycle in which ``ready_o`` is high, an APB read of ID
-  completes with the identifier and no error, a flush-all is taken (one FLUSH
-  event), and a retire is registered at the retire intake. The FTQ is empty
-  then, so the retire names no held entry and is ignored by rule, and the
-  testbench reads the intake register ``u_ftq.u_retire.ftq_in_valid_q`` by
-  hierarchical name to see that it was accepted.
-* For 700 cycles after that, through the 256-cycle sweep and beyond, fetch
-  requests are accepted with a random stall and retired in order six cycles
-  later, and every fetched block retires.
-
-The run with the current RTL found no unknown output. A copy of akb_ctl whose
-PMU event register has no reset fails the test from the first sample.
-
-Two-hart operation
-==================
-
-The top-level harness runs both harts at once, each on its own program
-trace with its own back-end timing and wrong-path fetch, in lockstep with the
-reference model. Every fetch request, repair and table write is compared as
-in one-hart runs. The runs and their stimulus are listed in the testbench
-notes (Two harts). ``make -f dv/dv.mk test`` prints the instructions and MPKI
-of each hart for these runs, the port conflicts over all two-hart cycles
-(no target) and ``target_repair_modes``, the worst repair latency in each
-hart mode against the limit of 6 cycles.
-
-The model's readings of the points of a hart-mode change that the
-specification leaves open (the hold of every hart while the change is pending,
-its condition and delay, and the FTQ indices afterwards) are listed in the
-testbench notes (Model conventions).
-
-A redirect accepted while a hart-mode change is pending is not held to the
-repair limit, because its hart issues nothing until the change applies.
-
-The hart is folded into the BTB, indirect and loop tags as well as into
-every index, so two programs linked at the same addresses share no entry.
-``same_address.2h`` runs ``interp_switch`` on both harts and fails unless
-every compare holds and no predicted taken slot names a place without a
-branch (``alias`` in the run line). An entry of another PC that matches in
-set and tag would predict such a slot. The harness decodes it as NOT_BRANCH:
-at offset 0 for a block that starts in the second half of the previous
-block's last instruction, and at the slot's own offset for a slot inside a
-4-byte branch, so that the branch stays older than the decode redirect and
-its execute redirect is taken. Before the hart entered the tags, the entry of
-hart 1 at PC ``X`` was the entry of hart 0 at ``X ^ 0x200``.
-
-Top-level corner cases
-======================
-
-The program suite reaches some corner cases of the requirements only by
-chance. The reference model counts each occurrence, and every run of
-``make -f dv/dv.mk test`` prints the counts in a second table after the run
-table, the suite programs included. A directed run on a synthetic program of
-its own forces each case and fails when its count is zero (``--require``).
-
-Counters
---------
-
-The model counts the cases of the table.
-
-====================  =========================================================
-Counter               Occurrence
-====================  =========================================================
-``nb_turn``           A job's status write turns a biased offset NON_BIASED
-``nb_turn_inflight``  The same, while two or more held FTQ entries have a
-                      conditional slot at that status row and offset whose
-                      recorded status is the old one
-``nb_wrong_path``     An accepted redirect at slot 0 of an entry removes a
-                      slot 1 that the prediction reached, and both slots are
-                      conditional with a recorded status of NON_BIASED
-``ind_swept_zero``    A committed block with an IJUMP or ICALL in slot 1, whose
-                      indirect tag hash is zero before the replacement by one,
-                      read an indirect entry whose tag is zero
-``park_wait``         A parked restart block has a free entry at the start of
-                      the cycle and waits, because a block of the other hart
-                      commits from P3
-====================  =========================================================
-
-``ind_swept_zero`` is also counted after each sweep on its own. The run line
-lists the counts (``ind_swept_zero_sweeps``), and ``ind_swept_zero_each`` is
-the smallest of them.
-
-The cases are checked by the model's usual comparisons. Held instances keep
-their recorded status, which the commit bus, the history probes and the
-training writes of their jobs must follow. A wrong-path slot 1 enters H_spec
-and H_final with its NON_BIASED status, so it moves to the front of the
-recency stack, and the history probes after the repair must show it removed.
-A hit on a swept entry would set the ``ihit`` bit of the commit entry and
-change the slot 1 target, both compared at every commit.
-
-Runs
-----
-
-The table lists the directed runs, all at level LOOP in one-hart mode.
-
-========================  ===================  ==================================
-Run                       Program              Stimulus and required count
-========================  ===================  ==================================
-``status_turn_inflight``  ``syn_status_turn``  96 loops of 100 trips, each with
-                                               an inner branch taken in every
-                                               trip but the 50th, and entered
-                                               at that branch's fall-through.
-                                               ``nb_turn_inflight``
-``wrong_path_nonbiased``  ``syn_wrong_path``   Two branches on independent random
-                                               bits in one region, the first
-                                               jumping to another region, 3,000
-                                               iterations. ``nb_wrong_path``
-``swept_indirect``        ``syn_swept_ind``    An indirect jump over four targets
-                                               after two random branches, placed
-                                               in the 1 KiB at 1 MiB above the
-                                               program base, where every block
-                                               PC has an indirect tag hash of
-                                               zero in shared mode.
-                                               ``ind_swept_zero``
-``swept_indirect_reset``  ``syn_swept_ind``    As ``swept_indirect`` with a reset
-                                               at cycle 20,000, so a second
-                                               sweep precedes the case.
-                                               ``ind_swept_zero_each``, so the
-                                               case must occur after each of
-                                               the two sweeps
-========================  ===================  ==================================
-
-The not-taken trip is mispredicted by its bias and restarts at the
-fall-through block. Entering each loop there first puts that block in the
-BTB, so the trips after the turn are predicted with the old status while
-the job that turns it waits.
-
-In the run of ``make -f dv/dv.mk test`` on the corner-case commit,
-``status_turn_inflight`` counted 84 turns with held instances among its 96
-inner branches, ``wrong_path_nonbiased`` 598 wrong-path slots and
-``swept_indirect`` 75 swept reads. Over the LOOP-level suite programs the
-first case occurred at most twice per program and the last never, while
-wrong-path slots occurred in every program but two.
-
-``interp_switch.LOOP.seed2`` runs ``interp_switch`` at level LOOP with seed 2
-for both the harness and the simulator, in place of the seed taken from the
-run's name. In that run a discovered branch moves a conditional slot 0 into
-slot 1, and the jobs after it repeat the write, so it checks that the model
-and the design agree on ``trn_btb_s1_new`` and on which BTB writes are
-skipped as repeats.
-
-Reset
------
-
-The harness gives one clock edge with ``rst_n`` high and assertions off, so
-that the values the simulator samples for concurrent assertions are no
-longer power-up values. With the clock low it then drops ``rst_n``, evaluates
-and turns the assertions on, so every bound checker runs from the assertion
-of reset on. From every assertion of ``rst_n`` until ``ready_o`` rises it checks in every cycle
-that ``ready_o``, ``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and
-``pmu_event_o`` are low, and the model checks ``ready_o``. A reset in
-mid-traffic is checked right after ``rst_n`` falls, before the next clock
-edge. The harness is built so that power-up values count as edges, as in a
-four-state simulator, because a reset net behind the synchronizer that powers
-up low would otherwise leave its flops at random values until the first clock
-edge. Every run starts its hart with a flush-all in the first cycle in which
-``ready_o`` is high, with an APB access that waited through the reset and
-completes in that cycle.
-
-The table lists the reset runs, all at level LOOP and all but the last on
-``syn_cross``.
-
-============================  =====================================================
-Run                           Stimulus
-============================  =====================================================
-``reset_power_up``            The standard start and the whole program, a further
-                              simulator seed for the checks from time zero
-``reset_idle``                No APB access and no hart start before cycle 700, and
-                              a second reset at cycle 150, during the sweep with no
-                              traffic
-``reset_first_apb``           The access that waits through the reset is a CTRL
-                              write of level NEURAL
-``reset_first_cycle``         Reset at cycle 8,000 in mid-traffic, then the whole
-                              program again
-``interp_switch.reset_mid``   Reset at cycle 30,000 of ``interp_switch``
-============================  =====================================================
-
-A retire in the first ready cycle is not driven. The FTQ is empty until the
-block of the first flush-all commits, so such a retire would name an entry
-that is not held, which Arkabutla-BPU Interface (Retire) rules out.
-
-Coverage
-========
-
-Line and branch coverage is measured on the shipped RTL, the files
-``rtl/*.v`` and ``rtl/lib/*.v``. Checkers, macro models and testbench code
-are left out. Every simulator of ``make test`` is built with Verilator's
-``--coverage-line`` and ``--coverage-user`` and writes one data file per run
-under ``build/coverage/data``: the two-state wrapper testbench, the unit
-testbenches and every top-level run. ``make coverage`` merges the files with
-``verilator_coverage``, writes the annotated sources and the report
-``build/coverage/report.txt``, and prints the report. It reuses the data of a
-finished ``make test`` that is newer than every source and runs the tests
-first otherwise.
-
-A line is covered when a block that holds it ran. A branch is one arm of an
-``if``, a ``case`` or a conditional operator as Verilator counts it, and is
-covered when the arm ran. Counts of the instances of one module are summed. The target
-fails below 90% of lines or 90% of branches, when a cover property was never
-hit, when a cover point of the table below is missing from the data, when a
-data set of a test target is missing and on any unparsed data line.
-
-Exclusions
-----------
-
-Every exclusion is a line of ``dv/coverage/exclusions.txt`` with the source
-line range, the text the first line must still hold and the reason. The
-script applies them and lists them in the report. An exclusion whose text no
-longer matches the source, or that matches no point, fails the target.
-
-Cover points
-------------
-
-The test plan asks for these cover properties, in the bound checkers of
-``rtl/chk``. The report gives the hits of each, summed over the instances and
-over both harts. Every other cover property of the checkers is reported and
-must be hit as well.
-
-============================  ============================================
-Property                      Event
-============================  ============================================
-``cp_level_change``           Applied level changes
-``cp_hart_change``            Applied hart mode changes
-``cp_key_change``             An effective key changes in keyed mode
-``cp_reinit_sweep``           A re-initialize starts the table sweep
-``cp_repair_empty``           Repair with only the named entry held
-``cp_repair_half``            Repair with at least half of the hart's
-                              entries held and one free
-``cp_repair_full``            Repair with every entry of the hart held
-``cp_repair_snapshot``        Replay from a snapshot
-``cp_repair_replica``         Replay from the replica
-``cp_rs_evict``               A P1 update pushes the deepest valid entry
-                              out of H_spec
-``cp_rs_return``              A repair load brings the last evicted tag
-                              back into H_spec
-``cp_both_non_biased``        A P1 read with both slots NON_BIASED
-``cp_train_row_conflict``     A training write and a prediction read of
-                              the same RAM row of one weight or status
-                              bank in one cycle
-``cp_drop``                   A job is dropped from the update buffer
-``cp_event_p1_override``      PMU event P1_OVERRIDE
-``cp_event_p3_override``      PMU event P3_OVERRIDE
-``cp_event_dec_redirect``     PMU event DEC_REDIRECT
-``cp_event_exe_redirect``     PMU event EXE_REDIRECT
-``cp_event_flush``            PMU event FLUSH
-``cp_event_repair_cycle``     PMU event REPAIR_CYCLE
-``cp_event_ftq_full``         PMU event FTQ_FULL
-``cp_event_job_created``      PMU event JOB_CREATED
-``cp_event_job_dropped``      PMU event JOB_DROPPED
-``cp_event_train_slot``       PMU event TRAIN_SLOT
-``cp_event_loop_override``    PMU event LOOP_OVERRIDE
-``cp_event_ind_hit``          PMU event IND_HIT
-``cp_event_fetch``            PMU event FETCH
-``cp_event_retire``           PMU event RETIRE
-``cp_event_blank``            PMU event BLANK
-``cp_event_l0_hit``           PMU event L0_HIT
-``cp_error_unmapped``         Error response to an unmapped address
-``cp_error_reserved``         Error response to the reserved level in CTRL
-``cp_error_read_only``        Error response to a privileged write of a
-                              read-only register
-``cp_error_unprivileged``     Error response to an unprivileged write of a
-                              writable register
-============================  ============================================
-
-The repair classes count the entries the hart holds in the cycle in which
-the redirect is accepted, against the size of its half (48 in one-hart mode,
-24 in two-hart mode). A flush-all is no repair in these classes.
-
-Directed runs for checker covers
---------------------------------
-
-Some cover properties of the checkers outside the plan need stimulus that
-the program suite does not give. The runs of the table are part of
-``make test`` and provide it. ``syn_btb_ways`` and ``syn_deep_call`` also run
-at levels BASE and LOOP with the other synthetic programs.
-
-=========================  ==================  ===================================
-Run                        Program             Stimulus
-=========================  ==================  ===================================
-``btb_set_full``           ``syn_btb_ways``    Five blocks share one BTB set
-                                               (0x100 with a zero key). Four
-                                               run every iteration and the
-                                               fifth every fourth one, so the set
-                                               stays full, allocations take the
-                                               LFSR way and way 3 hits. Each
-                                               iteration also leaves through an
-                                               indirect jump in slot 1 to a block
-                                               1.5 MiB away and returns through
-                                               another, beyond the near range
-``btb_set_full.keyed``     ``syn_btb_ways``    As ``btb_set_full`` in keyed mode,
-                                               where the key moves the shared set
-``ras_wrap``               ``syn_deep_call``   A recursion 40 calls deep, so the
-                                               return stack pointer wraps
-``park_wait.2h.hH``        ``syn_cross``       As ``repair_full.2h.hH`` with the
-                                               hold at cycle 5,000. The retire
-                                               that frees an entry for the
-                                               parked restart block of hart H
-                                               goes out while a block of the
-                                               other hart is in P1, so the entry
-                                               is free as that block commits at
-                                               P3. ``park_wait``
-=========================  ==================  ===================================
-
-The table gives the hits of the runs, each read from its own data file of
-``make -f dv/dv.mk test`` on the coverage build after the weight reads moved
-to P1 (the ``pair.*`` runs from ``make -f dv/dv.mk test ONLY=...`` with the
-final pairing of redirects). The counts of
-``btb_set_full.keyed`` and of the BASE and LOOP runs of the two programs
-are of the same order. ``cp_both_eligible`` was hit in every two-hart run
-that was run, and ``cp_redirect_both`` also in ``pair.bst+huffman`` (42) and
-``repair_full.2h.h0`` (2).
-
-======================  ========================  =======
-Property                Run                       Hits
-======================  ========================  =======
-``cp_hit_way3``         ``btb_set_full``          2,652
-``cp_alloc_lfsr``       ``btb_set_full``          3,577
-``cp_s1_far``           ``btb_set_full``          5,996
-``cp_wrap``             ``ras_wrap``              473
-``cp_park_wait``        ``park_wait.2h.h0``       3
-``cp_park_wait``        ``park_wait.2h.h1``       3
-``cp_both_eligible``    ``pair.trie+heapsort``    272,346
-``cp_redirect_both``    ``pair.trie+heapsort``    8
-======================  ========================  =======
-
-``cp_park_wait`` no longer rests on the seed. With ``--park-wait`` the
-harness sends the one retire for the parked block only in a cycle in which
-the model holds a live block of the other hart in P1, and sends it again
-later when the retire port refuses it. The run fails when the model's
-``park_wait`` count stays zero, and in both runs that count equalled the
-cover's hits. A kill of that P1 block before P3 would still lose the case,
-which the required count then reports.
-
-Most redirects of both harts in one cycle came from decode redirects of
-predictions that one hart made from the other hart's entries. With the hart
-in the tags these are gone, and ``pair.trie+heapsort`` met the condition in
-no cycle. The program pairs therefore run with ``--pair-redirects``, which
-holds a decode redirect for up to four cycles, once, until an execute
-redirect of the other hart is due. ``repair_full.2h.h0`` does not hit the
-cover, and runs with a single forced redirect at cycle 3,000 parked a block
-that never committed.
-
-Results
--------
-
-The figures come from ``make coverage`` in the 8-core ``.ci/run`` on a clean
-clone, on the data that its ``make test`` wrote: the two-state wrapper
-testbench, every unit testbench (akb_bfn, akb_train, akb_hist, akb_ftq and
-akb_ctl) and the 93 top-level runs, all of which passed, in 121 data files.
-
-=========================  ==============  ========
-Figure                     Measured        Target
-=========================  ==============  ========
-Lines                      1,802 of 1,802  90%
-                           (100%)
-Branches                   680 of 680      90%
-                           (100%)
-Cover properties hit       101 of 101      all
-=========================  ==============  ========
-
-The report lists the files without procedural code (akb_hist_hash, akb_top
-and akb_train_post), which have no line or branch points. One exclusion
-applies, to the sizing functions of akb_bfn_csa that run only at
-elaboration. The report fails on a data file that holds no points, because
-the akb_bfn unit testbench once wrote its points from the wrong simulation
-context and left files with only a header.
 Layout
 ======
 
@@ -1228,3 +1290,21 @@ What was not run
   simulation are not part of ``make pnr``.
 - IR drop, crosstalk and antenna figures beyond the flow's own repair were
   not reviewed.
+
+Checks not run
+==============
+
+The list gathers the checks that were not run or that leave a point open,
+each with the section that gives its reason.
+
+* Proofs beyond their bounds and the points that no proof covers (Formal
+  proofs, Limits).
+* The PMU events that the reference model counts but does not compare cycle
+  by cycle, the repair latency of a redirect accepted while a hart-mode
+  change is pending and the cycle in which such a change applies
+  (Arkabutla-BPU Top-Level Verification, What is not checked).
+* No mcy run, and a compile error in the four-state step of the wrapper test
+  would count as a kill (Mutants, Not run).
+* No layout of ``akb_top``, no sign-off design-rule check or LVS, no
+  equivalence check or gate-level simulation of the routed netlists, and no
+  IR drop, crosstalk or antenna review (Layout, What was not run).
