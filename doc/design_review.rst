@@ -9,10 +9,14 @@ Findings
 
 The plan was reviewed before design by reviewers who had no part in it. They
 worked concrete cases through it and reported only faults they could show.
-A second reading of the plan against the requirements added three
-rows. The last two rows come from known issues of the top-level runs. The table gives each failing case, its severity, the fix now in the
-specification or the reason for none, and the test that covers it. The
-status column says whether that test runs in ``make test`` and passes (Runs),
+A second reading of the plan against the requirements added three rows. The
+four rows after those were found during design and verification, and the
+last two of them come from known issues of the top-level runs.
+
+The table gives each failing case, its severity, the fix now in the
+specification or the reason for none, and the test or run that covers it.
+The status column says whether that test runs in ``make test`` and passes
+(Runs), runs and passes under another make target that it names (Outside),
 covers the case only in part (Partly), fails (Fails) or does not exist yet
 (Not run).
 
@@ -106,14 +110,18 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - Medium
      - None. The structure is required. The L0 trains toward the final
        direction and the FTQ hides the bubbles
-     - Not printed yet
-     - Not run
+     - Every top-level run compares each P3 override (``P3_OVERRIDE``) and
+       each commit entry with the model, so an override that should not
+       happen fails the run. Its cost is part of the MPKI and cycle figures
+       of the suite. No run counts the overrides per non-biased branch
+     - Partly
    * - The plan undercounted non-table flops
      - Medium
      - Table state is the learned tables. The storage report lists every other
        flop group and the whole-design total
-     - ``make synth`` storage report, outside CI
-     - Runs
+     - ``make synth`` storage report, which lists the flop groups and the
+       total. It is not part of ``make test`` or of continuous integration
+     - Outside
    * - A taken 4-byte branch at offset 15 loses its second halfword because
        the block stops at the region end
      - High
