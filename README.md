@@ -2,27 +2,32 @@
 
 Arkabutla-BPU is the branch prediction unit of a wide out-of-order RV64GC
 core. It predicts one 32-byte fetch block per cycle with up to two branch
-slots, for one or two harts. The design is Verilog-2005 and targets one
-384 MHz clock on ASAP7, which synthesis meets (Measured results).
+slots, for one or two harts. The design is Verilog-2005 for one 384 MHz
+clock (2.604 ns) on ASAP7. `make synth` meets that clock on the whole design
+at the slow corner, and `make pnr` meets it at both corners in the layout of
+each of the eleven units on its own. The top level has not been laid out.
+The tables hold 365,209 bits (44.6 KiB), and at level LOOP the test suite
+runs at 17.42 mispredictions per thousand instructions, 35.4% below level
+BASE. Measured results gives every figure with the make target that measured it.
 
 ```
                  +-----------------------------------------------------------+
- redirects ----->|  akb_ftq  <--- commit ---  akb_pipe (P0..P3)              |
+ redirects ----->|  akb_ftq  <--- commit ---  akb_pipe (P0..P3, park)        |
  retire    ----->|   48 entries           |      |       |        |          |
  fetch req <-----|   fetch, redirect,     |   P0 |    P1 |     P3 |          |
                  |   retire               |   akb_l0  akb_btb   akb_bfn      |
-                 |      |     |           |   (32)    (2048x4)  (status,     |
+                 |      |     |           |   (32)    (512x4)   (status,     |
                  |      |     +-- repair ->  akb_hist  akb_ras   weights,    |
                  |      |                    (H_spec,  (2x32)    sums)       |
                  |      +---- retire ---->   H_final,  akb_ind   akb_loop    |
-                 |                           snapshots, (512)    (64x4)      |
+                 |                           snapshots, (512)    (16x4)      |
                  |  akb_train <------------  replica)                        |
                  |  (16 jobs) -- writes --> btb, bfn, loop, ind              |
- APB4      <---->|  akb_ctl: registers, modes, drain, sweep, clock gates, PMU |
+ APB4      <---->|  akb_ctl: registers, modes, drain, sweep, gating, PMU     |
                  +-----------------------------------------------------------+
 ```
 
-## Features
+## 1. Features
 
 - Four-stage prediction pipeline: L0 next block in P0 with no bubble, BTB
   check in P1, neural and loop check in P3.
@@ -38,7 +43,9 @@ slots, for one or two harts. The design is Verilog-2005 and targets one
 - APB4 registers, BASE, NEURAL and LOOP levels, one or two harts, shared or
   keyed isolation, initialization sweep.
 
-## Layout
+## 2. Layout
+
+The table lists the folders of the repository.
 
 | Folder | Contents |
 |---|---|
@@ -49,7 +56,7 @@ slots, for one or two harts. The design is Verilog-2005 and targets one
 | `syn/` | Constraints and layout settings |
 | `tools/` | Everything that names the synthesis, layout, simulation and equivalence tools |
 
-## Building and testing
+## 3. Building and testing
 
 The test command is `make ci`, which runs `make lint elab test coverage
 formal mutants` and which `.ci/run` runs target by target after installing
@@ -72,7 +79,7 @@ simulator binary, because Debian does not serve Spike. The test programs are
 built with Debian's `gcc-riscv64-unknown-elf` and
 `picolibc-riscv64-unknown-elf`.
 
-## Unit layouts
+## 4. Unit layouts
 
 At 361,577 cells the design is too large for one layout run, so `make pnr`
 lays it out unit by unit. Each of the eleven units under `akb_top` is
@@ -95,7 +102,7 @@ fails on a missing report or corner, an unparsed line, a layout made with
 other budgets than those in the constraints, and a unit that misses.
 `make pnr` is not part of `make ci`.
 
-## Measured results
+## 5. Measured results
 
 The table gives each measured figure, its target and the make target that
 measured it. The suite is 16 programs in one-hart mode. Figures of
@@ -142,7 +149,10 @@ The per-program and per-hart figures are printed by `make test`. The 36
 one-dimensional weight banks are 36 register-file macros, so the design
 holds 43 register-file and 10 SRAM macros.
 
-## Known issues
+## 6. Known issues
+
+The table lists every missed target, open weakness and check not run, each
+with its reason.
 
 | Item | Reason |
 |---|---|
