@@ -276,7 +276,7 @@ BTB entry
 
 A BTB entry holds the first two branches at or after its block PC. Slot 0
 holds only a conditional branch. Slot 1 holds any type. When both are valid,
-slot 0 has the lower offset.
+slot 0 has the lower offset. The table gives the fields of an entry.
 
 ==========  =====  ============================================================
 Bits        Field  Meaning
@@ -629,7 +629,8 @@ replays held entries up to and including k. Let b be ``k`` rounded down to a
 multiple of the snapshot interval. The base is snapshot ``b / 8`` when entry b
 is held, that is unless b < head <= k in index order. Replay then covers
 entries b to k. Otherwise the base is the replica and replay covers head to k.
-Either way at most 8 entries are replayed.
+Either way at most 8 entries are replayed. The table gives the steps of a
+repair by cycle.
 
 ==========  ==================================================================
 Cycle       Action

@@ -875,11 +875,13 @@ ranges and consecutive repetition only, all of which Verilator checks as
 well. A copy of the repair-limit check tightened to five cycles from the port
 failed in this run while a restart could take 6 cycles. Restarts now take at
 most 5, and a copy tightened to four cycles was not run, so that the check
-is not vacuous is shown for the earlier timing only. The table gives what the run
-with seed 1 in ``make formal`` (Run time) reached. Seeds 1 to 10 passed
+is not vacuous is shown for the earlier timing only. Seeds 1 to 10 passed
 on an earlier state of the design, and only seed 1 was run on this one. With
 the training reads split onto the status and weight ports, seed 1 passed and
 reached the same counts.
+
+The table gives what the run with seed 1 in ``make formal`` (Run time)
+reached.
 
 .. list-table::
    :header-rows: 1
