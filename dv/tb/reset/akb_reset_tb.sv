@@ -140,9 +140,9 @@ module akb_reset_tb;
     #1;
     forever begin
       samples++;
-      if ($isunknown({ready_o, fetch_valid_o, pready_o, pslverr_o, pmu_event_o}))
-        fail($sformatf("control output unknown: ready %b fetch_valid %b pready %b pslverr %b pmu %b",
-                       ready_o, fetch_valid_o, pready_o, pslverr_o, pmu_event_o));
+      if ($isunknown({ready_o, fetch_valid_o, fetch_slot_valid_o, pready_o, pslverr_o, pmu_event_o}))
+        fail($sformatf("control output unknown: ready %b fetch_valid %b slot_valid %b pready %b pslverr %b pmu %b",
+                       ready_o, fetch_valid_o, fetch_slot_valid_o, pready_o, pslverr_o, pmu_event_o));
       if (fetch_valid_o === 1'b1 &&
           $isunknown({fetch_hart_o, fetch_ftq_idx_o, fetch_pc_o, fetch_end_o, fetch_cross_o,
                       fetch_slot_valid_o, fetch_next_pc_o}))
@@ -280,8 +280,13 @@ module akb_reset_tb;
     idle_inputs();
 
     // The FTQ is empty after reset, so the retire of the first ready cycle
-    // is seen at the intake register only.
+    // is seen at the intake register only. A netlist keeps no such name, so
+    // its run leaves this check out.
+`ifndef AKB_NETLIST
     if (dut.u_ftq.u_retire.ftq_in_valid_q !== 1'b1) fail("retire of the first ready cycle dropped");
+`else
+    $display("netlist run: the intake register check of the first retire is left out");
+`endif
     if (flushes != 0) fail("a redirect before ready was taken");
 
     // Blocks from the flush-all target, retired in order
