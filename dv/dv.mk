@@ -32,7 +32,7 @@ DV_RUNNER     := dv/scripts/run_tests.py
 MODEL_SRC   := dv/model/akb_model.cpp
 MODEL_HDR   := dv/model/akb_model.h dv/model/akb_model_defs.h
 HARNESS_SRC := dv/harness/tb_main.cpp dv/harness/tb_env.cpp
-HARNESS_HDR := dv/harness/tb_env.h
+HARNESS_HDR := dv/harness/tb_env.h dv/harness/tb_probe_log.h
 PROBES_VLT  := dv/harness/akb_probes.vlt
 COV_VLT     := dv/harness/akb_cov.vlt
 RTL_FILES   := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f')
@@ -49,7 +49,7 @@ DV_COV_DIR ?= $(BUILD)/coverage/data/dv
 DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
 DV_VFLAGS   := --cc --exe --build -j $(JOBS) --top-module akb_top --assert \
                --x-assign unique --x-initial unique --x-initial-edge -Wno-fatal -Wno-lint -Wno-style \
-               --output-split 4000 --output-split-cfuncs 4000 $(COV_VFLAGS)
+               --output-split 4000 --output-split-cfuncs 4000 -LDFLAGS -lz $(COV_VFLAGS)
 
 # The optimization level goes to the simulation code and the harness only.
 # The construction and settle code is large, runs once and compiles far

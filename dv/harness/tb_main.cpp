@@ -10,7 +10,9 @@
 #include <vector>
 
 #include "Vakb_top.h"
+#ifndef AKB_PORT_ONLY
 #include "Vakb_top___024root.h"
+#endif
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -18,12 +20,14 @@
 
 #include "akb_model.h"
 #include "tb_env.h"
+#include "tb_probe_log.h"
 
 using namespace akb;
 
 // -----------------------------------------------------------------------------
 // Probe loading, whatever width Verilator chose
 // -----------------------------------------------------------------------------
+#ifndef AKB_PORT_ONLY
 static void load(Bits& b, uint64_t v) {
     std::fill(b.words.begin(), b.words.end(), 0u);
     b.set(0, std::min(64, b.width), v);
@@ -46,6 +50,7 @@ static uint64_t val(const VlWide<N>& v) {
 }
 
 #define SIG(name) (top->rootp->akb_top__DOT__##name)
+#endif
 
 static void read_probes(Vakb_top* top, Probe& pr) {
     pr.ready = top->ready_o;
@@ -64,6 +69,8 @@ static void read_probes(Vakb_top* top, Probe& pr) {
     pr.pslverr = top->pslverr_o;
     pr.pmu = top->pmu_event_o;
 
+    // A netlist has no probes, so its runs replay those of a recorded run
+#ifndef AKB_PORT_ONLY
     pr.p0_valid = SIG(u_pipe__DOT__pipe_valid_p0);
     pr.p0_hart = SIG(u_pipe__DOT__pipe_hart_p0);
     pr.p0_pc = val(SIG(u_pipe__DOT__pipe_pc_p0));
@@ -120,6 +127,7 @@ static void read_probes(Vakb_top* top, Probe& pr) {
     pr.loop_id = SIG(u_train__DOT__trn_loop_id);
     pr.loop_cnt = SIG(u_train__DOT__trn_loop_cnt);
     load(pr.loop_pc, SIG(u_train__DOT__trn_loop_pc));
+#endif
 }
 
 static void apply_inputs(Vakb_top* top, const PortIn& in) {
@@ -166,6 +174,7 @@ static void usage() {
                  "              [--two-hart] [--program1 STEM] [--resolve H:MIN:MAX] [--interrupt H:CYCLE]...\n"
                  "              [--mode-change CYCLE]... [--drain-edge] [--require COUNTER]...\n"
                  "              [--idle-start CYCLES] [--first-apb ADDR:DATA]\n"
+                 "              [--record-probes FILE | --replay-probes FILE]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
 
@@ -173,6 +182,7 @@ int main(int argc, char** argv) {
     tb::Options opt;
     std::string stem, stem1;
     std::vector<std::string> required;
+    std::string record_path, replay_path;
     uint64_t verbose_from = ~0ull;
     for (int i = 1; i < argc; i++) {
         std::string a = argv[i];
@@ -252,6 +262,8 @@ int main(int argc, char** argv) {
                                          (uint32_t)std::stoul(v.substr(c + 1), nullptr, 0), 0xf, 1, false, "first"};
         }
         else if (a == "--repair-limit") opt.repair_limit = std::stoull(next());
+        else if (a == "--record-probes") record_path = next();
+        else if (a == "--replay-probes") replay_path = next();
         else if (a == "--apb") {
             // CYCLE:ADDR:DATA, a register write queued at that cycle
             std::string v = next();
@@ -287,6 +299,32 @@ int main(int argc, char** argv) {
         std::printf("RESULT %s FAIL setup: two-hart operation needs --program1\n", opt.name.c_str());
         return 1;
     }
+
+    // Port-only runs
+#ifdef AKB_PORT_ONLY
+    const bool port_only = true;
+#else
+    const bool port_only = false;
+#endif
+    if (port_only != !replay_path.empty() || (port_only && !record_path.empty())) {
+        std::printf("RESULT %s FAIL setup: %s\n", opt.name.c_str(),
+                    port_only ? "a port-only build runs with --replay-probes alone"
+                              : "--replay-probes needs a port-only build");
+        return 1;
+    }
+    tb::ProbeLog probe_log;
+    if (!record_path.empty() || !replay_path.empty()) {
+        bool write = !record_path.empty();
+        if (!probe_log.open(write ? record_path : replay_path, write, opt.name, err)) {
+            std::printf("RESULT %s FAIL setup: %s\n", opt.name.c_str(), err.c_str());
+            return 1;
+        }
+    }
+    if (port_only)
+        std::printf("PORT-ONLY %s: the design is checked at its ports alone (fetch requests with slots, directions "
+                    "and next PC, APB, ready and PMU events). Internal probes, and the model's checks of them, "
+                    "come from the recorded run %s\n",
+                    opt.name.c_str(), replay_path.c_str());
 
     auto ctx = std::make_unique<VerilatedContext>();
     ctx->commandArgs(argc, argv);
@@ -345,6 +383,10 @@ int main(int argc, char** argv) {
         top->clk = 0;
         top->eval();
         read_probes(top.get(), pr);
+        if (probe_log.active() && !probe_log.step(cyc, in, pr, err)) {
+            failure = err;
+            break;
+        }
 
         // Outputs stay low from the assertion of reset until ready_o rises
         if (in_reset) quiet = true;
@@ -378,6 +420,9 @@ int main(int argc, char** argv) {
             break;
         }
     }
+    if (failure.empty() && probe_log.replaying() && !probe_log.at_end())
+        failure = "the recorded run went on past cycle " + std::to_string(cyc);
+    probe_log.close();
     if (failure.empty() && !env.done()) failure = "cycle limit " + std::to_string(opt.max_cycles) + " reached";
     if (failure.empty() && opt.reset_at && cyc < opt.reset_at + reset_cycles)
         failure = "run ended before the reset at cycle " + std::to_string(opt.reset_at);
