@@ -84,3 +84,10 @@ test-reset:
 	$(POPPY) sim -f $(RESET_TB_FLIST) --top akb_reset_tb --seed 1 2>&1 | tee $(RESET_TB_DIR)/sim.log
 	@grep -q "test-reset: 1 passed, 0 failed" $(RESET_TB_DIR)/sim.log \
 	    || { echo "test-reset: the testbench did not pass"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Equivalence check and gate-level runs
+# ----------------------------------------------------------------------------
+
+include tools/eqcheck.mk
+include tools/gate.mk
