@@ -34,7 +34,8 @@ gate-check-netlist:
 
 # The netlist build has no probes. The RTL run of the same test records its
 # probes and inputs, and the netlist run replays the probes to the model and
-# stops where its inputs leave the record.
+# stops where its inputs leave the record. Both runs power up at zero,
+# because the model takes the unreset return-stack entries from the record.
 $(GATE_SIM): $(GATE_NETLIST) $(GATE_HARNESS) | gate-check-netlist
 	@mkdir -p $(GATE_DIR)/sim
 	$(POPPY) verilate --cc --exe --build -j $(JOBS) --top-module $(TOP) -Wno-fatal -Wno-lint -Wno-style \
@@ -50,14 +51,14 @@ gate-top: gate-check-netlist
 	    args="--program $(GATE_STEM) --name $(GATE_TEST) --level $(GATE_LEVEL) --seed $$seed"; \
 	    record=$(GATE_DIR)/$(GATE_TEST).probes.gz; \
 	    echo "gate: $(GATE_TEST), seed $$seed, RTL run with probes"; \
-	    $(BUILD)/dv/sim/akb_tb $$args --record-probes $$record +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    $(BUILD)/dv/sim/akb_tb $$args --record-probes $$record +verilator+rand+reset+0 \
 	        +verilator+coverage+file+$(GATE_DIR)/rtl-coverage.dat > $(GATE_DIR)/rtl.log 2>&1 || true; \
 	    grep '^RESULT' $(GATE_DIR)/rtl.log; \
 	    grep -q '^RESULT .* PASS$$' $(GATE_DIR)/rtl.log \
 	        || { echo "gate: the RTL run did not pass"; tail -5 $(GATE_DIR)/rtl.log; exit 1; }; \
 	    echo "gate: $(GATE_TEST), netlist run at the ports"; \
 	    start=$$(date +%s); \
-	    $(GATE_SIM) $$args --replay-probes $$record +verilator+seed+$$seed > $(GATE_DIR)/netlist.log 2>&1 || true; \
+	    $(GATE_SIM) $$args --replay-probes $$record +verilator+rand+reset+0 > $(GATE_DIR)/netlist.log 2>&1 || true; \
 	    grep -E '^(PORT-ONLY|RESULT)' $(GATE_DIR)/netlist.log; \
 	    echo "gate: netlist run took $$(( $$(date +%s) - start )) s"; \
 	    grep -q '^PORT-ONLY ' $(GATE_DIR)/netlist.log \
