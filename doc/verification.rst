@@ -776,8 +776,9 @@ the start. No bound checker is read.
 The testbench checks the following, sampling the outputs ten times a cycle
 between clock edges.
 
-* ``ready_o``, ``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and
-  ``pmu_event_o`` are known from the assertion of reset on. The fetch fields
+* ``ready_o``, ``fetch_valid_o``, the two fetch slot valids, ``pready_o``,
+  ``pslverr_o`` and ``pmu_event_o`` are known from the assertion of reset
+  on. The fetch fields
   are known while ``fetch_valid_o`` is high (a slot's offset and taken bit
   while its valid bit is set), and ``prdata_o`` in a read with ``pready_o``
   high.
@@ -1126,3 +1127,129 @@ applies, to the sizing functions of akb_bfn_csa that run only at
 elaboration. The report fails on a data file that holds no points, because
 the akb_bfn unit testbench once wrote its points from the wrong simulation
 context and left files with only a header.
+
+Netlists
+========
+
+The netlists are checked with the layout flow and outside ``make ci``. The
+equivalence check proves the unit netlists of the layout flow against the
+RTL, and two gate-level runs take the netlist of the whole design from
+``make synth``, in which the units stay modules. The settings of each run are
+given in the tools README (Equivalence check, Gate-level runs).
+
+Equivalence check
+-----------------
+
+``make eqcheck`` proves every unit netlist equal to the RTL of its unit, with
+the macros compared at their pins, and passes only on a proof. No answer
+within the wall-clock budget of 1,800 s per unit is a failure. The proof
+lets registers be merged or copied and lets the netlist agree with any value
+that an unknown of the RTL may hold. In akb_bfn and akb_loop, which also take
+the gated table clock, pulses and crossings between the two clocks are not
+checked.
+
+The table gives the result and the run time of each unit, for the netlist
+of gatesyn and for the routed netlist of the layout flow
+(``make eqcheck EQ_NETLIST=synth`` and ``make eqcheck``), run on the 8-core
+machine under a load average of about 13 from other work. A unit marked
+"not run" had no routed netlist yet when the check was run.
+
+=========  =============  =============
+Unit       Synthesized    Routed
+=========  =============  =============
+akb_ctl    Proved, 2 s    Proved, 2 s
+akb_pipe   Proved, 5 s    Proved, 5 s
+akb_l0     Proved, 24 s   Proved, 36 s
+akb_btb    Proved, 10 s   Proved, 10 s
+akb_bfn    Proved, 8 s    not run
+akb_loop   Proved, 10 s   Proved, 11 s
+akb_ind    Proved, 2 s    Proved, 2 s
+akb_ras    Proved, 17 s   Proved, 17 s
+akb_hist   Proved, 138 s  not run
+akb_ftq    Proved, 389 s  not run
+akb_train  Proved, 118 s  Proved, 100 s
+=========  =============  =============
+
+The reference of akb_l0 holds one unknown value, at the variable index of
+the pseudo-LRU tree walk, which the reference writer cannot bound. The
+netlist was proved to agree with the RTL whatever that value holds.
+
+A copy of the routed akb_ctl netlist in which one NAND2 cell was replaced by
+an AND2 cell failed the check (``prdata_o[0]`` differs), as it should. This
+planted fault was applied to the copy only.
+
+Top-level test at the ports
+---------------------------
+
+``make gate-top`` runs one test of the suite, ``nqueens.LOOP`` with the
+suite's seed, on the synthesized netlist with the ASAP7 cell models, and
+compares it at the ports (verification README, Port-only runs). Every fetch
+request with its slots, directions and next PC, every APB response and the
+compared PMU events are checked against the model, and every input of the
+netlist run against the RTL run of the same test.
+
+The table gives the runs of ``make gate-top`` on the netlist of
+``make synth`` at the current RTL. The run times are wall-clock times on the
+8-core machine under a load average of about 13 from other work.
+
+=========================  =====================================================
+Run                        Result
+=========================  =====================================================
+``nqueens.LOOP``, seed     Passed. 305,589 instructions in 308,079 cycles, the
+9814                       same count as the RTL run, in 260 s
+``syn_status_turn.LOOP``,  Passed. 29,286 instructions in 36,627 cycles, in
+seed 26509                 33 s
+=========================  =====================================================
+
+The first run of ``nqueens.LOOP`` gave the RTL run random power-up values and
+failed at cycle 308,035, three cycles before the end, on ``fetch_next_pc_o``.
+The model expected 0x6e16cff4a1e2, a power-up value of a return-stack entry
+in the RTL run, and the netlist gave 0. With both runs powered up at zero the
+test passed, and ``make gate-top`` now runs it so. The ``syn_status_turn``
+run above was made with random power-up values in the RTL run.
+
+Two faults were planted, each in a copy of the netlist, to see that the run
+fails. They are deliberate test bugs and were not applied to the design.
+
+=====================================================  ==============================
+Fault                                                  Result
+=====================================================  ==============================
+The two taken bits of ``fetch_slot_taken_o`` crossed   Failed at cycle 359 on
+at the akb_ftq instance                                ``fetch_slot_taken_o``
+The two lowest bits of the BTB write entry crossed at  Failed at cycle 1,179 on
+the akb_btb instance only                              ``pmu_event_o``
+=====================================================  ==============================
+
+Reset from unknown state
+------------------------
+
+``make gate-reset`` runs the reset testbench (section 3) on the
+synthesized netlist with the cell models, in the four-state simulator without
+timing, so that every register starts unknown. The netlist keeps no name for
+the intake register ``u_ftq.u_retire.ftq_in_valid_q``, so that one check is
+left out. Every other check of the testbench runs, among them the known
+control outputs, the low ``ready_o`` through reset and synchronizer, the
+ignored transfers before ``ready_o`` and the first fetch request at the
+target of the flush-all of the first ready cycle, followed by 700 cycles of
+fetch and retire through the sweep.
+
+The run passed: 720 cycles after reset, 7,196 samples, 563 fetch requests
+and as many retires, with no unknown control output, in 8 s of wall-clock
+time. An unreset return-stack register of the netlist was read once in a
+separate run of the same testbench. It held an unknown value at the first
+sample and still did 700 cycles after reset, as it should in a four-state
+run.
+
+Not run
+-------
+
+* No gate-level run takes a routed netlist or timing. The gate-level runs
+  use the synthesized netlist of the whole design with ``-nospecify`` or
+  with the two-state build, and no SDF file.
+* The netlist of the whole design from ``make synth`` is not proved against
+  the RTL as a whole. The equivalence check covers the unit netlists of the
+  layout flow, and the glue of ``akb_top`` (reset synchronizer, clock gates
+  and the wiring between the units) is checked by the gate-level runs alone.
+* The port-only run checks no internal state of the netlist, and it runs one
+  test with one seed.
+

@@ -62,7 +62,12 @@ the last `make test` (running it first when the data is missing or older
 than the sources) into the line, branch and cover point figures of
 `build/coverage/report.txt`. `make mutants` runs the mutant table and
 `make formal` the proofs. `make synth` synthesizes the full design and
-prints the storage report. The tools behind each step are listed in
+prints the storage report. Outside `make ci`, with the layout flow,
+`make eqcheck` proves each unit netlist of the layout equal to its RTL,
+`make gate-top` runs one top-level test on the synthesized netlist with a
+compare at the ports, and `make gate-reset` runs the reset testbench on that
+netlist from an unknown state (`make gate` runs both), as Arkabutla-BPU
+Verification (Netlists) describes. The tools behind each step are listed in
 `tools/README.rst`, and the verification environment is described in
 `dv/README.rst`.
 
@@ -95,6 +100,9 @@ that target. The timings of both CI runs are broken down in `dv/README.rst`.
 | Whole design, all flops and macros | 419,578 bits (51.2 KiB) | | `make synth` |
 | Cells, registers, area | 361,577, 66,298, 67,799 um2 | | `make synth` |
 | Worst setup slack at 2.604 ns, slow corner | +25.9 ps | 0 or more | `make synth` |
+| Unit netlists proved equal to the RTL, routed | 8 of 11 proved, none failed, akb_bfn, akb_hist and akb_ftq not yet routed or run | every unit | `make eqcheck` |
+| Top-level test on the synthesized netlist, compared at the ports | `nqueens.LOOP` passed (308,079 cycles) | one test passes | `make gate-top` |
+| Synthesized netlist from unknown state through reset | passed, control outputs known, first fetch at the flush-all target | passes | `make gate-reset` |
 | `.ci/run` on a clean clone, 8 cores | 22 min 58 s, every target passed | half an hour (aim) | `.ci/run` (`make ci`) |
 | `.ci/run` on a clean clone, 2 cores | 40 min 37 s, every target passed | at most 120 minutes | `.ci/run` (`make ci`) |
 
@@ -114,5 +122,9 @@ holds 43 register-file and 10 SRAM macros.
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states (tail equal to head plus count within the half, window entry held until cleared). No equivalence proof was run; the FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
 | The repair-limit property of the simulated proofs is not shown to be non-vacuous | In the simulation run no restart reached the 6-cycle limit (0 of 503), because restarts take at most 5 cycles now |
-| Place and route, equivalence check and gate-level simulation not run | No make target yet |
+| Place and route not run | No make target yet |
+| The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run uses SDF |
+| The gate-level top-level test compares at the ports only, on one test with one seed | The netlist has no probes. The model takes the internal events from a recorded RTL run of the same test, and both runs power up at zero, because the model takes the unreset return-stack entries from that run. With random power-up values in the RTL run, `nqueens.LOOP` failed three cycles before its end on a return-stack entry that was never written |
+| The netlist of the whole design is not proved equal to the RTL as a whole | The equivalence check runs unit by unit. The glue of akb_top (reset synchronizer, clock gates, wiring between the units) is covered only by the gate-level runs |
+| In akb_bfn and akb_loop the equivalence check does not judge pulses or crossings between `clk` and `clk_tables` | The checker needs its control rule off with two clock inputs |
 | Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. Every unit row failed every seed and size of its full target in a full run. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
