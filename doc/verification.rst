@@ -1148,8 +1148,8 @@ that an unknown of the RTL may hold. In akb_bfn and akb_loop, which also take
 the gated table clock, pulses and crossings between the two clocks are not
 checked.
 
-The table gives the result and the run time of each unit, for the netlist
-of gatesyn and for the routed netlist of the layout flow
+The table gives the result and the run time of each unit, for the
+synthesized and for the routed netlist of the layout flow
 (``make eqcheck EQ_NETLIST=synth`` and ``make eqcheck``), run on the 8-core
 machine under a load average of about 13 from other work. A unit marked
 "not run" had no routed netlist yet when the check was run.
