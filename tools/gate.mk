@@ -16,6 +16,7 @@ GATE_LEVEL   ?= 2
 GATE_LEVELS  := 0:BASE 1:NEURAL 2:LOOP
 GATE_TEST     = $(GATE_PROGRAM).$(patsubst $(GATE_LEVEL):%,%,$(filter $(GATE_LEVEL):%,$(GATE_LEVELS)))
 GATE_STEM     = $(if $(filter syn_%,$(GATE_PROGRAM)),$(BUILD)/synthetic,$(BUILD)/programs)/$(GATE_PROGRAM)
+GATE_INPUTS   = $(if $(filter syn_%,$(GATE_PROGRAM)),synthetic,$(addprefix $(GATE_STEM).,trace bin base))
 GATE_SIM     := $(GATE_DIR)/sim/akb_gate_tb
 GATE_HARNESS := dv/harness/tb_main.cpp dv/harness/tb_env.cpp dv/harness/tb_env.h dv/harness/tb_probe_log.h \
                 dv/model/akb_model.cpp dv/model/akb_model.h dv/model/akb_model_defs.h
@@ -45,7 +46,7 @@ $(GATE_SIM): $(GATE_NETLIST) $(GATE_HARNESS) | gate-check-netlist
 	    > $(GATE_DIR)/sim-build.log 2>&1 || { tail -20 $(GATE_DIR)/sim-build.log; exit 1; }
 
 gate-top: gate-check-netlist
-	$(MAKE) -f dv/dv.mk sim $(addprefix $(GATE_STEM).,trace bin base) JOBS=$(JOBS)
+	$(MAKE) -f dv/dv.mk sim $(GATE_INPUTS) JOBS=$(JOBS)
 	$(MAKE) $(GATE_SIM)
 	@seed=$$(python3 -c 'import zlib; print(zlib.crc32(b"$(GATE_TEST)") & 0xffff)'); \
 	    args="--program $(GATE_STEM) --name $(GATE_TEST) --level $(GATE_LEVEL) --seed $$seed"; \
