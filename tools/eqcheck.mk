@@ -62,7 +62,7 @@ $(addprefix eqcheck-,$(EQ_UNITS)): eqcheck-%:
 	    netlist=$(EQ_PNR_DIR)/$*/$*.$(EQ_NETLIST).v; stages=$(EQ_PNR_DIR)/$*/stages; \
 	    rm -rf $$unit_dir; mkdir -p $$unit_dir/in; \
 	    if [ ! -f $$netlist ]; then \
-	      printf '5\nno netlist at %s\n' $$netlist > $$unit_dir/result.txt; \
+	      printf 'none\nno netlist at %s\n' $$netlist > $$unit_dir/result.txt; \
 	      echo "eqcheck-$*: no netlist at $$netlist"; exit 1; fi; \
 	    cp $$netlist $$unit_dir/in/net.v; \
 	    if [ -d $$stages ]; then cp -r $$stages $$unit_dir/in/stages; else mkdir $$unit_dir/in/stages; fi
@@ -70,7 +70,7 @@ $(addprefix eqcheck-,$(EQ_UNITS)): eqcheck-%:
 	    -I rtl/include -D AKB_ASAP7_CELLS --findings $(EQ_DIR)/$(EQ_NETLIST)/$*/in/ref.findings \
 	    -o $(EQ_DIR)/$(EQ_NETLIST)/$*/in/ref.v \
 	    $(EQ_LIB_SRCS) $$(sed -e 's|//.*||' rtl/flist/$*.f) > $(EQ_DIR)/$(EQ_NETLIST)/$*/ref.log 2>&1 \
-	    || { printf '4\nreference not written\n' > $(EQ_DIR)/$(EQ_NETLIST)/$*/result.txt; \
+	    || { printf 'none\nreference not written\n' > $(EQ_DIR)/$(EQ_NETLIST)/$*/result.txt; \
 	         tail -5 $(EQ_DIR)/$(EQ_NETLIST)/$*/ref.log; exit 1; }
 	@libs=""; for lib in $(SYNTH_LIBS); do libs="$$libs$${libs:+, }'$$lib'"; done; \
 	{ echo "input_paths:"; \
