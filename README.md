@@ -124,7 +124,7 @@ holds 43 register-file and 10 SRAM macros.
 | The repair-limit property of the simulated proofs is not shown to be non-vacuous | In the simulation run no restart reached the 6-cycle limit (0 of 503), because restarts take at most 5 cycles now |
 | Place and route not run | No make target yet |
 | The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run uses SDF |
-| The gate-level top-level test compares at the ports only, on one test with one seed | The netlist has no probes. The model takes the internal events from a recorded RTL run of the same test, and both runs power up at zero, because the model takes the unreset return-stack entries from that run. With random power-up values in the RTL run, `nqueens.LOOP` failed three cycles before its end on a return-stack entry that was never written |
+| The gate-level top-level test compares at the ports only, on one test with one seed | The netlist has no probes. The model takes the internal events from a recorded RTL run of the same test, and both runs power up at zero, because the model takes the unreset return-stack entries from that run. With random power-up values in the RTL run, `nqueens.LOOP` failed three cycles before its end, on a next PC that the model took from a power-up value of the RTL return stack |
 | The netlist of the whole design is not proved equal to the RTL as a whole | The equivalence check runs unit by unit. The glue of akb_top (reset synchronizer, clock gates, wiring between the units) is covered only by the gate-level runs |
 | In akb_bfn and akb_loop the equivalence check does not judge pulses or crossings between `clk` and `clk_tables` | The checker needs its control rule off with two clock inputs |
 | Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. Every unit row failed every seed and size of its full target in a full run. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
