@@ -38,15 +38,16 @@ eqcheck:
 
 eqcheck-report:
 	@mkdir -p $(EQ_DIR)/$(EQ_NETLIST)
-	@status=0; \
-	    { printf '%-12s %-9s %-6s %s\n' unit netlist exit verdict; \
-	      for unit in $(EQ_UNITS); do \
-	        result=$(EQ_DIR)/$(EQ_NETLIST)/$$unit/result.txt; \
-	        if [ -f $$result ]; then code=$$(sed -n 1p $$result); verdict=$$(sed -n 2p $$result); \
-	        else code=none; verdict="no run"; fi; \
-	        [ "$$code" = 0 ] || status=1; \
-	        printf '%-12s %-9s %-6s %s\n' $$unit $(EQ_NETLIST) $$code "$$verdict"; \
-	      done; } | tee $(EQ_DIR)/$(EQ_NETLIST)/report.txt; \
+	@report=$(EQ_DIR)/$(EQ_NETLIST)/report.txt; status=0; \
+	    printf '%-12s %-9s %-6s %s\n' unit netlist exit verdict > $$report; \
+	    for unit in $(EQ_UNITS); do \
+	      result=$(EQ_DIR)/$(EQ_NETLIST)/$$unit/result.txt; \
+	      if [ -f $$result ]; then code=$$(sed -n 1p $$result); verdict=$$(sed -n 2p $$result); \
+	      else code=none; verdict="no run"; fi; \
+	      [ "$$code" = 0 ] || status=1; \
+	      printf '%-12s %-9s %-6s %s\n' $$unit $(EQ_NETLIST) $$code "$$verdict" >> $$report; \
+	    done; \
+	    cat $$report; \
 	    if [ $$status = 0 ]; then echo "eqcheck: every unit proved equivalent"; \
 	    else echo "eqcheck: some units have no proof"; fi; \
 	    exit $$status
