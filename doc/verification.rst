@@ -1151,23 +1151,24 @@ checked.
 The table gives the result and the run time of each unit, for the
 synthesized and for the routed netlist of the layout flow
 (``make eqcheck EQ_NETLIST=synth`` and ``make eqcheck``), run on the 8-core
-machine under a load average of about 13 from other work. A unit marked
-"not run" had no routed netlist yet when the check was run.
+machine under a load average of about 13 from other work. Every unit of
+both kinds was proved. A unit whose layout is run again needs a new proof,
+because the proof holds for the netlist that was read.
 
 =========  =============  =============
 Unit       Synthesized    Routed
 =========  =============  =============
-akb_ctl    Proved, 2 s    Proved, 2 s
-akb_pipe   Proved, 5 s    Proved, 5 s
-akb_l0     Proved, 24 s   Proved, 36 s
-akb_btb    Proved, 10 s   Proved, 10 s
-akb_bfn    Proved, 8 s    not run
-akb_loop   Proved, 10 s   Proved, 11 s
-akb_ind    Proved, 2 s    Proved, 2 s
-akb_ras    Proved, 17 s   Proved, 17 s
-akb_hist   Proved, 138 s  not run
-akb_ftq    Proved, 389 s  not run
-akb_train  Proved, 118 s  Proved, 100 s
+akb_ctl    Proved, 2 s    Proved, 1 s
+akb_pipe   Proved, 6 s    Proved, 4 s
+akb_l0     Proved, 22 s   Proved, 105 s
+akb_btb    Proved, 7 s    Proved, 9 s
+akb_bfn    Proved, 8 s    Proved, 7 s
+akb_loop   Proved, 10 s   Proved, 12 s
+akb_ind    Proved, 1 s    Proved, 1 s
+akb_ras    Proved, 16 s   Proved, 18 s
+akb_hist   Proved, 103 s  Proved, 149 s
+akb_ftq    Proved, 315 s  Proved, 340 s
+akb_train  Proved, 93 s   Proved, 114 s
 =========  =============  =============
 
 The reference of akb_l0 holds one unknown value, at the variable index of
