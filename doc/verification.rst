@@ -1135,7 +1135,7 @@ The netlists are checked with the layout flow and outside ``make ci``. The
 equivalence check proves the unit netlists of the layout flow against the
 RTL, and two gate-level runs take the netlist of the whole design from
 ``make synth``, in which the units stay modules. The settings of each run are
-given in the tools README (Equivalence check, Gate-level runs).
+given in Design flow tools (Equivalence check, Gate-level runs).
 
 Equivalence check
 -----------------
@@ -1184,7 +1184,7 @@ Top-level test at the ports
 
 ``make gate-top`` runs one test of the suite, ``nqueens.LOOP`` with the
 suite's seed, on the synthesized netlist with the ASAP7 cell models, and
-compares it at the ports (verification README, Port-only runs). Every fetch
+compares it at the ports (Arkabutla-BPU Top-Level Verification, Port-only runs). Every fetch
 request with its slots, directions and next PC, every APB response and the
 compared PMU events are checked against the model, and every input of the
 netlist run against the RTL run of the same test.
