@@ -1184,10 +1184,10 @@ Top-level test at the ports
 
 ``make gate-top`` runs one test of the suite, ``nqueens.LOOP`` with the
 suite's seed, on the synthesized netlist with the ASAP7 cell models, and
-compares it at the ports (Arkabutla-BPU Top-Level Verification, Port-only runs). Every fetch
-request with its slots, directions and next PC, every APB response and the
-compared PMU events are checked against the model, and every input of the
-netlist run against the RTL run of the same test.
+compares it at the ports (Arkabutla-BPU Top-Level Verification, Port-only
+runs). Every fetch request with its slots, directions and next PC, every APB
+response and the compared PMU events are checked against the model, and
+every input of the netlist run against the RTL run of the same test.
 
 The table gives the runs of ``make gate-top`` on the netlist of
 ``make synth`` at the current RTL. The run times are wall-clock times on the
