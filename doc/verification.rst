@@ -1197,7 +1197,8 @@ The table gives the runs of ``make gate-top`` on the netlist of
 Run                        Result
 =========================  =====================================================
 ``nqueens.LOOP``, seed     Passed. 305,589 instructions in 308,079 cycles, the
-9814                       same count as the RTL run, in 260 s
+9814                       same count as the RTL run, in 260 s and 288 s in two
+                           runs
 ``syn_status_turn.LOOP``,  Passed. 29,286 instructions in 36,627 cycles, in
 seed 26509                 33 s
 =========================  =====================================================
