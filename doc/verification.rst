@@ -1149,26 +1149,26 @@ the gated table clock, pulses and crossings between the two clocks are not
 checked.
 
 The table gives the result and the run time of each unit, for the
-synthesized and for the routed netlist of the layout flow
-(``make eqcheck EQ_NETLIST=synth`` and ``make eqcheck``), run on the 8-core
-machine under a load average of about 13 from other work. Every unit of
-both kinds was proved. A unit whose layout is run again needs a new proof,
-because the proof holds for the netlist that was read.
+synthesized and for the routed netlist of the layout flow, from one run of
+``make eqcheck EQ_NETLIST=synth`` and one of ``make eqcheck``, each with two
+units at a time on the 8-core machine under load from other work. Every unit
+of both kinds was proved. The proof holds for the netlist that was read, so
+a unit whose layout is run again needs a new proof.
 
 =========  =============  =============
 Unit       Synthesized    Routed
 =========  =============  =============
-akb_ctl    Proved, 2 s    Proved, 1 s
-akb_pipe   Proved, 6 s    Proved, 4 s
-akb_l0     Proved, 22 s   Proved, 105 s
-akb_btb    Proved, 7 s    Proved, 9 s
-akb_bfn    Proved, 8 s    Proved, 7 s
-akb_loop   Proved, 10 s   Proved, 12 s
-akb_ind    Proved, 1 s    Proved, 1 s
-akb_ras    Proved, 16 s   Proved, 18 s
-akb_hist   Proved, 103 s  Proved, 149 s
-akb_ftq    Proved, 315 s  Proved, 340 s
-akb_train  Proved, 93 s   Proved, 114 s
+akb_ctl    Proved, 1 s    Proved, 2 s
+akb_pipe   Proved, 4 s    Proved, 5 s
+akb_l0     Proved, 22 s   Proved, 104 s
+akb_btb    Proved, 9 s    Proved, 11 s
+akb_bfn    Proved, 6 s    Proved, 8 s
+akb_loop   Proved, 10 s   Proved, 14 s
+akb_ind    Proved, 1 s    Proved, 2 s
+akb_ras    Proved, 16 s   Proved, 16 s
+akb_hist   Proved, 128 s  Proved, 160 s
+akb_ftq    Proved, 321 s  Proved, 318 s
+akb_train  Proved, 102 s  Proved, 111 s
 =========  =============  =============
 
 The reference of akb_l0 holds one unknown value, at the variable index of
