@@ -100,7 +100,7 @@ that target. The timings of both CI runs are broken down in `dv/README.rst`.
 | Whole design, all flops and macros | 419,578 bits (51.2 KiB) | | `make synth` |
 | Cells, registers, area | 361,577, 66,298, 67,799 um2 | | `make synth` |
 | Worst setup slack at 2.604 ns, slow corner | +25.9 ps | 0 or more | `make synth` |
-| Unit netlists of the layout flow proved equal to the RTL | 11 of 11 routed, 11 of 11 synthesized | every routed unit | `make eqcheck` |
+| Unit netlists of the layout flow proved equal to the RTL | 11 of 11 routed, 11 of 11 synthesized | every routed unit | `make eqcheck`, `make eqcheck EQ_NETLIST=synth` |
 | Top-level test on the synthesized netlist, compared at the ports | `nqueens.LOOP` passed (308,079 cycles) | one test passes | `make gate-top` |
 | Synthesized netlist from unknown state through reset | passed, control outputs known, first fetch at the flush-all target | passes | `make gate-reset` |
 | `.ci/run` on a clean clone, 8 cores | 22 min 58 s, every target passed | half an hour (aim) | `.ci/run` (`make ci`) |
