@@ -63,7 +63,12 @@ than the sources) into the line, branch and cover point figures of
 `build/coverage/report.txt`. `make mutants` runs the mutant table and
 `make formal` the proofs. `make synth` synthesizes the full design and
 prints the storage report, and `make pnr` lays out each unit (Unit
-layouts). The tools behind each step are listed in
+layouts). Outside `make ci`, with the layout flow, `make eqcheck` proves each
+unit netlist of the layout equal to its RTL, `make gate-top` runs one
+top-level test on the synthesized netlist with a compare at the ports, and
+`make gate-reset` runs the reset testbench on that netlist from an unknown
+state (`make gate` runs both), as Arkabutla-BPU Verification (Netlists)
+describes. The tools behind each step are listed in
 `tools/README.rst`, and the verification environment is described in
 `dv/README.rst`.
 
@@ -135,6 +140,9 @@ repair but without fillers.
 | Layout of akb_hist: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 166,722, 0, 20,927.1 um2, +21.9 / +296.3 ps, +78.8 / +36.4 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
 | Layout of akb_ftq: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 98,572, 0, 13,201.0 um2, +40.0 / +352.4 ps, +83.4 / +38.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
 | Layout of akb_train: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 89,774, 0, 11,361.0 um2, +26.3 / +353.4 ps, +74.9 / +19.7 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Unit netlists of the layout flow proved equal to the RTL | 11 of 11 routed, 11 of 11 synthesized | every routed unit | `make eqcheck`, `make eqcheck EQ_NETLIST=synth` |
+| Top-level test on the synthesized netlist, compared at the ports | `nqueens.LOOP` passed (308,079 cycles) | one test passes | `make gate-top` |
+| Synthesized netlist from unknown state through reset | passed, control outputs known, first fetch at the flush-all target | passes | `make gate-reset` |
 | `.ci/run` on a clean clone, 8 cores | 22 min 58 s, every target passed | half an hour (aim) | `.ci/run` (`make ci`) |
 | `.ci/run` on a clean clone, 2 cores | 40 min 37 s, every target passed | at most 120 minutes | `.ci/run` (`make ci`) |
 
@@ -152,7 +160,10 @@ holds 43 register-file and 10 SRAM macros.
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states (tail equal to head plus count within the half, window entry held until cleared). No equivalence proof was run; the FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
 | The repair-limit property of the simulated proofs is not shown to be non-vacuous | In the simulation run no restart reached the 6-cycle limit (0 of 503), because restarts take at most 5 cycles now |
-| Equivalence check and gate-level simulation not run | No make target yet |
 | The top level is not laid out (`make pnr`) | Each unit is laid out alone, so the paths between units are held only by the port budgets of `syn/akb_unit.sdc`. The budgets were moved net by net on the results of earlier unit layouts until both ends of each net met. The P3 loop prediction crosses akb_loop, akb_hist, akb_loop again, akb_bfn and akb_pipe before its registers in akb_ftq, akb_hist and akb_ras, and keeps only some 10 to 30 ps in each of them (the worst setup paths of akb_pipe and akb_loop are on it), so a top-level layout with real wires between the units may miss there |
 | akb_bfn needs some 22,000 hold buffers (`make pnr`) | Its macro clocks arrive some 250 ps after the port clock at the slow corner, while the budgets let input data arrive 20 ps after it, so nearly every macro input is padded. Clock trees balanced across the top level would need few of them. The hold budget of the ports was not refined |
+| The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run uses SDF |
+| The gate-level top-level test compares at the ports only, on one test with one seed | The netlist has no probes. The model takes the internal events from a recorded RTL run of the same test, and both runs power up at zero, because the model takes the unreset return-stack entries from that run. With random power-up values in the RTL run, `nqueens.LOOP` failed three cycles before its end, on a next PC that the model took from a power-up value of the RTL return stack |
+| The netlist of the whole design is not proved equal to the RTL as a whole | The equivalence check runs unit by unit. The glue of akb_top (reset synchronizer, clock gates, wiring between the units) is covered only by the gate-level runs |
+| In akb_bfn and akb_loop the equivalence check does not judge pulses or crossings between `clk` and `clk_tables` | The checker needs its control rule off with two clock inputs |
 | Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. Every unit row failed every seed and size of its full target in a full run. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
