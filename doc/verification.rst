@@ -273,14 +273,14 @@ M16    ``rtl/akb_l0.v`` 421         Reset value of ``l0_lru_q`` is all      Waiv
                                     ones instead of zero
 M26    ``rtl/akb_train_build.v``    The displacement subtract of the        Gone
        170                          training build drops its subtrahend
-M19    ``rtl/akb_loop_rule.v`` 58   A loop entry's trip count is cleared    Killed
+M19    ``rtl/akb_loop_rule.v`` 59   A loop entry's trip count is cleared    Killed
                                     instead of set to the count that
                                     missed it
 M22    ``rtl/akb_pipe_park.v`` 98   Slot targets of a parked block are      Killed
                                     zero
 M23    ``rtl/akb_pipe_park.v`` 107  A park commit always takes the entry    Killed
                                     of hart 1
-M30    ``rtl/akb_train_rmw.v`` 378  ``(trn_has0_q | trn_arr0)`` becomes     Killed
+M30    ``rtl/akb_train_rmw.v`` 386  ``(trn_has0_q | trn_arr0)`` becomes     Killed
                                     ``(trn_has0_q & trn_arr0)``, so the
                                     held row 0 flag never sets
 =====  ===========================  ======================================  ===========
