@@ -85,8 +85,9 @@ the start. No bound checker is read.
 The testbench checks the following, sampling the outputs ten times a cycle
 between clock edges.
 
-* ``ready_o``, ``fetch_valid_o``, ``pready_o``, ``pslverr_o`` and
-  ``pmu_event_o`` are known from the assertion of reset on. The fetch fields
+* ``ready_o``, ``fetch_valid_o``, the two fetch slot valids, ``pready_o``,
+  ``pslverr_o`` and ``pmu_event_o`` are known from the assertion of reset
+  on. The fetch fields
   are known while ``fetch_valid_o`` is high (a slot's offset and taken bit
   while its valid bit is set), and ``prdata_o`` in a read with ``pready_o``
   high.
@@ -1165,7 +1166,7 @@ The rows below survived a run, or left the count, since the table was drawn.
 =====  ===========================  ======================================  ===========
 Row    Line                         Fault                                   Status
 =====  ===========================  ======================================  ===========
-M07    ``rtl/akb_ftq_fetch.v`` 109  Reset value of ``ftq_req_idx_q`` is     Waived
+M07    ``rtl/akb_ftq_fetch.v`` 110  Reset value of ``ftq_req_idx_q`` is     Waived
                                     all ones instead of zero
 M09    ``rtl/akb_ftq_redirect.v``   Window offset of the decode redirect    Gone
        232                          check is zero
@@ -1176,14 +1177,14 @@ M16    ``rtl/akb_l0.v`` 421         Reset value of ``l0_lru_q`` is all      Waiv
                                     ones instead of zero
 M26    ``rtl/akb_train_build.v``    The displacement subtract of the        Gone
        170                          training build drops its subtrahend
-M19    ``rtl/akb_loop_rule.v`` 58   A loop entry's trip count is cleared    Killed
+M19    ``rtl/akb_loop_rule.v`` 59   A loop entry's trip count is cleared    Killed
                                     instead of set to the count that
                                     missed it
 M22    ``rtl/akb_pipe_park.v`` 98   Slot targets of a parked block are      Killed
                                     zero
 M23    ``rtl/akb_pipe_park.v`` 107  A park commit always takes the entry    Killed
                                     of hart 1
-M30    ``rtl/akb_train_rmw.v`` 378  ``(trn_has0_q | trn_arr0)`` becomes     Killed
+M30    ``rtl/akb_train_rmw.v`` 386  ``(trn_has0_q | trn_arr0)`` becomes     Killed
                                     ``(trn_has0_q & trn_arr0)``, so the
                                     held row 0 flag never sets
 =====  ===========================  ======================================  ===========
@@ -1288,10 +1289,137 @@ What was not run
   two ends. A layout of the top level with the units as blocks was not run.
 - The only design-rule check is the router's own. ASAP7 has no sign-off
   deck in the flow beyond it, and KLayout's DRC and LVS were not run.
-- The equivalence check of the routed netlists and their gate-level
-  simulation are not part of ``make pnr``.
+- The equivalence check of the routed netlists and the gate-level runs
+  are targets of their own (Netlists), not part of ``make pnr``.
 - IR drop, crosstalk and antenna figures beyond the flow's own repair were
   not reviewed.
+
+Netlists
+========
+
+The netlists are checked with the layout flow and outside ``make ci``. The
+equivalence check proves the unit netlists of the layout flow against the
+RTL, and two gate-level runs take the netlist of the whole design from
+``make synth``, in which the units stay modules. The settings of each run are
+given in Design flow tools (Equivalence check, Gate-level runs).
+
+Equivalence check
+-----------------
+
+``make eqcheck`` proves every unit netlist equal to the RTL of its unit, with
+the macros compared at their pins, and passes only on a proof. No answer
+within the wall-clock budget of 1,800 s per unit is a failure. The proof
+lets registers be merged or copied and lets the netlist agree with any value
+that an unknown of the RTL may hold. In akb_bfn and akb_loop, which also take
+the gated table clock, pulses and crossings between the two clocks are not
+checked.
+
+The table gives the result and the run time of each unit, for the
+synthesized and for the routed netlist of the layout flow, from one run of
+``make eqcheck EQ_NETLIST=synth`` and one of ``make eqcheck``, each with two
+units at a time on the 8-core machine under load from other work. Every unit
+of both kinds was proved. The proof holds for the netlist that was read, so
+a unit whose layout is run again needs a new proof.
+
+=========  =============  =============
+Unit       Synthesized    Routed
+=========  =============  =============
+akb_ctl    Proved, 1 s    Proved, 2 s
+akb_pipe   Proved, 4 s    Proved, 5 s
+akb_l0     Proved, 22 s   Proved, 104 s
+akb_btb    Proved, 9 s    Proved, 11 s
+akb_bfn    Proved, 6 s    Proved, 8 s
+akb_loop   Proved, 10 s   Proved, 14 s
+akb_ind    Proved, 1 s    Proved, 2 s
+akb_ras    Proved, 16 s   Proved, 16 s
+akb_hist   Proved, 128 s  Proved, 160 s
+akb_ftq    Proved, 321 s  Proved, 318 s
+akb_train  Proved, 102 s  Proved, 111 s
+=========  =============  =============
+
+The reference of akb_l0 holds one unknown value, at the variable index of
+the pseudo-LRU tree walk, which the reference writer cannot bound. The
+netlist was proved to agree with the RTL whatever that value holds.
+
+A copy of the routed akb_ctl netlist in which one NAND2 cell was replaced by
+an AND2 cell failed the check (``prdata_o[0]`` differs), as it should. This
+planted fault was applied to the copy only.
+
+Top-level test at the ports
+---------------------------
+
+``make gate-top`` runs one test of the suite, ``nqueens.LOOP`` with the
+suite's seed, on the synthesized netlist with the ASAP7 cell models, and
+compares it at the ports (Arkabutla-BPU Top-Level Verification, Port-only
+runs). Every fetch request with its slots, directions and next PC, every APB
+response and the compared PMU events are checked against the model, and
+every input of the netlist run against the RTL run of the same test.
+
+The table gives the runs of ``make gate-top`` on the netlist of
+``make synth`` at the current RTL. The run times are wall-clock times on the
+8-core machine under a load average of about 13 from other work.
+
+=========================  =====================================================
+Run                        Result
+=========================  =====================================================
+``nqueens.LOOP``, seed     Passed. 305,589 instructions in 308,079 cycles, the
+9814                       same count as the RTL run, in 260 s and 288 s in two
+                           runs
+``syn_status_turn.LOOP``,  Passed. 29,286 instructions in 36,627 cycles, in
+seed 26509                 33 s
+=========================  =====================================================
+
+The first run of ``nqueens.LOOP`` gave the RTL run random power-up values and
+failed at cycle 308,035, three cycles before the end, on ``fetch_next_pc_o``.
+The model expected 0x6e16cff4a1e2, a power-up value of a return-stack entry
+in the RTL run, and the netlist gave 0. With both runs powered up at zero the
+test passed, and ``make gate-top`` now runs it so. The ``syn_status_turn``
+run above was made with random power-up values in the RTL run.
+
+Two faults were planted, each in a copy of the netlist, to see that the run
+fails. They are deliberate test bugs and were not applied to the design.
+
+=====================================================  ==============================
+Fault                                                  Result
+=====================================================  ==============================
+The two taken bits of ``fetch_slot_taken_o`` crossed   Failed at cycle 359 on
+at the akb_ftq instance                                ``fetch_slot_taken_o``
+The two lowest bits of the BTB write entry crossed at  Failed at cycle 1,179 on
+the akb_btb instance only                              ``pmu_event_o``
+=====================================================  ==============================
+
+Reset from unknown state
+------------------------
+
+``make gate-reset`` runs the reset testbench (Reset testbench) on the
+synthesized netlist with the cell models, in the four-state simulator without
+timing, so that every register starts unknown. The netlist keeps no name for
+the intake register ``u_ftq.u_retire.ftq_in_valid_q``, so that one check is
+left out. Every other check of the testbench runs, among them the known
+control outputs, the low ``ready_o`` through reset and synchronizer, the
+ignored transfers before ``ready_o`` and the first fetch request at the
+target of the flush-all of the first ready cycle, followed by 700 cycles of
+fetch and retire through the sweep.
+
+The run passed: 720 cycles after reset, 7,196 samples, 563 fetch requests
+and as many retires, with no unknown control output, in 8 s of wall-clock
+time. An unreset return-stack register of the netlist was read once in a
+separate run of the same testbench. It held an unknown value at the first
+sample and still did 700 cycles after reset, as it should in a four-state
+run.
+
+Not run
+-------
+
+* No gate-level run takes a routed netlist or timing. The gate-level runs
+  use the synthesized netlist of the whole design with ``-nospecify`` or
+  with the two-state build, and no SDF file.
+* The netlist of the whole design from ``make synth`` is not proved against
+  the RTL as a whole. The equivalence check covers the unit netlists of the
+  layout flow, and the glue of ``akb_top`` (reset synchronizer, clock gates
+  and the wiring between the units) is checked by the gate-level runs alone.
+* The port-only run checks no internal state of the netlist, and it runs one
+  test with one seed.
 
 Checks not run
 ==============
@@ -1307,6 +1435,8 @@ each with the section that gives its reason.
   (Arkabutla-BPU Top-Level Verification, What is not checked).
 * No mcy run, and a compile error in the four-state step of the wrapper test
   would count as a kill (Mutants, Not run).
-* No layout of ``akb_top``, no sign-off design-rule check or LVS, no
-  equivalence check or gate-level simulation of the routed netlists, and no
+* No layout of ``akb_top``, no sign-off design-rule check or LVS, and no
   IR drop, crosstalk or antenna review (Layout, What was not run).
+* No gate-level run of a routed netlist or with timing, no equivalence proof
+  of the whole synthesized netlist against the RTL, and one seed of one test
+  in the port-only run (Netlists, Not run).
