@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_probe_log.h : recorded probe stream for port-only runs
+// tb_probe_log.h
+// Recorded probe stream for port-only runs
 // =============================================================================
 #pragma once
 
