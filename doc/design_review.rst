@@ -43,11 +43,12 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
    * - A redirect at the youngest entry of a full FTQ cannot restart until
        the head retires
      - High
-     - One entry per hart is kept in reserve for the first block after a
-       redirect
+     - The first block after a redirect is admitted and waits in a per-hart
+       park register for a free entry. It replaced the first fix, an entry
+       per hart kept in reserve, as the row of a second redirect at the
+       restart block says
      - ``repair_full``, ``repair_full.2h.h0`` and ``repair_full.2h.h1``, and
-       ``target_repair_modes`` over every top-level run in each hart mode.
-       The fix is now the park register of the last row
+       ``target_repair_modes`` over every top-level run in each hart mode
      - Runs
    * - A drain deadlocks when the youngest block ends in an instruction that
        crosses into the next region
