@@ -61,7 +61,9 @@ The table lists the folders of the repository.
 The test command is `make ci`, which runs `make lint elab test coverage
 formal mutants` and which `.ci/run` runs target by target after installing
 what it needs. `make test` runs the wrapper testbench, the unit testbenches
-of akb_bfn, akb_train, akb_hist, akb_ftq and akb_ctl, and the top-level suite
+of akb_bfn, akb_train, akb_hist, akb_ftq and akb_ctl, the reset testbench,
+the check of the register header against the interface specification
+(`make test-regs`) and the top-level suite
 (`make -f dv/dv.mk test`), in which a C++ reference model checks the design
 in lockstep on the project's RV64GC programs and synthetic traces. The
 simulators are built with coverage, and `make coverage` merges the data of
@@ -177,3 +179,12 @@ with its reason.
 | The netlist of the whole design is not proved equal to the RTL as a whole | The equivalence check runs unit by unit. The glue of akb_top (reset synchronizer, clock gates, wiring between the units) is covered only by the gate-level runs |
 | In akb_bfn and akb_loop the equivalence check does not judge pulses or crossings between `clk` and `clk_tables` | The checker needs its control rule off with two clock inputs |
 | Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. Every unit row failed every seed and size of its full target in a full run. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
+| Two input ports are connected but never read: `hist_repairing` of akb_ftq and `ctl_two_hart` of akb_hist | Removing them changes the ports of laid-out units, so their constraints, layouts and equivalence proofs would have to be run again |
+| A compile error in the four-state step of the wrapper test would count as a mutant kill (`make mutants`) | That step compiles and runs in one command of the simulator, so the runner cannot tell a build error from a failed run |
+| No mcy run (`make mutants`) | Only the drawn table of 30 rows was run |
+| Six PMU events (BLANK, L0_HIT, TRAIN_SLOT, FTQ_FULL, LOOP_OVERRIDE, IND_HIT) are counted but not compared cycle by cycle (`make test`) | The reference model has no cycle-exact rule for them |
+| The repair latency of a redirect accepted during a hart-mode change is not measured, and the cycle in which the change applies is held only to a window (`make test`) | Neither hart issues a block until the change applies, and the specification leaves the cycle of the change open |
+| No directed case forces a P3 override on a call or return, and P1 overrides of indirect slots and P3 overrides of non-biased branches are not counted (`make test`) | These design-review findings are covered only by the model's compares over the program suite |
+| Proofs of invariant 1, the job properties of invariant 2 and the recency stack order are bounded (`make formal`) | An unbounded proof needs an invariant on the snapshot store, which is not a probe point |
+| No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
+| The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
