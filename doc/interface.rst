@@ -197,7 +197,9 @@ An access can complete only once ``ready_o`` is high, so a STATUS read during
 the sweep after reset returns 0x0000010A. CTRL reads return the requested
 settings, and STATUS gives the applied ones.
 A write that changes the level, the isolation mode or a key, or that sets
-re-initialize, starts a drain. During the drain every predicted block is
+re-initialize, starts a drain. A change is judged against the requested
+values that CTRL reads, so a key write in shared mode starts a drain as
+well. During the drain every predicted block is
 blank, and the drain ends when no block predicted under the old settings is
 held or in flight and no training work remains. The new settings then apply,
 and a re-initialize runs the 256-cycle sweep. A change of the hart mode also
