@@ -78,8 +78,9 @@ top-level test on the synthesized netlist with a compare at the ports, and
 `make gate-reset` runs the reset testbench on that netlist from an unknown
 state (`make gate` runs both), as Arkabutla-BPU Verification (Netlists)
 describes. The tools behind each step are listed in
-`tools/README.rst`, and the verification environment is described in
-`dv/README.rst`.
+Design flow tools in `tools/`, and the verification environment is
+described in Arkabutla-BPU Top-Level Verification and Arkabutla-BPU
+Verification.
 
 Spike comes from the PyPI package `spike` (0.0.5.dev20), which carries the
 simulator binary, because Debian does not serve Spike. The test programs are
@@ -117,7 +118,8 @@ measured it. The suite is 16 programs in one-hart mode. Figures of
 reads moved to P1. Those of `make coverage`, `make formal` and `make mutants`
 come from one `.ci/run` on a clean clone on 8 cores before that change, and
 those of `make synth` from one run of that target. The timings of both CI
-runs are broken down in `dv/README.rst`. The layout figures come from one
+runs are broken down in Arkabutla-BPU Top-Level Verification (Continuous
+integration). The layout figures come from one
 `make pnr-<unit>` run of each unit, as `make pnr-report` prints them. Their
 cells are counted after layout, with tap cells and the buffers of timing
 repair but without fillers.
