@@ -205,7 +205,7 @@ held or in flight and no training work remains. The new settings then apply,
 and a re-initialize runs the 256-cycle sweep. A change of the hart mode also
 waits until both FTQ halves are empty, which the back end brings about by
 retiring or flushing every block of both harts. Neither hart issues a block from
-the write until that change applies, and software ends it with a flush-all
+the cycle after the write until that change applies, and software ends it with a flush-all
 of each active hart. Tables are not cleared
 by a key change.
 
@@ -374,11 +374,12 @@ redirect pending                         usual, and its restart blocks are
                                          discarded blocks are gone and the
                                          blocks predicted under the old
                                          settings have retired
-Hart-mode change with a redirect         From the write on, neither hart issues
-pending                                  a block until the change applies. The
-                                         redirect is taken and repaired, and the
-                                         back end empties both FTQ halves by
-                                         retiring or flushing their blocks
+Hart-mode change with a redirect         From the cycle after the write, neither
+pending                                  hart issues a block until the change
+                                         applies. The redirect is taken and
+                                         repaired, and the back end empties both
+                                         FTQ halves by retiring or flushing
+                                         their blocks
 Settings change with the FTQ full and    The drain waits for the redirect's
 a redirect pending                       repair and the retires that empty the
                                          old entries. Blank blocks keep fetch
