@@ -272,13 +272,13 @@ Fetch request        ``fetch_valid_o`` low at once,    ``fetch_valid_o`` low. Th
                      fields zero                       of a hart follows its first flush-all
 ``fetch_stall_i``    Ignored                           Sampled only while ``fetch_valid_o`` is
                                                        high
-Decode redirect      Ignored                           Accepted. It is dropped because no entry
+Decode redirect      Ignored                           Registered, then dropped because no entry
                                                        is held
-Execute redirect     Ignored                           Accepted. A flush-all is taken and its
+Execute redirect     Ignored                           Registered. A flush-all is taken and its
                                                        restart block is predicted within the
                                                        restart limit. Any other type is dropped
-Retire               Ignored                           Accepted and ignored, because the FTQ is
-                                                       empty
+Retire               Ignored                           Registered, then ignored because the FTQ
+                                                       is empty
 APB                  ``pready_o`` low at once, an      Completes without a wait state. An access
                      access waits. ``pslverr_o`` low,  whose setup phase came in the last cycle
                      ``prdata_o`` zero                 with ``ready_o`` low, or one held across
