@@ -176,7 +176,7 @@ dict set share bfn_theta              0.25
 dict set share bfn_tc                 0.30
 dict set share bfn_rd0_grant          0.65
 dict set share bfn_bst_rdata_tr       0.404
-dict set share bfn_w2d_rdata_tr       0.45
+dict set share bfn_w2d_rdata_tr       0.42
 dict set share bfn_rd1_grant          0.65
 dict set share bfn_w1d_rdata_tr       0.42
 
@@ -261,16 +261,16 @@ dict set share trn_empty              0.50
 dict set share trn_drop               0.60
 dict set share trn_bfn_rd0_valid      0.55
 dict set share trn_bfn_bst_row        0.60
-dict set share trn_bfn_w2d_row        0.60
+dict set share trn_bfn_w2d_row        0.55
 dict set share trn_bfn_rd1_valid      0.52
-dict set share trn_bfn_w1d_row        0.65
+dict set share trn_bfn_w1d_row        0.55
 dict set share trn_bfn_bst_we         0.55
 dict set share trn_bfn_bst_wrow       0.50
 dict set share trn_bfn_bst_wdata      0.759
 dict set share trn_bfn_bst_wmask      0.60
 dict set share trn_bfn_w2d_we         0.60
 dict set share trn_bfn_w2d_wrow       0.50
-dict set share trn_bfn_w2d_wdata      0.69
+dict set share trn_bfn_w2d_wdata      0.72
 dict set share trn_bfn_w1d_we         0.60
 dict set share trn_bfn_w1d_wrow       0.50
 dict set share trn_bfn_w1d_wdata      0.68
