@@ -379,12 +379,17 @@ def run_test(test, folder, log, deadline):
     settings = COPY_SETTINGS + unit_settings(test)
     if unit_target(test) == 'test-lib':
         for step in LIB_STEPS:
+            start = os.path.getsize(log) if os.path.exists(log) else 0
             status = run_command(['make', '-f', makefile] + settings + [step], folder, log,
                                  deadline, 'run' if step == LIB_STEPS[-1] else 'build')
             if status == 'timeout':
                 return 'timeout', step
             if status != 0:
                 if step == LIB_STEPS[0] and not os.path.exists(os.path.join(folder, LIB_BINARY)):
+                    return 'no-build', step
+                # The four-state step compiles and runs in one call, so a
+                # failure counts as a kill only once the testbench has run
+                if step == LIB_STEPS[-1] and not lib_ran(log, start):
                     return 'no-build', step
                 return 'fail', first_failure(log) or step
         return 'pass', ''
@@ -402,6 +407,13 @@ def run_test(test, folder, log, deadline):
     if status != 0:
         return 'fail', first_failure(log)
     return 'pass', ''
+
+
+def lib_ran(log, start):
+    """True when the wrapper testbench printed a result after offset start."""
+    with open(log, errors='replace') as handle:
+        handle.seek(start)
+        return any(re.match(r'(PASS|FAIL) |test-lib: ', line) for line in handle)
 
 
 def first_failure(log):

@@ -182,7 +182,6 @@ with its reason.
 | In akb_bfn and akb_loop the equivalence check does not judge pulses or crossings between `clk` and `clk_tables` | The checker needs its control rule off with two clock inputs |
 | Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. Every unit row failed every seed and size of its full target in a full run. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
 | Two input ports are connected but never read: `hist_repairing` of akb_ftq and `ctl_two_hart` of akb_hist | Removing them changes the ports of laid-out units, so their constraints, layouts and equivalence proofs would have to be run again |
-| A compile error in the four-state step of the wrapper test would count as a mutant kill (`make mutants`) | That step compiles and runs in one command of the simulator, so the runner cannot tell a build error from a failed run |
 | No mcy run (`make mutants`) | Only the drawn table of 30 rows was run |
 | Six PMU events (BLANK, L0_HIT, TRAIN_SLOT, FTQ_FULL, LOOP_OVERRIDE, IND_HIT) are counted but not compared cycle by cycle (`make test`) | The reference model has no cycle-exact rule for them |
 | The repair latency of a redirect accepted during a hart-mode change is not measured, and the cycle in which the change applies is held only to a window (`make test`) | Neither hart issues a block until the change applies, and the specification leaves the cycle of the change open |
