@@ -1041,8 +1041,8 @@ waived survivors.
 
 The wrapper test runs as two make steps. A failure of the 2-state step with
 no binary built counts as no-build. The 4-state step compiles and runs in one
-command, so a compile error there would be counted as a kill, and its note
-names the step.
+command, so its failure counts as a kill only when the testbench has printed
+a result line after the step started, and otherwise as no-build.
 
 The drawn test of each unit is listed below.
 
@@ -1237,9 +1237,7 @@ The line column was set to the reset branch, which is the line drawn.
 Not run
 -------
 
-Every row of the count ran. The wrapper test runs its 4-state step as one
-command, so a compile error there would still count as a kill (Running).
-No mcy run has been made.
+Every row of the count ran. No mcy run has been made.
 
 Layout
 ======
@@ -1433,8 +1431,7 @@ each with the section that gives its reason.
   by cycle, the repair latency of a redirect accepted while a hart-mode
   change is pending and the cycle in which such a change applies
   (Arkabutla-BPU Top-Level Verification, What is not checked).
-* No mcy run, and a compile error in the four-state step of the wrapper test
-  would count as a kill (Mutants, Not run).
+* No mcy run (Mutants, Not run).
 * No layout of ``akb_top``, no sign-off design-rule check or LVS, and no
   IR drop, crosstalk or antenna review (Layout, What was not run).
 * No gate-level run of a routed netlist or with timing, no equivalence proof
