@@ -1254,15 +1254,19 @@ corner after extraction.
 What was run
 ------------
 
-Every unit was synthesized and laid out by ``make pnr-<unit>`` with the
-final ``syn/akb_unit.sdc`` and ``syn/config.mk``, one unit per make call and
-up to five side by side on one or two cores each, and the table was printed
-by ``make pnr-report``. The figures of each unit are in the README (Measured
-results). The table also checks that the budgets each layout was made with
-match the constraints file for every port of the unit. ``make -j5 pnr
-PNR_CORES=1`` was then run once in a separate build folder and printed the
-same table, figure for figure, in 14 minutes, of which the layout steps of
-akb_hist took 12 (peak memory 2.6 GB).
+The figures of each unit in the README (Measured results) come from one
+``make -j5 pnr PNR_CORES=1`` on the final tree, in a build folder of its own,
+which took 17 minutes while a CI run shared the machine. The layout steps of
+akb_hist took most of it (12 minutes on one core and 2.6 GB in an earlier
+run of the same netlist). The table also checks that the budgets each layout
+was made with match the constraints file for every port of the unit.
+
+After the weights moved to P1, akb_bfn missed setup by 22 ps on the training
+1D row (an input from akb_train padded by hold buffers) and then akb_train
+by 5 ps on the 2D read data into the 2D write data. Both were closed by
+moving the split of those nets (the training rows, the 2D read data and the
+2D write data) toward akb_bfn, whose routed layout had 150 ps to 270 ps to
+spare on them. No RTL was changed for layout.
 
 Earlier runs of the same flow set the port budgets. The budgets went
 through five versions, each laid out on the units whose ports it changed.
@@ -1312,28 +1316,31 @@ that an unknown of the RTL may hold. In akb_bfn and akb_loop, which also take
 the gated table clock, pulses and crossings between the two clocks are not
 checked.
 
-The table gives the result and the run time of each unit, for the
-synthesized and for the routed netlist of the layout flow, from one run of
-``make eqcheck EQ_NETLIST=synth`` and one of ``make eqcheck``, each with two
-units at a time on the 8-core machine under load from other work. Every unit
-of both kinds was proved. The proof holds for the netlist that was read, so
-a unit whose layout is run again needs a new proof.
+The table gives the result and the run time of each unit. The first column
+comes from one run of ``make eqcheck`` on the routed netlists of the final
+tree, one unit at a time beside a CI run on the 8-core machine. The other
+two come from one run of ``make eqcheck EQ_NETLIST=synth`` and one of
+``make eqcheck``, each with two units at a time, on the netlists of the
+layout before the weights moved to P1. Every unit of every run was proved.
+The proof holds for the netlist that was read, so a unit whose layout is run
+again needs a new proof.
 
-=========  =============  =============
-Unit       Synthesized    Routed
-=========  =============  =============
-akb_ctl    Proved, 1 s    Proved, 2 s
-akb_pipe   Proved, 4 s    Proved, 5 s
-akb_l0     Proved, 22 s   Proved, 104 s
-akb_btb    Proved, 9 s    Proved, 11 s
-akb_bfn    Proved, 6 s    Proved, 8 s
-akb_loop   Proved, 10 s   Proved, 14 s
-akb_ind    Proved, 1 s    Proved, 2 s
-akb_ras    Proved, 16 s   Proved, 16 s
-akb_hist   Proved, 128 s  Proved, 160 s
-akb_ftq    Proved, 321 s  Proved, 318 s
-akb_train  Proved, 102 s  Proved, 111 s
-=========  =============  =============
+=========  =============  =============  =============
+Unit       Routed, final  Synthesized,   Routed,
+                          earlier        earlier
+=========  =============  =============  =============
+akb_ctl    Proved, 1 s    Proved, 1 s    Proved, 2 s
+akb_pipe   Proved, 3 s    Proved, 4 s    Proved, 5 s
+akb_l0     Proved, 88 s   Proved, 22 s   Proved, 104 s
+akb_btb    Proved, 9 s    Proved, 9 s    Proved, 11 s
+akb_bfn    Proved, 6 s    Proved, 6 s    Proved, 8 s
+akb_loop   Proved, 16 s   Proved, 10 s   Proved, 14 s
+akb_ind    Proved, 3 s    Proved, 1 s    Proved, 2 s
+akb_ras    Proved, 17 s   Proved, 16 s   Proved, 16 s
+akb_hist   Proved, 145 s  Proved, 128 s  Proved, 160 s
+akb_ftq    Proved, 346 s  Proved, 321 s  Proved, 318 s
+akb_train  Proved, 170 s  Proved, 102 s  Proved, 111 s
+=========  =============  =============  =============
 
 The reference of akb_l0 holds one unknown value, at the variable index of
 the pseudo-LRU tree walk, which the reference writer cannot bound. The
@@ -1353,18 +1360,23 @@ runs). Every fetch request with its slots, directions and next PC, every APB
 response and the compared PMU events are checked against the model, and
 every input of the netlist run against the RTL run of the same test.
 
-The table gives the runs of ``make gate-top`` on the netlist of
-``make synth`` at the current RTL. The run times are wall-clock times on the
-8-core machine under a load average of about 13 from other work.
+The table gives the runs of ``make gate-top``. The last was made on the
+netlist of ``make synth`` after the weights moved to P1, from RTL that differs
+from the final tree only in comments. The two earlier runs were made on the
+netlist before that change. The run times are wall-clock times on the 8-core
+machine under load from other work.
 
 =========================  =====================================================
 Run                        Result
 =========================  =====================================================
-``nqueens.LOOP``, seed     Passed. 305,589 instructions in 308,079 cycles, the
-9814                       same count as the RTL run, in 260 s and 288 s in two
-                           runs
-``syn_status_turn.LOOP``,  Passed. 29,286 instructions in 36,627 cycles, in
-seed 26509                 33 s
+``nqueens.LOOP``, seed     Passed on the final RTL. 305,589 instructions in
+9814                       306,905 cycles, the same count as the RTL run, in
+                           363 s
+``nqueens.LOOP``, seed     Passed before the weights moved to P1. 305,589
+9814                       instructions in 308,079 cycles, in 260 s and 288 s
+                           in two runs
+``syn_status_turn.LOOP``,  Passed before the weights moved to P1. 29,286
+seed 26509                 instructions in 36,627 cycles, in 33 s
 =========================  =====================================================
 
 The first run of ``nqueens.LOOP`` gave the RTL run random power-up values and

@@ -9,6 +9,7 @@ each of the eleven units on its own. The top level has not been laid out.
 The tables hold 365,209 bits (44.6 KiB), and at level LOOP the test suite
 runs at 17.42 mispredictions per thousand instructions, 35.4% below level
 BASE. Measured results gives every figure with the make target that measured it.
+This is release 1.0, tagged `v1.0`.
 
 ```
                  +-----------------------------------------------------------+
@@ -89,7 +90,7 @@ built with Debian's `gcc-riscv64-unknown-elf` and
 
 ## 4. Unit layouts
 
-At 361,577 cells the design is too large for one layout run, so `make pnr`
+At 360,874 cells the design is too large for one layout run, so `make pnr`
 lays it out unit by unit. Each of the eleven units under `akb_top` is
 synthesized on its own into a flat netlist and then placed and routed on
 ASAP7 by the stock OpenROAD-flow-scripts flow with the router, at 2.604 ns
@@ -113,16 +114,16 @@ other budgets than those in the constraints, and a unit that misses.
 ## 5. Measured results
 
 The table gives each measured figure, its target and the make target that
-measured it. The suite is 16 programs in one-hart mode. Figures of
-`make test` come from one run of that target on 3 cores after the weight
-reads moved to P1. Those of `make coverage`, `make formal` and `make mutants`
-come from one `.ci/run` on a clean clone on 8 cores before that change, and
-those of `make synth` from one run of that target. The timings of both CI
-runs are broken down in Arkabutla-BPU Top-Level Verification (Continuous
-integration). The layout figures come from one
-`make pnr-<unit>` run of each unit, as `make pnr-report` prints them. Their
-cells are counted after layout, with tap cells and the buffers of timing
-repair but without fillers.
+measured it. The suite is 16 programs in one-hart mode. The figures of
+`make test`, `make coverage`, `make formal` and `make mutants` come from one
+`.ci/run` on a clean clone on 8 cores, at the commit before the last
+documentation changes. Those of `make synth`, `make pnr` and `make eqcheck`
+come from one run of each on the final tree. `make gate-top` and
+`make gate-reset` ran on the netlist of `make synth` from RTL that differs
+from the final tree only in comments. The layout cells are counted after
+layout, with tap cells and the buffers of timing repair but without
+fillers. The CI timings, and those of earlier runs, are broken down in
+Arkabutla-BPU Top-Level Verification (Continuous integration).
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -137,25 +138,25 @@ repair but without fillers.
 | Mutants | 30 rows in the count: 28 killed, 2 waived, 4 gone rows replaced | at most 2 waived | `make mutants` |
 | Table state | 365,209 bits (44.6 KiB) | at most 48 KiB | `make synth` |
 | Table state in akb_bfn and akb_loop | 206,394 bits (25.2 KiB) | at most 32 KiB | `make synth` |
-| Whole design, all flops and macros | 419,578 bits (51.2 KiB) | | `make synth` |
-| Cells, registers, area | 361,577, 66,298, 67,799 um2 | | `make synth` |
-| Worst setup slack at 2.604 ns, slow corner | +25.9 ps | 0 or more | `make synth` |
-| Layout of akb_ctl: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 1,521, 0, 195.0 um2, +145.8 / +271.6 ps, +26.5 / +14.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Whole design, all flops and macros | 419,434 bits (51.2 KiB) | | `make synth` |
+| Cells, registers, area | 360,874, 66,154, 67,720 um2 | | `make synth` |
+| Worst setup slack at 2.604 ns, slow corner | +7.9 ps | 0 or more | `make synth` |
+| Layout of akb_ctl: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 1,496, 0, 194.7 um2, +159.5 / +278.0 ps, +26.0 / +14.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
 | Layout of akb_pipe: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 11,715, 0, 1,421.3 um2, +12.9 / +129.8 ps, +46.6 / +14.8 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
 | Layout of akb_l0: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 39,331, 0, 5,130.2 um2, +82.4 / +226.3 ps, +66.4 / +30.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
-| Layout of akb_btb: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 9,627, 8, 6,597.7 um2, +65.7 / +261.6 ps, +58.9 / +6.8 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
-| Layout of akb_bfn: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 49,032, 43, 14,494.3 um2, +36.1 / +106.1 ps, +64.7 / +9.5 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
-| Layout of akb_loop: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 12,034, 0, 1,699.2 um2, +16.1 / +147.6 ps, +44.1 / +20.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
-| Layout of akb_ind: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 1,950, 2, 881.3 um2, +124.8 / +263.7 ps, +31.6 / +15.4 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_btb: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 9,503, 8, 6,611.8 um2, +68.6 / +273.4 ps, +59.7 / +11.7 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_bfn: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 49,305, 43, 14,571.1 um2, +17.4 / +110.6 ps, +41.6 / +9.1 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_loop: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 11,900, 0, 1,677.6 um2, +17.8 / +149.1 ps, +58.4 / +23.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Layout of akb_ind: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 1,583, 2, 868.9 um2, +139.2 / +270.4 ps, +31.8 / +14.4 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
 | Layout of akb_ras: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 14,361, 0, 1,930.9 um2, +71.8 / +491.8 ps, +38.8 / +17.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
 | Layout of akb_hist: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 166,722, 0, 20,927.1 um2, +21.9 / +296.3 ps, +78.8 / +36.4 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
 | Layout of akb_ftq: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 98,572, 0, 13,201.0 um2, +40.0 / +352.4 ps, +83.4 / +38.6 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
-| Layout of akb_train: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 89,774, 0, 11,361.0 um2, +26.3 / +353.4 ps, +74.9 / +19.7 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
-| Unit netlists of the layout flow proved equal to the RTL | 11 of 11 routed, 11 of 11 synthesized | every routed unit | `make eqcheck`, `make eqcheck EQ_NETLIST=synth` |
-| Top-level test on the synthesized netlist, compared at the ports | `nqueens.LOOP` passed (308,079 cycles) | one test passes | `make gate-top` |
+| Layout of akb_train: cells, macros, area, worst setup slack WC / BC, worst hold slack WC / BC, router faults | 87,473, 0, 11,185.9 um2, +50.9 / +384.7 ps, +71.4 / +20.3 ps, 0 | every net routed, no fault, no negative slack at 2.604 ns | `make pnr` |
+| Unit netlists of the layout flow proved equal to the RTL | 11 of 11 routed (final tree); 11 of 11 synthesized before the weights moved to P1 | every routed unit | `make eqcheck`, `make eqcheck EQ_NETLIST=synth` |
+| Top-level test on the synthesized netlist, compared at the ports | `nqueens.LOOP` passed (306,905 cycles) | one test passes | `make gate-top` |
 | Synthesized netlist from unknown state through reset | passed, control outputs known, first fetch at the flush-all target | passes | `make gate-reset` |
-| `.ci/run` on a clean clone, 8 cores | 22 min 58 s, every target passed | half an hour (aim) | `.ci/run` (`make ci`) |
-| `.ci/run` on a clean clone, 2 cores | 40 min 37 s, every target passed | at most 120 minutes | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, 8 cores | 16 min 13 s, every target passed, with `make pnr` and `make eqcheck` running beside it | half an hour (aim) | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, 2 cores | 40 min 37 s, every target passed, at an earlier commit (not run at the final one) | at most 120 minutes | `.ci/run` (`make ci`) |
 
 The per-program and per-hart figures are printed by `make test`. The 36
 one-dimensional weight banks are 36 register-file macros, so the design
@@ -168,8 +169,8 @@ with its reason.
 
 | Item | Reason |
 |---|---|
-| Setup slack is +25.9 ps, a thin margin (`make synth`) | Synthesis trades spare time for area, and its worst path moved between -214 ps and +26 ps over six runs that differed by small RTL changes. Its own layout estimate meets the clock by 5 ps. Paths near the limit are the training job index into the loop entries (+63 ps) and the dropped-job counter (+97 ps) |
-| Dropped jobs are now most of the port conflicts (1.58% of LOOP-level cycles, `make test`) | The training slot is taken only while the oldest job waits for a read, so a buffer that waits on commits or BTB and indirect writes drops jobs instead of taking block slots |
+| Setup slack is +7.9 ps, a thin margin (`make synth`) | Synthesis trades spare time for area, and its worst path moved between -214 ps and +26 ps over runs that differed by small RTL changes. A logically identical restructure of the loop hash gave -14.4 ps on a path it did not touch. Its own layout estimate meets the clock by 1 ps. The worst path runs from the P3 sum into the loop counts of akb_hist |
+| Dropped jobs are most of the port conflicts (1.58% of LOOP-level cycles, `make test`), and two programs carry most of them (matrix_check 22.6% and edit_distance 15.4% of their cycles) | The training slot is taken only while the oldest job waits for a read. Over 92% of the drops in those two programs happen with the buffer full of committed jobs whose BTB write waits, because P0 keeps reading the same BTB RAM half, and 58% to 68% of those writes repeat a write still queued. Counting a waiting BTB write in the training-slot rule, or skipping a BTB write that repeats any queued one, would cut them. Neither was made. Run length can move the figure, since two programs carry most of it |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, followed by the model |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states (tail equal to head plus count within the half, window entry held until cleared). No equivalence proof was run; the FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
@@ -183,6 +184,8 @@ with its reason.
 | Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. Every unit row failed every seed and size of its full target in a full run. A later fault on those lines could pass the subset and fail the full target. Some cut runs end close to the kill (M18 is cut at 30,000 instructions and killed after 20,540) |
 | Two input ports are connected but never read: `hist_repairing` of akb_ftq and `ctl_two_hart` of akb_hist | Removing them changes the ports of laid-out units, so their constraints, layouts and equivalence proofs would have to be run again |
 | No mcy run (`make mutants`) | Only the drawn table of 30 rows was run |
+| Jobs are dropped in BASE-level runs too, for example `nqueens.BASE` and `syn_positional.BASE` (`make test`) | Not investigated. BASE-level jobs carry only BTB and indirect writes, so the same BTB write waits are the likely cause |
+| The training proof leaves the read window, the commit timing and the training-slot rule unproved (`make formal`) | Every job of the proof has status work, so jobs without reads never occur there. The akb_train unit testbench checks these rules instead |
 | Six PMU events (BLANK, L0_HIT, TRAIN_SLOT, FTQ_FULL, LOOP_OVERRIDE, IND_HIT) are counted but not compared cycle by cycle (`make test`) | The reference model has no cycle-exact rule for them |
 | The repair latency of a redirect accepted during a hart-mode change is not measured, and the cycle in which the change applies is held only to a window (`make test`) | Neither hart issues a block until the change applies, and the specification leaves the cycle of the change open |
 | No directed case forces a P3 override on a call or return, and P1 overrides of indirect slots and P3 overrides of non-biased branches are not counted (`make test`) | These design-review findings are covered only by the model's compares over the program suite |
