@@ -139,6 +139,22 @@ def read_doc(path):
 
 
 # -----------------------------------------------------------------------------
+# Offsets, resets and masks by the shared symbol names
+# -----------------------------------------------------------------------------
+def take_registers(result, registers, values):
+    for name in registers:
+        if f"AKB_REG_{name}" in values:
+            result.offsets[name] = values[f"AKB_REG_{name}"]
+        reset = "AKB_KEY_RESET" if name.startswith("KEY") else f"AKB_{name}_RESET"
+        if name == "ID":
+            reset = "AKB_ID_VALUE"
+        if reset in values:
+            result.resets[name] = values[reset]
+        if f"AKB_{name}_MASK" in values:
+            result.masks[name] = values[f"AKB_{name}_MASK"]
+
+
+# -----------------------------------------------------------------------------
 # C header
 # -----------------------------------------------------------------------------
 def read_header(path, registers):
@@ -151,16 +167,7 @@ def read_header(path, registers):
     if not defines:
         fail(f"{path}: no definitions")
 
-    for name in registers:
-        if f"AKB_REG_{name}" in defines:
-            result.offsets[name] = defines[f"AKB_REG_{name}"]
-        reset = "AKB_KEY_RESET" if name.startswith("KEY") else f"AKB_{name}_RESET"
-        if name == "ID":
-            reset = "AKB_ID_VALUE"
-        if reset in defines:
-            result.resets[name] = defines[reset]
-        if f"AKB_{name}_MASK" in defines:
-            result.masks[name] = defines[f"AKB_{name}_MASK"]
+    take_registers(result, registers, defines)
 
     for symbol, value in defines.items():
         match = re.fullmatch(r"AKB_(CTRL|STATUS)_(\w+)_MASK", symbol)
@@ -197,16 +204,7 @@ def read_include(path, registers):
     if not params:
         fail(f"{path}: no parameters")
 
-    for name in registers:
-        if f"AKB_REG_{name}" in params:
-            result.offsets[name] = params[f"AKB_REG_{name}"]
-        reset = "AKB_KEY_RESET" if name.startswith("KEY") else f"AKB_{name}_RESET"
-        if name == "ID":
-            reset = "AKB_ID_VALUE"
-        if reset in params:
-            result.resets[name] = params[reset]
-        if f"AKB_{name}_MASK" in params:
-            result.masks[name] = params[f"AKB_{name}_MASK"]
+    take_registers(result, registers, params)
 
     # A field given by its low bit carries its width in a comment
     for symbol, value in params.items():
