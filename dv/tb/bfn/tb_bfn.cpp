@@ -259,6 +259,7 @@ class Bench {
   void fill(int level, int mode);
   void drain(int level);
   void directed(int level);
+  void issue_with_row(int level, int hart, uint64_t pc, uint32_t nb_mask);
   Drive idle(int level);
   Drive random_drive(int level, int write_percent, int hist_mode);
 
@@ -841,6 +842,23 @@ static void ask(Drive& drive, const Drive& job, bool status, bool weights) {
 }
 
 // Directed cases of the weight read, the grants and same-row writes
+// Status row written with NON_BIASED at the offsets of the mask, then a P0
+// block of that row
+void Bench::issue_with_row(int level, int hart, uint64_t pc, uint32_t nb_mask) {
+  Drive write = idle(level);
+  write.bst_we = true;
+  write.bst_wrow = static_cast<int>(bst_row(pc, key_[hart], hart));
+  write.bst_wdata = status_row(nb_mask);
+  write.bst_wmask = 0xffffffffu;
+  cycle(write);
+
+  Drive p0 = idle(level);
+  p0.valid_p0 = true;
+  p0.hart_p0 = hart;
+  p0.pc_p0 = pc;
+  cycle(p0);
+}
+
 void Bench::directed(int level) {
   drain(level);
 
@@ -856,20 +874,7 @@ void Bench::directed(int level) {
     for (int trial = 0; trial < 8; trial++) {
       const int hart = static_cast<int>(bits(1));
       const uint64_t pc = (bits(47) & ~uint64_t(0xf)) | static_cast<uint64_t>(test.start);
-      const uint32_t key = key_[hart];
-
-      Drive write = idle(level);
-      write.bst_we = true;
-      write.bst_wrow = static_cast<int>(bst_row(pc, key, hart));
-      write.bst_wdata = status_row(test.nb_mask);
-      write.bst_wmask = 0xffffffffu;
-      cycle(write);
-
-      Drive p0 = idle(level);
-      p0.valid_p0 = true;
-      p0.hart_p0 = hart;
-      p0.pc_p0 = pc;
-      cycle(p0);
+      issue_with_row(level, hart, pc, test.nb_mask);
 
       Drive p1 = idle(level);
       p1.rd1_valid = true;
@@ -897,17 +902,7 @@ void Bench::directed(int level) {
 
     const int hart = static_cast<int>(bits(1));
     const uint64_t pc = bits(47);
-    Drive write = idle(level);
-    write.bst_we = true;
-    write.bst_wrow = static_cast<int>(bst_row(pc, key_[hart], hart));
-    write.bst_wdata = status_row(0xffff);
-    write.bst_wmask = 0xffffffffu;
-    cycle(write);
-    Drive p0 = idle(level);
-    p0.valid_p0 = true;
-    p0.hart_p0 = hart;
-    p0.pc_p0 = pc;
-    cycle(p0);
+    issue_with_row(level, hart, pc, 0xffff);
     Drive status_first = idle(level);
     ask(status_first, job, true, true);
     if (!grant0(status_first) || grant1(status_first)) fail("directed status grant first", 1, 0);
