@@ -117,7 +117,8 @@ The table gives each measured figure, its target and the make target that
 measured it. The suite is 16 programs in one-hart mode. The figures of
 `make test`, `make coverage`, `make formal` and `make mutants` come from one
 `.ci/run` on a clean clone on 8 cores, at the commit before the last
-documentation changes. Those of `make synth`, `make pnr` and `make eqcheck`
+changes, which touched only documents and two test sources (the register
+check and the neural predictor testbench, both run again and passed). Those of `make synth`, `make pnr` and `make eqcheck`
 come from one run of each on the final tree. `make gate-top` and
 `make gate-reset` ran on the netlist of `make synth` from RTL that differs
 from the final tree only in comments. The layout cells are counted after
