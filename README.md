@@ -117,8 +117,7 @@ The table gives each measured figure, its target and the make target that
 measured it. The suite is 16 programs in one-hart mode. The figures of
 `make test`, `make coverage`, `make formal` and `make mutants` come from one
 `.ci/run` on a clean clone on 8 cores, at the commit before the last
-changes, which touched only documents and two test sources (the register
-check and the neural predictor testbench, both run again and passed). Those of `make synth`, `make pnr` and `make eqcheck`
+documentation change. Those of `make synth`, `make pnr` and `make eqcheck`
 come from one run of each on the final tree. `make gate-top` and
 `make gate-reset` ran on the netlist of `make synth` from RTL that differs
 from the final tree only in comments. The layout cells are counted after
@@ -156,7 +155,7 @@ Arkabutla-BPU Top-Level Verification (Continuous integration).
 | Unit netlists of the layout flow proved equal to the RTL | 11 of 11 routed (final tree); 11 of 11 synthesized before the weights moved to P1 | every routed unit | `make eqcheck`, `make eqcheck EQ_NETLIST=synth` |
 | Top-level test on the synthesized netlist, compared at the ports | `nqueens.LOOP` passed (306,905 cycles) | one test passes | `make gate-top` |
 | Synthesized netlist from unknown state through reset | passed, control outputs known, first fetch at the flush-all target | passes | `make gate-reset` |
-| `.ci/run` on a clean clone, 8 cores | 16 min 13 s, every target passed, with `make pnr` and `make eqcheck` running beside it | half an hour (aim) | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, 8 cores | 15 min 48 s, every target passed | half an hour (aim) | `.ci/run` (`make ci`) |
 | `.ci/run` on a clean clone, 2 cores | 40 min 37 s, every target passed, at an earlier commit (not run at the final one) | at most 120 minutes | `.ci/run` (`make ci`) |
 
 The per-program and per-hart figures are printed by `make test`. The 36
