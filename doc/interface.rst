@@ -30,17 +30,27 @@ clk                     in     1     Clock
 rst_n                   in     1     Asynchronous reset, active low
 ready_o                 out    1     Redirect, retire and APB ports accept
                                      transfers
-fetch_valid_o           out    1     Fetch request valid
-fetch_hart_o            out    1     Hart of the request
-fetch_ftq_idx_o         out    6     FTQ entry of the block
-fetch_pc_o              out    48    Block PC
-fetch_end_o             out    4     Offset of the last halfword to fetch
-fetch_cross_o           out    1     Also fetch halfword 0 of the next region
-fetch_slot_valid_o      out    2     Predicted branch slot reached, per slot
-fetch_slot_offset_o     out    8     Slot offsets, slot s at bits 4s+3:4s
-fetch_slot_taken_o      out    2     Slot predicted taken, per slot
-fetch_next_pc_o         out    48    Predicted PC of the next block of the hart
-fetch_stall_i           in     1     Fetch cannot take the request this cycle
+fetch_valid_o           out    2     Fetch request valid, per lane (lane 1 only
+                                     with lane 0)
+fetch_hart_o            out    1     Hart of both lanes
+fetch_ftq_idx_o         out    12    FTQ entry of the block, lane l at 6l+5:6l
+fetch_role_o            out    4     Role of the entry, lane l at 2l+1:2l (0 ALONE,
+                                     1 FIRST, 2 SECOND)
+fetch_pc_o              out    96    Block PC, lane l at 48l+47:48l
+fetch_end_o             out    8     Offset of the last halfword to fetch, lane l
+                                     at 4l+3:4l
+fetch_cross_o           out    2     Also fetch halfword 0 of the next region,
+                                     per lane
+fetch_slot_valid_o      out    4     Predicted branch slot reached, lane l slot s
+                                     at bit 2l+s
+fetch_slot_offset_o     out    16    Slot offsets, lane l slot s at
+                                     bits 8l+4s+3:8l+4s
+fetch_slot_taken_o      out    4     Slot predicted taken, lane l slot s at bit
+                                     2l+s
+fetch_next_pc_o         out    96    Predicted PC of the next block of the hart,
+                                     lane l at 48l+47:48l
+fetch_stall_i           in     2     Fetch cannot take the lane this cycle, per
+                                     lane
 dec_valid_i             in     1     Decode redirect valid
 dec_hart_i              in     1     Hart
 dec_ftq_idx_i           in     6     FTQ entry holding the instruction
@@ -57,10 +67,12 @@ exe_taken_i             in     1     Resolved direction
 exe_next_pc_i           in     48    Correct next PC
 exe_type_i              in     3     Branch type, 0 flush, 7 flush-all
 exe_compressed_i        in     1     Instruction is 2 bytes long
-ret_valid_i             in     1     Retire valid
-ret_hart_i              in     1     Hart
-ret_ftq_idx_i           in     6     Retiring FTQ entry
-ret_outcome_i           in     4     Outcome per slot, slot s at bits 2s+1:2s
+ret_valid_i             in     2     Retire valid, per lane (lane 1 only with
+                                     lane 0)
+ret_hart_i              in     1     Hart of both lanes
+ret_ftq_idx_i           in     12    Retiring FTQ entry, lane l at 6l+5:6l
+ret_outcome_i           in     8     Outcome per slot, lane l slot s at bits
+                                     4l+2s+1:4l+2s
 psel_i                  in     1     APB select
 penable_i               in     1     APB enable
 pwrite_i                in     1     APB write
@@ -71,26 +83,34 @@ pprot_i                 in     3     APB protection, bit 0 privileged
 prdata_o                out    32    APB read data
 pready_o                out    1     APB ready
 pslverr_o               out    1     APB error
-pmu_event_o             out    16    One pulse per event per cycle
+pmu_event_o             out    23    One pulse per event per cycle
 ======================  =====  ====  ==============================================
 
 Fetch request
 =============
 
-The FTQ issues one request per cycle in FTQ order per hart, alternating
-between harts in two-hart mode. A request with ``fetch_stall_i`` high is held
-unchanged in the next cycle. A request is accepted in a cycle in which
-``fetch_valid_o`` is high and ``fetch_stall_i`` is low. A held request whose
-entry is discarded by a redirect is withdrawn, and the next request is that
-of the redirect's first new block.
+The FTQ offers up to two requests per cycle on two lanes, both of one hart:
+the hart's two oldest entries that have not been fetched, in FTQ order, the
+older on lane 0. In two-hart mode the harts alternate from cycle to cycle
+among those with an entry to offer. Lane 1 is valid only with lane 0. Lane 0
+is accepted in a cycle in which ``fetch_valid_o[0]`` is high and
+``fetch_stall_i[0]`` is low. Lane 1 is accepted when it is valid, lane 0 is
+accepted and ``fetch_stall_i[1]`` is low, so fetch takes none, lane 0, or
+both. A lane that is not accepted is offered again in the next cycle, on lane
+0 when lane 0 was accepted. A request whose entry is discarded by a redirect
+is withdrawn, and the next request is that of the redirect's first new block.
 
-Fetch must supply the halfwords from ``fetch_pc_o[4:1]`` to ``fetch_end_o``
-of the region, and halfword 0 of the next region when ``fetch_cross_o`` is
-set. The cross flag is set when the block ends at a 4-byte instruction that
-starts at offset 15. The slot fields list the reached predicted branches.
-A block ends at its first taken slot, after slot 1 when the BTB entry ends
-it there, or at the region end. The first request of a hart after reset
-follows the hart's first flush-all.
+Each lane gives its entry's role. A pair of two blocks takes two consecutive
+entries, FIRST then SECOND, which need not be offered in one cycle. The back
+end needs the roles for retire.
+
+Fetch must supply the halfwords from ``pc[4:1]`` to the end offset of the
+region, and halfword 0 of the next region when the cross flag is set. The
+cross flag is set when the block ends at a 4-byte instruction that starts at
+offset 15. The slot fields list the reached predicted branches. A block ends
+at its first taken slot, after slot 1 when the BTB entry ends it there, or at
+the region end. The first request of a hart after reset follows the hart's
+first flush-all.
 
 Redirects
 =========
@@ -130,8 +150,11 @@ the README.
 Retire
 ======
 
-The back end retires blocks of each hart in FTQ order, at most one block per
-cycle on the port. The outcome of each slot refers to the entry as it stands
+The back end retires blocks of each hart in FTQ order. A retire transfer
+carries one block on lane 0, or the two blocks of one pair: an entry of role
+FIRST on lane 0 and its SECOND, the next entry, on lane 1. A FIRST may retire
+alone and its SECOND in a later transfer, on lane 0. An ALONE or SECOND entry
+never retires on lane 0 together with a lane 1. The outcome of each slot refers to the entry as it stands
 after its last redirect:
 
 ======  ============  ===================================================
@@ -235,6 +258,19 @@ Bit   Event           Occurrence
 13    RETIRE          A block retired
 14    BLANK           A blank block was predicted
 15    L0_HIT          A predicted block hit in the L0
+16    PAIR            P0 issued a pair with two blocks
+17    B_OUT_HALF      P0 issued a block alone because the candidate's
+                      second block lay in the first block's half
+18    B_OUT_L0        P0 issued a block alone because the L0 entry of the
+                      key block held no after-next PC
+19    B_OUT_CREDIT    P0 issued a block alone because the FTQ credit of the
+                      hart left room for one block
+20    B_OUT_RESTART   P0 issued a block alone because it follows a
+                      redirect or an override
+21    B_DISC_P1       A P1 override at a pair's first block discarded its
+                      second block
+22    B_DISC_P3       A P3 override at a pair's first block discarded its
+                      second block
 ====  ==============  ==========================================================
 
 Reset

@@ -88,6 +88,255 @@ A signal name begins with the unit that drives it (``pipe_``, ``l0_``,
 prediction, ``_rd`` for redirect, ``_rt`` for retire and ``_tr`` for
 training).
 
+Pairs
+=====
+
+This section gives the rules of two-block prediction. Where it differs from
+the other sections of this specification, it holds.
+
+Lanes and roles
+---------------
+
+P0 issues a pair every cycle: one or two consecutive blocks of one hart.
+Block A is lane 0 and block B is lane 1. Both travel P0 to P3 in one stage
+slot and take two consecutive FTQ entries of the hart, A first (B at A's
+index plus one, wrapping within the hart's half). A pair whose A ends taken
+carries the target block as B, so two taken branches can be predicted in one
+cycle. Lane 1 is never valid without lane 0.
+
+Every per-block signal between units carries both lanes in one vector, lane
+l at bits ``l*W+W-1:l*W`` for a field of W bits, and keeps its name
+(``pipe_pc_p1[93:47]`` is the PC of B). A stage valid becomes two bits, one
+per lane. The hart and the blank bit are one bit per pair, because both
+blocks of a pair belong to one hart and a blank pair holds only blank blocks.
+
+Each FTQ entry records its role (``AKB_ROLE_*``): ALONE (0) for the single
+block of a pair, FIRST (1) for A of a pair with two blocks and SECOND (2) for
+its B. When B is discarded while A is held, A's role becomes ALONE.
+
+Candidates and P0
+-----------------
+
+No table read of a pair waits for a lookup made in the same cycle. The PC
+register of a hart holds a candidate pair, computed in the previous cycle:
+A's PC, B's PC, a B-valid bit and the cause of a missing B. The candidates
+are, in the priority order of the PC register write:
+
+1. a redirect restart: A is the redirect's next PC, no B, cause RESTART,
+2. a P3 override: A is the overriding block's final next PC, no B, cause
+   RESTART,
+3. a P1 override: A is the overriding block's P1 next PC, no B, cause
+   RESTART,
+4. after an issue of the hart, the L0 pair when the key block hits in the L0,
+5. after an issue of the hart, the sequential pair otherwise.
+
+The key block is B when the pair issued B, otherwise A. The L0 pair is C, the
+L0 next PC of the key block's entry, and D, the entry's after-next PC. B is
+D when the after-next PC is valid and ``D[5]`` differs from ``C[5]``. Without
+a valid after-next PC there is no B, cause L0. With one in C's half there is
+no B, cause HALF. The sequential pair is the sequential successor S of the
+key block and the successor of S, which always lie in different halves.
+
+A is issued as in the single-block rules. B is issued with it when the
+candidate has a B and the hart's credit allows two blocks: the hart's free
+FTQ entries are greater than its blocks in P1 to P3 and its park register,
+both lanes counted, plus two. Otherwise the pair holds A alone, and a missing
+B is counted by its cause (CREDIT when the candidate had a B). A restart
+block needs, as before, only more free entries than blocks in flight. The
+pair then holds one block, so the repair budget stands at 5 cycles.
+
+During the sweep and a drain every pair is blank. A blank pair is a
+sequential pair with the usual credit check, and neither block carries a
+slot, reads a table or updates a history.
+
+When both harts wait to restart in the same cycle, the hart whose redirect
+was accepted first goes first. When both were accepted in one cycle, the
+hart of the execute redirect goes first, and hart 0 when both came from the
+same kind of port (only possible with two execute or two decode redirects in
+different cycles landing together, so by the first rule). A training slot is
+never taken in a cycle in which a restart block of either hart is eligible.
+
+P1 checks
+---------
+
+Each block of a pair gets its P1 slots, directions, targets and P1 next PC by
+the single-block rules from its own BTB lookup, its own L0 port, and the
+return stack as A's P1 operation leaves it. Two checks follow, in this
+order:
+
+1. When B is valid and A's P1 next PC differs from B's PC, P1 overrides at A:
+   B is discarded (event B_DISC_P1), and the hart restarts at A's P1 next PC.
+2. Otherwise, when the P1 next PC of the pair's last valid block differs
+   from the A PC that P0 loaded into the hart's PC register after issuing
+   this pair, P1 overrides at that block, and the hart restarts at its P1
+   next PC.
+
+A P1 override kills P0 of the hart. Only surviving blocks update H_spec and
+the return stack in P1, A before B.
+
+P3 checks
+---------
+
+P3 computes each block's final slots, directions, targets and next PC by the
+single-block rules. The return stack top seen by B is the one after A's
+operation. A block fails its check when its final next PC, its reach bits or
+its taken bits differ from its P1 values. P3 takes the first failing block:
+
+* A fails: only A commits, B is discarded (event B_DISC_P3 when B was valid),
+  P0 to P2 of the hart are flushed, H_spec is loaded with H_final updated by
+  A, the return stack is restored from A's checkpoint and A's final
+  operation applied, and the hart restarts at A's final next PC.
+* B fails: A and B commit, P0 to P2 of the hart are flushed, H_spec is
+  loaded with H_final updated by A and then B, the return stack is restored
+  from B's checkpoint (the state after A's P1 operation, which equals A's
+  final one because A passed) and B's final operation applied, and the hart
+  restarts at B's final next PC.
+
+``pipe_p3_override`` is set for either case. The commit bus carries the
+committed lanes.
+
+Commit bus
+----------
+
+``pipe_cmt_valid[1:0]`` gives the committed lanes, with the hart, two
+indices (lane 0 at the tail, lane 1 at the tail plus one), two entries, two
+target pairs and the roles (``pipe_cmt_role``). A park register holds one
+block, because a restart pair holds one block. Every P3 side effect is
+applied lane 0 first: H_final update, snapshot, replay record, loop counts,
+L0 update, return stack. A snapshot at lane 1's entry holds H_final after
+lane 0's update.
+
+L0
+--
+
+An L0 entry also holds an after-next PC and its valid bit. P0 looks up A and
+B on two match ports. The P1 outputs give each lane's hit and slots.
+
+The L0 applies a committed lane as in the single-block rules, lane 0 then
+lane 1, one cycle after the commit, with the second lane's search and victim
+seeing the first lane's write. For each hart it keeps a record: valid and the
+L0 entry of the hart's last committed non-blank block, set when that block hit
+or was written, and cleared otherwise. Before a committed non-blank block X of
+hart h is applied, a valid record of h writes X's final next PC into its
+entry's after-next PC and sets its valid bit. An entry write (rewrite or
+allocation) clears the after-next valid bit, and so does a counter step that
+changes the entry's L0 next PC. A committed blank block clears the record,
+and so does an accepted redirect of the hart. The sweep clears all records.
+
+Tables and indices
+------------------
+
+A region's half is ``pc[5]`` (``P[4]``). The BTB, the branch status table,
+the 2D weights and the indirect table are read once per half per cycle, by
+the block of that half, with its own PC. Every index keeps the half in bit 0:
+
+==============  ==============================================================
+Index           Definition
+==============  ==============================================================
+btb_set         ``{s[8:1]^{7'b0,s[0]}, P[4]}`` with s the single-block hash.
+                RAM of way w is half ``set[0]``, row ``set[8:1]``
+bst_row         ``{r[7:1]^{6'b0,r[0]}, P[4]}`` with r the single-block hash.
+                Half RAM ``row[0]``, word ``row[7:2]``, row of the word
+                ``row[1]``
+w2d_row         ``{r[7:1]^{6'b0,r[0]}, P[4]}``. Half ``row[0]``, RAM word
+                ``row[7:1]``, one row per word
+w1d_word (j)    ``w[7:2]^{4'b0,w[1:0]}`` with w the single-block 1D row of
+                depth j computed from the w2d_row of this table (with the
+                half bit) of A and the history before the pair
+w1d_lane        ``P[1:0]^P[3:2]^P[5:4]^P[7:6]^P[9:8]`` of the block's own PC
+w1d row (j)     ``{w1d_word(j), w1d_lane}`` for each block, so each block takes
+                its own 14-bit row of the pair's word
+ind_idx         ``{i[8:1]^{7'b0,i[0]}, P[4]}`` with i the single-block hash of
+                the block PC and the path before the pair. RAM ``idx[0]``,
+                row ``idx[8:1]``
+==============  ==============================================================
+
+The status table is two masked 64 x 64 register files, one per half. The 2D
+weights are three 128 x 64 register files per half. The 1D banks are
+unchanged. When A and B pick the same row of a word they share its weights.
+
+A pair reads its weight rows (``bfn_wread_p1``) when the status row of A or
+of B holds NON_BIASED at or after that block's start offset. A block whose
+own status row holds no NON_BIASED at or after its start offset has sum zero.
+
+The indirect table is read in P2, only for a block whose P1 slot 1 is a
+usable IJUMP or ICALL, and its tag is compared in P3. The read uses the
+block's half. A training write of either table goes ahead only in a cycle in
+which prediction does not read that RAM.
+
+The loop table is looked up for both blocks. When a slot of B hits the entry
+that a slot of A hit, that slot of B ignores the hit: no loop override, no
+recorded hit and no count update.
+
+Neural sums of a pair
+---------------------
+
+Every index and the 36 bias-free terms of both blocks use the history before
+the pair. The 11 unfiltered terms of B use the global history shifted by A's
+reached conditional slots with their P1 directions, slot 0 first. If P3
+changes a direction of A, B is discarded by the P3 check. akb_bfn forms four
+48-term sums over P2 and P3.
+
+Histories and return stack
+--------------------------
+
+H_spec is updated in P1 with A's then B's P1 slots, up to four branch
+updates, and H_final at commit with A's then B's final slots. The replica is
+updated per retired block, lane 0 first. Replay is unchanged: two entries per
+cycle.
+
+Each block carries its return-stack checkpoint (pointer and top before its
+own operation). In P1 the return stack applies A's operation, then B's. A
+return in B after a call in A therefore takes A's pushed address.
+
+FTQ, fetch and retire
+---------------------
+
+The FTQ takes two writes per cycle. The fetch port offers up to two
+consecutive unfetched entries of one hart per cycle, the older on lane 0,
+each with its role. In two-hart mode one hart is offered per cycle,
+alternating among the harts with unfetched entries. A retire transfer
+carries one block on lane 0, or the two blocks of one pair (FIRST on lane 0,
+its SECOND on lane 1). A pair's A may retire alone and its B in a later
+transfer, on lane 0.
+
+Training
+--------
+
+A pair forms one training job. A block retired with role ALONE forms a job
+alone, as before. When a FIRST retires with its SECOND, the job holds both.
+When a FIRST retires alone, its part is built from the replica before it and
+held, one per hart, until its SECOND retires (the job is created in the cycle
+in which that retire is processed) or until its SECOND is discarded by an
+accepted redirect or flush-all (the job is created in the accepting cycle,
+with A alone). The job reads the status row and the 2D row of each of its
+blocks (one per half) and one 1D word per bank (the word of the pair, A's
+index), applies the rules slot by slot in the order A slot 0, A slot 1, B
+slot 0, B slot 1 (threshold steps included), with B's unfiltered terms from
+the history after A, and commits every write in one cycle. A job carries up
+to two BTB writes, two indirect writes and the loop updates of all four
+slots. Its BTB writes are done in lane order. A BTB write is skipped when it
+repeats the last BTB write committed before it, the job's own A write
+included.
+
+The training-slot rule (``trn_level_high``) also holds while the oldest
+committed job's BTB or indirect write has waited 8 or more cycles.
+
+PMU events of pairs
+-------------------
+
+=====  ===============  =====================================================
+Bit    Event            Occurrence
+=====  ===============  =====================================================
+16     PAIR             P0 issued a pair with two blocks
+17     B_OUT_HALF       P0 issued A alone, cause HALF
+18     B_OUT_L0         P0 issued A alone, cause L0
+19     B_OUT_CREDIT     P0 issued A alone, cause CREDIT
+20     B_OUT_RESTART    P0 issued A alone, cause RESTART
+21     B_DISC_P1        A P1 override at A discarded a valid B
+22     B_DISC_P3        A P3 override at A discarded a valid B
+=====  ===============  =====================================================
+
 Prediction pipeline
 ===================
 

@@ -13,6 +13,7 @@ localparam integer AKB_REGION_W     = 43;    // pc[47:5]
 localparam integer AKB_HARTS        = 2;
 localparam integer AKB_HART_W       = 1;
 localparam integer AKB_SLOTS        = 2;
+localparam integer AKB_LANES        = 2;     // blocks of a pair, A on lane 0
 localparam integer AKB_KEY_W        = 32;
 
 // -----------------------------------------------------------------------------
@@ -82,6 +83,17 @@ localparam [1:0] AKB_SRC_BIASED     = 2'd1;
 localparam [1:0] AKB_SRC_LOOP       = 2'd2;
 localparam [1:0] AKB_SRC_NEURAL     = 2'd3;
 
+// Role of an FTQ entry in its pair
+localparam [1:0] AKB_ROLE_ALONE     = 2'd0;
+localparam [1:0] AKB_ROLE_FIRST     = 2'd1;
+localparam [1:0] AKB_ROLE_SECOND    = 2'd2;
+
+// Cause of a pair issued without its second block
+localparam [1:0] AKB_BOUT_HALF      = 2'd0;
+localparam [1:0] AKB_BOUT_L0        = 2'd1;
+localparam [1:0] AKB_BOUT_CREDIT    = 2'd2;
+localparam [1:0] AKB_BOUT_RESTART   = 2'd3;
+
 // Predictor level
 localparam [1:0] AKB_LVL_BASE       = 2'd0;
 localparam [1:0] AKB_LVL_NEURAL     = 2'd1;
@@ -128,19 +140,21 @@ localparam integer AKB_L0_KEY_W     = 8;     // folded key bits in the L0 tag
 // -----------------------------------------------------------------------------
 // Neural predictor
 // -----------------------------------------------------------------------------
-localparam integer AKB_BST_ROWS     = 256;
+localparam integer AKB_BST_ROWS     = 256;   // two halves of 128, half in row bit 0
 localparam integer AKB_BST_ROW_W    = 8;
 localparam integer AKB_BST_ROW_BITS = 32;    // 16 offsets x 2 bits
 localparam integer AKB_W_W          = 7;     // weight width
 localparam integer AKB_W_MAX        = 63;
 localparam integer AKB_W_MIN        = -64;
-localparam integer AKB_W2D_ROWS     = 256;
+localparam integer AKB_W2D_ROWS     = 256;   // two halves of 128, half in row bit 0
 localparam integer AKB_W2D_ROW_W    = 8;
 localparam integer AKB_W2D_TERMS    = 12;    // bias plus 11 unfiltered outcomes
 localparam integer AKB_W2D_ROW_BITS = 168;   // 2 slots x 12 x 7
 localparam integer AKB_W1D_ROWS     = 256;
 localparam integer AKB_W1D_ROW_W    = 8;
 localparam integer AKB_W1D_ROW_BITS = 14;    // 2 slots x 7
+localparam integer AKB_W1D_WORD_W   = 6;     // word of the pair, row bits 7:2
+localparam integer AKB_W1D_LANE_W   = 2;     // row of the block in the word, row bits 1:0
 localparam integer AKB_SUM_W        = 13;
 localparam integer AKB_THETA_W      = 8;
 localparam integer AKB_THETA_INIT   = 105;
@@ -235,4 +249,11 @@ localparam integer AKB_EV_FETCH         = 12;
 localparam integer AKB_EV_RETIRE        = 13;
 localparam integer AKB_EV_BLANK         = 14;
 localparam integer AKB_EV_L0_HIT        = 15;
-localparam integer AKB_EV_W             = 16;
+localparam integer AKB_EV_PAIR          = 16;
+localparam integer AKB_EV_B_OUT_HALF    = 17;
+localparam integer AKB_EV_B_OUT_L0      = 18;
+localparam integer AKB_EV_B_OUT_CREDIT  = 19;
+localparam integer AKB_EV_B_OUT_RESTART = 20;
+localparam integer AKB_EV_B_DISC_P1     = 21;
+localparam integer AKB_EV_B_DISC_P3     = 22;
+localparam integer AKB_EV_W             = 23;

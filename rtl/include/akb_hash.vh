@@ -58,7 +58,11 @@ function [8:0] akb_btb_set;
   input [46:0] hash_pc;
   input [31:0] hash_key;
   input        hash_hart;
-  akb_btb_set = hash_pc[8:0] ^ hash_pc[17:9] ^ akb_key_fold9(hash_key) ^ {hash_hart, 8'd0};
+  reg   [8:0]  hash_fold;
+  begin
+    hash_fold   = hash_pc[8:0] ^ hash_pc[17:9] ^ akb_key_fold9(hash_key) ^ {hash_hart, 8'd0};
+    akb_btb_set = {hash_fold[8:1] ^ {7'd0, hash_fold[0]}, hash_pc[4]};
+  end
 endfunction
 
 function [11:0] akb_btb_tag;
@@ -77,10 +81,12 @@ function [7:0] akb_bst_row;
   input [31:0] hash_key;
   input        hash_hart;
   reg   [42:0] hash_region;
+  reg   [7:0]  hash_fold;
   begin
     hash_region      = hash_pc[46:4];
-    akb_bst_row = hash_region[7:0] ^ hash_region[15:8] ^ hash_region[23:16] ^ hash_region[31:24] ^ hash_region[39:32]
+    hash_fold   = hash_region[7:0] ^ hash_region[15:8] ^ hash_region[23:16] ^ hash_region[31:24] ^ hash_region[39:32]
                 ^ {5'd0, hash_region[42:40]} ^ akb_key_fold8(hash_key) ^ {hash_hart, 7'd0};
+    akb_bst_row = {hash_fold[7:1] ^ {6'd0, hash_fold[0]}, hash_pc[4]};
   end
 endfunction
 
@@ -88,7 +94,11 @@ function [7:0] akb_w2d_row;
   input [46:0] hash_pc;
   input [31:0] hash_key;
   input        hash_hart;
-  akb_w2d_row = akb_pc_fold8(hash_pc) ^ akb_key_fold8(hash_key) ^ {hash_hart, 7'd0};
+  reg   [7:0]  hash_fold;
+  begin
+    hash_fold   = akb_pc_fold8(hash_pc) ^ akb_key_fold8(hash_key) ^ {hash_hart, 7'd0};
+    akb_w2d_row = {hash_fold[7:1] ^ {6'd0, hash_fold[0]}, hash_pc[4]};
+  end
 endfunction
 
 // -----------------------------------------------------------------------------
@@ -109,6 +119,18 @@ function [7:0] akb_w1d_row;
   end
 endfunction
 
+// Word of a pair in a 1D bank, from akb_w1d_row() of block A
+function [5:0] akb_w1d_word;
+  input [7:0] hash_row;
+  akb_w1d_word = hash_row[7:2] ^ {4'd0, hash_row[1:0]};
+endfunction
+
+// Row of a block within the word of its pair
+function [1:0] akb_w1d_lane;
+  input [46:0] hash_pc;
+  akb_w1d_lane = hash_pc[1:0] ^ hash_pc[3:2] ^ hash_pc[5:4] ^ hash_pc[7:6] ^ hash_pc[9:8];
+endfunction
+
 // -----------------------------------------------------------------------------
 // Indirect index and tag
 // -----------------------------------------------------------------------------
@@ -117,7 +139,11 @@ function [8:0] akb_ind_idx;
   input [31:0] hash_path;
   input [31:0] hash_key;
   input        hash_hart;
-  akb_ind_idx = akb_pc_fold9(hash_pc) ^ akb_path_fold9(hash_path) ^ akb_key_fold9(hash_key) ^ {hash_hart, 8'd0};
+  reg   [8:0]  hash_fold;
+  begin
+    hash_fold   = akb_pc_fold9(hash_pc) ^ akb_path_fold9(hash_path) ^ akb_key_fold9(hash_key) ^ {hash_hart, 8'd0};
+    akb_ind_idx = {hash_fold[8:1] ^ {7'd0, hash_fold[0]}, hash_pc[4]};
+  end
 endfunction
 
 // Zero marks an empty entry, so a zero hash is moved to one
