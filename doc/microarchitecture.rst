@@ -1173,16 +1173,17 @@ by cycle. They are part of the specification and keep their names.
 ==========================================  ==================================
 Signal                                      Meaning
 ==========================================  ==================================
-u_pipe.pipe_valid_p0, _hart_p0, _pc_p0,     P0 issue and its table reads
-_blank_p0
-u_pipe.pipe_p1_override, pipe_p3_override   Overrides in this cycle
-u_pipe.pipe_cmt_valid, _hart, _idx,         Commit bus
+u_pipe.pipe_valid_p0, _hart_p0, _pc_p0,     P0 issue of a pair and its table
+_blank_p0                                   reads, both lanes
+u_pipe.pipe_p1_override, pipe_p1_disc_b,    Overrides in this cycle, and a P1
+pipe_p3_override                            override at A that discards B
+u_pipe.pipe_cmt_valid, _hart, _idx, _role,  Commit bus, both lanes
 _entry, _target
 u_hist.hist_spec_q, hist_final_q,           History state vectors of both
 hist_rep_q                                  harts, hart h at ``h*HST_W``
 u_hist.hist_final_cnt_q, hist_rep_cnt_q     Loop counts of both harts
 u_ras.ras_ptr_q, ras_stack_q                Return stack pointers and entries
-u_bfn.bfn_wread_p1                          The P1 block reads its weights
+u_bfn.bfn_wread_p1                          The P1 pair reads its weights
 u_bfn.bfn_rd0_grant, bfn_rd1_grant          Training reads granted in this
                                             cycle (Update buffer)
 u_train.trn_commit_valid                    A job commits in this cycle

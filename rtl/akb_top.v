@@ -15,18 +15,19 @@ module akb_top #(
     // Status
     output wire        ready_o,
 
-    // Fetch request
-    output wire        fetch_valid_o,
+    // Fetch request, two lanes
+    output wire [1:0]  fetch_valid_o,
     output wire        fetch_hart_o,
-    output wire [5:0]  fetch_ftq_idx_o,
-    output wire [47:0] fetch_pc_o,
-    output wire [3:0]  fetch_end_o,
-    output wire        fetch_cross_o,
-    output wire [1:0]  fetch_slot_valid_o,
-    output wire [7:0]  fetch_slot_offset_o,
-    output wire [1:0]  fetch_slot_taken_o,
-    output wire [47:0] fetch_next_pc_o,
-    input  wire        fetch_stall_i,
+    output wire [11:0] fetch_ftq_idx_o,
+    output wire [3:0]  fetch_role_o,
+    output wire [95:0] fetch_pc_o,
+    output wire [7:0]  fetch_end_o,
+    output wire [1:0]  fetch_cross_o,
+    output wire [3:0]  fetch_slot_valid_o,
+    output wire [15:0] fetch_slot_offset_o,
+    output wire [3:0]  fetch_slot_taken_o,
+    output wire [95:0] fetch_next_pc_o,
+    input  wire [1:0]  fetch_stall_i,
 
     // Decode redirect
     input  wire        dec_valid_i,
@@ -48,11 +49,11 @@ module akb_top #(
     input  wire [2:0]  exe_type_i,
     input  wire        exe_compressed_i,
 
-    // Retire
-    input  wire        ret_valid_i,
+    // Retire, two lanes
+    input  wire [1:0]  ret_valid_i,
     input  wire        ret_hart_i,
-    input  wire [5:0]  ret_ftq_idx_i,
-    input  wire [3:0]  ret_outcome_i,
+    input  wire [11:0] ret_ftq_idx_i,
+    input  wire [7:0]  ret_outcome_i,
 
     // APB4 configuration port
     input  wire        psel_i,
@@ -67,7 +68,7 @@ module akb_top #(
     output wire        pslverr_o,
 
     // PMU events
-    output wire [15:0] pmu_event_o
+    output wire [22:0] pmu_event_o
 );
 
 `include "akb_defs.vh"
