@@ -244,7 +244,7 @@ struct Job {
 // -----------------------------------------------------------------------------
 struct PortIn {
     bool     rst_n = false;
-    bool     fetch_stall = false;
+    int      fetch_stall = 0;              // bit l stalls lane l
     bool     dec_valid = false;
     int      dec_hart = 0;
     int      dec_idx = 0;
@@ -261,10 +261,10 @@ struct PortIn {
     uint64_t exe_next = 0;
     int      exe_type = 0;
     bool     exe_cmp = false;
-    bool     ret_valid = false;
+    int      ret_valid = 0;                // bit l for lane l
     int      ret_hart = 0;
-    int      ret_idx = 0;
-    int      ret_outcome = 0;
+    std::array<int, 2> ret_idx{};
+    int      ret_outcome = 0;              // lane l slot s at bits 4l+2s+1:4l+2s
     bool     psel = false;
     bool     penable = false;
     bool     pwrite = false;
@@ -274,34 +274,39 @@ struct PortIn {
     uint32_t pprot = 0;
 };
 
+// Lane l of a two-lane field is element l; packed per-slot fields keep the
+// port layout (lane l slot s at bit 2l+s, offsets at 8l+4s)
 struct Probe {
     bool     ready = false;
-    bool     fetch_valid = false;
+    int      fetch_valid = 0;
     int      fetch_hart = 0;
-    int      fetch_idx = 0;
-    uint64_t fetch_pc = 0;
-    int      fetch_end = 0;
-    bool     fetch_cross = false;
+    std::array<int, 2>      fetch_idx{};
+    std::array<int, 2>      fetch_role{};
+    std::array<uint64_t, 2> fetch_pc{};
+    std::array<int, 2>      fetch_end{};
+    std::array<bool, 2>     fetch_cross{};
     int      fetch_slot_valid = 0;
     int      fetch_slot_offset = 0;
     int      fetch_slot_taken = 0;
-    uint64_t fetch_next = 0;
+    std::array<uint64_t, 2> fetch_next{};
     uint32_t prdata = 0;
     bool     pready = false;
     bool     pslverr = false;
     uint32_t pmu = 0;
 
-    bool     p0_valid = false;
+    int      p0_valid = 0;
     int      p0_hart = 0;
-    uint64_t p0_pc = 0;
+    std::array<uint64_t, 2> p0_pc{};
     bool     p0_blank = false;
     bool     p1_override = false;
+    bool     p1_disc_b = false;
     bool     p3_override = false;
-    bool     cmt_valid = false;
+    int      cmt_valid = 0;
     int      cmt_hart = 0;
-    int      cmt_idx = 0;
-    Bits     cmt_entry{CE_W};
-    Bits     cmt_target{2 * PC_W};
+    std::array<int, 2> cmt_idx{};
+    std::array<int, 2> cmt_role{};
+    Bits     cmt_entry{2 * CE_W};
+    Bits     cmt_target{4 * PC_W};
     Bits     hist_spec{2 * HST_W};
     Bits     hist_final{2 * HST_W};
     Bits     hist_rep{2 * HST_W};
@@ -314,22 +319,24 @@ struct Probe {
     bool     trn_ind_write = false;
     bool     trn_drop = false;
 
-    // Weight read of the P1 block and training read grants
+    // Weight read of the P1 pair and training read grants
     bool     have_grants = false;
     bool     wread_p1 = false;
     bool     rd0_grant = false;
     bool     rd1_grant = false;
 
-    // Write ports of the training unit
+    // Write ports of the training unit, job lane j (A 0, B 1)
     bool     have_writes = false;
-    bool     bst_we = false;
-    uint32_t bst_wrow = 0, bst_wdata = 0, bst_wmask = 0;
-    bool     w2d_we = false;
+    int      bst_we = 0;
+    uint32_t bst_wrow = 0;                 // lane j at bits 8j+7:8j
+    uint64_t bst_wdata = 0, bst_wmask = 0; // lane j at bits 32j+31:32j
+    int      w2d_we = 0;
     uint32_t w2d_wrow = 0;
-    Bits     w2d_wdata{168};
+    Bits     w2d_wdata{2 * 168};
     uint64_t w1d_we = 0;
-    Bits     w1d_wrow{36 * 8};
-    Bits     w1d_wdata{36 * 14};
+    Bits     w1d_wword{36 * 6};
+    Bits     w1d_wdata{36 * 56};
+    Bits     w1d_wmask{36 * 4};
     bool     theta_we = false;
     uint32_t theta = 0, tc = 0;
     uint32_t btb_set = 0, btb_way = 0, btb_valid_ways = 0;
@@ -338,8 +345,10 @@ struct Probe {
     uint32_t ind_idx = 0;
     uint64_t ind_entry = 0;
     bool     loop_valid = false;
-    uint32_t loop_hart = 0, loop_slot_valid = 0, loop_hit = 0, loop_alloc = 0, loop_taken = 0, loop_id = 0, loop_cnt = 0;
-    Bits     loop_pc{94};
+    uint32_t loop_hart = 0, loop_slot_valid = 0, loop_hit = 0, loop_alloc = 0, loop_taken = 0;
+    uint32_t loop_id = 0;                  // slot i (A0, A1, B0, B1) at bits 6i+5:6i
+    uint64_t loop_cnt = 0;                 // slot i at bits 10i+9:10i
+    Bits     loop_pc{4 * 47};
 };
 
 // -----------------------------------------------------------------------------
