@@ -11,7 +11,9 @@ The plan was reviewed before design by reviewers who had no part in it. They
 worked concrete cases through it and reported only faults they could show.
 A second reading of the plan against the requirements added three rows. The
 four rows after those were found during design and verification, and the
-last two of them come from known issues of the top-level runs.
+two after them come from known issues of the top-level runs. The last five
+rows come from the review of two-block prediction, made in the same way
+before its design.
 
 The table gives each failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
@@ -187,3 +189,49 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - ``same_address.2h``, which fails on any predicted slot without a
        branch, and the hash unit tests of the model
      - Runs
+   * - Two-block prediction. A holds two non-biased branches to one target,
+       which is B. P3 changes slot 0 from not taken to taken, the next PC
+       stays, and the younger blocks keep histories built from the P1
+       directions while H_final and the replica hold the final ones
+     - High
+     - P3 also compares the reach and taken bits of each block with its P1
+       values, and a difference overrides at that block with the H_spec and
+       return-stack reload
+     - ``pair_dr12``, and every top-level run compares the histories after
+       each repair and P3 override
+     - Not run
+   * - Two-block prediction. B's weights chosen without B's PC make the
+       taken and fall-through blocks of A's last branch share weights, so an
+       XNOR of an older branch and A's outcome must be learned
+     - High
+     - The status, 2D and indirect tables split into halves by pc[5], so
+       each block reads its own row. The pair reads one 1D word per bank and
+       each block picks its own row in it with bits of its own PC
+     - ``pair_dr13``, and the suite MPKI printed beside the release 1.0
+       figures
+     - Not run
+   * - Two-block prediction. Two interpreter handlers in different halves,
+       paired with one path history, pick one indirect RAM, so B loses the
+       read and P3 overrides a correct L0 target
+     - Medium
+     - The indirect RAM is the block's half
+     - The interpreter programs with a count of P3 overrides on indirect
+       slots whose L0 target was final
+     - Not run
+   * - Two-block prediction. Redirects of both harts with eight entries to
+       replay each wait in cycle 5, a training slot takes that cycle, and
+       the second hart predicts in cycle 7
+     - Medium
+     - A training slot never takes a cycle in which a restart block waits.
+       The restart of the earlier redirect goes first, and an execute
+       redirect ahead of a decode redirect of the same cycle
+     - ``pair_dr15`` and ``target_repair_modes``
+     - Not run
+   * - Two-block prediction. An after-next PC defined as the next PC of the
+       block after the successor is one block too far, so B is discarded in
+       P1 on every L0 pair and a two-block loop never issues B
+     - Medium
+     - The after-next PC is the final next PC of the entry's successor,
+       written when that successor leaves P3
+     - ``pair_loop_halves`` at every level, with a count of B discarded in P1
+     - Not run
