@@ -254,8 +254,8 @@ Bit   Event           Occurrence
 10    LOOP_OVERRIDE   A committed slot took its direction from the loop
                       predictor
 11    IND_HIT         A committed block hit in the indirect predictor
-12    FETCH           A fetch request was accepted
-13    RETIRE          A block retired
+12    FETCH           A fetch transfer (one or two lanes) was accepted
+13    RETIRE          A retire transfer (one block or a pair) was taken
 14    BLANK           A blank block was predicted
 15    L0_HIT          A predicted block hit in the L0
 16    PAIR            P0 issued a pair with two blocks
