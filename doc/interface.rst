@@ -256,8 +256,8 @@ Bit   Event           Occurrence
 11    IND_HIT         A committed block hit in the indirect predictor
 12    FETCH           A fetch transfer (one or two lanes) was accepted
 13    RETIRE          A retire transfer (one block or a pair) was taken
-14    BLANK           A blank block was predicted
-15    L0_HIT          A predicted block hit in the L0
+14    BLANK           A blank pair was predicted
+15    L0_HIT          A block of a predicted pair hit in the L0
 16    PAIR            P0 issued a pair with two blocks
 17    B_OUT_HALF      P0 issued a block alone because the candidate's
                       second block lay in the first block's half
