@@ -20,17 +20,18 @@ module akb_reset_tb;
   logic        clk;
   logic        rst_n;
   logic        ready_o;
-  logic        fetch_valid_o;
+  logic [ 1:0] fetch_valid_o;
   logic        fetch_hart_o;
-  logic [ 5:0] fetch_ftq_idx_o;
-  logic [47:0] fetch_pc_o;
-  logic [ 3:0] fetch_end_o;
-  logic        fetch_cross_o;
-  logic [ 1:0] fetch_slot_valid_o;
-  logic [ 7:0] fetch_slot_offset_o;
-  logic [ 1:0] fetch_slot_taken_o;
-  logic [47:0] fetch_next_pc_o;
-  logic        fetch_stall_i;
+  logic [11:0] fetch_ftq_idx_o;
+  logic [ 3:0] fetch_role_o;
+  logic [95:0] fetch_pc_o;
+  logic [ 7:0] fetch_end_o;
+  logic [ 1:0] fetch_cross_o;
+  logic [ 3:0] fetch_slot_valid_o;
+  logic [15:0] fetch_slot_offset_o;
+  logic [ 3:0] fetch_slot_taken_o;
+  logic [95:0] fetch_next_pc_o;
+  logic [ 1:0] fetch_stall_i;
   logic        dec_valid_i;
   logic        dec_hart_i;
   logic [ 5:0] dec_ftq_idx_i;
@@ -47,10 +48,10 @@ module akb_reset_tb;
   logic [47:0] exe_next_pc_i;
   logic [ 2:0] exe_type_i;
   logic        exe_compressed_i;
-  logic        ret_valid_i;
+  logic [ 1:0] ret_valid_i;
   logic        ret_hart_i;
-  logic [ 5:0] ret_ftq_idx_i;
-  logic [ 3:0] ret_outcome_i;
+  logic [11:0] ret_ftq_idx_i;
+  logic [ 7:0] ret_outcome_i;
   logic        psel_i;
   logic        penable_i;
   logic        pwrite_i;
@@ -61,7 +62,7 @@ module akb_reset_tb;
   logic [31:0] prdata_o;
   logic        pready_o;
   logic        pslverr_o;
-  logic [15:0] pmu_event_o;
+  logic [22:0] pmu_event_o;
 
   akb_top dut (
       .clk                (clk),
@@ -70,6 +71,7 @@ module akb_reset_tb;
       .fetch_valid_o      (fetch_valid_o),
       .fetch_hart_o       (fetch_hart_o),
       .fetch_ftq_idx_o    (fetch_ftq_idx_o),
+      .fetch_role_o       (fetch_role_o),
       .fetch_pc_o         (fetch_pc_o),
       .fetch_end_o        (fetch_end_o),
       .fetch_cross_o      (fetch_cross_o),
@@ -144,14 +146,17 @@ module akb_reset_tb;
       if ($isunknown({ready_o, fetch_valid_o, fetch_slot_valid_o, pready_o, pslverr_o, pmu_event_o}))
         fail($sformatf("control output unknown: ready %b fetch_valid %b slot_valid %b pready %b pslverr %b pmu %b",
                        ready_o, fetch_valid_o, fetch_slot_valid_o, pready_o, pslverr_o, pmu_event_o));
-      if (fetch_valid_o === 1'b1 &&
-          $isunknown({fetch_hart_o, fetch_ftq_idx_o, fetch_pc_o, fetch_end_o, fetch_cross_o,
-                      fetch_slot_valid_o, fetch_next_pc_o}))
-        fail("fetch request field unknown");
-      for (int s = 0; s < 2; s++) begin
-        if (fetch_valid_o === 1'b1 && fetch_slot_valid_o[s] === 1'b1 &&
-            $isunknown({fetch_slot_offset_o[4*s+:4], fetch_slot_taken_o[s]}))
-          fail($sformatf("fetch slot %0d field unknown", s));
+      for (int l = 0; l < 2; l++) begin
+        if (fetch_valid_o[l] === 1'b1 &&
+            $isunknown({fetch_hart_o, fetch_ftq_idx_o[6*l+:6], fetch_role_o[2*l+:2],
+                        fetch_pc_o[48*l+:48], fetch_end_o[4*l+:4], fetch_cross_o[l],
+                        fetch_slot_valid_o[2*l+:2], fetch_next_pc_o[48*l+:48]}))
+          fail($sformatf("fetch lane %0d field unknown", l));
+        for (int s = 0; s < 2; s++) begin
+          if (fetch_valid_o[l] === 1'b1 && fetch_slot_valid_o[2*l+s] === 1'b1 &&
+              $isunknown({fetch_slot_offset_o[8*l+4*s+:4], fetch_slot_taken_o[2*l+s]}))
+            fail($sformatf("fetch lane %0d slot %0d field unknown", l, s));
+        end
       end
       if (psel_i && penable_i && !pwrite_i && pready_o === 1'b1 && $isunknown(prdata_o))
         fail("APB read data unknown");
@@ -164,10 +169,10 @@ module akb_reset_tb;
   // Stimulus
   // ===========================================================================
   task automatic idle_inputs();
-    fetch_stall_i = 1'b0;
+    fetch_stall_i = 2'b00;
     dec_valid_i = 1'b0;
     exe_valid_i = 1'b0;
-    ret_valid_i = 1'b0;
+    ret_valid_i = 2'b00;
     psel_i = 1'b0;
     penable_i = 1'b0;
   endtask
@@ -183,11 +188,12 @@ module akb_reset_tb;
     exe_compressed_i = 1'b0;
   endtask
 
+  // One block a transfer on lane 0, which every role allows
   task automatic send_retire(logic [5:0] idx);
-    ret_valid_i = 1'b1;
+    ret_valid_i = 2'b01;
     ret_hart_i = 1'b0;
-    ret_ftq_idx_i = idx;
-    ret_outcome_i = 4'd0;
+    ret_ftq_idx_i = {6'd0, idx};
+    ret_outcome_i = 8'd0;
   endtask
 
   // Inputs change two time steps after the rising edge
@@ -208,14 +214,16 @@ module akb_reset_tb;
     if (ready_o === 1'b1) begin
       if (pmu_event_o[AKB_EV_FLUSH]) flushes++;
       if (pmu_event_o[AKB_EV_RETIRE]) retires++;
-      if (fetch_valid_o && !fetch_stall_i) begin
-        if (!first_fetch_seen && fetch_pc_o !== START_PC)
-          fail($sformatf("first fetch at %h, expected the flush-all target %h", fetch_pc_o,
-                         START_PC));
-        first_fetch_seen = 1'b1;
-        fetches++;
-        fetched.push_back(fetch_ftq_idx_o);
-        due.push_back(cycle + RETIRE_DELAY);
+      for (int l = 0; l < 2; l++) begin
+        if (fetch_valid_o[l] && !fetch_stall_i[l] && !fetch_stall_i[0]) begin
+          if (!first_fetch_seen && fetch_pc_o[47:0] !== START_PC)
+            fail($sformatf("first fetch at %h, expected the flush-all target %h", fetch_pc_o[47:0],
+                           START_PC));
+          first_fetch_seen = 1'b1;
+          fetches++;
+          fetched.push_back(fetch_ftq_idx_o[6*l+:6]);
+          due.push_back(cycle + RETIRE_DELAY);
+        end
       end
     end
   end
@@ -294,7 +302,7 @@ module akb_reset_tb;
     repeat (RUN_CYCLES) begin
       next_cycle();
       idle_inputs();
-      fetch_stall_i = ($urandom_range(99) < 20);
+      fetch_stall_i = {($urandom_range(99) < 40), ($urandom_range(99) < 20)};
       if (due.size() != 0 && due[0] <= cycle) begin
         send_retire(fetched.pop_front());
         void'(due.pop_front());
@@ -303,7 +311,7 @@ module akb_reset_tb;
     while (due.size() != 0) begin
       next_cycle();
       idle_inputs();
-      fetch_stall_i = 1'b1;
+      fetch_stall_i = 2'b11;
       if (due[0] <= cycle) begin
         send_retire(fetched.pop_front());
         void'(due.pop_front());
@@ -312,7 +320,7 @@ module akb_reset_tb;
     repeat (4) begin
       next_cycle();
       idle_inputs();
-      fetch_stall_i = 1'b1;
+      fetch_stall_i = 2'b11;
     end
 
     if (flushes != 1) fail($sformatf("%0d flush events, expected the one of the first ready cycle",
