@@ -26,7 +26,7 @@ module akb_ctl (
     input wire        trn_empty,
     input wire        trn_drop,
     input wire [ 7:0] bfn_theta,
-    input wire [15:0] unit_events,
+    input wire [22:0] unit_events,
 
     // Settings and control
     output wire        ctl_ready,
@@ -40,7 +40,7 @@ module akb_ctl (
     output wire        ctl_hart_hold,
     output wire        ctl_clk_en_neural,
     output wire        ctl_clk_en_loop,
-    output wire [15:0] ctl_pmu_event
+    output wire [22:0] ctl_pmu_event
 );
 
   // Shared definitions, most of them unused here

@@ -40,7 +40,7 @@ module akb_ctl_chk (
     input logic        ctl_clk_en_loop,
 
     // PMU
-    input logic [15:0] ctl_pmu_event
+    input logic [22:0] ctl_pmu_event
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -302,5 +302,26 @@ module akb_ctl_chk (
 
   cp_event_l0_hit :
   cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_L0_HIT]);
+
+  cp_event_pair :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_PAIR]);
+
+  cp_event_b_out_half :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_B_OUT_HALF]);
+
+  cp_event_b_out_l0 :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_B_OUT_L0]);
+
+  cp_event_b_out_credit :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_B_OUT_CREDIT]);
+
+  cp_event_b_out_restart :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_B_OUT_RESTART]);
+
+  cp_event_b_disc_p1 :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_B_DISC_P1]);
+
+  cp_event_b_disc_p3 :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_B_DISC_P3]);
 
 endmodule

@@ -29,7 +29,7 @@ module akb_ctl_tb;
   logic        trn_empty;
   logic        trn_drop;
   logic [ 7:0] bfn_theta;
-  logic [15:0] unit_events;
+  logic [22:0] unit_events;
   logic        ctl_ready;
   logic [ 1:0] ctl_level;
   logic        ctl_two_hart;
@@ -41,7 +41,7 @@ module akb_ctl_tb;
   logic        ctl_hart_hold;
   logic        ctl_clk_en_neural;
   logic        ctl_clk_en_loop;
-  logic [15:0] ctl_pmu_event;
+  logic [22:0] ctl_pmu_event;
 
   akb_ctl dut (
       .clk               (clk),
@@ -185,7 +185,7 @@ module akb_ctl_tb;
   end
 
   // PMU events are the unit events one cycle later
-  logic [15:0] events_d;
+  logic [22:0] events_d;
   always @(posedge clk) begin
     if (rst_n && ctl_ready) check("pmu event", ctl_pmu_event, events_d);
     events_d <= unit_events;
