@@ -9,29 +9,32 @@ module akb_l0 (
     input  wire [ 31:0] ctl_key0,
     input  wire [ 31:0] ctl_key1,
     input  wire         ctl_sweep,
-    input  wire         pipe_valid_p0,
+    input  wire [  1:0] pipe_valid_p0,
     input  wire         pipe_hart_p0,
-    input  wire [ 46:0] pipe_pc_p0,
+    input  wire [ 93:0] pipe_pc_p0,
     input  wire         pipe_blank_p0,
-    input  wire         pipe_cmt_valid,
+    input  wire [  1:0] pipe_cmt_valid,
     input  wire         pipe_cmt_hart,
     /* verilator lint_off UNUSEDSIGNAL */
     // The L0 reads only the block, BTB and slot fields of the commit entry
-    input  wire [335:0] pipe_cmt_entry,
+    input  wire [671:0] pipe_cmt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ 93:0] pipe_cmt_target,
-    output wire         l0_hit_p0,
-    output wire [ 46:0] l0_next_pc_p0,
-    output wire         l0_hit_p1,
-    output wire         l0_s0_valid_p1,
-    output wire [  3:0] l0_s0_off_p1,
-    output wire         l0_s0_taken_p1,
-    output wire         l0_s1_valid_p1,
-    output wire [  3:0] l0_s1_off_p1,
-    output wire         l0_s1_taken_p1,
-    output wire [ 46:0] l0_s1_target_p1,
-    output wire         l0_hit_p3,
-    output wire [  4:0] l0_idx_p3
+    input  wire [187:0] pipe_cmt_target,
+    input  wire [  1:0] ftq_rd_valid_rd,
+    output wire [  1:0] l0_hit_p0,
+    output wire [ 93:0] l0_next_pc_p0,
+    output wire [  1:0] l0_an_valid_p0,
+    output wire [ 93:0] l0_an_pc_p0,
+    output wire [  1:0] l0_hit_p1,
+    output wire [  1:0] l0_s0_valid_p1,
+    output wire [  7:0] l0_s0_off_p1,
+    output wire [  1:0] l0_s0_taken_p1,
+    output wire [  1:0] l0_s1_valid_p1,
+    output wire [  7:0] l0_s1_off_p1,
+    output wire [  1:0] l0_s1_taken_p1,
+    output wire [ 93:0] l0_s1_target_p1,
+    output wire [  1:0] l0_hit_p3,
+    output wire [  9:0] l0_idx_p3
 );
 
   // The shared files hold names for every unit, and a hash uses only some bits
@@ -50,6 +53,9 @@ module akb_l0 (
   localparam integer LRU_W = ENTRIES - 1;
   localparam integer TYPE_W = 3;
   localparam integer REGION_W = AKB_REGION_W;
+  localparam integer LANES = AKB_LANES;
+  localparam integer CE_W = AKB_CE_W;
+  localparam integer TGT_W = AKB_SLOTS * PC_W;
 
   // ---------------------------------------------------------------------------
   // Entry layout
@@ -76,286 +82,34 @@ module akb_l0 (
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
-  reg     [ENTRIES*LE_W-1:0] l0_entries_q;
-  wire    [        LE_W-1:0] l0_entry_q   [0:ENTRIES-1];
-  reg     [     ENTRIES-1:0] l0_valid_q;
-  reg     [       LRU_W-1:0] l0_lru_q;
+  // The after-next PC is kept apart from the entry, because the record writes
+  // it at another index than the entry update of the same lane.
+  reg     [   ENTRIES*LE_W-1:0] l0_entries_q;
+  wire    [           LE_W-1:0] l0_entry_q     [0:ENTRIES-1];
+  reg     [   ENTRIES*PC_W-1:0] l0_an_pcs_q;
+  wire    [           PC_W-1:0] l0_an_pc_q     [0:ENTRIES-1];
+  reg     [        ENTRIES-1:0] l0_valid_q;
+  reg     [        ENTRIES-1:0] l0_an_valid_q;
+  reg     [          LRU_W-1:0] l0_lru_q;
+  reg     [      AKB_HARTS-1:0] l0_rec_valid_q;
+  reg     [AKB_HARTS*IDX_W-1:0] l0_rec_idx_q;
 
-  integer                    i;
-  integer                    lvl;
+  integer                       i;
+  integer                       l;
   genvar e;
-  integer               walk;
-  integer               mark;
+  genvar ln;
+
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+      assign l0_entry_q[e] = l0_entries_q[e*LE_W+:LE_W];
+      assign l0_an_pc_q[e] = l0_an_pcs_q[e*PC_W+:PC_W];
+    end
+  endgenerate
 
   // ===========================================================================
-  // Hart and key context
+  // Helpers
   // ===========================================================================
-  // Keys change only after a drain, so the hart and key part of every tag
-  // compare is settled before the PC arrives.
-  wire    [  KEY_W-1:0] l0_key_fold0 = akb_key_fold8(ctl_key0);
-  wire    [  KEY_W-1:0] l0_key_fold1 = akb_key_fold8(ctl_key1);
-  reg     [ENTRIES-1:0] l0_ctx0;
-  reg     [ENTRIES-1:0] l0_ctx1;
-
-  always @* begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      l0_ctx0[i] = l0_valid_q[i] & ~l0_entry_q[i][LE_HART_BIT]
-                 & (l0_entry_q[i][LE_KEY_LSB+:KEY_W] == l0_key_fold0);
-      l0_ctx1[i] = l0_valid_q[i] & l0_entry_q[i][LE_HART_BIT]
-                 & (l0_entry_q[i][LE_KEY_LSB+:KEY_W] == l0_key_fold1);
-    end
-  end
-
-  // ===========================================================================
-  // P0 lookup
-  // ===========================================================================
-  wire               l0_lookup_p0 = pipe_valid_p0 & ~pipe_blank_p0;
-  reg  [ENTRIES-1:0] l0_match_p0;
-  reg  [   PC_W-1:0] l0_next_mux_p0;
-
-  always @* begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      l0_match_p0[i] = (pipe_hart_p0 ? l0_ctx1[i] : l0_ctx0[i])
-                     & (l0_entry_q[i][LE_PC_LSB+:PC_W] == pipe_pc_p0);
-    end
-  end
-
-  // Each entry holds its next PC ready, so P0 is the compare and a one-hot mux
-  always @* begin
-    l0_next_mux_p0 = {PC_W{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      l0_next_mux_p0 = l0_next_mux_p0 | (l0_entry_q[i][LE_NEXT_LSB+:PC_W] & {PC_W{l0_match_p0[i]}});
-    end
-  end
-
-  assign l0_hit_p0     = l0_lookup_p0 & (|l0_match_p0);
-  assign l0_next_pc_p0 = l0_next_mux_p0;
-
-  // ---------------------------------------------------------------------------
-  // Hit entry for P1
-  // ---------------------------------------------------------------------------
-  wire [ENTRIES-1:0] l0_sel_p0 = l0_match_p0 & {ENTRIES{l0_lookup_p0}};
-  reg  [   LE_W-1:0] l0_hit_entry_p0;
-  reg  [  IDX_W-1:0] l0_hit_idx_p0;
-  reg  [ENTRIES-1:0] l0_s1_present;
-
-  // Slot 1 presence is decoded per entry ahead of the PC compare, so that the
-  // hit selects one bit instead of a type to decode
-  always @* begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      l0_s1_present[i] = (l0_entry_q[i][LE_S1TYP_LSB+:TYPE_W] != AKB_BR_NONE);
-    end
-  end
-
-  always @* begin
-    l0_hit_entry_p0 = {LE_W{1'b0}};
-    l0_hit_idx_p0   = {IDX_W{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      l0_hit_entry_p0 = l0_hit_entry_p0 | (l0_entry_q[i] & {LE_W{l0_sel_p0[i]}});
-      l0_hit_idx_p0   = l0_hit_idx_p0 | (i[IDX_W-1:0] & {IDX_W{l0_sel_p0[i]}});
-    end
-  end
-
-  // ===========================================================================
-  // P1 to P3 stages
-  // ===========================================================================
-  reg             l0_hit_p1_q;
-  reg             l0_s0_valid_p1_q;
-  reg [      3:0] l0_s0_off_p1_q;
-  reg             l0_s0_taken_p1_q;
-  reg             l0_s1_valid_p1_q;
-  reg [      3:0] l0_s1_off_p1_q;
-  reg             l0_s1_taken_p1_q;
-  reg [ PC_W-1:0] l0_s1_target_p1_q;
-  reg [IDX_W-1:0] l0_idx_p1_q;
-  reg             l0_hit_p2_q;
-  reg [IDX_W-1:0] l0_idx_p2_q;
-  reg             l0_hit_p3_q;
-  reg [IDX_W-1:0] l0_idx_p3_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      l0_hit_p1_q      <= 1'b0;
-      l0_s0_valid_p1_q <= 1'b0;
-      l0_s0_off_p1_q   <= 4'd0;
-      l0_s0_taken_p1_q <= 1'b0;
-      l0_s1_valid_p1_q <= 1'b0;
-      l0_s1_off_p1_q   <= 4'd0;
-      l0_s1_taken_p1_q <= 1'b0;
-      l0_idx_p1_q      <= {IDX_W{1'b0}};
-      l0_hit_p2_q      <= 1'b0;
-      l0_idx_p2_q      <= {IDX_W{1'b0}};
-      l0_hit_p3_q      <= 1'b0;
-      l0_idx_p3_q      <= {IDX_W{1'b0}};
-    end else begin
-      l0_hit_p1_q      <= l0_hit_p0;
-      l0_s0_valid_p1_q <= l0_hit_entry_p0[LE_S0V_BIT];
-      l0_s0_off_p1_q   <= l0_hit_entry_p0[LE_S0OFF_LSB+:AKB_OFF_W];
-      l0_s0_taken_p1_q <= l0_hit_entry_p0[LE_S0CTR_LSB+1];
-      l0_s1_valid_p1_q <= |(l0_sel_p0 & l0_s1_present);
-      l0_s1_off_p1_q   <= l0_hit_entry_p0[LE_S1OFF_LSB+:AKB_OFF_W];
-      l0_s1_taken_p1_q <= l0_hit_entry_p0[LE_S1CTR_LSB+1];
-      l0_idx_p1_q      <= l0_hit_idx_p0;
-      l0_hit_p2_q      <= l0_hit_p1_q;
-      l0_idx_p2_q      <= l0_idx_p1_q;
-      l0_hit_p3_q      <= l0_hit_p2_q;
-      l0_idx_p3_q      <= l0_idx_p2_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    l0_s1_target_p1_q <= l0_hit_entry_p0[LE_S1TGT_LSB+:PC_W];
-  end
-
-  assign l0_hit_p1       = l0_hit_p1_q;
-  assign l0_s0_valid_p1  = l0_s0_valid_p1_q;
-  assign l0_s0_off_p1    = l0_s0_off_p1_q;
-  assign l0_s0_taken_p1  = l0_s0_taken_p1_q;
-  assign l0_s1_valid_p1  = l0_s1_valid_p1_q;
-  assign l0_s1_off_p1    = l0_s1_off_p1_q;
-  assign l0_s1_taken_p1  = l0_s1_taken_p1_q;
-  assign l0_s1_target_p1 = l0_s1_target_p1_q;
-  assign l0_hit_p3       = l0_hit_p3_q;
-  assign l0_idx_p3       = l0_idx_p3_q;
-
-  // ===========================================================================
-  // Commit register
-  // ===========================================================================
-  // The commit bus is registered before the search, so the update lands one
-  // cycle after the commit. This keeps the redirect kill of the commit out of
-  // the 32-entry search and entry write.
-  reg                l0_cmt_valid_q;
-  reg                l0_cmt_hart_q;
-  reg [AKB_CE_W-1:0] l0_cmt_entry_q;
-  reg [  2*PC_W-1:0] l0_cmt_target_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      l0_cmt_valid_q <= 1'b0;
-    end else begin
-      l0_cmt_valid_q <= pipe_cmt_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    l0_cmt_hart_q   <= pipe_cmt_hart;
-    l0_cmt_entry_q  <= pipe_cmt_entry;
-    l0_cmt_target_q <= pipe_cmt_target;
-  end
-
-  // ===========================================================================
-  // Commit search
-  // ===========================================================================
-  wire l0_cmt_p4 = l0_cmt_valid_q & ~l0_cmt_entry_q[AKB_CE_BLANK_BIT] & ~ctl_sweep;
-  wire [PC_W-1:0] l0_cmt_pc_p4 = l0_cmt_entry_q[AKB_CE_PC_LSB+:PC_W];
-  wire [PC_W-1:0] l0_cmt_next_p4 = l0_cmt_entry_q[AKB_CE_NEXT_LSB+:PC_W];
-  wire [KEY_W-1:0] l0_cmt_key_p4 = l0_cmt_hart_q ? l0_key_fold1 : l0_key_fold0;
-
-  reg [ENTRIES-1:0] l0_cmt_match_p4;
-  reg [LE_W-1:0] l0_cmt_entry_p4;
-  reg [IDX_W-1:0] l0_cmt_idx_p4;
-
-  always @* begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      l0_cmt_match_p4[i] = (l0_cmt_hart_q ? l0_ctx1[i] : l0_ctx0[i])
-                         & (l0_entry_q[i][LE_PC_LSB+:PC_W] == l0_cmt_pc_p4);
-    end
-  end
-
-  always @* begin
-    l0_cmt_entry_p4 = {LE_W{1'b0}};
-    l0_cmt_idx_p4   = {IDX_W{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      l0_cmt_entry_p4 = l0_cmt_entry_p4 | (l0_entry_q[i] & {LE_W{l0_cmt_match_p4[i]}});
-      l0_cmt_idx_p4   = l0_cmt_idx_p4 | (i[IDX_W-1:0] & {IDX_W{l0_cmt_match_p4[i]}});
-    end
-  end
-
-  wire l0_cmt_hit_p4 = |l0_cmt_match_p4;
-  wire l0_cmt_same_p4 = l0_cmt_hit_p4 & (l0_cmt_entry_p4[LE_NEXT_LSB+:PC_W] == l0_cmt_next_p4);
-
-  // ---------------------------------------------------------------------------
-  // Committed slots
-  // ---------------------------------------------------------------------------
-  wire [AKB_CS_W-1:0] l0_cs0_p4 = l0_cmt_entry_q[AKB_CE_SLOT_LSB+:AKB_CS_W];
-  wire [AKB_CS_W-1:0] l0_cs1_p4 = l0_cmt_entry_q[AKB_CE_SLOT_LSB+AKB_CS_W+:AKB_CS_W];
-
-  wire l0_s0_taken_p4 = l0_cs0_p4[AKB_CS_VALID_BIT] & l0_cs0_p4[AKB_CS_REACH_BIT]
-                      & l0_cs0_p4[AKB_CS_TAKEN_BIT];
-  wire l0_s1_taken_p4 = l0_cs1_p4[AKB_CS_VALID_BIT] & l0_cs1_p4[AKB_CS_REACH_BIT]
-                      & l0_cs1_p4[AKB_CS_TAKEN_BIT];
-  wire l0_s0_train_p4 = l0_cs0_p4[AKB_CS_VALID_BIT] & l0_cs0_p4[AKB_CS_REACH_BIT];
-  wire l0_s1_train_p4 = l0_cs1_p4[AKB_CS_VALID_BIT] & l0_cs1_p4[AKB_CS_REACH_BIT]
-                      & (l0_cs1_p4[AKB_CS_TYPE_LSB+:TYPE_W] == AKB_BR_COND);
-
-  // ---------------------------------------------------------------------------
-  // Entry built from the block
-  // ---------------------------------------------------------------------------
-  wire l0_blk_end_p4 = l0_cmt_entry_q[AKB_CE_BHIT_BIT]
-                     & l0_cmt_entry_q[AKB_CE_BENT_LSB+AKB_BE_END_BIT];
-  wire [TYPE_W-1:0] l0_blk_s1_type_p4 = l0_cs1_p4[AKB_CS_VALID_BIT]
-                                      ? l0_cs1_p4[AKB_CS_TYPE_LSB+:TYPE_W] : AKB_BR_NONE;
-  reg [LE_W-1:0] l0_blk_entry_p4;
-
-  always @* begin
-    l0_blk_entry_p4 = {LE_W{1'b0}};
-    l0_blk_entry_p4[LE_PC_LSB+:PC_W] = l0_cmt_pc_p4;
-    l0_blk_entry_p4[LE_KEY_LSB+:KEY_W] = l0_cmt_key_p4;
-    l0_blk_entry_p4[LE_HART_BIT] = l0_cmt_hart_q;
-    l0_blk_entry_p4[LE_END_BIT] = l0_blk_end_p4;
-    l0_blk_entry_p4[LE_S0V_BIT] = l0_cs0_p4[AKB_CS_VALID_BIT];
-    l0_blk_entry_p4[LE_S0OFF_LSB+:AKB_OFF_W] = l0_cs0_p4[AKB_CS_OFF_LSB+:AKB_OFF_W];
-    l0_blk_entry_p4[LE_S0CTR_LSB+:AKB_CTR_W] = l0_s0_taken_p4 ? CTR_WEAK_T : CTR_WEAK_NT;
-    l0_blk_entry_p4[LE_S0TGT_LSB+:PC_W] = l0_cmt_target_q[0+:PC_W];
-    l0_blk_entry_p4[LE_S1TYP_LSB+:TYPE_W] = l0_blk_s1_type_p4;
-    l0_blk_entry_p4[LE_S1OFF_LSB+:AKB_OFF_W] = l0_cs1_p4[AKB_CS_OFF_LSB+:AKB_OFF_W];
-    l0_blk_entry_p4[LE_S1CMP_BIT] = l0_cs1_p4[AKB_CS_CMP_BIT];
-    l0_blk_entry_p4[LE_S1CTR_LSB+:AKB_CTR_W] = l0_s1_taken_p4 ? CTR_WEAK_T : CTR_WEAK_NT;
-    l0_blk_entry_p4[LE_S1TGT_LSB+:PC_W] = l0_cmt_target_q[PC_W+:PC_W];
-  end
-
-  // ---------------------------------------------------------------------------
-  // Counter update of a hit entry
-  // ---------------------------------------------------------------------------
-  wire [AKB_CTR_W-1:0] l0_s0_ctr_p4 = l0_cmt_entry_p4[LE_S0CTR_LSB+:AKB_CTR_W];
-  wire [AKB_CTR_W-1:0] l0_s1_ctr_p4 = l0_cmt_entry_p4[LE_S1CTR_LSB+:AKB_CTR_W];
-  reg  [AKB_CTR_W-1:0] l0_s0_ctr_new_p4;
-  reg  [AKB_CTR_W-1:0] l0_s1_ctr_new_p4;
-  reg  [     LE_W-1:0] l0_upd_entry_p4;
-
-  always @* begin
-    l0_s0_ctr_new_p4 = l0_s0_ctr_p4;
-    if (l0_s0_train_p4) begin
-      if (l0_cs0_p4[AKB_CS_TAKEN_BIT] && (l0_s0_ctr_p4 != 2'd3)) begin
-        l0_s0_ctr_new_p4 = l0_s0_ctr_p4 + 2'd1;
-      end else if (!l0_cs0_p4[AKB_CS_TAKEN_BIT] && (l0_s0_ctr_p4 != 2'd0)) begin
-        l0_s0_ctr_new_p4 = l0_s0_ctr_p4 - 2'd1;
-      end
-    end
-  end
-
-  always @* begin
-    l0_s1_ctr_new_p4 = l0_s1_ctr_p4;
-    if (l0_s1_train_p4) begin
-      if (l0_cs1_p4[AKB_CS_TAKEN_BIT] && (l0_s1_ctr_p4 != 2'd3)) begin
-        l0_s1_ctr_new_p4 = l0_s1_ctr_p4 + 2'd1;
-      end else if (!l0_cs1_p4[AKB_CS_TAKEN_BIT] && (l0_s1_ctr_p4 != 2'd0)) begin
-        l0_s1_ctr_new_p4 = l0_s1_ctr_p4 - 2'd1;
-      end
-    end
-  end
-
-  always @* begin
-    l0_upd_entry_p4                          = l0_cmt_entry_p4;
-    l0_upd_entry_p4[LE_S0CTR_LSB+:AKB_CTR_W] = l0_s0_ctr_new_p4;
-    l0_upd_entry_p4[LE_S1CTR_LSB+:AKB_CTR_W] = l0_s1_ctr_new_p4;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Next PC of the written entry
-  // ---------------------------------------------------------------------------
-  // The next PC is worked out for both candidate entries and picked by the hit
-  // compare. Taken after the pick, it missed the clock behind the compare.
+  // Next PC of an entry held in the block's region
   function [PC_W-1:0] l0_next_of;
     input [LE_W-1:0] entry;
     input [REGION_W-1:0] region;
@@ -380,47 +134,400 @@ module akb_l0 (
     end
   endfunction
 
-  wire [LE_W-1:0] l0_new_base_p4 = l0_cmt_same_p4 ? l0_upd_entry_p4 : l0_blk_entry_p4;
-  wire [REGION_W-1:0] l0_region_p4 = l0_cmt_pc_p4[PC_W-1:AKB_OFF_W];
-  wire [PC_W-1:0] l0_upd_next_p4 = l0_next_of(l0_upd_entry_p4, l0_region_p4);
-  wire [PC_W-1:0] l0_blk_next_p4 = l0_next_of(l0_blk_entry_p4, l0_region_p4);
-  wire [PC_W-1:0] l0_new_next_p4 = l0_cmt_same_p4 ? l0_upd_next_p4 : l0_blk_next_p4;
+  function [AKB_CTR_W-1:0] l0_step;
+    input [AKB_CTR_W-1:0] counter;
+    input train;
+    input taken;
+    begin
+      l0_step = counter;
+      if (train && taken && (counter != 2'd3)) begin
+        l0_step = counter + 2'd1;
+      end else if (train && !taken && (counter != 2'd0)) begin
+        l0_step = counter - 2'd1;
+      end
+    end
+  endfunction
 
-  reg [LE_W-1:0] l0_new_entry_p4;
-
-  always @* begin
-    l0_new_entry_p4                    = l0_new_base_p4;
-    l0_new_entry_p4[LE_NEXT_LSB+:PC_W] = l0_new_next_p4;
-  end
-
-  // ===========================================================================
-  // Replacement
-  // ===========================================================================
   // Tree node n has children 2n+1 and 2n+2. A node bit of zero sends the
-  // victim walk to the lower-numbered child, and a touch points every node on
-  // its path away from the touched entry.
-  reg [IDX_W-1:0] l0_victim_p4;
-  reg [LRU_W-1:0] l0_lru_touch_p4;
+  // victim walk to the lower-numbered child.
+  function [IDX_W-1:0] l0_victim_of;
+    input [LRU_W-1:0] tree;
+    integer level;
+    integer node;
+    begin
+      node = 0;
+      l0_victim_of = {IDX_W{1'b0}};
+      for (level = 0; level < IDX_W; level = level + 1) begin
+        l0_victim_of[IDX_W-1-level] = tree[node];
+        node = 2 * node + 1 + (tree[node] ? 1 : 0);
+      end
+    end
+  endfunction
+
+  // A touch points every node on the path away from the touched entry
+  function [LRU_W-1:0] l0_touch_of;
+    input [LRU_W-1:0] tree;
+    input [IDX_W-1:0] idx;
+    integer level;
+    integer node;
+    begin
+      l0_touch_of = tree;
+      node = 0;
+      for (level = 0; level < IDX_W; level = level + 1) begin
+        l0_touch_of[node] = ~idx[IDX_W-1-level];
+        node = 2 * node + 1 + (idx[IDX_W-1-level] ? 1 : 0);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Hart and key context
+  // ===========================================================================
+  // Keys change only after a drain, so the hart and key part of every tag
+  // compare is settled before the PC arrives.
+  wire [  KEY_W-1:0] l0_key_fold0 = akb_key_fold8(ctl_key0);
+  wire [  KEY_W-1:0] l0_key_fold1 = akb_key_fold8(ctl_key1);
+  reg  [ENTRIES-1:0] l0_ctx0;
+  reg  [ENTRIES-1:0] l0_ctx1;
 
   always @* begin
-    walk = 0;
-    for (lvl = 0; lvl < IDX_W; lvl = lvl + 1) begin
-      l0_victim_p4[IDX_W-1-lvl] = l0_lru_q[walk];
-      walk = 2 * walk + 1 + (l0_lru_q[walk] ? 1 : 0);
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      l0_ctx0[i] = l0_valid_q[i] & ~l0_entry_q[i][LE_HART_BIT]
+                 & (l0_entry_q[i][LE_KEY_LSB+:KEY_W] == l0_key_fold0);
+      l0_ctx1[i] = l0_valid_q[i] & l0_entry_q[i][LE_HART_BIT]
+                 & (l0_entry_q[i][LE_KEY_LSB+:KEY_W] == l0_key_fold1);
     end
   end
 
-  wire l0_wr_p4 = l0_cmt_p4 & (l0_cmt_hit_p4 | l0_s0_taken_p4 | l0_s1_taken_p4);
-  wire [IDX_W-1:0] l0_wr_idx_p4 = l0_cmt_hit_p4 ? l0_cmt_idx_p4 : l0_victim_p4;
+  // Slot 1 presence is decoded per entry ahead of the PC compare, so that the
+  // hit selects one bit instead of a type to decode
+  reg [ENTRIES-1:0] l0_s1_present;
 
   always @* begin
-    l0_lru_touch_p4 = l0_lru_q;
-    mark = 0;
-    for (lvl = 0; lvl < IDX_W; lvl = lvl + 1) begin
-      l0_lru_touch_p4[mark] = ~l0_wr_idx_p4[IDX_W-1-lvl];
-      mark = 2 * mark + 1 + (l0_wr_idx_p4[IDX_W-1-lvl] ? 1 : 0);
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      l0_s1_present[i] = (l0_entry_q[i][LE_S1TYP_LSB+:TYPE_W] != AKB_BR_NONE);
     end
   end
+
+  // ===========================================================================
+  // P0 match ports
+  // ===========================================================================
+  reg  [LANES*ENTRIES-1:0] l0_match_p0;
+  reg  [   LANES*PC_W-1:0] l0_next_mux_p0;
+  reg  [   LANES*PC_W-1:0] l0_an_mux_p0;
+  reg  [        LANES-1:0] l0_an_hit_p0;
+  reg  [   LANES*LE_W-1:0] l0_hit_entry_p0;
+  reg  [  LANES*IDX_W-1:0] l0_hit_idx_p0;
+  reg  [        LANES-1:0] l0_s1_hit_p0;
+  wire [        LANES-1:0] l0_lookup_p0 = pipe_valid_p0 & {LANES{~pipe_blank_p0}};
+  wire [      ENTRIES-1:0] l0_ctx_p0 = pipe_hart_p0 ? l0_ctx1 : l0_ctx0;
+
+  // Each entry holds its next PC ready, so P0 is the compare and a one-hot mux
+  always @* begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      l0_next_mux_p0[l*PC_W+:PC_W]  = {PC_W{1'b0}};
+      l0_an_mux_p0[l*PC_W+:PC_W]    = {PC_W{1'b0}};
+      l0_hit_entry_p0[l*LE_W+:LE_W] = {LE_W{1'b0}};
+      l0_hit_idx_p0[l*IDX_W+:IDX_W] = {IDX_W{1'b0}};
+      l0_an_hit_p0[l]               = 1'b0;
+      l0_s1_hit_p0[l]               = 1'b0;
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        l0_match_p0[l*ENTRIES+i] = l0_ctx_p0[i]
+                                 & (l0_entry_q[i][LE_PC_LSB+:PC_W] == pipe_pc_p0[l*PC_W+:PC_W]);
+        l0_next_mux_p0[l*PC_W+:PC_W] = l0_next_mux_p0[l*PC_W+:PC_W]
+            | (l0_entry_q[i][LE_NEXT_LSB+:PC_W] & {PC_W{l0_match_p0[l*ENTRIES+i]}});
+        l0_an_mux_p0[l*PC_W+:PC_W] = l0_an_mux_p0[l*PC_W+:PC_W]
+            | (l0_an_pc_q[i] & {PC_W{l0_match_p0[l*ENTRIES+i]}});
+        l0_an_hit_p0[l] = l0_an_hit_p0[l] | (l0_an_valid_q[i] & l0_match_p0[l*ENTRIES+i]);
+        l0_hit_entry_p0[l*LE_W+:LE_W] = l0_hit_entry_p0[l*LE_W+:LE_W]
+            | (l0_entry_q[i] & {LE_W{l0_match_p0[l*ENTRIES+i] & l0_lookup_p0[l]}});
+        l0_hit_idx_p0[l*IDX_W+:IDX_W] = l0_hit_idx_p0[l*IDX_W+:IDX_W]
+            | (i[IDX_W-1:0] & {IDX_W{l0_match_p0[l*ENTRIES+i] & l0_lookup_p0[l]}});
+        l0_s1_hit_p0[l] = l0_s1_hit_p0[l] | (l0_s1_present[i] & l0_match_p0[l*ENTRIES+i]);
+      end
+    end
+  end
+
+  reg [LANES-1:0] l0_any_p0;
+
+  always @* begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      l0_any_p0[l] = |l0_match_p0[l*ENTRIES+:ENTRIES];
+    end
+  end
+
+  assign l0_hit_p0      = l0_lookup_p0 & l0_any_p0;
+  assign l0_next_pc_p0  = l0_next_mux_p0;
+  assign l0_an_valid_p0 = l0_lookup_p0 & l0_an_hit_p0;
+  assign l0_an_pc_p0    = l0_an_mux_p0;
+
+  // ===========================================================================
+  // P1 to P3 stages
+  // ===========================================================================
+  reg [LANES-1:0] l0_hit_p1_q;
+  reg [LANES-1:0] l0_s0_valid_p1_q;
+  reg [LANES*4-1:0] l0_s0_off_p1_q;
+  reg [LANES-1:0] l0_s0_taken_p1_q;
+  reg [LANES-1:0] l0_s1_valid_p1_q;
+  reg [LANES*4-1:0] l0_s1_off_p1_q;
+  reg [LANES-1:0] l0_s1_taken_p1_q;
+  reg [LANES*PC_W-1:0] l0_s1_target_p1_q;
+  reg [LANES*IDX_W-1:0] l0_idx_p1_q;
+  reg [LANES-1:0] l0_hit_p2_q;
+  reg [LANES*IDX_W-1:0] l0_idx_p2_q;
+  reg [LANES-1:0] l0_hit_p3_q;
+  reg [LANES*IDX_W-1:0] l0_idx_p3_q;
+
+  // A hit entry is all zero without a match, so its slot fields need no gate
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l0_hit_p1_q      <= {LANES{1'b0}};
+      l0_s0_valid_p1_q <= {LANES{1'b0}};
+      l0_s0_off_p1_q   <= {LANES * 4{1'b0}};
+      l0_s0_taken_p1_q <= {LANES{1'b0}};
+      l0_s1_valid_p1_q <= {LANES{1'b0}};
+      l0_s1_off_p1_q   <= {LANES * 4{1'b0}};
+      l0_s1_taken_p1_q <= {LANES{1'b0}};
+      l0_idx_p1_q      <= {LANES * IDX_W{1'b0}};
+      l0_hit_p2_q      <= {LANES{1'b0}};
+      l0_idx_p2_q      <= {LANES * IDX_W{1'b0}};
+      l0_hit_p3_q      <= {LANES{1'b0}};
+      l0_idx_p3_q      <= {LANES * IDX_W{1'b0}};
+    end else begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        l0_hit_p1_q[l]              <= l0_hit_p0[l];
+        l0_s0_valid_p1_q[l]         <= l0_hit_entry_p0[l*LE_W+LE_S0V_BIT];
+        l0_s0_off_p1_q[l*4+:4]      <= l0_hit_entry_p0[l*LE_W+LE_S0OFF_LSB+:AKB_OFF_W];
+        l0_s0_taken_p1_q[l]         <= l0_hit_entry_p0[l*LE_W+LE_S0CTR_LSB+1];
+        l0_s1_valid_p1_q[l]         <= l0_s1_hit_p0[l] & l0_lookup_p0[l];
+        l0_s1_off_p1_q[l*4+:4]      <= l0_hit_entry_p0[l*LE_W+LE_S1OFF_LSB+:AKB_OFF_W];
+        l0_s1_taken_p1_q[l]         <= l0_hit_entry_p0[l*LE_W+LE_S1CTR_LSB+1];
+        l0_idx_p1_q[l*IDX_W+:IDX_W] <= l0_hit_idx_p0[l*IDX_W+:IDX_W];
+      end
+      l0_hit_p2_q <= l0_hit_p1_q;
+      l0_idx_p2_q <= l0_idx_p1_q;
+      l0_hit_p3_q <= l0_hit_p2_q;
+      l0_idx_p3_q <= l0_idx_p2_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      l0_s1_target_p1_q[l*PC_W+:PC_W] <= l0_hit_entry_p0[l*LE_W+LE_S1TGT_LSB+:PC_W];
+    end
+  end
+
+  assign l0_hit_p1       = l0_hit_p1_q;
+  assign l0_s0_valid_p1  = l0_s0_valid_p1_q;
+  assign l0_s0_off_p1    = l0_s0_off_p1_q;
+  assign l0_s0_taken_p1  = l0_s0_taken_p1_q;
+  assign l0_s1_valid_p1  = l0_s1_valid_p1_q;
+  assign l0_s1_off_p1    = l0_s1_off_p1_q;
+  assign l0_s1_taken_p1  = l0_s1_taken_p1_q;
+  assign l0_s1_target_p1 = l0_s1_target_p1_q;
+  assign l0_hit_p3       = l0_hit_p3_q;
+  assign l0_idx_p3       = l0_idx_p3_q;
+
+  // ===========================================================================
+  // Commit register
+  // ===========================================================================
+  // The commit bus is registered before the search, so the update lands one
+  // cycle after the commit. This keeps the redirect kill of the commit out of
+  // the 32-entry search and entry write.
+  reg [      LANES-1:0] l0_cmt_valid_q;
+  reg                   l0_cmt_hart_q;
+  reg [ LANES*CE_W-1:0] l0_cmt_entry_q;
+  reg [LANES*TGT_W-1:0] l0_cmt_target_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l0_cmt_valid_q <= {LANES{1'b0}};
+    end else begin
+      l0_cmt_valid_q <= pipe_cmt_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    l0_cmt_hart_q   <= pipe_cmt_hart;
+    l0_cmt_entry_q  <= pipe_cmt_entry;
+    l0_cmt_target_q <= pipe_cmt_target;
+  end
+
+  // ===========================================================================
+  // Committed blocks
+  // ===========================================================================
+  wire [KEY_W-1:0] l0_cmt_key_p4 = l0_cmt_hart_q ? l0_key_fold1 : l0_key_fold0;
+  wire [ENTRIES-1:0] l0_cmt_ctx_p4 = l0_cmt_hart_q ? l0_ctx1 : l0_ctx0;
+
+  wire [LANES-1:0] l0_cmt_p4;
+  wire [LANES-1:0] l0_cmt_taken_p4;
+  wire [LANES*PC_W-1:0] l0_cmt_pc_p4;
+  wire [LANES*PC_W-1:0] l0_cmt_next_p4;
+  wire [LANES*LE_W-1:0] l0_blk_entry_p4;
+  wire [LANES*4-1:0] l0_train_p4;
+
+  generate
+    for (ln = 0; ln < LANES; ln = ln + 1) begin : g_block
+      wire [    CE_W-1:0] entry = l0_cmt_entry_q[ln*CE_W+:CE_W];
+      wire [AKB_CS_W-1:0] slot0 = entry[AKB_CE_SLOT_LSB+:AKB_CS_W];
+      wire [AKB_CS_W-1:0] slot1 = entry[AKB_CE_SLOT_LSB+AKB_CS_W+:AKB_CS_W];
+      wire                taken0;
+      wire                taken1;
+      wire                train0;
+      wire                train1;
+      wire                end_flag;
+      wire [  TYPE_W-1:0] s1_type;
+      reg  [    LE_W-1:0] built;
+
+      assign l0_cmt_p4[ln] = l0_cmt_valid_q[ln] & ~entry[AKB_CE_BLANK_BIT] & ~ctl_sweep;
+      assign l0_cmt_pc_p4[ln*PC_W+:PC_W] = entry[AKB_CE_PC_LSB+:PC_W];
+      assign l0_cmt_next_p4[ln*PC_W+:PC_W] = entry[AKB_CE_NEXT_LSB+:PC_W];
+
+      assign taken0 = slot0[AKB_CS_VALID_BIT] & slot0[AKB_CS_REACH_BIT] & slot0[AKB_CS_TAKEN_BIT];
+      assign taken1 = slot1[AKB_CS_VALID_BIT] & slot1[AKB_CS_REACH_BIT] & slot1[AKB_CS_TAKEN_BIT];
+      assign train0 = slot0[AKB_CS_VALID_BIT] & slot0[AKB_CS_REACH_BIT];
+      assign train1 = slot1[AKB_CS_VALID_BIT] & slot1[AKB_CS_REACH_BIT]
+                    & (slot1[AKB_CS_TYPE_LSB+:TYPE_W] == AKB_BR_COND);
+      assign l0_cmt_taken_p4[ln] = taken0 | taken1;
+      assign l0_train_p4[ln*4+:4] = {
+        slot1[AKB_CS_TAKEN_BIT], train1, slot0[AKB_CS_TAKEN_BIT], train0
+      };
+
+      // Entry written from the block
+      assign end_flag = entry[AKB_CE_BHIT_BIT] & entry[AKB_CE_BENT_LSB+AKB_BE_END_BIT];
+      assign s1_type = slot1[AKB_CS_VALID_BIT] ? slot1[AKB_CS_TYPE_LSB+:TYPE_W] : AKB_BR_NONE;
+
+      always @* begin
+        built = {LE_W{1'b0}};
+        built[LE_PC_LSB+:PC_W] = entry[AKB_CE_PC_LSB+:PC_W];
+        built[LE_KEY_LSB+:KEY_W] = l0_cmt_key_p4;
+        built[LE_HART_BIT] = l0_cmt_hart_q;
+        built[LE_END_BIT] = end_flag;
+        built[LE_S0V_BIT] = slot0[AKB_CS_VALID_BIT];
+        built[LE_S0OFF_LSB+:AKB_OFF_W] = slot0[AKB_CS_OFF_LSB+:AKB_OFF_W];
+        built[LE_S0CTR_LSB+:AKB_CTR_W] = taken0 ? CTR_WEAK_T : CTR_WEAK_NT;
+        built[LE_S0TGT_LSB+:PC_W] = l0_cmt_target_q[ln*TGT_W+:PC_W];
+        built[LE_S1TYP_LSB+:TYPE_W] = s1_type;
+        built[LE_S1OFF_LSB+:AKB_OFF_W] = slot1[AKB_CS_OFF_LSB+:AKB_OFF_W];
+        built[LE_S1CMP_BIT] = slot1[AKB_CS_CMP_BIT];
+        built[LE_S1CTR_LSB+:AKB_CTR_W] = taken1 ? CTR_WEAK_T : CTR_WEAK_NT;
+        built[LE_S1TGT_LSB+:PC_W] = l0_cmt_target_q[ln*TGT_W+PC_W+:PC_W];
+        built[LE_NEXT_LSB+:PC_W] = l0_next_of(built, entry[AKB_CE_PC_LSB+AKB_OFF_W+:REGION_W]);
+      end
+
+      assign l0_blk_entry_p4[ln*LE_W+:LE_W] = built;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Lane 0 update
+  // ===========================================================================
+  reg [ENTRIES-1:0] l0_match0_p4;
+  reg [   LE_W-1:0] l0_old0_p4;
+  reg [  IDX_W-1:0] l0_idx0_p4;
+
+  always @* begin
+    l0_old0_p4 = {LE_W{1'b0}};
+    l0_idx0_p4 = {IDX_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      l0_match0_p4[i] = l0_cmt_ctx_p4[i] & (l0_entry_q[i][LE_PC_LSB+:PC_W] == l0_cmt_pc_p4[0+:PC_W]);
+      l0_old0_p4 = l0_old0_p4 | (l0_entry_q[i] & {LE_W{l0_match0_p4[i]}});
+      l0_idx0_p4 = l0_idx0_p4 | (i[IDX_W-1:0] & {IDX_W{l0_match0_p4[i]}});
+    end
+  end
+
+  wire            l0_hit0_p4 = l0_cmt_p4[0] & (|l0_match0_p4);
+  wire [PC_W-1:0] l0_old_next0_p4 = l0_old0_p4[LE_NEXT_LSB+:PC_W];
+  wire            l0_same0_p4 = l0_hit0_p4 & (l0_old_next0_p4 == l0_cmt_next_p4[0+:PC_W]);
+  reg  [LE_W-1:0] l0_step0_p4;
+
+  // Counter step of a hit whose next PC agrees. The next PC is worked out for
+  // the stepped and the built entry and picked by the compare, because taken
+  // after the pick it missed the clock behind the compare.
+  always @* begin
+    l0_step0_p4 = l0_old0_p4;
+    l0_step0_p4[LE_S0CTR_LSB+:AKB_CTR_W] =
+        l0_step(l0_old0_p4[LE_S0CTR_LSB+:AKB_CTR_W], l0_train_p4[0], l0_train_p4[1]);
+    l0_step0_p4[LE_S1CTR_LSB+:AKB_CTR_W] =
+        l0_step(l0_old0_p4[LE_S1CTR_LSB+:AKB_CTR_W], l0_train_p4[2], l0_train_p4[3]);
+    l0_step0_p4[LE_NEXT_LSB+:PC_W] = l0_next_of(l0_step0_p4, l0_cmt_pc_p4[AKB_OFF_W+:REGION_W]);
+  end
+
+  wire [LE_W-1:0] l0_new0_p4 = l0_same0_p4 ? l0_step0_p4 : l0_blk_entry_p4[0+:LE_W];
+  wire l0_wr0_p4 = l0_cmt_p4[0] & (l0_hit0_p4 | l0_cmt_taken_p4[0]);
+  wire [IDX_W-1:0] l0_victim0_p4 = l0_victim_of(l0_lru_q);
+  wire [IDX_W-1:0] l0_wr_idx0_p4 = l0_hit0_p4 ? l0_idx0_p4 : l0_victim0_p4;
+  wire             l0_an_clear0_p4 = l0_wr0_p4
+                                   & (~l0_same0_p4
+                                      | (l0_step0_p4[LE_NEXT_LSB+:PC_W] != l0_old_next0_p4));
+  wire [LRU_W-1:0] l0_lru0_p4 = l0_wr0_p4 ? l0_touch_of(l0_lru_q, l0_wr_idx0_p4) : l0_lru_q;
+
+  // ===========================================================================
+  // Lane 1 update
+  // ===========================================================================
+  // Lane 1 searches the entries as lane 0 leaves them. Lane 0's written entry
+  // holds lane 0's tag, and both lanes belong to one hart, so a PC compare
+  // stands in for the tag compare there.
+  wire l0_same_pc_p4 = (l0_cmt_pc_p4[PC_W+:PC_W] == l0_cmt_pc_p4[0+:PC_W]);
+  wire l0_bypass1_p4 = l0_wr0_p4 & l0_same_pc_p4;
+  reg [ENTRIES-1:0] l0_match1_p4;
+  reg [LE_W-1:0] l0_found1_p4;
+  reg [IDX_W-1:0] l0_found_idx1_p4;
+
+  always @* begin
+    l0_found1_p4     = {LE_W{1'b0}};
+    l0_found_idx1_p4 = {IDX_W{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      l0_match1_p4[i] = l0_cmt_ctx_p4[i]
+                      & (l0_entry_q[i][LE_PC_LSB+:PC_W] == l0_cmt_pc_p4[PC_W+:PC_W])
+                      & ~(l0_wr0_p4 & (l0_wr_idx0_p4 == i[IDX_W-1:0]));
+      l0_found1_p4 = l0_found1_p4 | (l0_entry_q[i] & {LE_W{l0_match1_p4[i]}});
+      l0_found_idx1_p4 = l0_found_idx1_p4 | (i[IDX_W-1:0] & {IDX_W{l0_match1_p4[i]}});
+    end
+  end
+
+  wire             l0_hit1_p4 = l0_cmt_p4[1] & (l0_bypass1_p4 | (|l0_match1_p4));
+  wire [ LE_W-1:0] l0_old1_p4 = l0_bypass1_p4 ? l0_new0_p4 : l0_found1_p4;
+  wire [IDX_W-1:0] l0_idx1_p4 = l0_bypass1_p4 ? l0_wr_idx0_p4 : l0_found_idx1_p4;
+  wire [ PC_W-1:0] l0_old_next1_p4 = l0_old1_p4[LE_NEXT_LSB+:PC_W];
+  wire             l0_same1_p4 = l0_hit1_p4 & (l0_old_next1_p4 == l0_cmt_next_p4[PC_W+:PC_W]);
+  reg  [ LE_W-1:0] l0_step1_p4;
+
+  always @* begin
+    l0_step1_p4 = l0_old1_p4;
+    l0_step1_p4[LE_S0CTR_LSB+:AKB_CTR_W] =
+        l0_step(l0_old1_p4[LE_S0CTR_LSB+:AKB_CTR_W], l0_train_p4[4], l0_train_p4[5]);
+    l0_step1_p4[LE_S1CTR_LSB+:AKB_CTR_W] =
+        l0_step(l0_old1_p4[LE_S1CTR_LSB+:AKB_CTR_W], l0_train_p4[6], l0_train_p4[7]);
+    l0_step1_p4[LE_NEXT_LSB+:PC_W] =
+        l0_next_of(l0_step1_p4, l0_cmt_pc_p4[PC_W+AKB_OFF_W+:REGION_W]);
+  end
+
+  wire [LE_W-1:0] l0_new1_p4 = l0_same1_p4 ? l0_step1_p4 : l0_blk_entry_p4[LE_W+:LE_W];
+  wire l0_wr1_p4 = l0_cmt_p4[1] & (l0_hit1_p4 | l0_cmt_taken_p4[1]);
+  wire [IDX_W-1:0] l0_victim1_p4 = l0_victim_of(l0_lru0_p4);
+  wire [IDX_W-1:0] l0_wr_idx1_p4 = l0_hit1_p4 ? l0_idx1_p4 : l0_victim1_p4;
+  wire             l0_an_clear1_p4 = l0_wr1_p4
+                                   & (~l0_same1_p4
+                                      | (l0_step1_p4[LE_NEXT_LSB+:PC_W] != l0_old_next1_p4));
+  wire [LRU_W-1:0] l0_lru1_p4 = l0_wr1_p4 ? l0_touch_of(l0_lru0_p4, l0_wr_idx1_p4) : l0_lru0_p4;
+
+  // ===========================================================================
+  // Record of the last committed block
+  // ===========================================================================
+  // Before a lane is applied, a valid record writes the lane's next PC as the
+  // after-next PC of the recorded entry. The lane then leaves its own entry
+  // in the record, or clears it when it neither hit nor wrote.
+  wire l0_rec_valid_p4 = l0_rec_valid_q[l0_cmt_hart_q];
+  wire [IDX_W-1:0] l0_rec_idx_p4 = l0_rec_idx_q[l0_cmt_hart_q*IDX_W+:IDX_W];
+
+  wire l0_an_set0_p4 = l0_cmt_p4[0] & l0_rec_valid_p4;
+  wire l0_rec_valid0_p4 = l0_cmt_valid_q[0] ? l0_wr0_p4 : l0_rec_valid_p4;
+  wire [IDX_W-1:0] l0_rec_idx0_p4 = l0_wr0_p4 ? l0_wr_idx0_p4 : l0_rec_idx_p4;
+
+  wire l0_an_set1_p4 = l0_cmt_p4[1] & l0_rec_valid0_p4;
+  wire l0_rec_valid1_p4 = l0_cmt_valid_q[1] ? l0_wr1_p4 : l0_rec_valid0_p4;
+  wire [IDX_W-1:0] l0_rec_idx1_p4 = l0_wr1_p4 ? l0_wr_idx1_p4 : l0_rec_idx0_p4;
 
   // ===========================================================================
   // State update
@@ -432,25 +539,73 @@ module akb_l0 (
     end else if (ctl_sweep) begin
       l0_valid_q <= {ENTRIES{1'b0}};
       l0_lru_q   <= {LRU_W{1'b0}};
-    end else if (l0_wr_p4) begin
-      l0_valid_q[l0_wr_idx_p4] <= 1'b1;
-      l0_lru_q <= l0_lru_touch_p4;
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if ((l0_wr0_p4 && (l0_wr_idx0_p4 == i[IDX_W-1:0]))
+            || (l0_wr1_p4 && (l0_wr_idx1_p4 == i[IDX_W-1:0]))) begin
+          l0_valid_q[i] <= 1'b1;
+        end
+      end
+      l0_lru_q <= l0_lru1_p4;
+    end
+  end
+
+  // The last of the four steps that names an entry sets its after-next valid
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l0_an_valid_q <= {ENTRIES{1'b0}};
+    end else if (ctl_sweep) begin
+      l0_an_valid_q <= {ENTRIES{1'b0}};
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (l0_an_clear1_p4 && (l0_wr_idx1_p4 == i[IDX_W-1:0])) begin
+          l0_an_valid_q[i] <= 1'b0;
+        end else if (l0_an_set1_p4 && (l0_rec_idx0_p4 == i[IDX_W-1:0])) begin
+          l0_an_valid_q[i] <= 1'b1;
+        end else if (l0_an_clear0_p4 && (l0_wr_idx0_p4 == i[IDX_W-1:0])) begin
+          l0_an_valid_q[i] <= 1'b0;
+        end else if (l0_an_set0_p4 && (l0_rec_idx_p4 == i[IDX_W-1:0])) begin
+          l0_an_valid_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A redirect clears its hart's record after the commit applied in its cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l0_rec_valid_q <= {AKB_HARTS{1'b0}};
+      l0_rec_idx_q   <= {AKB_HARTS * IDX_W{1'b0}};
+    end else if (ctl_sweep) begin
+      l0_rec_valid_q <= {AKB_HARTS{1'b0}};
+    end else begin
+      for (i = 0; i < AKB_HARTS; i = i + 1) begin
+        if (ftq_rd_valid_rd[i]) begin
+          l0_rec_valid_q[i] <= 1'b0;
+        end else if (l0_cmt_valid_q[0] && (l0_cmt_hart_q == i[AKB_HART_W-1:0])) begin
+          l0_rec_valid_q[i] <= l0_rec_valid1_p4;
+        end
+        if (l0_cmt_valid_q[0] && (l0_cmt_hart_q == i[AKB_HART_W-1:0])) begin
+          l0_rec_idx_q[i*IDX_W+:IDX_W] <= l0_rec_idx1_p4;
+        end
+      end
     end
   end
 
   // Entries are flops with no reset. Only the valid bits guard them.
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (l0_wr_p4 && (l0_wr_idx_p4 == i[IDX_W-1:0])) begin
-        l0_entries_q[i*LE_W+:LE_W] <= l0_new_entry_p4;
+      if (l0_wr1_p4 && (l0_wr_idx1_p4 == i[IDX_W-1:0])) begin
+        l0_entries_q[i*LE_W+:LE_W] <= l0_new1_p4;
+      end else if (l0_wr0_p4 && (l0_wr_idx0_p4 == i[IDX_W-1:0])) begin
+        l0_entries_q[i*LE_W+:LE_W] <= l0_new0_p4;
+      end
+      if (l0_an_set1_p4 && (l0_rec_idx0_p4 == i[IDX_W-1:0])) begin
+        l0_an_pcs_q[i*PC_W+:PC_W] <= l0_cmt_next_p4[PC_W+:PC_W];
+      end else if (l0_an_set0_p4 && (l0_rec_idx_p4 == i[IDX_W-1:0])) begin
+        l0_an_pcs_q[i*PC_W+:PC_W] <= l0_cmt_next_p4[0+:PC_W];
       end
     end
   end
-
-  generate
-    for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
-      assign l0_entry_q[e] = l0_entries_q[e*LE_W+:LE_W];
-    end
-  endgenerate
 
 endmodule

@@ -17,22 +17,33 @@ module akb_l0_chk #(
     parameter int LE_S1TGT_LSB = 121,
     parameter int LE_NEXT_LSB  = 168
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            ctl_sweep,
-    input logic            pipe_valid_p0,
-    input logic            pipe_blank_p0,
-    input logic [    31:0] l0_match_p0,
-    input logic            l0_hit_p0,
-    input logic [    46:0] l0_next_pc_p0,
-    input logic [LE_W-1:0] l0_hit_entry_p0,
-    input logic            l0_cmt_p4,
-    input logic [    31:0] l0_cmt_match_p4,
-    input logic            l0_wr_p4,
-    input logic [     4:0] l0_wr_idx_p4,
-    input logic [     4:0] l0_victim_p4,
-    input logic [    31:0] l0_valid_q,
-    input logic [    30:0] l0_lru_q
+    input logic              clk,
+    input logic              rst_n,
+    input logic              ctl_sweep,
+    input logic [       1:0] pipe_valid_p0,
+    input logic              pipe_blank_p0,
+    input logic [       1:0] ftq_rd_valid_rd,
+    input logic [      63:0] l0_match_p0,
+    input logic [       1:0] l0_hit_p0,
+    input logic [      93:0] l0_next_pc_p0,
+    input logic [       1:0] l0_an_valid_p0,
+    input logic [2*LE_W-1:0] l0_hit_entry_p0,
+    input logic [       1:0] l0_cmt_p4,
+    input logic [      31:0] l0_match0_p4,
+    input logic [      31:0] l0_match1_p4,
+    input logic              l0_bypass1_p4,
+    input logic              l0_hit0_p4,
+    input logic              l0_hit1_p4,
+    input logic              l0_wr0_p4,
+    input logic              l0_wr1_p4,
+    input logic [       4:0] l0_wr_idx0_p4,
+    input logic [       4:0] l0_wr_idx1_p4,
+    input logic [       4:0] l0_victim0_p4,
+    input logic [       4:0] l0_victim1_p4,
+    input logic [      31:0] l0_valid_q,
+    input logic [      31:0] l0_an_valid_q,
+    input logic [      30:0] l0_lru_q,
+    input logic [       1:0] l0_rec_valid_q
 );
 
   default clocking chk_cb @(posedge clk);
@@ -46,85 +57,137 @@ module akb_l0_chk #(
   // ---------------------------------------------------------------------------
   // Next PC of an entry, from its fields
   // ---------------------------------------------------------------------------
-  logic [46:0] chk_pc;
-  logic [ 2:0] chk_s1_type;
-  logic [ 4:0] chk_fall_off;
-  logic [42:0] chk_region_inc;
-  logic [46:0] chk_next;
-
-  assign chk_pc = l0_hit_entry_p0[LE_PC_LSB+:47];
-  assign chk_s1_type = l0_hit_entry_p0[LE_S1TYP_LSB+:3];
-  assign chk_region_inc = chk_pc[46:4] + 43'd1;
-  assign chk_fall_off   = {1'b0, l0_hit_entry_p0[LE_S1OFF_LSB+:4]}
-                        + (l0_hit_entry_p0[LE_S1CMP_BIT] ? 5'd1 : 5'd2);
-
-  always_comb begin
-    if (l0_hit_entry_p0[LE_S0V_BIT] && l0_hit_entry_p0[LE_S0CTR_LSB+1]) begin
-      chk_next = l0_hit_entry_p0[LE_S0TGT_LSB+:47];
-    end else if (chk_s1_type != BR_NONE
-                 && (chk_s1_type != BR_COND || l0_hit_entry_p0[LE_S1CTR_LSB+1])) begin
-      chk_next = l0_hit_entry_p0[LE_S1TGT_LSB+:47];
-    end else if (chk_s1_type != BR_NONE && l0_hit_entry_p0[LE_END_BIT]) begin
-      chk_next = {chk_fall_off[4] ? chk_region_inc : chk_pc[46:4], chk_fall_off[3:0]};
-    end else begin
-      chk_next = {chk_region_inc, 4'd0};
+  function automatic logic [46:0] chk_next_of(input logic [LE_W-1:0] entry);
+    logic [46:0] pc;
+    logic [ 2:0] s1_type;
+    logic [ 4:0] fall_off;
+    logic [42:0] region_inc;
+    pc = entry[LE_PC_LSB+:47];
+    s1_type = entry[LE_S1TYP_LSB+:3];
+    region_inc = pc[46:4] + 43'd1;
+    fall_off = {1'b0, entry[LE_S1OFF_LSB+:4]} + (entry[LE_S1CMP_BIT] ? 5'd1 : 5'd2);
+    if (entry[LE_S0V_BIT] && entry[LE_S0CTR_LSB+1]) begin
+      return entry[LE_S0TGT_LSB+:47];
+    end else if (s1_type != BR_NONE && (s1_type != BR_COND || entry[LE_S1CTR_LSB+1])) begin
+      return entry[LE_S1TGT_LSB+:47];
+    end else if (s1_type != BR_NONE && entry[LE_END_BIT]) begin
+      return {fall_off[4] ? region_inc : pc[46:4], fall_off[3:0]};
     end
+    return {region_inc, 4'd0};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Match ports
+  // ---------------------------------------------------------------------------
+  for (genvar l = 0; l < 2; l++) begin : g_port
+    ap_one_match_p0 :
+    assert property ($onehot0(l0_match_p0[l*32+:32]))
+    else $error("several L0 entries match the P0 tag of lane %0d: %b", l, l0_match_p0[l*32+:32]);
+
+    ap_hit_issued :
+    assert property (l0_hit_p0[l] |-> pipe_valid_p0[l] && !pipe_blank_p0)
+    else $error("L0 hit on lane %0d without an issued non-blank block", l);
+
+    ap_match_valid :
+    assert property ((l0_match_p0[l*32+:32] & ~l0_valid_q) == 32'd0)
+    else $error("L0 tag match on an invalid entry at lane %0d", l);
+
+    ap_stored_next_pc :
+    assert property (l0_hit_p0[l] |-> l0_next_pc_p0[l*47+:47] == chk_next_of(
+        l0_hit_entry_p0[l*LE_W+:LE_W]
+    ))
+    else
+      $error(
+          "lane %0d stored next PC %h disagrees with the entry fields", l, l0_next_pc_p0[l*47+:47]
+      );
+
+    ap_an_hit :
+    assert property (l0_an_valid_p0[l] |-> l0_hit_p0[l])
+    else $error("after-next PC valid on lane %0d without a hit", l);
+
+    cp_hit :
+    cover property (l0_hit_p0[l]);
+
+    cp_an_hit :
+    cover property (l0_an_valid_p0[l]);
   end
 
-  // ---------------------------------------------------------------------------
-  // Lookup
-  // ---------------------------------------------------------------------------
-  ap_one_match_p0 :
-  assert property ($onehot0(l0_match_p0))
-  else $error("several L0 entries match the P0 tag: %b", l0_match_p0);
-
-  ap_hit_issued :
-  assert property (l0_hit_p0 |-> pipe_valid_p0 && !pipe_blank_p0)
-  else $error("L0 hit without an issued non-blank block");
-
-  ap_match_valid :
-  assert property ((l0_match_p0 & ~l0_valid_q) == 32'd0)
-  else $error("L0 tag match on an invalid entry");
-
-  ap_stored_next_pc :
-  assert property (l0_hit_p0 |-> l0_next_pc_p0 == chk_next)
-  else $error("stored next PC %h, entry fields give %h", l0_next_pc_p0, chk_next);
+  cp_both_hit :
+  cover property (l0_hit_p0 == 2'b11);
 
   // ---------------------------------------------------------------------------
   // Commit update
   // ---------------------------------------------------------------------------
-  ap_one_match_cmt :
-  assert property ($onehot0(l0_cmt_match_p4))
-  else $error("several L0 entries match the commit tag: %b", l0_cmt_match_p4);
+  ap_lane_order :
+  assert property (l0_cmt_p4[1] |-> l0_cmt_p4[0])
+  else $error("L0 applies lane 1 without lane 0");
+
+  ap_one_match_cmt0 :
+  assert property ($onehot0(l0_match0_p4))
+  else $error("several L0 entries match the lane 0 commit tag: %b", l0_match0_p4);
+
+  ap_one_match_cmt1 :
+  assert property ($onehot0(l0_match1_p4) && !(l0_bypass1_p4 && l0_match1_p4 != 32'd0))
+  else $error("several L0 entries match the lane 1 commit tag: %b", l0_match1_p4);
 
   ap_write_on_commit :
-  assert property (l0_wr_p4 |-> l0_cmt_p4 && !ctl_sweep)
+  assert property ((!l0_wr0_p4 || l0_cmt_p4[0]) && (!l0_wr1_p4 || l0_cmt_p4[1])
+                   && !(l0_wr0_p4 && ctl_sweep))
   else $error("L0 write without a non-blank commit");
 
+  ap_lane1_victim :
+  assert property (l0_wr0_p4 && l0_wr1_p4 && !l0_hit1_p4 |-> l0_wr_idx1_p4 != l0_wr_idx0_p4)
+  else $error("lane 1 allocation took the entry that lane 0 wrote");
+
   ap_written_valid :
-  assert property (l0_wr_p4 |=> l0_valid_q[$past(l0_wr_idx_p4)])
+  assert property (l0_wr0_p4 |=> l0_valid_q[$past(l0_wr_idx0_p4)])
   else $error("written L0 entry not valid");
 
+  ap_written_valid1 :
+  assert property (l0_wr1_p4 |=> l0_valid_q[$past(l0_wr_idx1_p4)])
+  else $error("L0 entry written by lane 1 not valid");
+
   ap_victim_not_touched :
-  assert property (l0_wr_p4 |=> l0_victim_p4 != $past(l0_wr_idx_p4))
-  else $error("pseudo-LRU victim %0d is the entry just touched", l0_victim_p4);
+  assert property (l0_wr1_p4 |=> l0_victim0_p4 != $past(l0_wr_idx1_p4))
+  else $error("pseudo-LRU victim %0d is the entry just touched", l0_victim0_p4);
+
+  ap_victim_not_touched0 :
+  assert property (l0_wr0_p4 && !l0_wr1_p4 |=> l0_victim0_p4 != $past(l0_wr_idx0_p4))
+  else $error("pseudo-LRU victim %0d is the entry just touched", l0_victim0_p4);
+
+  ap_victim1_after_touch :
+  assert property (!l0_wr0_p4 |-> l0_victim1_p4 == l0_victim0_p4)
+  else $error("lane 1 victim moved without a lane 0 touch");
+
+  ap_an_valid_entry :
+  assert property ((l0_an_valid_q & ~l0_valid_q) == 32'd0)
+  else $error("after-next PC valid on an invalid entry");
 
   ap_sweep_clears :
-  assert property (ctl_sweep |=> l0_valid_q == 32'd0 && l0_lru_q == 31'd0)
+  assert property (ctl_sweep |=> l0_valid_q == 32'd0 && l0_lru_q == 31'd0 && l0_an_valid_q == 32'd0
+                                 && l0_rec_valid_q == 2'b00)
   else $error("sweep left L0 state");
+
+  for (genvar h = 0; h < 2; h++) begin : g_record
+    ap_redirect_clears :
+    assert property (ftq_rd_valid_rd[h] |=> !l0_rec_valid_q[h])
+    else $error("hart %0d record survives a redirect", h);
+  end
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  cp_hit :
-  cover property (l0_hit_p0);
   cp_alloc :
-  cover property (l0_wr_p4 && l0_cmt_match_p4 == 32'd0);
+  cover property (l0_wr0_p4 && !l0_hit0_p4);
   cp_update :
-  cover property (l0_wr_p4 && l0_cmt_match_p4 != 32'd0);
+  cover property (l0_wr0_p4 && l0_hit0_p4);
+  cp_two_writes :
+  cover property (l0_wr0_p4 && l0_wr1_p4);
+  cp_bypass :
+  cover property (l0_cmt_p4[1] && l0_bypass1_p4);
   cp_full :
   cover property (&l0_valid_q);
   cp_alloc_full :
-  cover property ((&l0_valid_q) && l0_wr_p4 && l0_cmt_match_p4 == 32'd0);
+  cover property ((&l0_valid_q) && l0_wr0_p4 && !l0_hit0_p4);
 
 endmodule
