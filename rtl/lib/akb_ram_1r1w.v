@@ -24,13 +24,16 @@ module akb_ram_1r1w #(
   // --------------------------------------------------------------------------
 
   // PACKED asks for one 64x64 register file with several rows side by side
-  // in each word, for small RAMs that would otherwise stay in flops.
+  // in each word, for small RAMs that would otherwise stay in flops. A row
+  // wider than half a word takes the whole word, one row per word.
   localparam FLOP_MAX_BITS = 4096;
   localparam USE_FLOPS = (PACKED == 0) && (DEPTH * WIDTH <= FLOP_MAX_BITS);
   localparam PACK_WORDS = 64;
   localparam PACK_WORD_W = 6;
   localparam PACK_BITS = 64;
-  localparam PACK_LANES = (WIDTH <= 16) ? 4 : 2;
+  localparam PACK_WHOLE = (PACKED != 0) && (WIDTH > PACK_BITS / 2);
+  localparam PACK_LANES = (WIDTH <= 16) ? 4 : (WIDTH <= 32) ? 2 : 1;
+  localparam WHOLE_FITS = (WIDTH <= PACK_BITS) && (DEPTH <= PACK_WORDS) && (ADDR_W <= PACK_WORD_W);
   localparam PACK_LANE_W = (PACK_LANES == 4) ? 2 : 1;
   localparam PACK_ADDR_W = PACK_WORD_W + PACK_LANE_W;
   localparam PACK_USED = PACK_LANES * WIDTH;
@@ -73,6 +76,65 @@ module akb_ram_1r1w #(
       end
 
       assign ram_rdata = ram_rdata_q;
+
+    end else if (PACK_WHOLE) begin : g_whole
+
+      // ----------------------------------------------------------------------
+      // Whole-word register file
+      // ----------------------------------------------------------------------
+
+      wire [PACK_WORD_W-1:0] ram_word_raddr;
+      wire [PACK_WORD_W-1:0] ram_word_waddr;
+      wire [  PACK_BITS-1:0] ram_word_wdata;
+      wire [  PACK_BITS-1:0] ram_word_wmask;
+      wire [  PACK_BITS-1:0] ram_word_rdata;
+      reg  [      WIDTH-1:0] ram_byp_mask_q;
+      reg  [      WIDTH-1:0] ram_byp_data_q;
+
+      // A row that does not fit fails elaboration on a missing module
+      if (!WHOLE_FITS) begin : g_no_fit
+        akb_ram_1r1w_whole_does_not_fit u_no_fit ();
+      end
+
+      if (ADDR_W < PACK_WORD_W) begin : g_addr_short
+        assign ram_word_raddr = {{(PACK_WORD_W - ADDR_W) {1'b0}}, ram_raddr};
+        assign ram_word_waddr = {{(PACK_WORD_W - ADDR_W) {1'b0}}, ram_waddr};
+      end else begin : g_addr_full
+        assign ram_word_raddr = ram_raddr;
+        assign ram_word_waddr = ram_waddr;
+      end
+
+      if (WIDTH < PACK_BITS) begin : g_pad
+        wire [PACK_BITS-WIDTH-1:0] ram_unused_rdata = ram_word_rdata[PACK_BITS-1:WIDTH];
+        assign ram_word_wdata = {{(PACK_BITS - WIDTH) {1'b0}}, ram_wdata};
+        assign ram_word_wmask = {{(PACK_BITS - WIDTH) {1'b0}}, ram_wmask};
+      end else begin : g_no_pad
+        assign ram_word_wdata = ram_wdata;
+        assign ram_word_wmask = ram_wmask;
+      end
+
+      fakeregfile_64x64 u_macro (
+          .rclk     (clk),
+          .wclk     (clk),
+          .ren_in   (ram_ren),
+          .wen_in   (ram_wen),
+          .raddr_in (ram_word_raddr),
+          .waddr_in (ram_word_waddr),
+          .wdata_in (ram_word_wdata),
+          .wmask_in (ram_word_wmask),
+          .rdata_out(ram_word_rdata)
+      );
+
+      // Write bypass
+      always @(posedge clk) begin
+        if (ram_ren) begin
+          ram_byp_mask_q <= ram_new_mask;
+          ram_byp_data_q <= ram_wdata;
+        end
+      end
+
+      assign ram_rdata = (ram_word_rdata[WIDTH-1:0] & ~ram_byp_mask_q) |
+                         (ram_byp_data_q & ram_byp_mask_q);
 
     end else if (PACKED != 0) begin : g_packed
 

@@ -21,7 +21,7 @@ module akb_lib_1r1w_drv #(
 );
 
   // Rows per word of the packed register file, one for the other mappings
-  localparam int LANES = !PACKED ? 1 : (WIDTH <= 16) ? 4 : 2;
+  localparam int LANES = !PACKED ? 1 : (WIDTH <= 16) ? 4 : (WIDTH <= 32) ? 2 : 1;
 
   logic              ram_ren;
   logic [ADDR_W-1:0] ram_raddr;

@@ -8,8 +8,8 @@ module akb_lib_tb;
   localparam int CYCLES = 20000;
   localparam int MIN_CHECKS = 2000;
   localparam int SP_COUNT = 4;
-  localparam int RF_COUNT = 5;
-  localparam int RF_PACKED_FIRST = 3;
+  localparam int RF_COUNT = 7;
+  localparam int RF_PACKED_FIRST = 5;
 
   logic clk;
   logic run;
@@ -139,7 +139,43 @@ module akb_lib_tb;
       .errors    (rf_errors[2])
   );
 
-  // One 64x64 register file, four 14-bit rows per word, as a 1D weight bank
+  // One 64x64 register file read as whole 56-bit words, as a 1D weight bank
+  akb_lib_1r1w_drv #(
+      .DEPTH       (64),
+      .WIDTH       (56),
+      .ADDR_W      (6),
+      .EXPECT_FLOPS(1'b0),
+      .PACKED      (1'b1),
+      .SEED        (64'h6a09_e667_f3bc_c908)
+  ) u_rf_whole (
+      .clk       (clk),
+      .run       (run),
+      .checks    (rf_checks[3]),
+      .collisions(rf_collisions[3]),
+      .neighbours(rf_neighbours[3]),
+      .lane_min  (rf_lane_min[3]),
+      .errors    (rf_errors[3])
+  );
+
+  // One 64x64 register file of whole words, partial depth and short address
+  akb_lib_1r1w_drv #(
+      .DEPTH       (20),
+      .WIDTH       (64),
+      .ADDR_W      (5),
+      .EXPECT_FLOPS(1'b0),
+      .PACKED      (1'b1),
+      .SEED        (64'hbb67_ae85_84ca_a73b)
+  ) u_rf_whole_short (
+      .clk       (clk),
+      .run       (run),
+      .checks    (rf_checks[4]),
+      .collisions(rf_collisions[4]),
+      .neighbours(rf_neighbours[4]),
+      .lane_min  (rf_lane_min[4]),
+      .errors    (rf_errors[4])
+  );
+
+  // One 64x64 register file, four 14-bit rows per word
   akb_lib_1r1w_drv #(
       .DEPTH       (256),
       .WIDTH       (14),
@@ -150,11 +186,11 @@ module akb_lib_tb;
   ) u_rf_packed (
       .clk       (clk),
       .run       (run),
-      .checks    (rf_checks[3]),
-      .collisions(rf_collisions[3]),
-      .neighbours(rf_neighbours[3]),
-      .lane_min  (rf_lane_min[3]),
-      .errors    (rf_errors[3])
+      .checks    (rf_checks[5]),
+      .collisions(rf_collisions[5]),
+      .neighbours(rf_neighbours[5]),
+      .lane_min  (rf_lane_min[5]),
+      .errors    (rf_errors[5])
   );
 
   // One 64x64 register file, two rows per word, partial depth and short address
@@ -168,11 +204,11 @@ module akb_lib_tb;
   ) u_rf_packed_pair (
       .clk       (clk),
       .run       (run),
-      .checks    (rf_checks[4]),
-      .collisions(rf_collisions[4]),
-      .neighbours(rf_neighbours[4]),
-      .lane_min  (rf_lane_min[4]),
-      .errors    (rf_errors[4])
+      .checks    (rf_checks[6]),
+      .collisions(rf_collisions[6]),
+      .neighbours(rf_neighbours[6]),
+      .lane_min  (rf_lane_min[6]),
+      .errors    (rf_errors[6])
   );
 
   // --------------------------------------------------------------------------
