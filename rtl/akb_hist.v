@@ -14,35 +14,35 @@ module akb_hist #(
     // Control
     input wire [31:0] ctl_key0,
     input wire [31:0] ctl_key1,
-    // Hart halves are already in the FTQ indices
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire        ctl_two_hart,
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    // P1 block
-    input wire        pipe_valid_p1,
+    // P1 pair
+    input wire [ 1:0] pipe_valid_p1,
     input wire        pipe_hart_p1,
-    input wire [46:0] pipe_pc_p1,
+    // B's low PC bits are not hashed, as the rows are A's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [93:0] pipe_pc_p1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire        pipe_blank_p1,
-    input wire [ 1:0] pipe_slot_valid_p1,
-    input wire [ 7:0] pipe_slot_off_p1,
-    input wire [ 5:0] pipe_slot_type_p1,
-    input wire [ 1:0] pipe_reach_p1,
-    input wire [ 1:0] pipe_taken_p1,
-    input wire [ 3:0] bfn_status_p1,
+    input wire [ 3:0] pipe_slot_valid_p1,
+    input wire [15:0] pipe_slot_off_p1,
+    input wire [11:0] pipe_slot_type_p1,
+    input wire [ 3:0] pipe_reach_p1,
+    input wire [ 3:0] pipe_taken_p1,
+    input wire        pipe_p1_disc_b,
+    input wire [ 7:0] bfn_status_p1,
 
-    // P3 block and commit bus, of which only the history fields are read
+    // P3 pair and commit bus, of which only the history fields are read
     input wire         pipe_hart_p3,
-    input wire [ 11:0] loop_id_p3,
+    input wire [ 23:0] loop_id_p3,
     input wire         pipe_p3_override,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [335:0] pipe_blk_p3,
+    input wire [671:0] pipe_blk_p3,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire         pipe_cmt_valid,
+    input wire [  1:0] pipe_cmt_valid,
     input wire         pipe_cmt_hart,
-    input wire [  5:0] pipe_cmt_idx,
+    input wire [ 11:0] pipe_cmt_idx,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [335:0] pipe_cmt_entry,
+    input wire [671:0] pipe_cmt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // FTQ head and redirect
@@ -54,18 +54,18 @@ module akb_hist #(
     input wire [ 1:0] ftq_rd_taken_rd,
     input wire [ 5:0] ftq_rd_type_rd,
 
-    // Retire
-    input wire         ftq_rt_valid,
+    // Retire lanes
+    input wire [  1:0] ftq_rt_valid,
     input wire         ftq_rt_hart,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [  5:0] ftq_rt_idx,
+    input wire [ 11:0] ftq_rt_idx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [  3:0] ftq_rt_outcome,
+    input wire [  7:0] ftq_rt_outcome,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [335:0] ftq_rt_entry,
+    input wire [671:0] ftq_rt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // P1 outputs
+    // P1 outputs, history before the pair
     output wire [RS_DEPTH*8-1:0] hist_w1d_row_p1,
     output wire [  RS_DEPTH-1:0] hist_rs_valid_p1,
     output wire [  RS_DEPTH-1:0] hist_rs_out_p1,
@@ -73,18 +73,18 @@ module akb_hist #(
     output wire [          31:0] hist_path_p1,
 
     // P3 and repair outputs
-    output wire [19:0] hist_loop_cnt_p3,
+    output wire [39:0] hist_loop_cnt_p3,
     output wire [ 1:0] hist_repairing,
 
-    // Retire outputs
+    // Retire outputs, replica before the lane 0 block
     output wire [RS_DEPTH*8-1:0] hist_w1d_row_rt,
     output wire [  RS_DEPTH-1:0] hist_rs_valid_rt,
     output wire [  RS_DEPTH-1:0] hist_rs_out_rt,
     output wire [          10:0] hist_ghist_rt,
     output wire [          31:0] hist_path_rt,
-    output wire [          19:0] hist_loop_cnt_rt,
+    output wire [          39:0] hist_loop_cnt_rt,
 
-    output wire [15:0] hist_events
+    output wire [22:0] hist_events
 );
 
   // Shared definitions, most of them unused here
@@ -107,12 +107,10 @@ module akb_hist #(
   localparam integer PC_W = AKB_PC_W;
   localparam integer IDX_W = AKB_FTQ_IDX_W;
   localparam integer TAG_W = AKB_RS_TAG_W;
-  localparam integer NSNAP = FTQ_DEPTH / SNAP_INTERVAL;
-  localparam integer SNAP_SHIFT = $clog2(SNAP_INTERVAL);
-  localparam integer SNAP_SEL_W = IDX_W - SNAP_SHIFT;
-  localparam [IDX_W-1:0] SNAP_LOW = SNAP_INTERVAL[IDX_W-1:0] - 1'b1;
+  localparam integer CE_W = AKB_CE_W;
+  localparam integer PAIR_SLOTS = AKB_LANES * AKB_SLOTS;
 
-  // Commit entry sources decoded below
+  // Commit entry sources decoded below, two lanes each
   localparam integer SRC_P3 = 0;
   localparam integer SRC_CMT = 1;
   localparam integer SRC_RT = 2;
@@ -127,9 +125,6 @@ module akb_hist #(
   reg [AKB_HARTS*CNT_ALL-1:0] hist_final_cnt_q;
   reg [AKB_HARTS*CNT_ALL-1:0] hist_rep_cnt_q;
 
-  reg [NSNAP*HST_W-1:0] hist_snap_q;
-  reg [NSNAP*CNT_ALL-1:0] hist_snap_cnt_q;
-
   // ==========================================================================
   // P1 update and hashes
   // ==========================================================================
@@ -137,17 +132,23 @@ module akb_hist #(
   wire [HST_W-1:0] hist_spec_p1 = pipe_hart_p1 ? hist_spec_q[HST_W+:HST_W] : hist_spec_q[0+:HST_W];
   wire [31:0] hist_key_p1 = pipe_hart_p1 ? ctl_key1 : ctl_key0;
 
-  wire [1:0] hist_reach_p1 = pipe_slot_valid_p1 & pipe_reach_p1;
-  wire [1:0] hist_cond_p1;
-  wire [1:0] hist_nb_p1;
-  wire [2*TAG_W-1:0] hist_tag_p1;
-  wire [3:0] hist_pbits_p1;
+  // B makes no update when P1 overrides at A
+  wire [1:0] hist_lane_p1 = {pipe_valid_p1[1] & ~pipe_p1_disc_b, pipe_valid_p1[0]};
+  wire [PAIR_SLOTS-1:0] hist_reach_p1 = pipe_slot_valid_p1 & pipe_reach_p1
+      & {{2{hist_lane_p1[1]}}, {2{hist_lane_p1[0]}}};
+  wire [PAIR_SLOTS-1:0] hist_cond_p1;
+  wire [PAIR_SLOTS-1:0] hist_nb_p1;
+  wire [PAIR_SLOTS*TAG_W-1:0] hist_tag_p1;
+  wire [PAIR_SLOTS*2-1:0] hist_pbits_p1;
   wire [HST_W-1:0] hist_spec_upd_p1;
 
   genvar slot;
   generate
-    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot_p1
-      wire [PC_W-1:0] hist_slot_pc = {pipe_pc_p1[PC_W-1:AKB_OFF_W], pipe_slot_off_p1[slot*4+:4]};
+    for (slot = 0; slot < PAIR_SLOTS; slot = slot + 1) begin : g_slot_p1
+      localparam integer LANE = slot / AKB_SLOTS;
+      wire [PC_W-1:0] hist_slot_pc = {
+        pipe_pc_p1[LANE*PC_W+AKB_OFF_W+:PC_W-AKB_OFF_W], pipe_slot_off_p1[slot*4+:4]
+      };
       assign hist_cond_p1[slot] = (pipe_slot_type_p1[slot*3+:3] == AKB_BR_COND);
       assign hist_nb_p1[slot] = (bfn_status_p1[slot*2+:2] == AKB_ST_NON_BIASED);
       assign hist_tag_p1[slot*TAG_W+:TAG_W] = akb_rs_tag(hist_slot_pc);
@@ -155,9 +156,10 @@ module akb_hist #(
     end
   endgenerate
 
+  // The late P1 directions reach all four updates at once
   akb_hist_update #(
       .RS_DEPTH(RS_DEPTH),
-      .SLOTS   (2)
+      .SLOTS   (PAIR_SLOTS)
   ) u_update_p1 (
       .hist_in        (hist_spec_p1),
       .hist_slot_reach(hist_reach_p1),
@@ -169,11 +171,12 @@ module akb_hist #(
       .hist_out       (hist_spec_upd_p1)
   );
 
+  // Rows of A, whose word the pair shares
   akb_hist_hash #(
       .RS_DEPTH(RS_DEPTH)
   ) u_hash_p1 (
       .hist_in      (hist_spec_p1),
-      .hist_pc      (pipe_pc_p1),
+      .hist_pc      (pipe_pc_p1[0+:PC_W]),
       .hist_key     (hist_key_p1),
       .hist_hart    (pipe_hart_p1),
       .hist_w1d_row (hist_w1d_row_p1),
@@ -189,46 +192,44 @@ module akb_hist #(
 
   // Each source reads its own subset of the fields
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [5:0] hist_ce_valid;
-  wire [5:0] hist_ce_reach;
-  wire [5:0] hist_ce_taken;
-  wire [5:0] hist_ce_cond;
-  wire [11:0] hist_ce_stat;
-  wire [5:0] hist_ce_nb;
-  wire [23:0] hist_ce_off;
-  wire [6*TAG_W-1:0] hist_ce_tag;
-  wire [11:0] hist_ce_pbits;
-  wire [5:0] hist_ce_lhit;
-  wire [5:0] hist_ce_ldir;
-  wire [6*ID_W-1:0] hist_ce_lid;
+  wire [3*PAIR_SLOTS-1:0] hist_ce_valid;
+  wire [3*PAIR_SLOTS-1:0] hist_ce_reach;
+  wire [3*PAIR_SLOTS-1:0] hist_ce_taken;
+  wire [3*PAIR_SLOTS-1:0] hist_ce_cond;
+  wire [3*PAIR_SLOTS*2-1:0] hist_ce_stat;
+  wire [3*PAIR_SLOTS-1:0] hist_ce_nb;
+  wire [3*PAIR_SLOTS*4-1:0] hist_ce_off;
+  wire [3*PAIR_SLOTS*TAG_W-1:0] hist_ce_tag;
+  wire [3*PAIR_SLOTS*2-1:0] hist_ce_pbits;
+  wire [3*PAIR_SLOTS-1:0] hist_ce_lhit;
+  wire [3*PAIR_SLOTS-1:0] hist_ce_ldir;
+  wire [3*PAIR_SLOTS*ID_W-1:0] hist_ce_lid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar src;
+  genvar lane;
   generate
     for (src = 0; src < 3; src = src + 1) begin : g_ce
-      wire [AKB_CE_W-1:0] hist_entry = (src == SRC_P3) ? pipe_blk_p3 :
-          ((src == SRC_CMT) ? pipe_cmt_entry : ftq_rt_entry);
-      wire [PC_W-1:AKB_OFF_W] hist_region = hist_entry[AKB_CE_PC_LSB+AKB_OFF_W+:PC_W-AKB_OFF_W];
+      for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin : g_lane
+        localparam integer OUT = src * PAIR_SLOTS + lane * AKB_SLOTS;
+        wire [CE_W-1:0] hist_entry = (src == SRC_P3) ? pipe_blk_p3[lane*CE_W+:CE_W] :
+            ((src == SRC_CMT) ? pipe_cmt_entry[lane*CE_W+:CE_W] : ftq_rt_entry[lane*CE_W+:CE_W]);
 
-      for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
-        localparam integer OUT = src * 2 + slot;
-        wire [AKB_CS_W-1:0] hist_cs = hist_entry[AKB_CE_SLOT_LSB+slot*AKB_CS_W+:AKB_CS_W];
-        wire [AKB_OFF_W-1:0] hist_off = hist_cs[AKB_CS_OFF_LSB+:AKB_OFF_W];
-        wire [PC_W-1:0] hist_slot_pc = {hist_region, hist_off};
-        wire [1:0] hist_stat = hist_cs[AKB_CS_STAT_LSB+:2];
-
-        assign hist_ce_valid[OUT] = hist_cs[AKB_CS_VALID_BIT] & ~hist_entry[AKB_CE_BLANK_BIT];
-        assign hist_ce_reach[OUT] = hist_cs[AKB_CS_REACH_BIT];
-        assign hist_ce_taken[OUT] = hist_cs[AKB_CS_TAKEN_BIT];
-        assign hist_ce_cond[OUT] = (hist_cs[AKB_CS_TYPE_LSB+:3] == AKB_BR_COND);
-        assign hist_ce_stat[OUT*2+:2] = hist_stat;
-        assign hist_ce_nb[OUT] = (hist_stat == AKB_ST_NON_BIASED);
-        assign hist_ce_off[OUT*4+:4] = hist_off;
-        assign hist_ce_tag[OUT*TAG_W+:TAG_W] = akb_rs_tag(hist_slot_pc);
-        assign hist_ce_pbits[OUT*2+:2] = akb_path_bits(hist_slot_pc);
-        assign hist_ce_lhit[OUT] = hist_cs[AKB_CS_LHIT_BIT];
-        assign hist_ce_ldir[OUT] = hist_cs[AKB_CS_LDIR_BIT];
-        assign hist_ce_lid[OUT*ID_W+:ID_W] = hist_cs[AKB_CS_LID_LSB+:ID_W];
+        akb_hist_entry u_entry (
+            .hist_entry(hist_entry),
+            .hist_valid(hist_ce_valid[OUT+:2]),
+            .hist_reach(hist_ce_reach[OUT+:2]),
+            .hist_taken(hist_ce_taken[OUT+:2]),
+            .hist_cond (hist_ce_cond[OUT+:2]),
+            .hist_stat (hist_ce_stat[OUT*2+:4]),
+            .hist_nb   (hist_ce_nb[OUT+:2]),
+            .hist_off  (hist_ce_off[OUT*4+:8]),
+            .hist_tag  (hist_ce_tag[OUT*TAG_W+:2*TAG_W]),
+            .hist_path (hist_ce_pbits[OUT*2+:4]),
+            .hist_lhit (hist_ce_lhit[OUT+:2]),
+            .hist_ldir (hist_ce_ldir[OUT+:2]),
+            .hist_lid  (hist_ce_lid[OUT*ID_W+:2*ID_W])
+        );
       end
     end
   endgenerate
@@ -237,31 +238,39 @@ module akb_hist #(
   // P3 override
   // ==========================================================================
 
+  // B enters when it commits with A. A P3 block that parks commits nothing,
+  // but it is a restart block and so A alone.
+  wire hist_b_ovr_p3 = pipe_cmt_valid[1] & (pipe_cmt_hart == pipe_hart_p3);
+  wire [PAIR_SLOTS-1:0] hist_reach_p3 = hist_ce_valid[SRC_P3*PAIR_SLOTS+:PAIR_SLOTS]
+      & hist_ce_reach[SRC_P3*PAIR_SLOTS+:PAIR_SLOTS] & {{2{hist_b_ovr_p3}}, 2'b11};
+
   wire [HST_W-1:0] hist_final_p3 = pipe_hart_p3 ? hist_final_q[HST_W+:HST_W] : hist_final_q[0+:HST_W];
   wire [HST_W-1:0] hist_spec_ovr_p3;
 
   akb_hist_update #(
       .RS_DEPTH(RS_DEPTH),
-      .SLOTS   (2)
+      .SLOTS   (PAIR_SLOTS)
   ) u_update_p3 (
       .hist_in        (hist_final_p3),
-      .hist_slot_reach(hist_ce_valid[SRC_P3*2+:2] & hist_ce_reach[SRC_P3*2+:2]),
-      .hist_slot_cond (hist_ce_cond[SRC_P3*2+:2]),
-      .hist_slot_taken(hist_ce_taken[SRC_P3*2+:2]),
-      .hist_slot_nb   (hist_ce_nb[SRC_P3*2+:2]),
-      .hist_slot_tag  (hist_ce_tag[SRC_P3*2*TAG_W+:2*TAG_W]),
-      .hist_slot_path (hist_ce_pbits[SRC_P3*4+:4]),
+      .hist_slot_reach(hist_reach_p3),
+      .hist_slot_cond (hist_ce_cond[SRC_P3*PAIR_SLOTS+:PAIR_SLOTS]),
+      .hist_slot_taken(hist_ce_taken[SRC_P3*PAIR_SLOTS+:PAIR_SLOTS]),
+      .hist_slot_nb   (hist_ce_nb[SRC_P3*PAIR_SLOTS+:PAIR_SLOTS]),
+      .hist_slot_tag  (hist_ce_tag[SRC_P3*PAIR_SLOTS*TAG_W+:PAIR_SLOTS*TAG_W]),
+      .hist_slot_path (hist_ce_pbits[SRC_P3*PAIR_SLOTS*2+:PAIR_SLOTS*2]),
       .hist_out       (hist_spec_ovr_p3)
   );
 
-  // Loop counts read in P3
+  // Loop counts read in P3, before the pair
   wire [CNT_ALL-1:0] hist_final_cnt_p3 = pipe_hart_p3 ?
       hist_final_cnt_q[CNT_ALL+:CNT_ALL] : hist_final_cnt_q[0+:CNT_ALL];
 
-  assign hist_loop_cnt_p3 = {
-    hist_final_cnt_p3[loop_id_p3[ID_W+:ID_W]*CNT_W+:CNT_W],
-    hist_final_cnt_p3[loop_id_p3[0+:ID_W]*CNT_W+:CNT_W]
-  };
+  generate
+    for (slot = 0; slot < PAIR_SLOTS; slot = slot + 1) begin : g_cnt_p3
+      assign hist_loop_cnt_p3[slot*CNT_W+:CNT_W] =
+          hist_final_cnt_p3[loop_id_p3[slot*ID_W+:ID_W]*CNT_W+:CNT_W];
+    end
+  endgenerate
 
   // ==========================================================================
   // Retire update of the replica
@@ -271,21 +280,19 @@ module akb_hist #(
   wire [CNT_ALL-1:0] hist_rep_cnt_rt = ftq_rt_hart ?
       hist_rep_cnt_q[CNT_ALL+:CNT_ALL] : hist_rep_cnt_q[0+:CNT_ALL];
   wire [31:0] hist_key_rt = ftq_rt_hart ? ctl_key1 : ctl_key0;
-  wire hist_live_rt = ftq_rt_valid & ~ftq_rt_entry[AKB_CE_BLANK_BIT];
 
   // Retire outcomes are the directions, and only resolved branches take part
-  wire [1:0] hist_reach_rt;
-  wire [1:0] hist_taken_rt;
+  wire [PAIR_SLOTS-1:0] hist_reach_rt;
+  wire [PAIR_SLOTS-1:0] hist_taken_rt;
   generate
-    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot_rt
+    for (slot = 0; slot < PAIR_SLOTS; slot = slot + 1) begin : g_slot_rt
       wire [1:0] hist_outcome = ftq_rt_outcome[slot*2+:2];
-      assign hist_reach_rt[slot] = hist_ce_valid[SRC_RT*2+slot]
+      assign hist_reach_rt[slot] = ftq_rt_valid[slot/AKB_SLOTS] & hist_ce_valid[SRC_RT*PAIR_SLOTS+slot]
           & ((hist_outcome == AKB_OUT_NOT_TAKEN) | (hist_outcome == AKB_OUT_TAKEN));
       assign hist_taken_rt[slot] = (hist_outcome == AKB_OUT_TAKEN);
     end
   endgenerate
 
-  // Retire-side outputs come from the replica before this retire
   akb_hist_hash #(
       .RS_DEPTH(RS_DEPTH)
   ) u_hash_rt (
@@ -300,10 +307,12 @@ module akb_hist #(
       .hist_path    (hist_path_rt)
   );
 
-  assign hist_loop_cnt_rt = {
-    hist_rep_cnt_rt[hist_ce_lid[(SRC_RT*2+1)*ID_W+:ID_W]*CNT_W+:CNT_W],
-    hist_rep_cnt_rt[hist_ce_lid[SRC_RT*2*ID_W+:ID_W]*CNT_W+:CNT_W]
-  };
+  generate
+    for (slot = 0; slot < PAIR_SLOTS; slot = slot + 1) begin : g_cnt_rt
+      assign hist_loop_cnt_rt[slot*CNT_W+:CNT_W] =
+          hist_rep_cnt_rt[hist_ce_lid[(SRC_RT*PAIR_SLOTS+slot)*ID_W+:ID_W]*CNT_W+:CNT_W];
+    end
+  endgenerate
 
   // ==========================================================================
   // Replay records
@@ -331,16 +340,16 @@ module akb_hist #(
       .clk            (clk),
       .hist_wr_en     (pipe_cmt_valid),
       .hist_wr_idx    (pipe_cmt_idx),
-      .hist_wr_valid  (hist_ce_valid[SRC_CMT*2+:2]),
-      .hist_wr_reach  (hist_ce_reach[SRC_CMT*2+:2]),
-      .hist_wr_cond   (hist_ce_cond[SRC_CMT*2+:2]),
-      .hist_wr_taken  (hist_ce_taken[SRC_CMT*2+:2]),
-      .hist_wr_stat   (hist_ce_stat[SRC_CMT*4+:4]),
-      .hist_wr_off    (hist_ce_off[SRC_CMT*8+:8]),
-      .hist_wr_tag    (hist_ce_tag[SRC_CMT*2*TAG_W+:2*TAG_W]),
-      .hist_wr_lhit   (hist_ce_lhit[SRC_CMT*2+:2]),
-      .hist_wr_ldir   (hist_ce_ldir[SRC_CMT*2+:2]),
-      .hist_wr_lid    (hist_ce_lid[SRC_CMT*2*ID_W+:2*ID_W]),
+      .hist_wr_valid  (hist_ce_valid[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
+      .hist_wr_reach  (hist_ce_reach[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
+      .hist_wr_cond   (hist_ce_cond[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
+      .hist_wr_taken  (hist_ce_taken[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
+      .hist_wr_stat   (hist_ce_stat[SRC_CMT*PAIR_SLOTS*2+:PAIR_SLOTS*2]),
+      .hist_wr_off    (hist_ce_off[SRC_CMT*PAIR_SLOTS*4+:PAIR_SLOTS*4]),
+      .hist_wr_tag    (hist_ce_tag[SRC_CMT*PAIR_SLOTS*TAG_W+:PAIR_SLOTS*TAG_W]),
+      .hist_wr_lhit   (hist_ce_lhit[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
+      .hist_wr_ldir   (hist_ce_ldir[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
+      .hist_wr_lid    (hist_ce_lid[SRC_CMT*PAIR_SLOTS*ID_W+:PAIR_SLOTS*ID_W]),
       .hist_fix_en    (hist_fix_en),
       .hist_fix_idx   (ftq_rd_idx_rd),
       .hist_fix_off   (ftq_rd_off_rd),
@@ -394,32 +403,63 @@ module akb_hist #(
   end
 
   // ==========================================================================
-  // Commit bus
+  // Commit bus and snapshots
   // ==========================================================================
+
+  wire [PAIR_SLOTS-1:0] hist_reach_cmt = hist_ce_valid[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]
+      & hist_ce_reach[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]
+      & {{2{pipe_cmt_valid[1]}}, {2{pipe_cmt_valid[0]}}};
 
   wire [HST_W-1:0] hist_final_cmt = pipe_cmt_hart ?
       hist_final_q[HST_W+:HST_W] : hist_final_q[0+:HST_W];
   wire [CNT_ALL-1:0] hist_final_cnt_cmt = pipe_cmt_hart ?
       hist_final_cnt_q[CNT_ALL+:CNT_ALL] : hist_final_cnt_q[0+:CNT_ALL];
 
-  wire [1:0] hist_reach_cmt = hist_ce_valid[SRC_CMT*2+:2] & hist_ce_reach[SRC_CMT*2+:2];
+  // A snapshot at lane 1 holds H_final after lane 0's block
+  wire [HST_W-1:0] hist_final_a_cmt;
+  wire [CNT_ALL-1:0] hist_final_cnt_a_cmt;
 
-  // Snapshot of H_final before the block
-  wire hist_snap_we = pipe_cmt_valid & ((pipe_cmt_idx & SNAP_LOW) == {IDX_W{1'b0}});
-  wire [SNAP_SEL_W-1:0] hist_snap_wsel = pipe_cmt_idx[IDX_W-1:SNAP_SHIFT];
+  akb_hist_update #(
+      .RS_DEPTH(RS_DEPTH),
+      .SLOTS   (AKB_SLOTS)
+  ) u_update_a_cmt (
+      .hist_in        (hist_final_cmt),
+      .hist_slot_reach(hist_reach_cmt[0+:2]),
+      .hist_slot_cond (hist_ce_cond[SRC_CMT*PAIR_SLOTS+:2]),
+      .hist_slot_taken(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:2]),
+      .hist_slot_nb   (hist_ce_nb[SRC_CMT*PAIR_SLOTS+:2]),
+      .hist_slot_tag  (hist_ce_tag[SRC_CMT*PAIR_SLOTS*TAG_W+:2*TAG_W]),
+      .hist_slot_path (hist_ce_pbits[SRC_CMT*PAIR_SLOTS*2+:4]),
+      .hist_out       (hist_final_a_cmt)
+  );
 
-  genvar snap;
-  generate
-    for (snap = 0; snap < NSNAP; snap = snap + 1) begin : g_snap
-      // Snapshots are storage and are not reset
-      always @(posedge clk) begin
-        if (hist_snap_we && (hist_snap_wsel == snap)) begin
-          hist_snap_q[snap*HST_W+:HST_W]         <= hist_final_cmt;
-          hist_snap_cnt_q[snap*CNT_ALL+:CNT_ALL] <= hist_final_cnt_cmt;
-        end
-      end
-    end
-  endgenerate
+  akb_hist_loop #(
+      .SLOTS(AKB_SLOTS)
+  ) u_loop_a_cmt (
+      .hist_cnt_in(hist_final_cnt_cmt),
+      .hist_slot_hit(hist_reach_cmt[0+:2] & hist_ce_lhit[SRC_CMT*PAIR_SLOTS+:2]),
+      .hist_slot_id(hist_ce_lid[SRC_CMT*PAIR_SLOTS*ID_W+:2*ID_W]),
+      .hist_slot_cont(~(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:2] ^ hist_ce_ldir[SRC_CMT*PAIR_SLOTS+:2])),
+      .hist_cnt_out(hist_final_cnt_a_cmt)
+  );
+
+  wire [  2*HST_W-1:0] hist_snap_rd;
+  wire [2*CNT_ALL-1:0] hist_snap_cnt_rd;
+
+  akb_hist_snap #(
+      .FTQ_DEPTH    (FTQ_DEPTH),
+      .RS_DEPTH     (RS_DEPTH),
+      .SNAP_INTERVAL(SNAP_INTERVAL)
+  ) u_snap (
+      .clk          (clk),
+      .hist_wr_valid(pipe_cmt_valid),
+      .hist_wr_idx  (pipe_cmt_idx),
+      .hist_wr_hist ({hist_final_a_cmt, hist_final_cmt}),
+      .hist_wr_cnt  ({hist_final_cnt_a_cmt, hist_final_cnt_cmt}),
+      .hist_rd_idx  (ftq_rd_idx_rd),
+      .hist_rd_hist (hist_snap_rd),
+      .hist_rd_cnt  (hist_snap_cnt_rd)
+  );
 
   // ==========================================================================
   // Per-hart state
@@ -435,18 +475,8 @@ module akb_hist #(
       wire [CNT_ALL-1:0] hist_final_cnt_cur = hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL];
       wire [CNT_ALL-1:0] hist_rep_cnt_cur = hist_rep_cnt_q[hart*CNT_ALL+:CNT_ALL];
 
-      // Replay engine
-      wire [SNAP_SEL_W-1:0] hist_snap_sel = ftq_rd_idx_rd[hart*IDX_W+SNAP_SHIFT+:SNAP_SEL_W];
-      wire hist_flush;
-      wire hist_base_we;
-      wire [HST_W-1:0] hist_base_out;
-      wire [CNT_ALL-1:0] hist_base_cnt_out;
-      wire hist_final_we;
-      wire [HST_W-1:0] hist_final_out;
-      wire [CNT_ALL-1:0] hist_final_cnt_out;
-      wire hist_spec_we;
-      wire hist_busy;
-      wire hist_cmt_own = pipe_cmt_valid & (pipe_cmt_hart == hart);
+      wire hist_cmt_own = pipe_cmt_valid[0] & (pipe_cmt_hart == hart);
+      wire [1:0] hist_rt_own = ftq_rt_valid & {2{ftq_rt_hart == hart}};
 
       // Commit and retire updates run on both harts' state, so that the late
       // hart selects of the commit bus and the retire pick a result rather
@@ -458,70 +488,74 @@ module akb_hist #(
 
       akb_hist_update #(
           .RS_DEPTH(RS_DEPTH),
-          .SLOTS   (2)
+          .SLOTS   (PAIR_SLOTS)
       ) u_update_cmt (
           .hist_in        (hist_final_cur),
           .hist_slot_reach(hist_reach_cmt),
-          .hist_slot_cond (hist_ce_cond[SRC_CMT*2+:2]),
-          .hist_slot_taken(hist_ce_taken[SRC_CMT*2+:2]),
-          .hist_slot_nb   (hist_ce_nb[SRC_CMT*2+:2]),
-          .hist_slot_tag  (hist_ce_tag[SRC_CMT*2*TAG_W+:2*TAG_W]),
-          .hist_slot_path (hist_ce_pbits[SRC_CMT*4+:4]),
+          .hist_slot_cond (hist_ce_cond[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
+          .hist_slot_taken(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
+          .hist_slot_nb   (hist_ce_nb[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
+          .hist_slot_tag  (hist_ce_tag[SRC_CMT*PAIR_SLOTS*TAG_W+:PAIR_SLOTS*TAG_W]),
+          .hist_slot_path (hist_ce_pbits[SRC_CMT*PAIR_SLOTS*2+:PAIR_SLOTS*2]),
           .hist_out       (hist_final_upd_cmt)
       );
 
       akb_hist_loop #(
-          .SLOTS(2)
+          .SLOTS(PAIR_SLOTS)
       ) u_loop_cmt (
-          .hist_cnt_in   (hist_final_cnt_cur),
-          .hist_slot_hit (hist_reach_cmt & hist_ce_lhit[SRC_CMT*2+:2]),
-          .hist_slot_id  (hist_ce_lid[SRC_CMT*2*ID_W+:2*ID_W]),
-          .hist_slot_cont(~(hist_ce_taken[SRC_CMT*2+:2] ^ hist_ce_ldir[SRC_CMT*2+:2])),
-          .hist_cnt_out  (hist_final_cnt_upd_cmt)
+          .hist_cnt_in(hist_final_cnt_cur),
+          .hist_slot_hit(hist_reach_cmt & hist_ce_lhit[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
+          .hist_slot_id(hist_ce_lid[SRC_CMT*PAIR_SLOTS*ID_W+:PAIR_SLOTS*ID_W]),
+          .hist_slot_cont(~(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]
+              ^ hist_ce_ldir[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS])),
+          .hist_cnt_out(hist_final_cnt_upd_cmt)
       );
 
       akb_hist_update #(
           .RS_DEPTH(RS_DEPTH),
-          .SLOTS   (2)
+          .SLOTS   (PAIR_SLOTS)
       ) u_update_rt (
           .hist_in        (hist_rep_cur),
           .hist_slot_reach(hist_reach_rt),
-          .hist_slot_cond (hist_ce_cond[SRC_RT*2+:2]),
+          .hist_slot_cond (hist_ce_cond[SRC_RT*PAIR_SLOTS+:PAIR_SLOTS]),
           .hist_slot_taken(hist_taken_rt),
-          .hist_slot_nb   (hist_ce_nb[SRC_RT*2+:2]),
-          .hist_slot_tag  (hist_ce_tag[SRC_RT*2*TAG_W+:2*TAG_W]),
-          .hist_slot_path (hist_ce_pbits[SRC_RT*4+:4]),
+          .hist_slot_nb   (hist_ce_nb[SRC_RT*PAIR_SLOTS+:PAIR_SLOTS]),
+          .hist_slot_tag  (hist_ce_tag[SRC_RT*PAIR_SLOTS*TAG_W+:PAIR_SLOTS*TAG_W]),
+          .hist_slot_path (hist_ce_pbits[SRC_RT*PAIR_SLOTS*2+:PAIR_SLOTS*2]),
           .hist_out       (hist_rep_upd_rt)
       );
 
       akb_hist_loop #(
-          .SLOTS(2)
+          .SLOTS(PAIR_SLOTS)
       ) u_loop_rt (
           .hist_cnt_in   (hist_rep_cnt_cur),
-          .hist_slot_hit (hist_reach_rt & hist_ce_lhit[SRC_RT*2+:2]),
-          .hist_slot_id  (hist_ce_lid[SRC_RT*2*ID_W+:2*ID_W]),
-          .hist_slot_cont(~(hist_taken_rt ^ hist_ce_ldir[SRC_RT*2+:2])),
+          .hist_slot_hit (hist_reach_rt & hist_ce_lhit[SRC_RT*PAIR_SLOTS+:PAIR_SLOTS]),
+          .hist_slot_id  (hist_ce_lid[SRC_RT*PAIR_SLOTS*ID_W+:PAIR_SLOTS*ID_W]),
+          .hist_slot_cont(~(hist_taken_rt ^ hist_ce_ldir[SRC_RT*PAIR_SLOTS+:PAIR_SLOTS])),
           .hist_cnt_out  (hist_rep_cnt_upd_rt)
       );
 
-      wire hist_rep_we = hist_live_rt & (ftq_rt_hart == hart);
+      wire hist_rep_we = hist_rt_own[0];
       wire [HST_W-1:0] hist_rep_next = hist_rep_we ? hist_rep_upd_rt : hist_rep_cur;
       wire [CNT_ALL-1:0] hist_rep_cnt_next = hist_rep_we ? hist_rep_cnt_upd_rt : hist_rep_cnt_cur;
 
-      // Snapshot read as an AND-OR mux, zero for an index past the last one
-      reg [HST_W-1:0] hist_snap_rd;
-      reg [CNT_ALL-1:0] hist_snap_cnt_rd;
-      integer snap_idx;
-      always @(*) begin
-        hist_snap_rd     = {HST_W{1'b0}};
-        hist_snap_cnt_rd = {CNT_ALL{1'b0}};
-        for (snap_idx = 0; snap_idx < NSNAP; snap_idx = snap_idx + 1) begin
-          if ({{(32 - SNAP_SEL_W) {1'b0}}, hist_snap_sel} == snap_idx) begin
-            hist_snap_rd     = hist_snap_rd | hist_snap_q[snap_idx*HST_W+:HST_W];
-            hist_snap_cnt_rd = hist_snap_cnt_rd | hist_snap_cnt_q[snap_idx*CNT_ALL+:CNT_ALL];
-          end
-        end
-      end
+      // Head after this cycle's retire. With two lanes it follows lane 1's
+      // index, which has already wrapped within the half when lane 0 took
+      // the half's last entry.
+      wire [IDX_W-1:0] hist_head = ftq_head_idx[hart*IDX_W+:IDX_W];
+      wire [IDX_W:0] hist_head_next = hist_rt_own[1] ?
+          {1'b0, ftq_rt_idx[IDX_W+:IDX_W]} + 1'b1 : {1'b0, hist_head} + {{IDX_W{1'b0}}, hist_rt_own[0]};
+
+      // Replay engine
+      wire hist_flush;
+      wire hist_base_we;
+      wire [HST_W-1:0] hist_base_out;
+      wire [CNT_ALL-1:0] hist_base_cnt_out;
+      wire hist_final_we;
+      wire [HST_W-1:0] hist_final_out;
+      wire [CNT_ALL-1:0] hist_final_cnt_out;
+      wire hist_spec_we;
+      wire hist_busy;
 
       akb_hist_replay #(
           .RS_DEPTH     (RS_DEPTH),
@@ -532,10 +566,9 @@ module akb_hist #(
           .hist_rd_valid     (ftq_rd_valid_rd[hart]),
           .hist_rd_all       (ftq_rd_all_rd[hart]),
           .hist_rd_idx       (ftq_rd_idx_rd[hart*IDX_W+:IDX_W]),
-          .hist_head_idx     (ftq_head_idx[hart*IDX_W+:IDX_W]),
-          .hist_rt_own       (ftq_rt_valid & (ftq_rt_hart == hart)),
-          .hist_snap_in      (hist_snap_rd),
-          .hist_snap_cnt_in  (hist_snap_cnt_rd),
+          .hist_head_next    (hist_head_next),
+          .hist_snap_in      (hist_snap_rd[hart*HST_W+:HST_W]),
+          .hist_snap_cnt_in  (hist_snap_cnt_rd[hart*CNT_ALL+:CNT_ALL]),
           .hist_rep_in       (hist_rep_next),
           .hist_rep_cnt_in   (hist_rep_cnt_next),
           .hist_final_in     (hist_final_cur),
@@ -566,7 +599,7 @@ module akb_hist #(
       // Sources in priority order. A flush-all loads the replica in the cycle
       // after it is accepted, when the hart holds no entry that could retire.
       wire hist_ovr_own = pipe_p3_override & (pipe_hart_p3 == hart) & ~ftq_rd_valid_rd[hart];
-      wire hist_p1_own = pipe_valid_p1 & ~pipe_blank_p1 & (pipe_hart_p1 == hart)
+      wire hist_p1_own = pipe_valid_p1[0] & ~pipe_blank_p1 & (pipe_hart_p1 == hart)
           & ~ftq_rd_valid_rd[hart] & ~(pipe_p3_override & (pipe_hart_p3 == hart));
 
       always @(posedge clk or negedge rst_n) begin

@@ -8,19 +8,19 @@ module akb_hist_rec #(
 ) (
     input wire clk,
 
-    // Commit write
-    input wire        hist_wr_en,
-    input wire [ 5:0] hist_wr_idx,
-    input wire [ 1:0] hist_wr_valid,
-    input wire [ 1:0] hist_wr_reach,
-    input wire [ 1:0] hist_wr_cond,
-    input wire [ 1:0] hist_wr_taken,
-    input wire [ 3:0] hist_wr_stat,
-    input wire [ 7:0] hist_wr_off,
-    input wire [23:0] hist_wr_tag,
-    input wire [ 1:0] hist_wr_lhit,
-    input wire [ 1:0] hist_wr_ldir,
-    input wire [11:0] hist_wr_lid,
+    // Commit writes, lane-major slots
+    input wire [ 1:0] hist_wr_en,
+    input wire [11:0] hist_wr_idx,
+    input wire [ 3:0] hist_wr_valid,
+    input wire [ 3:0] hist_wr_reach,
+    input wire [ 3:0] hist_wr_cond,
+    input wire [ 3:0] hist_wr_taken,
+    input wire [ 7:0] hist_wr_stat,
+    input wire [15:0] hist_wr_off,
+    input wire [47:0] hist_wr_tag,
+    input wire [ 3:0] hist_wr_lhit,
+    input wire [ 3:0] hist_wr_ldir,
+    input wire [23:0] hist_wr_lid,
 
     // Correction of a redirected entry, per hart
     input wire [ 1:0] hist_fix_en,
@@ -68,7 +68,7 @@ module akb_hist_rec #(
   localparam integer RS_W = 30;
   localparam integer REC_W = 2 * RS_W;
   localparam integer IDX_W = AKB_FTQ_IDX_W;
-  localparam integer LANES = 4;
+  localparam integer RD_LANES = 4;
 
   // ==========================================================================
   // Correction
@@ -106,37 +106,38 @@ module akb_hist_rec #(
   reg [FTQ_DEPTH*REC_W-1:0] hist_rec_q;
   wire [FTQ_DEPTH*REC_W-1:0] hist_rec_d;
 
-  wire [REC_W-1:0] hist_wr_rec = {
-    hist_wr_lid[6+:6],
-    hist_wr_ldir[1],
-    hist_wr_lhit[1],
-    hist_wr_tag[12+:12],
-    hist_wr_off[4+:4],
-    hist_wr_stat[2+:2],
-    hist_wr_taken[1],
-    hist_wr_cond[1],
-    hist_wr_reach[1] & hist_wr_valid[1],
-    hist_wr_valid[1],
-    hist_wr_lid[0+:6],
-    hist_wr_ldir[0],
-    hist_wr_lhit[0],
-    hist_wr_tag[0+:12],
-    hist_wr_off[0+:4],
-    hist_wr_stat[0+:2],
-    hist_wr_taken[0],
-    hist_wr_cond[0],
-    hist_wr_reach[0] & hist_wr_valid[0],
-    hist_wr_valid[0]
-  };
+  wire [2*REC_W-1:0] hist_wr_rec;
 
   genvar entry;
   genvar lane;
+  genvar rec_slot;
+  generate
+    for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin : g_wr
+      for (rec_slot = 0; rec_slot < AKB_SLOTS; rec_slot = rec_slot + 1) begin : g_slot
+        localparam integer IN = lane * 2 + rec_slot;
+        assign hist_wr_rec[lane*REC_W+rec_slot*RS_W+:RS_W] = {
+          hist_wr_lid[IN*6+:6],
+          hist_wr_ldir[IN],
+          hist_wr_lhit[IN],
+          hist_wr_tag[IN*12+:12],
+          hist_wr_off[IN*4+:4],
+          hist_wr_stat[IN*2+:2],
+          hist_wr_taken[IN],
+          hist_wr_cond[IN],
+          hist_wr_reach[IN] & hist_wr_valid[IN],
+          hist_wr_valid[IN]
+        };
+      end
+    end
+  endgenerate
+
   generate
     for (entry = 0; entry < FTQ_DEPTH; entry = entry + 1) begin : g_entry
       wire [REC_W-1:0] hist_cur = hist_rec_q[entry*REC_W+:REC_W];
       wire hist_fix0 = hist_fix_en[0] & (hist_fix_idx[0+:IDX_W] == entry);
       wire hist_fix1 = hist_fix_en[1] & (hist_fix_idx[IDX_W+:IDX_W] == entry);
-      wire hist_wr = hist_wr_en & (hist_wr_idx == entry);
+      wire hist_wr0 = hist_wr_en[0] & (hist_wr_idx[0+:IDX_W] == entry);
+      wire hist_wr1 = hist_wr_en[1] & (hist_wr_idx[IDX_W+:IDX_W] == entry);
 
       wire [REC_W-1:0] hist_fixed0 = hist_fix(
           hist_cur, hist_fix_off[0+:4], hist_fix_taken[0], hist_fix_branch[0]
@@ -145,8 +146,10 @@ module akb_hist_rec #(
           hist_cur, hist_fix_off[4+:4], hist_fix_taken[1], hist_fix_branch[1]
       );
 
+      // The two commit lanes name different entries
       assign hist_rec_d[entry*REC_W+:REC_W] = hist_fix0 ? hist_fixed0 :
-          (hist_fix1 ? hist_fixed1 : (hist_wr ? hist_wr_rec : hist_cur));
+          (hist_fix1 ? hist_fixed1 : (hist_wr0 ? hist_wr_rec[0+:REC_W] :
+          (hist_wr1 ? hist_wr_rec[REC_W+:REC_W] : hist_cur)));
 
       // Records are storage and are not reset
       always @(posedge clk) begin
@@ -158,7 +161,7 @@ module akb_hist_rec #(
     // Replay lanes
     // ========================================================================
 
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+    for (lane = 0; lane < RD_LANES; lane = lane + 1) begin : g_lane
       wire [IDX_W-1:0] hist_idx = hist_rd_idx[lane*IDX_W+:IDX_W];
 
       // The lanes read the records as they stand after this cycle's correction
@@ -175,10 +178,9 @@ module akb_hist_rec #(
         end
       end
 
-      genvar slot;
-      for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
-        localparam integer OUT = lane * 2 + slot;
-        wire [RS_W-1:0] hist_slot = hist_rec[slot*RS_W+:RS_W];
+      for (rec_slot = 0; rec_slot < 2; rec_slot = rec_slot + 1) begin : g_slot
+        localparam integer OUT = lane * 2 + rec_slot;
+        wire [RS_W-1:0] hist_slot = hist_rec[rec_slot*RS_W+:RS_W];
         wire [AKB_OFF_W-1:0] hist_off = hist_slot[RS_OFF+:AKB_OFF_W];
 
         assign hist_rd_reach[OUT] = hist_slot[RS_REACH];

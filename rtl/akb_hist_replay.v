@@ -10,12 +10,12 @@ module akb_hist_replay #(
     input wire clk,
     input wire rst_n,
 
-    // Redirect of this hart and the head it sees
+    // Redirect of this hart and its head after this cycle's retire,
+    // unwrapped
     input wire       hist_rd_valid,
     input wire       hist_rd_all,
     input wire [5:0] hist_rd_idx,
-    input wire [5:0] hist_head_idx,
-    input wire       hist_rt_own,
+    input wire [6:0] hist_head_next,
 
     // Bases, the snapshot read by the redirect's group and the replica after
     // this cycle's retire
@@ -79,15 +79,13 @@ module akb_hist_replay #(
   // The base is loaded into H_final in the accepting cycle, so that replay
   // steps always start from H_final and no base select sits in front of the
   // four branch updates. The rule must hold for the head of the next cycle,
-  // which the reference takes, so a retire of the hart in this cycle advances
-  // the head first and the replica is taken after that retire. The index past
-  // the last one is left unwrapped because a wrapped head lies at or below the
-  // group start and fails the rule either way.
+  // which the reference takes, so the replica is taken after this cycle's
+  // retire. The head comes in unwrapped, because a wrapped head lies at or
+  // below the group start and fails the rule either way.
   //
   // The snapshot of the group is valid only while the group's first entry is
   // held. Once it has retired its index can be written again in the next lap,
   // so the replica is the base and replay starts at the head.
-  wire [IDX_W:0] hist_head_next = {1'b0, hist_head_idx} + {{IDX_W{1'b0}}, hist_rt_own};
   wire [IDX_W-1:0] hist_group = hist_rd_idx & GROUP_MASK;
   wire hist_from_rep = ({1'b0, hist_group} < hist_head_next)
       & (hist_head_next <= {1'b0, hist_rd_idx});

@@ -10,24 +10,24 @@ module akb_hist_chk #(
 ) (
     input logic                          clk,
     input logic                          rst_n,
-    input logic                          ctl_two_hart,
-    input logic                          pipe_valid_p1,
+    input logic [                   1:0] pipe_valid_p1,
     input logic                          pipe_hart_p1,
     input logic                          pipe_blank_p1,
+    input logic                          pipe_p1_disc_b,
     input logic                          pipe_hart_p3,
     input logic                          pipe_p3_override,
-    input logic                          pipe_cmt_valid,
+    input logic [                   1:0] pipe_cmt_valid,
     input logic                          pipe_cmt_hart,
-    input logic [                   5:0] pipe_cmt_idx,
+    input logic [                  11:0] pipe_cmt_idx,
     input logic [                  11:0] ftq_head_idx,
     input logic [                   1:0] ftq_rd_valid_rd,
     input logic [                   1:0] ftq_rd_all_rd,
     input logic [                  11:0] ftq_rd_idx_rd,
-    input logic                          ftq_rt_valid,
+    input logic [                   1:0] ftq_rt_valid,
     input logic                          ftq_rt_hart,
-    input logic [                   5:0] ftq_rt_idx,
+    input logic [                  11:0] ftq_rt_idx,
     input logic [                   1:0] hist_repairing,
-    input logic [                  15:0] hist_events,
+    input logic [                  22:0] hist_events,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_spec_q,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_final_q,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_rep_q
@@ -70,8 +70,8 @@ module akb_hist_chk #(
   function automatic bit chk_rs_ok(input logic [RS_W-1:0] stack);
     logic [AKB_RS_ENTRY_W-1:0] upper;
     logic [AKB_RS_ENTRY_W-1:0] lower;
-    logic [              4095:0] seen;
-    bit ok;
+    logic [            4095:0] seen;
+    bit                        ok;
     ok   = 1'b1;
     seen = '0;
     for (int depth = 0; depth + 1 < RS_DEPTH; depth++) begin
@@ -105,6 +105,15 @@ module akb_hist_chk #(
     return found;
   endfunction
 
+  // Index of B for A at idx, wrapping within the half in two-hart mode or
+  // within the FTQ in one-hart mode
+  function automatic bit chk_next_idx(input logic [5:0] idx_a, input logic [5:0] idx_b);
+    if (32'(idx_b) == 32'(idx_a) + 1) return 1'b1;
+    if (32'(idx_a) == HALF - 1 && idx_b == 6'd0) return 1'b1;
+    if (32'(idx_a) == FTQ_DEPTH - 1 && (idx_b == 6'd0 || 32'(idx_b) == HALF)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Base rule of a repair, true when the replica is the base
   function automatic bit chk_from_rep(input logic [6:0] head, input logic [5:0] idx);
     logic [6:0] group;
@@ -117,16 +126,42 @@ module akb_hist_chk #(
   // --------------------------------------------------------------------------
 
   ap_events :
-  assert property (hist_events == (16'(|hist_repairing) << AKB_EV_REPAIR_CYCLE))
+  assert property (hist_events == (23'(|hist_repairing) << AKB_EV_REPAIR_CYCLE))
   else $error("hist_events %h with repairing %b", hist_events, hist_repairing);
 
   ap_rt_head :
-  assert property (ftq_rt_valid |-> (ftq_rt_idx == ftq_head_idx[ftq_rt_hart*6+:6]))
-  else $error("retire of entry %0d, head is %0d", ftq_rt_idx, ftq_head_idx[ftq_rt_hart*6+:6]);
+  assert property (ftq_rt_valid[0] |-> (ftq_rt_idx[5:0] == ftq_head_idx[ftq_rt_hart*6+:6]))
+  else $error("retire of entry %0d, head is %0d", ftq_rt_idx[5:0], ftq_head_idx[ftq_rt_hart*6+:6]);
+
+  ap_rt_lanes :
+  assert property (ftq_rt_valid[1] |-> ftq_rt_valid[0] && chk_next_idx(
+      ftq_rt_idx[5:0], ftq_rt_idx[11:6]
+  ))
+  else $error("retire lane 1 at entry %0d after lane 0 at %0d", ftq_rt_idx[11:6], ftq_rt_idx[5:0]);
 
   ap_cmt_idx :
-  assert property (pipe_cmt_valid |-> (32'(pipe_cmt_idx) < FTQ_DEPTH))
-  else $error("commit index %0d past the FTQ", pipe_cmt_idx);
+  assert property (pipe_cmt_valid[0] |-> (32'(pipe_cmt_idx[5:0]) < FTQ_DEPTH))
+  else $error("commit index %0d past the FTQ", pipe_cmt_idx[5:0]);
+
+  ap_cmt_lanes :
+  assert property (pipe_cmt_valid[1] |-> pipe_cmt_valid[0] && chk_next_idx(
+      pipe_cmt_idx[5:0], pipe_cmt_idx[11:6]
+  ))
+  else
+    $error("commit lane 1 at entry %0d after lane 0 at %0d", pipe_cmt_idx[11:6], pipe_cmt_idx[5:0]);
+
+  ap_p1_lanes :
+  assert property (pipe_valid_p1[1] |-> pipe_valid_p1[0])
+  else $error("P1 lane 1 valid without lane 0");
+
+  cp_snap_lane1 :
+  cover property (pipe_cmt_valid[1] && ((32'(pipe_cmt_idx[11:6]) % SNAP_INTERVAL) == 0));
+
+  cp_rt_pair :
+  cover property (ftq_rt_valid[1]);
+
+  cp_p1_disc_b :
+  cover property (pipe_valid_p1[1] && pipe_p1_disc_b);
 
   for (genvar hart = 0; hart < 2; hart++) begin : g_hart
 
@@ -149,7 +184,7 @@ module akb_hist_chk #(
     assign rd_idx = ftq_rd_idx_rd[hart*6+:6];
     assign head_idx = ftq_head_idx[hart*6+:6];
     assign rd_repair = ftq_rd_valid_rd[hart] && !ftq_rd_all_rd[hart];
-    assign rt_own = ftq_rt_valid && (ftq_rt_hart == hart);
+    assign rt_own = ftq_rt_valid[0] && (ftq_rt_hart == hart);
 
     // The order of a stack is worked out again only in a cycle in which
     // the stack differs from the one last checked, and the result is
@@ -203,24 +238,20 @@ module akb_hist_chk #(
     assert property (rd_repair |-> (32'(rd_idx) < FTQ_DEPTH))
     else $error("hart %0d redirect index %0d past the FTQ", hart, rd_idx);
 
-    ap_rd_half :
-    assert property (rd_repair && ctl_two_hart |-> (32'(rd_idx) / HALF == hart))
-    else $error("hart %0d redirect index %0d outside its half", hart, rd_idx);
-
     ap_head_idx :
     assert property (32'(head_idx) < FTQ_DEPTH)
     else $error("hart %0d head %0d past the FTQ", hart, head_idx);
 
     ap_no_cmt_repair :
-    assert property (pipe_cmt_valid && (pipe_cmt_hart == hart) |-> !hist_repairing[hart])
+    assert property (pipe_cmt_valid[0] && (pipe_cmt_hart == hart) |-> !hist_repairing[hart])
     else $error("hart %0d commit during repair", hart);
 
     ap_no_cmt_accept :
-    assert property (pipe_cmt_valid && (pipe_cmt_hart == hart) |-> !ftq_rd_valid_rd[hart])
+    assert property (pipe_cmt_valid[0] && (pipe_cmt_hart == hart) |-> !ftq_rd_valid_rd[hart])
     else $error("hart %0d commit in the cycle of its redirect", hart);
 
     ap_no_p1_repair :
-    assert property (pipe_valid_p1 && !pipe_blank_p1 && (pipe_hart_p1 == hart)
+    assert property (pipe_valid_p1[0] && !pipe_blank_p1 && (pipe_hart_p1 == hart)
                      |-> !hist_repairing[hart])
     else $error("hart %0d P1 block during repair", hart);
 
@@ -240,17 +271,19 @@ module akb_hist_chk #(
         repairing_qq <= 1'b0;
       end else begin
         rd_repair_q <= rd_repair;
-        rd_flush_q  <= ftq_rd_valid_rd[hart] && ftq_rd_all_rd[hart];
-        rd_idx_q    <= rd_idx;
-        head_next_q <= {1'b0, head_idx} + 7'(rt_own);
-        rt_own_q    <= rt_own;
+        rd_flush_q <= ftq_rd_valid_rd[hart] && ftq_rd_all_rd[hart];
+        rd_idx_q <= rd_idx;
+        head_next_q <= (rt_own && ftq_rt_valid[1]) ? 7'(ftq_rt_idx[11:6]) + 7'd1
+                                                   : {1'b0, head_idx} + 7'(rt_own);
+        rt_own_q <= rt_own;
         repairing_q <= hist_repairing[hart];
         repairing_qq <= repairing_q;
       end
     end
 
     // The engine decides the base rule in the accepting cycle on the head
-    // that a retire of that cycle leaves, so the head must not move otherwise.
+    // that a retire of that cycle leaves, one or two entries on, so the head
+    // must not move otherwise.
     assign base_rep = chk_from_rep({1'b0, head_idx}, rd_idx_q);
     assign base_rep_decided = chk_from_rep(head_next_q, rd_idx_q);
 
@@ -315,7 +348,7 @@ module akb_hist_chk #(
 
     // An eviction is a P1 update of H_spec that pushes the deepest valid
     // entry out. Its tag is kept until a repair load brings it back.
-    logic [HST_W-1:0]          spec;
+    logic [         HST_W-1:0] spec;
     logic [AKB_RS_ENTRY_W-1:0] deepest;
     logic                      p1_own;
     logic                      p1_own_q;
@@ -328,7 +361,7 @@ module akb_hist_chk #(
 
     assign spec = hist_spec_q[hart*HST_W+:HST_W];
     assign deepest = spec[AKB_HST_RS_LSB+(RS_DEPTH-1)*AKB_RS_ENTRY_W+:AKB_RS_ENTRY_W];
-    assign p1_own = pipe_valid_p1 && !pipe_blank_p1 && (pipe_hart_p1 == hart) &&
+    assign p1_own = pipe_valid_p1[0] && !pipe_blank_p1 && (pipe_hart_p1 == hart) &&
                     !hist_repairing[hart] && !ftq_rd_valid_rd[hart] &&
                     !(pipe_p3_override && (pipe_hart_p3 == hart));
     assign evicted = p1_own_q && deepest_valid_q && !chk_rs_has(spec, deepest_tag_q);
@@ -360,7 +393,9 @@ module akb_hist_chk #(
     // which is the first cycle with hist_repairing low again.
     cp_rs_return :
     cover property (evicted_valid_q && !evicted_held_q && repairing_qq && !repairing_q &&
-                    chk_rs_has(spec, evicted_tag_q));
+                    chk_rs_has(
+        spec, evicted_tag_q
+    ));
 
   end
 

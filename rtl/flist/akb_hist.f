@@ -1,4 +1,6 @@
 rtl/akb_hist.v
+rtl/akb_hist_entry.v
+rtl/akb_hist_snap.v
 rtl/akb_hist_update.v
 rtl/akb_hist_loop.v
 rtl/akb_hist_hash.v
