@@ -9,30 +9,33 @@ module akb_ras #(
     input wire clk,
     input wire rst_n,
 
-    // P1 block
-    input wire        pipe_valid_p1,
+    // P1 pair
+    input wire [ 1:0] pipe_valid_p1,
     input wire        pipe_hart_p1,
     // Offset bits come from the slot
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [46:0] pipe_pc_p1,
+    input wire [93:0] pipe_pc_p1,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire        pipe_blank_p1,
-    input wire [ 1:0] pipe_slot_valid_p1,
-    input wire [ 7:0] pipe_slot_off_p1,
-    input wire [ 5:0] pipe_slot_type_p1,
-    input wire [ 1:0] pipe_slot_cmp_p1,
-    input wire [ 1:0] pipe_reach_p1,
-    input wire [ 1:0] pipe_taken_p1,
+    input wire [ 3:0] pipe_slot_valid_p1,
+    input wire [15:0] pipe_slot_off_p1,
+    input wire [11:0] pipe_slot_type_p1,
+    input wire [ 3:0] pipe_slot_cmp_p1,
+    input wire [ 3:0] pipe_reach_p1,
+    input wire [ 3:0] pipe_taken_p1,
+    input wire        pipe_p1_disc_b,
 
-    // P2 and P3 blocks
-    input wire         pipe_valid_p2,
+    // P2 and P3 pairs. A pair holds A whenever it holds B, only the block
+    // PCs and slot fields of a block are read, and lane 1 of the commit bus
+    // names the last committed lane.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  1:0] pipe_valid_p2,
     input wire         pipe_hart_p2,
-    input wire         pipe_valid_p3,
+    input wire [  1:0] pipe_valid_p3,
     input wire         pipe_hart_p3,
     input wire         pipe_p3_override,
-    // Only the block PC and the slot fields are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [335:0] pipe_blk_p3,
+    input wire [671:0] pipe_blk_p3,
+    input wire [  1:0] pipe_cmt_valid,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Redirect
@@ -46,8 +49,9 @@ module akb_ras #(
 
     // Outputs
     output wire [46:0] ras_top_p1,
-    output reg  [ 4:0] ras_ckpt_ptr_p3,
-    output reg  [46:0] ras_ckpt_top_p3
+    output wire [46:0] ras_next_p1,
+    output reg  [ 9:0] ras_ckpt_ptr_p3,
+    output reg  [93:0] ras_ckpt_top_p3
 );
 
   // Shared definitions, most of them unused here
@@ -59,7 +63,9 @@ module akb_ras #(
   // Parameters
   // ==========================================================================
 
+  localparam integer LANES = AKB_LANES;
   localparam integer PC_W = AKB_PC_W;
+  localparam integer CE_W = AKB_CE_W;
   localparam integer PTR_W = AKB_RAS_PTR_W;
   localparam integer STACK_W = RAS_DEPTH * PC_W;
   localparam [PTR_W-1:0] PTR_LAST = RAS_DEPTH[PTR_W-1:0] - 1'b1;
@@ -68,6 +74,33 @@ module akb_ras #(
   localparam [1:0] OP_PUSH = 2'd1;
   localparam [1:0] OP_POP = 2'd2;
 
+  // Pointer steps, wrapping at the stack depth
+  function [PTR_W-1:0] ptr_up;
+    input [PTR_W-1:0] ptr;
+    ptr_up = (ptr == PTR_LAST) ? {PTR_W{1'b0}} : ptr + 1'b1;
+  endfunction
+
+  function [PTR_W-1:0] ptr_down;
+    input [PTR_W-1:0] ptr;
+    ptr_down = (ptr == {PTR_W{1'b0}}) ? PTR_LAST : ptr - 1'b1;
+  endfunction
+
+  // Operation of a block from its taken slot
+  function [1:0] block_op;
+    input live;
+    input [2:0] slot_type;
+    begin
+      block_op = OP_NONE;
+      if (live) begin
+        case (slot_type)
+          AKB_BR_CALL, AKB_BR_ICALL: block_op = OP_PUSH;
+          AKB_BR_RET:                block_op = OP_POP;
+          default:                   block_op = OP_NONE;
+        endcase
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -75,8 +108,8 @@ module akb_ras #(
   reg [AKB_HARTS*PTR_W-1:0] ras_ptr_q;
   reg [AKB_HARTS*STACK_W-1:0] ras_stack_q;
 
-  reg [PTR_W-1:0] ras_ckpt_ptr_p2;
-  reg [PC_W-1:0] ras_ckpt_top_p2;
+  reg [LANES*PTR_W-1:0] ras_ckpt_ptr_p2;
+  reg [LANES*PC_W-1:0] ras_ckpt_top_p2;
 
   // ==========================================================================
   // Stack reads
@@ -84,70 +117,92 @@ module akb_ras #(
 
   wire [PTR_W-1:0] ras_ptr_h0 = ras_ptr_q[0+:PTR_W];
   wire [PTR_W-1:0] ras_ptr_h1 = ras_ptr_q[PTR_W+:PTR_W];
+  wire [PTR_W-1:0] ras_below_h0 = ptr_down(ras_ptr_h0);
+  wire [PTR_W-1:0] ras_below_h1 = ptr_down(ras_ptr_h1);
   wire [PC_W-1:0] ras_top_h0 = ras_stack_q[ras_ptr_h0*PC_W+:PC_W];
   wire [PC_W-1:0] ras_top_h1 = ras_stack_q[STACK_W+ras_ptr_h1*PC_W+:PC_W];
+  wire [PC_W-1:0] ras_next_h0 = ras_stack_q[ras_below_h0*PC_W+:PC_W];
+  wire [PC_W-1:0] ras_next_h1 = ras_stack_q[STACK_W+ras_below_h1*PC_W+:PC_W];
 
   wire [PTR_W-1:0] ras_ptr_p1 = pipe_hart_p1 ? ras_ptr_h1 : ras_ptr_h0;
 
-  assign ras_top_p1 = pipe_hart_p1 ? ras_top_h1 : ras_top_h0;
+  assign ras_top_p1  = pipe_hart_p1 ? ras_top_h1 : ras_top_h0;
+  assign ras_next_p1 = pipe_hart_p1 ? ras_next_h1 : ras_next_h0;
 
   // ==========================================================================
-  // P1 operation
+  // P1 operations, A then B
   // ==========================================================================
 
-  wire [1:0] ras_go_p1 = pipe_slot_valid_p1 & pipe_reach_p1 & pipe_taken_p1;
-  wire ras_sel_p1 = ~ras_go_p1[0];
-  wire [2:0] ras_type_p1 = ras_sel_p1 ? pipe_slot_type_p1[5:3] : pipe_slot_type_p1[2:0];
-  wire [3:0] ras_off_p1 = ras_sel_p1 ? pipe_slot_off_p1[7:4] : pipe_slot_off_p1[3:0];
-  wire ras_cmp_p1 = ras_sel_p1 ? pipe_slot_cmp_p1[1] : pipe_slot_cmp_p1[0];
-  wire ras_live_p1 = pipe_valid_p1 & ~pipe_blank_p1 & (|ras_go_p1);
+  wire [LANES*2-1:0] ras_op_p1;
+  wire [LANES*PC_W-1:0] ras_link_p1;
 
-  wire [PC_W-1:0] ras_slot_pc_p1 = {pipe_pc_p1[PC_W-1:AKB_OFF_W], ras_off_p1};
-  wire [PC_W-1:0] ras_link_p1 = ras_slot_pc_p1 + (ras_cmp_p1 ? 47'd1 : 47'd2);
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_p1_lane
+      wire [1:0] go = pipe_slot_valid_p1[2*lane+:2] & pipe_reach_p1[2*lane+:2]
+                    & pipe_taken_p1[2*lane+:2];
+      wire slot = ~go[0];
+      wire [2:0] slot_type = pipe_slot_type_p1[(2*lane+slot)*3+:3];
+      wire [AKB_OFF_W-1:0] off = pipe_slot_off_p1[(2*lane+slot)*AKB_OFF_W+:AKB_OFF_W];
+      wire cmp = pipe_slot_cmp_p1[2*lane+slot];
+      wire live = pipe_valid_p1[lane] & ~pipe_blank_p1 & (|go);
+      wire [PC_W-1:0] slot_pc = {pipe_pc_p1[lane*PC_W+AKB_OFF_W+:PC_W-AKB_OFF_W], off};
 
-  reg [1:0] ras_op_p1;
-  always @(*) begin
-    ras_op_p1 = OP_NONE;
-    if (ras_live_p1) begin
-      case (ras_type_p1)
-        AKB_BR_CALL, AKB_BR_ICALL: ras_op_p1 = OP_PUSH;
-        AKB_BR_RET:                ras_op_p1 = OP_POP;
-        default:                   ras_op_p1 = OP_NONE;
-      endcase
+      assign ras_op_p1[2*lane+:2] = block_op(live, slot_type);
+      assign ras_link_p1[lane*PC_W+:PC_W] = slot_pc + (cmp ? 47'd1 : 47'd2);
     end
-  end
+  endgenerate
+
+  wire [1:0] ras_op_a_p1 = ras_op_p1[1:0];
+  wire [1:0] ras_op_b_p1 = pipe_p1_disc_b ? OP_NONE : ras_op_p1[3:2];
+  wire [PC_W-1:0] ras_link_a_p1 = ras_link_p1[0+:PC_W];
+  wire [PC_W-1:0] ras_link_b_p1 = ras_link_p1[PC_W+:PC_W];
+
+  // B checkpoints the stack as A's P1 operation leaves it, which is also the
+  // top that akb_pipe forms for B from ras_top_p1 and ras_next_p1
+  wire [PTR_W-1:0] ras_ckpt_ptr_b_p1 = (ras_op_a_p1 == OP_PUSH) ? ptr_up(
+      ras_ptr_p1
+  ) : (ras_op_a_p1 == OP_POP) ? ptr_down(
+      ras_ptr_p1
+  ) : ras_ptr_p1;
+  wire [PC_W-1:0] ras_ckpt_top_b_p1 = (ras_op_a_p1 == OP_PUSH) ? ras_link_a_p1
+                                    : (ras_op_a_p1 == OP_POP) ? ras_next_p1
+                                    : ras_top_p1;
 
   // ==========================================================================
-  // P3 final operation
+  // P3 final operations
   // ==========================================================================
 
-  wire [AKB_CS_W-1:0] ras_s0_p3 = pipe_blk_p3[AKB_CE_SLOT_LSB+:AKB_CS_W];
-  wire [AKB_CS_W-1:0] ras_s1_p3 = pipe_blk_p3[AKB_CE_SLOT_LSB+AKB_CS_W+:AKB_CS_W];
-  wire [PC_W-1:AKB_OFF_W] ras_region_p3 = pipe_blk_p3[AKB_CE_PC_LSB+AKB_OFF_W+:PC_W-AKB_OFF_W];
+  wire [LANES*2-1:0] ras_op_p3;
+  wire [LANES*PC_W-1:0] ras_link_p3;
 
-  wire [1:0] ras_go_p3 = {
-    ras_s1_p3[AKB_CS_VALID_BIT] & ras_s1_p3[AKB_CS_REACH_BIT] & ras_s1_p3[AKB_CS_TAKEN_BIT],
-    ras_s0_p3[AKB_CS_VALID_BIT] & ras_s0_p3[AKB_CS_REACH_BIT] & ras_s0_p3[AKB_CS_TAKEN_BIT]
-  };
-  wire [AKB_CS_W-1:0] ras_slot_p3 = ras_go_p3[0] ? ras_s0_p3 : ras_s1_p3;
-  wire [2:0] ras_type_p3 = ras_slot_p3[AKB_CS_TYPE_LSB+:3];
-  wire [3:0] ras_off_p3 = ras_slot_p3[AKB_CS_OFF_LSB+:AKB_OFF_W];
-  wire ras_cmp_p3 = ras_slot_p3[AKB_CS_CMP_BIT];
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_p3_lane
+      localparam integer BASE = lane * CE_W;
+      wire [AKB_CS_W-1:0] s0 = pipe_blk_p3[BASE+AKB_CE_SLOT_LSB+:AKB_CS_W];
+      wire [AKB_CS_W-1:0] s1 = pipe_blk_p3[BASE+AKB_CE_SLOT_LSB+AKB_CS_W+:AKB_CS_W];
+      wire [1:0] go = {
+        s1[AKB_CS_VALID_BIT] & s1[AKB_CS_REACH_BIT] & s1[AKB_CS_TAKEN_BIT],
+        s0[AKB_CS_VALID_BIT] & s0[AKB_CS_REACH_BIT] & s0[AKB_CS_TAKEN_BIT]
+      };
+      wire [AKB_CS_W-1:0] slot = go[0] ? s0 : s1;
+      wire [PC_W-1:0] slot_pc = {
+        pipe_blk_p3[BASE+AKB_CE_PC_LSB+AKB_OFF_W+:PC_W-AKB_OFF_W], slot[AKB_CS_OFF_LSB+:AKB_OFF_W]
+      };
 
-  wire [PC_W-1:0] ras_slot_pc_p3 = {ras_region_p3, ras_off_p3};
-  wire [PC_W-1:0] ras_link_p3 = ras_slot_pc_p3 + (ras_cmp_p3 ? 47'd1 : 47'd2);
-
-  reg [1:0] ras_op_p3;
-  always @(*) begin
-    ras_op_p3 = OP_NONE;
-    if (|ras_go_p3) begin
-      case (ras_type_p3)
-        AKB_BR_CALL, AKB_BR_ICALL: ras_op_p3 = OP_PUSH;
-        AKB_BR_RET:                ras_op_p3 = OP_POP;
-        default:                   ras_op_p3 = OP_NONE;
-      endcase
+      assign ras_op_p3[2*lane+:2] = block_op(|go, slot[AKB_CS_TYPE_LSB+:3]);
+      assign ras_link_p3[lane*PC_W+:PC_W] = slot_pc + (slot[AKB_CS_CMP_BIT] ? 47'd1 : 47'd2);
     end
-  end
+  endgenerate
+
+  // The last committed lane restores its checkpoint
+  wire ras_lane_p3 = pipe_cmt_valid[1];
+  wire [1:0] ras_op_last_p3 = ras_lane_p3 ? ras_op_p3[3:2] : ras_op_p3[1:0];
+  wire [PC_W-1:0] ras_link_last_p3 = ras_lane_p3 ? ras_link_p3[PC_W+:PC_W] : ras_link_p3[0+:PC_W];
+  wire [PTR_W-1:0] ras_ptr_last_p3 = ras_lane_p3 ? ras_ckpt_ptr_p3[PTR_W+:PTR_W]
+                                                 : ras_ckpt_ptr_p3[0+:PTR_W];
+  wire [PC_W-1:0] ras_top_last_p3 = ras_lane_p3 ? ras_ckpt_top_p3[PC_W+:PC_W]
+                                                : ras_ckpt_top_p3[0+:PC_W];
 
   // ==========================================================================
   // Checkpoint stages
@@ -155,13 +210,13 @@ module akb_ras #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_ckpt_ptr_p2 <= {PTR_W{1'b0}};
-      ras_ckpt_top_p2 <= {PC_W{1'b0}};
-      ras_ckpt_ptr_p3 <= {PTR_W{1'b0}};
-      ras_ckpt_top_p3 <= {PC_W{1'b0}};
+      ras_ckpt_ptr_p2 <= {LANES * PTR_W{1'b0}};
+      ras_ckpt_top_p2 <= {LANES * PC_W{1'b0}};
+      ras_ckpt_ptr_p3 <= {LANES * PTR_W{1'b0}};
+      ras_ckpt_top_p3 <= {LANES * PC_W{1'b0}};
     end else begin
-      ras_ckpt_ptr_p2 <= ras_ptr_p1;
-      ras_ckpt_top_p2 <= ras_top_p1;
+      ras_ckpt_ptr_p2 <= {ras_ckpt_ptr_b_p1, ras_ptr_p1};
+      ras_ckpt_top_p2 <= {ras_ckpt_top_b_p1, ras_top_p1};
       ras_ckpt_ptr_p3 <= ras_ckpt_ptr_p2;
       ras_ckpt_top_p3 <= ras_ckpt_top_p2;
     end
@@ -181,14 +236,16 @@ module akb_ras #(
       // Source selection, repair first
       wire ras_rd_hit = ftq_rd_valid_rd[hart];
       wire ras_p3_hit = pipe_p3_override & (pipe_hart_p3 == hart);
-      wire ras_p1_hit = (pipe_hart_p1 == hart) & (ras_op_p1 != OP_NONE);
+      wire ras_p1_hit = (pipe_hart_p1 == hart) & ~ras_rd_hit & ~ras_p3_hit;
 
-      // Flush-all without an FTQ checkpoint takes the oldest block in P3 or P2.
-      // A block in P1 checkpoints the current stack, so nothing is restored.
-      wire ras_own_p3 = pipe_valid_p3 & (pipe_hart_p3 == hart);
-      wire ras_own_p2 = pipe_valid_p2 & (pipe_hart_p2 == hart);
+      // Flush-all without an FTQ checkpoint takes A of the oldest pair in P3
+      // or P2. A pair in P1 checkpoints the current stack, so nothing is
+      // restored.
+      wire ras_own_p3 = pipe_valid_p3[0] & (pipe_hart_p3 == hart);
+      wire ras_own_p2 = pipe_valid_p2[0] & (pipe_hart_p2 == hart);
       wire ras_rd_stage = ftq_rd_all_rd[hart] & ~ftq_rd_ckpt_valid_rd[hart] & (ras_own_p3 | ras_own_p2);
 
+      // Restore and its one operation
       reg ras_restore;
       reg [PTR_W-1:0] ras_base_ptr;
       reg [PC_W-1:0] ras_base_top;
@@ -198,9 +255,9 @@ module akb_ras #(
       always @(*) begin
         ras_restore  = 1'b0;
         ras_base_ptr = ras_ptr_cur;
-        ras_base_top = ras_ckpt_top_p3;
+        ras_base_top = ras_top_last_p3;
         ras_op       = OP_NONE;
-        ras_link     = ras_link_p1;
+        ras_link     = ras_link_last_p3;
         if (ras_rd_hit) begin
           ras_op   = ftq_rd_ras_op_rd[hart*2+:2];
           ras_link = ftq_rd_ras_push_rd[hart*PC_W+:PC_W];
@@ -210,26 +267,45 @@ module akb_ras #(
             ras_base_top = ftq_rd_ras_top_rd[hart*PC_W+:PC_W];
           end else if (ras_rd_stage) begin
             ras_restore  = 1'b1;
-            ras_base_ptr = ras_own_p3 ? ras_ckpt_ptr_p3 : ras_ckpt_ptr_p2;
-            ras_base_top = ras_own_p3 ? ras_ckpt_top_p3 : ras_ckpt_top_p2;
+            ras_base_ptr = ras_own_p3 ? ras_ckpt_ptr_p3[0+:PTR_W] : ras_ckpt_ptr_p2[0+:PTR_W];
+            ras_base_top = ras_own_p3 ? ras_ckpt_top_p3[0+:PC_W] : ras_ckpt_top_p2[0+:PC_W];
           end
         end else if (ras_p3_hit) begin
           ras_restore  = 1'b1;
-          ras_base_ptr = ras_ckpt_ptr_p3;
-          ras_base_top = ras_ckpt_top_p3;
-          ras_op       = ras_op_p3;
-          ras_link     = ras_link_p3;
-        end else if (ras_p1_hit) begin
-          ras_op = ras_op_p1;
+          ras_base_ptr = ras_ptr_last_p3;
+          ras_base_top = ras_top_last_p3;
+          ras_op       = ras_op_last_p3;
         end
       end
 
-      // Pointer arithmetic wraps at the stack depth
-      wire [PTR_W-1:0] ras_ptr_up = (ras_base_ptr == PTR_LAST) ? {PTR_W{1'b0}} : ras_base_ptr + 1'b1;
-      wire [PTR_W-1:0] ras_ptr_down = (ras_base_ptr == {PTR_W{1'b0}}) ? PTR_LAST : ras_base_ptr - 1'b1;
       wire ras_push = (ras_op == OP_PUSH);
       wire ras_pop = (ras_op == OP_POP);
-      wire [PTR_W-1:0] ras_ptr_next = ras_push ? ras_ptr_up : (ras_pop ? ras_ptr_down : ras_base_ptr);
+      wire [PTR_W-1:0] ras_ptr_one = ras_push ? ptr_up(
+          ras_base_ptr
+      ) : ras_pop ? ptr_down(
+          ras_base_ptr
+      ) : ras_base_ptr;
+
+      // P1 pair on the current pointer. A push of A lands above the current
+      // top and a push of B above A's result, so both entry selects decode
+      // the current pointer, which comes straight from the flops.
+      wire ras_a_push = ras_p1_hit & (ras_op_a_p1 == OP_PUSH);
+      wire ras_a_pop = ras_p1_hit & (ras_op_a_p1 == OP_POP);
+      wire ras_a_none = ~ras_a_push & ~ras_a_pop;
+      wire ras_b_push = ras_p1_hit & (ras_op_b_p1 == OP_PUSH);
+      wire ras_b_pop = ras_p1_hit & (ras_op_b_p1 == OP_POP);
+      wire [PTR_W-1:0] ras_ptr_up1 = ptr_up(ras_ptr_cur);
+      wire [PTR_W-1:0] ras_ptr_up2 = ptr_up(ras_ptr_up1);
+      wire [PTR_W-1:0] ras_ptr_down1 = ptr_down(ras_ptr_cur);
+      wire [PTR_W-1:0] ras_ptr_down2 = ptr_down(ras_ptr_down1);
+      wire [PTR_W-1:0] ras_ptr_pair = ras_a_push ? (ras_b_push ? ras_ptr_up2
+                                                 : ras_b_pop ? ras_ptr_cur : ras_ptr_up1)
+                                    : ras_a_pop ? (ras_b_push ? ras_ptr_cur
+                                                 : ras_b_pop ? ras_ptr_down2 : ras_ptr_down1)
+                                    : (ras_b_push ? ras_ptr_up1
+                                                 : ras_b_pop ? ras_ptr_down1 : ras_ptr_cur);
+
+      wire [PTR_W-1:0] ras_ptr_next = (ras_rd_hit | ras_p3_hit) ? ras_ptr_one : ras_ptr_pair;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -239,25 +315,36 @@ module akb_ras #(
         end
       end
 
-      // The push lands one entry above the base, so the entry selects decode
-      // the base pointer alone. An adder behind the late repair pointer
-      // missed the clock.
+      // The restore push lands one entry above the base, so its entry selects
+      // decode the base pointer alone. An adder behind the late repair
+      // pointer missed the clock.
       wire [RAS_DEPTH-1:0] ras_base_hot;
+      wire [RAS_DEPTH-1:0] ras_cur_hot;
 
-      for (entry = 0; entry < RAS_DEPTH; entry = entry + 1) begin : g_base_hot
+      for (entry = 0; entry < RAS_DEPTH; entry = entry + 1) begin : g_hot
         assign ras_base_hot[entry] = (ras_base_ptr == entry);
+        assign ras_cur_hot[entry]  = (ras_ptr_cur == entry);
       end
 
       // Entries are storage and are not reset
       for (entry = 0; entry < RAS_DEPTH; entry = entry + 1) begin : g_entry
-        localparam integer BELOW = (entry == 0) ? RAS_DEPTH - 1 : entry - 1;
-        wire ras_push_here = ras_push & ras_base_hot[BELOW];
-        wire ras_restore_here = ras_restore & ras_base_hot[entry];
+        localparam integer BELOW = (entry + RAS_DEPTH - 1) % RAS_DEPTH;
+        localparam integer BELOW2 = (entry + RAS_DEPTH - 2) % RAS_DEPTH;
+        wire push_here = ras_push & ras_base_hot[BELOW];
+        wire restore_here = ras_restore & ras_base_hot[entry];
+        wire a_here = ras_a_push & ras_cur_hot[BELOW];
+        wire b_here = ras_b_push & ((ras_a_push & ras_cur_hot[BELOW2])
+                                  | (ras_a_pop & ras_cur_hot[entry])
+                                  | (ras_a_none & ras_cur_hot[BELOW]));
         always @(posedge clk) begin
-          if (ras_push_here) begin
+          if (push_here) begin
             ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_link;
-          end else if (ras_restore_here) begin
+          end else if (restore_here) begin
             ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_base_top;
+          end else if (b_here) begin
+            ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_link_b_p1;
+          end else if (a_here) begin
+            ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_link_a_p1;
           end
         end
       end
