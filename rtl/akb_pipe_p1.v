@@ -1,6 +1,6 @@
 // =============================================================================
 // akb_pipe_p1.v
-// P1 slot decode, directions, next PC and override
+// P1 slot decode, directions and next PC of one lane
 // =============================================================================
 
 module akb_pipe_p1 (
@@ -8,7 +8,7 @@ module akb_pipe_p1 (
     input  wire        pipe_valid_p1,
     input  wire        pipe_blank_p1,
     input  wire [46:0] pipe_pc_p1,
-    input  wire [46:0] pipe_pred_p1,
+    input  wire [46:0] pipe_expect_p1,
     input  wire [42:0] pipe_seq_p1,
     input  wire        l0_hit_p1,
     input  wire        l0_s0_valid_p1,
@@ -36,6 +36,10 @@ module akb_pipe_p1 (
     input  wire        btb_s1_cmp_p1,
     input  wire [46:0] btb_s1_target_p1,
     input  wire [46:0] ras_top_p1,
+    input  wire [46:0] ras_next_p1,
+    input  wire [46:0] pipe_push_pc_p1,
+    input  wire        pipe_push_sel_p1,
+    input  wire        pipe_pop_sel_p1,
     output wire [ 1:0] pipe_slot_valid_p1,
     output wire [ 7:0] pipe_slot_off_p1,
     output wire [ 5:0] pipe_slot_type_p1,
@@ -48,7 +52,9 @@ module akb_pipe_p1 (
     output wire [46:0] pipe_target1_p1,
     output wire [46:0] pipe_fall_p1,
     output wire [46:0] pipe_next_pc_p1,
-    output wire        pipe_p1_override
+    output wire        pipe_push_p1,
+    output wire        pipe_pop_p1,
+    output wire        pipe_fail_p1
 );
 
   // The shared definitions hold far more than this module uses.
@@ -110,9 +116,15 @@ module akb_pipe_p1 (
   wire [ AKB_OFF_W:0] pipe_fall_sum_p1;
   wire [AKB_PC_W-1:0] pipe_seq_pc_p1;
 
+  // The return stack top is the one the earlier block of the pair leaves
+  wire [AKB_PC_W-1:0] pipe_ras_p1;
+
+  assign pipe_ras_p1 = pipe_push_sel_p1 ? pipe_push_pc_p1
+                     : pipe_pop_sel_p1 ? ras_next_p1 : ras_top_p1;
+
   assign pipe_s1_l0_p1 = pipe_ind1_p1 & pipe_same1_p1;
   assign pipe_target0_p1 = btb_s0_target_p1;
-  assign pipe_target1_p1 = pipe_ret1_p1 ? ras_top_p1
+  assign pipe_target1_p1 = pipe_ret1_p1 ? pipe_ras_p1
                          : pipe_s1_l0_p1 ? l0_s1_target_p1 : btb_s1_target_p1;
 
   assign pipe_fall_sum_p1 = {1'b0, btb_s1_off_p1} + (btb_s1_cmp_p1 ? 5'd1 : 5'd2);
@@ -127,11 +139,16 @@ module akb_pipe_p1 (
                          : pipe_fall1_p1 ? pipe_fall_p1 : pipe_seq_pc_p1;
 
   // --------------------------------------------------------------------------
-  // Override
+  // Check against the expected next PC
   // --------------------------------------------------------------------------
-  // Every candidate is compared with the P0 prediction while the directions
-  // settle, so the BTB target sees one comparator before the override.
+  // Every candidate is compared with the expected next PC while the
+  // directions settle, so the BTB target sees one comparator before the
+  // override. The three return stack candidates are compared apart for the
+  // same reason, because the earlier block's operation picks among them late.
   wire pipe_eq_t0_p1;
+  wire pipe_eq_top_p1;
+  wire pipe_eq_below_p1;
+  wire pipe_eq_push_p1;
   wire pipe_eq_ras_p1;
   wire pipe_eq_l0_p1;
   wire pipe_eq_btb1_p1;
@@ -140,20 +157,29 @@ module akb_pipe_p1 (
   wire pipe_eq_t1_p1;
   wire pipe_eq_next_p1;
 
-  assign pipe_eq_t0_p1 = (btb_s0_target_p1 == pipe_pred_p1);
-  assign pipe_eq_ras_p1 = (ras_top_p1 == pipe_pred_p1);
-  assign pipe_eq_l0_p1 = (l0_s1_target_p1 == pipe_pred_p1);
-  assign pipe_eq_btb1_p1 = (btb_s1_target_p1 == pipe_pred_p1);
-  assign pipe_eq_fall_p1 = (pipe_fall_p1 == pipe_pred_p1);
-  assign pipe_eq_seq_p1 = (pipe_seq_pc_p1 == pipe_pred_p1);
+  assign pipe_eq_t0_p1 = (btb_s0_target_p1 == pipe_expect_p1);
+  assign pipe_eq_top_p1 = (ras_top_p1 == pipe_expect_p1);
+  assign pipe_eq_below_p1 = (ras_next_p1 == pipe_expect_p1);
+  assign pipe_eq_push_p1 = (pipe_push_pc_p1 == pipe_expect_p1);
+  assign pipe_eq_l0_p1 = (l0_s1_target_p1 == pipe_expect_p1);
+  assign pipe_eq_btb1_p1 = (btb_s1_target_p1 == pipe_expect_p1);
+  assign pipe_eq_fall_p1 = (pipe_fall_p1 == pipe_expect_p1);
+  assign pipe_eq_seq_p1 = (pipe_seq_pc_p1 == pipe_expect_p1);
 
+  assign pipe_eq_ras_p1 = pipe_push_sel_p1 ? pipe_eq_push_p1
+                        : pipe_pop_sel_p1 ? pipe_eq_below_p1 : pipe_eq_top_p1;
   assign pipe_eq_t1_p1 = pipe_ret1_p1 ? pipe_eq_ras_p1
                        : pipe_s1_l0_p1 ? pipe_eq_l0_p1 : pipe_eq_btb1_p1;
   assign pipe_eq_next_p1 = pipe_taken0_p1 ? pipe_eq_t0_p1
                          : pipe_taken1_p1 ? pipe_eq_t1_p1
                          : pipe_fall1_p1 ? pipe_eq_fall_p1 : pipe_eq_seq_p1;
 
-  assign pipe_p1_override = pipe_valid_p1 & pipe_live_p1 & ~pipe_eq_next_p1;
+  assign pipe_fail_p1 = pipe_valid_p1 & pipe_live_p1 & ~pipe_eq_next_p1;
+
+  // Return stack operation
+  assign pipe_push_p1 = pipe_taken1_p1
+                      & ((btb_s1_type_p1 == AKB_BR_CALL) | (btb_s1_type_p1 == AKB_BR_ICALL));
+  assign pipe_pop_p1 = pipe_taken1_p1 & pipe_ret1_p1;
 
   // --------------------------------------------------------------------------
   // Slot outputs

@@ -1,6 +1,6 @@
 // =============================================================================
 // akb_pipe_p2.v
-// P2 and P3 block registers, P2 next-PC compares
+// P2 and P3 block registers of one lane, P2 compares
 // =============================================================================
 
 module akb_pipe_p2 (
@@ -9,6 +9,8 @@ module akb_pipe_p2 (
     input  wire [ 7:0] pipe_slot_off_p1,
     input  wire [ 5:0] pipe_slot_type_p1,
     input  wire [ 1:0] pipe_slot_cmp_p1,
+    input  wire [ 1:0] pipe_reach_p1,
+    input  wire [ 1:0] pipe_taken_p1,
     input  wire        pipe_end_p1,
     input  wire [ 1:0] pipe_btb_dir_p1,
     input  wire [46:0] pipe_target0_p1,
@@ -24,6 +26,8 @@ module akb_pipe_p2 (
     output reg  [ 7:0] pipe_slot_off_p3,
     output reg  [ 5:0] pipe_slot_type_p3,
     output reg  [ 1:0] pipe_slot_cmp_p3,
+    output reg  [ 1:0] pipe_p1_reach_p3,
+    output reg  [ 1:0] pipe_p1_taken_p3,
     output reg         pipe_end_p3,
     output reg  [ 1:0] pipe_btb_dir_p3,
     output reg  [46:0] pipe_target0_p3,
@@ -57,6 +61,8 @@ module akb_pipe_p2 (
   reg [             7:0] pipe_slot_off_p2;
   reg [             5:0] pipe_slot_type_p2;
   reg [             1:0] pipe_slot_cmp_p2;
+  reg [             1:0] pipe_p1_reach_p2;
+  reg [             1:0] pipe_p1_taken_p2;
   reg                    pipe_end_p2;
   reg [             1:0] pipe_btb_dir_p2;
   reg [    AKB_PC_W-1:0] pipe_target0_p2;
@@ -74,6 +80,8 @@ module akb_pipe_p2 (
     pipe_slot_off_p2       <= pipe_slot_off_p1;
     pipe_slot_type_p2      <= pipe_slot_type_p1;
     pipe_slot_cmp_p2       <= pipe_slot_cmp_p1;
+    pipe_p1_reach_p2       <= pipe_reach_p1;
+    pipe_p1_taken_p2       <= pipe_taken_p1;
     pipe_end_p2            <= pipe_end_p1;
     pipe_btb_dir_p2        <= pipe_btb_dir_p1;
     pipe_target0_p2        <= pipe_target0_p1;
@@ -127,6 +135,8 @@ module akb_pipe_p2 (
     pipe_slot_off_p3       <= pipe_slot_off_p2;
     pipe_slot_type_p3      <= pipe_slot_type_p2;
     pipe_slot_cmp_p3       <= pipe_slot_cmp_p2;
+    pipe_p1_reach_p3       <= pipe_p1_reach_p2;
+    pipe_p1_taken_p3       <= pipe_p1_taken_p2;
     pipe_end_p3            <= pipe_end_p2;
     pipe_btb_dir_p3        <= pipe_btb_dir_p2;
     pipe_target0_p3        <= pipe_target0_p2;

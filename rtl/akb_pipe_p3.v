@@ -1,6 +1,6 @@
 // =============================================================================
 // akb_pipe_p3.v
-// P3 final decision, override and commit entry
+// P3 final decision, check and commit entry of one lane
 // =============================================================================
 
 module akb_pipe_p3 (
@@ -11,6 +11,8 @@ module akb_pipe_p3 (
     input  wire [  7:0] pipe_slot_off_p3,
     input  wire [  5:0] pipe_slot_type_p3,
     input  wire [  1:0] pipe_slot_cmp_p3,
+    input  wire [  1:0] pipe_p1_reach_p3,
+    input  wire [  1:0] pipe_p1_taken_p3,
     input  wire         pipe_end_p3,
     input  wire [ 46:0] pipe_target0_p3,
     input  wire [ 46:0] pipe_target1_p3,
@@ -38,7 +40,7 @@ module akb_pipe_p3 (
     input  wire [ 46:0] ras_ckpt_top_p3,
     input  wire         l0_hit_p3,
     input  wire [  4:0] l0_idx_p3,
-    output wire         pipe_p3_override,
+    output wire         pipe_fail_p3,
     output wire [ 46:0] pipe_next_pc_p3,
     output wire [335:0] pipe_blk_p3,
     output wire [ 93:0] pipe_target_p3
@@ -98,7 +100,18 @@ module akb_pipe_p3 (
                          : pipe_taken1_p3 ? pipe_eq_t1_p3
                          : pipe_fall1_p3 ? pipe_eq_p3[EQ_FALL] : pipe_eq_p3[EQ_SEQ];
 
-  assign pipe_p3_override = pipe_valid_p3 & ~pipe_blank_p3 & ~pipe_eq_next_p3;
+  // --------------------------------------------------------------------------
+  // Check against P1
+  // --------------------------------------------------------------------------
+  wire [AKB_SLOTS-1:0] pipe_reach_p3;
+  wire [AKB_SLOTS-1:0] pipe_taken_p3;
+
+  assign pipe_reach_p3 = {pipe_reach1_p3, pipe_slot_valid_p3[0]};
+  assign pipe_taken_p3 = {pipe_taken1_p3, pipe_taken0_p3};
+
+  assign pipe_fail_p3 = pipe_valid_p3 & ~pipe_blank_p3
+                      & (~pipe_eq_next_p3 | (pipe_reach_p3 != pipe_p1_reach_p3)
+                         | (pipe_taken_p3 != pipe_p1_taken_p3));
 
   // --------------------------------------------------------------------------
   // Block end
@@ -115,14 +128,10 @@ module akb_pipe_p3 (
   // --------------------------------------------------------------------------
   // Commit entry
   // --------------------------------------------------------------------------
-  wire [AKB_SLOTS-1:0] pipe_reach_p3;
-  wire [AKB_SLOTS-1:0] pipe_taken_p3;
   wire [AKB_SLOTS-1:0] pipe_cond_p3;
   reg  [ AKB_CE_W-1:0] pipe_entry_p3;
 
-  assign pipe_reach_p3 = {pipe_reach1_p3, pipe_slot_valid_p3[0]};
-  assign pipe_taken_p3 = {pipe_taken1_p3, pipe_taken0_p3};
-  assign pipe_cond_p3  = {pipe_cond1_p3, 1'b1};
+  assign pipe_cond_p3 = {pipe_cond1_p3, 1'b1};
 
   integer s;
   integer base;

@@ -1,29 +1,33 @@
 // =============================================================================
 // akb_pipe_park.v
-// Per-hart park registers and commit bus
+// Per-hart park registers and two-lane commit bus
 // =============================================================================
 
-module akb_pipe_park (
+module akb_pipe_park #(
+    parameter integer FTQ_DEPTH = 48
+) (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         ctl_two_hart,
     input  wire [ 11:0] ftq_free,
     input  wire [ 11:0] ftq_tail_idx,
     input  wire [  1:0] ftq_rd_valid_rd,
-    input  wire         pipe_valid_p3,
+    input  wire [  1:0] pipe_live_p3,
     input  wire         pipe_hart_p3,
-    input  wire [335:0] pipe_blk_p3,
-    input  wire [ 93:0] pipe_target_p3,
+    input  wire [671:0] pipe_blk_p3,
+    input  wire [187:0] pipe_target_p3,
     output wire [  1:0] pipe_park_valid,
     output wire [  1:0] pipe_park_ready,
     output wire [  1:0] pipe_park_nonblank,
     output wire [  1:0] pipe_park_load,
     output wire [  1:0] pipe_park_commit,
     output wire         pipe_p3_commit,
-    output wire         pipe_cmt_valid,
+    output wire [  1:0] pipe_cmt_valid,
     output wire         pipe_cmt_hart,
-    output wire [  5:0] pipe_cmt_idx,
-    output wire [335:0] pipe_cmt_entry,
-    output wire [ 93:0] pipe_cmt_target
+    output wire [ 11:0] pipe_cmt_idx,
+    output wire [  3:0] pipe_cmt_role,
+    output wire [671:0] pipe_cmt_entry,
+    output wire [187:0] pipe_cmt_target
 );
 
   // The shared definitions hold far more than this module uses.
@@ -32,15 +36,22 @@ module akb_pipe_park (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer TGT_W = AKB_SLOTS * AKB_PC_W;
+  localparam integer IDX_W = AKB_FTQ_IDX_W;
+  localparam integer HALF = FTQ_DEPTH / 2;
+  localparam [IDX_W-1:0] HALF_IDX = HALF[IDX_W-1:0];
+  localparam [IDX_W-1:0] HALF_LAST = HALF_IDX - {{(IDX_W - 1) {1'b0}}, 1'b1};
+  localparam [IDX_W-1:0] FULL_LAST = FTQ_DEPTH[IDX_W-1:0] - {{(IDX_W - 1) {1'b0}}, 1'b1};
 
   // --------------------------------------------------------------------------
   // P3 block
   // --------------------------------------------------------------------------
   wire [AKB_HARTS-1:0] pipe_has_free;
-  wire                 pipe_live_p3;
+  wire                 pipe_live0_p3;
 
-  assign pipe_live_p3   = pipe_valid_p3 & ~ftq_rd_valid_rd[pipe_hart_p3];
-  assign pipe_p3_commit = pipe_live_p3 & pipe_has_free[pipe_hart_p3];
+  // A restart pair holds one block, so only lane 0 can park. The credit
+  // check leaves two free entries for a pair that reaches P3.
+  assign pipe_live0_p3  = pipe_live_p3[0] & ~ftq_rd_valid_rd[pipe_hart_p3];
+  assign pipe_p3_commit = pipe_live0_p3 & pipe_has_free[pipe_hart_p3];
 
   // --------------------------------------------------------------------------
   // Park registers
@@ -68,7 +79,7 @@ module akb_pipe_park (
         assign earlier_commit = |pipe_park_commit[h-1:0];
       end
 
-      assign pipe_park_load[h] = pipe_live_p3 & (pipe_hart_p3 == HART) & ~pipe_has_free[h];
+      assign pipe_park_load[h] = pipe_live0_p3 & (pipe_hart_p3 == HART) & ~pipe_has_free[h];
       assign pipe_park_commit[h] = valid_q & ~ftq_rd_valid_rd[h] & pipe_has_free[h]
                                  & ~pipe_p3_commit & ~earlier_commit;
 
@@ -86,8 +97,8 @@ module akb_pipe_park (
 
       always @(posedge clk) begin
         if (pipe_park_load[h]) begin
-          entry_q  <= pipe_blk_p3;
-          target_q <= pipe_target_p3;
+          entry_q  <= pipe_blk_p3[0+:AKB_CE_W];
+          target_q <= pipe_target_p3[0+:TGT_W];
         end
       end
 
@@ -102,15 +113,36 @@ module akb_pipe_park (
   // --------------------------------------------------------------------------
   // Commit bus
   // --------------------------------------------------------------------------
-  wire pipe_park_hart;
+  // Lane 1 is zero when it does not commit, so the bus never shows a
+  // discarded B.
+  wire             pipe_park_hart;
+  wire             pipe_cmt_pair;
+  wire [IDX_W-1:0] pipe_idx0;
+  wire [IDX_W-1:0] pipe_first_idx;
+  wire [IDX_W-1:0] pipe_last_idx;
+  wire [IDX_W-1:0] pipe_idx1;
 
   assign pipe_park_hart = ~pipe_park_commit[0];
-  assign pipe_cmt_valid = pipe_p3_commit | (|pipe_park_commit);
+  assign pipe_cmt_pair = pipe_p3_commit & pipe_live_p3[1];
+  assign pipe_cmt_valid = {pipe_cmt_pair, pipe_p3_commit | (|pipe_park_commit)};
   assign pipe_cmt_hart = pipe_p3_commit ? pipe_hart_p3 : pipe_park_hart;
-  assign pipe_cmt_idx = ftq_tail_idx[pipe_cmt_hart*AKB_FTQ_IDX_W+:AKB_FTQ_IDX_W];
-  assign pipe_cmt_entry  = pipe_p3_commit ? pipe_blk_p3
-                         : pipe_park_entry[pipe_park_hart*AKB_CE_W+:AKB_CE_W];
-  assign pipe_cmt_target = pipe_p3_commit ? pipe_target_p3
-                         : pipe_park_target[pipe_park_hart*TGT_W+:TGT_W];
+
+  // Lane 1 index, wrapping within the hart's half
+  assign pipe_idx0 = ftq_tail_idx[pipe_cmt_hart*IDX_W+:IDX_W];
+  assign pipe_first_idx = pipe_cmt_hart ? HALF_IDX : {IDX_W{1'b0}};
+  assign pipe_last_idx = (pipe_cmt_hart | ~ctl_two_hart) ? FULL_LAST : HALF_LAST;
+  assign pipe_idx1      = (pipe_idx0 == pipe_last_idx) ? pipe_first_idx
+                        : pipe_idx0 + {{(IDX_W - 1) {1'b0}}, 1'b1};
+  assign pipe_cmt_idx = {pipe_idx1, pipe_idx0};
+
+  assign pipe_cmt_role  = pipe_cmt_pair ? {AKB_ROLE_SECOND, AKB_ROLE_FIRST}
+                                        : {AKB_ROLE_ALONE, AKB_ROLE_ALONE};
+
+  assign pipe_cmt_entry = pipe_p3_commit
+      ? {pipe_blk_p3[AKB_CE_W+:AKB_CE_W] & {AKB_CE_W{pipe_cmt_pair}}, pipe_blk_p3[0+:AKB_CE_W]}
+      : {{AKB_CE_W{1'b0}}, pipe_park_entry[pipe_park_hart*AKB_CE_W+:AKB_CE_W]};
+  assign pipe_cmt_target = pipe_p3_commit
+      ? {pipe_target_p3[TGT_W+:TGT_W] & {TGT_W{pipe_cmt_pair}}, pipe_target_p3[0+:TGT_W]}
+      : {{TGT_W{1'b0}}, pipe_park_target[pipe_park_hart*TGT_W+:TGT_W]};
 
 endmodule

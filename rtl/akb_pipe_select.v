@@ -1,6 +1,6 @@
 // =============================================================================
 // akb_pipe_select.v
-// Hart select, P0 issue and per-hart PC registers
+// Hart select, P0 pair issue and per-hart candidate registers
 // =============================================================================
 
 module akb_pipe_select (
@@ -13,15 +13,18 @@ module akb_pipe_select (
     input  wire [11:0] ftq_free,
     input  wire [ 1:0] ftq_rd_valid_rd,
     input  wire [93:0] ftq_rd_next_pc_rd,
+    input  wire [ 1:0] ftq_rd_exe_rd,
     input  wire [ 1:0] hist_repairing,
     input  wire        trn_level_high,
-    input  wire        l0_hit_p0,
-    input  wire [46:0] l0_next_pc_p0,
-    input  wire        pipe_valid_p1,
+    input  wire [ 1:0] l0_hit_p0,
+    input  wire [93:0] l0_next_pc_p0,
+    input  wire [ 1:0] l0_an_valid_p0,
+    input  wire [93:0] l0_an_pc_p0,
+    input  wire [ 1:0] pipe_valid_p1,
     input  wire        pipe_hart_p1,
-    input  wire        pipe_valid_p2,
+    input  wire [ 1:0] pipe_valid_p2,
     input  wire        pipe_hart_p2,
-    input  wire        pipe_valid_p3,
+    input  wire [ 1:0] pipe_valid_p3,
     input  wire        pipe_hart_p3,
     input  wire        pipe_p1_override,
     input  wire [46:0] pipe_next_pc_p1,
@@ -29,15 +32,18 @@ module akb_pipe_select (
     input  wire [46:0] pipe_next_pc_p3,
     input  wire [ 1:0] pipe_park_valid,
     input  wire [ 1:0] pipe_park_ready,
-    output wire        pipe_valid_p0,
+    output wire [ 1:0] pipe_valid_p0,
     output wire        pipe_hart_p0,
-    output wire [46:0] pipe_pc_p0,
+    output wire [93:0] pipe_pc_p0,
     output wire        pipe_blank_p0,
     output wire [46:0] pipe_pred_p0,
-    output wire [42:0] pipe_seq_p0,
+    output wire [85:0] pipe_seq_p0,
+    output wire [ 1:0] pipe_cause_p0,
     output wire [ 1:0] pipe_pc_valid_p0,
     output wire [ 1:0] pipe_first_p0,
     output wire [ 1:0] pipe_eligible_p0,
+    output wire [ 1:0] pipe_credit2_p0,
+    output wire        pipe_older_p0,
     output wire        pipe_train_take_p0,
     output wire        pipe_train_lost_p0
 );
@@ -48,20 +54,28 @@ module akb_pipe_select (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer FREE_W = AKB_FTQ_IDX_W;
+  localparam integer PC_W = AKB_PC_W;
+  localparam integer REGION_W = AKB_REGION_W;
+  localparam integer OFF_W = AKB_OFF_W;
+  localparam integer HALF_BIT = OFF_W;  // pc[5] is P[4]
 
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
-  reg  [                       1:0] pipe_slot_cnt_q;
-  reg                               pipe_last_q;
-  reg                               pipe_older_q;
+  reg  [                     1:0] pipe_slot_cnt_q;
+  reg                             pipe_last_q;
+  reg                             pipe_older_q;
 
-  wire [             AKB_HARTS-1:0] pipe_ready_p0;
-  wire [    AKB_HARTS*AKB_PC_W-1:0] pipe_pc_all_p0;
-  wire [AKB_HARTS*AKB_REGION_W-1:0] pipe_seq_all_p0;
-  wire                              pipe_prefer_p0;
-  wire                              pipe_pick_p0;
-  wire                              pipe_l0_use_p0;
+  wire [           AKB_HARTS-1:0] pipe_ready_p0;
+  wire [           AKB_HARTS-1:0] pipe_base_p0;
+  wire [           AKB_HARTS-1:0] pipe_pair_p0;
+  wire [      AKB_HARTS*PC_W-1:0] pipe_a_all_p0;
+  wire [      AKB_HARTS*PC_W-1:0] pipe_b_all_p0;
+  wire [      AKB_HARTS*PC_W-1:0] pipe_pred_all_p0;
+  wire [AKB_HARTS*2*REGION_W-1:0] pipe_seq_all_p0;
+  wire [         AKB_HARTS*2-1:0] pipe_cause_all_p0;
+  wire                            pipe_prefer_p0;
+  wire                            pipe_pick_p0;
 
   // --------------------------------------------------------------------------
   // Training slot
@@ -80,16 +94,12 @@ module akb_pipe_select (
   // Hart pick
   // --------------------------------------------------------------------------
   // A restart block goes ahead of a sequential one, and of two restarts the
-  // older goes first. Two restarts that wait in the same cycle would
-  // otherwise cost the older one a cycle of its repair limit. A restart block
-  // is never held back for the training slot, to keep the repair within its
-  // limit.
+  // older goes first. A restart block is never held back for the training
+  // slot, to keep the repair within its limit.
   //
   // The pick is worked out for each of the four redirect valids and the
   // valids select the result, because they arrive late in the cycle and a
   // pick behind them missed the clock at the P0 PC.
-  wire [AKB_HARTS-1:0] pipe_base_p0;
-
   assign pipe_prefer_p0 = ~pipe_last_q;
 
   // Result: pick, eligible harts, training slot taken
@@ -105,25 +115,29 @@ module akb_pipe_select (
     reg rr_pick;
     reg pick;
     begin
-      take     = slot_due & ~|(ready & first);
+      take = slot_due & ~|(ready & first);
       eligible = ready & {2{~take}};
-      restart  = eligible & first;
-      rr_pick  = eligible[prefer] ? prefer : ~prefer;
+      restart = eligible & first;
+      rr_pick = eligible[prefer] ? prefer : ~prefer;
       pick     = (restart == 2'b11) ? older :
                  (restart == 2'b10) ? 1'b1 :
                  (restart == 2'b01) ? 1'b0 : rr_pick;
-      pick_of  = {pick, eligible, take};
+      pick_of = {pick, eligible, take};
     end
   endfunction
 
-  wire [3:0] pipe_pick_none = pick_of(pipe_base_p0, pipe_first_p0, pipe_slot_due, pipe_prefer_p0,
-                                      pipe_older_q);
-  wire [3:0] pipe_pick_rd0 = pick_of(pipe_base_p0 & 2'b10, pipe_first_p0, pipe_slot_due,
-                                     pipe_prefer_p0, pipe_older_q);
-  wire [3:0] pipe_pick_rd1 = pick_of(pipe_base_p0 & 2'b01, pipe_first_p0, pipe_slot_due,
-                                     pipe_prefer_p0, pipe_older_q);
-  wire [3:0] pipe_pick_both = pick_of(2'b00, pipe_first_p0, pipe_slot_due, pipe_prefer_p0,
-                                      pipe_older_q);
+  wire [3:0] pipe_pick_none = pick_of(
+      pipe_base_p0, pipe_first_p0, pipe_slot_due, pipe_prefer_p0, pipe_older_q
+  );
+  wire [3:0] pipe_pick_rd0 = pick_of(
+      pipe_base_p0 & 2'b10, pipe_first_p0, pipe_slot_due, pipe_prefer_p0, pipe_older_q
+  );
+  wire [3:0] pipe_pick_rd1 = pick_of(
+      pipe_base_p0 & 2'b01, pipe_first_p0, pipe_slot_due, pipe_prefer_p0, pipe_older_q
+  );
+  wire [3:0] pipe_pick_both = pick_of(
+      2'b00, pipe_first_p0, pipe_slot_due, pipe_prefer_p0, pipe_older_q
+  );
 
   reg [3:0] pipe_pick_sel;
   always @(*) begin
@@ -135,31 +149,39 @@ module akb_pipe_select (
     endcase
   end
 
-  assign pipe_pick_p0 = pipe_pick_sel[3];
-  assign pipe_eligible_p0 = pipe_pick_sel[2:1];
+  assign pipe_pick_p0       = pipe_pick_sel[3];
+  assign pipe_eligible_p0   = pipe_pick_sel[2:1];
   assign pipe_train_take_p0 = pipe_pick_sel[0];
   assign pipe_train_lost_p0 = pipe_train_take_p0 & (|pipe_ready_p0);
 
-  assign pipe_valid_p0 = |pipe_eligible_p0;
-  assign pipe_hart_p0 = pipe_pick_p0;
-  assign pipe_pc_p0 = pipe_pc_all_p0[pipe_pick_p0*AKB_PC_W+:AKB_PC_W];
-  assign pipe_blank_p0 = ctl_sweep | ctl_drain;
-  assign pipe_seq_p0 = pipe_seq_all_p0[pipe_pick_p0*AKB_REGION_W+:AKB_REGION_W];
+  // --------------------------------------------------------------------------
+  // Issued pair
+  // --------------------------------------------------------------------------
+  wire pipe_issue_p0 = |pipe_eligible_p0;
 
-  assign pipe_l0_use_p0 = l0_hit_p0 & ~pipe_blank_p0;
-  assign pipe_pred_p0 = pipe_l0_use_p0 ? l0_next_pc_p0 : {pipe_seq_p0, {AKB_OFF_W{1'b0}}};
+  assign pipe_valid_p0 = {pipe_issue_p0 & pipe_pair_p0[pipe_pick_p0], pipe_issue_p0};
+  assign pipe_hart_p0 = pipe_pick_p0;
+  assign pipe_pc_p0 = {
+    pipe_b_all_p0[pipe_pick_p0*PC_W+:PC_W], pipe_a_all_p0[pipe_pick_p0*PC_W+:PC_W]
+  };
+  assign pipe_blank_p0 = ctl_sweep | ctl_drain;
+  assign pipe_pred_p0 = pipe_pred_all_p0[pipe_pick_p0*PC_W+:PC_W];
+  assign pipe_seq_p0 = pipe_seq_all_p0[pipe_pick_p0*2*REGION_W+:2*REGION_W];
+  assign pipe_cause_p0 = pipe_cause_all_p0[pipe_pick_p0*2+:2];
+  assign pipe_older_p0 = pipe_older_q;
 
   // Hart 0 goes first after reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_last_q <= 1'b1;
-    end else if (pipe_valid_p0) begin
+    end else if (pipe_issue_p0) begin
       pipe_last_q <= pipe_pick_p0;
     end
   end
 
-  // Older restart, the hart whose redirect was accepted first. Redirects of
-  // both harts in one cycle leave the order to the round robin.
+  // Older restart, the hart whose redirect was accepted first. Of two
+  // redirects accepted in one cycle the execute one is older, and hart 0 goes
+  // first when both came from the same kind of port.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_older_q <= 1'b0;
@@ -168,43 +190,61 @@ module akb_pipe_select (
     end else if (ftq_rd_valid_rd == 2'b10) begin
       pipe_older_q <= 1'b0;
     end else if (ftq_rd_valid_rd == 2'b11) begin
-      pipe_older_q <= ~pipe_last_q;
+      pipe_older_q <= ftq_rd_exe_rd[1] & ~ftq_rd_exe_rd[0];
     end
   end
 
   // --------------------------------------------------------------------------
-  // Per-hart state
+  // Per-hart candidate pairs
   // --------------------------------------------------------------------------
   genvar h;
   generate
     for (h = 0; h < AKB_HARTS; h = h + 1) begin : g_hart
       localparam [AKB_HART_W-1:0] HART = h;
 
-      reg  [    AKB_PC_W-1:0] pc_q;
-      reg                     pc_valid_q;
-      reg                     first_q;
-      reg  [    AKB_PC_W-1:0] pc_d;
+      reg  [    PC_W-1:0] a_q;
+      reg  [    PC_W-1:0] b_q;
+      reg                 b_valid_q;
+      reg  [         1:0] cause_q;
+      reg                 pc_valid_q;
+      reg                 first_q;
+      reg  [    PC_W-1:0] a_d;
+      reg  [    PC_W-1:0] b_d;
 
-      wire [      FREE_W-1:0] free;
-      wire [             1:0] inflight;
-      wire                    credit_ok;
-      wire                    other_park_ready;
-      wire                    mode_ok;
-      wire [AKB_REGION_W-1:0] seq;
-      wire                    issue;
-      wire                    load_rd;
-      wire                    load_p3;
-      wire                    load_p1;
-      wire                    load_l0;
-      wire                    load_seq;
-      wire                    hold;
+      wire [  FREE_W-1:0] free;
+      wire [         2:0] inflight;
+      wire                credit_ok;
+      wire                credit2_ok;
+      wire                other_park_ready;
+      wire                mode_ok;
+      wire                want_b;
+      wire                pair;
+      wire [REGION_W-1:0] a_plus1;
+      wire [REGION_W-1:0] a_plus2;
+      wire [REGION_W-1:0] a_plus3;
+      wire [REGION_W-1:0] b_plus1;
+      wire [REGION_W-1:0] b_plus2;
+      wire [REGION_W-1:0] key_plus1;
+      wire [REGION_W-1:0] key_plus2;
+      wire [    PC_W-1:0] l0_c;
+      wire [    PC_W-1:0] l0_d;
+      wire                l0_d_valid;
+      wire                key_hit;
+      wire                issue;
+      wire                load_rd;
+      wire                load_p3;
+      wire                load_p1;
+      wire                load_l0;
+      wire                load_seq;
+      wire                hold;
 
-      // Credit check
+      // Credit check, both lanes of every stage counted
       assign free = ftq_free[h*FREE_W+:FREE_W];
-      assign inflight = {1'b0, pipe_valid_p1 & (pipe_hart_p1 == HART)}
-                      + {1'b0, pipe_valid_p2 & (pipe_hart_p2 == HART)}
-                      + {1'b0, pipe_valid_p3 & (pipe_hart_p3 == HART)};
-      assign credit_ok = free > ({{(FREE_W - 2) {1'b0}}, inflight} + {{(FREE_W - 1) {1'b0}}, 1'b1});
+      assign inflight = ({3{pipe_hart_p1 == HART}} & ({2'b00, pipe_valid_p1[0]} + {2'b00, pipe_valid_p1[1]}))
+                      + ({3{pipe_hart_p2 == HART}} & ({2'b00, pipe_valid_p2[0]} + {2'b00, pipe_valid_p2[1]}))
+                      + ({3{pipe_hart_p3 == HART}} & ({2'b00, pipe_valid_p3[0]} + {2'b00, pipe_valid_p3[1]}));
+      assign credit_ok = free > ({{(FREE_W - 3) {1'b0}}, inflight} + {{(FREE_W - 1) {1'b0}}, 1'b1});
+      assign credit2_ok = free > ({{(FREE_W - 3) {1'b0}}, inflight} + {{(FREE_W - 2) {1'b0}}, 2'd2});
 
       // Eligibility
       assign other_park_ready = pipe_park_ready[AKB_HARTS-1-h];
@@ -213,37 +253,81 @@ module akb_pipe_select (
                              & ~other_park_ready & (credit_ok | first_q) & ~hist_repairing[h];
       assign pipe_ready_p0[h] = pipe_base_p0[h] & ~ftq_rd_valid_rd[h];
 
-      // Sequential successor
-      assign seq = pc_q[AKB_PC_W-1:AKB_OFF_W] + {{(AKB_REGION_W - 1) {1'b0}}, 1'b1};
-      assign pipe_seq_all_p0[h*AKB_REGION_W+:AKB_REGION_W] = seq;
-      assign pipe_pc_all_p0[h*AKB_PC_W+:AKB_PC_W] = pc_q;
+      // Second block. A blank pair is the sequential pair of its A, and a
+      // restart block goes alone.
+      assign want_b = ~first_q & (pipe_blank_p0 | b_valid_q);
+      assign pair = want_b & credit2_ok;
+      assign pipe_pair_p0[h] = pair;
+      assign pipe_credit2_p0[h] = credit2_ok;
+      assign pipe_cause_all_p0[h*2+:2] = first_q ? AKB_BOUT_RESTART
+                                       : want_b ? AKB_BOUT_CREDIT : cause_q;
+
+      // Region successors, from the registers ahead of the late inputs
+      assign a_plus1 = a_q[PC_W-1:OFF_W] + {{(REGION_W - 2) {1'b0}}, 2'd1};
+      assign a_plus2 = a_q[PC_W-1:OFF_W] + {{(REGION_W - 2) {1'b0}}, 2'd2};
+      assign a_plus3 = a_q[PC_W-1:OFF_W] + {{(REGION_W - 2) {1'b0}}, 2'd3};
+      assign b_plus1 = b_q[PC_W-1:OFF_W] + {{(REGION_W - 2) {1'b0}}, 2'd1};
+      assign b_plus2 = b_q[PC_W-1:OFF_W] + {{(REGION_W - 2) {1'b0}}, 2'd2};
+
+      assign pipe_a_all_p0[h*PC_W+:PC_W] = a_q;
+      assign pipe_b_all_p0[h*PC_W+:PC_W] = pipe_blank_p0 ? {a_plus1, {OFF_W{1'b0}}} : b_q;
+      assign pipe_seq_all_p0[h*2*REGION_W+:2*REGION_W] = {
+        pipe_blank_p0 ? a_plus2 : b_plus1, a_plus1
+      };
+
+      // Key block, B when the pair holds B
+      assign key_plus1 = ~pair ? a_plus1 : pipe_blank_p0 ? a_plus2 : b_plus1;
+      assign key_plus2 = ~pair ? a_plus2 : pipe_blank_p0 ? a_plus3 : b_plus2;
+      assign key_hit = pair ? l0_hit_p0[1] : l0_hit_p0[0];
+      assign l0_c = pair ? l0_next_pc_p0[PC_W+:PC_W] : l0_next_pc_p0[0+:PC_W];
+      assign l0_d = pair ? l0_an_pc_p0[PC_W+:PC_W] : l0_an_pc_p0[0+:PC_W];
+      assign l0_d_valid = pair ? l0_an_valid_p0[1] : l0_an_valid_p0[0];
+
+      assign pipe_pred_all_p0[h*PC_W+:PC_W] = key_hit ? l0_c : {key_plus1, {OFF_W{1'b0}}};
 
       // PC register priority
-      assign issue = pipe_valid_p0 & (pipe_pick_p0 == HART);
+      assign issue = pipe_issue_p0 & (pipe_pick_p0 == HART);
       assign load_rd = ftq_rd_valid_rd[h];
       assign load_p3 = ~load_rd & pipe_p3_override & (pipe_hart_p3 == HART);
       assign load_p1 = ~load_rd & ~load_p3 & pipe_p1_override & (pipe_hart_p1 == HART);
-      assign load_l0 = ~load_rd & ~load_p3 & ~load_p1 & issue & pipe_l0_use_p0;
-      assign load_seq = ~load_rd & ~load_p3 & ~load_p1 & issue & ~pipe_l0_use_p0;
+      assign load_l0 = ~load_rd & ~load_p3 & ~load_p1 & issue & key_hit;
+      assign load_seq = ~load_rd & ~load_p3 & ~load_p1 & issue & ~key_hit;
       assign hold = ~load_rd & ~load_p3 & ~load_p1 & ~issue;
 
-      // The L0 next PC is the latest input, so it only meets its own select.
+      // The L0 PCs are the latest inputs, so they only meet their own select
       always @(*) begin
-        pc_d = ({AKB_PC_W{load_rd}} & ftq_rd_next_pc_rd[h*AKB_PC_W+:AKB_PC_W])
-             | ({AKB_PC_W{load_p3}} & pipe_next_pc_p3)
-             | ({AKB_PC_W{load_p1}} & pipe_next_pc_p1)
-             | ({AKB_PC_W{load_l0}} & l0_next_pc_p0)
-             | ({AKB_PC_W{load_seq}} & {seq, {AKB_OFF_W{1'b0}}})
-             | ({AKB_PC_W{hold}} & pc_q);
+        a_d = ({PC_W{load_rd}} & ftq_rd_next_pc_rd[h*PC_W+:PC_W])
+            | ({PC_W{load_p3}} & pipe_next_pc_p3)
+            | ({PC_W{load_p1}} & pipe_next_pc_p1)
+            | ({PC_W{load_l0}} & l0_c)
+            | ({PC_W{load_seq}} & {key_plus1, {OFF_W{1'b0}}})
+            | ({PC_W{hold}} & a_q);
+        b_d = ({PC_W{load_l0}} & l0_d)
+            | ({PC_W{load_seq}} & {key_plus2, {OFF_W{1'b0}}})
+            | ({PC_W{~load_l0 & ~load_seq}} & b_q);
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pc_q       <= {AKB_PC_W{1'b0}};
+          a_q        <= {PC_W{1'b0}};
+          b_q        <= {PC_W{1'b0}};
+          b_valid_q  <= 1'b0;
+          cause_q    <= AKB_BOUT_RESTART;
           pc_valid_q <= 1'b0;
           first_q    <= 1'b0;
         end else begin
-          pc_q <= pc_d;
+          a_q <= a_d;
+          b_q <= b_d;
+          if (load_rd | load_p3 | load_p1) begin
+            b_valid_q <= 1'b0;
+            cause_q   <= AKB_BOUT_RESTART;
+          end else if (load_l0) begin
+            b_valid_q <= l0_d_valid & (l0_d[HALF_BIT] != l0_c[HALF_BIT]);
+            cause_q   <= l0_d_valid ? AKB_BOUT_HALF : AKB_BOUT_L0;
+          end else if (load_seq) begin
+            b_valid_q <= 1'b1;
+            cause_q   <= AKB_BOUT_HALF;
+          end
           if (load_rd) begin
             pc_valid_q <= 1'b1;
             first_q    <= 1'b1;

@@ -16,37 +16,47 @@ module akb_pipe_chk #(
     input logic [ 11:0] ftq_tail_idx,
     input logic [  1:0] ftq_rd_valid_rd,
     input logic [ 93:0] ftq_rd_next_pc_rd,
+    input logic [  1:0] ftq_rd_exe_rd,
     input logic [  1:0] hist_repairing,
     input logic         trn_level_high,
-    input logic         pipe_valid_p0,
+    input logic [ 46:0] ras_top_p1,
+    input logic [ 46:0] ras_next_p1,
+    input logic [  1:0] pipe_valid_p0,
     input logic         pipe_hart_p0,
-    input logic [ 46:0] pipe_pc_p0,
+    input logic [ 93:0] pipe_pc_p0,
     input logic         pipe_blank_p0,
-    input logic         pipe_valid_p1,
+    input logic [  1:0] pipe_valid_p1,
     input logic         pipe_hart_p1,
-    input logic [ 46:0] pipe_pc_p1,
+    input logic [ 93:0] pipe_pc_p1,
     input logic         pipe_blank_p1,
-    input logic         pipe_valid_p2,
+    input logic [  1:0] pipe_valid_p2,
     input logic         pipe_hart_p2,
     input logic         pipe_blank_p2,
-    input logic         pipe_valid_p3,
+    input logic [  1:0] pipe_valid_p3,
     input logic         pipe_hart_p3,
     input logic         pipe_blank_p3,
-    input logic [  1:0] pipe_slot_valid_p1,
-    input logic [  1:0] pipe_reach_p1,
-    input logic [  1:0] pipe_taken_p1,
+    input logic [  3:0] pipe_slot_valid_p1,
+    input logic [  3:0] pipe_reach_p1,
+    input logic [  3:0] pipe_taken_p1,
+    input logic [ 93:0] pipe_lane_next_p1,
+    input logic [  1:0] pipe_fail_p1,
     input logic         pipe_p1_override,
+    input logic         pipe_p1_disc_b,
+    input logic [  1:0] pipe_fail_p3,
     input logic         pipe_p3_override,
-    input logic [335:0] pipe_blk_p3,
-    input logic         pipe_cmt_valid,
+    input logic [671:0] pipe_blk_p3,
+    input logic [  1:0] pipe_cmt_valid,
     input logic         pipe_cmt_hart,
-    input logic [  5:0] pipe_cmt_idx,
-    input logic [335:0] pipe_cmt_entry,
+    input logic [ 11:0] pipe_cmt_idx,
+    input logic [  3:0] pipe_cmt_role,
+    input logic [671:0] pipe_cmt_entry,
+    input logic [187:0] pipe_cmt_target,
     input logic         pipe_nonblank_busy,
-    input logic [ 15:0] pipe_events,
+    input logic [ 22:0] pipe_events,
     input logic [  1:0] pipe_pc_valid_p0,
     input logic [  1:0] pipe_first_p0,
     input logic [  1:0] pipe_eligible_p0,
+    input logic [  1:0] pipe_credit2_p0,
     input logic         pipe_train_take_p0,
     input logic [  1:0] pipe_park_valid,
     input logic [  1:0] pipe_park_ready,
@@ -69,6 +79,9 @@ module akb_pipe_chk #(
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
 
+  localparam int CE_W = AKB_CE_W;
+  localparam int HALF = FTQ_DEPTH / 2;
+
   // --------------------------------------------------------------------------
   // Shadow state
   // --------------------------------------------------------------------------
@@ -78,30 +91,41 @@ module akb_pipe_chk #(
   logic        chk_first_p1_q;
   logic        chk_first_p2_q;
   logic        chk_first_p3_q;
-  logic [46:0] chk_restart_pc_q[2];
-  logic [ 1:0] chk_inflight    [2];
-  logic [ 5:0] chk_free        [2];
-  logic [ 5:0] chk_tail        [2];
+  logic [46:0] chk_restart_pc_q  [2];
+  logic [ 2:0] chk_inflight      [2];
+  logic [ 5:0] chk_free          [2];
+  logic [ 5:0] chk_tail          [2];
   logic [ 1:0] chk_stage_busy;
-  logic [15:0] chk_event_mask;
+  logic [22:0] chk_event_mask;
+  logic [ 5:0] chk_idx1;
+  logic [ 5:0] chk_last_idx;
+  logic [46:0] chk_ras_top_p2_q;
+  logic [46:0] chk_ras_top_p3_q;
+  logic [46:0] chk_ras_next_p2_q;
+  logic [46:0] chk_ras_next_p3_q;
+
+  function automatic logic [2:0] chk_lanes(input logic [1:0] valid);
+    return 3'(valid[0]) + 3'(valid[1]);
+  endfunction
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
-      chk_inflight[h] = 2'(pipe_valid_p1 && (pipe_hart_p1 == 1'(h)))
-                      + 2'(pipe_valid_p2 && (pipe_hart_p2 == 1'(h)))
-                      + 2'(pipe_valid_p3 && (pipe_hart_p3 == 1'(h)));
-      chk_stage_busy[h] = chk_inflight[h] != 2'd0;
+      chk_inflight[h] = ((pipe_hart_p1 == 1'(h)) ? chk_lanes(pipe_valid_p1) : 3'd0) +
+          ((pipe_hart_p2 == 1'(h)) ? chk_lanes(pipe_valid_p2) : 3'd0) +
+          ((pipe_hart_p3 == 1'(h)) ? chk_lanes(pipe_valid_p3) : 3'd0);
+      chk_stage_busy[h] = chk_inflight[h] != 3'd0;
       chk_free[h] = ftq_free[h*6+:6];
       chk_tail[h] = ftq_tail_idx[h*6+:6];
     end
   end
 
-  // Hart of the older restart, the one whose redirect was taken first
+  // Hart of the older restart. Of two redirects accepted together the
+  // execute one is older, else hart 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_older_q <= 1'b0;
     end else if (ftq_rd_valid_rd == 2'b11) begin
-      chk_older_q <= !chk_last_q;
+      chk_older_q <= (ftq_rd_exe_rd == 2'b10);
     end else if (ftq_rd_valid_rd != 2'b00) begin
       chk_older_q <= !ftq_rd_valid_rd[1];
     end
@@ -116,10 +140,10 @@ module akb_pipe_chk #(
       chk_first_p2_q <= 1'b0;
       chk_first_p3_q <= 1'b0;
     end else begin
-      if (pipe_valid_p0) begin
+      if (pipe_valid_p0[0]) begin
         chk_last_q <= pipe_hart_p0;
       end
-      chk_first_p1_q <= pipe_valid_p0 && pipe_first_p0[pipe_hart_p0];
+      chk_first_p1_q <= pipe_valid_p0[0] && pipe_first_p0[pipe_hart_p0];
       chk_first_p2_q <= chk_first_p1_q;
       chk_first_p3_q <= chk_first_p2_q;
     end
@@ -131,7 +155,16 @@ module akb_pipe_chk #(
         chk_restart_pc_q[h] <= ftq_rd_next_pc_rd[h*47+:47];
       end
     end
+    chk_ras_top_p2_q  <= ras_top_p1;
+    chk_ras_top_p3_q  <= chk_ras_top_p2_q;
+    chk_ras_next_p2_q <= ras_next_p1;
+    chk_ras_next_p3_q <= chk_ras_next_p2_q;
   end
+
+  // Lane 1 commit index, wrapping within the hart's half
+  assign chk_last_idx = (pipe_cmt_hart || !ctl_two_hart) ? 6'(FTQ_DEPTH - 1) : 6'(HALF - 1);
+  assign chk_idx1 = (pipe_cmt_idx[5:0] == chk_last_idx) ? (pipe_cmt_hart ? 6'(HALF) : 6'd0)
+                                                         : pipe_cmt_idx[5:0] + 6'd1;
 
   always_comb begin
     chk_event_mask = '0;
@@ -142,7 +175,33 @@ module akb_pipe_chk #(
     chk_event_mask[AKB_EV_L0_HIT] = 1'b1;
     chk_event_mask[AKB_EV_LOOP_OVERRIDE] = 1'b1;
     chk_event_mask[AKB_EV_IND_HIT] = 1'b1;
+    chk_event_mask[AKB_EV_B_DISC_P3:AKB_EV_PAIR] = '1;
   end
+
+  // --------------------------------------------------------------------------
+  // Return stack top that B sees after A's final operation
+  // --------------------------------------------------------------------------
+  logic [AKB_CS_W-1:0] chk_a_slot1;
+  logic [         2:0] chk_a_type1;
+  logic                chk_a_push;
+  logic                chk_a_pop;
+  logic [         4:0] chk_a_fall;
+  logic [        46:0] chk_a_pc;
+  logic [        46:0] chk_a_ret;
+  logic [        46:0] chk_b_top;
+  logic [AKB_CS_W-1:0] chk_b_slot1;
+
+  assign chk_a_slot1 = pipe_cmt_entry[AKB_CE_SLOT_LSB+AKB_CS_W+:AKB_CS_W];
+  assign chk_b_slot1 = pipe_cmt_entry[CE_W+AKB_CE_SLOT_LSB+AKB_CS_W+:AKB_CS_W];
+  assign chk_a_type1 = chk_a_slot1[AKB_CS_TYPE_LSB+:3];
+  assign chk_a_push = chk_a_slot1[AKB_CS_TAKEN_BIT]
+                   && (chk_a_type1 == AKB_BR_CALL || chk_a_type1 == AKB_BR_ICALL);
+  assign chk_a_pop = chk_a_slot1[AKB_CS_TAKEN_BIT] && (chk_a_type1 == AKB_BR_RET);
+  assign chk_a_pc = pipe_cmt_entry[AKB_CE_PC_LSB+:47];
+  assign chk_a_fall = {1'b0, chk_a_slot1[AKB_CS_OFF_LSB+:4]}
+                    + (chk_a_slot1[AKB_CS_CMP_BIT] ? 5'd1 : 5'd2);
+  assign chk_a_ret = {chk_a_pc[46:4] + 43'(chk_a_fall[4]), chk_a_fall[3:0]};
+  assign chk_b_top = chk_a_push ? chk_a_ret : chk_a_pop ? chk_ras_next_p3_q : chk_ras_top_p3_q;
 
   // --------------------------------------------------------------------------
   // Known control
@@ -154,55 +213,89 @@ module akb_pipe_chk #(
   else $error("pipeline valid bits unknown");
 
   ap_p0_known :
-  assert property (pipe_valid_p0 |-> !$isunknown({pipe_hart_p0, pipe_pc_p0, pipe_blank_p0}))
+  assert property (pipe_valid_p0[0] |-> !$isunknown(
+      {pipe_hart_p0, pipe_pc_p0[46:0], pipe_blank_p0}
+  ))
   else $error("P0 block fields unknown");
 
+  ap_p0_b_known :
+  assert property (pipe_valid_p0[1] |-> !$isunknown(pipe_pc_p0[93:47]))
+  else $error("P0 B PC unknown");
+
   ap_override_known :
-  assert property (!$isunknown({pipe_p1_override, pipe_p3_override}))
+  assert property (!$isunknown({pipe_p1_override, pipe_p1_disc_b, pipe_p3_override}))
   else $error("override unknown");
 
   ap_commit_known :
-  assert property (pipe_cmt_valid |-> !$isunknown({pipe_cmt_hart, pipe_cmt_idx}))
-  else $error("commit hart or index unknown");
+  assert property (pipe_cmt_valid[0] |-> !$isunknown({pipe_cmt_hart, pipe_cmt_idx, pipe_cmt_role}))
+  else $error("commit hart, index or role unknown");
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+  ap_lane1_with_lane0 :
+  assert property ((!pipe_valid_p0[1] || pipe_valid_p0[0]) && (!pipe_valid_p1[1] || pipe_valid_p1[0])
+                   && (!pipe_valid_p2[1] || pipe_valid_p2[0]) && (!pipe_valid_p3[1] || pipe_valid_p3[0])
+                   && (!pipe_cmt_valid[1] || pipe_cmt_valid[0]))
+  else $error("lane 1 valid without lane 0");
+
+  ap_pair_halves :
+  assert property (pipe_valid_p0[1] |-> pipe_pc_p0[51] != pipe_pc_p0[4])
+  else $error("P0 pair blocks in one half");
+
+  ap_blank_pair_sequential :
+  assert property (pipe_valid_p0[1] && pipe_blank_p0
+                   |-> pipe_pc_p0[93:47] == {pipe_pc_p0[46:4] + 43'd1, 4'd0})
+  else $error("blank pair B is not the sequential successor of A");
 
   // --------------------------------------------------------------------------
   // P0 issue
   // --------------------------------------------------------------------------
   ap_issue_pc_valid :
-  assert property (pipe_valid_p0 |-> pipe_pc_valid_p0[pipe_hart_p0])
+  assert property (pipe_valid_p0[0] |-> pipe_pc_valid_p0[pipe_hart_p0])
   else $error("P0 issue for hart %0d without a valid PC", pipe_hart_p0);
 
   ap_issue_not_repairing :
-  assert property (pipe_valid_p0 |-> !ftq_rd_valid_rd[pipe_hart_p0] && !hist_repairing[pipe_hart_p0])
+  assert property (pipe_valid_p0[0] |-> !ftq_rd_valid_rd[pipe_hart_p0] && !hist_repairing[pipe_hart_p0])
   else $error("P0 issue for hart %0d during its redirect or repair", pipe_hart_p0);
 
   ap_issue_not_parked :
-  assert property (pipe_valid_p0 |-> !pipe_park_valid[pipe_hart_p0])
+  assert property (pipe_valid_p0[0] |-> !pipe_park_valid[pipe_hart_p0])
   else $error("P0 issue for hart %0d with its park register full", pipe_hart_p0);
 
   ap_issue_not_held :
-  assert property (pipe_valid_p0 |-> !ctl_hart_hold)
+  assert property (pipe_valid_p0[0] |-> !ctl_hart_hold)
   else $error("P0 issue during the hart-mode hold");
 
   ap_issue_one_hart :
-  assert property (pipe_valid_p0 && !ctl_two_hart |-> pipe_hart_p0 == 1'b0)
+  assert property (pipe_valid_p0[0] && !ctl_two_hart |-> pipe_hart_p0 == 1'b0)
   else $error("P0 issue for hart 1 in one-hart mode");
 
   ap_issue_credit :
-  assert property (pipe_valid_p0 && !pipe_first_p0[pipe_hart_p0]
+  assert property (pipe_valid_p0[0] && !pipe_first_p0[pipe_hart_p0]
                    |-> chk_free[pipe_hart_p0] > 6'(chk_inflight[pipe_hart_p0]) + 6'd1)
   else $error("P0 issue for hart %0d without a credit", pipe_hart_p0);
 
+  ap_pair_credit :
+  assert property (pipe_valid_p0[1]
+                   |-> chk_free[pipe_hart_p0] > 6'(chk_inflight[pipe_hart_p0]) + 6'd2
+                       && !pipe_first_p0[pipe_hart_p0])
+  else $error("P0 pair for hart %0d without credit for two blocks", pipe_hart_p0);
+
+  ap_restart_alone :
+  assert property (pipe_valid_p0[0] && pipe_first_p0[pipe_hart_p0] |-> !pipe_valid_p0[1])
+  else $error("restart block issued with a second block");
+
   ap_issue_blank :
-  assert property (pipe_valid_p0 |-> pipe_blank_p0 == (ctl_sweep || ctl_drain))
+  assert property (pipe_valid_p0[0] |-> pipe_blank_p0 == (ctl_sweep || ctl_drain))
   else $error("P0 blank bit disagrees with sweep and drain");
 
   ap_issue_eligible :
-  assert property (pipe_valid_p0 |-> pipe_eligible_p0[pipe_hart_p0])
+  assert property (pipe_valid_p0[0] |-> pipe_eligible_p0[pipe_hart_p0])
   else $error("P0 issue for an ineligible hart");
 
   ap_issue_any_eligible :
-  assert property ((pipe_eligible_p0 != 2'b00) |-> pipe_valid_p0)
+  assert property ((pipe_eligible_p0 != 2'b00) |-> pipe_valid_p0[0])
   else $error("eligible hart not issued");
 
   ap_round_robin :
@@ -222,9 +315,12 @@ module akb_pipe_chk #(
   cp_two_restarts :
   cover property (chk_restart == 2'b11);
 
+  cp_two_restarts_exe :
+  cover property (ftq_rd_valid_rd == 2'b11 && ftq_rd_exe_rd == 2'b10);
+
   ap_restart_pc :
-  assert property (pipe_valid_p0 && pipe_first_p0[pipe_hart_p0]
-                   |-> pipe_pc_p0 == chk_restart_pc_q[pipe_hart_p0])
+  assert property (pipe_valid_p0[0] && pipe_first_p0[pipe_hart_p0]
+                   |-> pipe_pc_p0[46:0] == chk_restart_pc_q[pipe_hart_p0])
   else $error("first block after a redirect does not start at the redirect target");
 
   // --------------------------------------------------------------------------
@@ -235,8 +331,12 @@ module akb_pipe_chk #(
   else $error("training slot taken while the update buffer is below its level");
 
   ap_train_slot_idle :
-  assert property (pipe_train_take_p0 |-> !pipe_valid_p0)
+  assert property (pipe_train_take_p0 |-> !pipe_valid_p0[0])
   else $error("P0 issue in a training slot");
+
+  ap_train_slot_restart :
+  assert property (pipe_train_take_p0 |-> (pipe_eligible_p0 & pipe_first_p0) == 2'b00)
+  else $error("training slot taken while a restart block is eligible");
 
   ap_train_slot_spacing :
   assert property (pipe_train_take_p0 |=> !pipe_train_take_p0 [* 3])
@@ -245,47 +345,87 @@ module akb_pipe_chk #(
   // --------------------------------------------------------------------------
   // Stages
   // --------------------------------------------------------------------------
-  ap_p1_from_p0 :
-  assert property (pipe_valid_p1 |-> $past(pipe_valid_p0) && ($past(pipe_hart_p0) == pipe_hart_p1))
-  else $error("P1 block without a P0 issue");
+  for (genvar l = 0; l < 2; l++) begin : g_stage
+    ap_p1_from_p0 :
+    assert property (pipe_valid_p1[l] |-> $past(
+        pipe_valid_p0[l]
+    ) && ($past(
+        pipe_hart_p0
+    ) == pipe_hart_p1))
+    else $error("P1 lane %0d without a P0 issue", l);
 
-  ap_p1_pc :
-  assert property (pipe_valid_p1 |-> pipe_pc_p1 == $past(pipe_pc_p0))
-  else $error("P1 block PC differs from its P0 issue");
+    ap_p1_pc :
+    assert property (pipe_valid_p1[l] |-> pipe_pc_p1[l*47+:47] == $past(pipe_pc_p0[l*47+:47]))
+    else $error("P1 lane %0d PC differs from its P0 issue", l);
 
-  ap_p2_from_p1 :
-  assert property (pipe_valid_p2 |-> $past(pipe_valid_p1) && ($past(pipe_hart_p1) == pipe_hart_p2))
-  else $error("P2 block without a P1 block");
+    ap_p2_from_p1 :
+    assert property (pipe_valid_p2[l] |-> $past(
+        pipe_valid_p1[l]
+    ) && ($past(
+        pipe_hart_p1
+    ) == pipe_hart_p2))
+    else $error("P2 lane %0d without a P1 block", l);
 
-  ap_p3_from_p2 :
-  assert property (pipe_valid_p3 |-> $past(pipe_valid_p2) && ($past(pipe_hart_p2) == pipe_hart_p3))
-  else $error("P3 block without a P2 block");
+    ap_p3_from_p2 :
+    assert property (pipe_valid_p3[l] |-> $past(
+        pipe_valid_p2[l]
+    ) && ($past(
+        pipe_hart_p2
+    ) == pipe_hart_p3))
+    else $error("P3 lane %0d without a P2 block", l);
+
+    ap_reach_valid :
+    assert property (pipe_valid_p1[l] |-> (pipe_reach_p1[l*2+:2] & ~pipe_slot_valid_p1[l*2+:2]) == 2'b00)
+    else $error("P1 lane %0d reaches a slot that is not usable", l);
+
+    ap_taken_reach :
+    assert property (pipe_valid_p1[l] |-> (pipe_taken_p1[l*2+:2] & ~pipe_reach_p1[l*2+:2]) == 2'b00)
+    else $error("P1 lane %0d takes a slot that is not reached", l);
+
+    ap_taken_first :
+    assert property (pipe_valid_p1[l] && pipe_taken_p1[l*2] |-> !pipe_reach_p1[l*2+1])
+    else $error("P1 lane %0d reaches slot 1 behind a taken slot 0", l);
+  end
 
   ap_p1_override_valid :
-  assert property (pipe_p1_override |-> pipe_valid_p1 && !pipe_blank_p1)
+  assert property (pipe_p1_override |-> pipe_valid_p1[0] && !pipe_blank_p1)
   else $error("P1 override without a non-blank P1 block");
 
   ap_p3_override_valid :
-  assert property (pipe_p3_override |-> pipe_valid_p3 && !pipe_blank_p3)
+  assert property (pipe_p3_override |-> pipe_valid_p3[0] && !pipe_blank_p3)
   else $error("P3 override without a non-blank P3 block");
 
   ap_blank_no_slots :
-  assert property (pipe_valid_p1 && pipe_blank_p1
-                   |-> (pipe_slot_valid_p1 == 2'b00) && (pipe_reach_p1 == 2'b00)
-                       && (pipe_taken_p1 == 2'b00))
-  else $error("blank P1 block carries slots");
+  assert property (pipe_valid_p1[0] && pipe_blank_p1
+                   |-> (pipe_slot_valid_p1 == 4'b0) && (pipe_reach_p1 == 4'b0) && (pipe_taken_p1 == 4'b0))
+  else $error("blank P1 pair carries slots");
 
-  ap_reach_valid :
-  assert property (pipe_valid_p1 |-> (pipe_reach_p1 & ~pipe_slot_valid_p1) == 2'b00)
-  else $error("P1 reaches a slot that is not usable");
+  // --------------------------------------------------------------------------
+  // P1 checks
+  // --------------------------------------------------------------------------
+  ap_p1_chain :
+  assert property (pipe_valid_p1[1] && !pipe_blank_p1 && !pipe_fail_p1[0]
+                   |-> pipe_lane_next_p1[46:0] == pipe_pc_p1[93:47])
+  else
+    $error(
+        "P1 kept B although A's P1 next PC %h differs from B's PC %h",
+        pipe_lane_next_p1[46:0],
+        pipe_pc_p1[93:47]
+    );
 
-  ap_taken_reach :
-  assert property (pipe_valid_p1 |-> (pipe_taken_p1 & ~pipe_reach_p1) == 2'b00)
-  else $error("P1 takes a slot that is not reached");
+  ap_p1_disc_b :
+  assert property (pipe_p1_disc_b |-> pipe_p1_override && pipe_fail_p1[0] && pipe_valid_p1[1])
+  else $error("B discarded in P1 without an override at A");
 
-  ap_taken_first :
-  assert property (pipe_valid_p1 && pipe_taken_p1[0] |-> !pipe_reach_p1[1])
-  else $error("P1 reaches slot 1 behind a taken slot 0");
+  ap_p1_disc_b_drops :
+  assert property (pipe_p1_disc_b |=> !pipe_valid_p2[1])
+  else $error("B discarded in P1 reaches P2");
+
+  cp_p1_disc_b :
+  cover property (pipe_p1_disc_b);
+
+  cp_p1_override_b :
+  cover property (pipe_p1_override && !pipe_fail_p1[0]);
 
   // --------------------------------------------------------------------------
   // Kills
@@ -301,7 +441,7 @@ module akb_pipe_chk #(
 
     ap_p1_override_kill :
     assert property (pipe_p1_override && (pipe_hart_p1 == h)
-                     |=> !(pipe_valid_p1 && (pipe_hart_p1 == 1'(h))))
+                     |=> !(pipe_valid_p1[0] && (pipe_hart_p1 == 1'(h))))
     else $error("hart %0d P0 block survives a P1 override", h);
   end
 
@@ -309,12 +449,27 @@ module akb_pipe_chk #(
   // Commit bus and park registers
   // --------------------------------------------------------------------------
   ap_commit_free :
-  assert property (pipe_cmt_valid |-> chk_free[pipe_cmt_hart] != 6'd0)
-  else $error("commit for hart %0d without a free entry", pipe_cmt_hart);
+  assert property (pipe_cmt_valid[0] |-> chk_free[pipe_cmt_hart] > 6'(pipe_cmt_valid[1]))
+  else $error("commit for hart %0d without enough free entries", pipe_cmt_hart);
 
   ap_commit_tail :
-  assert property (pipe_cmt_valid |-> pipe_cmt_idx == chk_tail[pipe_cmt_hart])
+  assert property (pipe_cmt_valid[0] |-> pipe_cmt_idx[5:0] == chk_tail[pipe_cmt_hart])
   else $error("commit index is not the tail of hart %0d", pipe_cmt_hart);
+
+  ap_commit_idx1 :
+  assert property (pipe_cmt_valid[1] |-> pipe_cmt_idx[11:6] == chk_idx1)
+  else $error("lane 1 commit index %0d does not follow lane 0", pipe_cmt_idx[11:6]);
+
+  ap_commit_roles :
+  assert property (pipe_cmt_valid[0]
+                   |-> pipe_cmt_role == (pipe_cmt_valid[1] ? {AKB_ROLE_SECOND, AKB_ROLE_FIRST}
+                                                           : {AKB_ROLE_ALONE, AKB_ROLE_ALONE}))
+  else $error("commit roles %b disagree with the committed lanes", pipe_cmt_role);
+
+  ap_commit_chain :
+  assert property (pipe_cmt_valid[1]
+                   |-> pipe_cmt_entry[AKB_CE_NEXT_LSB+:47] == pipe_cmt_entry[CE_W+AKB_CE_PC_LSB+:47])
+  else $error("committed A's next PC differs from B's PC");
 
   ap_commit_one_source :
   assert property ($onehot0({pipe_p3_commit, pipe_park_commit}))
@@ -322,17 +477,38 @@ module akb_pipe_chk #(
 
   ap_commit_p3 :
   assert property (pipe_p3_commit
-                   |-> pipe_valid_p3 && !ftq_rd_valid_rd[pipe_hart_p3]
-                       && (pipe_cmt_hart == pipe_hart_p3) && (pipe_cmt_entry == pipe_blk_p3))
+                   |-> pipe_valid_p3[0] && !ftq_rd_valid_rd[pipe_hart_p3]
+                       && (pipe_cmt_hart == pipe_hart_p3) && (pipe_cmt_entry[CE_W-1:0] == pipe_blk_p3[CE_W-1:0]))
   else $error("P3 commit does not carry the surviving P3 block");
 
-  ap_commit_blank :
-  assert property (pipe_cmt_valid && pipe_cmt_entry[AKB_CE_BLANK_BIT]
-                   |-> !pipe_cmt_entry[AKB_CE_SLOT_LSB+AKB_CS_VALID_BIT]
-                       && !pipe_cmt_entry[AKB_CE_SLOT_LSB+AKB_CS_W+AKB_CS_VALID_BIT]
-                       && (pipe_cmt_entry[AKB_CE_END_LSB+:4] == 4'hf)
-                       && !pipe_cmt_entry[AKB_CE_CROSS_BIT])
-  else $error("blank commit carries slots or a short end");
+  ap_commit_b :
+  assert property (pipe_p3_commit |-> pipe_cmt_valid[1] == (pipe_valid_p3[1] && !pipe_fail_p3[0]))
+  else $error("lane 1 commit disagrees with the P3 check of A");
+
+  ap_commit_b_entry :
+  assert property (pipe_cmt_valid[1] |-> pipe_cmt_entry[2*CE_W-1:CE_W] == pipe_blk_p3[2*CE_W-1:CE_W])
+  else $error("lane 1 commit does not carry the P3 B block");
+
+  ap_commit_b_ras :
+  assert property (pipe_cmt_valid[1] && chk_b_slot1[AKB_CS_TAKEN_BIT]
+                   && (chk_b_slot1[AKB_CS_TYPE_LSB+:3] == AKB_BR_RET)
+                   |-> pipe_cmt_target[141+:47] == chk_b_top)
+  else
+    $error(
+        "B's return target %h is not the top after A's final operation %h",
+        pipe_cmt_target[141+:47],
+        chk_b_top
+    );
+
+  for (genvar l = 0; l < 2; l++) begin : g_blank
+    ap_commit_blank :
+    assert property (pipe_cmt_valid[l] && pipe_cmt_entry[l*CE_W+AKB_CE_BLANK_BIT]
+                     |-> !pipe_cmt_entry[l*CE_W+AKB_CE_SLOT_LSB+AKB_CS_VALID_BIT]
+                         && !pipe_cmt_entry[l*CE_W+AKB_CE_SLOT_LSB+AKB_CS_W+AKB_CS_VALID_BIT]
+                         && (pipe_cmt_entry[l*CE_W+AKB_CE_END_LSB+:4] == 4'hf)
+                         && !pipe_cmt_entry[l*CE_W+AKB_CE_CROSS_BIT])
+    else $error("blank commit on lane %0d carries slots or a short end", l);
+  end
 
   ap_free_range :
   assert property ((32'(chk_free[0]) <= FTQ_DEPTH) && (32'(chk_free[1]) <= FTQ_DEPTH))
@@ -340,8 +516,8 @@ module akb_pipe_chk #(
 
   for (genvar h = 0; h < 2; h++) begin : g_park
     ap_park_first :
-    assert property (pipe_park_load[h] |-> chk_first_p3_q)
-    else $error("hart %0d parks a block that is not the first after a redirect", h);
+    assert property (pipe_park_load[h] |-> chk_first_p3_q && !pipe_valid_p3[1])
+    else $error("hart %0d parks a block that is not a lone first block after a redirect", h);
 
     ap_park_load_empty :
     assert property (pipe_park_load[h] |-> !pipe_park_valid[h])
@@ -352,8 +528,9 @@ module akb_pipe_chk #(
     else $error("hart %0d has blocks in flight behind its park register", h);
 
     ap_park_commit_free :
-    assert property (pipe_park_commit[h] |-> pipe_park_valid[h] && (chk_free[h] != 6'd0))
-    else $error("hart %0d park register commits without a free entry", h);
+    assert property (pipe_park_commit[h] |-> pipe_park_valid[h] && (chk_free[h] != 6'd0)
+                                             && (pipe_cmt_valid == 2'b01))
+    else $error("hart %0d park register commits without a free entry or with two lanes", h);
 
     ap_park_progress :
     assert property (pipe_park_ready[h] |-> ##[1:4] !pipe_park_valid[h])
@@ -373,13 +550,24 @@ module akb_pipe_chk #(
   // Drain status and events
   // --------------------------------------------------------------------------
   ap_busy :
-  assert property ((pipe_valid_p1 && !pipe_blank_p1) || (pipe_valid_p2 && !pipe_blank_p2)
-                   || (pipe_valid_p3 && !pipe_blank_p3) |-> pipe_nonblank_busy)
+  assert property (((|pipe_valid_p1) && !pipe_blank_p1) || ((|pipe_valid_p2) && !pipe_blank_p2)
+                   || ((|pipe_valid_p3) && !pipe_blank_p3) |-> pipe_nonblank_busy)
   else $error("non-blank block in flight without pipe_nonblank_busy");
 
   ap_events_unused :
-  assert property ((pipe_events & ~chk_event_mask) == 16'd0)
+  assert property ((pipe_events & ~chk_event_mask) == 23'd0)
   else $error("pipe_events drives a bit it does not own");
+
+  ap_events_pair :
+  assert property ($onehot0(
+      pipe_events[AKB_EV_B_OUT_RESTART:AKB_EV_PAIR]
+  ) && ((|pipe_events[AKB_EV_B_OUT_RESTART:AKB_EV_PAIR]) == pipe_valid_p0[0]) &&
+      (pipe_events[AKB_EV_PAIR] == pipe_valid_p0[1]))
+  else $error("P0 issue without exactly one of PAIR and the B_OUT events");
+
+  ap_events_restart :
+  assert property (pipe_valid_p0[0] && pipe_first_p0[pipe_hart_p0] |-> pipe_events[AKB_EV_B_OUT_RESTART])
+  else $error("restart block not counted as B_OUT_RESTART");
 
   // --------------------------------------------------------------------------
   // Cover points
@@ -387,25 +575,40 @@ module akb_pipe_chk #(
   cp_both_eligible :
   cover property (pipe_eligible_p0 == 2'b11);
 
+  cp_pair :
+  cover property (pipe_valid_p0 == 2'b11 && !pipe_blank_p0);
+
+  cp_pair_credit :
+  cover property (pipe_events[AKB_EV_B_OUT_CREDIT]);
+
+  cp_pair_commit :
+  cover property (pipe_cmt_valid == 2'b11);
+
   cp_train_lost :
   cover property (pipe_train_take_p0 && (pipe_eligible_p0 == 2'b00) && pipe_events[AKB_EV_TRAIN_SLOT]);
 
   cp_first_no_free :
-  cover property (pipe_valid_p0 && pipe_first_p0[pipe_hart_p0] && (chk_free[pipe_hart_p0] == 6'd0));
+  cover property (pipe_valid_p0[0] && pipe_first_p0[pipe_hart_p0] && (chk_free[pipe_hart_p0] == 6'd0));
 
   cp_p1_override :
   cover property (pipe_p1_override);
 
-  cp_p3_override :
-  cover property (pipe_p3_override);
+  cp_p3_override_a :
+  cover property (pipe_p3_override && pipe_fail_p3[0] && pipe_valid_p3[1]);
+
+  cp_p3_override_b :
+  cover property (pipe_p3_override && !pipe_fail_p3[0]);
 
   cp_p1_and_p3_override :
   cover property (pipe_p1_override && pipe_p3_override && (pipe_hart_p1 == pipe_hart_p3));
 
   cp_blank_commit :
-  cover property (pipe_cmt_valid && pipe_cmt_entry[AKB_CE_BLANK_BIT]);
+  cover property (pipe_cmt_valid[0] && pipe_cmt_entry[AKB_CE_BLANK_BIT]);
 
   cp_redirect_both :
   cover property (ftq_rd_valid_rd == 2'b11);
+
+  cp_credit2_short :
+  cover property (pipe_valid_p0[0] && !pipe_credit2_p0[pipe_hart_p0]);
 
 endmodule
