@@ -9,6 +9,7 @@ public_flat_rd -module "akb_pipe"  -var "pipe_hart_p0"
 public_flat_rd -module "akb_pipe"  -var "pipe_pc_p0"
 public_flat_rd -module "akb_pipe"  -var "pipe_blank_p0"
 public_flat_rd -module "akb_pipe"  -var "pipe_p1_override"
+public_flat_rd -module "akb_pipe"  -var "pipe_p1_disc_b"
 public_flat_rd -module "akb_pipe"  -var "pipe_p3_override"
 public_flat_rd -module "akb_pipe"  -var "pipe_cmt_*"
 public_flat_rd -module "akb_hist"  -var "hist_spec_q"

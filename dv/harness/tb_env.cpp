@@ -44,6 +44,14 @@ bool Program::load(const std::string& stem, std::string& err) {
     }
     if (trace.empty()) return err = stem + ".trace is empty", false;
 
+    // Labels of the synthetic programs, for the pair checks
+    std::ifstream lf(stem + ".labels");
+    while (lf && std::getline(lf, line)) {
+        std::istringstream ls(line);
+        std::string key, pc;
+        if (ls >> key >> pc) labels[key] = std::stoull(pc, nullptr, 16);
+    }
+
     // The image must hold every committed instruction
     for (size_t i = 0; i < trace.size(); i++) {
         const TraceInsn& t = trace[i];
@@ -55,6 +63,13 @@ bool Program::load(const std::string& stem, std::string& err) {
             return err = buf, false;
         }
     }
+    return true;
+}
+
+bool Program::label(const std::string& key, uint64_t& pc) const {
+    auto it = labels.find(key);
+    if (it == labels.end()) return false;
+    pc = it->second;
     return true;
 }
 
@@ -156,7 +171,16 @@ void Env::restart() {
         hs.pending_block = -1;
         hs.repair_timing = false;
         hs.flush_inflight = false;
+        hs.last_fetch_idx = -1;
+        hs.last_fetch_role = kRoleAlone;
+        hs.split_second = -1;
+        hs.split_flush_sent = false;
     }
+    for (IssueRecord& r : issues_) r = IssueRecord{};
+    p3_watch_hart_ = -1;
+    jobs_held_ = 0;
+    deep_inflight_ = false;
+    deep_next_hart_ = -1;
     dec_queue_.clear();
     exe_queue_.clear();
     exe_driven_ = dec_driven_ = false;
@@ -265,7 +289,13 @@ void Env::send_interrupt(PortIn& in, int h) {
 // Drive
 // -----------------------------------------------------------------------------
 void Env::drive(PortIn& in, bool ready) {
-    in.fetch_stall = rnd(0, 99) < opt_.stall_percent;
+    // Fetch takes no lane, lane 0 alone or both. Lane 1's stall bit is
+    // random while lane 0 stalls, as the block must ignore it then.
+    int draw = rnd(0, 99);
+    int lane1 = rnd(0, 1);
+    if (draw < opt_.stall_percent) in.fetch_stall = 1 | (lane1 << 1);
+    else if (draw < opt_.stall_percent + opt_.single_percent) in.fetch_stall = 2;
+    else in.fetch_stall = 0;
     for (size_t i = 0; i < opt_.apb_writes.size(); i++)
         if (opt_.apb_cycles[i] == cyc_) apb_queue_.push_back(opt_.apb_writes[i]);
 
@@ -468,6 +498,13 @@ void Env::drive(PortIn& in, bool ready) {
             send_interrupt(in, h);
         }
     }
+    // Flush-all with a FIRST retired and its SECOND held
+    for (int h = 0; h < HARTS && !exe_driven_; h++) {
+        HartState& hs = hart_[h];
+        if (hs.split_second < 0 || hs.split_flush_sent || cyc_ < hs.split_due || hs.flush_inflight) continue;
+        hs.split_flush_sent = true;
+        send_interrupt(in, h);
+    }
     if (mode_phase_ == 2 && !exe_driven_) {
         for (int h = 0; h < HARTS; h++) {
             HartState& hs = hart_[h];
@@ -495,26 +532,78 @@ void Env::drive(PortIn& in, bool ready) {
     check_port_rules(in);
 }
 
+bool Env::retire_ready(const FetchedBlock& b, const PortIn& in, int h) const {
+    return b.walked && !b.wrong_path && !b.pending && cyc_ >= b.resolve_cycle && cyc_ > b.last_redirect_cycle &&
+           !redirect_names(in, h, b.idx);
+}
+
+int Env::next_idx(int h, int idx) const {
+    int half = two_hart_now_ ? FTQ_DEPTH / 2 : FTQ_DEPTH;
+    int base = two_hart_now_ && h ? FTQ_DEPTH / 2 : 0;
+    return (idx - base + 1) % half + base;
+}
+
+// Retire the head block, with its SECOND on lane 1 when both are ready. A
+// ready FIRST sometimes goes alone, and its SECOND follows on lane 0.
 bool Env::try_retire(PortIn& in, int h) {
     HartState& hs = hart_[h];
-    if (hs.order.empty()) return false;
+    if (hs.order.empty() || hs.flush_inflight) return false;
     FetchedBlock* b = find(h, hs.order.front());
     bool hold = holding() && h == opt_.force_hart && !step_retire_;
-    if (!b || hold || hs.flush_inflight || !b->walked || b->wrong_path || b->pending || cyc_ < b->resolve_cycle ||
-        cyc_ <= b->last_redirect_cycle || redirect_names(in, h, b->idx))
-        return false;
-    in.ret_valid = true;
+    if (!b || hold || !retire_ready(*b, in, h)) return false;
+    if (hs.split_second >= 0 && b->idx == hs.split_second && b->serial == hs.split_serial) return false;
+
+    FetchedBlock* s = nullptr;
+    if (b->role == kRoleFirst && hs.order.size() > 1) {
+        s = find(h, hs.order[1]);
+        if (s && (s->role != kRoleSecond || s->idx != next_idx(h, b->idx))) s = nullptr;
+    }
+    bool s_ready = s && !b->final_block && !step_retire_ && retire_ready(*s, in, h);
+    int draw = rnd(0, 99);
+
+    // Directed flush-all: the FIRST retires alone and its SECOND is held
+    // until the flush-all, sent in this cycle or up to three cycles on
+    bool split_now = false;
+    if (opt_.split_flush && s && !s->wrong_path && b->role == kRoleFirst && mode_phase_ == 0 && hs.end_state == 0 &&
+        (int)res_.split_flushes < opt_.split_flush && !b->final_block) {
+        bool busy = false;
+        for (const HartState& o : hart_)
+            if (o.split_second >= 0) busy = true;
+        split_now = !busy;
+    }
+    bool pair = s_ready && !split_now && draw >= opt_.split_percent;
+    if (b->role == kRoleFirst && !pair && !split_now && !s_ready && draw >= opt_.split_percent) return false;
+
+    retire_block(in, h, 0, *b);
+    if (pair) {
+        retire_block(in, h, 1, *s);
+        res_.retire_pairs++;
+    } else if (b->role == kRoleFirst) {
+        res_.retire_split++;
+    }
+    if (split_now) {
+        hs.split_second = s->idx;
+        hs.split_serial = s->serial;
+        hs.split_due = cyc_ + (uint64_t)rnd(0, 3);
+        hs.split_flush_sent = false;
+    }
+    if (h == opt_.force_hart) step_retire_ = false;
+    return true;
+}
+
+void Env::retire_block(PortIn& in, int h, int lane, FetchedBlock& b) {
+    HartState& hs = hart_[h];
+    in.ret_valid |= 1 << lane;
     in.ret_hart = h;
-    in.ret_idx = b->idx;
-    in.ret_outcome = outcome(*b);
-    res_.instructions += (uint64_t)b->trace_insns;
-    res_.hart_insns[h] += (uint64_t)b->trace_insns;
+    in.ret_idx[lane] = b.idx;
+    in.ret_outcome |= outcome(b) << (4 * lane);
+    res_.instructions += (uint64_t)b.trace_insns;
+    res_.hart_insns[h] += (uint64_t)b.trace_insns;
     res_.blocks++;
     hs.last_retire_cycle = cyc_;
-    hs.retired_tpos = b->tpos_end;
+    hs.retired_tpos = b.tpos_end;
     last_retire_hart_ = h;
-    if (h == opt_.force_hart) step_retire_ = false;
-    if (b->final_block) {
+    if (b.final_block) {
         // The trap at the end of the trace: the flush-all goes out with the
         // retire when the execute port is free. A hart whose partner has not
         // finished its first pass starts its trace again.
@@ -531,9 +620,9 @@ bool Env::try_retire(PortIn& in, int h) {
             drive_exe(in, r);
         }
     }
-    hs.blocks.erase(b->idx);
-    hs.order.pop_front();
-    return true;
+    int idx = b.idx;
+    hs.blocks.erase(idx);
+    hs.order.erase(std::find(hs.order.begin(), hs.order.end(), idx));
 }
 
 // A retire waits a cycle when a redirect of its hart names its entry in the
@@ -545,9 +634,12 @@ bool Env::redirect_names(const PortIn& in, int hart, int idx) const {
 }
 
 void Env::check_port_rules(const PortIn& in) {
-    if (in.ret_valid && redirect_names(in, in.ret_hart, in.ret_idx))
-        fail("retire of hart " + std::to_string(in.ret_hart) + " idx " + std::to_string(in.ret_idx) +
-             " driven with a redirect naming the same entry");
+    for (int l = 0; l < 2; l++)
+        if (((in.ret_valid >> l) & 1) && redirect_names(in, in.ret_hart, in.ret_idx[l]))
+            fail("retire of hart " + std::to_string(in.ret_hart) + " idx " + std::to_string(in.ret_idx[l]) +
+                 " on lane " + std::to_string(l) + " driven with a redirect naming the same entry");
+    if ((in.ret_valid & 2) && (!(in.ret_valid & 1) || in.ret_idx[1] != next_idx(in.ret_hart, in.ret_idx[0])))
+        fail("retire lane 1 idx " + std::to_string(in.ret_idx[1]) + " is not the next entry after lane 0");
 }
 
 // -----------------------------------------------------------------------------
@@ -575,23 +667,40 @@ int Env::outcome(const FetchedBlock& b) const {
 // -----------------------------------------------------------------------------
 // Fetch and decode
 // -----------------------------------------------------------------------------
-void Env::on_fetch(const Probe& pr) {
+void Env::on_fetch(const Probe& pr, int lane) {
     HartState& hs = hart_[pr.fetch_hart];
     if (!hs.prog) return fail("fetch request for hart " + std::to_string(pr.fetch_hart) + ", which runs no program");
     FetchedBlock b;
     b.valid = true;
     b.hart = pr.fetch_hart;
-    b.idx = pr.fetch_idx;
-    b.pc = pr.fetch_pc;
-    b.end = pr.fetch_end;
-    b.cross = pr.fetch_cross;
-    b.slot_valid = pr.fetch_slot_valid;
-    b.slot_off[0] = pr.fetch_slot_offset & 0xf;
-    b.slot_off[1] = (pr.fetch_slot_offset >> 4) & 0xf;
-    b.slot_taken = pr.fetch_slot_taken & pr.fetch_slot_valid;
-    b.next = pr.fetch_next;
+    b.lane = lane;
+    b.idx = pr.fetch_idx[lane];
+    b.role = pr.fetch_role[lane];
+    b.pc = pr.fetch_pc[lane];
+    b.end = pr.fetch_end[lane];
+    b.cross = pr.fetch_cross[lane];
+    b.slot_valid = (pr.fetch_slot_valid >> (2 * lane)) & 3;
+    int offsets = (pr.fetch_slot_offset >> (8 * lane)) & 0xff;
+    b.slot_off[0] = offsets & 0xf;
+    b.slot_off[1] = (offsets >> 4) & 0xf;
+    b.slot_taken = (pr.fetch_slot_taken >> (2 * lane)) & b.slot_valid;
+    b.next = pr.fetch_next[lane];
     b.fetch_cycle = cyc_;
     b.serial = ++serial_;
+
+    // A SECOND follows its FIRST at the previous index of the half
+    int half = two_hart_now_ ? FTQ_DEPTH / 2 : FTQ_DEPTH;
+    int base = two_hart_now_ && b.hart ? FTQ_DEPTH / 2 : 0;
+    int prev = (b.idx - base + half - 1) % half + base;
+    if (b.role > kRoleSecond)
+        return fail("fetch lane " + std::to_string(lane) + " idx " + std::to_string(b.idx) + " has role " +
+                    std::to_string(b.role));
+    if (b.role == kRoleSecond && !(hs.last_fetch_role == kRoleFirst && hs.last_fetch_idx == prev))
+        return fail("fetch lane " + std::to_string(lane) + " idx " + std::to_string(b.idx) +
+                    " is a SECOND, but the last fetched entry of hart " + std::to_string(b.hart) + " is idx " +
+                    std::to_string(hs.last_fetch_idx) + " with role " + std::to_string(hs.last_fetch_role));
+    hs.last_fetch_idx = b.idx;
+    hs.last_fetch_role = b.role;
 
     // A 4-byte instruction at offset 15 of the sequential predecessor
     b.carry_in = hs.carry && hs.carry_pc == b.pc;
@@ -750,7 +859,7 @@ void Env::walk(HartState& hs, FetchedBlock& b) {
         bool taken = actual != seq;
         int delay = hrnd(b.hart, opt_.resolve_min[b.hart], opt_.resolve_max[b.hart]);
         if (d.type != BR_NONE) maxres = std::max(maxres, delay);
-        b.exec.push_back(ExecInsn{off, d.type, taken});
+        b.exec.push_back(ExecInsn{off, d.type, taken, hs.tpos});
         b.trace_insns++;
         hs.tpos++;
         if (!have_next) {
@@ -805,6 +914,14 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         return;
     }
     if (ev.flush_all) {
+        if (hs.split_flush_sent && hs.split_second >= 0) {
+            FetchedBlock* s = find(ev.hart, hs.split_second);
+            if (s && s->serial == hs.split_serial) res_.split_flushes++;
+        }
+        hs.split_second = -1;
+        hs.split_flush_sent = false;
+        hs.last_fetch_idx = -1;
+        hs.last_fetch_role = kRoleAlone;
         hs.flush_inflight = false;
         hs.blocks.clear();
         hs.order.clear();
@@ -827,7 +944,26 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         hs.blocks.erase(idx);
         hs.order.erase(std::remove(hs.order.begin(), hs.order.end(), idx), hs.order.end());
     }
+    if (hs.split_second >= 0 && !find(ev.hart, hs.split_second)) hs.split_second = -1;
     if (!b) return;
+
+    // A redirect at A discards its B, so A retires as ALONE
+    if (b->role == kRoleFirst) res_.rd_first++;
+    if (b->role == kRoleSecond) res_.rd_second++;
+    if (b->role == kRoleFirst) b->role = kRoleAlone;
+    if (hs.last_fetch_idx >= 0 && !find(ev.hart, hs.last_fetch_idx)) {
+        hs.last_fetch_idx = b->idx;
+        hs.last_fetch_role = b->role;
+    }
+
+    // A flush inside the block keeps the instructions up to it
+    if (r && r->deep) {
+        b->exec.resize((size_t)r->keep_insns);
+        b->trace_insns = r->keep_insns;
+        b->tpos_end = r->rewind_tpos;
+        hs.tpos = r->rewind_tpos;
+        deep_inflight_ = false;
+    }
 
     // Correction of the named entry
     b->corrected = true;
@@ -835,7 +971,7 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
     b->cut_kind = ev.from_exe ? (ev.type == RD_FLUSH ? 1 : 0) : (ev.type == DEC_NOT_BRANCH ? 1 : 0);
     b->next = ev.next;
     b->last_redirect_cycle = cyc_;
-    if (ev.from_exe && ((ev.type >= BR_COND && ev.type <= BR_ICALL) || (r && r->forced))) {
+    if (ev.from_exe && ((ev.type >= BR_COND && ev.type <= BR_ICALL) || (r && (r->forced || r->deep)))) {
         if (ev.type >= BR_COND && ev.type <= BR_ICALL) {
             res_.exe_redirects++;
             if (!b->wrong_path) res_.hart_mispredicts[ev.hart]++;
@@ -843,6 +979,7 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         HartState& other = hart_[1 - ev.hart];
         if (model.two_hart() && other.repair_timing) res_.cross_repairs++;
         hs.repair_forced = r && r->forced;
+        hs.repair_deep = r && r->deep;
         if (hs.repair_forced) force_done_cycle_ = cyc_;
 
         // A hart redirected while a hart-mode change is pending waits for
@@ -962,6 +1099,11 @@ void Env::try_force(const Probe& pr, const Model& model) {
     parked_step_ = false;
     if (res_.forced == 0) res_.forced_occupancy = (uint64_t)model.held_count(h);
     if (opt_.force_apb && res_.forced == 0) {
+        for (const auto& kv : hs.blocks)
+            if (kv.second.role != kRoleAlone) {
+                res_.pairs_at_force++;
+                break;
+            }
         apb_queue_.push_back(opt_.force_apb_op);
         // A hart-mode write goes on through the change sequence
         if (opt_.force_apb_op.addr == 0x004 && (((opt_.force_apb_op.data >> 4) & 1) != (uint32_t)two_hart_now_)) {
@@ -972,6 +1114,177 @@ void Env::try_force(const Probe& pr, const Model& model) {
         }
     }
     res_.forced++;
+}
+
+// -----------------------------------------------------------------------------
+// Pair cases: P0 issues, full-depth flushes, reset under traffic
+// -----------------------------------------------------------------------------
+void Env::watch_issue(const Probe& pr) {
+    for (int i = 3; i > 0; i--) issues_[i] = issues_[i - 1];
+    IssueRecord& now = issues_[0];
+    now.valid = pr.p0_valid & 3;
+    now.hart = pr.p0_hart;
+    now.blank = pr.p0_blank;
+    now.pc[0] = pr.p0_pc[0];
+    now.pc[1] = pr.p0_pc[1];
+
+    // A P1 override at A drops B of the pair issued in the last cycle
+    if (pr.p1_disc_b) issues_[1].valid &= 1;
+
+    // The pair in P3 was issued three cycles ago. When only A commits with
+    // a P3 override, B was discarded, and a restart at B's own PC means that
+    // A changed its reach or taken bits but kept its next PC (DR-12).
+    if (p3_watch_hart_ >= 0 && (now.valid & 1) && now.hart == p3_watch_hart_) {
+        if (now.pc[0] == p3_watch_pc_) res_.same_next_p3++;
+        p3_watch_hart_ = -1;
+    }
+    if (p3_watch_hart_ >= 0 && cyc_ > p3_watch_until_) p3_watch_hart_ = -1;
+    const IssueRecord& p3 = issues_[3];
+    if (pr.p3_override && pr.cmt_valid == 1 && p3.valid == 3 && !p3.blank && p3.hart == pr.cmt_hart &&
+        p3.pc[0] == pr.cmt_entry.get(CE_PC_LSB, PC_W)) {
+        p3_watch_hart_ = p3.hart;
+        p3_watch_pc_ = p3.pc[1];
+        p3_watch_until_ = cyc_ + 16;
+    }
+
+    // Committed pairs whose blocks both end in a taken indirect slot, and
+    // pairs with a call in A and a return in B
+    if (pr.cmt_valid == 3) {
+        int type[2];
+        for (int l = 0; l < 2; l++) {
+            int lsb = l * CE_W + CE_SLOT_LSB + CS_W;
+            bool taken = pr.cmt_entry.get(lsb + CS_VALID_BIT, 1) && pr.cmt_entry.get(lsb + CS_TAKEN_BIT, 1);
+            type[l] = taken ? (int)pr.cmt_entry.get(lsb + CS_TYPE_LSB, 3) : BR_NONE;
+        }
+        bool ind0 = type[0] == BR_IJUMP || type[0] == BR_ICALL, ind1 = type[1] == BR_IJUMP || type[1] == BR_ICALL;
+        if (ind0 && ind1) res_.ind_pairs++;
+        if ((type[0] == BR_CALL || type[0] == BR_ICALL) && type[1] == BR_RET) res_.call_ret_pairs++;
+    }
+
+    // Pairs of labelled blocks
+    if (now.valid == 3 && !now.blank && hart_[now.hart].prog) {
+        res_.watch_counts.resize(opt_.watch_pairs.size());
+        for (size_t i = 0; i < opt_.watch_pairs.size(); i++) {
+            uint64_t a = 0, b = 0;
+            const Program& prog = *hart_[now.hart].prog;
+            if (prog.label(opt_.watch_pairs[i].first, a) && prog.label(opt_.watch_pairs[i].second, b) &&
+                now.pc[0] == (a >> 1) && now.pc[1] == (b >> 1))
+                res_.watch_counts[i]++;
+        }
+    }
+}
+
+void Env::note_reset(const Probe& pr) {
+    (void)pr;
+    bool pairs = false;
+    for (const IssueRecord& r : issues_)
+        if (r.valid == 3 && !r.blank) pairs = true;
+    for (const HartState& hs : hart_)
+        for (const auto& kv : hs.blocks)
+            if (kv.second.role != kRoleAlone) pairs = true;
+    if (pairs) res_.pairs_at_reset++;
+}
+
+// A held, walked block on the committed path whose entry ends a snapshot
+// group with the whole group held, so its redirect replays eight entries.
+// Two more entries are asked for, as two blocks may retire before the
+// redirect is accepted.
+bool Env::deep_candidate(int h, const Model& model, FetchedBlock*& y, const DecInsn*& d) const {
+    const HartState& hs = hart_[h];
+    if (!hs.active || hs.start_pending || hs.end_state != 0 || hs.wrong_path || hs.flush_inflight ||
+        hs.split_second >= 0 || hs.repair_timing || mode_phase_ != 0 || !hs.prog)
+        return false;
+    for (const auto* q : {&exe_queue_, &dec_queue_})
+        for (const Redirect& x : *q)
+            if (x.hart == h && x.serial != 0) return false;
+    for (size_t pos = 9; pos < hs.order.size(); pos++) {
+        auto it = hs.blocks.find(hs.order[pos]);
+        if (it == hs.blocks.end()) continue;
+        const FetchedBlock& b = it->second;
+        if ((b.idx - model.half_base(h)) % SNAP_INTERVAL != SNAP_INTERVAL - 1) continue;
+        if (!b.walked || b.wrong_path || b.pending || b.corrected || b.final_block || b.exec.empty()) continue;
+        for (size_t i = b.exec.size(); i-- > 0;) {
+            if (b.exec[i].type != BR_NONE || b.exec[i].tpos + 1 >= hs.prog->trace.size()) continue;
+            for (const DecInsn& x : b.insns) {
+                if ((int)((x.pc >> 1) & 0xf) != b.exec[i].off || x.type != BR_NONE) continue;
+                y = const_cast<FetchedBlock*>(&b);
+                d = &x;
+                return true;
+            }
+        }
+    }
+    return false;
+}
+
+void Env::send_deep(PortIn& in, int h, const Model& model) {
+    (void)in;
+    (void)model;
+    HartState& hs = hart_[h];
+    FetchedBlock* y = nullptr;
+    const DecInsn* d = nullptr;
+    if (!deep_candidate(h, model, y, d)) return;
+    size_t keep = 0;
+    for (size_t i = 0; i < y->exec.size(); i++)
+        if (y->exec[i].off == (int)((d->pc >> 1) & 0xf)) keep = i + 1;
+    const ExecInsn& x = y->exec[keep - 1];
+
+    // A flush at a plain instruction, as after a fence.i
+    Redirect r;
+    r.exe = true;
+    r.hart = h;
+    r.idx = y->idx;
+    r.off = x.off;
+    r.taken = false;
+    r.next = hs.prog->trace[x.tpos + 1].pc;
+    r.type = RD_FLUSH;
+    r.cmp = d->len == 2;
+    r.serial = y->serial;
+    r.correct_path = true;
+    r.deep = true;
+    r.rewind_tpos = x.tpos + 1;
+    r.keep_insns = (int)keep;
+    r.due = cyc_ + 1;
+    schedule(r);
+    hs.wrong_path = true;
+    hs.pending_block = y->idx;
+    hs.pending_serial = y->serial;
+    deep_inflight_ = true;
+    deep_cycle_ = cyc_;
+    res_.deep++;
+}
+
+void Env::try_deep(const PortIn& in, const Model& model) {
+    (void)in;
+    if ((int)res_.deep >= opt_.deep_redirects || deep_inflight_ || jobs_held_ < opt_.deep_jobs) {
+        if (deep_inflight_ && cyc_ > deep_cycle_ + 200) deep_inflight_ = false;
+        return;
+    }
+    FetchedBlock* y = nullptr;
+    const DecInsn* d = nullptr;
+    bool ok[HARTS];
+    for (int h = 0; h < HARTS; h++) {
+        y = nullptr;
+        d = nullptr;
+        ok[h] = deep_candidate(h, model, y, d);
+    }
+    PortIn none;
+    if (opt_.deep_both) {
+        // Both harts, in consecutive cycles at the execute port
+        if (!model.two_hart() || !ok[0] || !ok[1]) return;
+        int first = 1 - deep_last_hart_;
+        send_deep(none, first, model);
+        send_deep(none, 1 - first, model);
+        deep_last_hart_ = first;
+        res_.deep_both++;
+        return;
+    }
+    for (int k = 0; k < HARTS; k++) {
+        int h = (deep_last_hart_ + 1 + k) % HARTS;
+        if (!ok[h]) continue;
+        send_deep(none, h, model);
+        deep_last_hart_ = h;
+        return;
+    }
 }
 
 void Env::finish() {
@@ -987,6 +1300,30 @@ void Env::finish() {
              " hart-mode changes completed");
     if (opt_.drain_edge && res_.drain_edges == 0)
         fail("no drain ended with an APB access, a redirect and a retire in the next cycle");
+    if ((int)res_.split_flushes < opt_.split_flush)
+        fail("only " + std::to_string(res_.split_flushes) + " of " + std::to_string(opt_.split_flush) +
+             " flush-alls met a retired FIRST with its SECOND held");
+    if ((int)res_.deep < opt_.deep_redirects)
+        fail("only " + std::to_string(res_.deep) + " of " + std::to_string(opt_.deep_redirects) +
+             " full-depth flushes found " + std::to_string(opt_.deep_jobs) + " uncommitted jobs (peak " +
+             std::to_string(res_.jobs_peak) + ")");
+    if (opt_.deep_both && res_.deep_both == 0) fail("no full-depth flushes of both harts went out together");
+    double bpc = res_.issue_cycles ? (double)res_.issue_blocks / (double)res_.issue_cycles : 0.0;
+    if (opt_.min_bpc > 0.0 && bpc < opt_.min_bpc) {
+        char buf[120];
+        std::snprintf(buf, sizeof buf, "%.3f blocks per prediction cycle, %.2f required", bpc, opt_.min_bpc);
+        fail(buf);
+    }
+    res_.watch_counts.resize(opt_.watch_pairs.size());
+    for (size_t i = 0; i < opt_.watch_pairs.size(); i++) {
+        uint64_t pc = 0;
+        const std::string& a = opt_.watch_pairs[i].first;
+        const std::string& b = opt_.watch_pairs[i].second;
+        if (!hart_[0].prog->label(a, pc) || !hart_[0].prog->label(b, pc))
+            fail("label " + a + " or " + b + " not in " + hart_[0].prog->name + ".labels");
+        else if (res_.watch_counts[i] == 0)
+            fail("no pair issued with A at " + a + " and B at " + b);
+    }
 }
 
 // -----------------------------------------------------------------------------
@@ -1004,13 +1341,30 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
     // Occupancy of the hart's FTQ half when its execute redirect is at the port
     if (in.exe_valid && in.exe_type != RD_FLUSH_ALL) hart_[in.exe_hart].port_occupancy = model.held_count(in.exe_hart);
 
-    // Fetch accepted, unless its entry was discarded in this cycle
-    if (pr.ready && pr.fetch_valid && !in.fetch_stall && model.entry_held(pr.fetch_hart, pr.fetch_idx)) on_fetch(pr);
+    // Fetch lanes accepted, unless their entry was discarded in this cycle
+    if ((pr.fetch_valid & 2) && !(pr.fetch_valid & 1)) fail("fetch lane 1 valid without lane 0");
+    bool take0 = pr.ready && (pr.fetch_valid & 1) && !(in.fetch_stall & 1);
+    bool take1 = take0 && (pr.fetch_valid & 2) && !(in.fetch_stall & 2);
+    if (take0 && model.entry_held(pr.fetch_hart, pr.fetch_idx[0])) on_fetch(pr, 0);
+    if (take1 && model.entry_held(pr.fetch_hart, pr.fetch_idx[1])) on_fetch(pr, 1);
+    if (take1) res_.fetch_pairs++;
+
+    // Pair events at the port, P0 issues and the update buffer level
+    for (int e = 0; e < kPairEvents; e++)
+        if ((pr.pmu >> (kEvPair + e)) & 1) res_.pmu_pair[e]++;
+    if ((pr.p0_valid & 1) && !pr.p0_blank) {
+        res_.issue_cycles++;
+        res_.issue_blocks += (pr.p0_valid & 2) ? 2 : 1;
+    }
+    watch_issue(pr);
+    jobs_held_ += (int64_t)((pr.pmu >> EV_JOB_CREATED) & 1) - (pr.trn_commit ? 1 : 0) - (pr.trn_drop ? 1 : 0);
+    if (jobs_held_ < 0) jobs_held_ = 0;
+    res_.jobs_peak = std::max(res_.jobs_peak, (uint64_t)jobs_held_);
 
     // Repair latency to the first issue of the hart
     for (int h = 0; h < HARTS; h++) {
         HartState& hs = hart_[h];
-        if (!(hs.repair_timing && pr.p0_valid && pr.p0_hart == h && cyc_ > hs.repair_start + 1)) continue;
+        if (!(hs.repair_timing && (pr.p0_valid & 1) && pr.p0_hart == h && cyc_ > hs.repair_start + 1)) continue;
         uint64_t lat = cyc_ - hs.repair_start;
         res_.worst_repair = std::max(res_.worst_repair, lat);
         res_.worst_repair_mode[hs.repair_two_hart] = std::max(res_.worst_repair_mode[hs.repair_two_hart], lat);
@@ -1020,6 +1374,12 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
             res_.forced_worst_repair = std::max(res_.forced_worst_repair, lat);
             if (opt_.repair_limit && lat > opt_.repair_limit)
                 fail("forced redirect of hart " + std::to_string(h) + " repaired in " + std::to_string(lat) +
+                     " cycles, limit " + std::to_string(opt_.repair_limit));
+        }
+        if (hs.repair_deep) {
+            res_.deep_worst_repair = std::max(res_.deep_worst_repair, lat);
+            if (opt_.repair_limit && lat > opt_.repair_limit)
+                fail("full-depth flush of hart " + std::to_string(h) + " repaired in " + std::to_string(lat) +
                      " cycles, limit " + std::to_string(opt_.repair_limit));
         }
         hs.repair_timing = false;
@@ -1047,6 +1407,7 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
     }
 
     try_force(pr, model);
+    try_deep(in, model);
 
     // APB completion, and the STATUS polls of a hart-mode change
     if (apb_phase_ == 2 && pr.ready && pr.pready) {

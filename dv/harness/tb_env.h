@@ -28,12 +28,29 @@ class Program {
 public:
     bool load(const std::string& stem, std::string& err);
     uint16_t half(uint64_t addr) const;
+    bool label(const std::string& name, uint64_t& pc) const;
 
     std::string            name;
     uint64_t               base = 0;
     std::vector<uint8_t>   image;
     std::vector<TraceInsn> trace;
+    std::map<std::string, uint64_t> labels;   // optional STEM.labels
 };
+
+// Roles of an FTQ entry in its pair
+constexpr int kRoleAlone     = 0;
+constexpr int kRoleFirst     = 1;
+constexpr int kRoleSecond    = 2;
+
+// PMU events of pairs
+constexpr int kEvPair        = 16;
+constexpr int kEvOutHalf     = 17;
+constexpr int kEvOutL0       = 18;
+constexpr int kEvOutCredit   = 19;
+constexpr int kEvOutRestart  = 20;
+constexpr int kEvDiscP1      = 21;
+constexpr int kEvDiscP3      = 22;
+constexpr int kPairEvents    = 7;
 
 // One decoded instruction
 struct DecInsn {
@@ -50,15 +67,18 @@ DecInsn decode_at(const Program& prog, uint64_t pc);
 // Fetched block as seen by decode and the back end
 // -----------------------------------------------------------------------------
 struct ExecInsn {
-    int  off;
-    int  type;
-    bool taken;
+    int    off;
+    int    type;
+    bool   taken;
+    size_t tpos;          // trace line of the instruction
 };
 
 struct FetchedBlock {
     bool     valid = false;
     int      hart = 0;
     int      idx = 0;
+    int      role = kRoleAlone;
+    int      lane = 0;
     uint64_t pc = 0;
     int      end = 15;
     bool     cross = false;
@@ -106,6 +126,9 @@ struct Redirect {
     bool     correct_path = false;
     bool     stale = false;           // wrong-path redirect already in flight, driven at due or never
     bool     forced = false;
+    bool     deep = false;            // forced flush at full replay depth
+    size_t   rewind_tpos = 0;         // trace line after the flushed instruction
+    int      keep_insns = 0;          // instructions of the block up to it
     bool     late = false;
     bool     deferred = false;        // held to meet the other hart's execute redirect
 };
@@ -128,7 +151,9 @@ struct Options {
     std::string name;
     int         level = akb::LVL_LOOP;
     uint32_t    seed = 1;
-    int         stall_percent = 10;
+    int         stall_percent = 10;      // fetch takes no lane
+    int         single_percent = 10;     // fetch takes lane 0 only
+    int         split_percent = 20;      // a ready FIRST retires without its SECOND
     int         resolve_min[akb::HARTS] = {3, 3};
     int         resolve_max[akb::HARTS] = {30, 30};
     int         decode_min = 2;
@@ -158,6 +183,14 @@ struct Options {
     bool        park_wait = false;      // free the parked restart block's entry as the other hart reaches P3
     bool        pair_redirects = false; // hold a decode redirect to meet the other hart's execute redirect
 
+    // Pair cases
+    int         split_flush = 0;        // flush-alls with a FIRST retired and its SECOND held
+    int         deep_redirects = 0;     // flushes at full replay depth with a busy update buffer
+    int         deep_jobs = 12;         // uncommitted jobs needed for a deep redirect
+    bool        deep_both = false;      // deep redirects of both harts in consecutive port cycles
+    double      min_bpc = 0.0;          // blocks per prediction cycle required
+    std::vector<std::pair<std::string, std::string>> watch_pairs;   // pairs of labels that must issue
+
     // Reset cases
     uint64_t    idle_start = 0;         // no APB access or hart start before this cycle
     bool        first_apb = false;      // register write that waits through reset
@@ -181,6 +214,25 @@ struct Results {
     uint64_t late_dropped = 0;
     uint64_t cross_blocks = 0;
     uint64_t alias_slots = 0;       // taken slots at no instruction or inside one
+
+    // Pairs
+    uint64_t pmu_pair[kPairEvents] = {};            // events 16 to 22 at the port
+    uint64_t issue_cycles = 0;                      // non-blank pairs issued in P0
+    uint64_t issue_blocks = 0;
+    uint64_t fetch_pairs = 0;                       // cycles in which fetch took both lanes
+    uint64_t retire_pairs = 0;                      // transfers with both lanes
+    uint64_t retire_split = 0;                      // FIRST retired without its SECOND
+    uint64_t rd_first = 0, rd_second = 0;           // accepted redirects at A and at B of a pair
+    uint64_t split_flushes = 0;                     // flush-alls with a FIRST retired and its SECOND held
+    uint64_t deep = 0, deep_both = 0;               // full-depth flushes sent, both harts within a cycle
+    uint64_t deep_worst_repair = 0;
+    uint64_t same_next_p3 = 0;                      // P3 override at A that kept A's next PC
+    uint64_t ind_pairs = 0;                         // committed pairs with a taken indirect slot 1 in both
+    uint64_t call_ret_pairs = 0;                    // committed pairs with a call in A and a return in B
+    uint64_t pairs_at_force = 0;                    // pairs held when a forced settings write went out
+    uint64_t pairs_at_reset = 0;                    // pairs in flight when rst_n fell
+    uint64_t jobs_peak = 0;                         // most uncommitted jobs seen
+    std::vector<uint64_t> watch_counts;
 
     // Per hart and per hart mode
     uint64_t hart_insns[akb::HARTS] = {0, 0};
@@ -233,7 +285,24 @@ struct HartState {
     uint64_t repair_start = 0;
     bool     repair_forced = false;
     bool     repair_two_hart = false;
+    bool     repair_deep = false;
     int      port_occupancy = 0;      // held entries when the redirect was at the port
+
+    // Pairs
+    int      last_fetch_idx = -1;     // last fetched entry and its role
+    int      last_fetch_role = kRoleAlone;
+    int      split_second = -1;       // SECOND held for a directed flush-all, by serial
+    uint64_t split_serial = 0;
+    uint64_t split_due = 0;
+    bool     split_flush_sent = false;
+};
+
+// P0 issue of one cycle, for the P3 check of DR-12
+struct IssueRecord {
+    int      valid = 0;
+    int      hart = 0;
+    bool     blank = false;
+    uint64_t pc[2] = {0, 0};
 };
 
 // -----------------------------------------------------------------------------
@@ -249,6 +318,7 @@ public:
     void observe(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model);
     void restart();
     void finish();
+    void note_reset(const akb::Probe& pr);
 
     bool done() const { return done_; }
     bool error() const { return !error_.empty(); }
@@ -288,6 +358,17 @@ private:
     uint64_t prev_exe_cycle_ = 0;
     uint64_t exe_port_cycle_ = 0;
 
+    // Pair bookkeeping
+    IssueRecord issues_[4];           // P0 issues of this and the last three cycles
+    int      p3_watch_hart_ = -1;     // hart restarting after a P3 override at A
+    uint64_t p3_watch_pc_ = 0;        // B's PC of that pair
+    uint64_t p3_watch_until_ = 0;
+    int64_t  jobs_held_ = 0;          // created less committed and dropped, by port and probes
+    bool     deep_inflight_ = false;
+    uint64_t deep_cycle_ = 0;
+    int      deep_next_hart_ = -1;    // other hart of a deep redirect due in the next cycle
+    int      deep_last_hart_ = 0;
+
     // Directed cases
     uint64_t force_serial_ = 0;
     bool     force_inflight_ = false;
@@ -304,7 +385,6 @@ private:
     ApbOp    apb_cur_;
 
     void     fail(const std::string& s);
-    void     on_fetch(const akb::Probe& pr);
     void     decode_block(HartState& hs, FetchedBlock& b);
     void     walk(HartState& hs, FetchedBlock& b);
     void     schedule(Redirect r);
@@ -315,6 +395,14 @@ private:
     FetchedBlock* find(int hart, int idx);
     void     drive_exe(akb::PortIn& in, const Redirect& r);
     bool     try_retire(akb::PortIn& in, int h);
+    bool     retire_ready(const FetchedBlock& b, const akb::PortIn& in, int h) const;
+    void     retire_block(akb::PortIn& in, int h, int lane, FetchedBlock& b);
+    void     on_fetch(const akb::Probe& pr, int lane);
+    void     try_deep(const akb::PortIn& in, const akb::Model& model);
+    bool     deep_candidate(int h, const akb::Model& model, FetchedBlock*& y, const DecInsn*& d) const;
+    void     send_deep(akb::PortIn& in, int h, const akb::Model& model);
+    void     watch_issue(const akb::Probe& pr);
+    int      next_idx(int h, int idx) const;
     void     start_hart(int h, uint64_t due);
     void     send_interrupt(akb::PortIn& in, int h);
     bool     redirect_names(const akb::PortIn& in, int hart, int idx) const;

@@ -45,27 +45,36 @@ static void load_array(Bits& b, const VlUnpacked<T, N>& v, int elem_width) {
     for (std::size_t i = 0; i < N; i++) b.set((int)i * elem_width, elem_width, (uint64_t)v[i]);
 }
 
-static uint64_t val(uint64_t v) { return v; }
-template <std::size_t N>
-static uint64_t val(const VlWide<N>& v) {
-    return (uint64_t)v[0] | ((uint64_t)v[1] << 32);
-}
-
 #define SIG(name) (top->rootp->akb_top__DOT__##name)
 #endif
+
+// Lane fields of a port or probe vector
+static uint64_t part(uint64_t v, int lsb, int n) { return field(v, lsb, n); }
+template <std::size_t N>
+static uint64_t part(const VlWide<N>& v, int lsb, int n) {
+    uint64_t r = 0;
+    for (int i = 0; i < n; i++) {
+        int b = lsb + i;
+        if (b / 32 < (int)N && ((v[b / 32] >> (b % 32)) & 1u)) r |= 1ull << i;
+    }
+    return r;
+}
 
 static void read_probes(Vakb_top* top, Probe& pr) {
     pr.ready = top->ready_o;
     pr.fetch_valid = top->fetch_valid_o;
     pr.fetch_hart = top->fetch_hart_o;
-    pr.fetch_idx = top->fetch_ftq_idx_o;
-    pr.fetch_pc = top->fetch_pc_o;
-    pr.fetch_end = top->fetch_end_o;
-    pr.fetch_cross = top->fetch_cross_o;
+    for (int l = 0; l < 2; l++) {
+        pr.fetch_idx[l] = (int)part(top->fetch_ftq_idx_o, 6 * l, 6);
+        pr.fetch_role[l] = (int)part(top->fetch_role_o, 2 * l, 2);
+        pr.fetch_pc[l] = part(top->fetch_pc_o, 48 * l, 48);
+        pr.fetch_end[l] = (int)part(top->fetch_end_o, 4 * l, 4);
+        pr.fetch_cross[l] = part(top->fetch_cross_o, l, 1);
+        pr.fetch_next[l] = part(top->fetch_next_pc_o, 48 * l, 48);
+    }
     pr.fetch_slot_valid = top->fetch_slot_valid_o;
     pr.fetch_slot_offset = top->fetch_slot_offset_o;
     pr.fetch_slot_taken = top->fetch_slot_taken_o;
-    pr.fetch_next = top->fetch_next_pc_o;
     pr.prdata = top->prdata_o;
     pr.pready = top->pready_o;
     pr.pslverr = top->pslverr_o;
@@ -75,13 +84,17 @@ static void read_probes(Vakb_top* top, Probe& pr) {
 #ifndef AKB_PORT_ONLY
     pr.p0_valid = SIG(u_pipe__DOT__pipe_valid_p0);
     pr.p0_hart = SIG(u_pipe__DOT__pipe_hart_p0);
-    pr.p0_pc = val(SIG(u_pipe__DOT__pipe_pc_p0));
     pr.p0_blank = SIG(u_pipe__DOT__pipe_blank_p0);
     pr.p1_override = SIG(u_pipe__DOT__pipe_p1_override);
+    pr.p1_disc_b = SIG(u_pipe__DOT__pipe_p1_disc_b);
     pr.p3_override = SIG(u_pipe__DOT__pipe_p3_override);
     pr.cmt_valid = SIG(u_pipe__DOT__pipe_cmt_valid);
     pr.cmt_hart = SIG(u_pipe__DOT__pipe_cmt_hart);
-    pr.cmt_idx = SIG(u_pipe__DOT__pipe_cmt_idx);
+    for (int l = 0; l < 2; l++) {
+        pr.p0_pc[l] = part(SIG(u_pipe__DOT__pipe_pc_p0), PC_W * l, PC_W);
+        pr.cmt_idx[l] = (int)part(SIG(u_pipe__DOT__pipe_cmt_idx), 6 * l, 6);
+        pr.cmt_role[l] = (int)part(SIG(u_pipe__DOT__pipe_cmt_role), 2 * l, 2);
+    }
     load(pr.cmt_entry, SIG(u_pipe__DOT__pipe_cmt_entry));
     load(pr.cmt_target, SIG(u_pipe__DOT__pipe_cmt_target));
     load(pr.hist_spec, SIG(u_hist__DOT__hist_spec_q));
@@ -103,14 +116,15 @@ static void read_probes(Vakb_top* top, Probe& pr) {
     pr.have_writes = true;
     pr.bst_we = SIG(u_train__DOT__trn_bfn_bst_we);
     pr.bst_wrow = SIG(u_train__DOT__trn_bfn_bst_wrow);
-    pr.bst_wdata = SIG(u_train__DOT__trn_bfn_bst_wdata);
-    pr.bst_wmask = SIG(u_train__DOT__trn_bfn_bst_wmask);
+    pr.bst_wdata = part(SIG(u_train__DOT__trn_bfn_bst_wdata), 0, 64);
+    pr.bst_wmask = part(SIG(u_train__DOT__trn_bfn_bst_wmask), 0, 64);
     pr.w2d_we = SIG(u_train__DOT__trn_bfn_w2d_we);
     pr.w2d_wrow = SIG(u_train__DOT__trn_bfn_w2d_wrow);
     load(pr.w2d_wdata, SIG(u_train__DOT__trn_bfn_w2d_wdata));
-    pr.w1d_we = SIG(u_train__DOT__trn_bfn_w1d_we);
-    load(pr.w1d_wrow, SIG(u_train__DOT__trn_bfn_w1d_wrow));
+    pr.w1d_we = part(SIG(u_train__DOT__trn_bfn_w1d_we), 0, RS_DEPTH);
+    load(pr.w1d_wword, SIG(u_train__DOT__trn_bfn_w1d_wword));
     load(pr.w1d_wdata, SIG(u_train__DOT__trn_bfn_w1d_wdata));
+    load(pr.w1d_wmask, SIG(u_train__DOT__trn_bfn_w1d_wmask));
     pr.theta_we = SIG(u_train__DOT__trn_bfn_theta_we);
     pr.theta = SIG(u_train__DOT__trn_bfn_theta);
     pr.tc = SIG(u_train__DOT__trn_bfn_tc);
@@ -131,14 +145,14 @@ static void read_probes(Vakb_top* top, Probe& pr) {
     pr.loop_alloc = SIG(u_train__DOT__trn_loop_alloc);
     pr.loop_taken = SIG(u_train__DOT__trn_loop_taken);
     pr.loop_id = SIG(u_train__DOT__trn_loop_id);
-    pr.loop_cnt = SIG(u_train__DOT__trn_loop_cnt);
+    pr.loop_cnt = part(SIG(u_train__DOT__trn_loop_cnt), 0, 40);
     load(pr.loop_pc, SIG(u_train__DOT__trn_loop_pc));
 #endif
 }
 
 static void apply_inputs(Vakb_top* top, const PortIn& in) {
     top->rst_n = in.rst_n;
-    top->fetch_stall_i = in.fetch_stall;
+    top->fetch_stall_i = in.fetch_stall & 3;
     top->dec_valid_i = in.dec_valid;
     top->dec_hart_i = in.dec_hart;
     top->dec_ftq_idx_i = in.dec_idx;
@@ -155,10 +169,10 @@ static void apply_inputs(Vakb_top* top, const PortIn& in) {
     top->exe_next_pc_i = in.exe_next;
     top->exe_type_i = in.exe_type;
     top->exe_compressed_i = in.exe_cmp;
-    top->ret_valid_i = in.ret_valid;
+    top->ret_valid_i = in.ret_valid & 3;
     top->ret_hart_i = in.ret_hart;
-    top->ret_ftq_idx_i = in.ret_idx;
-    top->ret_outcome_i = in.ret_outcome;
+    top->ret_ftq_idx_i = (in.ret_idx[0] & 0x3f) | ((in.ret_idx[1] & 0x3f) << 6);
+    top->ret_outcome_i = in.ret_outcome & 0xff;
     top->psel_i = in.psel;
     top->penable_i = in.penable;
     top->pwrite_i = in.pwrite;
@@ -180,6 +194,8 @@ static void usage() {
                  "              [--two-hart] [--program1 STEM] [--resolve H:MIN:MAX] [--interrupt H:CYCLE]...\n"
                  "              [--mode-change CYCLE]... [--drain-edge] [--pair-redirects] [--require COUNTER]...\n"
                  "              [--idle-start CYCLES] [--first-apb ADDR:DATA]\n"
+                 "              [--single PERCENT] [--split PERCENT] [--split-flush N] [--min-bpc BLOCKS]\n"
+                 "              [--deep-redirect N] [--deep-jobs N] [--deep-both] [--watch-pair LABEL:LABEL]...\n"
                  "              [--record-probes FILE | --replay-probes FILE]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
@@ -204,6 +220,23 @@ int main(int argc, char** argv) {
         else if (a == "--level") opt.level = std::stoi(next());
         else if (a == "--seed") opt.seed = (uint32_t)std::stoul(next());
         else if (a == "--stall") opt.stall_percent = std::stoi(next());
+        else if (a == "--single") opt.single_percent = std::stoi(next());
+        else if (a == "--split") opt.split_percent = std::stoi(next());
+        else if (a == "--split-flush") opt.split_flush = std::stoi(next());
+        else if (a == "--min-bpc") opt.min_bpc = std::stod(next());
+        else if (a == "--deep-redirect") opt.deep_redirects = std::stoi(next());
+        else if (a == "--deep-jobs") opt.deep_jobs = std::stoi(next());
+        else if (a == "--deep-both") opt.deep_both = true;
+        else if (a == "--watch-pair") {
+            // LABEL:LABEL, A and B of a pair that must issue
+            std::string v = next();
+            size_t c = v.find(':');
+            if (c == std::string::npos) {
+                usage();
+                return 2;
+            }
+            opt.watch_pairs.emplace_back(v.substr(0, c), v.substr(c + 1));
+        }
         else if (a == "--reset-at") opt.reset_at = std::stoull(next());
         else if (a == "--max-cycles") opt.max_cycles = std::stoull(next());
         else if (a == "--verbose") verbose_from = std::stoull(next());
@@ -382,7 +415,10 @@ int main(int argc, char** argv) {
         PortIn in;
         bool in_reset = cyc < reset_cycles || (opt.reset_at && cyc >= opt.reset_at && cyc < opt.reset_at + reset_cycles);
         in.rst_n = !in_reset;
-        if (opt.reset_at && cyc == opt.reset_at) env.restart();
+        if (opt.reset_at && cyc == opt.reset_at) {
+            env.note_reset(pr);
+            env.restart();
+        }
 
         // Registered outputs of the cycle decide the stimulus
         bool ready = top->ready_o && in.rst_n;
@@ -450,7 +486,25 @@ int main(int argc, char** argv) {
     uint64_t each = by_sweep.empty() ? 0 : *std::min_element(by_sweep.begin(), by_sweep.end());
     std::string sweep_list;
     for (uint64_t n : by_sweep) sweep_list += (sweep_list.empty() ? "" : ",") + std::to_string(n);
+    tb::Results& rr = env.results();
     const std::pair<const char*, uint64_t> corners[] = {
+        {"rd_first", rr.rd_first},
+        {"rd_second", rr.rd_second},
+        {"retire_pairs", rr.retire_pairs},
+        {"retire_split", rr.retire_split},
+        {"fetch_pairs", rr.fetch_pairs},
+        {"same_next_p3", rr.same_next_p3},
+        {"ind_pairs", rr.ind_pairs},
+        {"call_ret_pairs", rr.call_ret_pairs},
+        {"pairs_at_reset", rr.pairs_at_reset},
+        {"pairs_at_force", rr.pairs_at_force},
+        {"ev_pair", rr.pmu_pair[0]},
+        {"ev_half", rr.pmu_pair[1]},
+        {"ev_l0", rr.pmu_pair[2]},
+        {"ev_credit", rr.pmu_pair[3]},
+        {"ev_restart", rr.pmu_pair[4]},
+        {"ev_disc_p1", rr.pmu_pair[5]},
+        {"ev_disc_p3", rr.pmu_pair[6]},
         {"nb_turn", ms.nb_turn},
         {"nb_turn_inflight", ms.nb_turn_inflight},
         {"nb_wrong_path", ms.nb_wrong_path},
@@ -462,7 +516,18 @@ int main(int argc, char** argv) {
     std::string delays;
     for (int n = 0; n < 64; n++)
         if ((ms.hart_apply_delays >> n) & 1) delays += (delays.empty() ? "" : ",") + std::to_string(n);
-    std::string corner_text = " hart_delays=" + (delays.empty() ? std::string("-") : delays) +
+    double bpc = rr.issue_cycles ? (double)rr.issue_blocks / (double)rr.issue_cycles : 0.0;
+    char bpc_text[64];
+    std::snprintf(bpc_text, sizeof bpc_text, " bpc=%.3f", bpc);
+    std::string watch;
+    for (uint64_t n : rr.watch_counts) watch += (watch.empty() ? "" : ",") + std::to_string(n);
+    std::string pair_text = std::string(bpc_text) + " issues=" + std::to_string(rr.issue_cycles) +
+                            " issue_blocks=" + std::to_string(rr.issue_blocks) + " split_flush=" +
+                            std::to_string(rr.split_flushes) + " deep=" + std::to_string(rr.deep) +
+                            " deep_both=" + std::to_string(rr.deep_both) + " deep_repair=" +
+                            std::to_string(rr.deep_worst_repair) + " jobs_peak=" + std::to_string(rr.jobs_peak) +
+                            " watch=" + (watch.empty() ? std::string("-") : watch);
+    std::string corner_text = pair_text + " hart_delays=" + (delays.empty() ? std::string("-") : delays) +
                               " ind_swept_zero_sweeps=" + (sweep_list.empty() ? std::string("-") : sweep_list) +
                               " wread=" + std::to_string(ms.weight_reads) + " rd0=" + std::to_string(ms.rd0_grants) +
                               " rd1=" + std::to_string(ms.rd1_grants) +

@@ -78,7 +78,7 @@ public:
     }
 
 private:
-    static constexpr const char* kMagic = "akb-probe-record 1";
+    static constexpr const char* kMagic = "akb-probe-record 2";
 
     gzFile               file_ = nullptr;
     bool                 write_ = false;
@@ -116,13 +116,13 @@ private:
 
     // Every probe that is not a port
     void internal(akb::Probe& p) {
-        fields(p.p0_valid, p.p0_hart, p.p0_pc, p.p0_blank, p.p1_override, p.p3_override);
-        fields(p.cmt_valid, p.cmt_hart, p.cmt_idx, p.cmt_entry, p.cmt_target);
+        fields(p.p0_valid, p.p0_hart, p.p0_pc, p.p0_blank, p.p1_override, p.p1_disc_b, p.p3_override);
+        fields(p.cmt_valid, p.cmt_hart, p.cmt_idx, p.cmt_role, p.cmt_entry, p.cmt_target);
         fields(p.hist_spec, p.hist_final, p.hist_rep, p.final_cnt, p.rep_cnt, p.ras_ptr, p.ras_stack);
         fields(p.trn_commit, p.trn_btb_write, p.trn_ind_write, p.trn_drop, p.have_writes);
         fields(p.have_grants, p.wread_p1, p.rd0_grant, p.rd1_grant);
         fields(p.bst_we, p.bst_wrow, p.bst_wdata, p.bst_wmask, p.w2d_we, p.w2d_wrow, p.w2d_wdata);
-        fields(p.w1d_we, p.w1d_wrow, p.w1d_wdata, p.theta_we, p.theta, p.tc);
+        fields(p.w1d_we, p.w1d_wword, p.w1d_wdata, p.w1d_wmask, p.theta_we, p.theta, p.tc);
         fields(p.btb_set, p.btb_way, p.btb_valid_ways, p.btb_alloc, p.btb_s1_new, p.btb_entry, p.btb_s1_target,
                p.btb_pc, p.ind_idx, p.ind_entry);
         fields(p.loop_valid, p.loop_hart, p.loop_slot_valid, p.loop_hit, p.loop_alloc, p.loop_taken, p.loop_id,

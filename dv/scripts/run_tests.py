@@ -22,6 +22,16 @@ ACCURACY_GAIN = 0.20
 TRAIN_SLOT_SHARE = 0.03
 REPAIR_LIMIT = 6
 
+# Suite MPKI of release 1.0, one block per cycle (make test). The release
+# gives no per-program figures.
+RELEASE_MPKI = {0: 26.97, 2: 17.42}
+
+# Blocks per prediction cycle that the pair-rate runs must sustain
+PAIR_RATE = 1.9
+
+# Pair events 16 to 22 at the port, in the order of the RESULT line
+PAIR_EVENTS = ("ev_pair", "ev_half", "ev_l0", "ev_credit", "ev_restart", "ev_disc_p1", "ev_disc_p3")
+
 
 def read_known(path):
     known = {}
@@ -142,7 +152,7 @@ def two_hart_tests(args, programs):
     # Settings change requested with the FTQ half full and a redirect
     # pending, per hart mode and hart, on the region-crossing program
     syn = args.synthetic
-    hold = ["--hold-retire", "3000:3000", "--force-redirect", "1"]
+    hold = ["--hold-retire", "3000:3000", "--force-redirect", "1", "--require", "pairs_at_force"]
     add("drain_full.1h.key", "syn_cross", "syn_cross", keyed1 + hold + limit +
         ["--force-apb", "0x00C:0x0badf00d"], stem_dir=syn)
     # A hart redirected during a hart-mode change issues nothing until the
@@ -205,6 +215,75 @@ def two_hart_summary(tests, results):
         print("two-hart port conflicts: not measured, no two-hart cycle ran")
 
 
+def pair_figures(rows):
+    """Blocks per prediction cycle, pairs with two blocks and the pair
+    events summed over the given RESULT fields"""
+    issues = sum(int(fl.get("issues", 0)) for fl in rows)
+    blocks = sum(int(fl.get("issue_blocks", 0)) for fl in rows)
+    ev = {e: sum(int(fl.get(e, 0)) for fl in rows) for e in PAIR_EVENTS}
+    pairs = ev["ev_pair"] + ev["ev_half"] + ev["ev_l0"] + ev["ev_credit"] + ev["ev_restart"]
+    return {"bpc": blocks / issues if issues else None, "issues": issues,
+            "two": ev["ev_pair"] / pairs if pairs else None, "pairs": pairs, **ev}
+
+
+def fmt(v, spec):
+    return "-" if v is None else format(v, spec)
+
+
+def pair_summary(tests, results, programs):
+    """MPKI beside release 1.0, blocks per prediction cycle, B left out and
+    discarded, per suite program and over the suite"""
+    print()
+    print("Per-program release 1.0 MPKI figures are not given by the release, so only its suite figures are "
+          "printed beside the suite.")
+    print(f"{'program':16s} {'MPKI BASE':>9s} {'MPKI LOOP':>9s} {'blk/cyc':>7s} {'two':>6s} {'half':>7s} "
+          f"{'L0':>7s} {'credit':>7s} {'restart':>7s} {'disc P1':>7s} {'disc P3':>7s}")
+    by_level = {0: [], 2: []}
+    for name in programs:
+        row = {}
+        for level in (0, 2):
+            r = results.get(f"{name}.{LEVELS[level]}", {})
+            if "fields" in r:
+                row[level] = r["fields"]
+                by_level[level].append(r)
+        if not row:
+            continue
+        loop = row.get(2, row.get(0))
+        pf = pair_figures([loop])
+        mb = row[0]["mpki"] if 0 in row else "-"
+        ml = row[2]["mpki"] if 2 in row else "-"
+        print(f"{name:16s} {mb:>9s} {ml:>9s} {fmt(pf['bpc'], '.3f'):>7s} {fmt(pf['two'], '.1%'):>6s} "
+              f"{pf['ev_half']:>7d} {pf['ev_l0']:>7d} {pf['ev_credit']:>7d} {pf['ev_restart']:>7d} "
+              f"{pf['ev_disc_p1']:>7d} {pf['ev_disc_p3']:>7d}")
+    for level in (0, 2):
+        rows = by_level[level]
+        complete = len(rows) == len(programs) and all(r["status"] == "PASS" for r in rows)
+        mpki = sum(float(r["fields"]["mpki"]) for r in rows) / len(rows) if rows else None
+        pf = pair_figures([r["fields"] for r in rows])
+        note = "" if complete else f" (incomplete: {len(rows)} of {len(programs)} runs gave figures or a run failed)"
+        print(f"suite {LEVELS[level]:5s} MPKI {fmt(mpki, '.2f')} (release 1.0: {RELEASE_MPKI[level]:.2f}), "
+              f"{fmt(pf['bpc'], '.3f')} blocks per prediction cycle over {pf['issues']} cycles, "
+              f"{fmt(pf['two'], '.1%')} of {pf['pairs']} pairs with two blocks{note}")
+        print(f"      B left out: half {pf['ev_half']}, L0 {pf['ev_l0']}, credit {pf['ev_credit']}, "
+              f"restart {pf['ev_restart']}; B discarded: P1 {pf['ev_disc_p1']}, P3 {pf['ev_disc_p3']}")
+
+    # Directed pair runs
+    print()
+    print(f"{'pair run':28s} {'blk/cyc':>7s} {'two':>6s} {'half':>7s} {'credit':>7s} {'at A':>6s} {'at B':>6s} "
+          f"{'split':>6s} {'flush':>5s} {'same':>5s} {'deep':>4s} {'repair':>6s} {'jobs':>4s}  status")
+    for t in tests:
+        if t["suite"] or not t["name"].startswith(("pair_", "dr1")):
+            continue
+        r = results[t["name"]]
+        fl = r.get("fields", {})
+        pf = pair_figures([fl]) if fl else {"bpc": None, "two": None, "ev_half": "-", "ev_credit": "-"}
+        print(f"{t['name']:28s} {fmt(pf['bpc'], '.3f'):>7s} {fmt(pf['two'], '.1%'):>6s} {str(pf['ev_half']):>7s} "
+              f"{str(pf['ev_credit']):>7s} {fl.get('rd_first', '-'):>6s} {fl.get('rd_second', '-'):>6s} "
+              f"{fl.get('retire_split', '-'):>6s} {fl.get('split_flush', '-'):>5s} {fl.get('same_next_p3', '-'):>5s} "
+              f"{fl.get('deep', '-'):>4s} {fl.get('deep_repair', '-'):>6s} {fl.get('jobs_peak', '-'):>4s}  "
+              f"{r['status']}")
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--sim", required=True)
@@ -234,7 +313,7 @@ def main():
     # Directed runs: reset, level change, keyed mode with a key change and a
     # re-initialize, all under traffic, and the NEURAL level
     directed = [
-        ("interp_switch", "reset_mid", 2, ["--reset-at", "30000"]),
+        ("interp_switch", "reset_mid", 2, ["--reset-at", "30000", "--require", "pairs_at_reset"]),
         ("quicksort", "level_change", 2, ["--apb", "20000:0x004:0x0", "--apb", "60000:0x004:0x2"]),
         ("hash_open", "keyed", 2, ["--apb", "0:0x00C:0x5a17c3e9", "--apb", "0:0x004:0x102",
                                    "--apb", "40000:0x00C:0x0badf00d"]),
@@ -262,8 +341,8 @@ def main():
         ("repair_full_twice", ["--hold-retire", "3000:2000", "--force-redirect", "2"] + limit),
         ("late_redirect", ["--late-decode"]),
         ("drain_cross", keyed + ["--hold-retire", "3000:2000", "--force-redirect", "1",
-                                 "--force-apb", "0x00C:0x0badf00d"]),
-        ("reset_first_cycle", ["--reset-at", "8000"]),
+                                 "--force-apb", "0x00C:0x0badf00d", "--require", "pairs_at_force"]),
+        ("reset_first_cycle", ["--reset-at", "8000", "--require", "pairs_at_reset"]),
     ]
     if "syn_cross" in args.synthetic_names.split():
         for tag, extra in review:
@@ -284,11 +363,44 @@ def main():
         ("reset_first_apb", "syn_cross", 2, ["--first-apb", "0x004:0x1"]),
         ("reset_power_up", "syn_cross", 2, []),
     ]
+    # Pair cases. The rate runs resolve every branch within 6 cycles and
+    # never stall fetch, so that the FTQ credit does not limit the pairs.
+    rate = ["--stall", "0", "--single", "0", "--split", "2", "--resolve", "0:3:6", "--min-bpc", str(PAIR_RATE)]
+    for level in (0, 1, 2):
+        corner.append((f"pair_rate.straight.{LEVELS[level]}", "syn_straight", level, rate))
+        corner.append((f"pair_rate.loop.{LEVELS[level]}", "syn_pair_loop", level,
+                       rate + ["--watch-pair", "loop_x:loop_y"]))
+    corner += [
+        ("pair_half", "syn_half_loop", 2, ["--require", "ev_half"]),
+        ("pair_redirect_ab", "syn_region", 2, ["--require", "rd_first", "--require", "rd_second"]),
+        ("pair_call_return", "syn_region", 2, ["--require", "call_ret_pairs"]),
+        ("pair_split_flush", "syn_region", 2, ["--split-flush", "20", "--require", "retire_split"]),
+        ("pair_split_flush.2h", "syn_region", 2, ["--two-hart", "--program1",
+                                                  os.path.join(args.synthetic, "syn_correlated"),
+                                                  "--split-flush", "20"]),
+        ("dr12_same_target.NEURAL", "syn_same_target", 1, ["--require", "same_next_p3", "--require", "ev_disc_p3"]),
+        ("dr12_same_target.LOOP", "syn_same_target", 2, ["--require", "same_next_p3", "--require", "ev_disc_p3"]),
+        ("dr13_correlated.NEURAL", "syn_correlated", 1,
+         ["--watch-pair", "dr13_a:dr13_t", "--watch-pair", "dr13_a:dr13_f"]),
+        ("dr13_correlated.LOOP", "syn_correlated", 2,
+         ["--watch-pair", "dr13_a:dr13_t", "--watch-pair", "dr13_a:dr13_f"]),
+        ("dr15_deep.1h", "syn_dense", 2, ["--deep-redirect", "4"] + limit),
+        ("dr15_deep.2h", "syn_dense", 2, ["--two-hart", "--program1", os.path.join(args.synthetic, "syn_dense"),
+                                          "--deep-redirect", "4", "--deep-both"] + limit),
+    ]
     synthetic = args.synthetic_names.split()
     for tag, prog, level, extra in corner:
         if prog in synthetic:
             tests.append({"name": tag, "stem": os.path.join(args.synthetic, prog), "level": level,
-                          "program": prog, "suite": False, "extra": extra})
+                          "program": prog, "suite": False, "extra": extra,
+                          "two_hart": "--two-hart" in extra})
+    # DR-14: pairs whose blocks both end in a taken indirect jump, on the
+    # threaded interpreter
+    for level in (0, 2):
+        if "interp_goto" in programs:
+            tests.append({"name": f"dr14_interp.{LEVELS[level]}", "stem": os.path.join(args.programs, "interp_goto"),
+                          "level": level, "program": "interp_goto", "suite": False,
+                          "extra": ["--require", "ind_pairs"]})
     for t in tests:
         t.setdefault("seed", zlib.crc32(t["name"].encode()) & 0xffff)
     if args.only:
@@ -343,7 +455,7 @@ def main():
 
     # Per-run table
     print()
-    print(f"{'test':28s} {'instructions':>12s} {'cycles':>10s} {'MPKI':>8s} {'repair':>6s} "
+    print(f"{'test':28s} {'instructions':>12s} {'cycles':>10s} {'MPKI':>8s} {'blk/cyc':>7s} {'repair':>6s} "
           f"{'lost slots':>10s} {'dropped':>7s} {'seconds':>7s}  status")
     for t in tests:
         r = results[t["name"]]
@@ -352,7 +464,7 @@ def main():
         lost = int(fl.get("lost_slots", "0") or 0)
         share = f"{100.0 * lost / cyc:.2f}%" if cyc else "-"
         print(f"{t['name']:28s} {fl.get('insns', '-'):>12s} {fl.get('cycles', '-'):>10s} "
-              f"{fl.get('mpki', '-'):>8s} {fl.get('worst_repair', '-'):>6s} {share:>10s} "
+              f"{fl.get('mpki', '-'):>8s} {fl.get('bpc', '-'):>7s} {fl.get('worst_repair', '-'):>6s} {share:>10s} "
               f"{fl.get('dropped', '-'):>7s} {r.get('seconds', 0):7.0f}  {r['status']}")
 
     # Corner-case counts of every run
@@ -402,6 +514,7 @@ def main():
             "detail": f"worst repair {worst} cycles (target {REPAIR_LIMIT})"}
 
     two_hart_summary(tests, results)
+    pair_summary(tests, results, programs)
 
     # Repair limit per hart mode, over every run. Two-hart repairs must
     # include one at a full FTQ half.

@@ -682,6 +682,160 @@ def deep_call(iterations, depth):
     return a
 
 
+# -----------------------------------------------------------------------------
+# Pair programs
+# -----------------------------------------------------------------------------
+def straight(regions, passes):
+    # Straight-line code over many regions, so every pair is a sequential
+    # pair of two blocks
+    a = Asm()
+    a.li("s2", passes)
+    a.align(64)
+    a.label("body")
+    for i in range(8 * regions):
+        a("addi", f"a{i % 6}", f"a{i % 6}", 1)
+    a("addi", "s2", "s2", -1)
+    a("beq", "s2", "zero", "body_done")
+    a("jal", "zero", "body")
+    a.label("body_done")
+    finish(a)
+    return a
+
+
+def two_block_loop(inner, outer, same_half):
+    # Blocks X and Y both end taken: X jumps to Y and Y branches back to X.
+    # X lies in the lower half of its 64-byte line. Y lies in the upper half,
+    # or with same_half in the lower half of a later line.
+    a = Asm()
+    a.li("s3", outer)
+    a.label("outer")
+    a.li("s2", inner)
+    a("jal", "zero", "loop_x")
+    a.align(64)
+    a.label("loop_x")
+    a("addi", "a1", "a1", 1)
+    a("addi", "a2", "a2", 2)
+    a("jal", "zero", "loop_y")
+    a.align(64)
+    if not same_half:
+        for _ in range(8):
+            a("addi", "zero", "zero", 0)
+    a.label("loop_y")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "loop_x")
+    a("addi", "s3", "s3", -1)
+    a("bne", "s3", "zero", "outer")
+    finish(a)
+    return a
+
+
+def same_target(iterations):
+    # DR-12: block A holds two random branches to one target T, so a P3
+    # override that changes only slot 0 keeps A's next PC. K ends with a
+    # jump to A, and T lies in the other half, so the L0 pairs A with T.
+    a = Asm()
+    a.li("s0", 0x35C1A9E7)
+    a.li("s2", iterations)
+    a.label("top")
+    xorshift(a, "s0", "t0")
+    a("andi", "a0", "s0", 1)
+    a("srli", "a2", "s0", 9)
+    a("andi", "a2", "a2", 1)
+    a("jal", "zero", "dr12_a")
+    a.align(64)
+    a.label("dr12_a")
+    a("beq", "a0", "zero", "dr12_t")
+    a("addi", "a1", "a1", 1)
+    a("bne", "a2", "zero", "dr12_t")
+    a("addi", "a3", "a3", 1)
+    a("jal", "zero", "dr12_join")
+    a.align(64)
+    for _ in range(8):
+        a("addi", "zero", "zero", 0)
+    a.label("dr12_t")
+    a("addi", "a4", "a4", 1)
+    a.label("dr12_join")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    finish(a)
+    return a
+
+
+def correlated(iterations):
+    # DR-13: an older random branch in K sets x. A ends in a random bltu
+    # whose taken block T and fall-through block F both lie in the other
+    # half, so either can be B of a pair with A. T's branch is taken when x
+    # is clear and F's when x is set.
+    a = Asm()
+    a.li("s0", 0x6E2F1B73)
+    a.li("s2", iterations)
+    a.label("top")
+    xorshift(a, "s0", "t0")
+    a("andi", "a0", "s0", 1)
+    a("srli", "a3", "s0", 13)
+    a("andi", "a3", "a3", 7)
+    a("addi", "a4", "zero", 4)
+    a("jal", "zero", "dr13_k")
+    a.align(64)
+    a.label("dr13_k")
+    a("beq", "a0", "zero", "dr13_kx")
+    a("addi", "a1", "a1", 1)
+    a.label("dr13_kx")
+    a("jal", "zero", "dr13_a")
+    a.align(64)
+    a.label("dr13_a")
+    for i in range(7):
+        a("addi", "a5", "a5", i + 1)
+    a("bltu", "a3", "a4", "dr13_t")
+    a.label("dr13_f")
+    a("bne", "a0", "zero", "dr13_fx")
+    a("addi", "a6", "a6", 1)
+    a.label("dr13_fx")
+    a("jal", "zero", "dr13_join")
+    a.align(64)
+    for _ in range(8):
+        a("addi", "zero", "zero", 0)
+    a.label("dr13_t")
+    a("beq", "a0", "zero", "dr13_tx")
+    a("addi", "a7", "a7", 1)
+    a.label("dr13_tx")
+    a.label("dr13_join")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    finish(a)
+    return a
+
+
+def dense(iterations):
+    # Four random branches per region and a jump between lines, so every
+    # block reads its weights and trains, and the update buffer fills
+    a = Asm()
+    a.li("s0", 0x19E3779B)
+    a.li("s2", iterations)
+    a.label("top")
+    xorshift(a, "s0", "t0")
+    for n in range(6):
+        a("srli", f"a{n}", "s0", 3 * n + 1)
+        a("andi", f"a{n}", f"a{n}", 1)
+    for r in range(6):
+        a.align(32)
+        a.label(f"dense{r}")
+        a("beq", f"a{r}", "zero", f"dense{r}_a")
+        a("addi", "t1", "t1", 1)
+        a.label(f"dense{r}_a")
+        a("bne", f"a{(r + 1) % 6}", "zero", f"dense{r}_b")
+        a("addi", "t2", "t2", 1)
+        a.label(f"dense{r}_b")
+        a("beq", f"a{(r + 2) % 6}", "zero", f"dense{r}_c")
+        a("addi", "t3", "t3", 1)
+        a.label(f"dense{r}_c")
+        a("addi", "t4", "t4", 1)
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    finish(a)
+    return a
+
+
 PROGRAMS = {
     "syn_positional": lambda: positional(300),
     "syn_region": lambda: region(6000),
@@ -692,6 +846,12 @@ PROGRAMS = {
     "syn_swept_ind": lambda: swept_indirect(3000),
     "syn_btb_ways": lambda: btb_ways(3000),
     "syn_deep_call": lambda: deep_call(300, 40),
+    "syn_straight": lambda: straight(256, 60),
+    "syn_pair_loop": lambda: two_block_loop(400, 60, False),
+    "syn_half_loop": lambda: two_block_loop(400, 60, True),
+    "syn_same_target": lambda: same_target(6000),
+    "syn_correlated": lambda: correlated(6000),
+    "syn_dense": lambda: dense(3000),
 }
 
 
@@ -708,6 +868,9 @@ def write(name, out):
     with open(stem + ".trace", "w") as f:
         for pc, insn, length in trace:
             f.write(f"{pc:x} {insn:0{2 * length}x} {length}\n")
+    with open(stem + ".labels", "w") as f:
+        for label, pc in sorted(a.labels.items(), key=lambda x: x[1]):
+            f.write(f"{label} {pc:x}\n")
     return len(trace)
 
 
