@@ -14,34 +14,43 @@ module akb_train #(
     input wire [31:0] ctl_key1,
     input wire        ctl_sweep,
 
-    // Retire
-    input wire         ftq_rt_valid,
+    // Retire lanes
+    input wire [  1:0] ftq_rt_valid,
     input wire         ftq_rt_hart,
-    input wire [  3:0] ftq_rt_outcome,
-    input wire [335:0] ftq_rt_entry,
-    input wire [ 46:0] ftq_rt_next_pc,
-    input wire         ftq_rt_disc_valid,
-    input wire [  3:0] ftq_rt_disc_off,
-    input wire [  2:0] ftq_rt_disc_type,
-    input wire         ftq_rt_disc_cmp,
-    input wire         ftq_rt_disc_taken,
+    // Retire order is checked by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ 11:0] ftq_rt_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  3:0] ftq_rt_role,
+    input wire [  7:0] ftq_rt_outcome,
+    input wire [671:0] ftq_rt_entry,
+    input wire [ 93:0] ftq_rt_next_pc,
+    input wire [  1:0] ftq_rt_disc_valid,
+    input wire [  7:0] ftq_rt_disc_off,
+    input wire [  5:0] ftq_rt_disc_type,
+    input wire [  1:0] ftq_rt_disc_cmp,
+    // A discovered conditional branch trains as taken
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  1:0] ftq_rt_disc_taken,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  1:0] ftq_bdisc_rd,
 
-    // Replica
+    // Replica before the block on lane 0
     input wire [RS_DEPTH*8-1:0] hist_w1d_row_rt,
     input wire [  RS_DEPTH-1:0] hist_rs_valid_rt,
     input wire [  RS_DEPTH-1:0] hist_rs_out_rt,
     input wire [          10:0] hist_ghist_rt,
     input wire [          31:0] hist_path_rt,
-    input wire [          19:0] hist_loop_cnt_rt,
+    input wire [          39:0] hist_loop_cnt_rt,
 
     // Neural tables
     input wire [            7:0] bfn_theta,
     input wire [            5:0] bfn_tc,
     input wire                   bfn_rd0_grant,
-    input wire [           31:0] bfn_bst_rdata_tr,
+    input wire [           63:0] bfn_bst_rdata_tr,
     input wire                   bfn_rd1_grant,
-    input wire [          167:0] bfn_w2d_rdata_tr,
-    input wire [RS_DEPTH*14-1:0] bfn_w1d_rdata_tr,
+    input wire [          335:0] bfn_w2d_rdata_tr,
+    input wire [RS_DEPTH*56-1:0] bfn_w1d_rdata_tr,
 
     input wire btb_wr_ready,
     input wire ind_wr_ready,
@@ -53,34 +62,37 @@ module akb_train #(
 
     // Neural table reads and writes
     output wire                   trn_bfn_rd0_valid,
-    output wire [            7:0] trn_bfn_bst_row,
+    output wire [            1:0] trn_bfn_bst_rvalid,
+    output wire [           15:0] trn_bfn_bst_row,
     output wire                   trn_bfn_rd1_valid,
-    output wire [            7:0] trn_bfn_w2d_row,
-    output wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_row,
-    output wire                   trn_bfn_bst_we,
-    output wire [            7:0] trn_bfn_bst_wrow,
-    output wire [           31:0] trn_bfn_bst_wdata,
-    output wire [           31:0] trn_bfn_bst_wmask,
-    output wire                   trn_bfn_w2d_we,
-    output wire [            7:0] trn_bfn_w2d_wrow,
-    output wire [          167:0] trn_bfn_w2d_wdata,
+    output wire [            1:0] trn_bfn_w2d_rvalid,
+    output wire [           15:0] trn_bfn_w2d_row,
+    output wire [ RS_DEPTH*6-1:0] trn_bfn_w1d_word,
+    output wire [            1:0] trn_bfn_bst_we,
+    output wire [           15:0] trn_bfn_bst_wrow,
+    output wire [           63:0] trn_bfn_bst_wdata,
+    output wire [           63:0] trn_bfn_bst_wmask,
+    output wire [            1:0] trn_bfn_w2d_we,
+    output wire [           15:0] trn_bfn_w2d_wrow,
+    output wire [          335:0] trn_bfn_w2d_wdata,
     output wire [   RS_DEPTH-1:0] trn_bfn_w1d_we,
-    output wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_wrow,
-    output wire [RS_DEPTH*14-1:0] trn_bfn_w1d_wdata,
+    output wire [ RS_DEPTH*6-1:0] trn_bfn_w1d_wword,
+    output wire [RS_DEPTH*56-1:0] trn_bfn_w1d_wdata,
+    output wire [ RS_DEPTH*4-1:0] trn_bfn_w1d_wmask,
     output wire                   trn_bfn_theta_we,
     output wire [            7:0] trn_bfn_theta,
     output wire [            5:0] trn_bfn_tc,
 
-    // Loop table
-    output wire        trn_loop_valid,
-    output wire        trn_loop_hart,
-    output wire [ 1:0] trn_loop_slot_valid,
-    output wire [93:0] trn_loop_pc,
-    output wire [ 1:0] trn_loop_taken,
-    output wire [ 1:0] trn_loop_hit,
-    output wire [11:0] trn_loop_id,
-    output wire [19:0] trn_loop_cnt,
-    output wire [ 1:0] trn_loop_alloc,
+    // Loop table, A slot 0 to B slot 1
+    output wire         trn_loop_valid,
+    output wire         trn_loop_hart,
+    output wire [  3:0] trn_loop_slot_valid,
+    output wire [187:0] trn_loop_pc,
+    output wire [  3:0] trn_loop_taken,
+    output wire [  3:0] trn_loop_hit,
+    output wire [ 23:0] trn_loop_id,
+    output wire [ 39:0] trn_loop_cnt,
+    output wire [  3:0] trn_loop_alloc,
 
     // BTB and indirect tables
     output wire        trn_btb_valid,
@@ -98,7 +110,7 @@ module akb_train #(
     output wire [ 8:0] trn_ind_idx,
     output wire [33:0] trn_ind_entry,
 
-    output wire [15:0] trn_events
+    output wire [22:0] trn_events
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -107,8 +119,7 @@ module akb_train #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer JOB_W = AKB_TJ_W;
-  localparam integer PC_W = AKB_PC_W;
-  localparam integer WR_W = AKB_TJ_WR_W;
+  localparam integer TP_W = AKB_TP_W;
 
   // ===========================================================================
   // Job creation
@@ -128,6 +139,7 @@ module akb_train #(
       .ctl_sweep        (ctl_sweep),
       .ftq_rt_valid     (ftq_rt_valid),
       .ftq_rt_hart      (ftq_rt_hart),
+      .ftq_rt_role      (ftq_rt_role),
       .ftq_rt_outcome   (ftq_rt_outcome),
       .ftq_rt_entry     (ftq_rt_entry),
       .ftq_rt_next_pc   (ftq_rt_next_pc),
@@ -135,7 +147,7 @@ module akb_train #(
       .ftq_rt_disc_off  (ftq_rt_disc_off),
       .ftq_rt_disc_type (ftq_rt_disc_type),
       .ftq_rt_disc_cmp  (ftq_rt_disc_cmp),
-      .ftq_rt_disc_taken(ftq_rt_disc_taken),
+      .ftq_bdisc_rd     (ftq_bdisc_rd),
       .hist_w1d_row_rt  (hist_w1d_row_rt),
       .hist_rs_valid_rt (hist_rs_valid_rt),
       .hist_rs_out_rt   (hist_rs_out_rt),
@@ -160,13 +172,13 @@ module akb_train #(
   wire             trn_a_pop;
   wire             trn_b_pop;
   wire             trn_post_valid;
-  wire [PC_W-1:0]  trn_post_pc;
-  wire [WR_W-1:0]  trn_post_wr;
-  wire             trn_post_btb_pend;
-  wire             trn_post_ind_pend;
-  wire             trn_post_btb_done;
-  wire             trn_post_ind_done;
+  wire [ TP_W-1:0] trn_post_wr;
+  wire [      1:0] trn_post_btb_pend;
+  wire [      1:0] trn_post_ind_pend;
+  wire [      1:0] trn_post_btb_done;
+  wire [      1:0] trn_post_ind_done;
   wire             trn_post_leave;
+  wire             trn_post_slow;
 
   akb_train_buffer #(
       .RS_DEPTH(RS_DEPTH)
@@ -186,13 +198,13 @@ module akb_train #(
       .trn_a_pop        (trn_a_pop),
       .trn_b_pop        (trn_b_pop),
       .trn_post_valid   (trn_post_valid),
-      .trn_post_pc      (trn_post_pc),
       .trn_post_wr      (trn_post_wr),
       .trn_post_btb_pend(trn_post_btb_pend),
       .trn_post_ind_pend(trn_post_ind_pend),
       .trn_post_btb_done(trn_post_btb_done),
       .trn_post_ind_done(trn_post_ind_done),
       .trn_post_leave   (trn_post_leave),
+      .trn_post_slow    (trn_post_slow),
       .trn_drop         (trn_drop),
       .trn_level_high   (trn_level_high),
       .trn_empty        (trn_empty)
@@ -222,10 +234,12 @@ module akb_train #(
       .bfn_w2d_rdata_tr   (bfn_w2d_rdata_tr),
       .bfn_w1d_rdata_tr   (bfn_w1d_rdata_tr),
       .trn_bfn_rd0_valid  (trn_bfn_rd0_valid),
+      .trn_bfn_bst_rvalid (trn_bfn_bst_rvalid),
       .trn_bfn_bst_row    (trn_bfn_bst_row),
       .trn_bfn_rd1_valid  (trn_bfn_rd1_valid),
+      .trn_bfn_w2d_rvalid (trn_bfn_w2d_rvalid),
       .trn_bfn_w2d_row    (trn_bfn_w2d_row),
-      .trn_bfn_w1d_row    (trn_bfn_w1d_row),
+      .trn_bfn_w1d_word   (trn_bfn_w1d_word),
       .trn_bfn_bst_we     (trn_bfn_bst_we),
       .trn_bfn_bst_wrow   (trn_bfn_bst_wrow),
       .trn_bfn_bst_wdata  (trn_bfn_bst_wdata),
@@ -234,8 +248,9 @@ module akb_train #(
       .trn_bfn_w2d_wrow   (trn_bfn_w2d_wrow),
       .trn_bfn_w2d_wdata  (trn_bfn_w2d_wdata),
       .trn_bfn_w1d_we     (trn_bfn_w1d_we),
-      .trn_bfn_w1d_wrow   (trn_bfn_w1d_wrow),
+      .trn_bfn_w1d_wword  (trn_bfn_w1d_wword),
       .trn_bfn_w1d_wdata  (trn_bfn_w1d_wdata),
+      .trn_bfn_w1d_wmask  (trn_bfn_w1d_wmask),
       .trn_bfn_theta_we   (trn_bfn_theta_we),
       .trn_bfn_theta      (trn_bfn_theta),
       .trn_bfn_tc         (trn_bfn_tc),
@@ -256,8 +271,9 @@ module akb_train #(
   akb_train_post #(
       .RS_DEPTH(RS_DEPTH)
   ) u_post (
+      .clk               (clk),
+      .rst_n             (rst_n),
       .trn_post_valid    (trn_post_valid),
-      .trn_post_pc       (trn_post_pc),
       .trn_post_wr       (trn_post_wr),
       .trn_post_btb_pend (trn_post_btb_pend),
       .trn_post_ind_pend (trn_post_ind_pend),
@@ -279,7 +295,8 @@ module akb_train #(
       .trn_ind_entry     (trn_ind_entry),
       .trn_post_btb_done (trn_post_btb_done),
       .trn_post_ind_done (trn_post_ind_done),
-      .trn_post_leave    (trn_post_leave)
+      .trn_post_leave    (trn_post_leave),
+      .trn_post_slow     (trn_post_slow)
   );
 
   // ===========================================================================

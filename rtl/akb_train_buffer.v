@@ -11,29 +11,29 @@ module akb_train_buffer #(
     input wire ctl_sweep,
 
     // New job
-    input wire                       trn_bld_valid_b2,
-    input wire [10*RS_DEPTH+329-1:0] trn_bld_job_b2,
-    input wire                       trn_bld_busy,
+    input wire                      trn_bld_valid_b2,
+    input wire [8*RS_DEPTH+666-1:0] trn_bld_job_b2,
+    input wire                      trn_bld_busy,
 
     // Oldest uncommitted job and the one behind it
-    output wire                       trn_a_valid,
-    output wire [10*RS_DEPTH+329-1:0] trn_a_job,
-    output wire                       trn_b_valid,
-    output wire [10*RS_DEPTH+329-1:0] trn_b_job,
-    input  wire                       trn_commit,
-    input  wire                       trn_a_wait,
-    output wire                       trn_a_pop,
-    output wire                       trn_b_pop,
+    output wire                      trn_a_valid,
+    output wire [8*RS_DEPTH+666-1:0] trn_a_job,
+    output wire                      trn_b_valid,
+    output wire [8*RS_DEPTH+666-1:0] trn_b_job,
+    input  wire                      trn_commit,
+    input  wire                      trn_a_wait,
+    output wire                      trn_a_pop,
+    output wire                      trn_b_pop,
 
     // Oldest committed job with BTB or indirect writes left
-    output wire                       trn_post_valid,
-    output wire [               46:0] trn_post_pc,
-    output wire [              191:0] trn_post_wr,
-    output wire                       trn_post_btb_pend,
-    output wire                       trn_post_ind_pend,
-    input  wire                       trn_post_btb_done,
-    input  wire                       trn_post_ind_done,
-    input  wire                       trn_post_leave,
+    output wire         trn_post_valid,
+    output wire [477:0] trn_post_wr,
+    output wire [  1:0] trn_post_btb_pend,
+    output wire [  1:0] trn_post_ind_pend,
+    input  wire [  1:0] trn_post_btb_done,
+    input  wire [  1:0] trn_post_ind_done,
+    input  wire         trn_post_leave,
+    input  wire         trn_post_slow,
 
     output wire trn_drop,
     output wire trn_level_high,
@@ -60,13 +60,13 @@ module akb_train_buffer #(
   reg     [         JOBS-1:0] trn_used_q;
 
   // Uncommitted jobs in creation order
-  reg     [        IDX_W-1:0] trn_pend_q                                 [0:JOBS-1];
+  reg     [        IDX_W-1:0] trn_pend_q                                   [0:JOBS-1];
   reg     [        IDX_W-1:0] trn_pend_rd_q;
   reg     [        IDX_W-1:0] trn_pend_wr_q;
   reg     [        CNT_W-1:0] trn_pend_cnt_q;
 
   // Committed jobs in commit order
-  reg     [        IDX_W-1:0] trn_post_q                                 [0:JOBS-1];
+  reg     [        IDX_W-1:0] trn_post_q                                   [0:JOBS-1];
   reg     [        IDX_W-1:0] trn_post_rd_q;
   reg     [        IDX_W-1:0] trn_post_wr_q;
   reg     [        CNT_W-1:0] trn_post_cnt_q;
@@ -84,7 +84,7 @@ module akb_train_buffer #(
 
   assign trn_a_valid = (trn_pend_cnt_q != {CNT_W{1'b0}});
   assign trn_b_valid = (trn_pend_cnt_q > {{(CNT_W - 1) {1'b0}}, 1'b1});
-  assign trn_b_job = trn_job_flat[trn_b_idx*AKB_TJ_W+:AKB_TJ_W];
+  assign trn_b_job   = trn_job_flat[trn_b_idx*AKB_TJ_W+:AKB_TJ_W];
 
   wire [AKB_TJ_W-1:0] trn_post2_job = trn_job_flat[trn_post2_idx*AKB_TJ_W+:AKB_TJ_W];
 
@@ -114,20 +114,25 @@ module akb_train_buffer #(
   // A BTB write equal to the one committed before it finds the RAM already
   // holding its data, because BTB writes are done in commit order. It is
   // skipped at commit, unless it allocates among four valid ways, where the
-  // LFSR picks a way anew. The sweep clears the BTB and forgets the last write.
-  reg                    trn_last_valid_q;
-  reg [    AKB_PC_W-1:0] trn_last_pc_q;
-  reg [AKB_TJ_BTB_W-1:0] trn_last_btb_q;
+  // LFSR picks a way anew. B's write follows A's write of its own job, and
+  // the build stage has compared the two. The sweep clears the BTB and
+  // forgets the last write.
+  localparam integer TL_W = AKB_TL_W;
+  localparam integer TP_LANE_W = AKB_TP_LANE_W;
+
+  reg                        trn_last_valid_q;
+  reg     [    AKB_PC_W-1:0] trn_last_pc_q;
+  reg     [AKB_TL_BTB_W-1:0] trn_last_btb_q;
 
   // The oldest job is read through two registered copies of its index. The
   // commit fields that feed the loop table take an AND-OR mux on a one-hot
   // copy, because the index read from the order queue missed the clock. The
   // write fields have a mux of their own on a binary copy, so that they do
   // not load that select.
-  reg [IDX_W-1:0] trn_a_copy_q;
-  reg [ JOBS-1:0] trn_a_hot_q;
-  reg [AKB_TJ_W-1:0] trn_a_hot_job;
-  integer hot_slot;
+  reg     [       IDX_W-1:0] trn_a_copy_q;
+  reg     [        JOBS-1:0] trn_a_hot_q;
+  reg     [    AKB_TJ_W-1:0] trn_a_hot_job;
+  integer                    hot_slot;
 
   always @* begin
     trn_a_hot_job = {AKB_TJ_W{1'b0}};
@@ -141,33 +146,55 @@ module akb_train_buffer #(
 
   wire [AKB_TJ_W-1:0] trn_a_wjob = trn_job_flat[trn_a_copy_q*AKB_TJ_W+:AKB_TJ_W];
 
-  wire trn_a_btb = trn_a_job[AKB_TJ_BTB_WE_BIT];
-  wire [AKB_PC_W-1:0] trn_a_pc = trn_a_wjob[AKB_TJ_PC_LSB+:AKB_PC_W];
-  wire [AKB_TJ_BTB_W-1:0] trn_a_btb_wr = trn_a_wjob[AKB_TJ_BTB_SET_LSB+:AKB_TJ_BTB_W];
-  wire trn_a_lfsr = trn_a_wjob[AKB_TJ_BTB_ALLOC_BIT]
-                  & (&trn_a_wjob[AKB_TJ_BTB_VWAYS_LSB+:AKB_BTB_WAYS]);
-  wire trn_a_repeat = trn_last_valid_q & ~trn_a_lfsr & (trn_a_pc == trn_last_pc_q)
-                    & (trn_a_btb_wr == trn_last_btb_q);
-  wire trn_a_btb_left = trn_a_btb & ~trn_a_repeat;
+  wire [1:0] trn_a_btb;
+  wire [1:0] trn_a_ind;
+  wire [1:0] trn_a_repeat;
+  wire [AKB_PC_W-1:0] trn_a_pc[0:1];
+  wire [AKB_TL_BTB_W-1:0] trn_a_btb_wr[0:1];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin : g_repeat
+      wire [TL_W-1:0] trn_rec = trn_a_wjob[lane*TL_W+:TL_W];
+      wire trn_lfsr = trn_rec[AKB_TL_BTB_ALLOC_BIT] & (&trn_rec[AKB_TL_BTB_VWAYS_LSB+:AKB_BTB_WAYS]);
+      wire trn_same_last = trn_last_valid_q & (trn_a_pc[lane] == trn_last_pc_q)
+                         & (trn_a_btb_wr[lane] == trn_last_btb_q);
+
+      assign trn_a_btb[lane] = trn_a_job[lane*TL_W+AKB_TL_BTB_WE_BIT];
+      assign trn_a_ind[lane] = trn_a_job[lane*TL_W+AKB_TL_IND_WE_BIT];
+      assign trn_a_pc[lane] = trn_rec[AKB_TL_PC_LSB+:AKB_PC_W];
+      assign trn_a_btb_wr[lane] = trn_rec[AKB_TL_BTB_SET_LSB+:AKB_TL_BTB_W];
+
+      if (lane == 0) begin : g_first
+        assign trn_a_repeat[lane] = ~trn_lfsr & trn_same_last;
+      end else begin : g_second
+        assign trn_a_repeat[lane] = ~trn_lfsr
+                                  & (trn_a_btb[0] ? trn_a_wjob[AKB_TJ_BTB_SAME_BIT] : trn_same_last);
+      end
+    end
+  endgenerate
+
+  wire [1:0] trn_a_btb_left = trn_a_btb & ~trn_a_repeat;
+  wire trn_last_lane = trn_a_btb[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trn_last_valid_q <= 1'b0;
     end else if (ctl_sweep) begin
       trn_last_valid_q <= 1'b0;
-    end else if (trn_commit && trn_a_btb) begin
+    end else if (trn_commit && (|trn_a_btb)) begin
       trn_last_valid_q <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (trn_commit && trn_a_btb) begin
-      trn_last_pc_q  <= trn_a_pc;
-      trn_last_btb_q <= trn_a_btb_wr;
+    if (trn_commit && (|trn_a_btb)) begin
+      trn_last_pc_q  <= trn_a_pc[trn_last_lane];
+      trn_last_btb_q <= trn_a_btb_wr[trn_last_lane];
     end
   end
 
-  wire trn_to_post = trn_commit & (trn_a_btb_left | trn_a_job[AKB_TJ_IND_WE_BIT]);
+  wire trn_to_post = trn_commit & (|{trn_a_btb_left, trn_a_ind});
 
   // ===========================================================================
   // Allocation
@@ -213,18 +240,28 @@ module akb_train_buffer #(
                               | (trn_b_dec & {JOBS{trn_drop_b}})
                               | (trn_post_dec & {JOBS{trn_post_leave}});
 
-  // A committed job keeps its BTB write pending unless it was skipped
-  reg [JOBS-1:0] trn_btb_pend_q;
+  // A committed job keeps the BTB writes of its lanes pending unless they were
+  // skipped
+  reg [1:0] trn_btb_pend_q[0:JOBS-1];
+  wire [1:0] trn_new_btb = {
+    trn_bld_job_b2[TL_W+AKB_TL_BTB_WE_BIT], trn_bld_job_b2[AKB_TL_BTB_WE_BIT]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trn_used_q     <= {JOBS{1'b0}};
-      trn_btb_pend_q <= {JOBS{1'b0}};
+      trn_used_q <= {JOBS{1'b0}};
+      for (slot = 0; slot < JOBS; slot = slot + 1) begin
+        trn_btb_pend_q[slot] <= 2'b00;
+      end
     end else begin
       trn_used_q <= (trn_used_q & ~trn_release) | trn_new_dec;
-      trn_btb_pend_q <= (trn_btb_pend_q & ~(trn_a_dec & {JOBS{trn_commit & trn_a_repeat}})
-                         & ~trn_new_dec)
-                      | (trn_new_dec & {JOBS{trn_bld_job_b2[AKB_TJ_BTB_WE_BIT]}});
+      for (slot = 0; slot < JOBS; slot = slot + 1) begin
+        if (trn_new_dec[slot]) begin
+          trn_btb_pend_q[slot] <= trn_new_btb;
+        end else if (trn_a_dec[slot] && trn_commit) begin
+          trn_btb_pend_q[slot] <= trn_btb_pend_q[slot] & ~trn_a_repeat;
+        end
+      end
     end
   end
 
@@ -235,24 +272,34 @@ module akb_train_buffer #(
   // post queue, to keep the job mux out of the BTB target encode. They load
   // the next head a cycle ahead, so a write reaches the RAM in the same cycle
   // as it would from the queue itself. Only the head has finished a write.
-  reg                   trn_head_btb_q;
-  reg                   trn_head_ind_q;
-  reg [   AKB_PC_W-1:0] trn_head_pc_q;
-  reg [AKB_TJ_WR_W-1:0] trn_head_wr_q;
+  reg [1:0] trn_head_btb_q;
+  reg [1:0] trn_head_ind_q;
+  reg [AKB_TP_W-1:0] trn_head_wr_q;
 
   wire trn_post_two = (trn_post_cnt_q > {{(CNT_W - 1) {1'b0}}, 1'b1});
   wire trn_head_next2 = trn_post_leave & trn_post_two;
   wire trn_head_load = trn_post_leave | ~trn_post_valid;
   wire [AKB_TJ_W-1:0] trn_head_job = trn_head_next2 ? trn_post2_job : trn_a_wjob;
-  wire trn_head_btb = trn_head_next2 ? trn_btb_pend_q[trn_post2_idx] : trn_a_btb_left;
+  wire [1:0] trn_head_btb = trn_head_next2 ? trn_btb_pend_q[trn_post2_idx] : trn_a_btb_left;
+  wire [1:0] trn_head_ind = {trn_head_job[TL_W+AKB_TL_IND_WE_BIT], trn_head_job[AKB_TL_IND_WE_BIT]};
+
+  reg [AKB_TP_W-1:0] trn_head_wr;
+
+  always @* begin
+    for (slot = 0; slot < AKB_LANES; slot = slot + 1) begin
+      trn_head_wr[slot*TP_LANE_W+:AKB_PC_W] = trn_head_job[slot*TL_W+AKB_TL_PC_LSB+:AKB_PC_W];
+      trn_head_wr[slot*TP_LANE_W+AKB_PC_W+:AKB_TL_WR_W] =
+          trn_head_job[slot*TL_W+AKB_TL_WR_LSB+:AKB_TL_WR_W];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trn_head_btb_q <= 1'b0;
-      trn_head_ind_q <= 1'b0;
+      trn_head_btb_q <= 2'b00;
+      trn_head_ind_q <= 2'b00;
     end else if (trn_head_load) begin
       trn_head_btb_q <= trn_head_btb;
-      trn_head_ind_q <= trn_head_job[AKB_TJ_IND_WE_BIT];
+      trn_head_ind_q <= trn_head_ind;
     end else begin
       trn_head_btb_q <= trn_head_btb_q & ~trn_post_btb_done;
       trn_head_ind_q <= trn_head_ind_q & ~trn_post_ind_done;
@@ -261,14 +308,12 @@ module akb_train_buffer #(
 
   always @(posedge clk) begin
     if (trn_head_load) begin
-      trn_head_pc_q <= trn_head_job[AKB_TJ_PC_LSB+:AKB_PC_W];
-      trn_head_wr_q <= trn_head_job[AKB_TJ_WR_LSB+:AKB_TJ_WR_W];
+      trn_head_wr_q <= trn_head_wr;
     end
   end
 
   assign trn_post_btb_pend = trn_head_btb_q;
   assign trn_post_ind_pend = trn_head_ind_q;
-  assign trn_post_pc = trn_head_pc_q;
   assign trn_post_wr = trn_head_wr_q;
 
   // ===========================================================================
@@ -321,9 +366,10 @@ module akb_train_buffer #(
   // ===========================================================================
   // Status
   // ===========================================================================
-  // Only a read of the oldest uncommitted job raises the level. Jobs that
-  // wait for their commit or their BTB and indirect writes do not.
-  assign trn_level_high = (trn_held >= CNT_HIGH) & trn_a_wait;
+  // Only a read of the oldest uncommitted job, or a BTB or indirect write that
+  // has waited long, raises the level. Jobs that wait for their commit or for
+  // writes just started do not.
+  assign trn_level_high = ((trn_held >= CNT_HIGH) & trn_a_wait) | trn_post_slow;
   assign trn_empty = (trn_held == {CNT_W{1'b0}}) & ~trn_bld_busy;
 
 endmodule

@@ -14,43 +14,42 @@ module akb_train_build #(
     input wire [31:0] ctl_key1,
     input wire        ctl_sweep,
 
-    // Retiring entry
-    input wire         ftq_rt_valid,
+    // Retire lanes
+    input wire [  1:0] ftq_rt_valid,
     input wire         ftq_rt_hart,
-    input wire [  3:0] ftq_rt_outcome,
-    // Fetch, RAS and L0 fields of the entry play no part in training
+    // Lane 1 always carries a SECOND
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [335:0] ftq_rt_entry,
+    input wire [  3:0] ftq_rt_role,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 46:0] ftq_rt_next_pc,
-    input wire         ftq_rt_disc_valid,
-    input wire [  3:0] ftq_rt_disc_off,
-    input wire [  2:0] ftq_rt_disc_type,
-    input wire         ftq_rt_disc_cmp,
-    // A discovered conditional branch trains as taken
+    input wire [  7:0] ftq_rt_outcome,
+    // Fetch, RAS and L0 fields of the entries play no part in training
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire         ftq_rt_disc_taken,
+    input wire [671:0] ftq_rt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ 93:0] ftq_rt_next_pc,
+    input wire [  1:0] ftq_rt_disc_valid,
+    input wire [  7:0] ftq_rt_disc_off,
+    input wire [  5:0] ftq_rt_disc_type,
+    input wire [  1:0] ftq_rt_disc_cmp,
+    input wire [  1:0] ftq_bdisc_rd,
 
-    // Replica before the retire
+    // Replica before the block on lane 0
     input wire [RS_DEPTH*8-1:0] hist_w1d_row_rt,
     input wire [  RS_DEPTH-1:0] hist_rs_valid_rt,
     input wire [  RS_DEPTH-1:0] hist_rs_out_rt,
     input wire [          10:0] hist_ghist_rt,
     input wire [          31:0] hist_path_rt,
-    input wire [          19:0] hist_loop_cnt_rt,
+    input wire [          39:0] hist_loop_cnt_rt,
 
-    // Threshold after the commit of the cycle in which the retire is processed
+    // Threshold after the commit of the cycle in which the job is created
     input wire [7:0] bfn_theta,
 
     // New job
-    output wire                       trn_bld_valid_b2,
-    output wire [10*RS_DEPTH+329-1:0] trn_bld_job_b2,
-    output wire                       trn_bld_busy
+    output wire                      trn_bld_valid_b2,
+    output wire [8*RS_DEPTH+666-1:0] trn_bld_job_b2,
+    output wire                      trn_bld_busy
 );
 
-  // The shared files hold names for every unit, and a hash uses only some bits
-  // of its arguments
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off UNUSEDSIGNAL */
   `include "akb_defs.vh"
@@ -60,197 +59,239 @@ module akb_train_build #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer PC_W = AKB_PC_W;
+  localparam integer CE_W = AKB_CE_W;
   localparam integer RS_W = RS_DEPTH * AKB_W1D_ROW_W;
-  localparam integer SUM_W = AKB_SUM_W;
-  localparam integer S0 = AKB_CE_SLOT_LSB;
-  localparam integer S1 = AKB_CE_SLOT_LSB + AKB_CS_W;
-  localparam [AKB_CTR_W-1:0] CTR_NEW = 2'd2;
-  localparam [AKB_CTR_W-1:0] CTR_MAX = 2'd3;
+  localparam integer TR_W = AKB_TR_W;
+  localparam integer TH_W = AKB_TH_W;
+  localparam integer TL_W = AKB_TL_W;
 
-  // Item codes of the BTB insertion
-  localparam [1:0] ITEM_NONE = 2'd0;
-  localparam [1:0] ITEM_OLD0 = 2'd1;
-  localparam [1:0] ITEM_OLD1 = 2'd2;
-  localparam [1:0] ITEM_DISC = 2'd3;
+  integer depth;
 
   // ===========================================================================
-  // B1: retire capture
+  // Retired blocks as captured
   // ===========================================================================
-  wire                trn_capture_rt = ftq_rt_valid & ~ftq_rt_entry[AKB_CE_BLANK_BIT] & ~ctl_sweep;
+  wire [TR_W-1:0] trn_rt_raw[0:1];
 
-  reg                 trn_valid_b1;
-  reg                 trn_hart_b1;
-  reg  [         1:0] trn_level_b1;
-  reg  [         3:0] trn_outcome_b1;
-  reg  [    PC_W-1:0] trn_pc_b1;
-  reg  [    PC_W-1:0] trn_next_pc_b1;
-  reg                 trn_bhit_b1;
-  reg  [         1:0] trn_bway_b1;
-  reg  [         3:0] trn_bvld_b1;
-  reg  [        63:0] trn_bent_b1;
-  reg                 trn_ihit_b1;
-  reg  [        33:0] trn_ient_b1;
-  reg  [         1:0] trn_sv_b1;
-  reg  [         5:0] trn_stype_b1;
-  reg  [         7:0] trn_soff_b1;
-  reg  [         3:0] trn_sstat_b1;
-  reg  [ 2*SUM_W-1:0] trn_ssum_b1;
-  reg  [         1:0] trn_slhit_b1;
-  reg  [        11:0] trn_slid_b1;
-  reg                 trn_disc_valid_b1;
-  reg  [         3:0] trn_disc_off_b1;
-  reg  [         2:0] trn_disc_type_b1;
-  reg                 trn_disc_cmp_b1;
-  reg  [    RS_W-1:0] trn_w1d_row_b1;
-  reg  [RS_DEPTH-1:0] trn_rs_valid_b1;
-  reg  [RS_DEPTH-1:0] trn_rs_out_b1;
-  reg  [        10:0] trn_ghist_b1;
-  reg  [        31:0] trn_path_b1;
-  reg  [        19:0] trn_loop_cnt_b1;
+  genvar lane;
+  generate
+    for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin : g_raw
+      wire [CE_W-1:0] trn_ce_rt = ftq_rt_entry[lane*CE_W+:CE_W];
+      wire [CE_W-1:0] trn_s0_rt = trn_ce_rt >> AKB_CE_SLOT_LSB;
+      wire [CE_W-1:0] trn_s1_rt = trn_ce_rt >> (AKB_CE_SLOT_LSB + AKB_CS_W);
+      reg  [TR_W-1:0] trn_pack_rt;
+
+      always @* begin
+        trn_pack_rt = {TR_W{1'b0}};
+        trn_pack_rt[AKB_TR_LEVEL_LSB+:2] = ctl_level;
+        trn_pack_rt[AKB_TR_OUTCOME_LSB+:4] = ftq_rt_outcome[lane*4+:4];
+        trn_pack_rt[AKB_TR_PC_LSB+:PC_W] = trn_ce_rt[AKB_CE_PC_LSB+:PC_W];
+        trn_pack_rt[AKB_TR_NEXT_LSB+:PC_W] = ftq_rt_next_pc[lane*PC_W+:PC_W];
+        trn_pack_rt[AKB_TR_BHIT_BIT] = trn_ce_rt[AKB_CE_BHIT_BIT];
+        trn_pack_rt[AKB_TR_BWAY_LSB+:2] = trn_ce_rt[AKB_CE_BWAY_LSB+:2];
+        trn_pack_rt[AKB_TR_BVLD_LSB+:4] = trn_ce_rt[AKB_CE_BVLD_LSB+:4];
+        trn_pack_rt[AKB_TR_BENT_LSB+:64] = trn_ce_rt[AKB_CE_BENT_LSB+:64];
+        trn_pack_rt[AKB_TR_IHIT_BIT] = trn_ce_rt[AKB_CE_IHIT_BIT];
+        trn_pack_rt[AKB_TR_IENT_LSB+:34] = trn_ce_rt[AKB_CE_IENT_LSB+:34];
+        trn_pack_rt[AKB_TR_SV_LSB+:2] = {trn_s1_rt[AKB_CS_VALID_BIT], trn_s0_rt[AKB_CS_VALID_BIT]};
+        trn_pack_rt[AKB_TR_STYPE_LSB+:6] = {
+          trn_s1_rt[AKB_CS_TYPE_LSB+:3], trn_s0_rt[AKB_CS_TYPE_LSB+:3]
+        };
+        trn_pack_rt[AKB_TR_SOFF_LSB+:8] = {
+          trn_s1_rt[AKB_CS_OFF_LSB+:4], trn_s0_rt[AKB_CS_OFF_LSB+:4]
+        };
+        trn_pack_rt[AKB_TR_SSTAT_LSB+:4] = {
+          trn_s1_rt[AKB_CS_STAT_LSB+:2], trn_s0_rt[AKB_CS_STAT_LSB+:2]
+        };
+        trn_pack_rt[AKB_TR_SSUM_LSB+:2*AKB_SUM_W] = {
+          trn_s1_rt[AKB_CS_SUM_LSB+:AKB_SUM_W], trn_s0_rt[AKB_CS_SUM_LSB+:AKB_SUM_W]
+        };
+        trn_pack_rt[AKB_TR_SLHIT_LSB+:2] = {trn_s1_rt[AKB_CS_LHIT_BIT], trn_s0_rt[AKB_CS_LHIT_BIT]};
+        trn_pack_rt[AKB_TR_SLID_LSB+:12] = {
+          trn_s1_rt[AKB_CS_LID_LSB+:6], trn_s0_rt[AKB_CS_LID_LSB+:6]
+        };
+        trn_pack_rt[AKB_TR_DISC_V_BIT] = ftq_rt_disc_valid[lane];
+        trn_pack_rt[AKB_TR_DISC_OFF_LSB+:4] = ftq_rt_disc_off[lane*4+:4];
+        trn_pack_rt[AKB_TR_DISC_TYPE_LSB+:3] = ftq_rt_disc_type[lane*3+:3];
+        trn_pack_rt[AKB_TR_DISC_CMP_BIT] = ftq_rt_disc_cmp[lane];
+        // Loop counts come lane-major for the blocks of the transfer
+        trn_pack_rt[AKB_TR_LOOP_CNT_LSB+:20] = hist_loop_cnt_rt[lane*20+:20];
+      end
+
+      assign trn_rt_raw[lane] = trn_pack_rt;
+    end
+  endgenerate
+
+  wire [TH_W-1:0] trn_rt_hraw = {
+    hist_w1d_row_rt, hist_rs_out_rt, hist_rs_valid_rt, hist_path_rt, hist_ghist_rt
+  };
+
+  // ===========================================================================
+  // Retire kinds
+  // ===========================================================================
+  wire trn_take_rt = ftq_rt_valid[0] & ~ftq_rt_entry[AKB_CE_BLANK_BIT] & ~ctl_sweep;
+  wire [1:0] trn_role_rt = ftq_rt_role[1:0];
+  wire trn_bdisc_own_rt = ftq_bdisc_rd[ftq_rt_hart];
+
+  reg [1:0] trn_held_q;
+
+  wire trn_first_rt = trn_take_rt & (trn_role_rt == AKB_ROLE_FIRST);
+  wire trn_pair_rt = trn_first_rt & ftq_rt_valid[1];
+  wire trn_hold_rt = trn_first_rt & ~ftq_rt_valid[1] & ~trn_bdisc_own_rt;
+  wire trn_second_rt = trn_take_rt & (trn_role_rt == AKB_ROLE_SECOND) & trn_held_q[ftq_rt_hart];
+
+  // A FIRST whose SECOND is discarded in its own retire cycle trains alone
+  wire trn_alone_rt = trn_take_rt & ~trn_pair_rt & ~trn_hold_rt & (trn_role_rt != AKB_ROLE_SECOND);
+  wire trn_form_rt = trn_alone_rt | trn_pair_rt | trn_second_rt;
+
+  // A held part whose SECOND was discarded forms a job of its own, unless a
+  // retire takes the capture registers in that cycle. The part is then lost,
+  // because one job is created per cycle.
+  wire [1:0] trn_orphan_rt = ftq_bdisc_rd & trn_held_q & {2{~ctl_sweep}};
+  wire trn_orphan_hart_rt = ~trn_orphan_rt[0];
+  wire trn_orphan_form_rt = (|trn_orphan_rt) & ~trn_form_rt;
+
+  // ===========================================================================
+  // Held parts, one per hart
+  // ===========================================================================
+  reg [TR_W-1:0] trn_held_raw_q[0:1];
+  reg [TH_W-1:0] trn_held_hraw_q[0:1];
+
+  genvar hart;
+  generate
+    for (hart = 0; hart < AKB_HARTS; hart = hart + 1) begin : g_held
+      wire trn_here = (ftq_rt_hart == hart[0]);
+      wire trn_set = trn_hold_rt & trn_here;
+      wire trn_clear = ctl_sweep | ftq_bdisc_rd[hart] | (trn_second_rt & trn_here);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          trn_held_q[hart] <= 1'b0;
+        end else if (trn_set) begin
+          trn_held_q[hart] <= 1'b1;
+        end else if (trn_clear) begin
+          trn_held_q[hart] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (trn_set) begin
+          trn_held_raw_q[hart]  <= trn_rt_raw[0];
+          trn_held_hraw_q[hart] <= trn_rt_hraw;
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // B1: capture
+  // ===========================================================================
+  wire            trn_from_held = trn_second_rt | trn_orphan_form_rt;
+  wire            trn_held_hart = trn_second_rt ? ftq_rt_hart : trn_orphan_hart_rt;
+  wire            trn_valid_rt = trn_form_rt | trn_orphan_form_rt;
+  wire [     1:0] trn_lanes_rt = {trn_pair_rt | trn_second_rt, trn_valid_rt};
+
+  wire [TR_W-1:0] trn_lane0_rt = trn_from_held ? trn_held_raw_q[trn_held_hart] : trn_rt_raw[0];
+  wire [TR_W-1:0] trn_lane1_rt = trn_second_rt ? trn_rt_raw[0] : trn_rt_raw[1];
+  wire [TH_W-1:0] trn_hraw_rt = trn_from_held ? trn_held_hraw_q[trn_held_hart] : trn_rt_hraw;
+
+  reg             trn_valid_b1;
+  reg  [     1:0] trn_lanes_b1;
+  reg             trn_hart_b1;
+  reg  [TR_W-1:0] trn_lane0_b1;
+  reg  [TR_W-1:0] trn_lane1_b1;
+  reg  [TH_W-1:0] trn_hraw_b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trn_valid_b1 <= 1'b0;
+      trn_lanes_b1 <= 2'b00;
     end else begin
-      trn_valid_b1 <= trn_capture_rt;
+      trn_valid_b1 <= trn_valid_rt;
+      trn_lanes_b1 <= trn_lanes_rt;
     end
   end
 
   always @(posedge clk) begin
-    if (trn_capture_rt) begin
-      trn_hart_b1 <= ftq_rt_hart;
-      trn_level_b1 <= ctl_level;
-      trn_outcome_b1 <= ftq_rt_outcome;
-      trn_pc_b1 <= ftq_rt_entry[AKB_CE_PC_LSB+:PC_W];
-      trn_next_pc_b1 <= ftq_rt_next_pc;
-      trn_bhit_b1 <= ftq_rt_entry[AKB_CE_BHIT_BIT];
-      trn_bway_b1 <= ftq_rt_entry[AKB_CE_BWAY_LSB+:2];
-      trn_bvld_b1 <= ftq_rt_entry[AKB_CE_BVLD_LSB+:4];
-      trn_bent_b1 <= ftq_rt_entry[AKB_CE_BENT_LSB+:64];
-      trn_ihit_b1 <= ftq_rt_entry[AKB_CE_IHIT_BIT];
-      trn_ient_b1 <= ftq_rt_entry[AKB_CE_IENT_LSB+:34];
-      trn_sv_b1 <= {ftq_rt_entry[S1+AKB_CS_VALID_BIT], ftq_rt_entry[S0+AKB_CS_VALID_BIT]};
-      trn_stype_b1 <= {ftq_rt_entry[S1+AKB_CS_TYPE_LSB+:3], ftq_rt_entry[S0+AKB_CS_TYPE_LSB+:3]};
-      trn_soff_b1 <= {ftq_rt_entry[S1+AKB_CS_OFF_LSB+:4], ftq_rt_entry[S0+AKB_CS_OFF_LSB+:4]};
-      trn_sstat_b1 <= {ftq_rt_entry[S1+AKB_CS_STAT_LSB+:2], ftq_rt_entry[S0+AKB_CS_STAT_LSB+:2]};
-      trn_ssum_b1 <= {
-        ftq_rt_entry[S1+AKB_CS_SUM_LSB+:SUM_W], ftq_rt_entry[S0+AKB_CS_SUM_LSB+:SUM_W]
-      };
-      trn_slhit_b1 <= {ftq_rt_entry[S1+AKB_CS_LHIT_BIT], ftq_rt_entry[S0+AKB_CS_LHIT_BIT]};
-      trn_slid_b1 <= {ftq_rt_entry[S1+AKB_CS_LID_LSB+:6], ftq_rt_entry[S0+AKB_CS_LID_LSB+:6]};
-      trn_disc_valid_b1 <= ftq_rt_disc_valid;
-      trn_disc_off_b1 <= ftq_rt_disc_off;
-      trn_disc_type_b1 <= ftq_rt_disc_type;
-      trn_disc_cmp_b1 <= ftq_rt_disc_cmp;
-      trn_w1d_row_b1 <= hist_w1d_row_rt;
-      trn_rs_valid_b1 <= hist_rs_valid_rt;
-      trn_rs_out_b1 <= hist_rs_out_rt;
-      trn_ghist_b1 <= hist_ghist_rt;
-      trn_path_b1 <= hist_path_rt;
-      trn_loop_cnt_b1 <= hist_loop_cnt_rt;
+    if (trn_valid_rt) begin
+      trn_hart_b1  <= trn_orphan_form_rt ? trn_orphan_hart_rt : ftq_rt_hart;
+      trn_lane0_b1 <= trn_lane0_rt;
+      trn_lane1_b1 <= trn_lane1_rt;
+      trn_hraw_b1  <= trn_hraw_rt;
     end
   end
 
   // ===========================================================================
-  // B1: hashes and target arithmetic
+  // B1: history of B
   // ===========================================================================
+  // B's unfiltered terms see A's resolved conditional slots with their retire
+  // outcomes, slot 0 first, as the replica takes them.
+  wire [AKB_UNFILT_W-1:0] trn_ghist_a_b1 = trn_hraw_b1[AKB_TH_GHIST_LSB+:AKB_UNFILT_W];
+  wire [31:0] trn_path_b1 = trn_hraw_b1[AKB_TH_PATH_LSB+:32];
+  wire [1:0] trn_a_sv_b1 = trn_lane0_b1[AKB_TR_SV_LSB+:2];
+  wire [5:0] trn_a_type_b1 = trn_lane0_b1[AKB_TR_STYPE_LSB+:6];
+  wire [3:0] trn_a_out_b1 = trn_lane0_b1[AKB_TR_OUTCOME_LSB+:4];
+
+  reg [AKB_UNFILT_W-1:0] trn_ghist_b_b1;
+  integer slot;
+
+  always @* begin
+    trn_ghist_b_b1 = trn_ghist_a_b1;
+    for (slot = 0; slot < AKB_SLOTS; slot = slot + 1) begin
+      if (trn_a_sv_b1[slot] && (trn_a_type_b1[slot*3+:3] == AKB_BR_COND)
+          && trn_a_out_b1[slot*2+1]) begin
+        trn_ghist_b_b1 = {trn_ghist_b_b1[AKB_UNFILT_W-2:0], trn_a_out_b1[slot*2]};
+      end
+    end
+  end
+
   wire [AKB_KEY_W-1:0] trn_key_b1 = trn_hart_b1 ? ctl_key1 : ctl_key0;
 
-  wire [AKB_BTB_SET_W-1:0] trn_btb_set_b1 = akb_btb_set(trn_pc_b1, trn_key_b1, trn_hart_b1);
-  wire [AKB_BTB_TAG_W-1:0] trn_btb_tag_b1 = akb_btb_tag(trn_pc_b1, trn_key_b1, trn_hart_b1);
-  wire [AKB_BST_ROW_W-1:0] trn_bst_row_b1 = akb_bst_row(trn_pc_b1, trn_key_b1, trn_hart_b1);
-  wire [AKB_W2D_ROW_W-1:0] trn_w2d_row_b1 = akb_w2d_row(trn_pc_b1, trn_key_b1, trn_hart_b1);
-  wire [AKB_IND_IDX_W-1:0] trn_ind_idx_b1 = akb_ind_idx(
-      trn_pc_b1, trn_path_b1, trn_key_b1, trn_hart_b1
+  // ===========================================================================
+  // B2: lanes
+  // ===========================================================================
+  wire [          1:0] trn_lane_work_b2;
+  wire [     TL_W-1:0] trn_lane_b2                                    [0:1];
+
+  akb_train_lane #(
+      .RS_DEPTH(RS_DEPTH)
+  ) u_lane_a (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .trn_valid_b1(trn_lanes_b1[0]),
+      .trn_raw_b1  (trn_lane0_b1),
+      .trn_ghist_b1(trn_ghist_a_b1),
+      .trn_path_b1 (trn_path_b1),
+      .trn_key_b1  (trn_key_b1),
+      .trn_hart_b1 (trn_hart_b1),
+      .bfn_theta   (bfn_theta),
+      .trn_lane_b2 (trn_lane_b2[0]),
+      .trn_work_b2 (trn_lane_work_b2[0])
   );
-  wire [AKB_IND_TAG_W-1:0] trn_ind_tag_b1 = akb_ind_tag(trn_pc_b1, trn_key_b1, trn_hart_b1);
 
-  // The upper part of a displacement is computed for both borrows and picked
-  // by the lower part. A single 47-bit subtract was built as a ripple chain
-  // that missed the clock.
-  localparam integer DISP_LOW_W = 24;
-
-  function [PC_W-1:0] disp_of;
-    input [PC_W-1:0] to_pc;
-    input [PC_W-1:0] from_pc;
-    reg [DISP_LOW_W:0] low;
-    reg [PC_W-DISP_LOW_W-1:0] high;
-    reg [PC_W-DISP_LOW_W-1:0] high_borrow;
-    begin
-      low = {1'b0, to_pc[DISP_LOW_W-1:0]} - {1'b0, from_pc[DISP_LOW_W-1:0]};
-      high = to_pc[PC_W-1:DISP_LOW_W] - from_pc[PC_W-1:DISP_LOW_W];
-      high_borrow = to_pc[PC_W-1:DISP_LOW_W] + ~from_pc[PC_W-1:DISP_LOW_W];
-      disp_of = {low[DISP_LOW_W] ? high_borrow : high, low[DISP_LOW_W-1:0]};
-    end
-  endfunction
-
-  // Discovered branch as a slot 0 target
-  wire [PC_W-1:0] trn_disc_pc_b1 = {trn_pc_b1[PC_W-1:AKB_OFF_W], trn_disc_off_b1};
-  wire [PC_W-1:0] trn_disc_disp_b1 = disp_of(trn_next_pc_b1, trn_disc_pc_b1);
-  wire [PC_W-AKB_BTB_S0_TGT_W:0] trn_disc_top_b1 = trn_disc_disp_b1[PC_W-1:AKB_BTB_S0_TGT_W-1];
-  wire trn_disc_fit_b1 = (&trn_disc_top_b1) | ~(|trn_disc_top_b1);
-  wire [PC_W-AKB_BTB_S1_TGT_W:0] trn_disc_top1_b1 = trn_disc_disp_b1[PC_W-1:AKB_BTB_S1_TGT_W-1];
-  wire trn_disc_near_b1 = (&trn_disc_top1_b1) | ~(|trn_disc_top1_b1);
-
-  // Recorded near slot 1 target against the retired next PC
-  wire [AKB_OFF_W-1:0] trn_bent_off1_b1 = trn_bent_b1[AKB_BE_S1OFF_LSB+:AKB_OFF_W];
-  wire [AKB_BTB_S1_TGT_W-1:0] trn_bent_tgt1_b1 = trn_bent_b1[AKB_BE_S1TGT_LSB+:AKB_BTB_S1_TGT_W];
-  wire [PC_W-1:0] trn_s1_pc_b1 = {trn_pc_b1[PC_W-1:AKB_OFF_W], trn_bent_off1_b1};
-  wire [PC_W-1:0] trn_s1_disp_b1 = disp_of(trn_next_pc_b1, trn_s1_pc_b1);
-  wire [PC_W-AKB_BTB_S1_TGT_W:0] trn_s1_top_b1 = trn_s1_disp_b1[PC_W-1:AKB_BTB_S1_TGT_W-1];
-  wire trn_s1_near_b1 = (&trn_s1_top_b1) | ~(|trn_s1_top_b1);
-  wire trn_s1_same_b1 = ~trn_bent_b1[AKB_BE_S1FAR_BIT] & trn_s1_near_b1
-                      & (trn_s1_disp_b1[AKB_BTB_S1_TGT_W-1:0] == trn_bent_tgt1_b1);
-
-  // Indirect targets stay within the block's 4 MiB region
-  localparam integer IND_HI_LSB = AKB_IND_TGT_W;
-  wire trn_ind_region_b1 = (trn_next_pc_b1[PC_W-1:IND_HI_LSB] == trn_pc_b1[PC_W-1:IND_HI_LSB]);
+  akb_train_lane #(
+      .RS_DEPTH(RS_DEPTH)
+  ) u_lane_b (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .trn_valid_b1(trn_lanes_b1[1]),
+      .trn_raw_b1  (trn_lane1_b1),
+      .trn_ghist_b1(trn_ghist_b_b1),
+      .trn_path_b1 (trn_path_b1),
+      .trn_key_b1  (trn_key_b1),
+      .trn_hart_b1 (trn_hart_b1),
+      .bfn_theta   (bfn_theta),
+      .trn_lane_b2 (trn_lane_b2[1]),
+      .trn_work_b2 (trn_lane_work_b2[1])
+  );
 
   // ===========================================================================
-  // B2: registers
+  // B2: shared fields
   // ===========================================================================
-  reg trn_valid_b2;
-  reg trn_hart_b2;
-  reg [1:0] trn_level_b2;
-  reg [3:0] trn_outcome_b2;
-  reg [PC_W-1:0] trn_pc_b2;
-  reg [PC_W-1:0] trn_next_pc_b2;
-  reg trn_bhit_b2;
-  reg [1:0] trn_bway_b2;
-  reg [3:0] trn_bvld_b2;
-  reg [63:0] trn_bent_b2;
-  reg trn_ihit_b2;
-  reg [33:0] trn_ient_b2;
-  reg [1:0] trn_sv_b2;
-  reg [5:0] trn_stype_b2;
-  reg [7:0] trn_soff_b2;
-  reg [3:0] trn_sstat_b2;
-  reg [2*SUM_W-1:0] trn_ssum_b2;
-  reg [1:0] trn_slhit_b2;
-  reg [11:0] trn_slid_b2;
-  reg trn_disc_valid_b2;
-  reg [3:0] trn_disc_off_b2;
-  reg [2:0] trn_disc_type_b2;
-  reg trn_disc_cmp_b2;
-  reg [RS_W-1:0] trn_w1d_row_b2;
+  reg                trn_valid_b2;
+  reg                trn_hart_b2;
   reg [RS_DEPTH-1:0] trn_rs_valid_b2;
   reg [RS_DEPTH-1:0] trn_rs_out_b2;
-  reg [10:0] trn_ghist_b2;
-  reg [19:0] trn_loop_cnt_b2;
-  reg [7:0] trn_theta_b2;
-  reg [AKB_BTB_SET_W-1:0] trn_btb_set_b2;
-  reg [AKB_BTB_TAG_W-1:0] trn_btb_tag_b2;
-  reg [AKB_BST_ROW_W-1:0] trn_bst_row_b2;
-  reg [AKB_W2D_ROW_W-1:0] trn_w2d_row_b2;
-  reg [AKB_IND_IDX_W-1:0] trn_ind_idx_b2;
-  reg [AKB_IND_TAG_W-1:0] trn_ind_tag_b2;
-  reg trn_disc_fit_b2;
-  reg trn_disc_near_b2;
-  reg [AKB_BTB_S1_TGT_W-1:0] trn_disc_disp_b2;
-  reg trn_s1_near_b2;
-  reg [AKB_BTB_S1_TGT_W-1:0] trn_s1_disp_b2;
-  reg trn_s1_same_b2;
-  reg trn_ind_region_b2;
+  reg [    RS_W-1:0] trn_w1d_row_b2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,418 +303,50 @@ module akb_train_build #(
 
   always @(posedge clk) begin
     if (trn_valid_b1) begin
-      trn_hart_b2       <= trn_hart_b1;
-      trn_level_b2      <= trn_level_b1;
-      trn_outcome_b2    <= trn_outcome_b1;
-      trn_pc_b2         <= trn_pc_b1;
-      trn_next_pc_b2    <= trn_next_pc_b1;
-      trn_bhit_b2       <= trn_bhit_b1;
-      trn_bway_b2       <= trn_bway_b1;
-      trn_bvld_b2       <= trn_bvld_b1;
-      trn_bent_b2       <= trn_bent_b1;
-      trn_ihit_b2       <= trn_ihit_b1;
-      trn_ient_b2       <= trn_ient_b1;
-      trn_sv_b2         <= trn_sv_b1;
-      trn_stype_b2      <= trn_stype_b1;
-      trn_soff_b2       <= trn_soff_b1;
-      trn_sstat_b2      <= trn_sstat_b1;
-      trn_ssum_b2       <= trn_ssum_b1;
-      trn_slhit_b2      <= trn_slhit_b1;
-      trn_slid_b2       <= trn_slid_b1;
-      trn_disc_valid_b2 <= trn_disc_valid_b1;
-      trn_disc_off_b2   <= trn_disc_off_b1;
-      trn_disc_type_b2  <= trn_disc_type_b1;
-      trn_disc_cmp_b2   <= trn_disc_cmp_b1;
-      trn_w1d_row_b2    <= trn_w1d_row_b1;
-      trn_rs_valid_b2   <= trn_rs_valid_b1;
-      trn_rs_out_b2     <= trn_rs_out_b1;
-      trn_ghist_b2      <= trn_ghist_b1;
-      trn_loop_cnt_b2   <= trn_loop_cnt_b1;
-      trn_theta_b2      <= bfn_theta;
-      trn_btb_set_b2    <= trn_btb_set_b1;
-      trn_btb_tag_b2    <= trn_btb_tag_b1;
-      trn_bst_row_b2    <= trn_bst_row_b1;
-      trn_w2d_row_b2    <= trn_w2d_row_b1;
-      trn_ind_idx_b2    <= trn_ind_idx_b1;
-      trn_ind_tag_b2    <= trn_ind_tag_b1;
-      trn_disc_fit_b2   <= trn_disc_fit_b1;
-      trn_disc_near_b2  <= trn_disc_near_b1;
-      trn_disc_disp_b2  <= trn_disc_disp_b1[AKB_BTB_S1_TGT_W-1:0];
-      trn_s1_near_b2    <= trn_s1_near_b1;
-      trn_s1_disp_b2    <= trn_s1_disp_b1[AKB_BTB_S1_TGT_W-1:0];
-      trn_s1_same_b2    <= trn_s1_same_b1;
-      trn_ind_region_b2 <= trn_ind_region_b1;
+      trn_hart_b2     <= trn_hart_b1;
+      trn_rs_valid_b2 <= trn_hraw_b1[AKB_TH_RS_VALID_LSB+:RS_DEPTH];
+      trn_rs_out_b2   <= trn_hraw_b1[AKB_TH_RS_OUT_LSB+:RS_DEPTH];
+      trn_w1d_row_b2  <= trn_hraw_b1[AKB_TH_W1D_ROW_LSB+:RS_W];
     end
   end
 
-  // ===========================================================================
-  // B2: slot outcomes and neural work
-  // ===========================================================================
-  // A slot that is not in the entry counts as unreached whatever retire said
-  wire [1:0] trn_eo0_b2 = trn_sv_b2[0] ? trn_outcome_b2[1:0] : AKB_OUT_UNREACHED;
-  wire [1:0] trn_eo1_b2 = trn_sv_b2[1] ? trn_outcome_b2[3:2] : AKB_OUT_UNREACHED;
-
-  wire [1:0] trn_resolved_b2;
-  assign trn_resolved_b2[0] = (trn_eo0_b2 == AKB_OUT_NOT_TAKEN) | (trn_eo0_b2 == AKB_OUT_TAKEN);
-  assign trn_resolved_b2[1] = (trn_eo1_b2 == AKB_OUT_NOT_TAKEN) | (trn_eo1_b2 == AKB_OUT_TAKEN);
-
-  wire [1:0] trn_taken_b2 = {trn_eo1_b2 == AKB_OUT_TAKEN, trn_eo0_b2 == AKB_OUT_TAKEN};
-
-  wire       trn_neural_b2 = (trn_level_b2 != AKB_LVL_BASE);
-  wire       trn_loop_lvl_b2 = (trn_level_b2 == AKB_LVL_LOOP);
-
-  wire [1:0] trn_cond_b2 = {trn_stype_b2[5:3] == AKB_BR_COND, trn_stype_b2[2:0] == AKB_BR_COND};
-  wire [1:0] trn_live_b2 = {2{trn_neural_b2}} & trn_resolved_b2 & trn_cond_b2;
-
-  // Status work where the recorded status can still move
-  function trn_stat_moves;
-    input [1:0] status;
-    input taken;
-    begin
-      trn_stat_moves = (status == AKB_ST_UNSEEN) | ((status == AKB_ST_BIASED_NT) & taken)
-                     | ((status == AKB_ST_BIASED_T) & ~taken);
-    end
-  endfunction
-
-  wire [2:0] trn_src_b2;
-  assign trn_src_b2[0] = trn_live_b2[0] & trn_stat_moves(trn_sstat_b2[1:0], trn_taken_b2[0]);
-  assign trn_src_b2[1] = trn_live_b2[1] & trn_stat_moves(trn_sstat_b2[3:2], trn_taken_b2[1]);
-  assign trn_src_b2[2] = trn_neural_b2 & trn_disc_valid_b2 & (trn_disc_type_b2 == AKB_BR_COND);
-
-  wire [1:0] trn_nb_b2;
-  assign trn_nb_b2[0] = trn_live_b2[0] & (trn_sstat_b2[1:0] == AKB_ST_NON_BIASED);
-  assign trn_nb_b2[1] = trn_live_b2[1] & (trn_sstat_b2[3:2] == AKB_ST_NON_BIASED);
-
-  // Weight work
-  wire [SUM_W-1:0] trn_sum0_b2 = trn_ssum_b2[0+:SUM_W];
-  wire [SUM_W-1:0] trn_sum1_b2 = trn_ssum_b2[SUM_W+:SUM_W];
-  wire [      1:0] trn_neg_b2 = {trn_sum1_b2[SUM_W-1], trn_sum0_b2[SUM_W-1]};
-  wire [SUM_W-1:0] trn_mag0_b2 = trn_neg_b2[0] ? (~trn_sum0_b2 + 1'b1) : trn_sum0_b2;
-  wire [SUM_W-1:0] trn_mag1_b2 = trn_neg_b2[1] ? (~trn_sum1_b2 + 1'b1) : trn_sum1_b2;
-  wire [SUM_W-1:0] trn_limit_b2 = {{(SUM_W - AKB_THETA_W) {1'b0}}, trn_theta_b2};
-  wire [      1:0] trn_wrong_b2 = ~trn_neg_b2 ^ trn_taken_b2;
-
-  wire [      1:0] trn_small_b2;
-  assign trn_small_b2[0] = (trn_mag0_b2 <= trn_limit_b2);
-  assign trn_small_b2[1] = (trn_mag1_b2 <= trn_limit_b2);
-
-  wire [1:0] trn_train_b2 = trn_nb_b2 & (trn_wrong_b2 | trn_small_b2);
-
-  // Loop work
-  wire [1:0] trn_loop_sv_b2;
-  assign trn_loop_sv_b2 = trn_nb_b2 & {2{trn_loop_lvl_b2}} & (trn_slhit_b2 | trn_wrong_b2);
-
-  // ===========================================================================
-  // B2: BTB rule
-  // ===========================================================================
-  wire [                63:0] trn_e_b2 = trn_bhit_b2 ? trn_bent_b2 : {trn_btb_tag_b2, 52'd0};
-
-  wire                        trn_e_end_b2 = trn_e_b2[AKB_BE_END_BIT];
-  wire                        trn_e_v0_b2 = trn_e_b2[AKB_BE_S0V_BIT];
-  wire [       AKB_OFF_W-1:0] trn_e_off0_b2 = trn_e_b2[AKB_BE_S0OFF_LSB+:AKB_OFF_W];
-  wire [AKB_BTB_S0_TGT_W-1:0] trn_e_tgt0_b2 = trn_e_b2[AKB_BE_S0TGT_LSB+:AKB_BTB_S0_TGT_W];
-  wire [       AKB_CTR_W-1:0] trn_e_ctr0_b2 = trn_e_b2[AKB_BE_S0CTR_LSB+:AKB_CTR_W];
-  wire                        trn_e_cmp0_b2 = trn_e_b2[AKB_BE_S0CMP_BIT];
-  wire [                 2:0] trn_e_typ1_b2 = trn_e_b2[AKB_BE_S1TYP_LSB+:3];
-  wire [       AKB_OFF_W-1:0] trn_e_off1_b2 = trn_e_b2[AKB_BE_S1OFF_LSB+:AKB_OFF_W];
-  wire [AKB_BTB_S1_TGT_W-1:0] trn_e_tgt1_b2 = trn_e_b2[AKB_BE_S1TGT_LSB+:AKB_BTB_S1_TGT_W];
-  wire                        trn_e_far1_b2 = trn_e_b2[AKB_BE_S1FAR_BIT];
-  wire                        trn_e_cmp1_b2 = trn_e_b2[AKB_BE_S1CMP_BIT];
-  wire [       AKB_CTR_W-1:0] trn_e_ctr1_b2 = trn_e_b2[AKB_BE_S1CTR_LSB+:AKB_CTR_W];
-
-  // Step 1: counters of resolved conditional slots
-  reg  [       AKB_CTR_W-1:0] trn_ctr0_b2;
-  reg  [       AKB_CTR_W-1:0] trn_ctr1_b2;
+  reg [RS_DEPTH*AKB_W1D_WORD_W-1:0] trn_w1d_word_b2;
 
   always @* begin
-    trn_ctr0_b2 = trn_e_ctr0_b2;
-    if (trn_e_v0_b2 && trn_resolved_b2[0]) begin
-      if (trn_taken_b2[0] && (trn_e_ctr0_b2 != CTR_MAX)) begin
-        trn_ctr0_b2 = trn_e_ctr0_b2 + 1'b1;
-      end else if (!trn_taken_b2[0] && (trn_e_ctr0_b2 != {AKB_CTR_W{1'b0}})) begin
-        trn_ctr0_b2 = trn_e_ctr0_b2 - 1'b1;
-      end
-    end
-    trn_ctr1_b2 = trn_e_ctr1_b2;
-    if ((trn_e_typ1_b2 == AKB_BR_COND) && trn_resolved_b2[1]) begin
-      if (trn_taken_b2[1] && (trn_e_ctr1_b2 != CTR_MAX)) begin
-        trn_ctr1_b2 = trn_e_ctr1_b2 + 1'b1;
-      end else if (!trn_taken_b2[1] && (trn_e_ctr1_b2 != {AKB_CTR_W{1'b0}})) begin
-        trn_ctr1_b2 = trn_e_ctr1_b2 - 1'b1;
-      end
+    for (depth = 0; depth < RS_DEPTH; depth = depth + 1) begin
+      trn_w1d_word_b2[depth*AKB_W1D_WORD_W+:AKB_W1D_WORD_W] =
+          akb_w1d_word(trn_w1d_row_b2[depth*AKB_W1D_ROW_W+:AKB_W1D_ROW_W]);
     end
   end
 
-  // Step 2: new indirect target in slot 1
-  wire trn_e_ind1_b2 = (trn_e_typ1_b2 == AKB_BR_IJUMP) | (trn_e_typ1_b2 == AKB_BR_ICALL);
-  wire trn_new1_2_b2 = trn_e_ind1_b2 & trn_taken_b2[1] & ~trn_s1_same_b2;
-
-  // Step 3: slots that are no branch
-  wire trn_rm0_b2 = trn_e_v0_b2 & (trn_eo0_b2 == AKB_OUT_NOT_BRANCH);
-  wire trn_rm1_b2 = (trn_e_typ1_b2 != AKB_BR_NONE) & (trn_eo1_b2 == AKB_OUT_NOT_BRANCH);
-
-  wire trn_v0_3_b2 = trn_e_v0_b2 & ~trn_rm0_b2;
-  wire trn_v1_3_b2 = (trn_e_typ1_b2 != AKB_BR_NONE) & ~trn_rm1_b2;
-  wire [2:0] trn_typ1_3_b2 = trn_rm1_b2 ? AKB_BR_NONE : trn_e_typ1_b2;
-  wire trn_end_3_b2 = trn_e_end_b2 & ~trn_rm1_b2;
-  wire trn_new1_3_b2 = trn_new1_2_b2 & ~trn_rm1_b2;
-
-  // Step 4: discovered branch, kept slots assumed in offset order
-  wire trn_d_ok_b2 = trn_disc_valid_b2 & (trn_disc_type_b2 != AKB_BR_NONE)
-                   & (trn_disc_type_b2 != AKB_RD_FLUSH_ALL);
-  wire trn_d_cond_b2 = (trn_disc_type_b2 == AKB_BR_COND);
-
-  wire trn_k0_b2 = trn_v0_3_b2 & (trn_e_off0_b2 != trn_disc_off_b2);
-  wire trn_k1_b2 = trn_v1_3_b2 & (trn_e_off1_b2 != trn_disc_off_b2);
-  wire trn_b0_b2 = trn_k0_b2 & (trn_e_off0_b2 < trn_disc_off_b2);
-  wire trn_b1_b2 = trn_k1_b2 & (trn_e_off1_b2 < trn_disc_off_b2);
-
-  reg [1:0] trn_item0_b2;
-  reg [1:0] trn_item1_b2;
-  reg trn_three_b2;
-  reg trn_first_cond_b2;
-  reg [1:0] trn_src0_b2;
-  reg [1:0] trn_src1_b2;
-  reg trn_fit_b2;
-  reg trn_end4_b2;
-
-  always @* begin
-    // First and second item of the merged list
-    trn_three_b2 = trn_k0_b2 & trn_k1_b2;
-    if (!trn_b0_b2 && !trn_b1_b2) begin
-      trn_item0_b2 = ITEM_DISC;
-      trn_item1_b2 = trn_k0_b2 ? ITEM_OLD0 : (trn_k1_b2 ? ITEM_OLD1 : ITEM_NONE);
-    end else if (trn_b0_b2 && trn_b1_b2) begin
-      trn_item0_b2 = ITEM_OLD0;
-      trn_item1_b2 = ITEM_OLD1;
-    end else begin
-      trn_item0_b2 = trn_b0_b2 ? ITEM_OLD0 : ITEM_OLD1;
-      trn_item1_b2 = ITEM_DISC;
-    end
-
-    case (trn_item0_b2)
-      ITEM_OLD0: trn_first_cond_b2 = 1'b1;
-      ITEM_OLD1: trn_first_cond_b2 = (trn_typ1_3_b2 == AKB_BR_COND);
-      default:   trn_first_cond_b2 = trn_d_cond_b2;
-    endcase
-
-    if (trn_first_cond_b2) begin
-      trn_src0_b2 = trn_item0_b2;
-      trn_src1_b2 = trn_item1_b2;
-      trn_end4_b2 = trn_three_b2;
-    end else begin
-      trn_src0_b2 = ITEM_NONE;
-      trn_src1_b2 = trn_item0_b2;
-      trn_end4_b2 = 1'b0;
-    end
-
-    // A slot 0 target is a 12-bit offset
-    case (trn_src0_b2)
-      ITEM_DISC: trn_fit_b2 = trn_disc_fit_b2;
-      ITEM_OLD1:
-      trn_fit_b2 = ~trn_e_far1_b2 & ((&trn_e_tgt1_b2[AKB_BTB_S1_TGT_W-1:AKB_BTB_S0_TGT_W-1])
-                                   | ~(|trn_e_tgt1_b2[AKB_BTB_S1_TGT_W-1:AKB_BTB_S0_TGT_W-1]));
-      default: trn_fit_b2 = 1'b1;
-    endcase
-
-    // Without an insertion the entry keeps its slots
-    if (!(trn_d_ok_b2 && trn_fit_b2)) begin
-      trn_src0_b2 = trn_v0_3_b2 ? ITEM_OLD0 : ITEM_NONE;
-      trn_src1_b2 = trn_v1_3_b2 ? ITEM_OLD1 : ITEM_NONE;
-      trn_end4_b2 = trn_end_3_b2;
-    end
-  end
-
-  // New entry fields
-  reg                        trn_n_v0_b2;
-  reg [       AKB_OFF_W-1:0] trn_n_off0_b2;
-  reg [AKB_BTB_S0_TGT_W-1:0] trn_n_tgt0_b2;
-  reg [       AKB_CTR_W-1:0] trn_n_ctr0_b2;
-  reg                        trn_n_cmp0_b2;
-  reg [                 2:0] trn_n_typ1_b2;
-  reg [       AKB_OFF_W-1:0] trn_n_off1_b2;
-  reg [AKB_BTB_S1_TGT_W-1:0] trn_n_tgt1_b2;
-  reg                        trn_n_far1_b2;
-  reg                        trn_n_cmp1_b2;
-  reg [       AKB_CTR_W-1:0] trn_n_ctr1_b2;
-  reg                        trn_n_new1_b2;
-
-  always @* begin
-    trn_n_v0_b2   = 1'b0;
-    trn_n_off0_b2 = {AKB_OFF_W{1'b0}};
-    trn_n_tgt0_b2 = {AKB_BTB_S0_TGT_W{1'b0}};
-    trn_n_ctr0_b2 = {AKB_CTR_W{1'b0}};
-    trn_n_cmp0_b2 = 1'b0;
-    case (trn_src0_b2)
-      ITEM_OLD0: begin
-        trn_n_v0_b2   = 1'b1;
-        trn_n_off0_b2 = trn_e_off0_b2;
-        trn_n_tgt0_b2 = trn_e_tgt0_b2;
-        trn_n_ctr0_b2 = trn_ctr0_b2;
-        trn_n_cmp0_b2 = trn_e_cmp0_b2;
-      end
-      ITEM_OLD1: begin
-        trn_n_v0_b2   = 1'b1;
-        trn_n_off0_b2 = trn_e_off1_b2;
-        trn_n_tgt0_b2 = trn_e_tgt1_b2[AKB_BTB_S0_TGT_W-1:0];
-        trn_n_ctr0_b2 = trn_ctr1_b2;
-        trn_n_cmp0_b2 = trn_e_cmp1_b2;
-      end
-      ITEM_DISC: begin
-        trn_n_v0_b2   = 1'b1;
-        trn_n_off0_b2 = trn_disc_off_b2;
-        trn_n_tgt0_b2 = trn_disc_disp_b2[AKB_BTB_S0_TGT_W-1:0];
-        trn_n_ctr0_b2 = CTR_NEW;
-        trn_n_cmp0_b2 = trn_disc_cmp_b2;
-      end
-      default: ;
-    endcase
-
-    trn_n_typ1_b2 = AKB_BR_NONE;
-    trn_n_off1_b2 = {AKB_OFF_W{1'b0}};
-    trn_n_tgt1_b2 = {AKB_BTB_S1_TGT_W{1'b0}};
-    trn_n_far1_b2 = 1'b0;
-    trn_n_cmp1_b2 = 1'b0;
-    trn_n_ctr1_b2 = {AKB_CTR_W{1'b0}};
-    trn_n_new1_b2 = 1'b0;
-    case (trn_src1_b2)
-      ITEM_OLD0: begin
-        trn_n_typ1_b2 = AKB_BR_COND;
-        trn_n_off1_b2 = trn_e_off0_b2;
-        trn_n_tgt1_b2 = {
-          {(AKB_BTB_S1_TGT_W - AKB_BTB_S0_TGT_W) {trn_e_tgt0_b2[AKB_BTB_S0_TGT_W-1]}}, trn_e_tgt0_b2
-        };
-        trn_n_cmp1_b2 = trn_e_cmp0_b2;
-        trn_n_ctr1_b2 = trn_ctr0_b2;
-      end
-      ITEM_OLD1: begin
-        trn_n_typ1_b2 = trn_typ1_3_b2;
-        trn_n_off1_b2 = trn_e_off1_b2;
-        trn_n_tgt1_b2 = trn_new1_3_b2 ? {AKB_BTB_S1_TGT_W{1'b0}} : trn_e_tgt1_b2;
-        trn_n_far1_b2 = ~trn_new1_3_b2 & trn_e_far1_b2;
-        trn_n_cmp1_b2 = trn_e_cmp1_b2;
-        trn_n_ctr1_b2 = trn_ctr1_b2;
-        trn_n_new1_b2 = trn_new1_3_b2;
-      end
-      ITEM_DISC: begin
-        trn_n_typ1_b2 = trn_disc_type_b2;
-        trn_n_off1_b2 = trn_disc_off_b2;
-        trn_n_cmp1_b2 = trn_disc_cmp_b2;
-        trn_n_ctr1_b2 = CTR_NEW;
-        trn_n_new1_b2 = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  // Near encode of a new slot 1 target, against the offset of its branch
-  wire trn_n_near1_b2 = (trn_src1_b2 == ITEM_DISC) ? trn_disc_near_b2 : trn_s1_near_b2;
-  wire [AKB_BTB_S1_TGT_W-1:0] trn_n_disp1_b2 = (trn_src1_b2 == ITEM_DISC) ? trn_disc_disp_b2
-                                                                         : trn_s1_disp_b2;
-
-  wire [63:0] trn_n_entry_b2 = {
-    trn_e_b2[AKB_BE_TAG_LSB+:AKB_BTB_TAG_W],
-    trn_end4_b2,
-    trn_n_v0_b2,
-    trn_n_off0_b2,
-    trn_n_tgt0_b2,
-    trn_n_ctr0_b2,
-    trn_n_cmp0_b2,
-    trn_n_typ1_b2,
-    trn_n_off1_b2,
-    trn_n_tgt1_b2,
-    trn_n_far1_b2,
-    trn_n_cmp1_b2,
-    trn_n_ctr1_b2
-  };
-
-  // A miss writes only an entry that holds a branch
-  wire trn_btb_we_b2 = trn_bhit_b2 ?
-      ((trn_n_entry_b2 != trn_bent_b2) | trn_n_new1_b2) :
-      (trn_n_v0_b2 | (trn_n_typ1_b2 != AKB_BR_NONE));
-
-  // ===========================================================================
-  // B2: indirect rule
-  // ===========================================================================
-  wire [AKB_IND_TGT_W-1:0] trn_ie_tgt_b2 = trn_ient_b2[AKB_IE_TGT_LSB+:AKB_IND_TGT_W];
-  wire [AKB_CTR_W-1:0] trn_ie_ctr_b2 = trn_ient_b2[AKB_IE_CTR_LSB+:AKB_CTR_W];
-  wire [AKB_IND_TGT_W-1:0] trn_ind_tgt_b2 = trn_next_pc_b2[AKB_IND_TGT_W-1:0];
-
-  wire trn_ind_go_b2 = ((trn_stype_b2[5:3] == AKB_BR_IJUMP) | (trn_stype_b2[5:3] == AKB_BR_ICALL))
-                     & trn_taken_b2[1] & trn_ind_region_b2;
-
-  reg [AKB_IND_ENTRY_W-1:0] trn_ind_entry_b2;
-
-  always @* begin
-    trn_ind_entry_b2 = trn_ient_b2;
-    if (trn_ihit_b2) begin
-      if (trn_ie_tgt_b2 == trn_ind_tgt_b2) begin
-        if (trn_ie_ctr_b2 != CTR_MAX) begin
-          trn_ind_entry_b2[AKB_IE_CTR_LSB+:AKB_CTR_W] = trn_ie_ctr_b2 + 1'b1;
-        end
-      end else if (trn_ie_ctr_b2 == {AKB_CTR_W{1'b0}}) begin
-        trn_ind_entry_b2[AKB_IE_TGT_LSB+:AKB_IND_TGT_W] = trn_ind_tgt_b2;
-      end else begin
-        trn_ind_entry_b2[AKB_IE_CTR_LSB+:AKB_CTR_W] = trn_ie_ctr_b2 - 1'b1;
-      end
-    end else if (trn_ie_ctr_b2 == {AKB_CTR_W{1'b0}}) begin
-      trn_ind_entry_b2 = {trn_ind_tag_b2, trn_ind_tgt_b2, {AKB_CTR_W{1'b0}}};
-    end else begin
-      trn_ind_entry_b2[AKB_IE_CTR_LSB+:AKB_CTR_W] = trn_ie_ctr_b2 - 1'b1;
-    end
-  end
-
-  wire trn_ind_we_b2 = trn_ind_go_b2 & (trn_ind_entry_b2 != trn_ient_b2);
+  // B's BTB write compared with A's, for the skip of a repeated write
+  wire [TL_W-1:0] trn_a_rec_b2 = trn_lane_b2[0];
+  wire [TL_W-1:0] trn_b_rec_b2 = trn_lane_b2[1];
+  wire trn_btb_same_b2 = trn_a_rec_b2[AKB_TL_BTB_WE_BIT] & trn_b_rec_b2[AKB_TL_BTB_WE_BIT]
+                       & (trn_a_rec_b2[AKB_TL_PC_LSB+:PC_W] == trn_b_rec_b2[AKB_TL_PC_LSB+:PC_W])
+                       & (trn_a_rec_b2[AKB_TL_BTB_SET_LSB+:AKB_TL_BTB_W]
+                          == trn_b_rec_b2[AKB_TL_BTB_SET_LSB+:AKB_TL_BTB_W]);
 
   // ===========================================================================
   // B2: job record
   // ===========================================================================
-  wire trn_need0_b2 = |trn_src_b2;
-  wire trn_need1_b2 = |trn_train_b2;
-
   reg [AKB_TJ_W-1:0] trn_job_b2;
 
   always @* begin
     trn_job_b2 = {AKB_TJ_W{1'b0}};
+    trn_job_b2[0+:TL_W] = trn_a_rec_b2;
+    trn_job_b2[TL_W+:TL_W] = trn_b_rec_b2;
     trn_job_b2[AKB_TJ_HART_BIT] = trn_hart_b2;
-    trn_job_b2[AKB_TJ_NEED0_BIT] = trn_need0_b2;
-    trn_job_b2[AKB_TJ_NEED1_BIT] = trn_need1_b2;
-    trn_job_b2[AKB_TJ_BTB_WE_BIT] = trn_btb_we_b2;
-    trn_job_b2[AKB_TJ_IND_WE_BIT] = trn_ind_we_b2;
-    trn_job_b2[AKB_TJ_PC_LSB+:PC_W] = trn_pc_b2;
-    trn_job_b2[AKB_TJ_BST_ROW_LSB+:8] = trn_bst_row_b2;
-    trn_job_b2[AKB_TJ_W2D_ROW_LSB+:8] = trn_w2d_row_b2;
-    trn_job_b2[AKB_TJ_SRC_LSB+:3] = trn_src_b2;
-    trn_job_b2[AKB_TJ_OFF_LSB+:12] = {trn_disc_off_b2, trn_soff_b2};
-    trn_job_b2[AKB_TJ_TAKEN_LSB+:3] = {1'b1, trn_taken_b2};
-    trn_job_b2[AKB_TJ_TRAIN_LSB+:2] = trn_train_b2;
-    trn_job_b2[AKB_TJ_WRONG_LSB+:2] = trn_wrong_b2;
-    trn_job_b2[AKB_TJ_GHIST_LSB+:11] = trn_ghist_b2;
-    trn_job_b2[AKB_TJ_LOOP_SV_LSB+:2] = trn_loop_sv_b2;
-    trn_job_b2[AKB_TJ_LOOP_HIT_LSB+:2] = trn_slhit_b2;
-    trn_job_b2[AKB_TJ_LOOP_ID_LSB+:12] = trn_slid_b2;
-    trn_job_b2[AKB_TJ_LOOP_CNT_LSB+:20] = trn_loop_cnt_b2;
-    trn_job_b2[AKB_TJ_BTB_SET_LSB+:AKB_BTB_SET_W] = trn_btb_set_b2;
-    trn_job_b2[AKB_TJ_BTB_WAY_LSB+:2] = trn_bway_b2;
-    trn_job_b2[AKB_TJ_BTB_ALLOC_BIT] = ~trn_bhit_b2;
-    trn_job_b2[AKB_TJ_BTB_VWAYS_LSB+:4] = trn_bvld_b2;
-    trn_job_b2[AKB_TJ_BTB_ENTRY_LSB+:64] = trn_n_entry_b2;
-    trn_job_b2[AKB_TJ_BTB_S1NEW_BIT] = trn_n_new1_b2;
-    trn_job_b2[AKB_TJ_BTB_S1TGT_LSB+:PC_W] = trn_n_new1_b2 ? trn_next_pc_b2 : {PC_W{1'b0}};
-    trn_job_b2[AKB_TJ_BTB_S1NEAR_BIT] = trn_n_new1_b2 & trn_n_near1_b2;
-    trn_job_b2[AKB_TJ_BTB_S1DISP_LSB+:AKB_BTB_S1_TGT_W] =
-        trn_n_new1_b2 ? trn_n_disp1_b2 : {AKB_BTB_S1_TGT_W{1'b0}};
-    trn_job_b2[AKB_TJ_IND_IDX_LSB+:AKB_IND_IDX_W] = trn_ind_idx_b2;
-    trn_job_b2[AKB_TJ_IND_ENTRY_LSB+:AKB_IND_ENTRY_W] = trn_ind_entry_b2;
+    trn_job_b2[AKB_TJ_BTB_SAME_BIT] = trn_btb_same_b2;
+    trn_job_b2[AKB_TJ_NEED0_BIT] = trn_a_rec_b2[AKB_TL_NEED0_BIT] | trn_b_rec_b2[AKB_TL_NEED0_BIT];
+    trn_job_b2[AKB_TJ_NEED1_BIT] = trn_a_rec_b2[AKB_TL_NEED1_BIT] | trn_b_rec_b2[AKB_TL_NEED1_BIT];
     trn_job_b2[AKB_TJ_RS_VALID_LSB+:RS_DEPTH] = trn_rs_valid_b2;
     trn_job_b2[AKB_TJ_RS_OUT_LSB+:RS_DEPTH] = trn_rs_out_b2;
-    trn_job_b2[AKB_TJ_W1D_ROW_LSB+:RS_W] = trn_w1d_row_b2;
+    trn_job_b2[AKB_TJ_W1D_WORD_LSB+:RS_DEPTH*AKB_W1D_WORD_W] = trn_w1d_word_b2;
   end
 
-  assign trn_bld_valid_b2 = trn_valid_b2
-                          & (trn_need0_b2 | trn_need1_b2 | (|trn_loop_sv_b2) | trn_btb_we_b2
-                             | trn_ind_we_b2);
+  assign trn_bld_valid_b2 = trn_valid_b2 & (|trn_lane_work_b2);
   assign trn_bld_job_b2 = trn_job_b2;
-  assign trn_bld_busy = trn_valid_b1 | trn_valid_b2;
+  assign trn_bld_busy = trn_valid_b1 | trn_valid_b2 | (|trn_held_q);
 
 endmodule

@@ -10,17 +10,17 @@ module akb_train_rmw #(
     input wire rst_n,
 
     // Window from the update buffer
-    input  wire                       trn_a_valid,
-    input  wire [10*RS_DEPTH+329-1:0] trn_a_job,
-    input  wire                       trn_b_valid,
+    input  wire                      trn_a_valid,
+    input  wire [8*RS_DEPTH+666-1:0] trn_a_job,
+    input  wire                      trn_b_valid,
     // Only the read rows and read needs of the second job are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [10*RS_DEPTH+329-1:0] trn_b_job,
+    input  wire [8*RS_DEPTH+666-1:0] trn_b_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                       trn_a_pop,
-    input  wire                       trn_b_pop,
-    output wire                       trn_commit,
-    output wire                       trn_a_wait,
+    input  wire                      trn_a_pop,
+    input  wire                      trn_b_pop,
+    output wire                      trn_commit,
+    output wire                      trn_a_wait,
 
     // Threshold and count of the commit cycle
     input wire [7:0] bfn_theta,
@@ -28,39 +28,42 @@ module akb_train_rmw #(
 
     // Read ports, data one cycle after the grant
     input  wire                   bfn_rd0_grant,
-    input  wire [           31:0] bfn_bst_rdata_tr,
+    input  wire [           63:0] bfn_bst_rdata_tr,
     input  wire                   bfn_rd1_grant,
-    input  wire [          167:0] bfn_w2d_rdata_tr,
-    input  wire [RS_DEPTH*14-1:0] bfn_w1d_rdata_tr,
+    input  wire [          335:0] bfn_w2d_rdata_tr,
+    input  wire [RS_DEPTH*56-1:0] bfn_w1d_rdata_tr,
     output wire                   trn_bfn_rd0_valid,
-    output wire [            7:0] trn_bfn_bst_row,
+    output wire [            1:0] trn_bfn_bst_rvalid,
+    output wire [           15:0] trn_bfn_bst_row,
     output wire                   trn_bfn_rd1_valid,
-    output wire [            7:0] trn_bfn_w2d_row,
-    output wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_row,
+    output wire [            1:0] trn_bfn_w2d_rvalid,
+    output wire [           15:0] trn_bfn_w2d_row,
+    output wire [ RS_DEPTH*6-1:0] trn_bfn_w1d_word,
 
     // Commit writes
-    output wire                   trn_bfn_bst_we,
-    output wire [            7:0] trn_bfn_bst_wrow,
-    output wire [           31:0] trn_bfn_bst_wdata,
-    output wire [           31:0] trn_bfn_bst_wmask,
-    output wire                   trn_bfn_w2d_we,
-    output wire [            7:0] trn_bfn_w2d_wrow,
-    output wire [          167:0] trn_bfn_w2d_wdata,
+    output wire [            1:0] trn_bfn_bst_we,
+    output wire [           15:0] trn_bfn_bst_wrow,
+    output wire [           63:0] trn_bfn_bst_wdata,
+    output wire [           63:0] trn_bfn_bst_wmask,
+    output wire [            1:0] trn_bfn_w2d_we,
+    output wire [           15:0] trn_bfn_w2d_wrow,
+    output wire [          335:0] trn_bfn_w2d_wdata,
     output wire [   RS_DEPTH-1:0] trn_bfn_w1d_we,
-    output wire [ RS_DEPTH*8-1:0] trn_bfn_w1d_wrow,
-    output wire [RS_DEPTH*14-1:0] trn_bfn_w1d_wdata,
+    output wire [ RS_DEPTH*6-1:0] trn_bfn_w1d_wword,
+    output wire [RS_DEPTH*56-1:0] trn_bfn_w1d_wdata,
+    output wire [ RS_DEPTH*4-1:0] trn_bfn_w1d_wmask,
     output wire                   trn_bfn_theta_we,
     output wire [            7:0] trn_bfn_theta,
     output wire [            5:0] trn_bfn_tc,
     output wire                   trn_loop_valid,
     output wire                   trn_loop_hart,
-    output wire [            1:0] trn_loop_slot_valid,
-    output wire [           93:0] trn_loop_pc,
-    output wire [            1:0] trn_loop_taken,
-    output wire [            1:0] trn_loop_hit,
-    output wire [           11:0] trn_loop_id,
-    output wire [           19:0] trn_loop_cnt,
-    output wire [            1:0] trn_loop_alloc
+    output wire [            3:0] trn_loop_slot_valid,
+    output wire [          187:0] trn_loop_pc,
+    output wire [            3:0] trn_loop_taken,
+    output wire [            3:0] trn_loop_hit,
+    output wire [           23:0] trn_loop_id,
+    output wire [           39:0] trn_loop_cnt,
+    output wire [            3:0] trn_loop_alloc
 );
 
   // Shared definitions, not all of which are used here
@@ -71,10 +74,15 @@ module akb_train_rmw #(
 
   localparam integer PC_W = AKB_PC_W;
   localparam integer W_W = AKB_W_W;
-  localparam integer RS_W = RS_DEPTH * AKB_W1D_ROW_W;
-  localparam integer ROW0_W = AKB_BST_ROW_BITS;
-  localparam integer W1D_W = RS_DEPTH * AKB_W1D_ROW_BITS;
-  localparam integer ROW1_W = AKB_W2D_ROW_BITS + W1D_W;
+  localparam integer TL_W = AKB_TL_W;
+  localparam integer BST_W = AKB_BST_ROW_BITS;
+  localparam integer W2D_W = AKB_W2D_ROW_BITS;
+  localparam integer ROW_W = AKB_W1D_ROW_BITS;
+  localparam integer WORD_W = 4 * ROW_W;
+  localparam integer WIDX_W = AKB_W1D_WORD_W;
+  localparam integer ROW0_W = 2 * BST_W;
+  localparam integer W1D_W = RS_DEPTH * WORD_W;
+  localparam integer ROW1_W = 2 * W2D_W + W1D_W;
   localparam integer SLOT2D_W = AKB_W2D_TERMS * W_W;
   localparam [W_W-1:0] W_MAX = 7'sd63;
   localparam [W_W-1:0] W_MIN = -7'sd64;
@@ -86,6 +94,8 @@ module akb_train_rmw #(
   integer slot;
   integer depth;
   integer source;
+  integer lane;
+  integer set;
 
   // Saturating step of one weight
   function [W_W-1:0] trn_w_step;
@@ -103,22 +113,43 @@ module akb_train_rmw #(
   // ===========================================================================
   // Window jobs
   // ===========================================================================
+  wire [TL_W-1:0] trn_a_lane[0:1];
+  wire [TL_W-1:0] trn_b_lane[0:1];
+
+  assign trn_a_lane[0] = trn_a_job[0+:TL_W];
+  assign trn_a_lane[1] = trn_a_job[TL_W+:TL_W];
+  assign trn_b_lane[0] = trn_b_job[0+:TL_W];
+  assign trn_b_lane[1] = trn_b_job[TL_W+:TL_W];
+
   wire trn_a_need0 = trn_a_job[AKB_TJ_NEED0_BIT];
   wire trn_a_need1 = trn_a_job[AKB_TJ_NEED1_BIT];
-  wire [AKB_BST_ROW_W-1:0] trn_a_bst_row = trn_a_job[AKB_TJ_BST_ROW_LSB+:AKB_BST_ROW_W];
-  wire [AKB_W2D_ROW_W-1:0] trn_a_w2d_row = trn_a_job[AKB_TJ_W2D_ROW_LSB+:AKB_W2D_ROW_W];
-  wire [RS_W-1:0] trn_a_w1d_row = trn_a_job[AKB_TJ_W1D_ROW_LSB+:RS_W];
-
   wire trn_b_need0 = trn_b_job[AKB_TJ_NEED0_BIT];
   wire trn_b_need1 = trn_b_job[AKB_TJ_NEED1_BIT];
-  wire [AKB_BST_ROW_W-1:0] trn_b_bst_row = trn_b_job[AKB_TJ_BST_ROW_LSB+:AKB_BST_ROW_W];
-  wire [AKB_W2D_ROW_W-1:0] trn_b_w2d_row = trn_b_job[AKB_TJ_W2D_ROW_LSB+:AKB_W2D_ROW_W];
-  wire [RS_W-1:0] trn_b_w1d_row = trn_b_job[AKB_TJ_W1D_ROW_LSB+:RS_W];
+
+  wire [1:0] trn_a_rvalid0 = {trn_a_lane[1][AKB_TL_NEED0_BIT], trn_a_lane[0][AKB_TL_NEED0_BIT]};
+  wire [1:0] trn_a_rvalid1 = {trn_a_lane[1][AKB_TL_NEED1_BIT], trn_a_lane[0][AKB_TL_NEED1_BIT]};
+  wire [1:0] trn_b_rvalid0 = {trn_b_lane[1][AKB_TL_NEED0_BIT], trn_b_lane[0][AKB_TL_NEED0_BIT]};
+  wire [1:0] trn_b_rvalid1 = {trn_b_lane[1][AKB_TL_NEED1_BIT], trn_b_lane[0][AKB_TL_NEED1_BIT]};
+
+  wire [15:0] trn_a_bst_row = {
+    trn_a_lane[1][AKB_TL_BST_ROW_LSB+:8], trn_a_lane[0][AKB_TL_BST_ROW_LSB+:8]
+  };
+  wire [15:0] trn_b_bst_row = {
+    trn_b_lane[1][AKB_TL_BST_ROW_LSB+:8], trn_b_lane[0][AKB_TL_BST_ROW_LSB+:8]
+  };
+  wire [15:0] trn_a_w2d_row = {
+    trn_a_lane[1][AKB_TL_W2D_ROW_LSB+:8], trn_a_lane[0][AKB_TL_W2D_ROW_LSB+:8]
+  };
+  wire [15:0] trn_b_w2d_row = {
+    trn_b_lane[1][AKB_TL_W2D_ROW_LSB+:8], trn_b_lane[0][AKB_TL_W2D_ROW_LSB+:8]
+  };
+  wire [RS_DEPTH*WIDX_W-1:0] trn_a_w1d_word = trn_a_job[AKB_TJ_W1D_WORD_LSB+:RS_DEPTH*WIDX_W];
+  wire [RS_DEPTH*WIDX_W-1:0] trn_b_w1d_word = trn_b_job[AKB_TJ_W1D_WORD_LSB+:RS_DEPTH*WIDX_W];
 
   // ===========================================================================
   // Read data sets
   // ===========================================================================
-  // Port 0 brings the status row and port 1 the 2D row above the 1D rows.
+  // Port 0 brings the status rows and port 1 the 2D rows above the 1D words.
   // Two register sets hold the read data of the window. trn_wsel_q names the
   // set of the oldest job; the sets swap roles when that job leaves.
   reg trn_wsel_q;
@@ -156,11 +187,13 @@ module akb_train_rmw #(
   wire trn_b_req0 = trn_b_valid & trn_b_need0 & ~trn_b_got0;
   wire trn_b_req1 = trn_b_valid & trn_b_need1 & ~trn_b_got1;
 
-  assign trn_bfn_rd0_valid = trn_a_req0 | trn_b_req0;
-  assign trn_bfn_bst_row   = trn_a_req0 ? trn_a_bst_row : trn_b_bst_row;
-  assign trn_bfn_rd1_valid = trn_a_req1 | trn_b_req1;
-  assign trn_bfn_w2d_row   = trn_a_req1 ? trn_a_w2d_row : trn_b_w2d_row;
-  assign trn_bfn_w1d_row   = trn_a_req1 ? trn_a_w1d_row : trn_b_w1d_row;
+  assign trn_bfn_rd0_valid  = trn_a_req0 | trn_b_req0;
+  assign trn_bfn_bst_rvalid = trn_a_req0 ? trn_a_rvalid0 : (trn_b_req0 ? trn_b_rvalid0 : 2'b00);
+  assign trn_bfn_bst_row    = trn_a_req0 ? trn_a_bst_row : trn_b_bst_row;
+  assign trn_bfn_rd1_valid  = trn_a_req1 | trn_b_req1;
+  assign trn_bfn_w2d_rvalid = trn_a_req1 ? trn_a_rvalid1 : (trn_b_req1 ? trn_b_rvalid1 : 2'b00);
+  assign trn_bfn_w2d_row    = trn_a_req1 ? trn_a_w2d_row : trn_b_w2d_row;
+  assign trn_bfn_w1d_word   = trn_a_req1 ? trn_a_w1d_word : trn_b_w1d_word;
 
   // The oldest job still waits for a read that was not granted before this
   // cycle. Everything here is a register, for the training slot of P0.
@@ -174,42 +207,60 @@ module akb_train_rmw #(
   // ===========================================================================
   assign trn_commit = trn_a_valid & (~trn_a_need0 | trn_a_got0) & (~trn_a_need1 | trn_a_got1);
 
-  wire [AKB_BST_ROW_BITS-1:0] trn_a_bst = trn_a_row0;
-  wire [AKB_W2D_ROW_BITS-1:0] trn_a_w2d = trn_a_row1[W1D_W+:AKB_W2D_ROW_BITS];
-  wire [           W1D_W-1:0] trn_a_w1d = trn_a_row1[0+:W1D_W];
+  wire [W1D_W-1:0] trn_a_w1d = trn_a_row1[0+:W1D_W];
+  wire [RS_DEPTH-1:0] trn_a_rs_valid = trn_a_job[AKB_TJ_RS_VALID_LSB+:RS_DEPTH];
+  wire [RS_DEPTH-1:0] trn_a_rs_out = trn_a_job[AKB_TJ_RS_OUT_LSB+:RS_DEPTH];
 
-  wire [                 2:0] trn_a_src = trn_a_job[AKB_TJ_SRC_LSB+:3];
-  wire [                11:0] trn_a_off = trn_a_job[AKB_TJ_OFF_LSB+:12];
-  wire [                 2:0] trn_a_taken = trn_a_job[AKB_TJ_TAKEN_LSB+:3];
-  wire [                 1:0] trn_train = trn_a_job[AKB_TJ_TRAIN_LSB+:2];
-  wire [                 1:0] trn_wrong = trn_a_job[AKB_TJ_WRONG_LSB+:2];
-  wire [    AKB_UNFILT_W-1:0] trn_a_ghist = trn_a_job[AKB_TJ_GHIST_LSB+:AKB_UNFILT_W];
-  wire [        RS_DEPTH-1:0] trn_a_rs_valid = trn_a_job[AKB_TJ_RS_VALID_LSB+:RS_DEPTH];
-  wire [        RS_DEPTH-1:0] trn_a_rs_out = trn_a_job[AKB_TJ_RS_OUT_LSB+:RS_DEPTH];
-
-  // ---------------------------------------------------------------------------
-  // Status rule
-  // ---------------------------------------------------------------------------
-  reg  [AKB_BST_ROW_BITS-1:0] trn_bst_new;
-  reg  [AKB_BST_ROW_BITS-1:0] trn_bst_mask;
-  reg  [                 1:0] trn_status;
-  reg  [       AKB_OFF_W-1:0] trn_status_off;
+  // Work of both lanes, lane-major per slot
+  reg [5:0] trn_src;
+  reg [23:0] trn_off;
+  reg [5:0] trn_taken;
+  reg [3:0] trn_train;
+  reg [3:0] trn_wrong;
+  reg [3:0] trn_loop_sv;
+  reg [2*AKB_UNFILT_W-1:0] trn_ghist;
+  reg [2*AKB_W1D_LANE_W-1:0] trn_w1d_lane;
 
   always @* begin
-    trn_bst_new  = trn_a_bst;
-    trn_bst_mask = {AKB_BST_ROW_BITS{1'b0}};
-    for (source = 0; source < 3; source = source + 1) begin
-      trn_status_off = trn_a_off[source*AKB_OFF_W+:AKB_OFF_W];
-      trn_status     = trn_bst_new[trn_status_off*2+:2];
-      if (trn_a_src[source]) begin
-        case (trn_status)
-          AKB_ST_UNSEEN: trn_status = trn_a_taken[source] ? AKB_ST_BIASED_T : AKB_ST_BIASED_NT;
-          AKB_ST_BIASED_NT: if (trn_a_taken[source]) trn_status = AKB_ST_NON_BIASED;
-          AKB_ST_BIASED_T: if (!trn_a_taken[source]) trn_status = AKB_ST_NON_BIASED;
-          default: ;
-        endcase
-        trn_bst_new[trn_status_off*2+:2]  = trn_status;
-        trn_bst_mask[trn_status_off*2+:2] = 2'b11;
+    for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin
+      trn_src[lane*3+:3] = trn_a_lane[lane][AKB_TL_SRC_LSB+:3];
+      trn_off[lane*12+:12] = trn_a_lane[lane][AKB_TL_OFF_LSB+:12];
+      trn_taken[lane*3+:3] = trn_a_lane[lane][AKB_TL_TAKEN_LSB+:3];
+      trn_train[lane*2+:2] = trn_a_lane[lane][AKB_TL_TRAIN_LSB+:2];
+      trn_wrong[lane*2+:2] = trn_a_lane[lane][AKB_TL_WRONG_LSB+:2];
+      trn_loop_sv[lane*2+:2] = trn_a_lane[lane][AKB_TL_LOOP_SV_LSB+:2];
+      trn_ghist[lane*AKB_UNFILT_W+:AKB_UNFILT_W] = trn_a_lane[lane][AKB_TL_GHIST_LSB+:AKB_UNFILT_W];
+      trn_w1d_lane[lane*AKB_W1D_LANE_W+:AKB_W1D_LANE_W] =
+          trn_a_lane[lane][AKB_TL_W1D_LANE_LSB+:AKB_W1D_LANE_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status rule, one row per lane
+  // ---------------------------------------------------------------------------
+  reg [   ROW0_W-1:0] trn_bst_new;
+  reg [   ROW0_W-1:0] trn_bst_mask;
+  reg [          1:0] trn_status;
+  reg [AKB_OFF_W-1:0] trn_status_off;
+
+  always @* begin
+    trn_bst_new  = trn_a_row0;
+    trn_bst_mask = {ROW0_W{1'b0}};
+    for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin
+      for (source = 0; source < 3; source = source + 1) begin
+        trn_status_off = trn_off[lane*12+source*AKB_OFF_W+:AKB_OFF_W];
+        trn_status     = trn_bst_new[lane*BST_W+trn_status_off*2+:2];
+        if (trn_src[lane*3+source]) begin
+          case (trn_status)
+            AKB_ST_UNSEEN:
+            trn_status = trn_taken[lane*3+source] ? AKB_ST_BIASED_T : AKB_ST_BIASED_NT;
+            AKB_ST_BIASED_NT: if (trn_taken[lane*3+source]) trn_status = AKB_ST_NON_BIASED;
+            AKB_ST_BIASED_T: if (!trn_taken[lane*3+source]) trn_status = AKB_ST_NON_BIASED;
+            default: ;
+          endcase
+          trn_bst_new[lane*BST_W+trn_status_off*2+:2]  = trn_status;
+          trn_bst_mask[lane*BST_W+trn_status_off*2+:2] = 2'b11;
+        end
       end
     end
   end
@@ -217,38 +268,53 @@ module akb_train_rmw #(
   // ---------------------------------------------------------------------------
   // Weight rule
   // ---------------------------------------------------------------------------
-  reg [AKB_W2D_ROW_BITS-1:0] trn_w2d_new;
-  reg [           W1D_W-1:0] trn_w1d_new;
-  reg                        trn_x;
+  // The 1D word is shared by the pair. A's steps go before B's, so a row that
+  // both blocks pick takes two steps.
+  reg [   2*W2D_W-1:0] trn_w2d_new;
+  reg [     W1D_W-1:0] trn_w1d_new;
+  reg [RS_DEPTH*4-1:0] trn_w1d_mask;
+  reg                  trn_x;
+  reg [           1:0] trn_row;
 
   always @* begin
     trn_x       = 1'b1;
-    trn_w2d_new = trn_a_w2d;
-    for (slot = 0; slot < 2; slot = slot + 1) begin
-      if (trn_train[slot]) begin
-        for (term = 0; term < AKB_W2D_TERMS; term = term + 1) begin
-          trn_x = (term == 0) ? 1'b1 : trn_a_ghist[(term>0)?term-1 : 0];
-          trn_w2d_new[slot*SLOT2D_W+term*W_W+:W_W] =
-              trn_w_step(trn_a_w2d[slot*SLOT2D_W+term*W_W+:W_W], trn_x == trn_a_taken[slot]);
+    trn_w2d_new = trn_a_row1[W1D_W+:2*W2D_W];
+    for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin
+      for (slot = 0; slot < 2; slot = slot + 1) begin
+        if (trn_train[lane*2+slot]) begin
+          for (term = 0; term < AKB_W2D_TERMS; term = term + 1) begin
+            trn_x = (term == 0) ? 1'b1 : trn_ghist[lane*AKB_UNFILT_W+((term>0)?term-1 : 0)];
+            trn_w2d_new[lane*W2D_W+slot*SLOT2D_W+term*W_W+:W_W] =
+                trn_w_step(trn_w2d_new[lane*W2D_W+slot*SLOT2D_W+term*W_W+:W_W],
+                           trn_x == trn_taken[lane*3+slot]);
+          end
         end
       end
     end
 
-    trn_w1d_new = trn_a_w1d;
+    trn_w1d_new  = trn_a_w1d;
+    trn_w1d_mask = {RS_DEPTH * 4{1'b0}};
+    trn_row      = 2'd0;
     for (depth = 0; depth < RS_DEPTH; depth = depth + 1) begin
-      for (slot = 0; slot < 2; slot = slot + 1) begin
-        if (trn_train[slot] && trn_a_rs_valid[depth]) begin
-          trn_w1d_new[depth*AKB_W1D_ROW_BITS+slot*W_W+:W_W] = trn_w_step(
-            trn_a_w1d[depth*AKB_W1D_ROW_BITS+slot*W_W+:W_W],
-            trn_a_rs_out[depth] == trn_a_taken[slot]
-          );
+      for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin
+        trn_row = trn_w1d_lane[lane*AKB_W1D_LANE_W+:AKB_W1D_LANE_W];
+        if (|trn_train[lane*2+:2]) begin
+          trn_w1d_mask[depth*4+:4] = trn_w1d_mask[depth*4+:4] | (4'b0001 << trn_row);
+        end
+        for (slot = 0; slot < 2; slot = slot + 1) begin
+          if (trn_train[lane*2+slot] && trn_a_rs_valid[depth]) begin
+            trn_w1d_new[depth*WORD_W+trn_row*ROW_W+slot*W_W+:W_W] = trn_w_step(
+              trn_w1d_new[depth*WORD_W+trn_row*ROW_W+slot*W_W+:W_W],
+              trn_a_rs_out[depth] == trn_taken[lane*3+slot]
+            );
+          end
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Threshold rule, slot 0 first
+  // Threshold rule, A slot 0 to B slot 1
   // ---------------------------------------------------------------------------
   // A training slot with the right sign was small against the threshold of
   // its creation cycle, so it counts down whatever the threshold is now.
@@ -259,7 +325,7 @@ module akb_train_rmw #(
   always @* begin
     trn_theta_new = bfn_theta;
     trn_tc_new    = bfn_tc;
-    for (slot = 0; slot < 2; slot = slot + 1) begin
+    for (slot = 0; slot < 4; slot = slot + 1) begin
       trn_tc_step = {trn_tc_new[AKB_TC_W-1], trn_tc_new};
       if (trn_train[slot] && trn_wrong[slot]) begin
         trn_tc_step = trn_tc_step + 7'sd1;
@@ -285,64 +351,100 @@ module akb_train_rmw #(
   // ---------------------------------------------------------------------------
   // Commit writes
   // ---------------------------------------------------------------------------
-  wire trn_any_train = |trn_train;
+  wire       trn_any_train = |trn_train;
+  wire [1:0] trn_lane_train = {|trn_train[3:2], |trn_train[1:0]};
+  wire [1:0] trn_lane_src = {|trn_src[5:3], |trn_src[2:0]};
 
-  assign trn_bfn_bst_we    = trn_commit & (|trn_a_src);
+  assign trn_bfn_bst_we    = {2{trn_commit}} & trn_lane_src;
   assign trn_bfn_bst_wrow  = trn_a_bst_row;
   assign trn_bfn_bst_wdata = trn_bst_new;
   assign trn_bfn_bst_wmask = trn_bst_mask;
-  assign trn_bfn_w2d_we    = trn_commit & trn_any_train;
+  assign trn_bfn_w2d_we    = {2{trn_commit}} & trn_lane_train;
   assign trn_bfn_w2d_wrow  = trn_a_w2d_row;
   assign trn_bfn_w2d_wdata = trn_w2d_new;
   assign trn_bfn_w1d_we    = {RS_DEPTH{trn_commit & trn_any_train}} & trn_a_rs_valid;
-  assign trn_bfn_w1d_wrow  = trn_a_w1d_row;
+  assign trn_bfn_w1d_wword = trn_a_w1d_word;
   assign trn_bfn_w1d_wdata = trn_w1d_new;
+  assign trn_bfn_w1d_wmask = trn_w1d_mask;
   assign trn_bfn_theta_we  = trn_commit & trn_any_train;
   assign trn_bfn_theta     = trn_theta_new;
   assign trn_bfn_tc        = trn_tc_new;
 
-  wire [1:0] trn_loop_sv = trn_a_job[AKB_TJ_LOOP_SV_LSB+:2];
-  wire [PC_W-AKB_OFF_W-1:0] trn_a_region = trn_a_job[AKB_TJ_PC_LSB+AKB_OFF_W+:PC_W-AKB_OFF_W];
+  // ---------------------------------------------------------------------------
+  // Loop updates, A slot 0 to B slot 1
+  // ---------------------------------------------------------------------------
+  reg [4*PC_W-1:0] trn_loop_pc_all;
+  reg [       3:0] trn_loop_taken_all;
+  reg [       3:0] trn_loop_hit_all;
+  reg [      23:0] trn_loop_id_all;
+  reg [      39:0] trn_loop_cnt_all;
 
-  assign trn_loop_valid = trn_commit & (|trn_loop_sv);
-  assign trn_loop_hart = trn_a_job[AKB_TJ_HART_BIT];
-  assign trn_loop_slot_valid = trn_loop_sv & {2{trn_commit}};
-  assign trn_loop_pc = {
-    trn_a_region, trn_a_off[AKB_OFF_W+:AKB_OFF_W], trn_a_region, trn_a_off[0+:AKB_OFF_W]
-  };
-  assign trn_loop_taken = trn_a_taken[1:0];
-  assign trn_loop_hit = trn_a_job[AKB_TJ_LOOP_HIT_LSB+:2];
-  assign trn_loop_id = trn_a_job[AKB_TJ_LOOP_ID_LSB+:12];
-  assign trn_loop_cnt = trn_a_job[AKB_TJ_LOOP_CNT_LSB+:20];
+  always @* begin
+    for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin
+      for (slot = 0; slot < 2; slot = slot + 1) begin
+        trn_loop_pc_all[(lane*2+slot)*PC_W+:PC_W] = {
+          trn_a_lane[lane][AKB_TL_PC_LSB+AKB_OFF_W+:PC_W-AKB_OFF_W],
+          trn_off[lane*12+slot*AKB_OFF_W+:AKB_OFF_W]
+        };
+        trn_loop_taken_all[lane*2+slot] = trn_taken[lane*3+slot];
+      end
+      trn_loop_hit_all[lane*2+:2]   = trn_a_lane[lane][AKB_TL_LOOP_HIT_LSB+:2];
+      trn_loop_id_all[lane*12+:12]  = trn_a_lane[lane][AKB_TL_LOOP_ID_LSB+:12];
+      trn_loop_cnt_all[lane*20+:20] = trn_a_lane[lane][AKB_TL_LOOP_CNT_LSB+:20];
+    end
+  end
+
+  assign trn_loop_valid      = trn_commit & (|trn_loop_sv);
+  assign trn_loop_hart       = trn_a_job[AKB_TJ_HART_BIT];
+  assign trn_loop_slot_valid = trn_loop_sv & {4{trn_commit}};
+  assign trn_loop_pc         = trn_loop_pc_all;
+  assign trn_loop_taken      = trn_loop_taken_all;
+  assign trn_loop_hit        = trn_loop_hit_all;
+  assign trn_loop_id         = trn_loop_id_all;
+  assign trn_loop_cnt        = trn_loop_cnt_all;
   // The FTQ rewrites a corrected slot's direction, so the final direction of a
   // slot without a loop hit is taken from the sign of its recorded sum.
-  assign trn_loop_alloc = trn_wrong;
+  assign trn_loop_alloc      = trn_wrong;
 
   // ===========================================================================
   // Forwarding of the commit into the younger job's data
   // ===========================================================================
-  wire [ROW0_W-1:0] trn_fwd_mask0;
-  wire [ROW0_W-1:0] trn_fwd_data0 = trn_bst_new;
-  wire [ROW1_W-1:0] trn_fwd_mask1;
-  wire [ROW1_W-1:0] trn_fwd_data1 = {trn_w2d_new, trn_w1d_new};
+  // Rows carry the half in bit 0 and the blocks of a job sit in different
+  // halves, so at most one lane of the commit meets a lane of the younger job.
+  reg [ROW0_W-1:0] trn_fwd_mask0;
+  reg [ROW0_W-1:0] trn_fwd_data0;
+  reg [ROW1_W-1:0] trn_fwd_mask1;
+  reg [ROW1_W-1:0] trn_fwd_data1;
+  integer old_lane;
+  integer row;
 
-  assign trn_fwd_mask0 =
-      trn_bst_mask & {AKB_BST_ROW_BITS{trn_bfn_bst_we & (trn_a_bst_row == trn_b_bst_row)}};
-  assign trn_fwd_mask1[W1D_W+:AKB_W2D_ROW_BITS] =
-      {AKB_W2D_ROW_BITS{trn_bfn_w2d_we & (trn_a_w2d_row == trn_b_w2d_row)}};
-
-  genvar bank;
-  generate
-    for (bank = 0; bank < RS_DEPTH; bank = bank + 1) begin : g_fwd
-      assign trn_fwd_mask1[bank*AKB_W1D_ROW_BITS+:AKB_W1D_ROW_BITS] = {
-        AKB_W1D_ROW_BITS{
-          trn_bfn_w1d_we[bank]
-          & (trn_a_w1d_row[bank*AKB_W1D_ROW_W+:AKB_W1D_ROW_W]
-             == trn_b_w1d_row[bank*AKB_W1D_ROW_W+:AKB_W1D_ROW_W])
-        }
-      };
+  always @* begin
+    trn_fwd_mask0 = {ROW0_W{1'b0}};
+    trn_fwd_data0 = {ROW0_W{1'b0}};
+    trn_fwd_mask1 = {ROW1_W{1'b0}};
+    trn_fwd_data1 = {ROW1_W{1'b0}};
+    for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin
+      for (old_lane = 0; old_lane < AKB_LANES; old_lane = old_lane + 1) begin
+        if (trn_bfn_bst_we[old_lane] && (trn_a_bst_row[old_lane*8+:8] == trn_b_bst_row[lane*8+:8])) begin
+          trn_fwd_mask0[lane*BST_W+:BST_W] = trn_bst_mask[old_lane*BST_W+:BST_W];
+          trn_fwd_data0[lane*BST_W+:BST_W] = trn_bst_new[old_lane*BST_W+:BST_W];
+        end
+        if (trn_bfn_w2d_we[old_lane] && (trn_a_w2d_row[old_lane*8+:8] == trn_b_w2d_row[lane*8+:8])) begin
+          trn_fwd_mask1[W1D_W+lane*W2D_W+:W2D_W] = {W2D_W{1'b1}};
+          trn_fwd_data1[W1D_W+lane*W2D_W+:W2D_W] = trn_w2d_new[old_lane*W2D_W+:W2D_W];
+        end
+      end
     end
-  endgenerate
+    for (depth = 0; depth < RS_DEPTH; depth = depth + 1) begin
+      trn_fwd_data1[depth*WORD_W+:WORD_W] = trn_w1d_new[depth*WORD_W+:WORD_W];
+      if (trn_bfn_w1d_we[depth]
+          && (trn_a_w1d_word[depth*WIDX_W+:WIDX_W] == trn_b_w1d_word[depth*WIDX_W+:WIDX_W])) begin
+        for (row = 0; row < 4; row = row + 1) begin
+          trn_fwd_mask1[depth*WORD_W+row*ROW_W+:ROW_W] = {ROW_W{trn_w1d_mask[depth*4+row]}};
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Set state
@@ -354,7 +456,6 @@ module akb_train_rmw #(
 
   reg [ROW0_W-1:0] trn_row0_d[0:1];
   reg [ROW1_W-1:0] trn_row1_d[0:1];
-  integer set;
 
   always @* begin
     for (set = 0; set < 2; set = set + 1) begin

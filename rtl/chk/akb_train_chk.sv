@@ -6,69 +6,96 @@
 module akb_train_chk #(
     parameter int RS_DEPTH = 36
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                ctl_sweep,
-    input logic                ftq_rt_valid,
-    input logic                bfn_rd0_grant,
-    input logic                bfn_rd1_grant,
-    input logic                btb_wr_ready,
-    input logic                ind_wr_ready,
-    input logic                trn_level_high,
-    input logic                trn_empty,
-    input logic                trn_drop,
-    input logic                trn_bfn_rd0_valid,
-    input logic [         7:0] trn_bfn_bst_row,
-    input logic                trn_bfn_rd1_valid,
-    input logic [         7:0] trn_bfn_w2d_row,
-    input logic [RS_DEPTH*8-1:0] trn_bfn_w1d_row,
-    input logic                trn_bfn_bst_we,
-    input logic                trn_bfn_w2d_we,
-    input logic [RS_DEPTH-1:0] trn_bfn_w1d_we,
-    input logic                trn_bfn_theta_we,
-    input logic                trn_loop_valid,
-    input logic [         1:0] trn_loop_slot_valid,
-    input logic                trn_btb_valid,
-    input logic [         8:0] trn_btb_set,
-    input logic [         1:0] trn_btb_way,
-    input logic                trn_btb_alloc,
-    input logic [        63:0] trn_btb_entry,
-    input logic                trn_btb_s1_new,
-    input logic [        46:0] trn_btb_s1_target,
-    input logic                trn_ind_valid,
-    input logic [         8:0] trn_ind_idx,
-    input logic [        33:0] trn_ind_entry,
-    input logic [        15:0] trn_events,
-    input logic                trn_commit_valid,
-    input logic                trn_bld_valid_b2,
-    input logic                trn_a_valid,
-    input logic                trn_b_valid,
-    input logic                trn_a_pop,
-    input logic                trn_b_pop,
-    input logic                trn_post_valid,
-    input logic                trn_post_leave,
-    input logic                trn_valid_b1,
-    input logic [         4:0] trn_pend_cnt,
-    input logic [         4:0] trn_post_cnt,
-    input logic [         3:0] trn_a_idx,
-    input logic [         3:0] trn_a_copy,
-    input logic [        15:0] trn_a_hot,
-    input logic [        15:0] trn_used,
-    input logic                trn_fly0,
-    input logic                trn_fly1,
-    input logic                trn_push,
-    input logic [         3:0] trn_new_idx,
-    input logic [         3:0] trn_b_idx,
-    input logic                trn_a_need0,
-    input logic                trn_a_need1,
-    input logic                trn_b_need0,
-    input logic                trn_b_need1,
-    input logic [         7:0] trn_a_bst_row,
-    input logic [         7:0] trn_b_bst_row,
-    input logic [         7:0] trn_a_w2d_row,
-    input logic [         7:0] trn_b_w2d_row,
-    input logic [RS_DEPTH*8-1:0] trn_a_w1d_row,
-    input logic [RS_DEPTH*8-1:0] trn_b_w1d_row
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  ctl_sweep,
+    input logic [           1:0] ftq_rt_valid,
+    input logic                  ftq_rt_hart,
+    // Lane 1 index, row bits and the masks of banks past the first are
+    // not checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [          11:0] ftq_rt_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [           3:0] ftq_rt_role,
+    input logic [           1:0] ftq_bdisc_rd,
+    input logic                  bfn_rd0_grant,
+    input logic                  bfn_rd1_grant,
+    input logic                  btb_wr_ready,
+    input logic                  ind_wr_ready,
+    input logic                  trn_level_high,
+    input logic                  trn_empty,
+    input logic                  trn_drop,
+    input logic                  trn_bfn_rd0_valid,
+    input logic [           1:0] trn_bfn_bst_rvalid,
+    input logic [          15:0] trn_bfn_bst_row,
+    input logic                  trn_bfn_rd1_valid,
+    input logic [           1:0] trn_bfn_w2d_rvalid,
+    input logic [          15:0] trn_bfn_w2d_row,
+    input logic [RS_DEPTH*6-1:0] trn_bfn_w1d_word,
+    input logic [           1:0] trn_bfn_bst_we,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [          15:0] trn_bfn_bst_wrow,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [           1:0] trn_bfn_w2d_we,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [          15:0] trn_bfn_w2d_wrow,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [  RS_DEPTH-1:0] trn_bfn_w1d_we,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [RS_DEPTH*4-1:0] trn_bfn_w1d_wmask,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                  trn_bfn_theta_we,
+    input logic                  trn_loop_valid,
+    input logic [           3:0] trn_loop_slot_valid,
+    input logic                  trn_btb_valid,
+    input logic [           8:0] trn_btb_set,
+    input logic [           1:0] trn_btb_way,
+    input logic                  trn_btb_alloc,
+    input logic [          63:0] trn_btb_entry,
+    input logic [          46:0] trn_btb_pc,
+    input logic                  trn_btb_s1_new,
+    input logic [          46:0] trn_btb_s1_target,
+    input logic                  trn_ind_valid,
+    input logic [           8:0] trn_ind_idx,
+    input logic [          33:0] trn_ind_entry,
+    input logic [          22:0] trn_events,
+    input logic                  trn_commit_valid,
+    input logic                  trn_bld_valid_b2,
+    input logic                  trn_a_valid,
+    input logic                  trn_b_valid,
+    input logic                  trn_a_pop,
+    input logic                  trn_b_pop,
+    input logic                  trn_post_valid,
+    input logic                  trn_post_leave,
+    input logic [           1:0] trn_post_btb_pend,
+    input logic [           1:0] trn_post_ind_pend,
+    input logic                  trn_valid_b1,
+    input logic [           1:0] trn_lanes_b1,
+    input logic                  trn_hart_b1,
+    input logic [           1:0] trn_held,
+    input logic                  trn_take_rt,
+    input logic                  trn_form_rt,
+    input logic [           4:0] trn_pend_cnt,
+    input logic [           4:0] trn_post_cnt,
+    input logic [           3:0] trn_a_idx,
+    input logic [           3:0] trn_a_copy,
+    input logic [          15:0] trn_a_hot,
+    input logic [          15:0] trn_used,
+    input logic                  trn_fly0,
+    input logic                  trn_fly1,
+    input logic                  trn_push,
+    input logic [           3:0] trn_new_idx,
+    input logic [           3:0] trn_b_idx,
+    input logic                  trn_a_need0,
+    input logic                  trn_a_need1,
+    input logic                  trn_b_need0,
+    input logic                  trn_b_need1,
+    input logic [          15:0] trn_a_bst_row,
+    input logic [          15:0] trn_b_bst_row,
+    input logic [          15:0] trn_a_w2d_row,
+    input logic [          15:0] trn_b_w2d_row,
+    input logic [RS_DEPTH*6-1:0] trn_a_w1d_word,
+    input logic [RS_DEPTH*6-1:0] trn_b_w1d_word
 );
 
   // Shared definitions, most of them unused here
@@ -155,15 +182,38 @@ module akb_train_chk #(
   ap_rd1_order :
   assert property (trn_bfn_rd1_valid |->
       trn_bfn_w2d_row == (chk_a_want1 ? trn_a_w2d_row : trn_b_w2d_row) &&
-      trn_bfn_w1d_row == (chk_a_want1 ? trn_a_w1d_row : trn_b_w1d_row))
+      trn_bfn_w1d_word == (chk_a_want1 ? trn_a_w1d_word : trn_b_w1d_word))
   else $error("weight read for the wrong job of the window");
+
+  ap_rvalid :
+  assert property ((trn_bfn_rd0_valid == (trn_bfn_bst_rvalid != 2'b00))
+                   && (trn_bfn_rd1_valid == (trn_bfn_w2d_rvalid != 2'b00)))
+  else $error("read lanes do not match the read requests");
 
   ap_commit_rule :
   assert property (trn_commit_valid == (trn_a_valid && !chk_a_wait))
   else $error("commit does not follow the reads of the oldest job");
 
+  // Each write port counts the cycles in which it offered a write that was
+  // refused, from its last accepted write
+  logic [3:0] chk_btb_wait_q;
+  logic [3:0] chk_ind_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_btb_wait_q <= '0;
+      chk_ind_wait_q <= '0;
+    end else begin
+      chk_btb_wait_q <= (trn_btb_valid && btb_wr_ready) ? 4'd0
+                      : chk_btb_wait_q + 4'((trn_btb_valid && chk_btb_wait_q < 4'd8) ? 1 : 0);
+      chk_ind_wait_q <= (trn_ind_valid && ind_wr_ready) ? 4'd0
+                      : chk_ind_wait_q + 4'((trn_ind_valid && chk_ind_wait_q < 4'd8) ? 1 : 0);
+    end
+  end
+
   ap_level_high :
-  assert property (trn_level_high == (chk_held >= 6'(AKB_TRAIN_SLOT_LEVEL) && chk_a_wait))
+  assert property (trn_level_high == ((chk_held >= 6'(AKB_TRAIN_SLOT_LEVEL) && chk_a_wait)
+                                      || chk_btb_wait_q >= 4'd8 || chk_ind_wait_q >= 4'd8))
   else $error("trn_level_high does not follow the level rule");
 
   ap_empty :
@@ -194,8 +244,8 @@ module akb_train_chk #(
   ap_events :
   assert property ((trn_events[AKB_EV_JOB_CREATED] == trn_bld_valid_b2)
                    && (trn_events[AKB_EV_JOB_DROPPED] == trn_drop)
-                   && ((trn_events & ~(16'd1 << AKB_EV_JOB_CREATED)
-                        & ~(16'd1 << AKB_EV_JOB_DROPPED)) == 16'd0))
+                   && ((trn_events & ~(23'd1 << AKB_EV_JOB_CREATED)
+                        & ~(23'd1 << AKB_EV_JOB_DROPPED)) == 23'd0))
   else $error("training events do not match creation and drop");
 
   // Every job pushed leaves the pending queue once, by commit or drop
@@ -228,21 +278,33 @@ module akb_train_chk #(
   else $error("commit without an oldest job");
 
   ap_writes_commit :
-  assert property (trn_bfn_bst_we || trn_bfn_w2d_we || (|trn_bfn_w1d_we) || trn_bfn_theta_we
+  assert property ((|trn_bfn_bst_we) || (|trn_bfn_w2d_we) || (|trn_bfn_w1d_we) || trn_bfn_theta_we
                    || trn_loop_valid |-> trn_commit_valid)
   else $error("table write outside a commit");
 
   ap_w1d_with_w2d :
-  assert property ((|trn_bfn_w1d_we) |-> trn_bfn_w2d_we && trn_bfn_theta_we)
+  assert property ((|trn_bfn_w1d_we) |-> (|trn_bfn_w2d_we) && trn_bfn_theta_we)
   else $error("1D write without the rest of its job");
 
+  ap_w1d_mask :
+  assert property ((|trn_bfn_w1d_we) |-> trn_bfn_w1d_wmask[3:0] != 4'd0
+                   && $countones(trn_bfn_w1d_wmask[3:0]) <= 2)
+  else $error("1D write mask does not name the rows of the pair");
+
   ap_w2d_with_theta :
-  assert property (trn_bfn_w2d_we == trn_bfn_theta_we)
+  assert property ((trn_bfn_w2d_we != 2'b00) == trn_bfn_theta_we)
   else $error("2D and threshold writes differ");
 
   ap_loop_slots :
-  assert property (trn_loop_valid == (trn_loop_slot_valid != 2'b00))
+  assert property (trn_loop_valid == (trn_loop_slot_valid != 4'b0000))
   else $error("loop valid does not match its slots");
+
+  // The blocks of a pair sit in different halves, so two row writes of one
+  // commit never meet in one RAM
+  ap_write_halves :
+  assert property (((&trn_bfn_bst_we) |-> trn_bfn_bst_wrow[0] != trn_bfn_bst_wrow[8])
+                   and ((&trn_bfn_w2d_we) |-> trn_bfn_w2d_wrow[0] != trn_bfn_w2d_wrow[8]))
+  else $error("two row writes of one commit in one half");
 
   // --------------------------------------------------------------------------
   // Read ports
@@ -264,7 +326,7 @@ module akb_train_chk #(
 
   ap_rows_known :
   assert property ((trn_bfn_rd0_valid |-> !$isunknown(trn_bfn_bst_row)) and
-      (trn_bfn_rd1_valid |-> !$isunknown({trn_bfn_w2d_row, trn_bfn_w1d_row})))
+      (trn_bfn_rd1_valid |-> !$isunknown({trn_bfn_w2d_row, trn_bfn_w1d_word})))
   else $error("read row unknown");
 
   // --------------------------------------------------------------------------
@@ -273,7 +335,8 @@ module akb_train_chk #(
 
   ap_btb_hold :
   assert property (trn_btb_valid && !btb_wr_ready |=> trn_btb_valid && $stable(
-      {trn_btb_set, trn_btb_way, trn_btb_alloc, trn_btb_entry, trn_btb_s1_new, trn_btb_s1_target}
+      {trn_btb_set, trn_btb_way, trn_btb_alloc, trn_btb_entry, trn_btb_pc, trn_btb_s1_new,
+       trn_btb_s1_target}
   ))
   else $error("BTB write withdrawn or changed before it was taken");
 
@@ -295,12 +358,120 @@ module akb_train_chk #(
   assert property (trn_post_leave |-> trn_post_valid)
   else $error("post queue popped while empty");
 
+  // Lane 0's write goes first on each port, so a job that still holds both
+  // writes of a port shows lane 0's
+  ap_btb_lane_order :
+  assert property (trn_post_valid && trn_post_btb_pend == 2'b11 && btb_wr_ready
+                   |=> trn_post_btb_pend == 2'b10)
+  else $error("BTB writes of a job out of lane order");
+
+  ap_ind_lane_order :
+  assert property (trn_post_valid && trn_post_ind_pend == 2'b11 && ind_wr_ready
+                   |=> trn_post_ind_pend == 2'b10)
+  else $error("indirect writes of a job out of lane order");
+
+  // --------------------------------------------------------------------------
+  // Retire intake and held parts
+  // --------------------------------------------------------------------------
+
+  logic [1:0] chk_role0;
+  logic       chk_first_alone;
+  logic       chk_second;
+  assign chk_role0       = ftq_rt_role[1:0];
+  assign chk_first_alone = trn_take_rt && chk_role0 == AKB_ROLE_FIRST && !ftq_rt_valid[1];
+  assign chk_second      = trn_take_rt && chk_role0 == AKB_ROLE_SECOND;
+
+  // Ghost copy of the FTQ index of each held FIRST
+  logic [5:0] chk_held_idx_q[2];
+
+  always_ff @(posedge clk) begin
+    if (chk_first_alone && !ftq_bdisc_rd[ftq_rt_hart]) begin
+      chk_held_idx_q[ftq_rt_hart] <= ftq_rt_idx[5:0];
+    end
+  end
+
+  ap_lane1_role :
+  assert property (ftq_rt_valid[1] |-> ftq_rt_valid[0] && chk_role0 == AKB_ROLE_FIRST
+                   && ftq_rt_role[3:2] == AKB_ROLE_SECOND)
+  else $error("lane 1 retire without its FIRST on lane 0");
+
+  ap_held_once :
+  assert property (chk_first_alone |-> !trn_held[ftq_rt_hart])
+  else $error("FIRST retired alone while its hart holds a part");
+
+  ap_second_held :
+  assert property (chk_second |-> trn_held[ftq_rt_hart])
+  else $error("SECOND retired without the part of its FIRST");
+
+  // The SECOND is the entry after its FIRST, wrapping at the end of a half
+  logic [5:0] chk_first_idx;
+  logic       chk_next_idx;
+  assign chk_first_idx = chk_held_idx_q[ftq_rt_hart];
+  assign chk_next_idx  = (ftq_rt_idx[5:0] == chk_first_idx + 6'd1)
+                      || ((chk_first_idx == 6'd23 || chk_first_idx == 6'd47)
+                          && (ftq_rt_idx[5:0] == 6'd0 || ftq_rt_idx[5:0] == 6'd24));
+
+  ap_second_next :
+  assert property (chk_second && trn_held[ftq_rt_hart] |-> chk_next_idx)
+  else $error("SECOND retired at %0d after its FIRST at %0d", ftq_rt_idx[5:0], chk_first_idx);
+
+  ap_bdisc_second :
+  assert property (chk_second |-> !ftq_bdisc_rd[ftq_rt_hart])
+  else $error("SECOND retired and discarded in one cycle");
+
+  // A part joins its SECOND, or forms a job alone when the SECOND is
+  // discarded, in the cycle after
+  ap_second_joins :
+  assert property (chk_second && trn_held[ftq_rt_hart] |=> trn_valid_b1 && trn_lanes_b1 == 2'b11
+                   && trn_held[trn_hart_b1] == 1'b0)
+  else $error("SECOND did not join its part");
+
+  ap_orphan_alone :
+  assert property (!ctl_sweep && (|(ftq_bdisc_rd & trn_held)) && !trn_form_rt |=>
+      trn_valid_b1 && trn_lanes_b1 == 2'b01)
+  else $error("part of a discarded SECOND formed no job");
+
+  ap_held_leaves :
+  assert property (ctl_sweep |=> trn_held == 2'b00)
+  else $error("part held through the sweep");
+
+  ap_lanes_b1 :
+  assert property ((!trn_lanes_b1[1] || trn_lanes_b1[0]) && (trn_valid_b1 == trn_lanes_b1[0]))
+  else $error("B lane captured without A");
+
+  ap_empty_held :
+  assert property (trn_empty |-> trn_held == 2'b00)
+  else $error("trn_empty high with a part held");
+
+  // Every job leaves the pending queue in creation order, once
+  logic [31:0] chk_serial_q;
+  logic [31:0] chk_entry_serial_q[16];
+  logic [31:0] chk_last_commit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_serial_q      <= 32'd1;
+      chk_last_commit_q <= '0;
+    end else begin
+      if (trn_push) begin
+        chk_entry_serial_q[trn_new_idx] <= chk_serial_q;
+        chk_serial_q <= chk_serial_q + 32'd1;
+      end
+      if (trn_commit_valid) chk_last_commit_q <= chk_entry_serial_q[trn_a_idx];
+    end
+  end
+
+  ap_commit_order :
+  assert property (trn_commit_valid |-> chk_entry_serial_q[trn_a_idx] > chk_last_commit_q)
+  else $error("job committed out of creation order or twice");
+
   // --------------------------------------------------------------------------
   // Sweep
   // --------------------------------------------------------------------------
 
   ap_sweep :
-  assert property (trn_valid_b1 |-> !$past(ctl_sweep) && $past(ftq_rt_valid))
+  assert property (trn_valid_b1 |-> !$past(ctl_sweep) && ($past(ftq_rt_valid[0])
+                                                         || $past(|ftq_bdisc_rd)))
   else $error("job started during the sweep or without a retire");
 
   // --------------------------------------------------------------------------
@@ -335,9 +506,25 @@ module akb_train_chk #(
   cover property (bfn_rd0_grant && bfn_rd1_grant);
 
   cp_weight_only :
-  cover property (trn_bfn_w2d_we && !trn_bfn_bst_we);
+  cover property (trn_bfn_w2d_we != 2'b00 && trn_bfn_bst_we == 2'b00);
 
   cp_loop_only :
-  cover property (trn_loop_valid && !trn_bfn_bst_we && !trn_bfn_w2d_we);
+  cover property (trn_loop_valid && trn_bfn_bst_we == 2'b00 && trn_bfn_w2d_we == 2'b00);
+
+  cp_pair_job :
+  cover property (trn_valid_b1 && trn_lanes_b1 == 2'b11);
+
+  cp_split_pair :
+  cover property (chk_second && trn_held[ftq_rt_hart]);
+
+  cp_orphan :
+  cover property ((|(ftq_bdisc_rd & trn_held)) && !trn_form_rt);
+
+  cp_shared_row :
+  cover property (trn_bfn_w1d_we[0] && $countones(trn_bfn_w1d_wmask[3:0]) == 1
+                  && trn_bfn_w2d_we == 2'b11);
+
+  cp_write_wait :
+  cover property (chk_btb_wait_q >= 4'd8 || chk_ind_wait_q >= 4'd8);
 
 endmodule

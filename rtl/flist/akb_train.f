@@ -1,3 +1,4 @@
+rtl/akb_train_lane.v
 rtl/akb_train_build.v
 rtl/akb_train_buffer.v
 rtl/akb_train_rmw.v

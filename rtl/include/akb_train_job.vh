@@ -1,69 +1,116 @@
 // =============================================================================
 // akb_train_job.vh
-// Training job record layout
+// Training job and retire capture layouts
 // =============================================================================
 
 // -----------------------------------------------------------------------------
-// Control and addresses
+// Retired block as captured, one per job lane
 // -----------------------------------------------------------------------------
-localparam integer AKB_TJ_HART_BIT       = 0;
-localparam integer AKB_TJ_NEED0_BIT      = 1;   // status row must be read
-localparam integer AKB_TJ_NEED1_BIT      = 2;   // 2D and 1D rows must be read
-localparam integer AKB_TJ_BTB_WE_BIT     = 3;
-localparam integer AKB_TJ_IND_WE_BIT     = 4;
-localparam integer AKB_TJ_PC_LSB         = 5;   // 47 bits, block PC
-localparam integer AKB_TJ_BST_ROW_LSB    = 52;  // 8 bits
-localparam integer AKB_TJ_W2D_ROW_LSB    = 60;  // 8 bits
+localparam integer AKB_TR_LEVEL_LSB     = 0;   // 2 bits
+localparam integer AKB_TR_OUTCOME_LSB   = 2;   // 4 bits
+localparam integer AKB_TR_PC_LSB        = 6;   // 47 bits
+localparam integer AKB_TR_NEXT_LSB      = 53;  // 47 bits
+localparam integer AKB_TR_BHIT_BIT      = 100;
+localparam integer AKB_TR_BWAY_LSB      = 101; // 2 bits
+localparam integer AKB_TR_BVLD_LSB      = 103; // 4 bits
+localparam integer AKB_TR_BENT_LSB      = 107; // 64 bits
+localparam integer AKB_TR_IHIT_BIT      = 171;
+localparam integer AKB_TR_IENT_LSB      = 172; // 34 bits
+localparam integer AKB_TR_SV_LSB        = 206; // 2 bits
+localparam integer AKB_TR_STYPE_LSB     = 208; // 2 x 3 bits
+localparam integer AKB_TR_SOFF_LSB      = 214; // 2 x 4 bits
+localparam integer AKB_TR_SSTAT_LSB     = 222; // 2 x 2 bits
+localparam integer AKB_TR_SSUM_LSB      = 226; // 2 x 13 bits
+localparam integer AKB_TR_SLHIT_LSB     = 252; // 2 bits
+localparam integer AKB_TR_SLID_LSB      = 254; // 2 x 6 bits
+localparam integer AKB_TR_DISC_V_BIT    = 266;
+localparam integer AKB_TR_DISC_OFF_LSB  = 267; // 4 bits
+localparam integer AKB_TR_DISC_TYPE_LSB = 271; // 3 bits
+localparam integer AKB_TR_DISC_CMP_BIT  = 274;
+localparam integer AKB_TR_LOOP_CNT_LSB  = 275; // 2 x 10 bits
+localparam integer AKB_TR_W             = 295;
+
+// Replica before the pair, taken at the retire of block A
+localparam integer AKB_TH_GHIST_LSB     = 0;   // 11 bits, bit 0 newest
+localparam integer AKB_TH_PATH_LSB      = 11;  // 32 bits
+localparam integer AKB_TH_RS_VALID_LSB  = 43;
+localparam integer AKB_TH_RS_OUT_LSB    = 43 + RS_DEPTH;
+localparam integer AKB_TH_W1D_ROW_LSB   = 43 + 2 * RS_DEPTH;  // 8 bits per depth
+localparam integer AKB_TH_W             = 43 + 10 * RS_DEPTH;
 
 // -----------------------------------------------------------------------------
-// Status, weight and threshold work
+// Job lane: control and addresses
+// -----------------------------------------------------------------------------
+localparam integer AKB_TL_VALID_BIT     = 0;
+localparam integer AKB_TL_NEED0_BIT     = 1;   // status row must be read
+localparam integer AKB_TL_NEED1_BIT     = 2;   // 2D row must be read
+localparam integer AKB_TL_BTB_WE_BIT    = 3;
+localparam integer AKB_TL_IND_WE_BIT    = 4;
+localparam integer AKB_TL_PC_LSB        = 5;   // 47 bits, block PC
+localparam integer AKB_TL_BST_ROW_LSB   = 52;  // 8 bits
+localparam integer AKB_TL_W2D_ROW_LSB   = 60;  // 8 bits
+localparam integer AKB_TL_W1D_LANE_LSB  = 68;  // 2 bits, row of the block in the 1D word
+
+// -----------------------------------------------------------------------------
+// Job lane: status, weight and threshold work
 // -----------------------------------------------------------------------------
 // Sources 0 and 1 are the slots, source 2 the discovered branch
-localparam integer AKB_TJ_SRC_LSB        = 68;  // 3 bits, status work per source
-localparam integer AKB_TJ_OFF_LSB        = 71;  // 3 x 4 bits, offset per source
-localparam integer AKB_TJ_TAKEN_LSB      = 83;  // 3 bits, outcome per source
-localparam integer AKB_TJ_TRAIN_LSB      = 86;  // 2 bits, slot trains
-localparam integer AKB_TJ_WRONG_LSB      = 88;  // 2 bits, sign of the recorded sum was wrong
-localparam integer AKB_TJ_GHIST_LSB      = 90;  // 11 bits, bit 0 newest
+localparam integer AKB_TL_SRC_LSB       = 70;  // 3 bits, status work per source
+localparam integer AKB_TL_OFF_LSB       = 73;  // 3 x 4 bits, offset per source
+localparam integer AKB_TL_TAKEN_LSB     = 85;  // 3 bits, outcome per source
+localparam integer AKB_TL_TRAIN_LSB     = 88;  // 2 bits, slot trains
+localparam integer AKB_TL_WRONG_LSB     = 90;  // 2 bits, sign of the recorded sum was wrong
+localparam integer AKB_TL_GHIST_LSB     = 92;  // 11 bits, bit 0 newest
 
 // -----------------------------------------------------------------------------
-// Loop work
+// Job lane: loop work
 // -----------------------------------------------------------------------------
-localparam integer AKB_TJ_LOOP_SV_LSB    = 101; // 2 bits
-localparam integer AKB_TJ_LOOP_HIT_LSB   = 103; // 2 bits
-localparam integer AKB_TJ_LOOP_ID_LSB    = 105; // 2 x 6 bits
-localparam integer AKB_TJ_LOOP_CNT_LSB   = 117; // 2 x 10 bits
+localparam integer AKB_TL_LOOP_SV_LSB   = 103; // 2 bits
+localparam integer AKB_TL_LOOP_HIT_LSB  = 105; // 2 bits
+localparam integer AKB_TL_LOOP_ID_LSB   = 107; // 2 x 6 bits
+localparam integer AKB_TL_LOOP_CNT_LSB  = 119; // 2 x 10 bits
 
 // -----------------------------------------------------------------------------
-// BTB and indirect writes
+// Job lane: BTB and indirect writes
 // -----------------------------------------------------------------------------
-localparam integer AKB_TJ_BTB_SET_LSB    = 137; // 9 bits
-localparam integer AKB_TJ_BTB_WAY_LSB    = 146; // 2 bits
-localparam integer AKB_TJ_BTB_ALLOC_BIT  = 148;
-localparam integer AKB_TJ_BTB_VWAYS_LSB  = 149; // 4 bits
-localparam integer AKB_TJ_BTB_ENTRY_LSB  = 153; // 64 bits
-localparam integer AKB_TJ_BTB_S1NEW_BIT  = 217;
-localparam integer AKB_TJ_BTB_S1TGT_LSB  = 218; // 47 bits
-localparam integer AKB_TJ_IND_IDX_LSB    = 265; // 9 bits
-localparam integer AKB_TJ_IND_ENTRY_LSB  = 274; // 34 bits
-localparam integer AKB_TJ_BTB_S1NEAR_BIT = 308; // slot 1 target within the near range
-localparam integer AKB_TJ_BTB_S1DISP_LSB = 309; // 20 bits, near displacement of slot 1
-localparam integer AKB_TJ_BTB_W          = AKB_TJ_IND_IDX_LSB - AKB_TJ_BTB_SET_LSB;
-localparam integer AKB_TJ_WR_LSB         = AKB_TJ_BTB_SET_LSB;
-localparam integer AKB_TJ_WR_W           = AKB_TJ_BTB_S1DISP_LSB + 20 - AKB_TJ_BTB_SET_LSB;
+localparam integer AKB_TL_BTB_SET_LSB    = 139; // 9 bits
+localparam integer AKB_TL_BTB_WAY_LSB    = 148; // 2 bits
+localparam integer AKB_TL_BTB_ALLOC_BIT  = 150;
+localparam integer AKB_TL_BTB_VWAYS_LSB  = 151; // 4 bits
+localparam integer AKB_TL_BTB_ENTRY_LSB  = 155; // 64 bits
+localparam integer AKB_TL_BTB_S1NEW_BIT  = 219;
+localparam integer AKB_TL_BTB_S1TGT_LSB  = 220; // 47 bits
+localparam integer AKB_TL_IND_IDX_LSB    = 267; // 9 bits
+localparam integer AKB_TL_IND_ENTRY_LSB  = 276; // 34 bits
+localparam integer AKB_TL_BTB_S1NEAR_BIT = 310; // slot 1 target within the near range
+localparam integer AKB_TL_BTB_S1DISP_LSB = 311; // 20 bits, near displacement of slot 1
+localparam integer AKB_TL_BTB_W          = AKB_TL_IND_IDX_LSB - AKB_TL_BTB_SET_LSB;
+localparam integer AKB_TL_WR_LSB         = AKB_TL_BTB_SET_LSB;
+localparam integer AKB_TL_WR_W           = AKB_TL_BTB_S1DISP_LSB + 20 - AKB_TL_BTB_SET_LSB;
+localparam integer AKB_TL_W              = 331;
 
 // -----------------------------------------------------------------------------
-// Replica history, sized by the stack depth
+// Job: lane l at l * AKB_TL_W, then the shared fields
 // -----------------------------------------------------------------------------
-localparam integer AKB_TJ_FIXED_W        = 329;
-localparam integer AKB_TJ_RS_VALID_LSB   = AKB_TJ_FIXED_W;
-localparam integer AKB_TJ_RS_OUT_LSB     = AKB_TJ_FIXED_W + RS_DEPTH;
-localparam integer AKB_TJ_W1D_ROW_LSB    = AKB_TJ_FIXED_W + 2 * RS_DEPTH;  // 8 bits per depth
-localparam integer AKB_TJ_W              = AKB_TJ_FIXED_W + 10 * RS_DEPTH;
+localparam integer AKB_TJ_HART_BIT      = 2 * AKB_TL_W;
+localparam integer AKB_TJ_BTB_SAME_BIT  = 2 * AKB_TL_W + 1;  // B's BTB write repeats A's
+localparam integer AKB_TJ_NEED0_BIT     = 2 * AKB_TL_W + 2;
+localparam integer AKB_TJ_NEED1_BIT     = 2 * AKB_TL_W + 3;
+localparam integer AKB_TJ_FIXED_W       = 2 * AKB_TL_W + 4;
+localparam integer AKB_TJ_RS_VALID_LSB  = AKB_TJ_FIXED_W;
+localparam integer AKB_TJ_RS_OUT_LSB    = AKB_TJ_FIXED_W + RS_DEPTH;
+localparam integer AKB_TJ_W1D_WORD_LSB  = AKB_TJ_FIXED_W + 2 * RS_DEPTH;  // 6 bits per depth
+localparam integer AKB_TJ_W             = AKB_TJ_FIXED_W + 8 * RS_DEPTH;
+
+// Write fields of both lanes, as the post registers hold them
+localparam integer AKB_TP_LANE_W        = AKB_PC_W + AKB_TL_WR_W;
+localparam integer AKB_TP_W             = 2 * AKB_TP_LANE_W;
 
 // -----------------------------------------------------------------------------
 // Update buffer
 // -----------------------------------------------------------------------------
-localparam integer AKB_TJ_JOBS           = 16;
-localparam integer AKB_TJ_JOB_IDX_W      = 4;
-localparam integer AKB_TJ_CNT_W          = 5;
+localparam integer AKB_TJ_JOBS          = 16;
+localparam integer AKB_TJ_JOB_IDX_W     = 4;
+localparam integer AKB_TJ_CNT_W         = 5;
+localparam integer AKB_TJ_WAIT_LIMIT    = 8;  // cycles a BTB or indirect write waits before the level rises
+localparam integer AKB_TJ_WAIT_W        = 4;
