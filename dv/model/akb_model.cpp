@@ -134,7 +134,8 @@ void Model::clear_tables_for_sweep() {
     ind_.fill(0);
     last_btb_write_ = BtbWriteRecord{};
     for (auto& e : l0_) e = L0Entry{};
-    l0_pending_.reset();
+    l0_pending_.clear();
+    for (auto& r : l0_record_) r = L0Record{};
     plru_ = 0;
     for (auto& e : loop_) e = LoopEntry{};
     theta_ = THETA_INIT;
@@ -165,7 +166,9 @@ void Model::do_reset() {
         final_cnt_[h].fill(0);
         rep_cnt_[h].fill(0);
         pc_valid_[h] = false;
-        pcreg_[h] = 0;
+        pcreg_[h] = Candidate{};
+        held_part_[h] = HeldPart{};
+        last_redirect_exe_[h] = false;
         park_[h].reset();
         first_after_redirect_[h] = false;
         repair_until_[h] = 0;
@@ -220,17 +223,36 @@ bool Model::entry_held(int hart, int idx) const {
     return pos_in_ftq(hart, idx) < count_[hart];
 }
 
+// Blocks of the hart in P1 to P3, both lanes counted
 int Model::held_inflight(int hart) const {
     int n = 0;
-    if (p1_ && p1_->hart == hart && !p1_->killed) n++;
-    if (p2_ && p2_->hart == hart && !p2_->killed) n++;
-    if (p3_ && p3_->hart == hart && !p3_->killed) n++;
+    for (const std::optional<Pair>* p : {&p1_, &p2_, &p3_})
+        if (*p && (*p)->hart == hart && !(*p)->killed) n += (*p)->lanes();
     return n;
 }
 
+bool Model::credit_a(int hart, bool restart) const {
+    if (restart) return true;
+    int free_entries = half_size() - count_start_[hart];
+    return free_entries > inflight_start_[hart] + 1;
+}
+
+// The park register is empty whenever the hart is eligible, so it adds nothing
+bool Model::credit_b(int hart) const {
+    int free_entries = half_size() - count_start_[hart];
+    int parked = park_start_[hart] ? 1 : 0;
+    return free_entries > inflight_start_[hart] + parked + 2;
+}
+
 // A full buffer of jobs that wait only for their commit or their BTB and
-// indirect writes takes no block slot
+// indirect writes takes no block slot. A BTB or indirect write that has
+// waited 8 cycles since the first cycle it could go also takes slots.
 bool Model::level_high() const {
+    for (const Job& j : jobs_) {
+        if (!j.committed) break;
+        if (j.writes_pending() && cyc_ >= j.commit_cycle + 1 + 8) return true;
+        break;
+    }
     if ((int)jobs_.size() < TRAIN_SLOT_LEVEL) return false;
     auto a = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
     return a != jobs_.end() && !holds_reads(*a);
@@ -337,28 +359,87 @@ void Model::read_p0(Block& b) {
     if (b.l0hit) b.p0_next = l0_next(b.l0e);
 }
 
-void Model::read_p1(Block& b) {
-    int h = b.hart;
+// Both blocks index with the history before the pair. B sees the return
+// stack as A's P1 operation leaves it.
+void Model::read_p1(Pair& pair) {
+    int h = pair.hart;
     uint32_t k = key(h);
-    b.hist_before = spec_[h];
-    b.rptr = ras_ptr_[h];
-    b.rtop = ras_[h][ras_ptr_[h]];
-    b.ras_top = b.rtop;
-    if (b.blank) return;
+    std::array<uint64_t, RAS_DEPTH> stack = ras_[h];
+    uint32_t ptr = ras_ptr_[h];
+    uint32_t word[RS_DEPTH] = {};
+    pair.wread = false;
+    for (int l = 0; l < LANES; l++) {
+        if (!pair.valid[l]) continue;
+        Block& b = pair.blk[l];
+        b.hist_before = spec_[h];
+        b.ghist_unfiltered = b.hist_before.ghist;
+        b.rptr = ptr;
+        b.rtop = stack[ptr];
+        b.ras_top = b.rtop;
+        b.wread = false;
+        if (pair.blank) {
+            b.p1_next = seq_next(b.pc);
+            continue;
+        }
 
-    // Weights, only for a block that can use its sum
-    b.wread = weight_read(b);
-    if (b.wread) {
-        uint32_t w2 = w2d_row(b.pc, k, h);
-        b.w2d = w2d_[w2];
-        for (int d = 0; d < RS_DEPTH; d++) {
-            const StackEntry& e = b.hist_before.stack[d];
-            uint32_t row = w1d_row(w2, e.tag, e.pos, d + 1, b.hist_before.path);
-            b.w1d[d] = w1d_[d][row];
+        // Weights of A's word, each block in its own row
+        if (l == 0) {
+            uint32_t w2 = w2d_row(b.pc, k, h);
+            for (int d = 0; d < RS_DEPTH; d++) {
+                const StackEntry& e = b.hist_before.stack[d];
+                word[d] = w1d_word(w1d_row(w2, e.tag, e.pos, d + 1, b.hist_before.path));
+            }
+        } else {
+            b.ghist_unfiltered = shift_p1_outcomes(b.hist_before.ghist, pair.blk[0]);
+        }
+        b.wread = weight_read(b);
+        pair.wread |= b.wread;
+        if (b.wread) {
+            b.w2d = w2d_[w2d_row(b.pc, k, h)];
+            for (int d = 0; d < RS_DEPTH; d++) b.w1d[d] = w1d_[d][w1d_pair_row(word[d], b.pc)];
+        }
+        decide_p1(b);
+
+        // A's operation on a copy, for B's top and checkpoint
+        const SlotPred& s1 = b.slot[1];
+        if (s1.valid && s1.p1_reach && s1.p1_taken) {
+            if (s1.type == BR_CALL || s1.type == BR_ICALL) {
+                ptr = (ptr + 1) % RAS_DEPTH;
+                stack[ptr] = fall_through(slot_pc(b.pc, s1.off), s1.cmp);
+            } else if (s1.type == BR_RET) {
+                ptr = (ptr + RAS_DEPTH - 1) % RAS_DEPTH;
+            }
         }
     }
-    b.ind_index = ind_idx(b.pc, b.hist_before.path, k, h);
-    b.ient = ind_[b.ind_index];
+    if (pair.valid[1] && !pair.blank && pair.blk[0].wread && pair.blk[1].wread &&
+        w1d_lane(pair.blk[0].pc) == w1d_lane(pair.blk[1].pc))
+        stats_.shared_w1d_rows++;
+}
+
+// Global history as B's unfiltered terms see it
+uint32_t Model::shift_p1_outcomes(uint32_t ghist, const Block& a) {
+    for (int s = 0; s < SLOTS; s++) {
+        const SlotPred& sp = a.slot[s];
+        if (sp.valid && sp.p1_reach && sp.type == BR_COND) ghist = ((ghist << 1) | (sp.p1_taken ? 1u : 0u)) & 0xffffu;
+    }
+    return ghist;
+}
+
+// The indirect table is read in P2, only by a block whose P1 slot 1 is a
+// usable IJUMP or ICALL, with the path before the pair
+void Model::read_p2(Pair& pair) {
+    int h = pair.hart;
+    for (int l = 0; l < LANES; l++) {
+        if (!pair.valid[l]) continue;
+        Block& b = pair.blk[l];
+        const SlotPred& s1 = b.slot[1];
+        b.ind_read = !pair.blank && s1.valid && (s1.type == BR_IJUMP || s1.type == BR_ICALL);
+        b.ient = 0;
+        b.ind_index = 0;
+        if (!b.ind_read) continue;
+        b.ind_index = ind_idx(b.pc, pair.blk[0].hist_before.path, key(h), h);
+        b.ient = ind_[b.ind_index];
+    }
 }
 
 // The decision takes the whole status row from the start offset on, because
@@ -370,7 +451,20 @@ bool Model::weight_read(const Block& b) const {
     return false;
 }
 
-void Model::read_loop(Block& b) {
+bool Model::pair_weight_read(const Pair& pair) const {
+    bool any = false;
+    for (int l = 0; l < LANES; l++)
+        if (pair.valid[l] && !pair.blank) any |= weight_read(pair.blk[l]);
+    return any;
+}
+
+void Model::read_loop(Pair& pair) {
+    for (int l = 0; l < LANES; l++)
+        if (pair.valid[l]) read_loop(pair.blk[l], l ? &pair.blk[0] : nullptr);
+}
+
+// A slot of B that hits the entry a slot of A hit ignores the hit
+void Model::read_loop(Block& b, const Block* a) {
     b.loop_read = true;
     if (b.blank || level_ != LVL_LOOP) return;
     uint32_t k = key(b.hart);
@@ -383,9 +477,14 @@ void Model::read_loop(Block& b) {
         for (int w = 0; w < LOOP_WAYS; w++) {
             const LoopEntry& e = loop_[set * LOOP_WAYS + w];
             if (e.valid && e.tag == tag) {
+                int id = (int)(set * LOOP_WAYS + w);
+                bool shared = false;
+                if (a)
+                    for (const SlotPred& x : a->slot) shared |= x.valid && x.type == BR_COND && x.lhit && x.lid == id;
+                if (shared) break;
                 sp.lhit = true;
                 sp.ldir = e.dir;
-                sp.lid = (int)(set * LOOP_WAYS + w);
+                sp.lid = id;
                 sp.lconf = e.conf == 3 && e.trip != 0;
                 sp.ltrip = e.trip;
                 break;
@@ -469,10 +568,10 @@ void Model::decide_p3(Block& b) {
     uint64_t p = b.pc;
     int h = b.hart;
 
-    // Neural sums, both slots on the history before the block
+    // Neural sums, both slots on the history before the pair
     for (int s = 0; s < SLOTS; s++) {
         int sum = b.w2d[s][0];
-        for (int i = 1; i <= UNFILT; i++) sum += ((b.hist_before.ghist >> (i - 1)) & 1) ? b.w2d[s][i] : -b.w2d[s][i];
+        for (int i = 1; i <= UNFILT; i++) sum += ((b.ghist_unfiltered >> (i - 1)) & 1) ? b.w2d[s][i] : -b.w2d[s][i];
         for (int d = 0; d < RS_DEPTH; d++) {
             const StackEntry& e = b.hist_before.stack[d];
             if (!e.valid) continue;
@@ -508,7 +607,7 @@ void Model::decide_p3(Block& b) {
     }
 
     // Targets
-    b.ihit = field(b.ient, IE_TAG_LSB, 11) == ind_tag(p, key(h), h);
+    b.ihit = b.ind_read && field(b.ient, IE_TAG_LSB, 11) == ind_tag(p, key(h), h);
     for (int s = 0; s < SLOTS; s++) b.slot[s].target = b.slot[s].p1_target;
     SlotPred& s0 = b.slot[0];
     SlotPred& s1 = b.slot[1];
@@ -543,6 +642,18 @@ void Model::decide_p3(Block& b) {
         else if (sp.off < 15) b.end = sp.off + 1;
         else b.cross = true;
     }
+}
+
+// The P3 check compares the reach and taken bits too, because B's history
+// was built from A's P1 directions
+bool Model::p3_fails(const Block& b) {
+    if (b.blank) return false;
+    if (b.next != b.p1_next) return true;
+    for (const SlotPred& sp : b.slot) {
+        bool r1 = sp.valid && sp.p1_reach, r3 = sp.valid && sp.reach;
+        if (r1 != r3 || (r1 && sp.p1_taken) != (r3 && sp.taken)) return true;
+    }
+    return false;
 }
 
 // =============================================================================
@@ -590,11 +701,22 @@ void Model::ras_restore(int hart, uint32_t ptr, uint64_t top) {
     ras_ptr_[hart] = ptr;
 }
 
+void Model::ras_p1_op(int hart, const Block& b) {
+    const SlotPred& s1 = b.slot[1];
+    if (s1.valid && s1.p1_reach) ras_op(hart, s1.type, s1.p1_taken, fall_through(slot_pc(b.pc, s1.off), s1.cmp));
+}
+
+void Model::ras_final_op(int hart, const Block& b) {
+    const SlotPred& s1 = b.slot[1];
+    if (s1.valid && s1.reach) ras_op(hart, s1.type, s1.taken, fall_through(slot_pc(b.pc, s1.off), s1.cmp));
+}
+
 // =============================================================================
 // Commit
 // =============================================================================
-void Model::check_commit_bus(const Block& b, int idx, const Probe& pr) {
-    std::string ev = "commit hart " + std::to_string(b.hart) + " idx " + std::to_string(idx) + " pc " + hex64(b.pc << 1);
+void Model::check_commit_bus(const Block& b, int idx, int lane, int role, const Probe& pr) {
+    std::string ev = "commit hart " + std::to_string(b.hart) + " lane " + std::to_string(lane) + " idx " +
+                     std::to_string(idx) + " pc " + hex64(b.pc << 1);
     if (verbose) {
         std::string sl;
         for (int s = 0; s < SLOTS; s++)
@@ -606,9 +728,13 @@ void Model::check_commit_bus(const Block& b, int idx, const Probe& pr) {
         log(ev + (b.blank ? " blank" : "") + " next " + hex64(b.next << 1) + " bhit " + std::to_string(b.bhit) +
             " l0hit " + std::to_string(b.l0hit) + sl);
     }
-    if (!pr.cmt_valid) return fail(ev, "pipe_cmt_valid", "1", "0");
+    if (!((pr.cmt_valid >> lane) & 1))
+        return fail(ev, "pipe_cmt_valid[" + std::to_string(lane) + "]", "1", "0");
     if (pr.cmt_hart != b.hart) return fail(ev, "pipe_cmt_hart", std::to_string(b.hart), std::to_string(pr.cmt_hart));
-    if (pr.cmt_idx != idx) return fail(ev, "pipe_cmt_idx", std::to_string(idx), std::to_string(pr.cmt_idx));
+    if (pr.cmt_idx[lane] != idx)
+        return fail(ev, "pipe_cmt_idx[" + std::to_string(lane) + "]", std::to_string(idx), std::to_string(pr.cmt_idx[lane]));
+    if (pr.cmt_role[lane] != role)
+        return fail(ev, "pipe_cmt_role[" + std::to_string(lane) + "]", std::to_string(role), std::to_string(pr.cmt_role[lane]));
 
     // Expected entry and the bits the specification defines
     struct Field {
@@ -643,7 +769,7 @@ void Model::check_commit_bus(const Block& b, int idx, const Probe& pr) {
         add("bvld", CE_BVLD_LSB, 4, (uint64_t)b.bvld);
         add("bent", CE_BENT_LSB, 64, b.bent, b.bhit);
         add("ihit", CE_IHIT_BIT, 1, b.ihit);
-        add("ient", CE_IENT_LSB, 34, b.ient);
+        add("ient", CE_IENT_LSB, 34, b.ient, b.ind_read);
         add("l0hit", CE_L0HIT_BIT, 1, b.l0hit);
         add("l0idx", CE_L0IDX_LSB, 5, (uint64_t)b.l0idx, b.l0hit);
     }
@@ -671,19 +797,31 @@ void Model::check_commit_bus(const Block& b, int idx, const Probe& pr) {
     }
     for (const Field& x : f) {
         if (!x.care) continue;
-        uint64_t seen = pr.cmt_entry.get(x.lsb, x.n);
+        uint64_t seen = pr.cmt_entry.get(lane * CE_W + x.lsb, x.n);
         uint64_t exp = x.value & (x.n >= 64 ? ~0ull : ((1ull << x.n) - 1));
         if (seen != exp) return fail(ev, "pipe_cmt_entry." + x.name, hex64(exp), hex64(seen));
     }
     for (int s = 0; s < SLOTS; s++) {
-        uint64_t seen = pr.cmt_target.get(s * PC_W, PC_W);
+        uint64_t seen = pr.cmt_target.get((2 * lane + s) * PC_W, PC_W);
         if (seen != tgt[s])
             return fail(ev, "pipe_cmt_target[slot " + std::to_string(s) + "]", hex64(tgt[s] << 1), hex64(seen << 1));
     }
 }
 
+// The record of the hart's last committed block gets this block's next PC
+// as its entry's after-next PC before the block itself is applied
 void Model::l0_commit(const Block& b) {
     int h = b.hart;
+    if (b.blank) {
+        l0_record_[h] = L0Record{};
+        return;
+    }
+    if (l0_record_[h].valid) {
+        L0Entry& r = l0_[l0_record_[h].entry];
+        r.an_valid = true;
+        r.an_pc = b.next;
+    }
+
     uint32_t kf = key_fold8(key(h));
     int hit = -1;
     for (int i = 0; i < L0_ENTRIES; i++) {
@@ -714,31 +852,36 @@ void Model::l0_commit(const Block& b) {
         e.s1tgt = s1.target;
         l0_[i] = e;
         plru_touch(plru_, i);
+        l0_record_[h] = L0Record{true, i};
     };
     bool any_taken = (b.slot[0].reach && b.slot[0].taken) || (b.slot[1].reach && b.slot[1].taken);
     if (hit >= 0) {
         L0Entry& e = l0_[hit];
-        if (l0_next(e) == b.next) {
+        uint64_t before = l0_next(e);
+        if (before == b.next) {
             for (int s = 0; s < SLOTS; s++) {
                 const SlotPred& sp = b.slot[s];
                 if (!sp.valid || !sp.reach || sp.type != BR_COND) continue;
                 int& c = s == 0 ? e.s0ctr : e.s1ctr;
                 c = sp.taken ? std::min(c + 1, 3) : std::max(c - 1, 0);
             }
+            if (l0_next(e) != before) e.an_valid = false;
             plru_touch(plru_, hit);
+            l0_record_[h] = L0Record{true, hit};
         } else {
             write_from_block(hit);
         }
     } else if (any_taken) {
         write_from_block(plru_victim(plru_));
+    } else {
+        l0_record_[h] = L0Record{};
     }
 }
 
-void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
-    (void)from_park;
+void Model::commit_block(Block& b, int lane, int role, const Probe& pr) {
     int h = b.hart;
     int idx = tail_[h];
-    check_commit_bus(b, idx, pr);
+    check_commit_bus(b, idx, lane, role, pr);
     if (!b.blank && b.epoch != epoch_)
         fail("commit hart " + std::to_string(h) + " pc " + hex64(b.pc << 1), "settings",
              "block predicted under the settings in force", "block of older settings");
@@ -746,7 +889,7 @@ void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
 
     // The way recorded on a BTB miss is open in the specification, but the
     // repeat test of BTB writes compares it, so take it from the commit bus.
-    if (!b.blank && !b.bhit) b.bway = (int)pr.cmt_entry.get(CE_BWAY_LSB, 2);
+    if (!b.blank && !b.bhit) b.bway = (int)pr.cmt_entry.get(lane * CE_W + CE_BWAY_LSB, 2);
     if (b.blank) stats_.blank_commits++;
 
     if (idx % SNAP_INTERVAL == 0) {
@@ -757,7 +900,6 @@ void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
         std::array<UpdateSlot, SLOTS> u;
         block_update_slots(b, true, u);
         for (auto& s : u) hist_update(final_[h], &final_cnt_[h], s);
-        l0_pending_ = b;
         const SlotPred& s1 = b.slot[1];
         if (s1.valid && (s1.type == BR_IJUMP || s1.type == BR_ICALL) && ind_tag_hash(b.pc, key(h), h) == 0 &&
             field(b.ient, IE_TAG_LSB, 11) == 0) {
@@ -769,9 +911,12 @@ void Model::commit_block(Block& b, const Probe& pr, bool from_park) {
                 pmu_expect_ |= 1u << EV_LOOP_OVERRIDE;
     }
 
+    l0_pending_.push_back(b);
+
     FtqEntry& e = ftq_[idx];
     e = FtqEntry{};
     e.held = true;
+    e.role = role;
     e.blk = b;
     e.next = b.next;
     for (int s = 0; s < SLOTS; s++) {
@@ -819,12 +964,12 @@ void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEven
             cp_top = hb.rtop;
         } else if (p3_ && p3_->hart == h && !p3_->killed) {
             have_cp = true;
-            cp_ptr = p3_->rptr;
-            cp_top = p3_->rtop;
+            cp_ptr = p3_->blk[0].rptr;
+            cp_top = p3_->blk[0].rtop;
         } else if (p2_ && p2_->hart == h && !p2_->killed) {
             have_cp = true;
-            cp_ptr = p2_->rptr;
-            cp_top = p2_->rtop;
+            cp_ptr = p2_->blk[0].rptr;
+            cp_top = p2_->blk[0].rtop;
         }
     }
     kill_hart(h);
@@ -853,6 +998,7 @@ void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEven
 
         // Correct entry k
         FtqEntry& e = ftq_[k];
+        if (e.role == ROLE_FIRST && !ev.discarded.empty()) e.role = ROLE_ALONE;
         e.next = next;
         bool no_branch = from_exe ? in.exe_type == RD_FLUSH : in.dec_kind == DEC_NOT_BRANCH;
         bool dir = from_exe ? in.exe_taken : true;
@@ -894,11 +1040,15 @@ void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEven
         stats_.repairs++;
     }
 
-    pcreg_[h] = next;
+    discard_held_part(h, ev.discarded);
+    l0_record_[h] = L0Record{};
+
+    pcreg_[h] = Candidate{next, 0, false, BOUT_RESTART};
     pc_valid_[h] = true;
     window_[h] = Window{true, flush_all, k, o, cyc_};
     first_after_redirect_[h] = true;
     last_redirect_cycle_[h] = cyc_;
+    last_redirect_exe_[h] = from_exe;
     if (from_exe && (in.exe_type == RD_FLUSH || in.exe_type == RD_FLUSH_ALL)) pmu_expect_ |= 1u << EV_FLUSH;
     else if (from_exe) pmu_expect_ |= 1u << EV_EXE_REDIRECT;
     else pmu_expect_ |= 1u << EV_DEC_REDIRECT;
@@ -1021,28 +1171,82 @@ void Model::process_redirects(const PortIn& in) {
 void Model::process_retire(const PortIn& in) {
     // A retire is processed in the cycle after the port
     if (!in.ret_valid) return;
-    int h = in.ret_hart, idx = in.ret_idx;
+    int h = in.ret_hart;
+    std::string ev = "retire hart " + std::to_string(h) + " idx " + std::to_string(in.ret_idx[0]);
+    if (!(in.ret_valid & 1)) return fail(ev, "ret_valid_i", "lane 1 only with lane 0", "lane 1 alone");
+    bool two = (in.ret_valid >> 1) & 1;
 
     // The retire port rule leaves nothing to hold
-    bool dec_same = in.dec_valid && in.dec_hart == h && in.dec_idx == idx;
-    bool exe_same = in.exe_valid && in.exe_hart == h && in.exe_idx == idx && in.exe_type != RD_FLUSH_ALL;
-    if (dec_same || exe_same)
-        fail("retire hart " + std::to_string(h) + " idx " + std::to_string(idx), "port rule",
-             "no redirect of the same entry in the retire's cycle", exe_same ? "execute redirect" : "decode redirect");
-    if (count_[h] == 0 || idx != head_[h]) {
-        fail("retire hart " + std::to_string(h), "ret_ftq_idx", "head " + std::to_string(head_[h]) +
-             (count_[h] ? "" : " (empty)"), std::to_string(idx));
-        return;
+    for (int l = 0; l < (two ? 2 : 1); l++) {
+        int idx = in.ret_idx[l];
+        bool dec_same = in.dec_valid && in.dec_hart == h && in.dec_idx == idx;
+        bool exe_same = in.exe_valid && in.exe_hart == h && in.exe_idx == idx && in.exe_type != RD_FLUSH_ALL;
+        if (dec_same || exe_same)
+            return fail(ev, "port rule", "no redirect of the same entry in the retire's cycle",
+                        exe_same ? "execute redirect" : "decode redirect");
     }
+    int idx0 = in.ret_idx[0];
+    if (count_[h] == 0 || idx0 != head_[h])
+        return fail(ev, "ret_ftq_idx_i[5:0]", "head " + std::to_string(head_[h]) + (count_[h] ? "" : " (empty)"),
+                    std::to_string(idx0));
+    FtqEntry& e0 = ftq_[idx0];
+    int idx1 = next_idx(h, idx0);
+    if (two) {
+        if (count_[h] < 2 || in.ret_idx[1] != idx1)
+            return fail(ev, "ret_ftq_idx_i[11:6]", std::to_string(idx1) + (count_[h] < 2 ? " (not held)" : ""),
+                        std::to_string(in.ret_idx[1]));
+        if (e0.role != ROLE_FIRST || ftq_[idx1].role != ROLE_SECOND)
+            return fail(ev, "roles of a retired pair", "FIRST and SECOND",
+                        std::to_string(e0.role) + " and " + std::to_string(ftq_[idx1].role));
+    }
+    log(ev + (two ? " with " + std::to_string(idx1) : "") + " outcome " + std::to_string(in.ret_outcome) + " role " +
+        std::to_string(e0.role) + (e0.blk.blank ? " blank" : ""));
+
+    // Training job of the pair, from the replica before its first block
+    int out0 = in.ret_outcome & 0xf, out1 = (in.ret_outcome >> 4) & 0xf;
+    if (!e0.blk.blank) {
+        if (two) {
+            Job j;
+            build_job_lane(j, 0, e0, out0, rep_[h], rep_cnt_[h]);
+            retire_block(h, idx0, out0);
+            build_job_lane(j, 1, ftq_[idx1], out1, rep_[h], rep_cnt_[h]);
+            retire_block(h, idx1, out1);
+            finish_job(j);
+        } else if (e0.role == ROLE_FIRST) {
+            HeldPart& part = held_part_[h];
+            part = HeldPart{};
+            part.valid = true;
+            part.second_idx = idx1;
+            build_job_lane(part.job, 0, e0, out0, rep_[h], rep_cnt_[h]);
+            stats_.held_firsts++;
+            retire_block(h, idx0, out0);
+        } else if (e0.role == ROLE_SECOND) {
+            HeldPart& part = held_part_[h];
+            if (!part.valid || part.second_idx != idx0) return fail(ev, "held FIRST", "part of this SECOND", "none");
+            Job j = part.job;
+            part = HeldPart{};
+            build_job_lane(j, 1, e0, out0, rep_[h], rep_cnt_[h]);
+            retire_block(h, idx0, out0);
+            finish_job(j);
+        } else {
+            Job j;
+            build_job_lane(j, 0, e0, out0, rep_[h], rep_cnt_[h]);
+            retire_block(h, idx0, out0);
+            finish_job(j);
+        }
+    } else {
+        retire_block(h, idx0, out0);
+        if (two) retire_block(h, idx1, out1);
+    }
+    pmu_expect_ |= 1u << EV_RETIRE;
+}
+
+void Model::retire_block(int h, int idx, int outcome) {
     FtqEntry& e = ftq_[idx];
-    log("retire hart " + std::to_string(h) + " idx " + std::to_string(idx) + " outcome " + std::to_string(in.ret_outcome) +
-        (e.blk.blank ? " blank" : "") + " disc " + std::to_string(e.disc.valid) + "/" + std::to_string(e.disc.off) + "/" +
-        std::to_string(e.disc.type));
-    if (!e.fetched) fail("retire hart " + std::to_string(h), "entry fetched", "1", "0");
+    if (!e.fetched) fail("retire hart " + std::to_string(h) + " idx " + std::to_string(idx), "entry fetched", "1", "0");
     if (!e.blk.blank) {
-        create_job(h, e, in.ret_outcome);
         for (int s = 0; s < SLOTS; s++) {
-            int o = (in.ret_outcome >> (2 * s)) & 3;
+            int o = (outcome >> (2 * s)) & 3;
             const SlotPred& sp = e.blk.slot[s];
             if (o != OUT_NOT_TAKEN && o != OUT_TAKEN) continue;
             if (!sp.valid) {
@@ -1066,51 +1270,91 @@ void Model::process_retire(const PortIn& in) {
     head_[h] = next_idx(h, idx);
     count_[h]--;
     stats_.retires++;
-    pmu_expect_ |= 1u << EV_RETIRE;
 }
 
-void Model::create_job(int h, const FtqEntry& e, int outcome) {
-    if (sweep_) return;
-    if (!e.blk.blank && e.blk.epoch != epoch_)
-        return fail("retire hart " + std::to_string(h) + " idx " + std::to_string(head_[h]), "settings",
-                    "job built under the settings of its prediction", "settings changed since the prediction");
-    Job j;
-    j.e = e;
-    j.hart = h;
-    j.key = key(h);
-    j.level = level_;
-    j.outcome[0] = outcome & 3;
-    j.outcome[1] = (outcome >> 2) & 3;
+// Lane 0 also captures the pair's 1D rows and stack bits. B's unfiltered
+// terms come from the replica after A.
+void Model::build_job_lane(Job& j, int lane, const FtqEntry& e, int outcome, const Hist& before,
+                           const LoopCounts& cnt) {
     const Block& b = e.blk;
-
-    decide_work(j);
-
-    // Replica inputs before its update
-    const Hist& r = rep_[h];
-    uint32_t w2 = w2d_row(b.pc, j.key, h);
-    for (int d = 0; d < RS_DEPTH; d++) {
-        j.rows[d] = w1d_row(w2, r.stack[d].tag, r.stack[d].pos, d + 1, r.path);
-        j.rs_valid[d] = r.stack[d].valid;
-        j.rs_out[d] = r.stack[d].out;
+    int h = b.hart;
+    if (lane == 0) {
+        j.hart = h;
+        j.key = key(h);
+        j.level = level_;
+        j.lanes = 1;
+        j.path = before.path;
+        uint32_t w2 = w2d_row(b.pc, j.key, h);
+        for (int d = 0; d < RS_DEPTH; d++) {
+            j.rows[d] = w1d_row(w2, before.stack[d].tag, before.stack[d].pos, d + 1, before.path);
+            j.rs_valid[d] = before.stack[d].valid;
+            j.rs_out[d] = before.stack[d].out;
+        }
+    } else {
+        j.lanes = 2;
     }
-    j.ghist = r.ghist & 0x7ff;
-    j.ind_index = ind_idx(b.pc, r.path, j.key, h);
-    for (int s = 0; s < SLOTS; s++) j.loop_count[s] = b.slot[s].lhit ? rep_cnt_[h][b.slot[s].lid] : 0;
+    JobLane& jl = j.lane[lane];
+    jl = JobLane{};
+    jl.e = e;
+    jl.outcome[0] = outcome & 3;
+    jl.outcome[1] = (outcome >> 2) & 3;
+    jl.ghist = before.ghist & 0x7ff;
+    jl.ind_index = ind_idx(b.pc, j.path, j.key, h);
+    for (int s = 0; s < SLOTS; s++) jl.loop_count[s] = b.slot[s].lhit ? cnt[b.slot[s].lid] : 0;
+}
 
-    build_btb(j);
-    build_ind(j);
-    if (!j.status_work && !j.weight_work && !j.loop_work && !j.btb_write && !j.ind_write) return;
+void Model::finish_job(Job& j) {
+    if (sweep_) return;
+    for (int l = 0; l < j.lanes; l++) {
+        const Block& b = j.lane[l].e.blk;
+        if (b.epoch != epoch_)
+            return fail("retire hart " + std::to_string(j.hart) + " pc " + hex64(b.pc << 1), "settings",
+                        "job built under the settings of its prediction", "settings changed since the prediction");
+    }
+    j.key = key(j.hart);
+    j.level = level_;
+    decide_work(j);
+    for (int l = 0; l < j.lanes; l++) {
+        build_btb(j, l);
+        build_ind(j, l);
+    }
+    bool writes = false;
+    for (int l = 0; l < j.lanes; l++) writes |= j.lane[l].btb_write || j.lane[l].ind_write;
+    if (!j.status_work && !j.weight_work && !j.loop_work && !writes) return;
 
     j.serial = ++job_serial_;
-    log("job " + std::to_string(j.serial) + " created: status " + std::to_string(j.status_work) + " weight " +
-        std::to_string(j.weight_work) + " loop " + std::to_string(j.loop_work) + " btb " +
-        std::to_string(j.btb_write) + " ind " + std::to_string(j.ind_write) + " (idx " + std::to_string(j.ind_index) +
-        " ihit " + std::to_string(b.ihit) + " ient " + hex64(b.ient) + " -> " + hex64(j.ind_entry) + " s1 type " +
-        std::to_string(b.slot[1].valid ? b.slot[1].type : 0) + " next " + hex64(j.e.next << 1) + ") theta " +
-        std::to_string(theta_) + " train " + std::to_string(j.train[0]) + std::to_string(j.train[1]) + " sums " +
-        std::to_string(b.slot[0].sum) + "/" + std::to_string(b.slot[1].sum) + " stat " + std::to_string(b.slot[0].stat) +
-        "/" + std::to_string(b.slot[1].stat) + " out " + std::to_string(j.outcome[0]) + "/" + std::to_string(j.outcome[1]));
+    if (verbose) {
+        std::string text = "job " + std::to_string(j.serial) + " created, " + std::to_string(j.lanes) + " blocks: status " +
+                           std::to_string(j.status_work) + " weight " + std::to_string(j.weight_work) + " loop " +
+                           std::to_string(j.loop_work) + " theta " + std::to_string(theta_);
+        for (int l = 0; l < j.lanes; l++) {
+            const JobLane& jl = j.lane[l];
+            const Block& b = jl.e.blk;
+            text += " | pc " + hex64(b.pc << 1) + " btb " + std::to_string(jl.btb_write) + " ind " +
+                    std::to_string(jl.ind_write) + " train " + std::to_string(jl.train[0]) + std::to_string(jl.train[1]) +
+                    " sums " + std::to_string(b.slot[0].sum) + "/" + std::to_string(b.slot[1].sum) + " out " +
+                    std::to_string(jl.outcome[0]) + "/" + std::to_string(jl.outcome[1]);
+        }
+        log(text);
+    }
     arrivals_.emplace_back(cyc_ + (uint64_t)job_delay, j);
+}
+
+// The SECOND of a held FIRST is discarded: the job holds A alone
+void Model::discard_held_part(int h, const std::vector<int>& discarded) {
+    HeldPart& part = held_part_[h];
+    if (!part.valid) return;
+    if (std::find(discarded.begin(), discarded.end(), part.second_idx) == discarded.end()) return;
+    Job j = part.job;
+    part = HeldPart{};
+    log("SECOND of held FIRST " + hex64(j.lane[0].e.blk.pc << 1) + " discarded, A trains alone");
+    finish_job(j);
+}
+
+void Model::create_job(int hart, const FtqEntry& e, int outcome) {
+    Job j;
+    build_job_lane(j, 0, e, outcome, rep_[hart], rep_cnt_[hart]);
+    finish_job(j);
 }
 
 void Model::job_arrivals() {
@@ -1134,35 +1378,50 @@ void Model::job_arrivals() {
 }
 
 void Model::decide_work(Job& j) const {
-    const Block& b = j.e.blk;
     bool neural = j.level != LVL_BASE;
     j.status_work = j.weight_work = j.loop_work = false;
-    for (int s = 0; s < SLOTS; s++) {
-        const SlotPred& sp = b.slot[s];
-        int o = j.outcome[s];
-        bool resolved = sp.valid && sp.type == BR_COND && (o == OUT_TAKEN || o == OUT_NOT_TAKEN);
-        bool t = o == OUT_TAKEN;
-        bool wrong = (sp.sum >= 0) != t;
-        j.status_slot[s] = neural && resolved &&
-                           (sp.stat == ST_UNSEEN || (sp.stat == ST_BIASED_NT && t) || (sp.stat == ST_BIASED_T && !t));
-        j.train[s] = neural && resolved && sp.stat == ST_NON_BIASED && (wrong || std::abs(sp.sum) <= (int)theta_);
-        j.loop_slot[s] = j.level == LVL_LOOP && resolved && sp.stat == ST_NON_BIASED && (sp.lhit || wrong);
-        j.status_work |= j.status_slot[s];
-        j.weight_work |= j.train[s];
-        j.loop_work |= j.loop_slot[s];
+    for (int l = 0; l < j.lanes; l++) {
+        JobLane& jl = j.lane[l];
+        const Block& b = jl.e.blk;
+        jl.status_work = jl.weight_work = false;
+        for (int s = 0; s < SLOTS; s++) {
+            const SlotPred& sp = b.slot[s];
+            int o = jl.outcome[s];
+            bool resolved = sp.valid && sp.type == BR_COND && (o == OUT_TAKEN || o == OUT_NOT_TAKEN);
+            bool t = o == OUT_TAKEN;
+            bool wrong = (sp.sum >= 0) != t;
+            jl.status_slot[s] = neural && resolved &&
+                                (sp.stat == ST_UNSEEN || (sp.stat == ST_BIASED_NT && t) || (sp.stat == ST_BIASED_T && !t));
+            jl.train[s] = neural && resolved && sp.stat == ST_NON_BIASED && (wrong || std::abs(sp.sum) <= (int)theta_);
+            jl.loop_slot[s] = j.level == LVL_LOOP && resolved && sp.stat == ST_NON_BIASED && (sp.lhit || wrong);
+            jl.status_work |= jl.status_slot[s];
+            jl.weight_work |= jl.train[s];
+            j.loop_work |= jl.loop_slot[s];
+        }
+        jl.disc_status = neural && jl.e.disc.valid && jl.e.disc.type == BR_COND;
+        jl.status_work |= jl.disc_status;
+        j.status_work |= jl.status_work;
+        j.weight_work |= jl.weight_work;
     }
-    j.disc_status = neural && j.e.disc.valid && j.e.disc.type == BR_COND;
-    j.status_work |= j.disc_status;
 }
 
-void Model::build_btb(Job& j) {
+// Training slots in job order: A slot 0, A slot 1, B slot 0, B slot 1
+void Model::job_order(Job& j, std::vector<int>& slots) const {
+    slots.clear();
+    for (int l = 0; l < j.lanes; l++)
+        for (int s = 0; s < SLOTS; s++)
+            if (j.lane[l].train[s]) slots.push_back(2 * l + s);
+}
+
+void Model::build_btb(Job& job, int lane) {
+    JobLane& j = job.lane[lane];
     const Block& b = j.e.blk;
     uint64_t p = b.pc;
     j.btb_hit = b.bhit;
     j.btb_way = b.bway;
     j.btb_vld = b.bvld;
-    j.btb_set = btb_set(p, j.key, j.hart);
-    j.btb_tag = btb_tag(p, j.key, j.hart);
+    j.btb_set = btb_set(p, job.key, job.hart);
+    j.btb_tag = btb_tag(p, job.key, job.hart);
 
     // Start from the recorded entry
     uint64_t e = b.bhit ? b.bent : 0;
@@ -1172,7 +1431,7 @@ void Model::build_btb(Job& j) {
     j.s0cmp = field(e, BE_S0CMP_BIT, 1);
     j.s0ctr = (int)field(e, BE_S0CTR_LSB, 2);
     j.s0target = btb_s0_target(e, p);
-    j.s1 = Job::Slot1{};
+    j.s1 = JobLane::Slot1{};
     j.s1.typ = b.bhit ? (int)field(e, BE_S1TYP_LSB, 3) : BR_NONE;
     j.s1.off = (int)field(e, BE_S1OFF_LSB, 4);
     j.s1.cmp = field(e, BE_S1CMP_BIT, 1);
@@ -1287,7 +1546,7 @@ void Model::build_btb(Job& j) {
     j.btb_write = differs;
 }
 
-uint64_t Model::encode_btb(Job& j) {
+uint64_t Model::encode_btb(JobLane& j) {
     uint64_t p = j.e.blk.pc;
     uint64_t r = 0;
     r = put(r, BE_TAG_LSB, 12, j.btb_tag);
@@ -1337,7 +1596,8 @@ uint64_t Model::encode_btb(Job& j) {
     return r;
 }
 
-void Model::build_ind(Job& j) {
+void Model::build_ind(Job& job, int lane) {
+    JobLane& j = job.lane[lane];
     const Block& b = j.e.blk;
     j.ind_write = false;
     j.ind_entry = b.ient;
@@ -1355,7 +1615,7 @@ void Model::build_ind(Job& j) {
     } else {
         if (ctr == 0) {
             e = 0;
-            e = put(e, IE_TAG_LSB, 11, ind_tag(b.pc, j.key, j.hart));
+            e = put(e, IE_TAG_LSB, 11, ind_tag(b.pc, job.key, job.hart));
             e = put(e, IE_TGT_LSB, 21, tgt);
         } else {
             e = put(e, IE_CTR_LSB, 2, (uint64_t)(ctr - 1));
@@ -1368,12 +1628,12 @@ void Model::build_ind(Job& j) {
 static int sat_weight(int w) { return std::max(W_MIN, std::min(W_MAX, w)); }
 
 void Model::train_bfn(Job& j) {
-    const Block& b = j.e.blk;
-    uint64_t p = b.pc;
-
-    // Status rule on the row as it is now
-    if (j.status_work) {
-        uint32_t row = bst_row(p, j.key, j.hart);
+    // Status rule on each block's row as it is now
+    for (int l = 0; l < j.lanes; l++) {
+        JobLane& jl = j.lane[l];
+        if (!jl.status_work) continue;
+        const Block& b = jl.e.blk;
+        uint32_t row = bst_row(b.pc, j.key, j.hart);
         uint32_t st = bst_[row];
         auto transition = [&](int off, bool taken) {
             uint32_t cur = (st >> (2 * off)) & 3, nxt = cur;
@@ -1383,29 +1643,33 @@ void Model::train_bfn(Job& j) {
             st = (st & ~(3u << (2 * off))) | (nxt << (2 * off));
         };
         for (int s = 0; s < SLOTS; s++)
-            if (j.status_slot[s]) transition(b.slot[s].off, j.outcome[s] == OUT_TAKEN);
-        if (j.disc_status) transition(j.e.disc.off, true);
+            if (jl.status_slot[s]) transition(b.slot[s].off, jl.outcome[s] == OUT_TAKEN);
+        if (jl.disc_status) transition(jl.e.disc.off, true);
         count_status_turns(row, bst_[row], st);
         bst_[row] = st;
     }
 
-    // Weights of the slots that train
-    uint32_t wrow = w2d_row(p, j.key, j.hart);
-    for (int s = 0; s < SLOTS; s++) {
-        if (!j.train[s]) continue;
+    // Weights in slot order A0, A1, B0, B1. Blocks on one row of the word
+    // share its weights.
+    std::vector<int> order;
+    job_order(j, order);
+    for (int slot_id : order) {
+        int l = slot_id / 2, s = slot_id % 2;
+        JobLane& jl = j.lane[l];
+        const Block& b = jl.e.blk;
         const SlotPred& sp = b.slot[s];
-        bool t = j.outcome[s] == OUT_TAKEN;
+        bool t = jl.outcome[s] == OUT_TAKEN;
         int tv = t ? 1 : -1;
-        auto& w = w2d_[wrow][s];
+        auto& w = w2d_[w2d_row(b.pc, j.key, j.hart)][s];
         w[0] = sat_weight(w[0] + tv);
         for (int i = 1; i <= UNFILT; i++) {
-            int x = ((j.ghist >> (i - 1)) & 1) ? 1 : -1;
+            int x = ((jl.ghist >> (i - 1)) & 1) ? 1 : -1;
             w[i] = sat_weight(w[i] + tv * x);
         }
         for (int d = 0; d < RS_DEPTH; d++) {
             if (!j.rs_valid[d]) continue;
             int y = j.rs_out[d] ? 1 : -1;
-            int& wd = w1d_[d][j.rows[d]][s];
+            int& wd = w1d_[d][w1d_pair_row(w1d_word(j.rows[d]), b.pc)][s];
             wd = sat_weight(wd + tv * y);
         }
 
@@ -1446,37 +1710,44 @@ void Model::count_status_turns(uint32_t row, uint32_t before, uint32_t after) {
     }
 }
 
+// A slot never allocates a way that an earlier slot of the job allocated
 void Model::train_loop(Job& j) {
-    const Block& b = j.e.blk;
-    int taken_by_slot0 = -1;
-    for (int s = 0; s < SLOTS; s++) {
-        const SlotPred& sp = b.slot[s];
-        int o = j.outcome[s];
-        if (!j.loop_slot[s]) continue;
-        bool t = o == OUT_TAKEN;
-        uint64_t q = slot_pc(b.pc, sp.off);
-        uint32_t tag = loop_tag(q, j.key, j.hart);
-        if (sp.lhit) {
-            LoopEntry& e = loop_[sp.lid];
-            if (!e.valid || e.tag != tag) continue;
-            uint32_t c = j.loop_count[s];
-            if (t != e.dir && c == e.trip) e.conf = std::min<uint32_t>(e.conf + 1, 3);
-            else if (t != e.dir) {
-                e.trip = c;
-                e.conf = 0;
-            } else if (c >= e.trip) {
-                e.conf = 0;
-            }
-        } else if ((sp.sum >= 0) != t) {
-            uint32_t set = loop_set(q, j.key, j.hart);
-            int way = -1;
-            for (int w = 0; w < LOOP_WAYS && way < 0; w++)
-                if (!loop_[set * LOOP_WAYS + w].valid && (int)(set * LOOP_WAYS + w) != taken_by_slot0) way = w;
-            for (int w = 0; w < LOOP_WAYS && way < 0; w++)
-                if (loop_[set * LOOP_WAYS + w].conf == 0 && (int)(set * LOOP_WAYS + w) != taken_by_slot0) way = w;
-            if (way >= 0) {
-                loop_[set * LOOP_WAYS + way] = LoopEntry{true, tag, !t, 0, 0};
-                if (s == 0) taken_by_slot0 = (int)(set * LOOP_WAYS + way);
+    std::vector<int> taken_ways;
+    for (int l = 0; l < j.lanes; l++) {
+        JobLane& jl = j.lane[l];
+        const Block& b = jl.e.blk;
+        for (int s = 0; s < SLOTS; s++) {
+            const SlotPred& sp = b.slot[s];
+            int o = jl.outcome[s];
+            if (!jl.loop_slot[s]) continue;
+            bool t = o == OUT_TAKEN;
+            uint64_t q = slot_pc(b.pc, sp.off);
+            uint32_t tag = loop_tag(q, j.key, j.hart);
+            if (sp.lhit) {
+                LoopEntry& e = loop_[sp.lid];
+                if (!e.valid || e.tag != tag) continue;
+                uint32_t c = jl.loop_count[s];
+                if (t != e.dir && c == e.trip) e.conf = std::min<uint32_t>(e.conf + 1, 3);
+                else if (t != e.dir) {
+                    e.trip = c;
+                    e.conf = 0;
+                } else if (c >= e.trip) {
+                    e.conf = 0;
+                }
+            } else if ((sp.sum >= 0) != t) {
+                uint32_t set = loop_set(q, j.key, j.hart);
+                auto free_way = [&](int id) {
+                    return std::find(taken_ways.begin(), taken_ways.end(), id) == taken_ways.end();
+                };
+                int way = -1;
+                for (int w = 0; w < LOOP_WAYS && way < 0; w++)
+                    if (!loop_[set * LOOP_WAYS + w].valid && free_way((int)(set * LOOP_WAYS + w))) way = w;
+                for (int w = 0; w < LOOP_WAYS && way < 0; w++)
+                    if (loop_[set * LOOP_WAYS + w].conf == 0 && free_way((int)(set * LOOP_WAYS + w))) way = w;
+                if (way >= 0) {
+                    loop_[set * LOOP_WAYS + way] = LoopEntry{true, tag, !t, 0, 0};
+                    taken_ways.push_back((int)(set * LOOP_WAYS + way));
+                }
             }
         }
     }
@@ -1497,34 +1768,42 @@ void Model::apply_job_commit(const Probe& pr) {
                         " read data not yet returned)",
                     "1");
     log("job " + std::to_string(j.serial) + " commits");
-    if (j.e.blk.epoch != epoch_)
-        fail("job commit", "settings", "job of the settings in force", "job created under older settings");
-    const Block& b = j.e.blk;
-    std::string ev = "job commit (block pc " + hex64(b.pc << 1) + ")";
+    for (int l = 0; l < j.lanes; l++)
+        if (j.lane[l].e.blk.epoch != epoch_)
+            fail("job commit", "settings", "job of the settings in force", "job created under older settings");
+    std::string ev = "job commit (block pc " + hex64(j.lane[0].e.blk.pc << 1) +
+                     (j.lanes > 1 ? " and " + hex64(j.lane[1].e.blk.pc << 1) : std::string()) + ")";
     auto cmp = [&](const std::string& name, uint64_t exp, uint64_t seen) {
         if (!failed_ && exp != seen) fail(ev, name, hex64(exp), hex64(seen));
     };
 
-    // Expected writes from the tables as they are now
-    uint32_t bst_row_idx = bst_row(b.pc, j.key, j.hart), w2_row = w2d_row(b.pc, j.key, j.hart);
-    uint32_t bst_mask = 0;
-    for (int s = 0; s < SLOTS; s++)
-        if (j.status_slot[s]) bst_mask |= 3u << (2 * b.slot[s].off);
-    if (j.disc_status) bst_mask |= 3u << (2 * j.e.disc.off);
-    bool trains[SLOTS] = {j.train[0], j.train[1]};
+    // Rows and masks of each job lane
+    uint32_t bst_rows[LANES] = {}, w2_rows[LANES] = {}, bst_masks[LANES] = {};
+    for (int l = 0; l < j.lanes; l++) {
+        const JobLane& jl = j.lane[l];
+        const Block& b = jl.e.blk;
+        bst_rows[l] = bst_row(b.pc, j.key, j.hart);
+        w2_rows[l] = w2d_row(b.pc, j.key, j.hart);
+        for (int s = 0; s < SLOTS; s++)
+            if (jl.status_slot[s]) bst_masks[l] |= 3u << (2 * b.slot[s].off);
+        if (jl.disc_status) bst_masks[l] |= 3u << (2 * jl.e.disc.off);
+    }
     train_bfn(j);
 
-    // Loop rule inputs of the commit
+    // Loop rule inputs, slot i = 2 * lane + slot
     uint32_t lp_valid = 0, lp_hit = 0, lp_alloc = 0, lp_taken = 0;
     if (j.level == LVL_LOOP) {
-        for (int s = 0; s < SLOTS; s++) {
-            const SlotPred& sp = b.slot[s];
-            int o = j.outcome[s];
-            if (!j.loop_slot[s]) continue;
-            lp_valid |= 1u << s;
-            if (sp.lhit) lp_hit |= 1u << s;
-            if ((sp.sum >= 0) != (o == OUT_TAKEN)) lp_alloc |= 1u << s;
-            if (o == OUT_TAKEN) lp_taken |= 1u << s;
+        for (int l = 0; l < j.lanes; l++) {
+            const JobLane& jl = j.lane[l];
+            for (int s = 0; s < SLOTS; s++) {
+                const SlotPred& sp = jl.e.blk.slot[s];
+                int o = jl.outcome[s], i = 2 * l + s;
+                if (!jl.loop_slot[s]) continue;
+                lp_valid |= 1u << i;
+                if (sp.lhit) lp_hit |= 1u << i;
+                if ((sp.sum >= 0) != (o == OUT_TAKEN)) lp_alloc |= 1u << i;
+                if (o == OUT_TAKEN) lp_taken |= 1u << i;
+            }
         }
     }
     if (pr.have_writes && !failed_) {
@@ -1533,21 +1812,17 @@ void Model::apply_job_commit(const Probe& pr) {
             cmp("trn_loop_hart", (uint64_t)j.hart, pr.loop_hart);
             cmp("trn_loop_slot_valid", lp_valid, pr.loop_slot_valid);
             cmp("trn_loop_hit", lp_hit, pr.loop_hit & lp_valid);
-            if (verbose)
-                for (int s = 0; s < SLOTS; s++)
-                    log("loop inputs slot " + std::to_string(s) + ": lhit " + std::to_string(b.slot[s].lhit) + " sum " +
-                        std::to_string(b.slot[s].sum) + " taken " + std::to_string(b.slot[s].taken) + " src " +
-                        std::to_string(b.slot[s].src) + " outcome " + std::to_string(j.outcome[s]) + " rtl alloc " +
-                        std::to_string((pr.loop_alloc >> s) & 1) + " rtl hit " + std::to_string((pr.loop_hit >> s) & 1));
             cmp("trn_loop_alloc", lp_alloc, pr.loop_alloc & lp_valid);
             cmp("trn_loop_taken", lp_taken, pr.loop_taken & lp_valid);
-            for (int s = 0; s < SLOTS; s++) {
-                if (!((lp_valid >> s) & 1)) continue;
-                std::string sl = " slot " + std::to_string(s);
-                cmp("trn_loop_pc" + sl, slot_pc(b.pc, b.slot[s].off), pr.loop_pc.get(47 * s, 47));
-                if ((lp_hit >> s) & 1) {
-                    cmp("trn_loop_id" + sl, (uint64_t)b.slot[s].lid, (pr.loop_id >> (6 * s)) & 0x3f);
-                    cmp("trn_loop_cnt" + sl, j.loop_count[s], (pr.loop_cnt >> (10 * s)) & 0x3ff);
+            for (int i = 0; i < 2 * LANES; i++) {
+                if (!((lp_valid >> i) & 1)) continue;
+                const JobLane& jl = j.lane[i / 2];
+                const SlotPred& sp = jl.e.blk.slot[i % 2];
+                std::string sl = " slot " + std::to_string(i);
+                cmp("trn_loop_pc" + sl, slot_pc(jl.e.blk.pc, sp.off), pr.loop_pc.get(47 * i, 47));
+                if ((lp_hit >> i) & 1) {
+                    cmp("trn_loop_id" + sl, (uint64_t)sp.lid, (pr.loop_id >> (6 * i)) & 0x3f);
+                    cmp("trn_loop_cnt" + sl, jl.loop_count[i % 2], (pr.loop_cnt >> (10 * i)) & 0x3ff);
                 }
             }
         }
@@ -1555,34 +1830,55 @@ void Model::apply_job_commit(const Probe& pr) {
     train_loop(j);
 
     if (pr.have_writes && !failed_) {
-        cmp("trn_bfn_bst_we", j.status_work, pr.bst_we);
-        if (j.status_work) {
-            cmp("trn_bfn_bst_wrow", bst_row_idx, pr.bst_wrow);
-            cmp("trn_bfn_bst_wmask", bst_mask, pr.bst_wmask);
-            cmp("trn_bfn_bst_wdata (masked)", bst_[bst_row_idx] & bst_mask, pr.bst_wdata & bst_mask);
+        uint32_t bst_we = 0, w2_we = 0;
+        for (int l = 0; l < j.lanes; l++) {
+            if (j.lane[l].status_work) bst_we |= 1u << l;
+            if (j.lane[l].weight_work) w2_we |= 1u << l;
         }
-        bool w2 = trains[0] || trains[1];
-        cmp("trn_bfn_w2d_we", w2, pr.w2d_we);
-        if (w2) {
-            cmp("trn_bfn_w2d_wrow", w2_row, pr.w2d_wrow);
+        cmp("trn_bfn_bst_we", bst_we, (uint64_t)pr.bst_we);
+        for (int l = 0; l < j.lanes; l++) {
+            if (!((bst_we >> l) & 1)) continue;
+            std::string ln = " lane " + std::to_string(l);
+            cmp("trn_bfn_bst_wrow" + ln, bst_rows[l], (pr.bst_wrow >> (8 * l)) & 0xff);
+            cmp("trn_bfn_bst_wmask" + ln, bst_masks[l], (pr.bst_wmask >> (32 * l)) & 0xffffffffu);
+            cmp("trn_bfn_bst_wdata (masked)" + ln, bst_[bst_rows[l]] & bst_masks[l],
+                (pr.bst_wdata >> (32 * l)) & bst_masks[l]);
+        }
+        cmp("trn_bfn_w2d_we", w2_we, (uint64_t)pr.w2d_we);
+        for (int l = 0; l < j.lanes; l++) {
+            if (!((w2_we >> l) & 1)) continue;
+            std::string ln = " lane " + std::to_string(l);
+            cmp("trn_bfn_w2d_wrow" + ln, w2_rows[l], (pr.w2d_wrow >> (8 * l)) & 0xff);
             for (int s = 0; s < SLOTS; s++)
                 for (int t = 0; t < W2D_TERMS; t++)
-                    cmp("trn_bfn_w2d_wdata slot " + std::to_string(s) + " term " + std::to_string(t),
-                        (uint64_t)(w2d_[w2_row][s][t] & 0x7f), pr.w2d_wdata.get(84 * s + 7 * t, 7));
+                    cmp("trn_bfn_w2d_wdata" + ln + " slot " + std::to_string(s) + " term " + std::to_string(t),
+                        (uint64_t)(w2d_[w2_rows[l]][s][t] & 0x7f), pr.w2d_wdata.get(168 * l + 84 * s + 7 * t, 7));
         }
+
+        // One word per bank, masked to the rows of the blocks that train
         uint64_t we1 = 0;
+        uint32_t row_mask = 0;
+        for (int l = 0; l < j.lanes; l++)
+            if (j.lane[l].weight_work) row_mask |= 1u << w1d_lane(j.lane[l].e.blk.pc);
         for (int d = 0; d < RS_DEPTH; d++)
-            if ((trains[0] || trains[1]) && j.rs_valid[d]) we1 |= 1ull << d;
+            if (j.weight_work && j.rs_valid[d]) we1 |= 1ull << d;
         cmp("trn_bfn_w1d_we", we1, pr.w1d_we);
         for (int d = 0; d < RS_DEPTH; d++) {
             if (!((we1 >> d) & 1)) continue;
-            cmp("trn_bfn_w1d_wrow bank " + std::to_string(d + 1), j.rows[d], pr.w1d_wrow.get(8 * d, 8));
-            for (int s = 0; s < SLOTS; s++)
-                cmp("trn_bfn_w1d_wdata bank " + std::to_string(d + 1) + " slot " + std::to_string(s),
-                    (uint64_t)(w1d_[d][j.rows[d]][s] & 0x7f), pr.w1d_wdata.get(14 * d + 7 * s, 7));
+            std::string bank = " bank " + std::to_string(d + 1);
+            uint32_t word = w1d_word(j.rows[d]);
+            cmp("trn_bfn_w1d_wword" + bank, word, pr.w1d_wword.get(6 * d, 6));
+            cmp("trn_bfn_w1d_wmask" + bank, row_mask, pr.w1d_wmask.get(4 * d, 4));
+            for (int r = 0; r < 4; r++) {
+                if (!((row_mask >> r) & 1)) continue;
+                for (int s = 0; s < SLOTS; s++)
+                    cmp("trn_bfn_w1d_wdata" + bank + " row " + std::to_string(r) + " slot " + std::to_string(s),
+                        (uint64_t)(w1d_[d][(word << 2) | (uint32_t)r][s] & 0x7f),
+                        pr.w1d_wdata.get(56 * d + 14 * r + 7 * s, 7));
+            }
         }
-        cmp("trn_bfn_theta_we", w2, pr.theta_we);
-        if (w2) {
+        cmp("trn_bfn_theta_we", j.weight_work, pr.theta_we);
+        if (j.weight_work) {
             cmp("trn_bfn_theta", theta_, pr.theta);
             cmp("trn_bfn_tc", (uint64_t)(tcount_ & 0x3f), pr.tc);
         }
@@ -1590,13 +1886,16 @@ void Model::apply_job_commit(const Probe& pr) {
     j.committed = true;
     j.commit_cycle = cyc_;
     stats_.jobs_committed++;
-    if (j.btb_write && skip_btb_write(j)) j.btb_write = false;
-    if (!j.btb_write && !j.ind_write) jobs_.erase(it);
+
+    // Repeats in lane order, A's own write included
+    for (int l = 0; l < j.lanes; l++)
+        if (j.lane[l].btb_write && skip_btb_write(j.lane[l])) j.lane[l].btb_write = false;
+    if (!j.writes_pending()) jobs_.erase(it);
 }
 
 // A BTB write that repeats the last one committed before it, as the write
 // port would carry them, is skipped at its commit
-bool Model::skip_btb_write(Job& j) {
+bool Model::skip_btb_write(JobLane& j) {
     BtbWriteRecord r;
     r.valid = true;
     r.set = j.btb_set;
@@ -1606,7 +1905,7 @@ bool Model::skip_btb_write(Job& j) {
     r.pc = j.e.blk.pc;
     r.s1_new = j.s1.typ != BR_NONE && !j.s1.keep_raw;
     r.s1_target = r.s1_new ? j.s1.target : 0;
-    Job port = j;
+    JobLane port = j;
     if (r.s1_new) {
         port.s1.keep_raw = true;
         port.s1.raw = 0;
@@ -1617,20 +1916,30 @@ bool Model::skip_btb_write(Job& j) {
     last_btb_write_ = r;
     if (skip) {
         stats_.btb_skips++;
-        log("job " + std::to_string(j.serial) + " BTB write skipped as a repeat");
+        log("BTB write of pc " + hex64(j.e.blk.pc << 1) + " skipped as a repeat");
     }
     return skip;
 }
 
+// Writes leave in commit order and, within a job, in lane order
 void Model::apply_btb_write(const Probe& pr) {
-    auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return x.btb_write && !x.btb_done; });
-    if (it == jobs_.end() || !it->committed) return fail("BTB write", "trn_btb_valid", "0 (no committed job)", "1");
-    Job& j = *it;
-    if (j.commit_cycle == cyc_) return fail("BTB write", "trn_btb_valid", "0 (cycle of the job's commit)", "1");
+    Job* job = nullptr;
+    int lane = -1;
+    for (Job& x : jobs_) {
+        for (int l = 0; l < x.lanes && lane < 0; l++)
+            if (x.lane[l].btb_write && !x.lane[l].btb_done) lane = l;
+        if (lane >= 0) {
+            job = &x;
+            break;
+        }
+    }
+    if (!job || !job->committed) return fail("BTB write", "trn_btb_valid", "0 (no committed job)", "1");
+    if (job->commit_cycle == cyc_) return fail("BTB write", "trn_btb_valid", "0 (cycle of the job's commit)", "1");
+    JobLane& j = job->lane[lane];
     bool s1_new = j.s1.typ != BR_NONE && !j.s1.keep_raw;
     uint64_t raw = encode_btb(j);
     if (pr.have_writes) {
-        std::string ev = "BTB write (block pc " + hex64(j.e.blk.pc << 1) + ")";
+        std::string ev = "BTB write (block pc " + hex64(j.e.blk.pc << 1) + ", job lane " + std::to_string(lane) + ")";
         auto cmp = [&](const std::string& name, uint64_t exp, uint64_t seen) {
             if (!failed_ && exp != seen) fail(ev, name, hex64(exp), hex64(seen));
         };
@@ -1659,29 +1968,45 @@ void Model::apply_btb_write(const Probe& pr) {
         lfsr_ = lfsr_step(lfsr_);
     }
     btb_[j.btb_set][way] = raw;
-    log("job " + std::to_string(j.serial) + " BTB write set " + std::to_string(j.btb_set) + " way " + std::to_string(way) +
-        " " + hex64(raw));
+    log("job " + std::to_string(job->serial) + " BTB write set " + std::to_string(j.btb_set) + " way " +
+        std::to_string(way) + " " + hex64(raw));
     j.btb_done = true;
     stats_.btb_writes++;
-    if (!j.ind_write || j.ind_done) jobs_.erase(it);
+    if (!job->writes_pending()) {
+        uint64_t serial = job->serial;
+        jobs_.erase(std::find_if(jobs_.begin(), jobs_.end(), [&](const Job& x) { return x.serial == serial; }));
+    }
 }
 
 void Model::apply_ind_write(const Probe& pr) {
-    auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return x.ind_write && !x.ind_done; });
-    if (it == jobs_.end() || !it->committed)
+    Job* job = nullptr;
+    int lane = -1;
+    for (Job& x : jobs_) {
+        for (int l = 0; l < x.lanes && lane < 0; l++)
+            if (x.lane[l].ind_write && !x.lane[l].ind_done) lane = l;
+        if (lane >= 0) {
+            job = &x;
+            break;
+        }
+    }
+    if (!job || !job->committed)
         return fail("indirect write", "trn_ind_valid", "0 (no committed job with an indirect write)", "1");
-    Job& j = *it;
-    if (j.commit_cycle == cyc_) return fail("indirect write", "trn_ind_valid", "0 (cycle of the job's commit)", "1");
+    if (job->commit_cycle == cyc_) return fail("indirect write", "trn_ind_valid", "0 (cycle of the job's commit)", "1");
+    JobLane& j = job->lane[lane];
     if (pr.have_writes) {
-        std::string ev = "indirect write (block pc " + hex64(j.e.blk.pc << 1) + ")";
+        std::string ev = "indirect write (block pc " + hex64(j.e.blk.pc << 1) + ", job lane " + std::to_string(lane) + ")";
         if (pr.ind_idx != j.ind_index) return fail(ev, "trn_ind_idx", hex64(j.ind_index), hex64(pr.ind_idx));
         if (pr.ind_entry != j.ind_entry) return fail(ev, "trn_ind_entry", hex64(j.ind_entry), hex64(pr.ind_entry));
     }
     ind_[j.ind_index] = j.ind_entry;
-    log("job " + std::to_string(j.serial) + " indirect write idx " + std::to_string(j.ind_index) + " " + hex64(j.ind_entry));
+    log("job " + std::to_string(job->serial) + " indirect write idx " + std::to_string(j.ind_index) + " " +
+        hex64(j.ind_entry));
     j.ind_done = true;
     stats_.ind_writes++;
-    if (!j.btb_write || j.btb_done) jobs_.erase(it);
+    if (!job->writes_pending()) {
+        uint64_t serial = job->serial;
+        jobs_.erase(std::find_if(jobs_.begin(), jobs_.end(), [&](const Job& x) { return x.serial == serial; }));
+    }
 }
 
 // =============================================================================
@@ -1700,7 +2025,7 @@ void Model::grant_reads(const Probe& pr) {
     Job* g0 = nullptr;
     Job* g1 = nullptr;
     bool p0_reads = pr.p0_valid && !pr.p0_blank;
-    bool p1_reads = p1_ && weight_read(*p1_);
+    bool p1_reads = p1_ && pair_weight_read(*p1_);
     for (Job* j : window) {
         if (!j) continue;
         if (!g0 && j->status_work && !j->rd0_granted) g0 = j;
@@ -1712,7 +2037,7 @@ void Model::grant_reads(const Probe& pr) {
     if (pr.have_grants) {
         std::string ev = "training reads";
         if (pr.wread_p1 != p1_reads)
-            return fail("P1" + std::string(p1_ ? " pc " + hex64(p1_->pc << 1) : ""), "bfn_wread_p1",
+            return fail("P1" + std::string(p1_ ? " pc " + hex64(p1_->blk[0].pc << 1) : ""), "bfn_wread_p1",
                         std::to_string(p1_reads), std::to_string(pr.wread_p1));
         auto busy = [](bool reads, const char* what) { return std::string(reads ? what : "no job waits"); };
         if (pr.rd0_grant != (g0 != nullptr))
@@ -1780,49 +2105,60 @@ void Model::check_state(const Probe& pr) {
     }
 }
 
+// Lane 0 offers the hart's oldest unfetched entry, lane 1 the one after it
 void Model::check_fetch(const PortIn& in, const Probe& pr) {
     if (!pr.fetch_valid) return;
     int h = pr.fetch_hart;
-    std::string ev = "fetch hart " + std::to_string(h) + " idx " + std::to_string(pr.fetch_idx);
+    std::string ev = "fetch hart " + std::to_string(h) + " idx " + std::to_string(pr.fetch_idx[0]);
+    if (!(pr.fetch_valid & 1)) return fail(ev, "fetch_valid_o", "lane 1 only with lane 0", "lane 1 alone");
 
-    // Oldest held entry not yet fetched
-    int want = -1;
-    for (int i = 0; i < count_[h]; i++) {
+    std::array<int, LANES> want{-1, -1};
+    int n = 0;
+    for (int i = 0; i < count_[h] && n < LANES; i++) {
         int idx = (head_[h] - half_base(h) + i) % half_size() + half_base(h);
-        if (!ftq_[idx].fetched) {
-            want = idx;
-            break;
-        }
+        if (!ftq_[idx].fetched) want[n++] = idx;
     }
-    if (want < 0) return fail(ev, "fetch_valid_o", "0 (nothing to fetch)", "1");
-    if (pr.fetch_idx != want) return fail(ev, "fetch_ftq_idx_o", std::to_string(want), std::to_string(pr.fetch_idx));
-    FtqEntry& e = ftq_[want];
-    const Block& b = e.blk;
-    auto cmp = [&](const char* name, uint64_t exp, uint64_t seen) {
-        if (!failed_ && exp != seen) fail(ev, name, hex64(exp), hex64(seen));
-    };
-    cmp("fetch_pc_o", b.pc << 1, pr.fetch_pc);
-    cmp("fetch_next_pc_o", e.next << 1, pr.fetch_next);
-    cmp("fetch_end_o", (uint64_t)b.end, (uint64_t)pr.fetch_end);
-    cmp("fetch_cross_o", b.cross, pr.fetch_cross);
-    int sv = 0, st = 0;
-    for (int s = 0; s < SLOTS; s++) {
-        bool r = !b.blank && b.slot[s].valid && e.reach[s];
-        if (r) {
-            sv |= 1 << s;
-            if (e.taken[s]) st |= 1 << s;
-            cmp(s ? "fetch_slot_offset_o[7:4]" : "fetch_slot_offset_o[3:0]", (uint64_t)b.slot[s].off,
-                (uint64_t)((pr.fetch_slot_offset >> (4 * s)) & 0xf));
+    bool accepted[LANES] = {false, false};
+    for (int l = 0; l < LANES && !failed_; l++) {
+        if (!((pr.fetch_valid >> l) & 1)) continue;
+        std::string lane = "[lane " + std::to_string(l) + "]";
+        if (want[l] < 0) return fail(ev, "fetch_valid_o" + lane, "0 (nothing to fetch)", "1");
+        if (pr.fetch_idx[l] != want[l])
+            return fail(ev, "fetch_ftq_idx_o" + lane, std::to_string(want[l]), std::to_string(pr.fetch_idx[l]));
+        FtqEntry& e = ftq_[want[l]];
+        const Block& b = e.blk;
+        auto cmp = [&](const std::string& name, uint64_t exp, uint64_t seen) {
+            if (!failed_ && exp != seen) fail(ev, name + lane, hex64(exp), hex64(seen));
+        };
+        cmp("fetch_role_o", (uint64_t)e.role, (uint64_t)pr.fetch_role[l]);
+        cmp("fetch_pc_o", b.pc << 1, pr.fetch_pc[l]);
+        cmp("fetch_next_pc_o", e.next << 1, pr.fetch_next[l]);
+        cmp("fetch_end_o", (uint64_t)b.end, (uint64_t)pr.fetch_end[l]);
+        cmp("fetch_cross_o", b.cross, pr.fetch_cross[l]);
+        int sv = 0, st = 0;
+        for (int s = 0; s < SLOTS; s++) {
+            bool r = !b.blank && b.slot[s].valid && e.reach[s];
+            if (r) {
+                sv |= 1 << s;
+                if (e.taken[s]) st |= 1 << s;
+                cmp("fetch_slot_offset_o slot " + std::to_string(s), (uint64_t)b.slot[s].off,
+                    (uint64_t)((pr.fetch_slot_offset >> (8 * l + 4 * s)) & 0xf));
+            }
         }
+        int seen_valid = (pr.fetch_slot_valid >> (2 * l)) & 3, seen_taken = (pr.fetch_slot_taken >> (2 * l)) & 3;
+        cmp("fetch_slot_valid_o", (uint64_t)sv, (uint64_t)seen_valid);
+        cmp("fetch_slot_taken_o", (uint64_t)st, (uint64_t)(seen_taken & seen_valid));
+        accepted[l] = !((in.fetch_stall >> l) & 1) && (l == 0 || accepted[0]);
     }
-    cmp("fetch_slot_valid_o", (uint64_t)sv, (uint64_t)pr.fetch_slot_valid);
-    cmp("fetch_slot_taken_o", (uint64_t)st, (uint64_t)(pr.fetch_slot_taken & pr.fetch_slot_valid));
-    if (!in.fetch_stall) {
-        e.fetched = true;
+    for (int l = 0; l < LANES; l++) {
+        if (!accepted[l] || failed_) continue;
+        ftq_[want[l]].fetched = true;
         stats_.fetches++;
-        pmu_expect_ |= 1u << EV_FETCH;
     }
-    if (!in.fetch_stall && window_[h].open && window_[h].accept_cycle < cyc_) window_[h].open = false;
+    if (accepted[0]) {
+        pmu_expect_ |= 1u << EV_FETCH;
+        if (window_[h].open && window_[h].accept_cycle < cyc_) window_[h].open = false;
+    }
 }
 
 bool Model::drain_condition() const {
@@ -1857,7 +2193,7 @@ void Model::apply_hart_mode(bool p0_issue) {
             return;
         }
     // Blocks killed in this cycle no longer count
-    auto live = [](const std::optional<Block>& b) { return b && !b->killed; };
+    auto live = [](const std::optional<Pair>& b) { return b && !b->killed; };
     if (live(p1_) || live(p2_) || live(p3_) || !jobs_.empty() || !arrivals_.empty()) {
         hart_cond_cycle_ = 0;
         return;
@@ -1975,12 +2311,29 @@ bool Model::eligible(int h, bool ignore_train) const {
     if (cyc_ + 1 < repair_until_[h]) return false;
     if (park_start_[h]) return false;
     if (park_start_[1 - h] && count_start_[1 - h] < half_size()) return false;
-    if (!first_after_redirect_[h]) {
-        int free_entries = half_size() - count_start_[h];
-        if (!(free_entries > inflight_start_[h] + 1)) return false;
-    }
+    if (!credit_a(h, first_after_redirect_[h])) return false;
     if (!ignore_train && train_blocked_) return false;
     return true;
+}
+
+// The key block is B when the pair has one. Its L0 entry gives C and, with a
+// valid after-next PC in the other half, D.
+Candidate Model::next_candidate(const Pair& pair) const {
+    const Block& key = pair.blk[pair.last()];
+    if (!pair.blank && key.l0hit) {
+        Candidate n{key.p0_next, 0, false, BOUT_L0};
+        if (key.l0e.an_valid) {
+            if (half_of(key.l0e.an_pc) != half_of(n.a)) {
+                n.b = key.l0e.an_pc;
+                n.b_valid = true;
+            } else {
+                n.cause = BOUT_HALF;
+            }
+        }
+        return n;
+    }
+    uint64_t s = seq_next(key.pc);
+    return Candidate{s, seq_next(s), true, BOUT_CREDIT};
 }
 
 // =============================================================================
@@ -2033,8 +2386,9 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
             log("port dec hart " + std::to_string(in.dec_hart) + " idx " + std::to_string(in.dec_idx) + " off " +
                 std::to_string(in.dec_off) + " kind " + std::to_string(in.dec_kind) + " next " + hex64(in.dec_next));
         if (in.ret_valid)
-            log("port retire hart " + std::to_string(in.ret_hart) + " idx " + std::to_string(in.ret_idx) +
-                " outcome " + std::to_string(in.ret_outcome));
+            log("port retire hart " + std::to_string(in.ret_hart) + " lanes " + std::to_string(in.ret_valid) + " idx " +
+                std::to_string(in.ret_idx[0]) + "/" + std::to_string(in.ret_idx[1]) + " outcome " +
+                std::to_string(in.ret_outcome));
         if (pr.pmu) log("pmu " + hexw(pr.pmu, 4));
         if (pr.trn_commit || pr.bst_we || pr.w2d_we || pr.theta_we || pr.loop_valid || pr.w1d_we)
             log("training ports: theta " + std::to_string(pr.theta) + " tc " + std::to_string(pr.tc) + " commit " +
@@ -2042,9 +2396,9 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
                 " w2d_we " + std::to_string(pr.w2d_we) + " w1d_we " + hex64(pr.w1d_we) + " theta_we " +
                 std::to_string(pr.theta_we) + " loop_valid " + std::to_string(pr.loop_valid));
         if (pr.fetch_valid)
-            log("fetch hart " + std::to_string(pr.fetch_hart) + " idx " + std::to_string(pr.fetch_idx) + " pc " +
-                hex64(pr.fetch_pc) + " end " + std::to_string(pr.fetch_end) + " next " + hex64(pr.fetch_next) +
-                (in.fetch_stall ? " stalled" : ""));
+            log("fetch hart " + std::to_string(pr.fetch_hart) + " lanes " + std::to_string(pr.fetch_valid) + " idx " +
+                std::to_string(pr.fetch_idx[0]) + "/" + std::to_string(pr.fetch_idx[1]) + " pc " +
+                hex64(pr.fetch_pc[0]) + "/" + hex64(pr.fetch_pc[1]) + " stall " + std::to_string(in.fetch_stall));
     }
 
     // Registered state and last cycle's events
@@ -2063,14 +2417,12 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     }
     bool lvl_high = level_high();
     jobs_start_ = jobs_.size();
-    std::array<uint64_t, HARTS> pc_start = pcreg_;
+    std::array<Candidate, HARTS> pc_start = pcreg_;
     l0_start_ = l0_;
 
-    // The L0 applies a commit one cycle after the commit bus
-    if (l0_pending_) {
-        l0_commit(*l0_pending_);
-        l0_pending_.reset();
-    }
+    // The L0 applies a commit one cycle after the commit bus, lane 0 first
+    for (const Block& b : l0_pending_) l0_commit(b);
+    l0_pending_.clear();
     check_fetch(in, pr);
 
     // Training writes of this cycle, seen by this cycle's reads
@@ -2079,38 +2431,54 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     if (pr.trn_btb_write) apply_btb_write(pr);
     if (pr.trn_ind_write) apply_ind_write(pr);
 
-    // Decisions on the state at the start of the cycle, killed blocks included
-    bool raw_p3 = false, raw_p1 = false;
+    // Decisions on the state at the start of the cycle, killed pairs included
+    bool raw_p3 = false, raw_p1 = false, disc_p1 = false;
+    int p3_at = -1, p1_at = -1;
     if (p3_) {
-        Block& b = *p3_;
-        if (!b.blank) {
-            if (!b.loop_read) read_loop(b);
+        Pair& pair = *p3_;
+        for (int l = 0; l < LANES; l++) {
+            if (!pair.valid[l]) continue;
+            Block& b = pair.blk[l];
+            if (pair.blank) {
+                b.next = seq_next(b.pc);
+                b.end = 15;
+                b.cross = false;
+                continue;
+            }
+            if (!b.loop_read) read_loop(b, l ? &pair.blk[0] : nullptr);
             decide_p3(b);
-            raw_p3 = b.next != b.p1_next;
-        } else {
-            b.next = seq_next(b.pc);
-            b.end = 15;
-            b.cross = false;
         }
+        for (int l = 0; l < LANES && p3_at < 0; l++)
+            if (pair.valid[l] && p3_fails(pair.blk[l])) p3_at = l;
+        raw_p3 = p3_at >= 0;
     }
-    if (p2_ && loop_read_stage == 2) read_loop(*p2_);
+    if (p2_) {
+        if (loop_read_stage == 2) read_loop(*p2_);
+        read_p2(*p2_);
+    }
     if (p1_) {
-        Block& b = *p1_;
-        read_p1(b);
-        if (!b.blank) {
-            decide_p1(b);
-            if (loop_read_stage == 1) read_loop(b);
-            raw_p1 = b.p1_next != b.p0_next;
-        } else {
-            b.p1_next = seq_next(b.pc);
+        Pair& pair = *p1_;
+        read_p1(pair);
+        if (!pair.blank) {
+            if (loop_read_stage == 1) read_loop(pair);
+            if (pair.valid[1] && pair.blk[0].p1_next != pair.blk[1].pc) {
+                disc_p1 = true;
+                p1_at = 0;
+            } else if (pair.blk[pair.last()].p1_next != pair.loaded_a) {
+                p1_at = pair.last();
+            }
+            raw_p1 = p1_at >= 0;
         }
     }
+    auto where = [](const std::optional<Pair>& p, const char* stage) {
+        return std::string(stage) + (p ? " pc " + hex64(p->blk[0].pc << 1) : std::string());
+    };
     if (pr.p3_override != raw_p3)
-        fail("P3" + std::string(p3_ ? " pc " + hex64(p3_->pc << 1) : ""), "pipe_p3_override", std::to_string(raw_p3),
-             std::to_string(pr.p3_override));
+        fail(where(p3_, "P3"), "pipe_p3_override", std::to_string(raw_p3), std::to_string(pr.p3_override));
     if (pr.p1_override != raw_p1)
-        fail("P1" + std::string(p1_ ? " pc " + hex64(p1_->pc << 1) : ""), "pipe_p1_override", std::to_string(raw_p1),
-             std::to_string(pr.p1_override));
+        fail(where(p1_, "P1"), "pipe_p1_override", std::to_string(raw_p1), std::to_string(pr.p1_override));
+    if (pr.p1_disc_b != disc_p1)
+        fail(where(p1_, "P1"), "pipe_p1_disc_b", std::to_string(disc_p1), std::to_string(pr.p1_disc_b));
 
     // Redirects and retire registered last cycle
     for (int h = 0; h < HARTS; h++)
@@ -2136,38 +2504,51 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     if (pr.trn_drop != drop_expected_)
         fail("job creation", "trn_drop", std::to_string(drop_expected_), std::to_string(pr.trn_drop));
 
-    // P3 and park register
+    // P3: A alone commits when A fails, both lanes otherwise
     std::array<bool, HARTS> kill_p0{};
     for (int h = 0; h < HARTS; h++) kill_p0[h] = accepted_[h];
     bool committed = false;
+    int cmt_lanes = 0;
     if (p3_ && !p3_->killed) {
-        Block b = *p3_;
-        int h = b.hart;
+        Pair pair = *p3_;
+        int h = pair.hart;
+        int n = p3_at == 0 ? 1 : pair.lanes();
         if (raw_p3) {
+            const Block& fb = pair.blk[p3_at];
             stats_.p3_overrides++;
             pmu_expect_ |= 1u << EV_P3_OVERRIDE;
-            pcreg_[h] = b.next;
+            if (p3_at == 0 && pair.valid[1]) {
+                stats_.b_disc_p3++;
+                pmu_expect_ |= 1u << EV_B_DISC_P3;
+            }
+            pcreg_[h] = Candidate{fb.next, 0, false, BOUT_RESTART};
             if (p2_ && p2_->hart == h) p2_->killed = true;
             if (p1_ && p1_->hart == h) p1_->killed = true;
             kill_p0[h] = true;
             Hist hs = final_[h];
-            std::array<UpdateSlot, SLOTS> u;
-            block_update_slots(b, true, u);
-            for (auto& x : u) hist_update(hs, nullptr, x);
+            for (int l = 0; l <= p3_at; l++) {
+                std::array<UpdateSlot, SLOTS> u;
+                block_update_slots(pair.blk[l], true, u);
+                for (auto& x : u) hist_update(hs, nullptr, x);
+            }
             spec_[h] = hs;
             if (ras_fix_on_p3) {
-                ras_restore(h, b.rptr, b.rtop);
-                const SlotPred& s1 = b.slot[1];
-                if (s1.valid && s1.reach) ras_op(h, s1.type, s1.taken, fall_through(slot_pc(b.pc, s1.off), s1.cmp));
+                ras_restore(h, fb.rptr, fb.rtop);
+                ras_final_op(h, fb);
             }
         }
-        if (count_start_[h] >= half_size()) {
-            if (!b.first_after_redirect)
-                fail("P3 hart " + std::to_string(h), "FTQ credit", "free entry for a block that is not first", "FTQ full");
-            park_[h] = b;
+        if (count_start_[h] + n > half_size()) {
+            if (!pair.first_after_redirect || n != 1)
+                fail("P3 hart " + std::to_string(h), "FTQ credit", "free entries for a pair that is not a restart",
+                     std::to_string(half_size() - count_start_[h]) + " free for " + std::to_string(n));
+            park_[h] = pair.blk[0];
         } else {
-            commit_block(b, pr, false);
+            for (int l = 0; l < n; l++) {
+                int role = n == 2 ? (l ? ROLE_SECOND : ROLE_FIRST) : ROLE_ALONE;
+                commit_block(pair.blk[l], l, role, pr);
+            }
             committed = true;
+            cmt_lanes = n == 2 ? 3 : 1;
         }
     }
     bool p3_committed = committed;
@@ -2180,33 +2561,42 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         if (committed) continue;
         Block b = *park_[h];
         park_[h].reset();
-        commit_block(b, pr, true);
+        commit_block(b, 0, ROLE_ALONE, pr);
         committed = true;
+        cmt_lanes = 1;
     }
-    if (!committed && pr.cmt_valid) fail("commit bus", "pipe_cmt_valid", "0", "1");
+    if (!failed_ && pr.cmt_valid != cmt_lanes)
+        fail("commit bus", "pipe_cmt_valid", std::to_string(cmt_lanes), std::to_string(pr.cmt_valid));
 
-    // P1 effects
+    // P1 effects, A before B, and B only when it survives check 1
     if (p1_ && !p1_->killed) {
-        Block& b = *p1_;
-        int h = b.hart;
-        if (!b.blank) {
-            std::array<UpdateSlot, SLOTS> u;
-            block_update_slots(b, false, u);
-            for (auto& x : u) hist_update(spec_[h], nullptr, x);
-            const SlotPred& s1 = b.slot[1];
-            if (s1.valid && s1.p1_reach)
-                ras_op(h, s1.type, s1.p1_taken, fall_through(slot_pc(b.pc, s1.off), s1.cmp));
+        Pair& pair = *p1_;
+        int h = pair.hart;
+        if (!pair.blank) {
+            for (int l = 0; l < LANES; l++) {
+                if (!pair.valid[l] || (l == 1 && disc_p1)) continue;
+                const Block& b = pair.blk[l];
+                std::array<UpdateSlot, SLOTS> u;
+                block_update_slots(b, false, u);
+                for (auto& x : u) hist_update(spec_[h], nullptr, x);
+                ras_p1_op(h, b);
+            }
+        }
+        if (disc_p1) {
+            pair.valid[1] = false;
+            stats_.b_disc_p1++;
+            pmu_expect_ |= 1u << EV_B_DISC_P1;
         }
         if (raw_p1) {
             stats_.p1_overrides++;
             pmu_expect_ |= 1u << EV_P1_OVERRIDE;
-            if (!kill_p0[h]) pcreg_[h] = b.p1_next;
+            if (!kill_p0[h]) pcreg_[h] = Candidate{pair.blk[p1_at].p1_next, 0, false, BOUT_RESTART};
             kill_p0[h] = true;
         }
     }
 
     // Hart-mode change, once its conditions hold
-    apply_hart_mode(pr.p0_valid);
+    apply_hart_mode(pr.p0_valid != 0);
 
     // P0 issue
     train_blocked_ = false;
@@ -2218,17 +2608,21 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     int pick = -1;
     if (any && !train_blocked_) {
         if (elig[0] && elig[1]) {
-            // Restart blocks first, the older redirect ahead
+            // Restarts first: the earlier redirect, then the execute port, then hart 0
             bool r0 = first_after_redirect_[0], r1 = first_after_redirect_[1];
             pick = 1 - last_pick_;
             if (r0 != r1) pick = r0 ? 0 : 1;
             else if (r0 && last_redirect_cycle_[0] != last_redirect_cycle_[1])
                 pick = last_redirect_cycle_[0] < last_redirect_cycle_[1] ? 0 : 1;
+            else if (r0 && last_redirect_exe_[0] != last_redirect_exe_[1])
+                pick = last_redirect_exe_[0] ? 0 : 1;
+            else if (r0)
+                pick = 0;
         } else {
             pick = elig[0] ? 0 : 1;
         }
     }
-    std::optional<Block> p0;
+    std::optional<Pair> p0;
     if (!pr.p0_valid) {
         if (pick >= 0) {
             if (lvl_high && !restart && train_phase_ < 0) {
@@ -2244,13 +2638,14 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         }
     } else {
         int h = pr.p0_hart;
+        const Candidate& c = pc_start[h];
         if (pick < 0) {
             fail("P0", "pipe_valid_p0", train_blocked_ ? "0 (training slot)" : "0 (no hart eligible)",
                  "1 hart " + std::to_string(h));
         } else if (h != pick) {
             fail("P0", "pipe_hart_p0", std::to_string(pick), std::to_string(h));
-        } else if (pr.p0_pc != pc_start[h]) {
-            fail("P0 hart " + std::to_string(h), "pipe_pc_p0", hex64(pc_start[h] << 1), hex64(pr.p0_pc << 1));
+        } else if (pr.p0_pc[0] != c.a) {
+            fail("P0 hart " + std::to_string(h), "pipe_pc_p0[46:0]", hex64(c.a << 1), hex64(pr.p0_pc[0] << 1));
         }
         // Blank blocks follow the sweep and the drain
         bool blank = pr.p0_blank;
@@ -2274,25 +2669,62 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
             drain_ = false;
             drain_end_cycle_ = cyc_;
         }
+
+        // B when the candidate has one and the credit allows two blocks.
+        // A blank pair is the sequential pair of A unless it restarts.
+        bool first = first_after_redirect_[h];
+        bool cand_b = blank ? !first : c.b_valid;
+        uint64_t b_pc = blank ? seq_next(c.a) : c.b;
+        bool issue_b = cand_b && credit_b(h);
+        int cause = cand_b ? BOUT_CREDIT : (blank ? BOUT_RESTART : c.cause);
+        int lanes = issue_b ? 3 : 1;
+        if (!failed_ && pr.p0_valid != lanes)
+            fail("P0 hart " + std::to_string(h) + " pc " + hex64(c.a << 1), "pipe_valid_p0", std::to_string(lanes),
+                 std::to_string(pr.p0_valid));
+        if (!failed_ && issue_b && pr.p0_pc[1] != b_pc)
+            fail("P0 hart " + std::to_string(h), "pipe_pc_p0[93:47]", hex64(b_pc << 1), hex64(pr.p0_pc[1] << 1));
         if (!failed_) {
-            Block b;
-            b.serial = ++serial_;
-            b.hart = h;
-            b.pc = pc_start[h];
-            b.blank = blank;
-            b.first_after_redirect = first_after_redirect_[h];
-            b.issue_cycle = cyc_;
-            b.epoch = epoch_;
-            read_p0(b);
-            log("P0 hart " + std::to_string(h) + " pc " + hex64(b.pc << 1) + (blank ? " blank" : "") +
-                (kill_p0[h] ? " killed" : ""));
+            Pair pair;
+            pair.serial = ++serial_;
+            pair.hart = h;
+            pair.blank = blank;
+            pair.first_after_redirect = first;
+            pair.valid = {true, issue_b};
+            for (int l = 0; l < (issue_b ? 2 : 1); l++) {
+                Block& b = pair.blk[l];
+                b.serial = pair.serial;
+                b.lane = l;
+                b.hart = h;
+                b.pc = l ? b_pc : c.a;
+                b.blank = blank;
+                b.first_after_redirect = first && l == 0;
+                b.issue_cycle = cyc_;
+                b.epoch = epoch_;
+                read_p0(b);
+            }
+            Candidate next = next_candidate(pair);
+            pair.loaded_a = next.a;
+            log("P0 hart " + std::to_string(h) + " pc " + hex64(c.a << 1) +
+                (issue_b ? " and " + hex64(b_pc << 1) : " alone, cause " + std::to_string(cause)) +
+                (blank ? " blank" : "") + (kill_p0[h] ? " killed" : ""));
             first_after_redirect_[h] = false;
             last_pick_ = h;
-            if (!kill_p0[h]) pcreg_[h] = b.p0_next;
-            if (b.blank) pmu_expect_ |= 1u << EV_BLANK;
-            if (b.l0hit) pmu_expect_ |= 1u << EV_L0_HIT;
-            b.killed = kill_p0[h];
-            p0 = b;
+            if (!kill_p0[h]) pcreg_[h] = next;
+            if (blank) pmu_expect_ |= 1u << EV_BLANK;
+            if (pair.blk[0].l0hit || (issue_b && pair.blk[1].l0hit)) pmu_expect_ |= 1u << EV_L0_HIT;
+            stats_.issue_cycles++;
+            stats_.issued_blocks += issue_b ? 2 : 1;
+            if (issue_b) {
+                stats_.two_block_pairs++;
+                pmu_expect_ |= 1u << EV_PAIR;
+            } else {
+                static const int events[4] = {EV_B_OUT_HALF, EV_B_OUT_L0, EV_B_OUT_CREDIT, EV_B_OUT_RESTART};
+                uint64_t* counts[4] = {&stats_.b_out_half, &stats_.b_out_l0, &stats_.b_out_credit, &stats_.b_out_restart};
+                pmu_expect_ |= 1u << events[cause];
+                (*counts[cause])++;
+            }
+            pair.killed = kill_p0[h];
+            p0 = pair;
         }
     }
     if (drain_ && !drain_cond_seen_ && drain_condition()) {

@@ -75,6 +75,8 @@ struct L0Entry {
     bool     s1cmp = false;
     int      s1ctr = 0;
     uint64_t s1tgt = 0;
+    bool     an_valid = false;   // after-next PC
+    uint64_t an_pc = 0;
 };
 
 struct LoopEntry {
@@ -127,6 +129,7 @@ struct SlotPred {
 
 struct Block {
     uint64_t serial = 0;
+    int      lane   = 0;
     int      hart   = 0;
     uint64_t pc     = 0;
     bool     blank  = false;
@@ -146,9 +149,11 @@ struct Block {
     L0Entry  l0e;
     uint64_t p0_next = 0;
 
-    // P1
+    // P1, with the history before the pair
     Hist     hist_before;
-    bool     wread = false;
+    uint32_t ghist_unfiltered = 0;   // B: shifted by A's P1 outcomes
+    bool     wread = false;          // own status row holds NON_BIASED from the start offset
+    bool     ind_read = false;       // P2 read of an IJUMP or ICALL block
     std::array<std::array<int, W2D_TERMS>, SLOTS> w2d{};
     std::array<std::array<int, SLOTS>, RS_DEPTH> w1d{};
     uint32_t ind_index = 0;
@@ -172,6 +177,7 @@ struct Block {
 struct FtqEntry {
     bool       held    = false;
     bool       fetched = false;
+    int        role    = ROLE_ALONE;
     Block      blk;
     Discovered disc;
     uint64_t   next = 0;
@@ -180,35 +186,45 @@ struct FtqEntry {
     uint64_t   commit_serial = 0;
 };
 
+// One or two consecutive blocks of one hart in one stage slot
+struct Pair {
+    uint64_t serial = 0;
+    int      hart = 0;
+    bool     blank = false;
+    bool     killed = false;
+    bool     first_after_redirect = false;
+    std::array<bool, LANES>  valid{};
+    std::array<Block, LANES> blk{};
+    uint64_t loaded_a = 0;       // A PC that P0 loaded into the PC register after this pair
+    bool     wread = false;
+    int      lanes() const { return (int)valid[0] + (int)valid[1]; }
+    int      last() const { return valid[1] ? 1 : 0; }
+};
+
+// PC register of a hart
+struct Candidate {
+    uint64_t a = 0;
+    uint64_t b = 0;
+    bool     b_valid = false;
+    int      cause = BOUT_RESTART;
+};
+
 // -----------------------------------------------------------------------------
 // Training job
 // -----------------------------------------------------------------------------
-struct Job {
-    uint64_t serial = 0;
+// One block of a job, job lane 0 for A and 1 for B
+struct JobLane {
     FtqEntry e;
-    int      hart = 0;
-    uint32_t key  = 0;
-    int      level = LVL_LOOP;
     int      outcome[SLOTS] = {0, 0};
     bool     status_work = false;
     bool     weight_work = false;
-    bool     loop_work = false;
     bool     status_slot[SLOTS] = {false, false};
     bool     disc_status = false;
     bool     train[SLOTS] = {false, false};
     bool     loop_slot[SLOTS] = {false, false};
-    std::array<uint32_t, RS_DEPTH> rows{};
-    std::array<bool, RS_DEPTH> rs_valid{};
-    std::array<bool, RS_DEPTH> rs_out{};
-    uint32_t ghist = 0;
+    uint32_t ghist = 0;                // 11 unfiltered outcomes of this block
     uint32_t ind_index = 0;
     uint32_t loop_count[SLOTS] = {0, 0};
-    bool     rd0_granted = false;      // status row, P0 read port
-    bool     rd1_granted = false;      // 2D and 1D rows, P1 read port
-    uint64_t rd0_cycle = 0;
-    uint64_t rd1_cycle = 0;
-    bool     committed = false;
-    uint64_t commit_cycle = 0;
     bool     btb_write = false;
     bool     btb_done  = false;
     bool     ind_write = false;
@@ -237,6 +253,33 @@ struct Job {
     int      btb_way = 0;
     int      btb_vld = 0;
     uint64_t ind_entry = 0;
+};
+
+struct Job {
+    uint64_t serial = 0;
+    int      hart = 0;
+    uint32_t key  = 0;
+    int      level = LVL_LOOP;
+    int      lanes = 1;
+    uint32_t path = 0;                         // path before the pair
+    std::array<JobLane, LANES> lane{};
+    bool     status_work = false;
+    bool     weight_work = false;
+    bool     loop_work = false;
+    std::array<uint32_t, RS_DEPTH> rows{};     // 1D rows of A, the word of the pair in bits 7:2
+    std::array<bool, RS_DEPTH> rs_valid{};
+    std::array<bool, RS_DEPTH> rs_out{};
+    bool     rd0_granted = false;      // status rows, P0 read port
+    bool     rd1_granted = false;      // 2D and 1D rows, P1 read port
+    uint64_t rd0_cycle = 0;
+    uint64_t rd1_cycle = 0;
+    bool     committed = false;
+    uint64_t commit_cycle = 0;
+    bool     writes_pending() const {
+        for (int l = 0; l < lanes; l++)
+            if ((lane[l].btb_write && !lane[l].btb_done) || (lane[l].ind_write && !lane[l].ind_done)) return true;
+        return false;
+    }
 };
 
 // -----------------------------------------------------------------------------
@@ -395,6 +438,19 @@ struct Stats {
     uint64_t ind_swept_zero = 0;       // indirect slot 1 with tag hash zero reading a zero-tag entry
     std::vector<uint64_t> ind_swept_zero_sweep;   // the same, counted after each sweep
     uint64_t park_wait = 0;            // parked restart block held while the other hart commits at P3
+
+    // Pairs
+    uint64_t issue_cycles = 0;         // cycles in which P0 issued
+    uint64_t issued_blocks = 0;        // blocks issued by P0, both lanes
+    uint64_t two_block_pairs = 0;
+    uint64_t b_out_half = 0;
+    uint64_t b_out_l0 = 0;
+    uint64_t b_out_credit = 0;
+    uint64_t b_out_restart = 0;
+    uint64_t b_disc_p1 = 0;
+    uint64_t b_disc_p3 = 0;
+    uint64_t held_firsts = 0;          // FIRST retired alone and held for its SECOND
+    uint64_t shared_w1d_rows = 0;      // P1 pairs whose blocks pick one row of the 1D word
 };
 
 // -----------------------------------------------------------------------------
@@ -434,6 +490,7 @@ public:
     uint64_t settings_epoch() const { return epoch_; }
     bool     parked(int hart) const { return park_[hart].has_value(); }
     bool     p1_live(int hart) const { return p1_ && p1_->hart == hart && !p1_->killed && !p1_->blank; }
+    int      role(int idx) const { return ftq_[idx].role; }
 
     // Direct table access for unit tests
     uint64_t btb_raw(int set, int way) const { return btb_[set][way]; }
@@ -456,10 +513,10 @@ public:
     static uint64_t btb_s0_target(uint64_t bent, uint64_t p);
     uint64_t        btb_s1_target(uint64_t bent, uint64_t p) const;
     uint64_t        l0_next(const L0Entry& e) const;
-    uint64_t        encode_btb(Job& j);
-    bool            skip_btb_write(Job& j);
-    void            build_btb(Job& j);
-    void            build_ind(Job& j);
+    uint64_t        encode_btb(JobLane& j);
+    bool            skip_btb_write(JobLane& j);
+    void            build_btb(Job& j, int lane = 0);
+    void            build_ind(Job& j, int lane = 0);
     void            decide_work(Job& j) const;
     void            train_bfn(Job& j);
     void            train_loop(Job& j);
@@ -514,7 +571,12 @@ private:
     uint32_t lfsr_ = 0xACE1;
     std::array<L0Entry, L0_ENTRIES> l0_{};
     std::array<L0Entry, L0_ENTRIES> l0_start_{};
-    std::optional<Block> l0_pending_;
+    std::vector<Block> l0_pending_;
+    struct L0Record {
+        bool valid = false;
+        int  entry = 0;
+    };
+    std::array<L0Record, HARTS> l0_record_{};
     uint32_t plru_ = 0;
     std::array<uint32_t, BST_ROWS> bst_{};
     std::array<std::array<std::array<int, W2D_TERMS>, SLOTS>, W2D_ROWS> w2d_{};
@@ -535,9 +597,9 @@ private:
 
     // Pipeline
     uint64_t serial_ = 0;
-    std::array<uint64_t, HARTS> pcreg_{};
+    std::array<Candidate, HARTS> pcreg_{};
     std::array<bool, HARTS> pc_valid_{};
-    std::optional<Block> p1_, p2_, p3_;
+    std::optional<Pair> p1_, p2_, p3_;
     std::array<std::optional<Block>, HARTS> park_;
     std::array<bool, HARTS> first_after_redirect_{};
     int      last_pick_ = 1;
@@ -552,6 +614,7 @@ private:
     void     start_repair(int hart);
     std::array<bool, HARTS> repairing_{};
     std::array<uint64_t, HARTS> last_redirect_cycle_{};
+    std::array<bool, HARTS> last_redirect_exe_{};
 
     // FTQ
     std::array<FtqEntry, FTQ_DEPTH> ftq_{};
@@ -582,6 +645,13 @@ private:
     };
     BtbWriteRecord last_btb_write_;
     std::deque<Job> jobs_;
+    // FIRST retired without its SECOND, held per hart
+    struct HeldPart {
+        bool     valid = false;
+        int      second_idx = 0;
+        Job      job;
+    };
+    std::array<HeldPart, HARTS> held_part_{};
     std::deque<std::pair<uint64_t, Job>> arrivals_;
     uint64_t job_serial_ = 0;
     uint64_t dropped_ = 0;
@@ -598,7 +668,9 @@ private:
     uint32_t pmu_checked_mask_ = (1u << EV_P1_OVERRIDE) | (1u << EV_P3_OVERRIDE) | (1u << EV_DEC_REDIRECT) |
                                  (1u << EV_EXE_REDIRECT) | (1u << EV_FLUSH) | (1u << EV_FETCH) |
                                  (1u << EV_RETIRE) | (1u << EV_JOB_CREATED) | (1u << EV_JOB_DROPPED) |
-                                 (1u << EV_REPAIR_CYCLE);
+                                 (1u << EV_REPAIR_CYCLE) | (1u << EV_PAIR) | (1u << EV_B_OUT_HALF) |
+                                 (1u << EV_B_OUT_L0) | (1u << EV_B_OUT_CREDIT) | (1u << EV_B_OUT_RESTART) |
+                                 (1u << EV_B_DISC_P1) | (1u << EV_B_DISC_P3);
 
     // Per-cycle scratch
     std::array<bool, HARTS> accepted_{};
@@ -616,11 +688,17 @@ private:
 public:
     // Prediction steps, public for the unit tests
     void     read_p0(Block& b);
-    void     read_p1(Block& b);
-    void     read_loop(Block& b);
+    void     read_p1(Pair& pair);
+    void     read_p2(Pair& pair);
+    void     read_loop(Pair& pair);
+    void     read_loop(Block& b, const Block* a = nullptr);
     void     decide_p1(Block& b);
     void     decide_p3(Block& b);
     bool     weight_read(const Block& b) const;
+    bool     pair_weight_read(const Pair& pair) const;
+    static bool p3_fails(const Block& b);
+    static uint32_t shift_p1_outcomes(uint32_t ghist, const Block& a);
+    Candidate next_candidate(const Pair& pair) const;
     void     set_l0(int i, const L0Entry& e) { l0_[i] = e; }
     void     set_loop(int i, const LoopEntry& e) { loop_[i] = e; }
     void     set_ind(int i, uint64_t v) { ind_[i] = v; }
@@ -630,6 +708,14 @@ public:
     void     set_final_count(int hart, int entry, uint32_t c) { final_cnt_[hart][entry] = c; }
     void     set_spec(int hart, const Hist& h) { spec_[hart] = h; }
     void     set_far(int i, uint64_t v) { far_[i] = v; }
+    uint32_t ras_top(int hart) const { return (uint32_t)ras_ptr_[hart]; }
+    void     l0_apply(const Block& b) { l0_commit(b); }
+    void     l0_redirect(int hart) { l0_record_[hart] = L0Record{}; }
+    bool     l0_record(int hart, int& entry) const { entry = l0_record_[hart].entry; return l0_record_[hart].valid; }
+    void     set_credit_state(int hart, int held, int inflight) { count_start_[hart] = held; inflight_start_[hart] = inflight; }
+    bool     credit_a(int hart, bool restart) const;
+    bool     credit_b(int hart) const;
+    void     job_order(Job& j, std::vector<int>& slots) const;
     int      far_pointer() const { return far_ptr_; }
 
 private:
@@ -642,9 +728,15 @@ private:
     void     clear_tables_for_sweep();
 
     void     block_update_slots(const Block& b, bool final_dirs, std::array<UpdateSlot, SLOTS>& s) const;
+    void     ras_p1_op(int hart, const Block& b);
+    void     ras_final_op(int hart, const Block& b);
+    void     build_job_lane(Job& j, int lane, const FtqEntry& e, int outcome, const Hist& before,
+                            const LoopCounts& cnt);
+    void     finish_job(Job& j);
+    void     discard_held_part(int hart, const std::vector<int>& discarded);
     void     entry_update_slots(const FtqEntry& e, std::array<UpdateSlot, SLOTS>& s) const;
-    void     commit_block(Block& b, const Probe& pr, bool from_park);
-    void     check_commit_bus(const Block& b, int idx, const Probe& pr);
+    void     commit_block(Block& b, int lane, int role, const Probe& pr);
+    void     check_commit_bus(const Block& b, int idx, int lane, int role, const Probe& pr);
     void     l0_commit(const Block& b);
     void     ras_op(int hart, int type, bool taken, uint64_t ret_addr);
     void     ras_restore(int hart, uint32_t ptr, uint64_t top);
@@ -655,6 +747,7 @@ private:
     void     kill_hart(int hart);
     void     process_retire(const PortIn& in);
     void     create_job(int hart, const FtqEntry& e, int outcome);
+    void     retire_block(int hart, int idx, int outcome);
     void     job_arrivals();
 
     void     apply_job_commit(const Probe& pr);

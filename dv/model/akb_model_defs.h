@@ -18,6 +18,7 @@ constexpr int      PC_W            = 47;
 constexpr uint64_t PC_MASK         = (1ull << PC_W) - 1;
 constexpr int      HARTS           = 2;
 constexpr int      SLOTS           = 2;
+constexpr int      LANES           = 2;
 constexpr int      FTQ_DEPTH       = 48;
 constexpr int      SNAP_INTERVAL   = 8;
 constexpr int      RS_DEPTH        = 36;
@@ -76,6 +77,15 @@ constexpr int SRC_NEURAL  = 3;
 constexpr int LVL_BASE   = 0;
 constexpr int LVL_NEURAL = 1;
 constexpr int LVL_LOOP   = 2;
+
+// Roles of FTQ entries and causes of a pair without B
+constexpr int ROLE_ALONE  = 0;
+constexpr int ROLE_FIRST  = 1;
+constexpr int ROLE_SECOND = 2;
+constexpr int BOUT_HALF    = 0;
+constexpr int BOUT_L0      = 1;
+constexpr int BOUT_CREDIT  = 2;
+constexpr int BOUT_RESTART = 3;
 
 // BTB entry fields
 constexpr int BE_TAG_LSB   = 52;
@@ -148,6 +158,13 @@ constexpr int EV_FETCH         = 12;
 constexpr int EV_RETIRE        = 13;
 constexpr int EV_BLANK         = 14;
 constexpr int EV_L0_HIT        = 15;
+constexpr int EV_PAIR          = 16;
+constexpr int EV_B_OUT_HALF    = 17;
+constexpr int EV_B_OUT_L0      = 18;
+constexpr int EV_B_OUT_CREDIT  = 19;
+constexpr int EV_B_OUT_RESTART = 20;
+constexpr int EV_B_DISC_P1     = 21;
+constexpr int EV_B_DISC_P3     = 22;
 
 // -----------------------------------------------------------------------------
 // Bit helpers
@@ -225,26 +242,44 @@ inline uint32_t pc_fold9(uint64_t p)   { return chunk_fold(p & PC_MASK, 47, 9); 
 inline uint32_t path_fold8(uint32_t h) { return chunk_fold(h, 32, 8); }
 inline uint32_t path_fold9(uint32_t h) { return chunk_fold(h, 32, 9); }
 
-inline uint32_t btb_set(uint64_t p, uint32_t k, int h) {
+// Pair forms keep the half pc[5] in bit 0 and fold the single-block bit 0
+// into the rest
+inline uint32_t half_index(uint32_t single, int width, uint64_t p) {
+    uint32_t upper = (single >> 1) ^ (single & 1u);
+    return ((upper << 1) | (uint32_t)field(p, 4, 1)) & ((1u << width) - 1);
+}
+
+inline uint32_t btb_set_single(uint64_t p, uint32_t k, int h) {
     return (uint32_t)(field(p, 0, 9) ^ field(p, 9, 9) ^ key_fold9(k) ^ ((uint32_t)h << 8)) & 0x1ff;
 }
+inline uint32_t btb_set(uint64_t p, uint32_t k, int h) { return half_index(btb_set_single(p, k, h), 9, p); }
 inline uint32_t btb_tag(uint64_t p, uint32_t k, int h) {
     return (uint32_t)(field(p, 9, 12) ^ field(p, 21, 12) ^ field(p, 33, 12) ^ field(p, 45, 2) ^ key_fold12(k) ^
                       ((uint32_t)h << 11)) & 0xfff;
 }
-inline uint32_t bst_row(uint64_t p, uint32_t k, int h) {
+inline uint32_t bst_row_single(uint64_t p, uint32_t k, int h) {
     uint64_t region = field(p, 4, 43);
     return (chunk_fold(region, 43, 8) ^ key_fold8(k) ^ ((uint32_t)h << 7)) & 0xff;
 }
-inline uint32_t w2d_row(uint64_t p, uint32_t k, int h) {
+inline uint32_t bst_row(uint64_t p, uint32_t k, int h) { return half_index(bst_row_single(p, k, h), 8, p); }
+inline uint32_t w2d_row_single(uint64_t p, uint32_t k, int h) {
     return (pc_fold8(p) ^ key_fold8(k) ^ ((uint32_t)h << 7)) & 0xff;
 }
+inline uint32_t w2d_row(uint64_t p, uint32_t k, int h) { return half_index(w2d_row_single(p, k, h), 8, p); }
 inline uint32_t w1d_row(uint32_t w2d, uint32_t tag, uint32_t pos, int depth, uint32_t path) {
     return (w2d ^ (tag & 0xff) ^ (((tag >> 8) & 0xf) << 4) ^ pos ^ ((uint32_t)(depth * 37) & 0xff) ^
             path_fold8(path)) & 0xff;
 }
-inline uint32_t ind_idx(uint64_t p, uint32_t path, uint32_t k, int h) {
+inline uint32_t w1d_word(uint32_t row) { return ((row >> 2) ^ (row & 3u)) & 0x3f; }
+inline uint32_t w1d_lane(uint64_t p) {
+    return (uint32_t)(field(p, 0, 2) ^ field(p, 2, 2) ^ field(p, 4, 2) ^ field(p, 6, 2) ^ field(p, 8, 2));
+}
+inline uint32_t w1d_pair_row(uint32_t word, uint64_t p) { return (word << 2) | w1d_lane(p); }
+inline uint32_t ind_idx_single(uint64_t p, uint32_t path, uint32_t k, int h) {
     return (pc_fold9(p) ^ path_fold9(path) ^ key_fold9(k) ^ ((uint32_t)h << 8)) & 0x1ff;
+}
+inline uint32_t ind_idx(uint64_t p, uint32_t path, uint32_t k, int h) {
+    return half_index(ind_idx_single(p, path, k, h), 9, p);
 }
 inline uint32_t ind_tag_hash(uint64_t p, uint32_t k, int h) {
     return (uint32_t)(field(p, 9, 11) ^ field(p, 20, 11) ^ field(p, 31, 11) ^ field(p, 42, 5) ^ key_fold11(k) ^
@@ -269,5 +304,6 @@ inline uint32_t path_bits(uint64_t q) { return (uint32_t)(field(q, 0, 2) ^ field
 inline uint64_t seq_next(uint64_t p) { return (((p >> 4) + 1) << 4) & PC_MASK; }
 inline uint64_t slot_pc(uint64_t p, int off) { return ((p & ~0xfull) | (uint64_t)off) & PC_MASK; }
 inline uint64_t fall_through(uint64_t q, bool cmp) { return (q + (cmp ? 1 : 2)) & PC_MASK; }
+inline int      half_of(uint64_t p) { return (int)field(p, 4, 1); }
 
 }  // namespace akb

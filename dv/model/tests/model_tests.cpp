@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <set>
+#include <vector>
 #include <string>
 
 #include "akb_model.h"
@@ -57,7 +58,8 @@ static void test_hashes() {
     // BTB set: the hart flips bit 8
     uint64_t p = 0x123456789abull;
     CHECK_EQ(btb_set(p, 0, 1) ^ btb_set(p, 0, 0), 0x100);
-    CHECK_EQ(btb_set(p, 0, 0), ((p & 0x1ff) ^ ((p >> 9) & 0x1ff)));
+    // Single-block fold 0x1ab ^ 0x1c4 = 0x06f, then {0x37 ^ 1, P[4] = 0}
+    CHECK_EQ(btb_set(p, 0, 0), 0x06c);
     CHECK_EQ(btb_tag(p, 0, 0), (((p >> 9) & 0xfff) ^ ((p >> 21) & 0xfff) ^ ((p >> 33) & 0xfff) ^ ((p >> 45) & 3)));
     CHECK_EQ(btb_tag(p, 0x1000u, 0) ^ btb_tag(p, 0, 0), 0x001);
 
@@ -70,10 +72,10 @@ static void test_hashes() {
     // Status row depends only on the region
     CHECK_EQ(bst_row(0x1230, 0, 0), bst_row(0x123f, 0, 0));
     CHECK_EQ(bst_row(0x1230, 0, 1) ^ bst_row(0x1230, 0, 0), 0x80);
-    CHECK_EQ(bst_row(0x1230, 0, 0), 0x23 ^ 0x01);
+    CHECK_EQ(bst_row(0x1230, 0, 0), 0x23);
 
     // 2D row and depth term of the 1D row
-    CHECK_EQ(w2d_row(0x0102, 0, 0), 0x03);
+    CHECK_EQ(w2d_row(0x0102, 0, 0), 0x00);
     CHECK_EQ(w1d_row(0, 0, 0, 7, 0), 3);
     CHECK_EQ(w1d_row(0, 0, 0, 36, 0), (36 * 37) & 0xff);
     CHECK_EQ(w1d_row(0, 0xabc, 0, 0, 0), 0xbc ^ 0xa0);
@@ -346,6 +348,7 @@ static void test_decisions() {
     b.w2d[1][1] = 7;     // newest outcome, not taken: -7
     b.w2d[1][2] = 3;     // taken: +3
     b.hist_before.ghist = 0x2;
+    b.ghist_unfiltered = 0x2;
     b.hist_before.stack[4] = StackEntry{true, 1, true, 3};
     b.w1d[4][1] = 20;
     m.decide_p3(b);
@@ -385,6 +388,10 @@ static void test_decisions() {
     b.bent = btb_entry(0, false, false, 0, 0, 0, BR_IJUMP, 7, 0x80, false, 0);
     m.decide_p1(b);
     b.ient = put(put(0, IE_TAG_LSB, 11, ind_tag(pc, 0, 0)), IE_TGT_LSB, 21, 0x1555);
+    b.ind_read = false;
+    m.decide_p3(b);
+    CHECK(!b.ihit);
+    b.ind_read = true;
     m.decide_p3(b);
     CHECK(b.ihit);
     CHECK_EQ(b.next, ((pc >> 21) << 21) | 0x1555);
@@ -429,18 +436,18 @@ static void test_weight_read() {
 
 static Job make_job(Model& m, uint64_t pc, uint64_t bent, bool bhit, int out0, int out1) {
     Job j;
-    j.e.blk.pc = pc;
-    j.e.blk.bhit = bhit;
-    j.e.blk.bent = bent;
-    j.e.blk.bvld = bhit ? 1 : 0;
-    j.e.blk.l0hit = false;
-    m.decide_p1(j.e.blk);
-    j.e.next = seq_next(pc);
+    j.lane[0].e.blk.pc = pc;
+    j.lane[0].e.blk.bhit = bhit;
+    j.lane[0].e.blk.bent = bent;
+    j.lane[0].e.blk.bvld = bhit ? 1 : 0;
+    j.lane[0].e.blk.l0hit = false;
+    m.decide_p1(j.lane[0].e.blk);
+    j.lane[0].e.next = seq_next(pc);
     j.hart = 0;
     j.key = 0;
     j.level = LVL_LOOP;
-    j.outcome[0] = out0;
-    j.outcome[1] = out1;
+    j.lane[0].outcome[0] = out0;
+    j.lane[0].outcome[1] = out1;
     return j;
 }
 
@@ -455,21 +462,21 @@ static void test_btb_rule() {
     uint64_t e = btb_entry(tag, false, true, 2, 6, 1, BR_NONE, 0, 0, false, 0);
     Job j = make_job(m, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
     m.build_btb(j);
-    CHECK(j.btb_write);
-    CHECK_EQ(field(m.encode_btb(j), BE_S0CTR_LSB, 2), 2);
-    CHECK_EQ(field(m.encode_btb(j), BE_S0TGT_LSB, 12), 6);
+    CHECK(j.lane[0].btb_write);
+    CHECK_EQ(field(m.encode_btb(j.lane[0]), BE_S0CTR_LSB, 2), 2);
+    CHECK_EQ(field(m.encode_btb(j.lane[0]), BE_S0TGT_LSB, 12), 6);
     // Saturated counter in the outcome's direction: nothing to write
     e = btb_entry(tag, false, true, 2, 6, 3, BR_NONE, 0, 0, false, 0);
     j = make_job(m, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
     m.build_btb(j);
-    CHECK(!j.btb_write);
+    CHECK(!j.lane[0].btb_write);
 
     // NOT_BRANCH removes slot 1 and clears the end flag
     e = btb_entry(tag, true, true, 2, 6, 1, BR_COND, 8, 5, false, 1);
     j = make_job(m, pc, e, true, OUT_NOT_TAKEN, OUT_NOT_BRANCH);
     m.build_btb(j);
-    CHECK(j.btb_write);
-    uint64_t r = m.encode_btb(j);
+    CHECK(j.lane[0].btb_write);
+    uint64_t r = m.encode_btb(j.lane[0]);
     CHECK_EQ(field(r, BE_S1TYP_LSB, 3), BR_NONE);
     CHECK_EQ(field(r, BE_END_BIT, 1), 0);
     CHECK_EQ(field(r, BE_S0CTR_LSB, 2), 0);
@@ -477,11 +484,11 @@ static void test_btb_rule() {
     // Discovered conditional branch below slot 0 takes slot 0
     e = btb_entry(tag, false, true, 6, 6, 2, BR_JUMP, 9, 0x30, false, 0);
     j = make_job(m, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
-    j.e.disc = Discovered{true, 2, BR_COND, true, true};
-    j.e.next = slot_pc(pc, 2) + 20;
+    j.lane[0].e.disc = Discovered{true, 2, BR_COND, true, true};
+    j.lane[0].e.next = slot_pc(pc, 2) + 20;
     m.build_btb(j);
-    r = m.encode_btb(j);
-    CHECK(j.btb_write);
+    r = m.encode_btb(j.lane[0]);
+    CHECK(j.lane[0].btb_write);
     CHECK_EQ(field(r, BE_S0OFF_LSB, 4), 2);
     CHECK_EQ(field(r, BE_S0CTR_LSB, 2), 2);
     CHECK_EQ(field(r, BE_S0TGT_LSB, 12), 20);
@@ -494,10 +501,10 @@ static void test_btb_rule() {
     // Discovered jump first: slot 1 only, end flag cleared
     e = btb_entry(tag, false, true, 6, 6, 2, BR_NONE, 0, 0, false, 0);
     j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_UNREACHED);
-    j.e.disc = Discovered{true, 1, BR_CALL, false, true};
-    j.e.next = (0x55ull << 16) | 0x1234;
+    j.lane[0].e.disc = Discovered{true, 1, BR_CALL, false, true};
+    j.lane[0].e.next = (0x55ull << 16) | 0x1234;
     m.build_btb(j);
-    r = m.encode_btb(j);
+    r = m.encode_btb(j.lane[0]);
     CHECK_EQ(field(r, BE_S0V_BIT, 1), 0);
     CHECK_EQ(field(r, BE_S1TYP_LSB, 3), BR_CALL);
     CHECK_EQ(field(r, BE_S1OFF_LSB, 4), 1);
@@ -509,30 +516,30 @@ static void test_btb_rule() {
 
     // A second far target in the same region reuses the far entry
     j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_UNREACHED);
-    j.e.disc = Discovered{true, 1, BR_JUMP, false, true};
-    j.e.next = (0x55ull << 16) | 0x5678;
+    j.lane[0].e.disc = Discovered{true, 1, BR_JUMP, false, true};
+    j.lane[0].e.next = (0x55ull << 16) | 0x5678;
     m.build_btb(j);
-    r = m.encode_btb(j);
+    r = m.encode_btb(j.lane[0]);
     CHECK_EQ(field(r, BE_S1TGT_LSB, 20) >> 16, 0);
     CHECK_EQ(m.far_pointer(), 1);
 
     // Slot 0 target out of the 12-bit range: not inserted
     e = btb_entry(tag, false, false, 0, 0, 0, BR_NONE, 0, 0, false, 0);
     j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_UNREACHED);
-    j.e.disc = Discovered{true, 3, BR_COND, false, true};
-    j.e.next = slot_pc(pc, 3) + 4096;
+    j.lane[0].e.disc = Discovered{true, 3, BR_COND, false, true};
+    j.lane[0].e.next = slot_pc(pc, 3) + 4096;
     m.build_btb(j);
-    CHECK(!j.btb_write);
+    CHECK(!j.lane[0].btb_write);
 
     // Miss with a discovered branch writes; miss without one does not
     j = make_job(m, pc, 0, false, OUT_UNREACHED, OUT_UNREACHED);
     m.build_btb(j);
-    CHECK(!j.btb_write);
-    j.e.disc = Discovered{true, 3, BR_JUMP, true, true};
-    j.e.next = slot_pc(pc, 3) + 100;
+    CHECK(!j.lane[0].btb_write);
+    j.lane[0].e.disc = Discovered{true, 3, BR_JUMP, true, true};
+    j.lane[0].e.next = slot_pc(pc, 3) + 100;
     m.build_btb(j);
-    CHECK(j.btb_write);
-    r = m.encode_btb(j);
+    CHECK(j.lane[0].btb_write);
+    r = m.encode_btb(j.lane[0]);
     CHECK_EQ(field(r, BE_TAG_LSB, 12), tag);
     CHECK_EQ(field(r, BE_S1TGT_LSB, 20), 100);
     CHECK_EQ(field(r, BE_S1CMP_BIT, 1), 1);
@@ -541,18 +548,18 @@ static void test_btb_rule() {
     m.set_far(2, (slot_pc(pc, 5) + 64) >> 16);
     e = btb_entry(tag, false, false, 0, 0, 0, BR_IJUMP, 5, (2u << 16) | ((slot_pc(pc, 5) + 64) & 0xffff), true, 0);
     j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_TAKEN);
-    j.e.next = slot_pc(pc, 5) + 64;
+    j.lane[0].e.next = slot_pc(pc, 5) + 64;
     m.build_btb(j);
-    CHECK(j.btb_write);
-    CHECK_EQ(field(m.encode_btb(j), BE_S1FAR_BIT, 1), 0);
+    CHECK(j.lane[0].btb_write);
+    CHECK_EQ(field(m.encode_btb(j.lane[0]), BE_S1FAR_BIT, 1), 0);
 
     // Taken IJUMP stores the next PC
     e = btb_entry(tag, false, false, 0, 0, 0, BR_IJUMP, 5, 16, false, 0);
     j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_TAKEN);
-    j.e.next = slot_pc(pc, 5) + 64;
+    j.lane[0].e.next = slot_pc(pc, 5) + 64;
     m.build_btb(j);
-    CHECK(j.btb_write);
-    CHECK_EQ(field(m.encode_btb(j), BE_S1TGT_LSB, 20), 64);
+    CHECK(j.lane[0].btb_write);
+    CHECK_EQ(field(m.encode_btb(j.lane[0]), BE_S1TGT_LSB, 20), 64);
 }
 
 static void test_btb_repeat() {
@@ -567,22 +574,22 @@ static void test_btb_repeat() {
     Job a = make_job(m, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
     m.build_btb(a);
     Job b = a;
-    CHECK(!m.skip_btb_write(a));
-    CHECK(m.skip_btb_write(b));
+    CHECK(!m.skip_btb_write(a.lane[0]));
+    CHECK(m.skip_btb_write(b.lane[0]));
 
     // Another way breaks the repeat, and the record follows the last write
     Job c = a;
-    c.btb_way = 2;
-    CHECK(!m.skip_btb_write(c));
-    CHECK(!m.skip_btb_write(a));
+    c.lane[0].btb_way = 2;
+    CHECK(!m.skip_btb_write(c.lane[0]));
+    CHECK(!m.skip_btb_write(a.lane[0]));
 
     // An allocation with every way valid is never skipped
     Job d = make_job(m, pc, 0, false, OUT_TAKEN, OUT_UNREACHED);
-    d.e.blk.bvld = 0xf;
+    d.lane[0].e.blk.bvld = 0xf;
     m.build_btb(d);
     Job f = d;
-    m.skip_btb_write(d);
-    CHECK(!m.skip_btb_write(f));
+    m.skip_btb_write(d.lane[0]);
+    CHECK(!m.skip_btb_write(f.lane[0]));
 }
 
 static void test_ind_rule() {
@@ -592,42 +599,42 @@ static void test_ind_rule() {
     uint64_t e = btb_entry(btb_tag(pc, 0, 0), false, false, 0, 0, 0, BR_IJUMP, 5, 16, false, 0);
     Job j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_TAKEN);
     uint64_t t = (pc & ~0x1fffffull) | 0x777;
-    j.e.next = t;
+    j.lane[0].e.next = t;
 
     // Miss with counter 0 replaces the entry
-    j.e.blk.ihit = false;
-    j.e.blk.ient = put(0, IE_CTR_LSB, 2, 0);
+    j.lane[0].e.blk.ihit = false;
+    j.lane[0].e.blk.ient = put(0, IE_CTR_LSB, 2, 0);
     m.build_ind(j);
-    CHECK(j.ind_write);
-    CHECK_EQ(field(j.ind_entry, IE_TAG_LSB, 11), ind_tag(pc, 0, 0));
-    CHECK_EQ(field(j.ind_entry, IE_TGT_LSB, 21), 0x777);
-    CHECK_EQ(field(j.ind_entry, IE_CTR_LSB, 2), 0);
+    CHECK(j.lane[0].ind_write);
+    CHECK_EQ(field(j.lane[0].ind_entry, IE_TAG_LSB, 11), ind_tag(pc, 0, 0));
+    CHECK_EQ(field(j.lane[0].ind_entry, IE_TGT_LSB, 21), 0x777);
+    CHECK_EQ(field(j.lane[0].ind_entry, IE_CTR_LSB, 2), 0);
     // Miss with a counter lowers it
-    j.e.blk.ient = put(0, IE_CTR_LSB, 2, 2);
+    j.lane[0].e.blk.ient = put(0, IE_CTR_LSB, 2, 2);
     m.build_ind(j);
-    CHECK_EQ(j.ind_entry, 1);
+    CHECK_EQ(j.lane[0].ind_entry, 1);
     // Hit with the same target raises the counter
-    j.e.blk.ihit = true;
-    j.e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x777), IE_CTR_LSB, 2, 3);
+    j.lane[0].e.blk.ihit = true;
+    j.lane[0].e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x777), IE_CTR_LSB, 2, 3);
     m.build_ind(j);
-    CHECK(!j.ind_write);
-    j.e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x777), IE_CTR_LSB, 2, 1);
+    CHECK(!j.lane[0].ind_write);
+    j.lane[0].e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x777), IE_CTR_LSB, 2, 1);
     m.build_ind(j);
-    CHECK_EQ(field(j.ind_entry, IE_CTR_LSB, 2), 2);
+    CHECK_EQ(field(j.lane[0].ind_entry, IE_CTR_LSB, 2), 2);
     // Hit with another target: replace at 0, else lower
-    j.e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x123), IE_CTR_LSB, 2, 0);
+    j.lane[0].e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x123), IE_CTR_LSB, 2, 0);
     m.build_ind(j);
-    CHECK_EQ(field(j.ind_entry, IE_TGT_LSB, 21), 0x777);
-    j.e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x123), IE_CTR_LSB, 2, 2);
+    CHECK_EQ(field(j.lane[0].ind_entry, IE_TGT_LSB, 21), 0x777);
+    j.lane[0].e.blk.ient = put(put(0, IE_TGT_LSB, 21, 0x123), IE_CTR_LSB, 2, 2);
     m.build_ind(j);
-    CHECK_EQ(field(j.ind_entry, IE_TGT_LSB, 21), 0x123);
-    CHECK_EQ(field(j.ind_entry, IE_CTR_LSB, 2), 1);
+    CHECK_EQ(field(j.lane[0].ind_entry, IE_TGT_LSB, 21), 0x123);
+    CHECK_EQ(field(j.lane[0].ind_entry, IE_CTR_LSB, 2), 1);
     // Target outside the block's 4 MiB region: no change
-    j.e.next = t + (1ull << 21);
-    j.e.blk.ihit = false;
-    j.e.blk.ient = 0;
+    j.lane[0].e.next = t + (1ull << 21);
+    j.lane[0].e.blk.ihit = false;
+    j.lane[0].e.blk.ient = 0;
     m.build_ind(j);
-    CHECK(!j.ind_write);
+    CHECK(!j.lane[0].ind_write);
 }
 
 static void test_bfn_rules() {
@@ -640,7 +647,7 @@ static void test_bfn_rules() {
     Job j = make_job(m, pc, e, true, OUT_TAKEN, OUT_NOT_TAKEN);
     uint32_t row = bst_row(pc, 0, 0);
     m.set_bst(row, (uint32_t)ST_BIASED_T << 14);
-    j.e.disc = Discovered{true, 9, BR_COND, false, true};
+    j.lane[0].e.disc = Discovered{true, 9, BR_COND, false, true};
     { m.decide_work(j); m.train_bfn(j); }
     CHECK_EQ((m.bst(row) >> 4) & 3, ST_BIASED_T);
     CHECK_EQ((m.bst(row) >> 14) & 3, ST_NON_BIASED);
@@ -650,9 +657,9 @@ static void test_bfn_rules() {
     Model w;
     w.force_settings(LVL_NEURAL, false, false, 0, 0);
     j = make_job(w, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
-    j.e.blk.slot[0].stat = ST_NON_BIASED;
-    j.e.blk.slot[0].sum = -3;
-    j.ghist = 0x1;   // newest outcome taken
+    j.lane[0].e.blk.slot[0].stat = ST_NON_BIASED;
+    j.lane[0].e.blk.slot[0].sum = -3;
+    j.lane[0].ghist = 0x1;   // newest outcome taken
     j.rs_valid[0] = true;
     j.rs_out[0] = false;
     j.rows[0] = 77;
@@ -664,7 +671,8 @@ static void test_bfn_rules() {
     CHECK_EQ(w.w2d(wrow, 0, 1), 1);
     CHECK_EQ((int)w.w2d(wrow, 0, 2), 62);
     CHECK_EQ((int)w.w2d(wrow, 0, 3), -1);
-    CHECK_EQ((int)w.w1d(0, 77, 0), -1);
+    // Word 0x13 ^ 1 of row 77, and the row of lane 1 in it
+    CHECK_EQ((int)w.w1d(0, 0x49, 0), -1);
     CHECK_EQ((int)w.w1d(1, 78, 0), 0);
     CHECK_EQ((int)w.w2d(wrow, 1, 0), 0);
     CHECK_EQ(w.tcount(), 1);
@@ -673,12 +681,12 @@ static void test_bfn_rules() {
     Model c;
     c.force_settings(LVL_NEURAL, false, false, 0, 0);
     j = make_job(c, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
-    j.e.blk.slot[0].stat = ST_NON_BIASED;
-    j.e.blk.slot[0].sum = 200;
+    j.lane[0].e.blk.slot[0].stat = ST_NON_BIASED;
+    j.lane[0].e.blk.slot[0].sum = 200;
     { c.decide_work(j); c.train_bfn(j); }
     CHECK_EQ(c.w2d(wrow, 0, 0), 0);
     CHECK_EQ(c.tcount(), 0);
-    j.e.blk.slot[0].sum = 105;
+    j.lane[0].e.blk.slot[0].sum = 105;
     { c.decide_work(j); c.train_bfn(j); }
     CHECK_EQ(c.w2d(wrow, 0, 0), 1);
     CHECK_EQ(c.tcount(), -1);
@@ -687,16 +695,16 @@ static void test_bfn_rules() {
     Model t;
     t.force_settings(LVL_NEURAL, false, false, 0, 0);
     j = make_job(t, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
-    j.e.blk.slot[0].stat = ST_NON_BIASED;
-    j.e.blk.slot[0].sum = 500;
+    j.lane[0].e.blk.slot[0].stat = ST_NON_BIASED;
+    j.lane[0].e.blk.slot[0].sum = 500;
     for (int i = 0; i < 30; i++) { t.decide_work(j); t.train_bfn(j); }
     CHECK_EQ(t.threshold(), 105);
     CHECK_EQ(t.tcount(), 30);
     { t.decide_work(j); t.train_bfn(j); }
     CHECK_EQ(t.threshold(), 106);
     CHECK_EQ(t.tcount(), 0);
-    j.outcome[0] = OUT_TAKEN;
-    j.e.blk.slot[0].sum = 0;
+    j.lane[0].outcome[0] = OUT_TAKEN;
+    j.lane[0].e.blk.slot[0].sum = 0;
     for (int i = 0; i < 32; i++) { t.decide_work(j); t.train_bfn(j); }
     CHECK_EQ(t.threshold(), 105);
     CHECK_EQ(t.tcount(), 0);
@@ -705,8 +713,8 @@ static void test_bfn_rules() {
     Model s;
     s.force_settings(LVL_NEURAL, false, false, 0, 0);
     j = make_job(s, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
-    j.e.blk.slot[0].stat = ST_NON_BIASED;
-    j.e.blk.slot[0].sum = 0;
+    j.lane[0].e.blk.slot[0].stat = ST_NON_BIASED;
+    j.lane[0].e.blk.slot[0].sum = 0;
     for (int i = 0; i < 70; i++) { s.decide_work(j); s.train_bfn(j); }
     CHECK_EQ((int)s.w2d(wrow, 0, 0), -64);
 }
@@ -718,20 +726,20 @@ static void test_job_work() {
     uint64_t pc = 0x40000010;
     uint64_t e = btb_entry(btb_tag(pc, 0, 0), false, true, 2, 6, 1, BR_COND, 7, 8, false, 1);
     Job j = make_job(m, pc, e, true, OUT_TAKEN, OUT_NOT_TAKEN);
-    j.e.blk.slot[0].stat = ST_BIASED_T;
-    j.e.blk.slot[1].stat = ST_NON_BIASED;
-    j.e.blk.slot[1].sum = -200;
+    j.lane[0].e.blk.slot[0].stat = ST_BIASED_T;
+    j.lane[0].e.blk.slot[1].stat = ST_NON_BIASED;
+    j.lane[0].e.blk.slot[1].sum = -200;
     m.decide_work(j);
     CHECK(!j.status_work && !j.weight_work && !j.loop_work);
-    j.e.blk.slot[1].sum = -50;
+    j.lane[0].e.blk.slot[1].sum = -50;
     m.decide_work(j);
     CHECK(!j.status_work && j.weight_work && !j.loop_work);
-    CHECK(!j.train[0] && j.train[1]);
-    j.outcome[0] = OUT_NOT_TAKEN;
-    j.e.blk.slot[1].sum = 3;
+    CHECK(!j.lane[0].train[0] && j.lane[0].train[1]);
+    j.lane[0].outcome[0] = OUT_NOT_TAKEN;
+    j.lane[0].e.blk.slot[1].sum = 3;
     m.decide_work(j);
-    CHECK(j.status_work && j.status_slot[0] && !j.status_slot[1]);
-    CHECK(j.loop_work && j.loop_slot[1] && !j.loop_slot[0]);
+    CHECK(j.status_work && j.lane[0].status_slot[0] && !j.lane[0].status_slot[1]);
+    CHECK(j.loop_work && j.lane[0].loop_slot[1] && !j.lane[0].loop_slot[0]);
     m.force_settings(LVL_BASE, false, false, 0, 0);
     j.level = LVL_BASE;
     m.decide_work(j);
@@ -749,10 +757,10 @@ static void test_loop_rule() {
 
     // Allocation on a wrong final direction without a hit
     Job j = make_job(m, pc, e, true, OUT_NOT_TAKEN, OUT_UNREACHED);
-    j.e.blk.slot[0].stat = ST_NON_BIASED;
-    j.e.blk.slot[0].reach = true;
-    j.e.blk.slot[0].taken = false;
-    j.e.blk.slot[0].sum = 4;
+    j.lane[0].e.blk.slot[0].stat = ST_NON_BIASED;
+    j.lane[0].e.blk.slot[0].reach = true;
+    j.lane[0].e.blk.slot[0].taken = false;
+    j.lane[0].e.blk.slot[0].sum = 4;
     { m.decide_work(j); m.train_loop(j); }
     const LoopEntry& a = m.loop((int)set * 4);
     CHECK(a.valid);
@@ -762,9 +770,9 @@ static void test_loop_rule() {
     CHECK_EQ(a.conf, 0);
 
     // Exit with a new count sets the trip count
-    j.e.blk.slot[0].lhit = true;
-    j.e.blk.slot[0].lid = (int)set * 4;
-    j.loop_count[0] = 7;
+    j.lane[0].e.blk.slot[0].lhit = true;
+    j.lane[0].e.blk.slot[0].lid = (int)set * 4;
+    j.lane[0].loop_count[0] = 7;
     { m.decide_work(j); m.train_loop(j); }
     CHECK_EQ(m.loop((int)set * 4).trip, 7);
     CHECK_EQ(m.loop((int)set * 4).conf, 0);
@@ -772,20 +780,20 @@ static void test_loop_rule() {
     for (int i = 0; i < 4; i++) { m.decide_work(j); m.train_loop(j); }
     CHECK_EQ(m.loop((int)set * 4).conf, 3);
     // Continuing past the trip count clears it
-    j.outcome[0] = OUT_TAKEN;
-    j.loop_count[0] = 7;
+    j.lane[0].outcome[0] = OUT_TAKEN;
+    j.lane[0].loop_count[0] = 7;
     { m.decide_work(j); m.train_loop(j); }
     CHECK_EQ(m.loop((int)set * 4).conf, 0);
     // Continuing below the trip count changes nothing
     m.set_loop((int)set * 4, LoopEntry{true, tag, true, 7, 2});
-    j.loop_count[0] = 3;
+    j.lane[0].loop_count[0] = 3;
     { m.decide_work(j); m.train_loop(j); }
     CHECK_EQ(m.loop((int)set * 4).conf, 2);
 
     // Full set with confident ways: no allocation
     for (int w = 0; w < 4; w++) m.set_loop((int)set * 4 + w, LoopEntry{true, (tag + 1 + w) & 0x3ff, true, 5, 1});
-    j.e.blk.slot[0].lhit = false;
-    j.outcome[0] = OUT_NOT_TAKEN;
+    j.lane[0].e.blk.slot[0].lhit = false;
+    j.lane[0].outcome[0] = OUT_NOT_TAKEN;
     { m.decide_work(j); m.train_loop(j); }
     for (int w = 0; w < 4; w++) CHECK(m.loop((int)set * 4 + w).tag != tag);
     m.set_loop((int)set * 4 + 2, LoopEntry{true, 0, true, 5, 0});
@@ -821,6 +829,338 @@ static void test_l0() {
     CHECK_EQ(m.l0_next(e), 0x2000);
 }
 
+// -----------------------------------------------------------------------------
+// Pair forms of the indices
+// -----------------------------------------------------------------------------
+static void test_pair_hashes() {
+    current = "pair hashes";
+
+    // BTB set: single fold s, then {s[8:1] ^ s[0], P[4]}
+    CHECK_EQ(btb_set(0x10, 0, 0), 0x011);
+    CHECK_EQ(btb_set(0x01, 0, 0), 0x002);
+    CHECK_EQ(btb_set(0x03, 0, 0), 0x000);
+    CHECK_EQ(btb_set(0x13, 0, 1), 0x111);
+
+    // Status row: region 0x122 folds to 0x23, then {0x11 ^ 1, 0}
+    CHECK_EQ(bst_row(0x1220, 0, 0), 0x20);
+    CHECK_EQ(bst_row(0x1230, 0, 1), 0xa3);
+    CHECK_EQ(bst_row(0x1230, 0, 0) & 1, 1);
+
+    // 2D row: fold 0x12 ^ 0x01 = 0x13, then {0x09 ^ 1, 1}
+    CHECK_EQ(w2d_row(0x0112, 0, 0), 0x11);
+    CHECK_EQ(w2d_row(0x0112, 0x01000000u, 0), 0x13);
+
+    // 1D word and lane
+    CHECK_EQ(w1d_word(0xb7), 0x2e);
+    CHECK_EQ(w1d_word(0x03), 0x03);
+    CHECK_EQ(w1d_word(0xff), 0x3c);
+    CHECK_EQ(w1d_lane(0x3ff), 3);
+    CHECK_EQ(w1d_lane(0x155), 1);
+    CHECK_EQ(w1d_lane(0x0c4), 2);
+    CHECK_EQ(w1d_lane(0x400), 0);
+    CHECK_EQ(w1d_pair_row(0x2e, 0x0c4), 0xba);
+
+    // Indirect index with the path before the pair
+    CHECK_EQ(ind_idx(0x10, 0, 0, 0), 0x011);
+    CHECK_EQ(ind_idx(0x01, 0, 0, 0), 0x002);
+    CHECK_EQ(ind_idx(0x00, 0x00000003u, 0, 0), 0x000);
+    CHECK_EQ(ind_idx(0x00, 0x00000005u, 0, 0), 0x006);
+    CHECK_EQ(ind_idx(0x10, 0, 0, 1), 0x111);
+
+    // A sequential pair always spans both halves
+    uint64_t a = 0x40000020, s = seq_next(a);
+    CHECK(half_of(s) != half_of(seq_next(s)));
+    CHECK_EQ(btb_set(s, 0, 0) & 1, half_of(s));
+    CHECK_EQ(btb_set(seq_next(s), 0, 0) & 1, half_of(seq_next(s)));
+}
+
+// -----------------------------------------------------------------------------
+// L0 after-next record and candidates
+// -----------------------------------------------------------------------------
+static Block taken_block(uint64_t pc, uint64_t target) {
+    Block b;
+    b.pc = pc;
+    b.hart = 0;
+    b.bhit = true;
+    b.slot[1].valid = true;
+    b.slot[1].type = BR_JUMP;
+    b.slot[1].off = 3;
+    b.slot[1].reach = true;
+    b.slot[1].taken = true;
+    b.slot[1].target = target;
+    b.next = target;
+    return b;
+}
+
+static void test_l0_after_next() {
+    current = "l0 after-next";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    int rec = -1;
+
+    // X allocates entry 0 and becomes the record
+    Block x = taken_block(0x1000, 0x2000);
+    m.l0_apply(x);
+    CHECK(m.l0(0).valid && m.l0(0).pc == 0x1000);
+    CHECK(!m.l0(0).an_valid);
+    CHECK(m.l0_record(0, rec) && rec == 0);
+
+    // Y without a taken slot is not written: it gives X's after-next PC and
+    // clears the record
+    Block y;
+    y.pc = 0x2000;
+    y.next = seq_next(0x2000);
+    m.l0_apply(y);
+    CHECK(m.l0(0).an_valid);
+    CHECK_EQ(m.l0(0).an_pc, 0x2010);
+    CHECK(!m.l0_record(0, rec));
+
+    // A hit with the same next PC keeps the after-next PC
+    m.l0_apply(x);
+    CHECK(m.l0(0).an_valid);
+    CHECK(m.l0_record(0, rec) && rec == 0);
+
+    // The record writes the next block's final next PC, taken or not
+    Block z = taken_block(0x2000, 0x3000);
+    m.l0_apply(z);
+    CHECK_EQ(m.l0(0).an_pc, 0x3000);
+    CHECK(m.l0_record(0, rec) && rec != 0);
+    int z_entry = rec;
+
+    // A rewrite clears the entry's after-next valid bit
+    Block x2 = taken_block(0x1000, 0x2400);
+    m.l0_apply(x2);
+    CHECK(m.l0(z_entry).an_valid);
+    CHECK_EQ(m.l0(z_entry).an_pc, 0x2400);
+    CHECK(!m.l0(0).an_valid);
+    CHECK(m.l0_record(0, rec) && rec == 0);
+
+    // A redirect and a blank block clear the record
+    m.l0_redirect(0);
+    CHECK(!m.l0_record(0, rec));
+    m.l0_apply(x2);
+    CHECK(m.l0_record(0, rec));
+    Block blank;
+    blank.blank = true;
+    blank.pc = 0x5000;
+    m.l0_apply(blank);
+    CHECK(!m.l0_record(0, rec));
+
+    // A counter step that changes the L0 next PC clears the after-next PC
+    Model c;
+    c.force_settings(LVL_LOOP, false, false, 0, 0);
+    Block w;
+    w.pc = 0x1000;
+    w.bhit = true;
+    w.slot[0].valid = true;
+    w.slot[0].type = BR_COND;
+    w.slot[0].off = 2;
+    w.slot[0].reach = true;
+    w.slot[0].taken = true;
+    w.slot[0].target = 0x1800;
+    w.next = 0x1800;
+    c.l0_apply(w);
+    c.l0_apply(taken_block(0x1800, 0x1900));
+    CHECK(c.l0(0).an_valid);
+    // Not taken with the L0 next PC as final: counter 2 to 1, next sequential
+    w.slot[0].taken = false;
+    c.l0_apply(w);
+    CHECK_EQ(c.l0(0).s0ctr, 1);
+    CHECK(!c.l0(0).an_valid);
+
+    current = "pair candidates";
+    Pair p;
+    p.hart = 0;
+    p.valid = {true, false};
+    p.blk[0].pc = 0x1000;
+    CHECK_EQ(m.next_candidate(p).a, 0x1010);
+    CHECK_EQ(m.next_candidate(p).b, 0x1020);
+    CHECK(m.next_candidate(p).b_valid);
+
+    // The key block is B when the pair has one
+    p.valid = {true, true};
+    p.blk[1].pc = 0x1010;
+    CHECK_EQ(m.next_candidate(p).a, 0x1020);
+
+    // L0 pair: C from the entry, D only in the other half
+    p.blk[1].l0hit = true;
+    p.blk[1].p0_next = 0x2000;
+    p.blk[1].l0e.an_valid = false;
+    Candidate n = m.next_candidate(p);
+    CHECK(n.a == 0x2000 && !n.b_valid && n.cause == BOUT_L0);
+    p.blk[1].l0e.an_valid = true;
+    p.blk[1].l0e.an_pc = 0x2004;
+    n = m.next_candidate(p);
+    CHECK(n.a == 0x2000 && !n.b_valid && n.cause == BOUT_HALF);
+    p.blk[1].l0e.an_pc = 0x2014;
+    n = m.next_candidate(p);
+    CHECK(n.a == 0x2000 && n.b_valid && n.b == 0x2014);
+
+    // A blank pair reads no L0
+    p.blank = true;
+    n = m.next_candidate(p);
+    CHECK(n.a == 0x1020 && n.b_valid && n.b == 0x1030);
+}
+
+// -----------------------------------------------------------------------------
+// Pair credit
+// -----------------------------------------------------------------------------
+static void test_pair_credit() {
+    current = "pair credit";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+
+    // One hart: 48 entries. A needs free > blocks in flight + 1, B + 2.
+    m.set_credit_state(0, 40, 6);
+    CHECK(m.credit_a(0, false));
+    CHECK(!m.credit_b(0));
+    m.set_credit_state(0, 39, 6);
+    CHECK(m.credit_b(0));
+    m.set_credit_state(0, 41, 6);
+    CHECK(!m.credit_a(0, false));
+
+    // A restart needs no free entry
+    m.set_credit_state(0, 48, 0);
+    CHECK(m.credit_a(0, true));
+    CHECK(!m.credit_b(0));
+
+    // Two harts: 24 entries per half
+    m.force_settings(LVL_LOOP, true, false, 0, 0);
+    m.set_credit_state(1, 15, 6);
+    CHECK(m.credit_b(1));
+    m.set_credit_state(1, 16, 6);
+    CHECK(!m.credit_b(1));
+    CHECK(m.credit_a(1, false));
+}
+
+// -----------------------------------------------------------------------------
+// Pair jobs
+// -----------------------------------------------------------------------------
+static void test_pair_job() {
+    current = "pair job order";
+    Model m;
+    m.force_settings(LVL_NEURAL, false, false, 0, 0);
+    uint64_t pa = 0x40000000, pb = 0x40000011;
+    CHECK(half_of(pa) != half_of(pb));
+    CHECK_EQ(w1d_lane(pa), w1d_lane(pb));
+    uint64_t ea = btb_entry(btb_tag(pa, 0, 0), false, true, 2, 6, 1, BR_COND, 7, 8, false, 1);
+    uint64_t eb = btb_entry(btb_tag(pb, 0, 0), false, true, 4, 6, 1, BR_NONE, 0, 0, false, 0);
+    Job a = make_job(m, pa, ea, true, OUT_TAKEN, OUT_NOT_TAKEN);
+    Job b = make_job(m, pb, eb, true, OUT_TAKEN, OUT_UNREACHED);
+    Job j = a;
+    j.lanes = 2;
+    j.lane[1] = b.lane[0];
+    for (int l = 0; l < 2; l++)
+        for (int s = 0; s < 2; s++) {
+            j.lane[l].e.blk.slot[s].stat = ST_NON_BIASED;
+            j.lane[l].e.blk.slot[s].sum = -3;
+        }
+    j.lane[0].ghist = 0x1;
+    j.lane[1].ghist = 0x2;
+    j.rs_valid[0] = true;
+    j.rs_out[0] = false;
+    j.rows[0] = 77;
+    m.decide_work(j);
+    std::vector<int> order;
+    m.job_order(j, order);
+    CHECK_EQ(order.size(), 3);
+    CHECK(order == std::vector<int>({0, 1, 2}));
+    CHECK(j.weight_work && j.lane[0].weight_work && j.lane[1].weight_work);
+
+    // Own 2D rows, one shared 1D row, threshold steps in slot order
+    m.train_bfn(j);
+    uint32_t ra = w2d_row(pa, 0, 0), rb = w2d_row(pb, 0, 0);
+    CHECK(ra != rb);
+    CHECK_EQ(m.w2d(ra, 0, 0), 1);
+    CHECK_EQ(m.w2d(ra, 1, 0), (uint64_t)-1);
+    CHECK_EQ(m.w2d(rb, 0, 0), 1);
+    CHECK_EQ(m.w2d(ra, 0, 1), 1);                  // A: newest outcome taken
+    CHECK_EQ(m.w2d(rb, 0, 1), (uint64_t)-1);       // B: newest outcome not taken
+    CHECK_EQ(m.w2d(rb, 0, 2), 1);
+    uint32_t row = w1d_pair_row(w1d_word(77), pa);
+    CHECK_EQ(m.w1d(0, row, 0), (uint64_t)-2);      // A slot 0 and B slot 0
+    CHECK_EQ(m.w1d(0, row, 1), 1);                 // A slot 1, not taken
+    CHECK_EQ(m.tcount(), 1);                       // wrong, right, wrong
+
+    current = "pair job loop ways";
+    Model l;
+    l.force_settings(LVL_LOOP, false, false, 0, 0);
+    Job k = make_job(l, pa, ea, true, OUT_NOT_TAKEN, OUT_UNREACHED);
+    Job k2 = make_job(l, pa, ea, true, OUT_NOT_TAKEN, OUT_UNREACHED);
+    k.lanes = 2;
+    k.lane[1] = k2.lane[0];
+    for (int n = 0; n < 2; n++) {
+        k.lane[n].e.blk.slot[0].stat = ST_NON_BIASED;
+        k.lane[n].e.blk.slot[0].sum = 5;
+    }
+    l.decide_work(k);
+    l.train_loop(k);
+    uint32_t set = loop_set(slot_pc(pa, 2), 0, 0);
+    CHECK(l.loop((int)set * 4).valid);
+    CHECK(l.loop((int)set * 4 + 1).valid);       // B's slot takes the next way
+}
+
+// -----------------------------------------------------------------------------
+// P3 check and loop sharing
+// -----------------------------------------------------------------------------
+static void test_pair_checks() {
+    current = "p3 check";
+    Block b;
+    b.pc = 0x1000;
+    b.slot[0].valid = true;
+    b.slot[0].type = BR_COND;
+    b.slot[0].p1_reach = b.slot[0].reach = true;
+    b.slot[1].valid = true;
+    b.slot[1].type = BR_JUMP;
+    b.slot[1].p1_reach = b.slot[1].reach = true;
+    b.slot[1].p1_taken = b.slot[1].taken = true;
+    b.next = b.p1_next = 0x2000;
+    CHECK(!Model::p3_fails(b));
+
+    // Same next PC, other directions: slot 0 taken to the jump's target
+    b.slot[0].taken = true;
+    b.slot[1].reach = false;
+    b.slot[1].taken = false;
+    CHECK(Model::p3_fails(b));
+    b.blank = true;
+    CHECK(!Model::p3_fails(b));
+
+    current = "unfiltered terms of B";
+    Block a;
+    a.slot[0].valid = true;
+    a.slot[0].type = BR_COND;
+    a.slot[0].p1_reach = true;
+    a.slot[0].p1_taken = false;
+    a.slot[1].valid = true;
+    a.slot[1].type = BR_COND;
+    a.slot[1].p1_reach = true;
+    a.slot[1].p1_taken = true;
+    CHECK_EQ(Model::shift_p1_outcomes(0x8001, a), 0x0005);
+    a.slot[1].type = BR_JUMP;
+    CHECK_EQ(Model::shift_p1_outcomes(0x8001, a), 0x0002);
+
+    current = "loop sharing";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    uint64_t pa = 0x40000000;
+    uint64_t q = slot_pc(pa, 2);
+    uint32_t set = loop_set(q, 0, 0);
+    m.set_loop((int)set * 4 + 1, LoopEntry{true, loop_tag(q, 0, 0), true, 4, 3});
+    Block x;
+    x.pc = pa;
+    x.slot[0].valid = true;
+    x.slot[0].type = BR_COND;
+    x.slot[0].off = 2;
+    Block y = x;
+    m.read_loop(x);
+    CHECK(x.slot[0].lhit && x.slot[0].lid == (int)set * 4 + 1);
+    m.read_loop(y, &x);
+    CHECK(!y.slot[0].lhit);
+    x.slot[0].lhit = false;
+    m.read_loop(y, &x);
+    CHECK(y.slot[0].lhit);
+}
+
 int main() {
     test_hashes();
     test_update();
@@ -834,6 +1174,11 @@ int main() {
     test_job_work();
     test_loop_rule();
     test_l0();
+    test_pair_hashes();
+    test_l0_after_next();
+    test_pair_credit();
+    test_pair_job();
+    test_pair_checks();
     std::printf("model_tests: %d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
