@@ -4,36 +4,36 @@
 // =============================================================================
 
 module akb_loop (
-    input  wire        clk,
-    input  wire        clk_tables,
-    input  wire        rst_n,
-    input  wire [ 1:0] ctl_level,
-    input  wire [31:0] ctl_key0,
-    input  wire [31:0] ctl_key1,
-    input  wire        ctl_sweep,
-    input  wire        pipe_valid_p1,
-    input  wire        pipe_hart_p1,
-    input  wire [46:0] pipe_pc_p1,
-    input  wire        pipe_blank_p1,
-    input  wire        btb_s0_valid_p1,
-    input  wire [ 3:0] btb_s0_off_p1,
-    input  wire [ 2:0] btb_s1_type_p1,
-    input  wire [ 3:0] btb_s1_off_p1,
-    input  wire [19:0] hist_loop_cnt_p3,
-    input  wire        trn_loop_valid,
-    input  wire        trn_loop_hart,
-    input  wire [ 1:0] trn_loop_slot_valid,
-    input  wire [93:0] trn_loop_pc,
-    input  wire [ 1:0] trn_loop_taken,
-    input  wire [ 1:0] trn_loop_hit,
-    input  wire [11:0] trn_loop_id,
-    input  wire [19:0] trn_loop_cnt,
-    input  wire [ 1:0] trn_loop_alloc,
-    output wire [ 1:0] loop_hit_p3,
-    output wire [11:0] loop_id_p3,
-    output wire [ 1:0] loop_dir_p3,
-    output wire [ 1:0] loop_use_p3,
-    output wire [ 1:0] loop_pred_p3
+    input  wire         clk,
+    input  wire         clk_tables,
+    input  wire         rst_n,
+    input  wire [  1:0] ctl_level,
+    input  wire [ 31:0] ctl_key0,
+    input  wire [ 31:0] ctl_key1,
+    input  wire         ctl_sweep,
+    input  wire [  1:0] pipe_valid_p1,
+    input  wire         pipe_hart_p1,
+    input  wire [ 93:0] pipe_pc_p1,
+    input  wire         pipe_blank_p1,
+    input  wire [  1:0] btb_s0_valid_p1,
+    input  wire [  7:0] btb_s0_off_p1,
+    input  wire [  5:0] btb_s1_type_p1,
+    input  wire [  7:0] btb_s1_off_p1,
+    input  wire [ 39:0] hist_loop_cnt_p3,
+    input  wire         trn_loop_valid,
+    input  wire         trn_loop_hart,
+    input  wire [  3:0] trn_loop_slot_valid,
+    input  wire [187:0] trn_loop_pc,
+    input  wire [  3:0] trn_loop_taken,
+    input  wire [  3:0] trn_loop_hit,
+    input  wire [ 23:0] trn_loop_id,
+    input  wire [ 39:0] trn_loop_cnt,
+    input  wire [  3:0] trn_loop_alloc,
+    output wire [  3:0] loop_hit_p3,
+    output wire [ 23:0] loop_id_p3,
+    output wire [  3:0] loop_dir_p3,
+    output wire [  3:0] loop_use_p3,
+    output wire [  3:0] loop_pred_p3
 );
 
   // Shared definitions, not all of which are used here
@@ -44,6 +44,7 @@ module akb_loop (
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer SLOTS = AKB_LANES * AKB_SLOTS;
   localparam integer ENTRIES = AKB_LOOP_ENTRIES;
   localparam integer ID_W = AKB_LOOP_ID_W;
   localparam integer SET_W = AKB_LOOP_SET_W;
@@ -52,52 +53,59 @@ module akb_loop (
   localparam integer TAG_W = AKB_LOOP_TAG_W;
   localparam integer CNT_W = AKB_LOOP_CNT_W;
   localparam integer CONF_W = AKB_LOOP_CONF_W;
+  localparam integer PC_W = AKB_PC_W;
   localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
+
+  genvar slot;
+  genvar way;
+  genvar prior;
+  genvar entry;
 
   // ===========================================================================
   // Table
   // ===========================================================================
 
-  wire [        ENTRIES-1:0] loop_valid;
-  wire [  ENTRIES*TAG_W-1:0] loop_tag;
-  wire [        ENTRIES-1:0] loop_dir;
-  wire [  ENTRIES*CNT_W-1:0] loop_trip;
-  wire [ ENTRIES*CONF_W-1:0] loop_conf;
+  wire [       ENTRIES-1:0] loop_valid;
+  wire [ ENTRIES*TAG_W-1:0] loop_tag;
+  wire [       ENTRIES-1:0] loop_dir;
+  wire [ ENTRIES*CNT_W-1:0] loop_trip;
+  wire [ENTRIES*CONF_W-1:0] loop_conf;
 
   // ===========================================================================
-  // P1 set and tag of the usable conditional slots
+  // P1 set and tag of the usable conditional slots, A0, A1, B0, B1
   // ===========================================================================
 
-  wire [      AKB_KEY_W-1:0] loop_key_p1 = pipe_hart_p1 ? ctl_key1 : ctl_key0;
-  wire [      AKB_OFF_W-1:0] loop_start_p1 = pipe_pc_p1[AKB_OFF_W-1:0];
-  wire                       loop_level = (ctl_level == AKB_LVL_LOOP);
-  wire                       loop_block_p1 = pipe_valid_p1 & ~pipe_blank_p1 & loop_level;
-  wire [       AKB_PC_W-1:0] loop_s0_pc_p1 = {pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W], btb_s0_off_p1};
-  wire [       AKB_PC_W-1:0] loop_s1_pc_p1 = {pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W], btb_s1_off_p1};
-  wire [      AKB_SLOTS-1:0] loop_look_p1;
-  wire [AKB_SLOTS*SET_W-1:0] loop_set_p1;
-  wire [AKB_SLOTS*TAG_W-1:0] loop_tag_p1;
+  wire [     AKB_KEY_W-1:0] loop_key_p1 = pipe_hart_p1 ? ctl_key1 : ctl_key0;
+  wire                      loop_level = (ctl_level == AKB_LVL_LOOP);
+  wire [         SLOTS-1:0] loop_look_p1;
+  wire [   SLOTS*SET_W-1:0] loop_set_p1;
+  wire [   SLOTS*TAG_W-1:0] loop_tag_p1;
 
-  assign loop_look_p1[0] = loop_block_p1 & btb_s0_valid_p1 & (btb_s0_off_p1 >= loop_start_p1);
-  assign loop_look_p1[1] = loop_block_p1 & (btb_s1_type_p1 == AKB_BR_COND) &
-                           (btb_s1_off_p1 >= loop_start_p1);
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot_p1
+      localparam integer LANE = slot / AKB_SLOTS;
+      localparam [0:0] FIRST = (slot % AKB_SLOTS) == 0;
 
-  assign loop_set_p1 = {
-    akb_loop_set(loop_s1_pc_p1, loop_key_p1, pipe_hart_p1),
-    akb_loop_set(loop_s0_pc_p1, loop_key_p1, pipe_hart_p1)
-  };
-  assign loop_tag_p1 = {
-    akb_loop_tag(loop_s1_pc_p1, loop_key_p1, pipe_hart_p1),
-    akb_loop_tag(loop_s0_pc_p1, loop_key_p1, pipe_hart_p1)
-  };
+      wire [AKB_OFF_W-1:0] start = pipe_pc_p1[LANE*PC_W+:AKB_OFF_W];
+      wire [AKB_OFF_W-1:0] off = FIRST ? btb_s0_off_p1[LANE*AKB_OFF_W+:AKB_OFF_W]
+                                       : btb_s1_off_p1[LANE*AKB_OFF_W+:AKB_OFF_W];
+      wire cond = FIRST ? btb_s0_valid_p1[LANE] : (btb_s1_type_p1[LANE*3+:3] == AKB_BR_COND);
+      wire [PC_W-1:0] slot_pc = {pipe_pc_p1[LANE*PC_W+AKB_OFF_W+:PC_W-AKB_OFF_W], off};
 
-  reg [      AKB_SLOTS-1:0] loop_look_p2;
-  reg [AKB_SLOTS*SET_W-1:0] loop_set_p2;
-  reg [AKB_SLOTS*TAG_W-1:0] loop_tag_p2;
+      assign loop_look_p1[slot] = pipe_valid_p1[LANE] & ~pipe_blank_p1 & loop_level & cond
+                                & (off >= start);
+      assign loop_set_p1[slot*SET_W+:SET_W] = akb_loop_set(slot_pc, loop_key_p1, pipe_hart_p1);
+      assign loop_tag_p1[slot*TAG_W+:TAG_W] = akb_loop_tag(slot_pc, loop_key_p1, pipe_hart_p1);
+    end
+  endgenerate
+
+  reg [      SLOTS-1:0] loop_look_p2;
+  reg [SLOTS*SET_W-1:0] loop_set_p2;
+  reg [SLOTS*TAG_W-1:0] loop_tag_p2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_look_p2 <= {AKB_SLOTS{1'b0}};
+      loop_look_p2 <= {SLOTS{1'b0}};
     end else begin
       loop_look_p2 <= loop_look_p1;
     end
@@ -113,18 +121,17 @@ module akb_loop (
   // ===========================================================================
   // P2 tag compare
   // ===========================================================================
+  // The compare reads the table flops, so a P1 pair sees the training write
+  // of its own P1 cycle and nothing later.
 
-  wire [      AKB_SLOTS-1:0] loop_hit_p2;
-  wire [ AKB_SLOTS*ID_W-1:0] loop_id_p2;
-  wire [      AKB_SLOTS-1:0] loop_dir_p2;
-  wire [AKB_SLOTS*CNT_W-1:0] loop_trip_p2;
-  wire [      AKB_SLOTS-1:0] loop_sure_p2;
-
-  genvar slot;
-  genvar way;
+  wire [      SLOTS-1:0] loop_match_p2;
+  wire [ SLOTS*ID_W-1:0] loop_entry_p2;
+  wire [      SLOTS-1:0] loop_dir_sel_p2;
+  wire [SLOTS*CNT_W-1:0] loop_trip_sel_p2;
+  wire [      SLOTS-1:0] loop_sure_sel_p2;
 
   generate
-    for (slot = 0; slot < AKB_SLOTS; slot = slot + 1) begin : g_look
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_look
       wire    [     SET_W-1:0] loop_set = loop_set_p2[slot*SET_W+:SET_W];
       wire    [      WAYS-1:0] loop_match;
       wire    [      WAYS-1:0] loop_way_dir;
@@ -166,23 +173,54 @@ module akb_loop (
         end
       end
 
-      assign loop_hit_p2[slot] = loop_look_p2[slot] & (|loop_match);
-      assign loop_id_p2[slot*ID_W+:ID_W] = loop_hit_p2[slot] ? {loop_set, loop_way} : {ID_W{1'b0}};
-      assign loop_dir_p2[slot] = loop_look_p2[slot] & loop_dir_sel;
-      assign loop_trip_p2[slot*CNT_W+:CNT_W] = {CNT_W{loop_look_p2[slot]}} & loop_trip_sel;
-      assign loop_sure_p2[slot] = loop_look_p2[slot] & loop_sure_sel;
+      assign loop_match_p2[slot] = loop_look_p2[slot] & (|loop_match);
+      assign loop_entry_p2[slot*ID_W+:ID_W] = {loop_set, loop_way};
+      assign loop_dir_sel_p2[slot] = loop_dir_sel;
+      assign loop_trip_sel_p2[slot*CNT_W+:CNT_W] = loop_trip_sel;
+      assign loop_sure_sel_p2[slot] = loop_sure_sel;
     end
   endgenerate
 
-  reg [      AKB_SLOTS-1:0] loop_hit_p3_q;
-  reg [ AKB_SLOTS*ID_W-1:0] loop_id_p3_q;
-  reg [      AKB_SLOTS-1:0] loop_dir_p3_q;
-  reg [AKB_SLOTS*CNT_W-1:0] loop_trip_p3;
-  reg [      AKB_SLOTS-1:0] loop_sure_p3;
+  // ---------------------------------------------------------------------------
+  // Hits of B on an entry that A hit are dropped
+  // ---------------------------------------------------------------------------
+  wire [      SLOTS-1:0] loop_hit_p2;
+  wire [ SLOTS*ID_W-1:0] loop_id_p2;
+  wire [      SLOTS-1:0] loop_dir_p2;
+  wire [SLOTS*CNT_W-1:0] loop_trip_p2;
+  wire [      SLOTS-1:0] loop_sure_p2;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_keep
+      wire [ID_W-1:0] id = loop_entry_p2[slot*ID_W+:ID_W];
+      wire shared;
+
+      if (slot < AKB_SLOTS) begin : g_lane_a
+        assign shared = 1'b0;
+      end else begin : g_lane_b
+        assign shared = (loop_match_p2[0] & (loop_entry_p2[0+:ID_W] == id))
+                      | (loop_match_p2[1] & (loop_entry_p2[ID_W+:ID_W] == id));
+      end
+
+      wire hit = loop_match_p2[slot] & ~shared;
+
+      assign loop_hit_p2[slot] = hit;
+      assign loop_id_p2[slot*ID_W+:ID_W] = {ID_W{hit}} & id;
+      assign loop_dir_p2[slot] = hit & loop_dir_sel_p2[slot];
+      assign loop_trip_p2[slot*CNT_W+:CNT_W] = {CNT_W{hit}} & loop_trip_sel_p2[slot*CNT_W+:CNT_W];
+      assign loop_sure_p2[slot] = hit & loop_sure_sel_p2[slot];
+    end
+  endgenerate
+
+  reg [      SLOTS-1:0] loop_hit_p3_q;
+  reg [ SLOTS*ID_W-1:0] loop_id_p3_q;
+  reg [      SLOTS-1:0] loop_dir_p3_q;
+  reg [SLOTS*CNT_W-1:0] loop_trip_p3;
+  reg [      SLOTS-1:0] loop_sure_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_hit_p3_q <= {AKB_SLOTS{1'b0}};
+      loop_hit_p3_q <= {SLOTS{1'b0}};
     end else begin
       loop_hit_p3_q <= loop_hit_p2;
     end
@@ -200,7 +238,7 @@ module akb_loop (
   // ===========================================================================
 
   generate
-    for (slot = 0; slot < AKB_SLOTS; slot = slot + 1) begin : g_pred
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_pred
       wire loop_exit = (hist_loop_cnt_p3[slot*CNT_W+:CNT_W] == loop_trip_p3[slot*CNT_W+:CNT_W]);
 
       assign loop_pred_p3[slot] = loop_hit_p3_q[slot] & (loop_dir_p3_q[slot] ^ loop_exit);
@@ -213,246 +251,195 @@ module akb_loop (
   assign loop_dir_p3 = loop_dir_p3_q;
 
   // ===========================================================================
-  // Training, slot 0
+  // Training, slot by slot on the table left by the slots before
   // ===========================================================================
+  // Each slot sees its recorded entry and the ways of its allocation set as
+  // the earlier slots of the job left them. The entry compares of the
+  // recorded ids and sets depend on the job alone, so only the outcome and
+  // the allocated way of each earlier slot come late.
 
   wire [AKB_KEY_W-1:0] loop_key_tr = trn_loop_hart ? ctl_key1 : ctl_key0;
 
-  wire [ AKB_PC_W-1:0] loop_s0_pc_tr = trn_loop_pc[AKB_PC_W-1:0];
-  wire [    TAG_W-1:0] loop_s0_tag_tr = akb_loop_tag(loop_s0_pc_tr, loop_key_tr, trn_loop_hart);
-  wire [    SET_W-1:0] loop_s0_set_tr = akb_loop_set(loop_s0_pc_tr, loop_key_tr, trn_loop_hart);
-  wire [     ID_W-1:0] loop_s0_id_tr = trn_loop_id[ID_W-1:0];
-  wire [    CNT_W-1:0] loop_s0_cnt_tr = trn_loop_cnt[CNT_W-1:0];
-  wire                 loop_s0_taken_tr = trn_loop_taken[0];
-  wire                 loop_s0_on_tr = trn_loop_valid & trn_loop_slot_valid[0];
-
-  // Recorded entry as it stands
-  wire                 loop_s0_valid_tr = loop_valid[loop_s0_id_tr];
-  wire [    TAG_W-1:0] loop_s0_etag_tr = loop_tag[loop_s0_id_tr*TAG_W+:TAG_W];
-  wire                 loop_s0_dir_tr = loop_dir[loop_s0_id_tr];
-  wire [    CNT_W-1:0] loop_s0_trip_tr = loop_trip[loop_s0_id_tr*CNT_W+:CNT_W];
-  wire [   CONF_W-1:0] loop_s0_conf_tr = loop_conf[loop_s0_id_tr*CONF_W+:CONF_W];
-
-  // Ways of the allocation set as they stand
-  wire [     WAYS-1:0] loop_s0_free_tr;
-  wire [     WAYS-1:0] loop_s0_weak_tr;
-
   generate
-    for (way = 0; way < WAYS; way = way + 1) begin : g_s0_way
-      localparam [WAY_W-1:0] WAY_ID = way;
-      wire [ID_W-1:0] loop_entry = {loop_s0_set_tr, WAY_ID};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_train
+      wire [PC_W-1:0] pc = trn_loop_pc[slot*PC_W+:PC_W];
+      wire [TAG_W-1:0] tag = akb_loop_tag(pc, loop_key_tr, trn_loop_hart);
+      wire [SET_W-1:0] set = akb_loop_set(pc, loop_key_tr, trn_loop_hart);
+      wire [ID_W-1:0] id = trn_loop_id[slot*ID_W+:ID_W];
+      wire on = trn_loop_valid & trn_loop_slot_valid[slot];
 
-      assign loop_s0_free_tr[way] = ~loop_valid[loop_entry];
-      assign loop_s0_weak_tr[way] = (loop_conf[loop_entry*CONF_W+:CONF_W] == {CONF_W{1'b0}});
-    end
-  endgenerate
+      // Table as it stands
+      wire base_valid = loop_valid[id];
+      wire [TAG_W-1:0] base_tag = loop_tag[id*TAG_W+:TAG_W];
+      wire base_dir = loop_dir[id];
+      wire [CNT_W-1:0] base_trip = loop_trip[id*CNT_W+:CNT_W];
+      wire [CONF_W-1:0] base_conf = loop_conf[id*CONF_W+:CONF_W];
+      wire [WAYS-1:0] base_free;
+      wire [WAYS-1:0] base_weak;
 
-  wire              loop_s0_we_tr;
-  wire [ WAY_W-1:0] loop_s0_way_tr;
-  wire              loop_s0_wdir_tr;
-  wire [ CNT_W-1:0] loop_s0_wtrip_tr;
-  wire [CONF_W-1:0] loop_s0_wconf_tr;
-  wire              loop_s0_new_tr;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  ID_W-1:0] loop_s0_wid_tr;
-  /* verilator lint_on UNUSEDSIGNAL */
+      for (way = 0; way < WAYS; way = way + 1) begin : g_way
+        localparam [WAY_W-1:0] WAY_ID = way;
+        wire [ID_W-1:0] loop_entry = {set, WAY_ID};
 
-  akb_loop_rule u_rule_s0 (
-      .loop_on         (loop_s0_on_tr),
-      .loop_hit        (trn_loop_hit[0]),
-      .loop_alloc      (trn_loop_alloc[0]),
-      .loop_taken      (loop_s0_taken_tr),
-      .loop_cnt        (loop_s0_cnt_tr),
-      .loop_tag        (loop_s0_tag_tr),
-      .loop_set        (loop_s0_set_tr),
-      .loop_id         (loop_s0_id_tr),
-      .loop_entry_valid(loop_s0_valid_tr),
-      .loop_entry_tag  (loop_s0_etag_tr),
-      .loop_entry_dir  (loop_s0_dir_tr),
-      .loop_entry_trip (loop_s0_trip_tr),
-      .loop_entry_conf (loop_s0_conf_tr),
-      .loop_way_free   (loop_s0_free_tr),
-      .loop_way_weak   (loop_s0_weak_tr),
-      .loop_we         (loop_s0_we_tr),
-      .loop_new        (loop_s0_new_tr),
-      .loop_wid        (loop_s0_wid_tr),
-      .loop_way        (loop_s0_way_tr),
-      .loop_wdir       (loop_s0_wdir_tr),
-      .loop_wtrip      (loop_s0_wtrip_tr),
-      .loop_wconf      (loop_s0_wconf_tr)
-  );
+        assign base_free[way] = ~loop_valid[loop_entry];
+        assign base_weak[way] = (loop_conf[loop_entry*CONF_W+:CONF_W] == {CONF_W{1'b0}});
+      end
 
-  // ===========================================================================
-  // Training, slot 1 on the table after slot 0
-  // ===========================================================================
-  // Slot 0 updates its recorded entry, allocates a way or writes nothing.
-  // Slot 1 is worked out on each of the three tables beside slot 0, and the
-  // outcome of slot 0 picks one at the end. Chained, the two rules missed
-  // the clock behind the late training inputs.
+      // Writes of the earlier slots, oldest first. A way that an earlier
+      // slot allocated is neither free nor weak for a later allocation.
+      for (prior = 0; prior < slot; prior = prior + 1) begin : g_prior
+        wire prior_we = g_train[prior].we;
+        wire prior_new = g_train[prior].fresh;
+        wire [ID_W-1:0] prior_wid = g_train[prior].wid;
+        wire same_entry = prior_we & (prior_wid == id);
 
-  wire [AKB_PC_W-1:0] loop_s1_pc_tr = trn_loop_pc[2*AKB_PC_W-1:AKB_PC_W];
-  wire [TAG_W-1:0] loop_s1_tag_tr = akb_loop_tag(loop_s1_pc_tr, loop_key_tr, trn_loop_hart);
-  wire [SET_W-1:0] loop_s1_set_tr = akb_loop_set(loop_s1_pc_tr, loop_key_tr, trn_loop_hart);
-  wire [ID_W-1:0] loop_s1_id_tr = trn_loop_id[2*ID_W-1:ID_W];
-  wire [CNT_W-1:0] loop_s1_cnt_tr = trn_loop_cnt[2*CNT_W-1:CNT_W];
-  wire loop_s1_taken_tr = trn_loop_taken[1];
-  wire loop_s1_on_tr = trn_loop_valid & trn_loop_slot_valid[1];
+        wire in_valid;
+        wire [TAG_W-1:0] in_tag;
+        wire in_dir;
+        wire [CNT_W-1:0] in_trip;
+        wire [CONF_W-1:0] in_conf;
+        wire [WAYS-1:0] in_free;
+        wire [WAYS-1:0] in_weak;
+        wire [WAYS-1:0] in_taken;
 
-  // Outcome of slot 0
-  wire loop_s0_update_tr = loop_s0_we_tr & ~loop_s0_new_tr;
-  wire [ID_W-1:0] loop_s0_aid_tr = {loop_s0_set_tr, loop_s0_way_tr};
-  wire [2:0] loop_s1_case_tr = {loop_s0_new_tr, loop_s0_update_tr, ~loop_s0_we_tr};
+        if (prior == 0) begin : g_first
+          assign in_valid = base_valid;
+          assign in_tag   = base_tag;
+          assign in_dir   = base_dir;
+          assign in_trip  = base_trip;
+          assign in_conf  = base_conf;
+          assign in_free  = base_free;
+          assign in_weak  = base_weak;
+          assign in_taken = {WAYS{1'b0}};
+        end else begin : g_next
+          assign in_valid = g_prior[prior-1].out_valid;
+          assign in_tag   = g_prior[prior-1].out_tag;
+          assign in_dir   = g_prior[prior-1].out_dir;
+          assign in_trip  = g_prior[prior-1].out_trip;
+          assign in_conf  = g_prior[prior-1].out_conf;
+          assign in_free  = g_prior[prior-1].out_free;
+          assign in_weak  = g_prior[prior-1].out_weak;
+          assign in_taken = g_prior[prior-1].out_taken;
+        end
 
-  // Recorded entry as it stands, after a slot 0 update, after a slot 0 allocation
-  wire loop_s1_upd_byp_tr = (loop_s0_id_tr == loop_s1_id_tr);
-  wire loop_s1_alc_byp_tr = (loop_s0_aid_tr == loop_s1_id_tr);
-  wire loop_s1_valid_tr = loop_valid[loop_s1_id_tr];
-  wire [TAG_W-1:0] loop_s1_etag_tr = loop_tag[loop_s1_id_tr*TAG_W+:TAG_W];
-  wire loop_s1_dir_tr = loop_dir[loop_s1_id_tr];
-  wire [CNT_W-1:0] loop_s1_trip_tr = loop_trip[loop_s1_id_tr*CNT_W+:CNT_W];
-  wire [CONF_W-1:0] loop_s1_conf_tr = loop_conf[loop_s1_id_tr*CONF_W+:CONF_W];
+        wire out_valid = same_entry | in_valid;
+        wire [TAG_W-1:0] out_tag = same_entry ? g_train[prior].tag : in_tag;
+        wire out_dir = same_entry ? g_train[prior].wdir : in_dir;
+        wire [CNT_W-1:0] out_trip = same_entry ? g_train[prior].wtrip : in_trip;
+        wire [CONF_W-1:0] out_conf = same_entry ? g_train[prior].wconf : in_conf;
+        wire [WAYS-1:0] out_free;
+        wire [WAYS-1:0] out_weak;
+        wire [WAYS-1:0] out_taken;
 
-  wire [3*TAG_W-1:0] loop_s1_case_etag_tr = {
-    loop_s1_alc_byp_tr ? loop_s0_tag_tr : loop_s1_etag_tr,
-    loop_s1_upd_byp_tr ? loop_s0_tag_tr : loop_s1_etag_tr,
-    loop_s1_etag_tr
-  };
-  wire [2:0] loop_s1_case_valid_tr = {
-    loop_s1_alc_byp_tr | loop_s1_valid_tr, loop_s1_upd_byp_tr | loop_s1_valid_tr, loop_s1_valid_tr
-  };
-  wire [2:0] loop_s1_case_dir_tr = {
-    loop_s1_alc_byp_tr ? ~loop_s0_taken_tr : loop_s1_dir_tr,
-    loop_s1_upd_byp_tr ? loop_s0_wdir_tr : loop_s1_dir_tr,
-    loop_s1_dir_tr
-  };
-  wire [3*CNT_W-1:0] loop_s1_case_trip_tr = {
-    loop_s1_alc_byp_tr ? {CNT_W{1'b0}} : loop_s1_trip_tr,
-    loop_s1_upd_byp_tr ? loop_s0_wtrip_tr : loop_s1_trip_tr,
-    loop_s1_trip_tr
-  };
-  wire [3*CONF_W-1:0] loop_s1_case_conf_tr = {
-    loop_s1_alc_byp_tr ? {CONF_W{1'b0}} : loop_s1_conf_tr,
-    loop_s1_upd_byp_tr ? loop_s0_wconf_tr : loop_s1_conf_tr,
-    loop_s1_conf_tr
-  };
+        for (way = 0; way < WAYS; way = way + 1) begin : g_prior_way
+          localparam [WAY_W-1:0] WAY_ID = way;
+          wire here = prior_we & (prior_wid == {set, WAY_ID});
+          assign out_taken[way] = in_taken[way] | (here & prior_new);
+          assign out_free[way]  = in_free[way] & ~here;
+          assign out_weak[way]  = here ? (g_train[prior].wconf == {CONF_W{1'b0}}) : in_weak[way];
+        end
+      end
 
-  // Ways of the allocation set in each case. A way that slot 0 allocated is
-  // taken out, or two allocations in one set would land on the same way.
-  wire [3*WAYS-1:0] loop_s1_case_free_tr;
-  wire [3*WAYS-1:0] loop_s1_case_weak_tr;
-  wire              loop_s0_wweak_tr = (loop_s0_wconf_tr == {CONF_W{1'b0}});
+      wire view_valid;
+      wire [TAG_W-1:0] view_tag;
+      wire view_dir;
+      wire [CNT_W-1:0] view_trip;
+      wire [CONF_W-1:0] view_conf;
+      wire [WAYS-1:0] view_free;
+      wire [WAYS-1:0] view_weak;
 
-  generate
-    for (way = 0; way < WAYS; way = way + 1) begin : g_s1_way
-      localparam [WAY_W-1:0] WAY_ID = way;
-      wire [ID_W-1:0] loop_entry = {loop_s1_set_tr, WAY_ID};
-      wire loop_free = ~loop_valid[loop_entry];
-      wire loop_weak = (loop_conf[loop_entry*CONF_W+:CONF_W] == {CONF_W{1'b0}});
-      wire loop_upd_byp = (loop_s0_id_tr == loop_entry);
-      wire loop_alc_byp = (loop_s0_aid_tr == loop_entry);
+      if (slot == 0) begin : g_view_base
+        assign view_valid = base_valid;
+        assign view_tag   = base_tag;
+        assign view_dir   = base_dir;
+        assign view_trip  = base_trip;
+        assign view_conf  = base_conf;
+        assign view_free  = base_free;
+        assign view_weak  = base_weak;
+      end else begin : g_view_prior
+        wire [WAYS-1:0] taken = g_prior[slot-1].out_taken;
+        assign view_valid = g_prior[slot-1].out_valid;
+        assign view_tag   = g_prior[slot-1].out_tag;
+        assign view_dir   = g_prior[slot-1].out_dir;
+        assign view_trip  = g_prior[slot-1].out_trip;
+        assign view_conf  = g_prior[slot-1].out_conf;
+        assign view_free  = g_prior[slot-1].out_free & ~taken;
+        assign view_weak  = g_prior[slot-1].out_weak & ~taken;
+      end
 
-      assign loop_s1_case_free_tr[way]        = loop_free;
-      assign loop_s1_case_weak_tr[way]        = loop_weak;
-      assign loop_s1_case_free_tr[WAYS+way]   = ~loop_upd_byp & loop_free;
-      assign loop_s1_case_weak_tr[WAYS+way]   = loop_upd_byp ? loop_s0_wweak_tr : loop_weak;
-      assign loop_s1_case_free_tr[2*WAYS+way] = ~loop_alc_byp & loop_free;
-      assign loop_s1_case_weak_tr[2*WAYS+way] = ~loop_alc_byp & loop_weak;
-    end
-  endgenerate
+      // Rule of this slot
+      wire we;
+      wire fresh;
+      wire [ID_W-1:0] wid;
+      // The way is also part of wid
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WAY_W-1:0] wway;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire wdir;
+      wire [CNT_W-1:0] wtrip;
+      wire [CONF_W-1:0] wconf;
 
-  // Rule of slot 1 in each case
-  wire [         2:0] loop_s1_case_we_tr;
-  wire [         2:0] loop_s1_case_new_tr;
-  wire [  3*ID_W-1:0] loop_s1_case_wid_tr;
-  wire [ 3*WAY_W-1:0] loop_s1_case_way_tr;
-  wire [         2:0] loop_s1_case_wdir_tr;
-  wire [ 3*CNT_W-1:0] loop_s1_case_wtrip_tr;
-  wire [3*CONF_W-1:0] loop_s1_case_wconf_tr;
-
-  genvar case_idx;
-
-  generate
-    for (case_idx = 0; case_idx < 3; case_idx = case_idx + 1) begin : g_s1_case
-      akb_loop_rule u_rule_s1 (
-          .loop_on         (loop_s1_on_tr),
-          .loop_hit        (trn_loop_hit[1]),
-          .loop_alloc      (trn_loop_alloc[1]),
-          .loop_taken      (loop_s1_taken_tr),
-          .loop_cnt        (loop_s1_cnt_tr),
-          .loop_tag        (loop_s1_tag_tr),
-          .loop_set        (loop_s1_set_tr),
-          .loop_id         (loop_s1_id_tr),
-          .loop_entry_valid(loop_s1_case_valid_tr[case_idx]),
-          .loop_entry_tag  (loop_s1_case_etag_tr[case_idx*TAG_W+:TAG_W]),
-          .loop_entry_dir  (loop_s1_case_dir_tr[case_idx]),
-          .loop_entry_trip (loop_s1_case_trip_tr[case_idx*CNT_W+:CNT_W]),
-          .loop_entry_conf (loop_s1_case_conf_tr[case_idx*CONF_W+:CONF_W]),
-          .loop_way_free   (loop_s1_case_free_tr[case_idx*WAYS+:WAYS]),
-          .loop_way_weak   (loop_s1_case_weak_tr[case_idx*WAYS+:WAYS]),
-          .loop_we         (loop_s1_case_we_tr[case_idx]),
-          .loop_new        (loop_s1_case_new_tr[case_idx]),
-          .loop_wid        (loop_s1_case_wid_tr[case_idx*ID_W+:ID_W]),
-          .loop_way        (loop_s1_case_way_tr[case_idx*WAY_W+:WAY_W]),
-          .loop_wdir       (loop_s1_case_wdir_tr[case_idx]),
-          .loop_wtrip      (loop_s1_case_wtrip_tr[case_idx*CNT_W+:CNT_W]),
-          .loop_wconf      (loop_s1_case_wconf_tr[case_idx*CONF_W+:CONF_W])
+      akb_loop_rule u_rule (
+          .loop_on         (on),
+          .loop_hit        (trn_loop_hit[slot]),
+          .loop_alloc      (trn_loop_alloc[slot]),
+          .loop_taken      (trn_loop_taken[slot]),
+          .loop_cnt        (trn_loop_cnt[slot*CNT_W+:CNT_W]),
+          .loop_tag        (tag),
+          .loop_set        (set),
+          .loop_id         (id),
+          .loop_entry_valid(view_valid),
+          .loop_entry_tag  (view_tag),
+          .loop_entry_dir  (view_dir),
+          .loop_entry_trip (view_trip),
+          .loop_entry_conf (view_conf),
+          .loop_way_free   (view_free),
+          .loop_way_weak   (view_weak),
+          .loop_we         (we),
+          .loop_new        (fresh),
+          .loop_wid        (wid),
+          .loop_way        (wway),
+          .loop_wdir       (wdir),
+          .loop_wtrip      (wtrip),
+          .loop_wconf      (wconf)
       );
     end
   endgenerate
 
-  // Pick by the outcome of slot 0
-  wire              loop_s1_we_tr;
-  wire [ WAY_W-1:0] loop_s1_way_tr;
-  wire              loop_s1_wdir_tr;
-  wire [ CNT_W-1:0] loop_s1_wtrip_tr;
-  wire [CONF_W-1:0] loop_s1_wconf_tr;
-  wire              loop_s1_new_tr;
-  // Read only by the bound checker
+  // Slot outcomes for the table, allocations for the bound checker
+  wire [     SLOTS-1:0] loop_we_tr;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  ID_W-1:0] loop_s1_wid_tr;
+  wire [     SLOTS-1:0] loop_new_tr;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOTS*ID_W-1:0] loop_wid_tr;
 
-  assign loop_s1_we_tr    = |(loop_s1_case_tr & loop_s1_case_we_tr);
-  assign loop_s1_new_tr   = |(loop_s1_case_tr & loop_s1_case_new_tr);
-  assign loop_s1_wdir_tr  = |(loop_s1_case_tr & loop_s1_case_wdir_tr);
-  assign loop_s1_wid_tr   = ({ID_W{loop_s1_case_tr[0]}} & loop_s1_case_wid_tr[0+:ID_W]) |
-                            ({ID_W{loop_s1_case_tr[1]}} & loop_s1_case_wid_tr[ID_W+:ID_W]) |
-                            ({ID_W{loop_s1_case_tr[2]}} & loop_s1_case_wid_tr[2*ID_W+:ID_W]);
-  assign loop_s1_way_tr   = ({WAY_W{loop_s1_case_tr[0]}} & loop_s1_case_way_tr[0+:WAY_W]) |
-                            ({WAY_W{loop_s1_case_tr[1]}} & loop_s1_case_way_tr[WAY_W+:WAY_W]) |
-                            ({WAY_W{loop_s1_case_tr[2]}} & loop_s1_case_way_tr[2*WAY_W+:WAY_W]);
-  assign loop_s1_wtrip_tr = ({CNT_W{loop_s1_case_tr[0]}} & loop_s1_case_wtrip_tr[0+:CNT_W]) |
-                            ({CNT_W{loop_s1_case_tr[1]}} & loop_s1_case_wtrip_tr[CNT_W+:CNT_W]) |
-                            ({CNT_W{loop_s1_case_tr[2]}} & loop_s1_case_wtrip_tr[2*CNT_W+:CNT_W]);
-  assign loop_s1_wconf_tr = ({CONF_W{loop_s1_case_tr[0]}} & loop_s1_case_wconf_tr[0+:CONF_W]) |
-                            ({CONF_W{loop_s1_case_tr[1]}} & loop_s1_case_wconf_tr[CONF_W+:CONF_W]) |
-                            ({CONF_W{loop_s1_case_tr[2]}} & loop_s1_case_wconf_tr[2*CONF_W+:CONF_W]);
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_outcome
+      assign loop_we_tr[slot] = g_train[slot].we;
+      assign loop_new_tr[slot] = g_train[slot].fresh;
+      assign loop_wid_tr[slot*ID_W+:ID_W] = g_train[slot].wid;
+    end
+  endgenerate
 
   // ===========================================================================
   // Table update
   // ===========================================================================
-  // Slot 1 was computed from slot 0's result, so it wins when both name one
-  // entry. Reset and the whole sweep clear every field, which leaves the same
-  // table as a clear at the start because no job runs during a sweep. Entry
-  // selects compare the recorded id, or the set and way of an allocation,
-  // beside the rules, so that only the outcome of each slot comes late.
-  wire loop_s1_update_tr = loop_s1_we_tr & ~loop_s1_new_tr;
-
-  genvar entry;
+  // The last slot of the job that writes an entry wins, because each slot
+  // was worked out on the result of the slots before it. Reset and the whole
+  // sweep clear every field, which leaves the same table as a clear at the
+  // start because no job runs during a sweep.
 
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       localparam [ID_W-1:0] ENTRY_ID = entry;
-      localparam [SET_W-1:0] ENTRY_SET = ENTRY_ID[ID_W-1:WAY_W];
-      localparam [WAY_W-1:0] ENTRY_WAY = ENTRY_ID[WAY_W-1:0];
 
-      wire              loop_s0_sel = (loop_s0_update_tr & (loop_s0_id_tr == ENTRY_ID)) |
-                                      (loop_s0_new_tr & (loop_s0_set_tr == ENTRY_SET) &
-                                       (loop_s0_way_tr == ENTRY_WAY));
-      wire              loop_s1_sel = (loop_s1_update_tr & (loop_s1_id_tr == ENTRY_ID)) |
-                                      (loop_s1_new_tr & (loop_s1_set_tr == ENTRY_SET) &
-                                       (loop_s1_way_tr == ENTRY_WAY));
+      wire [SLOTS-1:0] sel;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_sel
+        assign sel[slot] = loop_we_tr[slot] & (loop_wid_tr[slot*ID_W+:ID_W] == ENTRY_ID);
+      end
+
+      wire [       1:0] last = sel[3] ? 2'd3 : sel[2] ? 2'd2 : sel[1] ? 2'd1 : 2'd0;
+
       reg               loop_valid_q;
       reg  [ TAG_W-1:0] loop_tag_q;
       reg               loop_dir_q;
@@ -472,18 +459,34 @@ module akb_loop (
           loop_dir_q   <= 1'b0;
           loop_trip_q  <= {CNT_W{1'b0}};
           loop_conf_q  <= {CONF_W{1'b0}};
-        end else if (loop_s1_sel) begin
+        end else if (|sel) begin
           loop_valid_q <= 1'b1;
-          loop_tag_q   <= loop_s1_tag_tr;
-          loop_dir_q   <= loop_s1_wdir_tr;
-          loop_trip_q  <= loop_s1_wtrip_tr;
-          loop_conf_q  <= loop_s1_wconf_tr;
-        end else if (loop_s0_sel) begin
-          loop_valid_q <= 1'b1;
-          loop_tag_q   <= loop_s0_tag_tr;
-          loop_dir_q   <= loop_s0_wdir_tr;
-          loop_trip_q  <= loop_s0_wtrip_tr;
-          loop_conf_q  <= loop_s0_wconf_tr;
+          case (last)
+            2'd3: begin
+              loop_tag_q  <= g_train[3].tag;
+              loop_dir_q  <= g_train[3].wdir;
+              loop_trip_q <= g_train[3].wtrip;
+              loop_conf_q <= g_train[3].wconf;
+            end
+            2'd2: begin
+              loop_tag_q  <= g_train[2].tag;
+              loop_dir_q  <= g_train[2].wdir;
+              loop_trip_q <= g_train[2].wtrip;
+              loop_conf_q <= g_train[2].wconf;
+            end
+            2'd1: begin
+              loop_tag_q  <= g_train[1].tag;
+              loop_dir_q  <= g_train[1].wdir;
+              loop_trip_q <= g_train[1].wtrip;
+              loop_conf_q <= g_train[1].wconf;
+            end
+            default: begin
+              loop_tag_q  <= g_train[0].tag;
+              loop_dir_q  <= g_train[0].wdir;
+              loop_trip_q <= g_train[0].wtrip;
+              loop_conf_q <= g_train[0].wconf;
+            end
+          endcase
         end
       end
 

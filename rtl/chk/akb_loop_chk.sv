@@ -10,22 +10,19 @@ module akb_loop_chk (
     input logic [  1:0] ctl_level,
     input logic         ctl_sweep,
     input logic         trn_loop_valid,
-    input logic [  1:0] trn_loop_slot_valid,
-    input logic [  1:0] loop_look_p2,
+    input logic [  3:0] trn_loop_slot_valid,
+    input logic [  3:0] loop_look_p2,
     input logic [ 63:0] loop_valid,
     input logic [639:0] loop_trip,
     input logic [127:0] loop_conf,
-    input logic         loop_s0_we_tr,
-    input logic         loop_s0_new_tr,
-    input logic [  5:0] loop_s0_wid_tr,
-    input logic         loop_s1_we_tr,
-    input logic         loop_s1_new_tr,
-    input logic [  5:0] loop_s1_wid_tr,
-    input logic [  1:0] loop_hit_p3,
-    input logic [ 11:0] loop_id_p3,
-    input logic [  1:0] loop_dir_p3,
-    input logic [  1:0] loop_use_p3,
-    input logic [  1:0] loop_pred_p3
+    input logic [  3:0] loop_we_tr,
+    input logic [  3:0] loop_new_tr,
+    input logic [ 23:0] loop_wid_tr,
+    input logic [  3:0] loop_hit_p3,
+    input logic [ 23:0] loop_id_p3,
+    input logic [  3:0] loop_dir_p3,
+    input logic [  3:0] loop_use_p3,
+    input logic [  3:0] loop_pred_p3
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -71,13 +68,22 @@ module akb_loop_chk (
   // Table writes
   // ---------------------------------------------------------------------------
 
-  ap_alloc_ways :
-  assert property (loop_s0_new_tr && loop_s1_new_tr |-> loop_s0_wid_tr != loop_s1_wid_tr)
-  else $error("both slots allocated one way");
+  for (genvar first = 0; first < 4; first++) begin : g_first
+    for (genvar later = first + 1; later < 4; later++) begin : g_later
+      ap_alloc_ways :
+      assert property (loop_new_tr[first] && loop_new_tr[later] |->
+                       loop_wid_tr[6*first+:6] != loop_wid_tr[6*later+:6])
+      else $error("slots %0d and %0d allocated one way", first, later);
+    end
+  end
 
   ap_write_train :
-  assert property (loop_s0_we_tr || loop_s1_we_tr |-> trn_loop_valid)
+  assert property ((|loop_we_tr) |-> trn_loop_valid)
   else $error("table write outside a commit");
+
+  ap_new_writes :
+  assert property ((loop_new_tr & ~loop_we_tr) == 4'd0)
+  else $error("allocation without a write");
 
   ap_table_clean :
   assert property (chk_clean)
@@ -91,7 +97,7 @@ module akb_loop_chk (
   // Prediction
   // ---------------------------------------------------------------------------
 
-  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+  for (genvar slot = 0; slot < 4; slot++) begin : g_slot
     ap_hit_looked :
     assert property (loop_hit_p3[slot] |-> $past(loop_look_p2[slot]))
     else $error("slot %0d: hit without a lookup", slot);
@@ -104,7 +110,27 @@ module akb_loop_chk (
     assert property (!loop_hit_p3[slot] |->
         loop_id_p3[6*slot+:6] == '0 && !loop_dir_p3[slot] && !loop_pred_p3[slot])
     else $error("slot %0d: fields of a miss not zero", slot);
+
+    if (slot >= 2) begin : g_lane_b
+      ap_b_not_a_entry :
+      assert property (loop_hit_p3[slot] |->
+          !(loop_hit_p3[0] && loop_id_p3[6*slot+:6] == loop_id_p3[0+:6])
+          && !(loop_hit_p3[1] && loop_id_p3[6*slot+:6] == loop_id_p3[6+:6]))
+      else $error("slot %0d of B reports the entry that A hit", slot);
+    end
+
+    cp_hit :
+    cover property (loop_hit_p3[slot]);
+    cp_alloc :
+    cover property (loop_new_tr[slot]);
+    cp_update :
+    cover property (loop_we_tr[slot] && !loop_new_tr[slot]);
   end
+
+  cp_b_drops_a_entry :
+  cover property (loop_look_p2[2] && loop_look_p2[0] ##1 loop_hit_p3[0] && !loop_hit_p3[2]);
+  cp_two_allocs_one_set :
+  cover property (loop_new_tr[0] && loop_new_tr[2] && loop_wid_tr[2+:4] == loop_wid_tr[14+:4]);
 
   // ---------------------------------------------------------------------------
   // Known outputs
