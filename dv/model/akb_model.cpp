@@ -133,6 +133,7 @@ void Model::clear_tables_for_sweep() {
         for (auto& row : bank) row = {0, 0};
     ind_.fill(0);
     last_btb_write_ = BtbWriteRecord{};
+    write_wait_ = {0, 0};
     for (auto& e : l0_) e = L0Entry{};
     l0_pending_.clear();
     for (auto& r : l0_record_) r = L0Record{};
@@ -245,14 +246,10 @@ bool Model::credit_b(int hart) const {
 }
 
 // A full buffer of jobs that wait only for their commit or their BTB and
-// indirect writes takes no block slot. A BTB or indirect write that has
-// waited 8 cycles since the first cycle it could go also takes slots.
+// indirect writes takes no block slot. A write port refused in 8 cycles
+// since it last took a write also takes slots.
 bool Model::level_high() const {
-    for (const Job& j : jobs_) {
-        if (!j.committed) break;
-        if (j.writes_pending() && cyc_ >= j.commit_cycle + 1 + 8) return true;
-        break;
-    }
+    if (write_wait_[0] >= 8 || write_wait_[1] >= 8) return true;
     if ((int)jobs_.size() < TRAIN_SLOT_LEVEL) return false;
     auto a = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
     return a != jobs_.end() && !holds_reads(*a);
@@ -769,7 +766,7 @@ void Model::check_commit_bus(const Block& b, int idx, int lane, int role, const 
         add("bvld", CE_BVLD_LSB, 4, (uint64_t)b.bvld);
         add("bent", CE_BENT_LSB, 64, b.bent, b.bhit);
         add("ihit", CE_IHIT_BIT, 1, b.ihit);
-        add("ient", CE_IENT_LSB, 34, b.ient, b.ind_read);
+        add("ient", CE_IENT_LSB, 34, b.ient);
         add("l0hit", CE_L0HIT_BIT, 1, b.l0hit);
         add("l0idx", CE_L0IDX_LSB, 5, (uint64_t)b.l0idx, b.l0hit);
     }
@@ -998,7 +995,10 @@ void Model::accept_redirect(int h, bool from_exe, const PortIn& in, RedirectEven
 
         // Correct entry k
         FtqEntry& e = ftq_[k];
-        if (e.role == ROLE_FIRST && !ev.discarded.empty()) e.role = ROLE_ALONE;
+        if (e.role == ROLE_FIRST && !ev.discarded.empty()) {
+            e.role = ROLE_ALONE;
+            e.alone_cycle = cyc_;
+        }
         e.next = next;
         bool no_branch = from_exe ? in.exe_type == RD_FLUSH : in.dec_kind == DEC_NOT_BRANCH;
         bool dir = from_exe ? in.exe_taken : true;
@@ -1926,13 +1926,14 @@ void Model::apply_btb_write(const Probe& pr) {
     Job* job = nullptr;
     int lane = -1;
     for (Job& x : jobs_) {
+        if (!x.writes_pending()) continue;
+        job = &x;
         for (int l = 0; l < x.lanes && lane < 0; l++)
             if (x.lane[l].btb_write && !x.lane[l].btb_done) lane = l;
-        if (lane >= 0) {
-            job = &x;
-            break;
-        }
+        break;
     }
+    if (job && lane < 0)
+        return fail("BTB write", "trn_btb_valid", "0 (writes of job " + std::to_string(job->serial) + " still pending)", "1");
     if (!job || !job->committed) return fail("BTB write", "trn_btb_valid", "0 (no committed job)", "1");
     if (job->commit_cycle == cyc_) return fail("BTB write", "trn_btb_valid", "0 (cycle of the job's commit)", "1");
     JobLane& j = job->lane[lane];
@@ -1982,13 +1983,15 @@ void Model::apply_ind_write(const Probe& pr) {
     Job* job = nullptr;
     int lane = -1;
     for (Job& x : jobs_) {
+        if (!x.writes_pending()) continue;
+        job = &x;
         for (int l = 0; l < x.lanes && lane < 0; l++)
             if (x.lane[l].ind_write && !x.lane[l].ind_done) lane = l;
-        if (lane >= 0) {
-            job = &x;
-            break;
-        }
+        break;
     }
+    if (job && lane < 0)
+        return fail("indirect write", "trn_ind_valid",
+                    "0 (writes of job " + std::to_string(job->serial) + " still pending)", "1");
     if (!job || !job->committed)
         return fail("indirect write", "trn_ind_valid", "0 (no committed job with an indirect write)", "1");
     if (job->commit_cycle == cyc_) return fail("indirect write", "trn_ind_valid", "0 (cycle of the job's commit)", "1");
@@ -2006,6 +2009,26 @@ void Model::apply_ind_write(const Probe& pr) {
     if (!job->writes_pending()) {
         uint64_t serial = job->serial;
         jobs_.erase(std::find_if(jobs_.begin(), jobs_.end(), [&](const Job& x) { return x.serial == serial; }));
+    }
+}
+
+// A port offers the pending write of the oldest job with writes, from the
+// cycle after that job's commit
+void Model::count_write_waits(const Probe& pr) {
+    bool offered[2] = {false, false};
+    for (const Job& x : jobs_) {
+        if (!x.writes_pending()) continue;
+        if (x.committed && x.commit_cycle < cyc_)
+            for (int l = 0; l < x.lanes; l++) {
+                offered[0] |= x.lane[l].btb_write && !x.lane[l].btb_done;
+                offered[1] |= x.lane[l].ind_write && !x.lane[l].ind_done;
+            }
+        break;
+    }
+    bool taken[2] = {pr.trn_btb_write, pr.trn_ind_write};
+    for (int p = 0; p < 2; p++) {
+        if (taken[p]) write_wait_[p] = 0;
+        else if (offered[p]) write_wait_[p] = std::min(write_wait_[p] + 1, 8);
     }
 }
 
@@ -2130,7 +2153,10 @@ void Model::check_fetch(const PortIn& in, const Probe& pr) {
         auto cmp = [&](const std::string& name, uint64_t exp, uint64_t seen) {
             if (!failed_ && exp != seen) fail(ev, name + lane, hex64(exp), hex64(seen));
         };
-        cmp("fetch_role_o", (uint64_t)e.role, (uint64_t)pr.fetch_role[l]);
+        // A request keeps the role it was loaded with, a cycle ahead
+        if (!e.shown_cycle) e.shown_cycle = cyc_;
+        int role = e.alone_cycle && e.shown_cycle <= e.alone_cycle + 1 ? ROLE_FIRST : e.role;
+        cmp("fetch_role_o", (uint64_t)role, (uint64_t)pr.fetch_role[l]);
         cmp("fetch_pc_o", b.pc << 1, pr.fetch_pc[l]);
         cmp("fetch_next_pc_o", e.next << 1, pr.fetch_next[l]);
         cmp("fetch_end_o", (uint64_t)b.end, (uint64_t)pr.fetch_end[l]);
@@ -2172,6 +2198,8 @@ bool Model::drain_condition() const {
     if (p1_ && !p1_->blank) return false;
     if (p2_ && !p2_->blank) return false;
     if (p3_ && !p3_->blank) return false;
+    for (const HeldPart& part : held_part_)
+        if (part.valid) return false;
     return jobs_.empty() && arrivals_.empty();
 }
 
@@ -2428,6 +2456,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     // Training writes of this cycle, seen by this cycle's reads
     grant_reads(pr);
     apply_job_commit(pr);
+    count_write_waits(pr);
     if (pr.trn_btb_write) apply_btb_write(pr);
     if (pr.trn_ind_write) apply_ind_write(pr);
 
@@ -2500,6 +2529,8 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         process_redirects(prev_in_);
         process_retire(prev_in_);
     }
+    if (sweep_)
+        for (HeldPart& part : held_part_) part = HeldPart{};
     job_arrivals();
     if (pr.trn_drop != drop_expected_)
         fail("job creation", "trn_drop", std::to_string(drop_expected_), std::to_string(pr.trn_drop));
@@ -2567,6 +2598,15 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     }
     if (!failed_ && pr.cmt_valid != cmt_lanes)
         fail("commit bus", "pipe_cmt_valid", std::to_string(cmt_lanes), std::to_string(pr.cmt_valid));
+    if (!failed_ && cmt_lanes != 3) {
+        Bits zero_entry(CE_W), zero_target(2 * PC_W);
+        for (int i = 0; i < CE_W; i += 32) zero_entry.set(i, std::min(32, CE_W - i), pr.cmt_entry.get(CE_W + i, 32));
+        for (int i = 0; i < 2 * PC_W; i += 32)
+            zero_target.set(i, std::min(32, 2 * PC_W - i), pr.cmt_target.get(2 * PC_W + i, 32));
+        if (zero_entry != Bits(CE_W)) fail("commit bus", "pipe_cmt_entry lane 1", "0", zero_entry.hex());
+        else if (zero_target != Bits(2 * PC_W)) fail("commit bus", "pipe_cmt_target lane 1", "0", zero_target.hex());
+        else if (pr.cmt_role[1] != 0) fail("commit bus", "pipe_cmt_role[3:2]", "0", std::to_string(pr.cmt_role[1]));
+    }
 
     // P1 effects, A before B, and B only when it survives check 1
     if (p1_ && !p1_->killed) {

@@ -178,6 +178,8 @@ struct FtqEntry {
     bool       held    = false;
     bool       fetched = false;
     int        role    = ROLE_ALONE;
+    uint64_t   alone_cycle = 0;        // cycle in which a redirect turned a FIRST ALONE
+    uint64_t   shown_cycle = 0;        // first cycle on a fetch lane
     Block      blk;
     Discovered disc;
     uint64_t   next = 0;
@@ -644,6 +646,8 @@ private:
         }
     };
     BtbWriteRecord last_btb_write_;
+    std::array<int, 2> write_wait_{};      // refused cycles of the BTB and indirect ports, up to 8
+    void     count_write_waits(const Probe& pr);
     std::deque<Job> jobs_;
     // FIRST retired without its SECOND, held per hart
     struct HeldPart {
