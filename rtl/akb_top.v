@@ -202,6 +202,10 @@ module akb_top #(
   wire [      2*168-1:0] bfn_w2d_rdata_tr;
   wire                   bfn_rd1_grant;
   wire [RS_DEPTH*56-1:0] bfn_w1d_rdata_tr;
+  // Probe for the testbench, no unit reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   bfn_wread_p1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // akb_loop
@@ -699,7 +703,8 @@ module akb_top #(
       .bfn_bst_rdata_tr  (bfn_bst_rdata_tr),
       .bfn_rd1_grant     (bfn_rd1_grant),
       .bfn_w2d_rdata_tr  (bfn_w2d_rdata_tr),
-      .bfn_w1d_rdata_tr  (bfn_w1d_rdata_tr)
+      .bfn_w1d_rdata_tr  (bfn_w1d_rdata_tr),
+      .bfn_wread_p1      (bfn_wread_p1)
   );
 
   akb_loop u_loop (
