@@ -21,11 +21,11 @@ module akb_ind (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [31:0] hist_path_p1,
     input  wire [ 1:0] pipe_valid_p2,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The read index comes from P1 and the tag from P3
     input  wire [93:0] pipe_pc_p2,
-    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The predicted target takes only the upper PC bits of the block
     input  wire [93:0] pipe_pc_p3,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        trn_ind_valid,
     input  wire [ 8:0] trn_ind_idx,
     input  wire [33:0] trn_ind_entry,
@@ -118,6 +118,20 @@ module akb_ind (
     end
   endgenerate
 
+  // The tag is hashed in P2, so that P3 holds only the compare behind the
+  // RAM output
+  wire [LANES*TAG_W-1:0] ind_tag_p2;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_tag
+      wire [ PC_W-1:0] pc = pipe_pc_p2[l*PC_W+:PC_W];
+      wire [TAG_W-1:0] tag0 = akb_ind_tag(pc, ctl_key0, 1'b0);
+      wire [TAG_W-1:0] tag1 = akb_ind_tag(pc, ctl_key1, 1'b1);
+
+      assign ind_tag_p2[l*TAG_W+:TAG_W] = ind_hart_p2 ? tag1 : tag0;
+    end
+  endgenerate
+
   // ===========================================================================
   // Training write
   // ===========================================================================
@@ -166,34 +180,35 @@ module akb_ind (
   // ===========================================================================
   reg [LANES-1:0] ind_rd_p3;
   reg [LANES-1:0] ind_half_p3;
-  reg ind_hart_p3;
+  reg [LANES*TAG_W-1:0] ind_tag_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ind_rd_p3   <= {LANES{1'b0}};
       ind_half_p3 <= {LANES{1'b0}};
-      ind_hart_p3 <= 1'b0;
     end else begin
       ind_rd_p3   <= ind_rd_p2;
       ind_half_p3 <= ind_half_p2;
-      ind_hart_p3 <= ind_hart_p2;
     end
+  end
+
+  always @(posedge clk) begin
+    ind_tag_p3 <= ind_tag_p2;
   end
 
   // A block that read nothing reports a miss on an all-zero entry, so that
   // training never sees the stale output of a RAM read by another block.
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      wire [PC_W-1:0] pc = pipe_pc_p3[l*PC_W+:PC_W];
-      wire [TAG_W-1:0] tag0 = akb_ind_tag(pc, ctl_key0, 1'b0);
-      wire [TAG_W-1:0] tag1 = akb_ind_tag(pc, ctl_key1, 1'b1);
-      wire [TAG_W-1:0] tag = ind_hart_p3 ? tag1 : tag0;
+      wire [TAG_W-1:0] tag = ind_tag_p3[l*TAG_W+:TAG_W];
       wire [ENTRY_W-1:0] entry = {ENTRY_W{ind_rd_p3[l]}}
                                & ind_ram_rdata[ind_half_p3[l]*ENTRY_W+:ENTRY_W];
 
       assign ind_hit_p3[l] = ind_rd_p3[l] & (entry[AKB_IE_TAG_LSB+:TAG_W] == tag);
       assign ind_entry_p3[l*ENTRY_W+:ENTRY_W] = entry;
-      assign ind_target_p3[l*PC_W+:PC_W] = {pc[PC_W-1:TGT_W], entry[AKB_IE_TGT_LSB+:TGT_W]};
+      assign ind_target_p3[l*PC_W+:PC_W] = {
+        pipe_pc_p3[l*PC_W+TGT_W+:PC_W-TGT_W], entry[AKB_IE_TGT_LSB+:TGT_W]
+      };
     end
   endgenerate
 
