@@ -11,18 +11,19 @@ module akb_ftq #(
     input wire ctl_ready,
     input wire ctl_two_hart,
 
-    // Fetch request
-    output wire        fetch_valid_o,
+    // Fetch request, lane l at field l
+    output wire [ 1:0] fetch_valid_o,
     output wire        fetch_hart_o,
-    output wire [ 5:0] fetch_ftq_idx_o,
-    output wire [47:0] fetch_pc_o,
-    output wire [ 3:0] fetch_end_o,
-    output wire        fetch_cross_o,
-    output wire [ 1:0] fetch_slot_valid_o,
-    output wire [ 7:0] fetch_slot_offset_o,
-    output wire [ 1:0] fetch_slot_taken_o,
-    output wire [47:0] fetch_next_pc_o,
-    input  wire        fetch_stall_i,
+    output wire [11:0] fetch_ftq_idx_o,
+    output wire [ 3:0] fetch_role_o,
+    output wire [95:0] fetch_pc_o,
+    output wire [ 7:0] fetch_end_o,
+    output wire [ 1:0] fetch_cross_o,
+    output wire [ 3:0] fetch_slot_valid_o,
+    output wire [15:0] fetch_slot_offset_o,
+    output wire [ 3:0] fetch_slot_taken_o,
+    output wire [95:0] fetch_next_pc_o,
+    input  wire [ 1:0] fetch_stall_i,
 
     // Decode redirect
     input wire        dec_valid_i,
@@ -44,22 +45,17 @@ module akb_ftq #(
     input wire [ 2:0] exe_type_i,
     input wire        exe_compressed_i,
 
-    // Retire
-    input wire       ret_valid_i,
-    input wire       ret_hart_i,
-    input wire [5:0] ret_ftq_idx_i,
-    input wire [3:0] ret_outcome_i,
+    // Retire, lane l at field l
+    input wire [ 1:0] ret_valid_i,
+    input wire        ret_hart_i,
+    input wire [11:0] ret_ftq_idx_i,
+    input wire [ 7:0] ret_outcome_i,
 
-    // Commit bus
-    input wire         pipe_cmt_valid,
+    // Commit bus, lane l at field l
+    input wire [  1:0] pipe_cmt_valid,
     input wire         pipe_cmt_hart,
-    input wire [335:0] pipe_cmt_entry,
-
-    // The FTQ takes nothing from the repair state, since the window closes on
-    // the hart's first fetch request whether or not it is repairing.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [1:0] hist_repairing,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  3:0] pipe_cmt_role,
+    input wire [671:0] pipe_cmt_entry,
 
     // Queue state
     output wire [11:0] ftq_free,
@@ -71,6 +67,7 @@ module akb_ftq #(
     // Redirect, hart h at field h
     output wire [ 1:0] ftq_rd_valid_rd,
     output wire [ 1:0] ftq_rd_all_rd,
+    output wire [ 1:0] ftq_rd_exe_rd,
     output wire [11:0] ftq_rd_idx_rd,
     output wire [ 7:0] ftq_rd_off_rd,
     output wire [ 1:0] ftq_rd_taken_rd,
@@ -81,22 +78,24 @@ module akb_ftq #(
     output wire [93:0] ftq_rd_ras_top_rd,
     output wire [ 3:0] ftq_rd_ras_op_rd,
     output wire [93:0] ftq_rd_ras_push_rd,
+    output wire [ 1:0] ftq_bdisc_rd,
 
-    // Retire
-    output wire         ftq_rt_valid,
+    // Retire, lane l at field l
+    output wire [  1:0] ftq_rt_valid,
     output wire         ftq_rt_hart,
-    output wire [  5:0] ftq_rt_idx,
-    output wire [  3:0] ftq_rt_outcome,
-    output wire [335:0] ftq_rt_entry,
-    output wire [ 46:0] ftq_rt_next_pc,
-    output wire         ftq_rt_disc_valid,
-    output wire [  3:0] ftq_rt_disc_off,
-    output wire [  2:0] ftq_rt_disc_type,
-    output wire         ftq_rt_disc_cmp,
-    output wire         ftq_rt_disc_taken,
+    output wire [ 11:0] ftq_rt_idx,
+    output wire [  3:0] ftq_rt_role,
+    output wire [  7:0] ftq_rt_outcome,
+    output wire [671:0] ftq_rt_entry,
+    output wire [ 93:0] ftq_rt_next_pc,
+    output wire [  1:0] ftq_rt_disc_valid,
+    output wire [  7:0] ftq_rt_disc_off,
+    output wire [  5:0] ftq_rt_disc_type,
+    output wire [  1:0] ftq_rt_disc_cmp,
+    output wire [  1:0] ftq_rt_disc_taken,
 
     // PMU
-    output wire [15:0] ftq_events
+    output wire [22:0] ftq_events
 );
 
   // Shared definitions, most of them unused here
@@ -106,9 +105,11 @@ module akb_ftq #(
 
   localparam integer IDX_W = AKB_FTQ_IDX_W;
   localparam integer CNT_W = AKB_FTQ_IDX_W + 1;
+  localparam integer CE_W = AKB_CE_W;
   localparam integer HALF = FTQ_DEPTH / 2;
   localparam integer VIEW_W = AKB_CE_W + 10;
   localparam integer RD_PORTS = 7;
+  localparam integer CK_PORTS = 3;
   localparam integer CKPT_W = AKB_RAS_PTR_W + AKB_PC_W;
 
   localparam integer LAST = FTQ_DEPTH - 1;
@@ -119,6 +120,12 @@ module akb_ftq #(
   localparam [IDX_W-1:0] HLAST_IDX = HLAST[IDX_W-1:0];
   localparam [CNT_W-1:0] HALF_CNT = HALF[CNT_W-1:0];
   localparam [CNT_W-1:0] FULL_CNT = FTQ_DEPTH[CNT_W-1:0];
+
+  // Read ports of the entry array
+  localparam integer RP_DEC = 0;
+  localparam integer RP_EXE = 1;
+  localparam integer RP_RT0 = 2;
+  localparam integer RP_FETCH = 4;
 
   // ===========================================================================
   // Queue state
@@ -131,6 +138,7 @@ module akb_ftq #(
   reg [2*CNT_W-1:0] ftq_pend_q;
   reg [FTQ_DEPTH-1:0] ftq_vld_q;
   reg [FTQ_DEPTH-1:0] ftq_blank_q;
+  reg [2*FTQ_DEPTH-1:0] ftq_role_q;
 
   // Halves of the current mode
   wire [2*IDX_W-1:0] ftq_base = {HALF_IDX, {IDX_W{1'b0}}};
@@ -145,6 +153,34 @@ module akb_ftq #(
     input [IDX_W-1:0] last;
     begin
       next_idx = (idx == last) ? base : idx + 1'b1;
+    end
+  endfunction
+
+  // Entries after the head, the tail and the fetch pointer
+  reg [2*IDX_W-1:0] ftq_head_nx;
+  reg [2*IDX_W-1:0] ftq_head_nx2;
+  reg [2*IDX_W-1:0] ftq_tail_nx;
+  reg [2*IDX_W-1:0] ftq_fptr_nx;
+
+  integer ph;
+  always @(*) begin
+    for (ph = 0; ph < 2; ph = ph + 1) begin : hart_ptr
+      reg [IDX_W-1:0] base;
+      reg [IDX_W-1:0] last;
+      base = ftq_base[ph*IDX_W+:IDX_W];
+      last = ftq_last[ph*IDX_W+:IDX_W];
+      ftq_head_nx[ph*IDX_W+:IDX_W] = next_idx(ftq_head_q[ph*IDX_W+:IDX_W], base, last);
+      ftq_head_nx2[ph*IDX_W+:IDX_W] = next_idx(ftq_head_nx[ph*IDX_W+:IDX_W], base, last);
+      ftq_tail_nx[ph*IDX_W+:IDX_W] = next_idx(ftq_tail_q[ph*IDX_W+:IDX_W], base, last);
+      ftq_fptr_nx[ph*IDX_W+:IDX_W] = next_idx(ftq_fptr_q[ph*IDX_W+:IDX_W], base, last);
+    end
+  end
+
+  function [1:0] role_at;
+    input [2*FTQ_DEPTH-1:0] roles;
+    input [IDX_W-1:0] idx;
+    begin
+      role_at = ({1'b0, idx} < FULL_CNT) ? roles[idx*2+:2] : AKB_ROLE_ALONE;
     end
   endfunction
 
@@ -167,46 +203,51 @@ module akb_ftq #(
   wire ftq_ev_flush;
   wire [IDX_W-1:0] ftq_dec_idx;
   wire [IDX_W-1:0] ftq_exe_idx;
-  wire [IDX_W-1:0] ftq_fetch_idx;
-  wire [1:0] ftq_rt_ok;
+  wire [3*IDX_W-1:0] ftq_all_idx;
+  wire [CK_PORTS*CKPT_W-1:0] ftq_all_ckpt;
+  wire [2*IDX_W-1:0] ftq_rt_rd_idx;
+  wire [3:0] ftq_rt_lanes;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire ftq_rt_ignored;
+  wire [1:0] ftq_rt_ignored;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] ftq_fetch_load;
+  wire [3*IDX_W-1:0] ftq_fetch_idx;
+  wire [3:0] ftq_fetch_load;
   wire [1:0] ftq_fetch_acc;
   wire [63:0] ftq_discard;
   wire [RD_PORTS*IDX_W-1:0] ftq_port_idx;
-  // The fetch port reads no discovered branch
+  // The fetch ports read no discovered branch
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RD_PORTS*VIEW_W-1:0] ftq_port_view;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire ftq_cmt_we;
-  wire [IDX_W-1:0] ftq_cmt_idx;
+  wire [1:0] ftq_cmt_we;
+  wire [2*IDX_W-1:0] ftq_cmt_idx;
 
-  wire [IDX_W-1:0] ftq_head0 = ftq_head_q[0+:IDX_W];
-  wire [IDX_W-1:0] ftq_head1 = ftq_head_q[IDX_W+:IDX_W];
-  wire [IDX_W-1:0] ftq_head0_next = next_idx(ftq_head0, ftq_base[0+:IDX_W], ftq_last[0+:IDX_W]);
-  wire [IDX_W-1:0] ftq_head1_next = next_idx(
-      ftq_head1, ftq_base[IDX_W+:IDX_W], ftq_last[IDX_W+:IDX_W]
-  );
+  assign ftq_port_idx = {ftq_fetch_idx, ftq_rt_rd_idx, ftq_exe_idx, ftq_dec_idx};
 
-  assign ftq_port_idx = {
-    ftq_fetch_idx, ftq_head1_next, ftq_head1, ftq_head0_next, ftq_head0, ftq_exe_idx, ftq_dec_idx
+  wire [VIEW_W-1:0] ftq_dec_view = ftq_port_view[RP_DEC*VIEW_W+:VIEW_W];
+  wire [VIEW_W-1:0] ftq_exe_view = ftq_port_view[RP_EXE*VIEW_W+:VIEW_W];
+  wire [2*VIEW_W-1:0] ftq_rt_view = ftq_port_view[RP_RT0*VIEW_W+:2*VIEW_W];
+  wire [3*CE_W-1:0] ftq_fetch_view = {
+    ftq_port_view[(RP_FETCH+2)*VIEW_W+:CE_W],
+    ftq_port_view[(RP_FETCH+1)*VIEW_W+:CE_W],
+    ftq_port_view[RP_FETCH*VIEW_W+:CE_W]
   };
 
-  wire [  VIEW_W-1:0] ftq_dec_view = ftq_port_view[0*VIEW_W+:VIEW_W];
-  wire [  VIEW_W-1:0] ftq_exe_view = ftq_port_view[1*VIEW_W+:VIEW_W];
-  wire [  VIEW_W-1:0] ftq_head0_view = ftq_port_view[2*VIEW_W+:VIEW_W];
-  wire [  CKPT_W-1:0] ftq_next0_ckpt = ftq_port_view[3*VIEW_W+AKB_CE_RPTR_LSB+:CKPT_W];
-  wire [  VIEW_W-1:0] ftq_head1_view = ftq_port_view[4*VIEW_W+:VIEW_W];
-  wire [  CKPT_W-1:0] ftq_next1_ckpt = ftq_port_view[5*VIEW_W+AKB_CE_RPTR_LSB+:CKPT_W];
-  wire [AKB_CE_W-1:0] ftq_fetch_view = ftq_port_view[6*VIEW_W+:AKB_CE_W];
+  wire [3:0] ftq_rt_view_role = {
+    role_at(ftq_role_q, ftq_rt_rd_idx[IDX_W+:IDX_W]), role_at(ftq_role_q, ftq_rt_rd_idx[0+:IDX_W])
+  };
+  wire [5:0] ftq_fetch_role = {
+    role_at(ftq_role_q, ftq_fetch_idx[2*IDX_W+:IDX_W]),
+    role_at(ftq_role_q, ftq_fetch_idx[IDX_W+:IDX_W]),
+    role_at(ftq_role_q, ftq_fetch_idx[0+:IDX_W])
+  };
 
   akb_ftq_store #(
       .FTQ_DEPTH(FTQ_DEPTH),
-      .RD_PORTS (RD_PORTS)
+      .RD_PORTS (RD_PORTS),
+      .CK_PORTS (CK_PORTS)
   ) u_store (
       .clk             (clk),
       .ftq_cmt_we      (ftq_cmt_we),
@@ -219,7 +260,9 @@ module akb_ftq #(
       .ftq_cor_taken   (ftq_cor_taken),
       .ftq_cor_disc    (ftq_cor_disc),
       .ftq_rd_port_idx (ftq_port_idx),
-      .ftq_rd_port_view(ftq_port_view)
+      .ftq_rd_port_view(ftq_port_view),
+      .ftq_ck_port_idx (ftq_all_idx),
+      .ftq_ck_port_view(ftq_all_ckpt)
   );
 
   akb_ftq_redirect u_redirect (
@@ -248,18 +291,19 @@ module akb_ftq #(
       .ftq_size            (ftq_size),
       .ftq_base            (ftq_base),
       .ftq_last            (ftq_last),
-      .ftq_rt_ok           (ftq_rt_ok),
+      .ftq_head_nx         (ftq_head_nx),
+      .ftq_head_nx2        (ftq_head_nx2),
+      .ftq_rt_lanes        (ftq_rt_lanes),
       .ftq_fetch_acc       (ftq_fetch_acc),
       .ftq_dec_idx_q       (ftq_dec_idx),
       .ftq_exe_idx_q       (ftq_exe_idx),
       .ftq_dec_view        (ftq_dec_view),
       .ftq_exe_view        (ftq_exe_view),
-      .ftq_head0_ckpt      (ftq_head0_view[AKB_CE_RPTR_LSB+:CKPT_W]),
-      .ftq_next0_ckpt      (ftq_next0_ckpt),
-      .ftq_head1_ckpt      (ftq_head1_view[AKB_CE_RPTR_LSB+:CKPT_W]),
-      .ftq_next1_ckpt      (ftq_next1_ckpt),
+      .ftq_all_rd_idx      (ftq_all_idx),
+      .ftq_all_ckpt        (ftq_all_ckpt),
       .ftq_rd_valid_rd     (ftq_rd_valid),
       .ftq_rd_all_rd       (ftq_rd_all),
+      .ftq_rd_exe_rd       (ftq_rd_exe_rd),
       .ftq_rd_idx_rd       (ftq_rd_idx),
       .ftq_rd_off_rd       (ftq_rd_off_rd),
       .ftq_rd_taken_rd     (ftq_rd_taken_rd),
@@ -292,12 +336,15 @@ module akb_ftq #(
       .ret_ftq_idx_i    (ret_ftq_idx_i),
       .ret_outcome_i    (ret_outcome_i),
       .ftq_head_q       (ftq_head_q),
+      .ftq_head_nx      (ftq_head_nx),
       .ftq_count_q      (ftq_count_q),
-      .ftq_head0_view   (ftq_head0_view),
-      .ftq_head1_view   (ftq_head1_view),
+      .ftq_rt_rd_idx    (ftq_rt_rd_idx),
+      .ftq_rt_view      (ftq_rt_view),
+      .ftq_rt_view_role (ftq_rt_view_role),
       .ftq_rt_valid     (ftq_rt_valid),
       .ftq_rt_hart      (ftq_rt_hart),
       .ftq_rt_idx       (ftq_rt_idx),
+      .ftq_rt_role      (ftq_rt_role),
       .ftq_rt_outcome   (ftq_rt_outcome),
       .ftq_rt_entry     (ftq_rt_entry),
       .ftq_rt_next_pc   (ftq_rt_next_pc),
@@ -306,7 +353,7 @@ module akb_ftq #(
       .ftq_rt_disc_type (ftq_rt_disc_type),
       .ftq_rt_disc_cmp  (ftq_rt_disc_cmp),
       .ftq_rt_disc_taken(ftq_rt_disc_taken),
-      .ftq_rt_ok        (ftq_rt_ok),
+      .ftq_rt_lanes     (ftq_rt_lanes),
       .ftq_rt_ignored   (ftq_rt_ignored)
   );
 
@@ -317,6 +364,7 @@ module akb_ftq #(
       .fetch_valid_o      (fetch_valid_o),
       .fetch_hart_o       (fetch_hart_o),
       .fetch_ftq_idx_o    (fetch_ftq_idx_o),
+      .fetch_role_o       (fetch_role_o),
       .fetch_pc_o         (fetch_pc_o),
       .fetch_end_o        (fetch_end_o),
       .fetch_cross_o      (fetch_cross_o),
@@ -326,25 +374,30 @@ module akb_ftq #(
       .fetch_next_pc_o    (fetch_next_pc_o),
       .fetch_stall_i      (fetch_stall_i),
       .ftq_fptr_q         (ftq_fptr_q),
+      .ftq_fptr_nx        (ftq_fptr_nx),
       .ftq_pend_q         (ftq_pend_q),
       .ftq_rd_pend        (ftq_rd_pend),
       .ftq_discard_rd     (ftq_discard),
       .pipe_cmt_valid     (pipe_cmt_valid),
       .pipe_cmt_hart      (pipe_cmt_hart),
+      .pipe_cmt_role      (pipe_cmt_role),
       .pipe_cmt_entry     (pipe_cmt_entry),
       .ftq_fetch_rd_idx   (ftq_fetch_idx),
       .ftq_fetch_view     (ftq_fetch_view),
+      .ftq_fetch_role     (ftq_fetch_role),
       .ftq_fetch_load     (ftq_fetch_load),
       .ftq_fetch_acc      (ftq_fetch_acc)
   );
 
   // ===========================================================================
-  // Commit write
+  // Commit writes
   // ===========================================================================
   // The commit bus excludes blocks killed by a redirect, so a commit and a
   // taken redirect of one hart never meet. The redirect wins if they do.
-  assign ftq_cmt_we  = pipe_cmt_valid & ~ftq_rd_valid[pipe_cmt_hart];
-  assign ftq_cmt_idx = ftq_tail_q[pipe_cmt_hart*IDX_W+:IDX_W];
+  assign ftq_cmt_we = pipe_cmt_valid & {2{~ftq_rd_valid[pipe_cmt_hart]}};
+  assign ftq_cmt_idx = {
+    ftq_tail_nx[pipe_cmt_hart*IDX_W+:IDX_W], ftq_tail_q[pipe_cmt_hart*IDX_W+:IDX_W]
+  };
 
   // ===========================================================================
   // Discard mask
@@ -390,7 +443,6 @@ module akb_ftq #(
     for (nh = 0; nh < 2; nh = nh + 1) begin : hart_next
       reg [IDX_W-1:0] base;
       reg [IDX_W-1:0] last;
-      reg [IDX_W-1:0] head;
       reg [IDX_W-1:0] tail;
       reg [IDX_W-1:0] fptr;
       reg [CNT_W-1:0] count;
@@ -399,19 +451,27 @@ module akb_ftq #(
       reg [CNT_W-1:0] pos_f;
       reg [IDX_W-1:0] head_n;
       reg [IDX_W-1:0] k_next;
-      reg             cmt;
-      base   = ftq_base[nh*IDX_W+:IDX_W];
-      last   = ftq_last[nh*IDX_W+:IDX_W];
-      head   = ftq_head_q[nh*IDX_W+:IDX_W];
-      tail   = ftq_tail_q[nh*IDX_W+:IDX_W];
-      fptr   = ftq_fptr_q[nh*IDX_W+:IDX_W];
-      count  = ftq_count_q[nh*CNT_W+:CNT_W];
-      pend   = ftq_pend_q[nh*CNT_W+:CNT_W];
-      pos_k  = ftq_rd_pos[nh*CNT_W+:CNT_W];
-      pos_f  = count - pend;
-      head_n = ftq_rt_ok[nh] ? next_idx(head, base, last) : head;
+      reg [      1:0] lanes;
+      reg [CNT_W-1:0] n_rt;
+      reg [CNT_W-1:0] n_cmt;
+      reg [CNT_W-1:0] n_load;
+      base = ftq_base[nh*IDX_W+:IDX_W];
+      last = ftq_last[nh*IDX_W+:IDX_W];
+      tail = ftq_tail_q[nh*IDX_W+:IDX_W];
+      fptr = ftq_fptr_q[nh*IDX_W+:IDX_W];
+      count = ftq_count_q[nh*CNT_W+:CNT_W];
+      pend = ftq_pend_q[nh*CNT_W+:CNT_W];
+      pos_k = ftq_rd_pos[nh*CNT_W+:CNT_W];
+      pos_f = count - pend;
+      lanes = ftq_rt_lanes[nh*2+:2];
+      n_rt = {{(CNT_W - 2) {1'b0}}, lanes[1], lanes[0] & ~lanes[1]};
+      n_cmt  = (pipe_cmt_hart == nh[0]) ?
+               {{(CNT_W - 2) {1'b0}}, ftq_cmt_we[1], ftq_cmt_we[0] & ~ftq_cmt_we[1]} :
+               {CNT_W{1'b0}};
+      n_load = {{(CNT_W - 2) {1'b0}}, ftq_fetch_load[nh*2+:2]};
+      head_n = lanes[1] ? ftq_head_nx2[nh*IDX_W+:IDX_W] :
+               lanes[0] ? ftq_head_nx[nh*IDX_W+:IDX_W] : ftq_head_q[nh*IDX_W+:IDX_W];
       k_next = next_idx(ftq_rd_idx[nh*IDX_W+:IDX_W], base, last);
-      cmt    = ftq_cmt_we & (pipe_cmt_hart == nh[0]);
 
       ftq_head_d[nh*IDX_W+:IDX_W] = head_n;
       if (ftq_rd_valid[nh] && ftq_rd_all[nh]) begin
@@ -421,7 +481,7 @@ module akb_ftq #(
         ftq_pend_d[nh*CNT_W+:CNT_W]  = {CNT_W{1'b0}};
       end else if (ftq_rd_valid[nh]) begin
         ftq_tail_d[nh*IDX_W+:IDX_W]  = k_next;
-        ftq_count_d[nh*CNT_W+:CNT_W] = pos_k + 1'b1 - {{(CNT_W - 1) {1'b0}}, ftq_rt_ok[nh]};
+        ftq_count_d[nh*CNT_W+:CNT_W] = pos_k + 1'b1 - n_rt;
         if (pos_f > pos_k) begin
           ftq_fptr_d[nh*IDX_W+:IDX_W] = k_next;
           ftq_pend_d[nh*CNT_W+:CNT_W] = {CNT_W{1'b0}};
@@ -430,12 +490,12 @@ module akb_ftq #(
           ftq_pend_d[nh*CNT_W+:CNT_W] = pos_k + 1'b1 - pos_f;
         end
       end else begin
-        ftq_tail_d[nh*IDX_W+:IDX_W] = cmt ? next_idx(tail, base, last) : tail;
-        ftq_fptr_d[nh*IDX_W+:IDX_W] = ftq_fetch_load[nh] ? next_idx(fptr, base, last) : fptr;
-        ftq_count_d[nh*CNT_W+:CNT_W] = count + {{(CNT_W - 1) {1'b0}}, cmt} -
-                                      {{(CNT_W - 1) {1'b0}}, ftq_rt_ok[nh]};
-        ftq_pend_d[nh*CNT_W+:CNT_W] = pend + {{(CNT_W - 1) {1'b0}}, cmt} -
-                                     {{(CNT_W - 1) {1'b0}}, ftq_fetch_load[nh]};
+        ftq_tail_d[nh*IDX_W+:IDX_W] = n_cmt[1] ? next_idx(ftq_tail_nx[nh*IDX_W+:IDX_W], base, last)
+            : n_cmt[0] ? ftq_tail_nx[nh*IDX_W+:IDX_W] : tail;
+        ftq_fptr_d[nh*IDX_W+:IDX_W] = n_load[1] ? next_idx(ftq_fptr_nx[nh*IDX_W+:IDX_W], base, last)
+            : n_load[0] ? ftq_fptr_nx[nh*IDX_W+:IDX_W] : fptr;
+        ftq_count_d[nh*CNT_W+:CNT_W] = count + n_cmt - n_rt;
+        ftq_pend_d[nh*CNT_W+:CNT_W] = pend + n_cmt - n_load;
       end
     end
   end
@@ -469,26 +529,66 @@ module akb_ftq #(
   end
 
   // ===========================================================================
-  // Held and blank entries
+  // Held entries, blank bits and roles
   // ===========================================================================
+  // A redirect at a FIRST discards its SECOND, so the FIRST stands alone
+  // from the next cycle on.
+  wire [1:0] ftq_role_cmt0 = pipe_cmt_role[1:0];
+  wire [1:0] ftq_role_cmt1 = pipe_cmt_role[3:2];
+
   integer ve;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ftq_vld_q   <= {FTQ_DEPTH{1'b0}};
       ftq_blank_q <= {FTQ_DEPTH{1'b0}};
+      ftq_role_q  <= {2 * FTQ_DEPTH{1'b0}};
     end else begin
       for (ve = 0; ve < FTQ_DEPTH; ve = ve + 1) begin
         if (ftq_mode_change) begin
           ftq_vld_q[ve] <= 1'b0;
-        end else if (ftq_cmt_we && (ftq_cmt_idx == ve[IDX_W-1:0])) begin
-          ftq_vld_q[ve]   <= 1'b1;
-          ftq_blank_q[ve] <= pipe_cmt_entry[AKB_CE_BLANK_BIT];
-        end else if (ftq_discard_mask[ve] ||
-                     (ftq_rt_ok[0] && (ftq_head0 == ve[IDX_W-1:0])) ||
-                     (ftq_rt_ok[1] && (ftq_head1 == ve[IDX_W-1:0]))) begin
+        end else if (ftq_cmt_we[0] && (ftq_cmt_idx[0+:IDX_W] == ve[IDX_W-1:0])) begin
+          ftq_vld_q[ve]       <= 1'b1;
+          ftq_blank_q[ve]     <= pipe_cmt_entry[AKB_CE_BLANK_BIT];
+          ftq_role_q[ve*2+:2] <= ftq_role_cmt0;
+        end else if (ftq_cmt_we[1] && (ftq_cmt_idx[IDX_W+:IDX_W] == ve[IDX_W-1:0])) begin
+          ftq_vld_q[ve]       <= 1'b1;
+          ftq_blank_q[ve]     <= pipe_cmt_entry[CE_W+AKB_CE_BLANK_BIT];
+          ftq_role_q[ve*2+:2] <= ftq_role_cmt1;
+        end else if (ftq_discard[ve] ||
+                     (ftq_rt_lanes[0] && (ftq_head_q[0+:IDX_W] == ve[IDX_W-1:0])) ||
+                     (ftq_rt_lanes[1] && (ftq_head_nx[0+:IDX_W] == ve[IDX_W-1:0])) ||
+                     (ftq_rt_lanes[2] && (ftq_head_q[IDX_W+:IDX_W] == ve[IDX_W-1:0])) ||
+                     (ftq_rt_lanes[3] && (ftq_head_nx[IDX_W+:IDX_W] == ve[IDX_W-1:0]))) begin
           ftq_vld_q[ve] <= 1'b0;
+        end else if ((ftq_cor_we[0] && (ftq_cor_idx[0+:IDX_W] == ve[IDX_W-1:0])) ||
+                     (ftq_cor_we[1] && (ftq_cor_idx[IDX_W+:IDX_W] == ve[IDX_W-1:0]))) begin
+          if (ftq_role_q[ve*2+:2] == AKB_ROLE_FIRST) begin
+            ftq_role_q[ve*2+:2] <= AKB_ROLE_ALONE;
+          end
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // SECOND discarded after its FIRST retired
+  // ===========================================================================
+  // Only a flush-all discards the head, so only a flush-all can discard a
+  // SECOND whose FIRST is gone. That SECOND is the head, or the entry after
+  // a FIRST that retires alone in the same cycle.
+  reg [1:0] ftq_bdisc;
+
+  integer bh;
+  always @(*) begin
+    for (bh = 0; bh < 2; bh = bh + 1) begin : hart_bdisc
+      reg [1:0] head_role;
+      reg [1:0] lanes;
+      head_role = role_at(ftq_role_q, ftq_head_q[bh*IDX_W+:IDX_W]);
+      lanes = ftq_rt_lanes[bh*2+:2];
+      ftq_bdisc[bh] = ftq_rd_all[bh] &
+                      ((lanes == 2'b01) ? (head_role == AKB_ROLE_FIRST) :
+                       (lanes == 2'b00) & (ftq_count_q[bh*CNT_W+:CNT_W] != {CNT_W{1'b0}}) &
+                       (head_role == AKB_ROLE_SECOND));
     end
   end
 
@@ -511,6 +611,7 @@ module akb_ftq #(
   assign ftq_rd_valid_rd = ftq_rd_valid;
   assign ftq_rd_all_rd   = ftq_rd_all;
   assign ftq_rd_idx_rd   = ftq_rd_idx;
+  assign ftq_bdisc_rd    = ftq_bdisc;
 
   reg [AKB_EV_W-1:0] ftq_ev;
   always @(*) begin
@@ -520,7 +621,7 @@ module akb_ftq #(
     ftq_ev[AKB_EV_FLUSH]        = ftq_ev_flush;
     ftq_ev[AKB_EV_FTQ_FULL]     = ftq_full0 | ftq_full1;
     ftq_ev[AKB_EV_FETCH]        = |ftq_fetch_acc;
-    ftq_ev[AKB_EV_RETIRE]       = ftq_rt_valid;
+    ftq_ev[AKB_EV_RETIRE]       = ftq_rt_valid[0];
   end
 
   assign ftq_events = ftq_ev;

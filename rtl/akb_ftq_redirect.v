@@ -41,7 +41,9 @@ module akb_ftq_redirect (
     input wire [13:0] ftq_size,
     input wire [11:0] ftq_base,
     input wire [11:0] ftq_last,
-    input wire [ 1:0] ftq_rt_ok,
+    input wire [11:0] ftq_head_nx,
+    input wire [11:0] ftq_head_nx2,
+    input wire [ 3:0] ftq_rt_lanes,
     input wire [ 1:0] ftq_fetch_acc,
 
     // Entry reads
@@ -49,14 +51,15 @@ module akb_ftq_redirect (
     output wire [  5:0] ftq_exe_idx_q,
     input  wire [345:0] ftq_dec_view,
     input  wire [345:0] ftq_exe_view,
-    input  wire [ 51:0] ftq_head0_ckpt,
-    input  wire [ 51:0] ftq_next0_ckpt,
-    input  wire [ 51:0] ftq_head1_ckpt,
-    input  wire [ 51:0] ftq_next1_ckpt,
+
+    // Checkpoints of the execute hart's head and the two entries after it
+    output wire [ 17:0] ftq_all_rd_idx,
+    input  wire [155:0] ftq_all_ckpt,
 
     // Redirect outputs
     output wire [ 1:0] ftq_rd_valid_rd,
     output wire [ 1:0] ftq_rd_all_rd,
+    output wire [ 1:0] ftq_rd_exe_rd,
     output wire [11:0] ftq_rd_idx_rd,
     output wire [ 7:0] ftq_rd_off_rd,
     output wire [ 1:0] ftq_rd_taken_rd,
@@ -166,7 +169,7 @@ module akb_ftq_redirect (
 
   assign ftq_dec_idx_q = ftq_dec_k_q;
   assign ftq_exe_idx_q = ftq_exe_k_q;
-  assign ftq_rd_pend = ftq_dec_valid_q | ftq_exe_valid_q;
+  assign ftq_rd_pend   = ftq_dec_valid_q | ftq_exe_valid_q;
 
   // ===========================================================================
   // Positions
@@ -239,8 +242,8 @@ module akb_ftq_redirect (
     input [IDX_W-1:0] idx;
     input [OFF_W-1:0] off;
     begin
-      window_pass = ~open | (~none & (ahead_of(idx, win_idx, head)
-                                      | ((idx == win_idx) & (off < win_off))));
+      window_pass = ~open |
+          (~none & (ahead_of(idx, win_idx, head) | ((idx == win_idx) & (off < win_off))));
     end
   endfunction
 
@@ -279,8 +282,9 @@ module akb_ftq_redirect (
           ftq_win_open_q[ch], ftq_win_none_q[ch], win_idx, win_off, head, ftq_exe_k_q, ftq_exe_off_q
       );
 
-      assign ftq_dec_older_h[ch] = ahead_of(ftq_dec_k_q, ftq_exe_k_q, head)
-                                 | ((ftq_dec_k_q == ftq_exe_k_q) & (ftq_dec_off_q < ftq_exe_off_q));
+      assign ftq_dec_older_h[ch] = ahead_of(
+          ftq_dec_k_q, ftq_exe_k_q, head
+      ) | ((ftq_dec_k_q == ftq_exe_k_q) & (ftq_dec_off_q < ftq_exe_off_q));
     end
   endgenerate
 
@@ -379,21 +383,26 @@ module akb_ftq_redirect (
   wire [1:0] ftq_rd_valid = ftq_dec_ok | ftq_exe_ok;
   wire [1:0] ftq_rd_all = ftq_sel_exe & {2{ftq_exe_all}};
 
-  // Flush-all restores the checkpoint of the oldest discarded entry. A retire
-  // of the head in the same cycle is applied first, so the entry after the
-  // head is used then.
-  wire [CNT_W-1:0] ftq_count0 = ftq_count_q[0+:CNT_W];
-  wire [CNT_W-1:0] ftq_count1 = ftq_count_q[CNT_W+:CNT_W];
-  wire ftq_all_ckpt0 = ftq_rt_ok[0] ? (ftq_count0 > 1) : (ftq_count0 != 0);
-  wire ftq_all_ckpt1 = ftq_rt_ok[1] ? (ftq_count1 > 1) : (ftq_count1 != 0);
-  wire [PTR_W-1:0] ftq_all_ptr0 = ftq_rt_ok[0] ? ftq_next0_ckpt[0+:PTR_W] :
-                                                 ftq_head0_ckpt[0+:PTR_W];
-  wire [PTR_W-1:0] ftq_all_ptr1 = ftq_rt_ok[1] ? ftq_next1_ckpt[0+:PTR_W] :
-                                                 ftq_head1_ckpt[0+:PTR_W];
-  wire [PC_W-1:0] ftq_all_top0 = ftq_rt_ok[0] ? ftq_next0_ckpt[PTR_W+:PC_W] :
-                                                ftq_head0_ckpt[PTR_W+:PC_W];
-  wire [PC_W-1:0] ftq_all_top1 = ftq_rt_ok[1] ? ftq_next1_ckpt[PTR_W+:PC_W] :
-                                                ftq_head1_ckpt[PTR_W+:PC_W];
+  // Flush-all restores the checkpoint of the oldest discarded entry. Retires
+  // of the same cycle are applied first, so the entry after them is used.
+  // Only the execute port carries a flush-all, so its hart picks the reads.
+  localparam integer CKPT_W = PTR_W + PC_W;
+
+  assign ftq_all_rd_idx = {
+    ftq_head_nx2[ftq_exe_hart_q*IDX_W+:IDX_W],
+    ftq_head_nx[ftq_exe_hart_q*IDX_W+:IDX_W],
+    ftq_head_q[ftq_exe_hart_q*IDX_W+:IDX_W]
+  };
+
+  wire [1:0] ftq_all_lanes = ftq_rt_lanes[ftq_exe_hart_q*2+:2];
+  wire [CNT_W-1:0] ftq_all_count = ftq_count_q[ftq_exe_hart_q*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ftq_all_gone = {
+    {(CNT_W - 2) {1'b0}}, ftq_all_lanes[1] & ftq_all_lanes[0], ftq_all_lanes[0] & ~ftq_all_lanes[1]
+  };
+  wire ftq_all_ckpt_valid = (ftq_all_count > ftq_all_gone);
+  wire [CKPT_W-1:0] ftq_all_sel = ftq_all_lanes[1] ? ftq_all_ckpt[2*CKPT_W+:CKPT_W] :
+                                  ftq_all_lanes[0] ? ftq_all_ckpt[1*CKPT_W+:CKPT_W] :
+                                                     ftq_all_ckpt[0*CKPT_W+:CKPT_W];
 
   reg [2*IDX_W-1:0] ftq_rd_idx;
   reg [2*OFF_W-1:0] ftq_rd_off;
@@ -438,10 +447,10 @@ module akb_ftq_redirect (
         ftq_rd_tk[h*2+:2]             = ftq_exe_taken;
         ftq_rd_disc[h*DISC_W+:DISC_W] = ftq_exe_disc;
         if (ftq_exe_all) begin
-          ftq_rd_ckpt[h] = (h == 0) ? ftq_all_ckpt0 : ftq_all_ckpt1;
-          if (ftq_rd_ckpt[h]) begin
-            ftq_rd_ptr[h*PTR_W+:PTR_W] = (h == 0) ? ftq_all_ptr0 : ftq_all_ptr1;
-            ftq_rd_top[h*PC_W+:PC_W]   = (h == 0) ? ftq_all_top0 : ftq_all_top1;
+          ftq_rd_ckpt[h] = ftq_all_ckpt_valid;
+          if (ftq_all_ckpt_valid) begin
+            ftq_rd_ptr[h*PTR_W+:PTR_W] = ftq_all_sel[0+:PTR_W];
+            ftq_rd_top[h*PC_W+:PC_W]   = ftq_all_sel[PTR_W+:PC_W];
           end
         end else begin
           ftq_rd_ckpt[h]             = 1'b1;
@@ -471,6 +480,7 @@ module akb_ftq_redirect (
 
   assign ftq_rd_valid_rd      = ftq_rd_valid;
   assign ftq_rd_all_rd        = ftq_rd_all;
+  assign ftq_rd_exe_rd        = ftq_sel_exe;
   assign ftq_rd_idx_rd        = ftq_rd_idx;
   assign ftq_rd_off_rd        = ftq_rd_off;
   assign ftq_rd_taken_rd      = ftq_rd_taken;
@@ -513,7 +523,10 @@ module akb_ftq_redirect (
           end
           // The entry that opened the window retired, so every held entry is
           // younger than it.
-          if (ftq_rt_ok[wh] && (ftq_head_q[wh*IDX_W+:IDX_W] == ftq_win_idx_q[wh*IDX_W+:IDX_W])) begin
+          if ((ftq_rt_lanes[wh*2] &&
+               (ftq_head_q[wh*IDX_W+:IDX_W] == ftq_win_idx_q[wh*IDX_W+:IDX_W])) ||
+              (ftq_rt_lanes[wh*2+1] &&
+               (ftq_head_nx[wh*IDX_W+:IDX_W] == ftq_win_idx_q[wh*IDX_W+:IDX_W]))) begin
             ftq_win_none_q[wh] <= 1'b1;
           end
         end

@@ -5,16 +5,17 @@
 
 module akb_ftq_store #(
     parameter integer FTQ_DEPTH = 48,
-    parameter integer RD_PORTS  = 7
+    parameter integer RD_PORTS  = 7,
+    parameter integer CK_PORTS  = 3
 ) (
     input wire clk,
 
-    // Commit write
-    input wire         ftq_cmt_we,
-    input wire [  5:0] ftq_cmt_idx,
+    // Commit writes, lane l at field l
+    input wire [  1:0] ftq_cmt_we,
+    input wire [ 11:0] ftq_cmt_idx,
     // L0 fields are not kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [335:0] ftq_cmt_entry,
+    input wire [671:0] ftq_cmt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Correction writes, one per hart
@@ -27,7 +28,11 @@ module akb_ftq_store #(
 
     // Read ports, entry in the commit layout with the discovered branch on top
     input  wire [  RD_PORTS*6-1:0] ftq_rd_port_idx,
-    output wire [RD_PORTS*346-1:0] ftq_rd_port_view
+    output wire [RD_PORTS*346-1:0] ftq_rd_port_view,
+
+    // Checkpoint read ports
+    input  wire [ CK_PORTS*6-1:0] ftq_ck_port_idx,
+    output wire [CK_PORTS*52-1:0] ftq_ck_port_view
 );
 
   // Shared definitions, most of them unused here
@@ -45,11 +50,13 @@ module akb_ftq_store #(
   localparam integer NEXT_LO = AKB_CE_NEXT_LSB;
   localparam integer S0_LO = AKB_CE_SLOT_LSB - L0_W;
   localparam integer S1_LO = S0_LO + AKB_CS_W;
+  localparam integer CKPT_W = AKB_RAS_PTR_W + PC_W;
 
   localparam integer INDEXES = 1 << IDX_W;
 
   // Indexes past the queue read zero
   wire [VIEW_W-1:0] ftq_view[0:INDEXES-1];
+  wire [CKPT_W-1:0] ftq_ckpt[0:INDEXES-1];
 
   // ===========================================================================
   // Entries
@@ -64,13 +71,18 @@ module akb_ftq_store #(
       reg [ENT_W-1:0] ent_q;
       reg [DISC_W-1:0] disc_q;
 
-      wire hit_cmt = ftq_cmt_we & (ftq_cmt_idx == ENTRY);
+      wire hit_cmt0 = ftq_cmt_we[0] & (ftq_cmt_idx[0+:IDX_W] == ENTRY);
+      wire hit_cmt1 = ftq_cmt_we[1] & (ftq_cmt_idx[IDX_W+:IDX_W] == ENTRY);
+      // L0 fields are not kept
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CE_W-1:0] cmt_entry = hit_cmt1 ? ftq_cmt_entry[CE_W+:CE_W] : ftq_cmt_entry[0+:CE_W];
+      /* verilator lint_on UNUSEDSIGNAL */
       wire hit_cor0 = ftq_cor_we[0] & (ftq_cor_idx[0+:IDX_W] == ENTRY);
       wire hit_cor1 = ftq_cor_we[1] & (ftq_cor_idx[IDX_W+:IDX_W] == ENTRY);
 
       always @(posedge clk) begin
-        if (hit_cmt) begin
-          ent_q  <= {ftq_cmt_entry[CE_W-1:AKB_CE_SLOT_LSB], ftq_cmt_entry[AKB_CE_L0HIT_BIT-1:0]};
+        if (hit_cmt0 || hit_cmt1) begin
+          ent_q  <= {cmt_entry[CE_W-1:AKB_CE_SLOT_LSB], cmt_entry[AKB_CE_L0HIT_BIT-1:0]};
           disc_q <= {DISC_W{1'b0}};
         end else if (hit_cor0) begin
           ent_q[NEXT_LO+:PC_W]          <= ftq_cor_next[0+:PC_W];
@@ -89,6 +101,7 @@ module akb_ftq_store #(
         end
       end
 
+      assign ftq_ckpt[e] = ent_q[AKB_CE_RPTR_LSB+:CKPT_W];
       assign ftq_view[e] = {
         disc_q, ent_q[ENT_W-1:AKB_CE_L0HIT_BIT], {L0_W{1'b0}}, ent_q[AKB_CE_L0HIT_BIT-1:0]
       };
@@ -99,6 +112,7 @@ module akb_ftq_store #(
   generate
     for (u = FTQ_DEPTH; u < INDEXES; u = u + 1) begin : g_unused
       assign ftq_view[u] = {VIEW_W{1'b0}};
+      assign ftq_ckpt[u] = {CKPT_W{1'b0}};
     end
   endgenerate
 
@@ -110,6 +124,14 @@ module akb_ftq_store #(
     for (p = 0; p < RD_PORTS; p = p + 1) begin : g_read
       wire [IDX_W-1:0] idx = ftq_rd_port_idx[p*IDX_W+:IDX_W];
       assign ftq_rd_port_view[p*VIEW_W+:VIEW_W] = ftq_view[idx];
+    end
+  endgenerate
+
+  genvar c;
+  generate
+    for (c = 0; c < CK_PORTS; c = c + 1) begin : g_ckpt
+      wire [IDX_W-1:0] idx = ftq_ck_port_idx[c*IDX_W+:IDX_W];
+      assign ftq_ck_port_view[c*CKPT_W+:CKPT_W] = ftq_ckpt[idx];
     end
   endgenerate
 
