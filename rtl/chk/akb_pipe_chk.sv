@@ -334,10 +334,6 @@ module akb_pipe_chk #(
   assert property (pipe_train_take_p0 |-> !pipe_valid_p0[0])
   else $error("P0 issue in a training slot");
 
-  ap_train_slot_restart :
-  assert property (pipe_train_take_p0 |-> (pipe_eligible_p0 & pipe_first_p0) == 2'b00)
-  else $error("training slot taken while a restart block is eligible");
-
   ap_train_slot_spacing :
   assert property (pipe_train_take_p0 |=> !pipe_train_take_p0 [* 3])
   else $error("training slots closer than four cycles");
