@@ -5,13 +5,13 @@
 
 module akb_bfn_select (
     input  wire [1:0] ctl_level,
-    input  wire [3:0] bfn_status_p3,
-    input  wire [1:0] bfn_negative_p3,
-    input  wire [1:0] pipe_btb_dir_p3,
-    input  wire [1:0] loop_use_p3,
-    input  wire [1:0] loop_pred_p3,
-    output reg  [1:0] bfn_dir_p3,
-    output reg  [3:0] bfn_src_p3
+    input  wire [7:0] bfn_status_p3,
+    input  wire [3:0] bfn_negative_p3,
+    input  wire [3:0] pipe_btb_dir_p3,
+    input  wire [3:0] loop_use_p3,
+    input  wire [3:0] loop_pred_p3,
+    output reg  [3:0] bfn_dir_p3,
+    output reg  [7:0] bfn_src_p3
 );
 
   // Shared definitions, not all of which are used here
@@ -21,15 +21,17 @@ module akb_bfn_select (
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer SUMS = AKB_LANES * AKB_SLOTS;
+
   reg     [1:0] bfn_status;
   integer       slot;
 
   // ---------------------------------------------------------------------------
-  // First matching rule per slot
+  // First matching rule per lane slot
   // ---------------------------------------------------------------------------
 
   always @(*) begin
-    for (slot = 0; slot < AKB_SLOTS; slot = slot + 1) begin
+    for (slot = 0; slot < SUMS; slot = slot + 1) begin
       bfn_status = bfn_status_p3[2*slot+:2];
 
       if ((ctl_level == AKB_LVL_BASE) || (bfn_status == AKB_ST_UNSEEN)) begin

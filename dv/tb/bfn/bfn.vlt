@@ -4,4 +4,4 @@
 // =============================================================================
 
 `verilator_config
-public_flat_rd -module "akb_bfn" -var "bfn_wread_p1"
+public_flat_rd -module "akb_bfn" -var "bfn_neural_p1"

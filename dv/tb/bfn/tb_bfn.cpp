@@ -29,6 +29,10 @@
 // -----------------------------------------------------------------------------
 
 static const int kRows = 256;
+static const int kW1dWords = 64;
+static const int kW1dLanes = 4;
+static const int kLanes = 2;
+static const int kSlots = 4;    // lane-major, lane l slot s at 2l+s
 static const int kTerms2d = 12;
 static const int kTerms = kTerms2d + RS_DEPTH;
 static const int kWeightMin = -64;
@@ -40,6 +44,7 @@ static const int kThetaInit = 105;
 enum Level { kBase = 0, kNeural = 1, kLoop = 2 };
 enum Status { kUnseen = 0, kBiasedNt = 1, kBiasedT = 2, kNonBiased = 3 };
 enum Source { kCounter = 0, kBiased = 1, kLoopSrc = 2, kNeuralSrc = 3 };
+enum Branch { kNone = 0, kCond = 1 };
 
 // -----------------------------------------------------------------------------
 // Port access for scalar and wide signals
@@ -87,11 +92,16 @@ static int sext13(uint64_t bits) {
 }
 
 // -----------------------------------------------------------------------------
-// Hashes, written from the specification's table
+// Hashes, written from the specification's tables
 // -----------------------------------------------------------------------------
 
 static uint32_t key_fold8(uint32_t key) {
   return (key ^ (key >> 8) ^ (key >> 16) ^ (key >> 24)) & 0xff;
+}
+
+// Single-block row r to the pair form {r[7:1]^{6'b0,r[0]}, P[4]}
+static uint32_t half_form(uint32_t row, uint64_t pc) {
+  return ((((row >> 1) ^ (row & 1)) << 1) | static_cast<uint32_t>((pc >> 4) & 1)) & 0xff;
 }
 
 static uint32_t bst_row(uint64_t pc, uint32_t key, int hart) {
@@ -100,7 +110,7 @@ static uint32_t bst_row(uint64_t pc, uint32_t key, int hart) {
   for (int chunk = 0; chunk < 43; chunk += 8) {
     row ^= static_cast<uint32_t>(region >> chunk) & 0xff;
   }
-  return (row ^ key_fold8(key) ^ (static_cast<uint32_t>(hart) << 7)) & 0xff;
+  return half_form((row ^ key_fold8(key) ^ (static_cast<uint32_t>(hart) << 7)) & 0xff, pc);
 }
 
 static uint32_t w2d_row(uint64_t pc, uint32_t key, int hart) {
@@ -108,8 +118,14 @@ static uint32_t w2d_row(uint64_t pc, uint32_t key, int hart) {
   for (int chunk = 0; chunk < 47; chunk += 8) {
     fold ^= static_cast<uint32_t>(pc >> chunk) & 0xff;
   }
-  return (fold ^ key_fold8(key) ^ (static_cast<uint32_t>(hart) << 7)) & 0xff;
+  return half_form((fold ^ key_fold8(key) ^ (static_cast<uint32_t>(hart) << 7)) & 0xff, pc);
 }
+
+static int w1d_word(int row) { return ((row >> 2) ^ (row & 3)) & 0x3f; }
+
+static int w1d_lane(uint64_t pc) { return static_cast<int>((pc ^ (pc >> 2) ^ (pc >> 4) ^ (pc >> 6) ^ (pc >> 8)) & 3); }
+
+static int half_of(uint64_t pc) { return static_cast<int>((pc >> 4) & 1); }
 
 // -----------------------------------------------------------------------------
 // Reference tables
@@ -118,15 +134,7 @@ static uint32_t w2d_row(uint64_t pc, uint32_t key, int hart) {
 struct Tables {
   uint32_t status[kRows];
   int w2d[kRows][2][kTerms2d];
-  int w1d[RS_DEPTH][kRows][2];
-
-  void clear_row(int row) {
-    status[row] = 0;
-    for (int slot = 0; slot < 2; slot++) {
-      for (int term = 0; term < kTerms2d; term++) w2d[row][slot][term] = 0;
-      for (int bank = 0; bank < RS_DEPTH; bank++) w1d[bank][row][slot] = 0;
-    }
-  }
+  int w1d[RS_DEPTH][kW1dWords][kW1dLanes][2];
 };
 
 // Everything one cycle drives into the unit
@@ -136,45 +144,53 @@ struct Drive {
   bool sweep = false;
   int sweep_row = 0;
 
-  bool valid_p0 = false;
+  bool valid_p0[kLanes] = {};
   int hart_p0 = 0;
-  uint64_t pc_p0 = 0;
+  uint64_t pc_p0[kLanes] = {};
   bool blank_p0 = false;
 
-  bool valid_p1 = false;
+  bool valid_p1[kLanes] = {};
+  uint64_t pc_p1[kLanes] = {};
   bool blank_p1 = false;
-  int off_p1[2] = {0, 0};
+  int off_p1[kSlots] = {};
+  bool slot_valid_p1[kSlots] = {};
+  int slot_type_p1[kSlots] = {};
+  bool reach_p1[kSlots] = {};
+  bool taken_p1[kSlots] = {};
   int w1d_row_p1[RS_DEPTH] = {};
   bool rs_valid_p1[RS_DEPTH] = {};
   bool rs_out_p1[RS_DEPTH] = {};
   bool ghist_p1[11] = {};
 
-  int btb_dir_p3[2] = {0, 0};
-  int loop_use_p3[2] = {0, 0};
-  int loop_pred_p3[2] = {0, 0};
+  int btb_dir_p3[kSlots] = {};
+  int loop_use_p3[kSlots] = {};
+  int loop_pred_p3[kSlots] = {};
 
   bool rd0_valid = false;
-  int rd0_bst_row = 0;
+  bool bst_rvalid[kLanes] = {};
+  int bst_row[kLanes] = {};
   bool rd1_valid = false;
-  int rd1_w2d_row = 0;
-  int rd1_row[RS_DEPTH] = {};
+  bool w2d_rvalid[kLanes] = {};
+  int w2d_row[kLanes] = {};
+  int w1d_word[RS_DEPTH] = {};
 
-  bool bst_we = false;
-  int bst_wrow = 0;
-  uint32_t bst_wdata = 0;
-  uint32_t bst_wmask = 0;
-  bool w2d_we = false;
-  int w2d_wrow = 0;
-  int w2d_wdata[2][kTerms2d] = {};
+  bool bst_we[kLanes] = {};
+  int bst_wrow[kLanes] = {};
+  uint32_t bst_wdata[kLanes] = {};
+  uint32_t bst_wmask[kLanes] = {};
+  bool w2d_we[kLanes] = {};
+  int w2d_wrow[kLanes] = {};
+  int w2d_wdata[kLanes][2][kTerms2d] = {};
   bool w1d_we[RS_DEPTH] = {};
-  int w1d_wrow[RS_DEPTH] = {};
-  int w1d_wdata[RS_DEPTH][2] = {};
+  int w1d_wword[RS_DEPTH] = {};
+  int w1d_wdata[RS_DEPTH][kW1dLanes][2] = {};
+  int w1d_wmask[RS_DEPTH] = {};
   bool theta_we = false;
   int theta = 0;
   int tc = 0;
 };
 
-// The P0 status read of the block now in P1
+// The P0 status read of one block now in P1
 struct ReadP0 {
   bool read = false;
   uint32_t status = 0;
@@ -184,8 +200,8 @@ struct ReadP0 {
 
 // Expected P3 outputs of one cycle
 struct ExpectP3 {
-  int status[2] = {0, 0};
-  int sum[2] = {0, 0};
+  int status[kSlots] = {};
+  int sum[kSlots] = {};
 };
 
 // -----------------------------------------------------------------------------
@@ -227,9 +243,23 @@ class Bench {
     if (pick < 4) return kWeightMax;
     return sext7(bits(7));
   }
+  int row_in_half(int half) { return static_cast<int>(bits(8) & ~1u) | half; }
 
-  // Probe of the weight read, public through bfn.vlt
-  bool wread_probe() const { return dut_->rootp->akb_bfn__DOT__bfn_wread_p1; }
+  // B of a pair lies in the other half from A
+  uint64_t pair_b(uint64_t pc_a) {
+    const uint64_t pc = bits(47);
+    return (pc & ~uint64_t(0x10)) | ((pc_a & 0x10) ^ 0x10);
+  }
+
+  // B moved onto A's row of the 1D words through its PC bits 9:8, which
+  // keeps its start offset and half
+  static uint64_t share_row(uint64_t pc_b, uint64_t pc_a) {
+    const uint64_t rest = (pc_b ^ (pc_b >> 2) ^ (pc_b >> 4) ^ (pc_b >> 6)) & 3;
+    return (pc_b & ~uint64_t(0x300)) | (((static_cast<uint64_t>(w1d_lane(pc_a)) ^ rest) & 3) << 8);
+  }
+
+  // Per-block weight use, public through bfn.vlt
+  int neural_probe() const { return dut_->rootp->akb_bfn__DOT__bfn_neural_p1; }
 
   // Status row with NON_BIASED at the offsets of the mask and a random
   // other status elsewhere
@@ -249,9 +279,21 @@ class Bench {
   void check(const Drive& drive);
   void advance_model(const Drive& drive);
   void fail(const char* what, long long expected, long long actual);
-  bool weight_read(const Drive& drive) const;
+  static bool neural_level(const Drive& drive) { return drive.level == kNeural || drive.level == kLoop; }
+  bool read_p0(const Drive& drive, int lane) const {
+    return drive.valid_p0[lane] && !drive.blank_p0 && neural_level(drive);
+  }
+  bool read_p1(const Drive& drive, int lane) const {
+    return drive.valid_p1[lane] && !drive.blank_p1 && neural_level(drive);
+  }
+  bool block_neural(const Drive& drive, int lane) const;
+  bool weight_read(const Drive& drive) const { return block_neural(drive, 0) || block_neural(drive, 1); }
+  int half_read_p0(const Drive& drive) const;
+  int job_halves(const Drive& drive) const;
   bool grant0(const Drive& drive) const;
   bool grant1(const Drive& drive) const;
+  void unfiltered(const Drive& drive, int lane, bool* ghist) const;
+  int shift_count(const Drive& drive) const;
 
   // Phases
   void sweep(int level);
@@ -259,7 +301,7 @@ class Bench {
   void fill(int level, int mode);
   void drain(int level);
   void directed(int level);
-  void issue_with_row(int level, int hart, uint64_t pc, uint32_t nb_mask);
+  void issue_pair(int level, int hart, const uint64_t* pc, bool pair, const uint32_t* nb_mask);
   Drive idle(int level);
   Drive random_drive(int level, int write_percent, int hist_mode);
 
@@ -274,13 +316,15 @@ class Bench {
   bool have_last_ = false;
   int theta_ = kThetaInit;
   int tc_ = 0;
-  ReadP0 read_p1_;                 // P0 read, seen in P1
-  std::deque<ExpectP3> expect_;    // front is the block now in P3
+  ReadP0 read_p1_[kLanes];         // P0 reads, seen in P1
+  std::deque<ExpectP3> expect_;    // front is the pair now in P3
   bool rd0_pending_ = false;
-  uint32_t rd0_status_ = 0;
+  bool rd0_lanes_[kLanes] = {};
+  uint32_t rd0_status_[kLanes] = {};
   bool rd1_pending_ = false;
-  int rd1_w2d_[2][kTerms2d] = {};
-  int rd1_w1d_[RS_DEPTH][2] = {};
+  bool rd1_lanes_[kLanes] = {};
+  int rd1_w2d_[kLanes][2][kTerms2d] = {};
+  int rd1_w1d_[RS_DEPTH][kW1dLanes][2] = {};
 
   // Counts
   long long checks_ = 0;
@@ -292,13 +336,20 @@ class Bench {
   long long rd1_grants_ = 0;
   long long both_grants_ = 0;     // status and weight grants in one cycle
   long long alone_grants_ = 0;    // one port granted while the other request waits
-  long long skipped_reads_ = 0;   // valid non-blank neural P1 blocks without a weight read
+  long long half_grants_ = 0;     // status grant beside a P0 read of the other half
+  long long half_refusals_ = 0;   // status grant refused on one half only
+  long long skipped_reads_ = 0;   // valid non-blank neural P1 blocks without a weight use
   long long below_start_ = 0;     // of those, NON_BIASED only below the start offset
-  long long only_last_ = 0;       // weight reads on NON_BIASED at offset 15 alone
+  long long only_last_ = 0;       // weight uses on NON_BIASED at offset 15 alone
   long long taken_port_ = 0;      // weight grants while a P1 block could have read
+  long long both_neural_ = 0;     // pairs with two blocks that use weights
+  long long only_b_ = 0;          // pairs whose B alone uses weights
+  long long shared_rows_ = 0;     // both blocks take the same row of the 1D words
+  long long shifted_[3] = {0, 0, 0};   // B sums by A's reached conditional slots
   long long status_collisions_ = 0;
   long long w2d_collisions_ = 0;
   long long w1d_collisions_ = 0;
+  long long w1d_neighbours_ = 0;  // 1D write to another row of a word being read
   long long resets_ = 0;
   int sum_seen_min_ = 0;
   int sum_seen_max_ = 0;
@@ -308,6 +359,64 @@ void Bench::fail(const char* what, long long expected, long long actual) {
   errors_++;
   if (errors_ <= 20) {
     std::printf("ERROR cycle %lld: %s expected %lld got %lld\n", cycles_, what, expected, actual);
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Reference rules
+// -----------------------------------------------------------------------------
+
+// A P1 block uses weights when the status row of its P0 read holds
+// NON_BIASED at its start offset or above
+bool Bench::block_neural(const Drive& drive, int lane) const {
+  if (!read_p1(drive, lane) || !read_p1_[lane].read) return false;
+  for (int offset = read_p1_[lane].start; offset < 16; offset++) {
+    if (((read_p1_[lane].status >> (2 * offset)) & 3) == kNonBiased) return true;
+  }
+  return false;
+}
+
+int Bench::half_read_p0(const Drive& drive) const {
+  int halves = 0;
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (read_p0(drive, lane)) halves |= 1 << half_of(drive.pc_p0[lane]);
+  }
+  return halves;
+}
+
+int Bench::job_halves(const Drive& drive) const {
+  int halves = 0;
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (drive.bst_rvalid[lane]) halves |= 1 << (drive.bst_row[lane] & 1);
+  }
+  return halves;
+}
+
+// Prediction wins every RAM it reads
+bool Bench::grant0(const Drive& drive) const {
+  return drive.rd0_valid && !drive.sweep && (job_halves(drive) & half_read_p0(drive)) == 0;
+}
+
+bool Bench::grant1(const Drive& drive) const { return drive.rd1_valid && !drive.sweep && !weight_read(drive); }
+
+int Bench::shift_count(const Drive& drive) const {
+  int count = 0;
+  for (int slot = 0; slot < 2; slot++) {
+    if (drive.slot_valid_p1[slot] && drive.reach_p1[slot] && drive.slot_type_p1[slot] == kCond) count++;
+  }
+  return count;
+}
+
+// A's history is the one before the pair. B's is shifted by A's reached
+// conditional slots with their P1 directions, slot 0 first.
+void Bench::unfiltered(const Drive& drive, int lane, bool* ghist) const {
+  for (int i = 0; i < 11; i++) ghist[i] = drive.ghist_p1[i];
+  if (lane == 0) return;
+  for (int slot = 0; slot < 2; slot++) {
+    if (drive.slot_valid_p1[slot] && drive.reach_p1[slot] && drive.slot_type_p1[slot] == kCond) {
+      for (int i = 10; i > 0; i--) ghist[i] = ghist[i - 1];
+      ghist[0] = drive.taken_p1[slot];
+    }
   }
 }
 
@@ -324,15 +433,26 @@ void Bench::apply(const Drive& drive) {
   dut.ctl_sweep = drive.sweep;
   dut.ctl_sweep_row = drive.sweep_row;
 
-  dut.pipe_valid_p0 = drive.valid_p0;
   dut.pipe_hart_p0 = drive.hart_p0;
-  dut.pipe_pc_p0 = drive.pc_p0;
   dut.pipe_blank_p0 = drive.blank_p0;
-
-  dut.pipe_valid_p1 = drive.valid_p1;
   dut.pipe_blank_p1 = drive.blank_p1;
-  dut.btb_s0_off_p1 = drive.off_p1[0];
-  dut.btb_s1_off_p1 = drive.off_p1[1];
+  for (int lane = 0; lane < kLanes; lane++) {
+    put(dut.pipe_valid_p0, lane, 1, drive.valid_p0[lane]);
+    put(dut.pipe_pc_p0, 47 * lane, 47, drive.pc_p0[lane]);
+    put(dut.pipe_valid_p1, lane, 1, drive.valid_p1[lane]);
+    put(dut.pipe_pc_p1, 47 * lane, 47, drive.pc_p1[lane]);
+    put(dut.btb_s0_off_p1, 4 * lane, 4, drive.off_p1[2 * lane]);
+    put(dut.btb_s1_off_p1, 4 * lane, 4, drive.off_p1[2 * lane + 1]);
+  }
+  for (int slot = 0; slot < kSlots; slot++) {
+    put(dut.pipe_slot_valid_p1, slot, 1, drive.slot_valid_p1[slot]);
+    put(dut.pipe_slot_type_p1, 3 * slot, 3, drive.slot_type_p1[slot]);
+    put(dut.pipe_reach_p1, slot, 1, drive.reach_p1[slot]);
+    put(dut.pipe_taken_p1, slot, 1, drive.taken_p1[slot]);
+    put(dut.pipe_btb_dir_p3, slot, 1, drive.btb_dir_p3[slot]);
+    put(dut.loop_use_p3, slot, 1, drive.loop_use_p3[slot]);
+    put(dut.loop_pred_p3, slot, 1, drive.loop_pred_p3[slot]);
+  }
   for (int bank = 0; bank < RS_DEPTH; bank++) {
     put(dut.hist_w1d_row_p1, 8 * bank, 8, drive.w1d_row_p1[bank]);
     put(dut.hist_rs_valid_p1, bank, 1, drive.rs_valid_p1[bank]);
@@ -340,32 +460,35 @@ void Bench::apply(const Drive& drive) {
   }
   for (int i = 0; i < 11; i++) put(dut.hist_ghist_p1, i, 1, drive.ghist_p1[i]);
 
-  dut.pipe_btb_dir_p3 = drive.btb_dir_p3[0] | (drive.btb_dir_p3[1] << 1);
-  dut.loop_use_p3 = drive.loop_use_p3[0] | (drive.loop_use_p3[1] << 1);
-  dut.loop_pred_p3 = drive.loop_pred_p3[0] | (drive.loop_pred_p3[1] << 1);
-
   dut.trn_bfn_rd0_valid = drive.rd0_valid;
-  dut.trn_bfn_bst_row = drive.rd0_bst_row;
-  dut.trn_bfn_w2d_row = drive.rd1_w2d_row;
   dut.trn_bfn_rd1_valid = drive.rd1_valid;
-  for (int bank = 0; bank < RS_DEPTH; bank++) put(dut.trn_bfn_w1d_row, 8 * bank, 8, drive.rd1_row[bank]);
+  for (int lane = 0; lane < kLanes; lane++) {
+    put(dut.trn_bfn_bst_rvalid, lane, 1, drive.bst_rvalid[lane]);
+    put(dut.trn_bfn_bst_row, 8 * lane, 8, drive.bst_row[lane]);
+    put(dut.trn_bfn_w2d_rvalid, lane, 1, drive.w2d_rvalid[lane]);
+    put(dut.trn_bfn_w2d_row, 8 * lane, 8, drive.w2d_row[lane]);
 
-  dut.trn_bfn_bst_we = drive.bst_we;
-  dut.trn_bfn_bst_wrow = drive.bst_wrow;
-  dut.trn_bfn_bst_wdata = drive.bst_wdata;
-  dut.trn_bfn_bst_wmask = drive.bst_wmask;
-  dut.trn_bfn_w2d_we = drive.w2d_we;
-  dut.trn_bfn_w2d_wrow = drive.w2d_wrow;
-  for (int slot = 0; slot < 2; slot++) {
-    for (int term = 0; term < kTerms2d; term++) {
-      put(dut.trn_bfn_w2d_wdata, 84 * slot + 7 * term, 7, drive.w2d_wdata[slot][term] & 0x7f);
+    put(dut.trn_bfn_bst_we, lane, 1, drive.bst_we[lane]);
+    put(dut.trn_bfn_bst_wrow, 8 * lane, 8, drive.bst_wrow[lane]);
+    put(dut.trn_bfn_bst_wdata, 32 * lane, 32, drive.bst_wdata[lane]);
+    put(dut.trn_bfn_bst_wmask, 32 * lane, 32, drive.bst_wmask[lane]);
+    put(dut.trn_bfn_w2d_we, lane, 1, drive.w2d_we[lane]);
+    put(dut.trn_bfn_w2d_wrow, 8 * lane, 8, drive.w2d_wrow[lane]);
+    for (int slot = 0; slot < 2; slot++) {
+      for (int term = 0; term < kTerms2d; term++) {
+        put(dut.trn_bfn_w2d_wdata, 168 * lane + 84 * slot + 7 * term, 7, drive.w2d_wdata[lane][slot][term] & 0x7f);
+      }
     }
   }
   for (int bank = 0; bank < RS_DEPTH; bank++) {
+    put(dut.trn_bfn_w1d_word, 6 * bank, 6, drive.w1d_word[bank]);
     put(dut.trn_bfn_w1d_we, bank, 1, drive.w1d_we[bank]);
-    put(dut.trn_bfn_w1d_wrow, 8 * bank, 8, drive.w1d_wrow[bank]);
-    for (int slot = 0; slot < 2; slot++) {
-      put(dut.trn_bfn_w1d_wdata, 14 * bank + 7 * slot, 7, drive.w1d_wdata[bank][slot] & 0x7f);
+    put(dut.trn_bfn_w1d_wword, 6 * bank, 6, drive.w1d_wword[bank]);
+    put(dut.trn_bfn_w1d_wmask, 4 * bank, 4, drive.w1d_wmask[bank]);
+    for (int row = 0; row < kW1dLanes; row++) {
+      for (int slot = 0; slot < 2; slot++) {
+        put(dut.trn_bfn_w1d_wdata, 56 * bank + 14 * row + 7 * slot, 7, drive.w1d_wdata[bank][row][slot] & 0x7f);
+      }
     }
   }
   dut.trn_bfn_theta_we = drive.theta_we;
@@ -373,66 +496,57 @@ void Bench::apply(const Drive& drive) {
   dut.trn_bfn_tc = drive.tc & 0x3f;
 }
 
-// The P1 block reads its 2D and 1D rows when the status row of its P0 read
-// holds NON_BIASED at its start offset or above
-bool Bench::weight_read(const Drive& drive) const {
-  const bool neural_level = drive.level == kNeural || drive.level == kLoop;
-  if (!drive.valid_p1 || drive.blank_p1 || !neural_level || !read_p1_.read) return false;
-  for (int offset = read_p1_.start; offset < 16; offset++) {
-    if (((read_p1_.status >> (2 * offset)) & 3) == kNonBiased) return true;
-  }
-  return false;
-}
-
-bool Bench::grant0(const Drive& drive) const {
-  const bool neural_level = drive.level == kNeural || drive.level == kLoop;
-  const bool read_p0 = drive.valid_p0 && !drive.blank_p0 && neural_level;
-  return drive.rd0_valid && !read_p0 && !drive.sweep;
-}
-
-bool Bench::grant1(const Drive& drive) const {
-  return drive.rd1_valid && !weight_read(drive) && !drive.sweep;
-}
-
 void Bench::check(const Drive& drive) {
   Vakb_bfn& dut = *dut_;
-  const bool neural_level = drive.level == kNeural || drive.level == kLoop;
-  const bool read_p1 = drive.valid_p1 && !drive.blank_p1 && neural_level;
 
-  // Weight read and grants
+  // Weight use, weight read and grants
+  int neural = 0;
+  for (int lane = 0; lane < kLanes; lane++) neural |= block_neural(drive, lane) << lane;
   const bool wread = weight_read(drive);
   const bool want0 = grant0(drive);
   const bool want1 = grant1(drive);
-  checks_ += 3;
-  if (wread_probe() != wread) fail("bfn_wread_p1", wread, wread_probe());
+  checks_ += 4;
+  if (neural_probe() != neural) fail("bfn_neural_p1", neural, neural_probe());
+  if (dut.bfn_wread_p1 != wread) fail("bfn_wread_p1", wread, dut.bfn_wread_p1);
   if (dut.bfn_rd0_grant != want0) fail("bfn_rd0_grant", want0, dut.bfn_rd0_grant);
   if (dut.bfn_rd1_grant != want1) fail("bfn_rd1_grant", want1, dut.bfn_rd1_grant);
 
-  // Training read data of the last cycle's grants
+  // Training read data of the last cycle's grants, named job lanes only
   if (rd0_pending_) {
-    checks_++;
-    if (dut.bfn_bst_rdata_tr != rd0_status_) fail("bfn_bst_rdata_tr", rd0_status_, dut.bfn_bst_rdata_tr);
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!rd0_lanes_[lane]) continue;
+      checks_++;
+      const uint32_t actual = static_cast<uint32_t>(get(dut.bfn_bst_rdata_tr, 32 * lane, 32));
+      if (actual != rd0_status_[lane]) fail("bfn_bst_rdata_tr", rd0_status_[lane], actual);
+    }
   }
   if (rd1_pending_) {
-    for (int slot = 0; slot < 2; slot++) {
-      for (int term = 0; term < kTerms2d; term++) {
-        checks_++;
-        const int actual = sext7(get(dut.bfn_w2d_rdata_tr, 84 * slot + 7 * term, 7));
-        if (actual != rd1_w2d_[slot][term]) fail("bfn_w2d_rdata_tr", rd1_w2d_[slot][term], actual);
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!rd1_lanes_[lane]) continue;
+      for (int slot = 0; slot < 2; slot++) {
+        for (int term = 0; term < kTerms2d; term++) {
+          checks_++;
+          const int actual = sext7(get(dut.bfn_w2d_rdata_tr, 168 * lane + 84 * slot + 7 * term, 7));
+          if (actual != rd1_w2d_[lane][slot][term]) fail("bfn_w2d_rdata_tr", rd1_w2d_[lane][slot][term], actual);
+        }
       }
     }
     for (int bank = 0; bank < RS_DEPTH; bank++) {
-      for (int slot = 0; slot < 2; slot++) {
-        checks_++;
-        const int actual = sext7(get(dut.bfn_w1d_rdata_tr, 14 * bank + 7 * slot, 7));
-        if (actual != rd1_w1d_[bank][slot]) fail("bfn_w1d_rdata_tr", rd1_w1d_[bank][slot], actual);
+      for (int row = 0; row < kW1dLanes; row++) {
+        for (int slot = 0; slot < 2; slot++) {
+          checks_++;
+          const int actual = sext7(get(dut.bfn_w1d_rdata_tr, 56 * bank + 14 * row + 7 * slot, 7));
+          if (actual != rd1_w1d_[bank][row][slot]) fail("bfn_w1d_rdata_tr", rd1_w1d_[bank][row][slot], actual);
+        }
       }
     }
   }
 
   // P1 statuses
-  for (int slot = 0; slot < 2; slot++) {
-    const int expected = read_p1 ? static_cast<int>((read_p1_.status >> (2 * drive.off_p1[slot])) & 3) : kUnseen;
+  for (int slot = 0; slot < kSlots; slot++) {
+    const int lane = slot / 2;
+    const bool read = read_p1(drive, lane) && read_p1_[lane].read;
+    const int expected = read ? static_cast<int>((read_p1_[lane].status >> (2 * drive.off_p1[slot])) & 3) : kUnseen;
     const int actual = static_cast<int>((dut.bfn_status_p1 >> (2 * slot)) & 3);
     checks_++;
     if (actual != expected) fail("bfn_status_p1", expected, actual);
@@ -441,7 +555,7 @@ void Bench::check(const Drive& drive) {
   // P3 outputs
   if (expect_.size() >= 2) {
     const ExpectP3& expect = expect_.front();
-    for (int slot = 0; slot < 2; slot++) {
+    for (int slot = 0; slot < kSlots; slot++) {
       const int status = static_cast<int>((dut.bfn_status_p3 >> (2 * slot)) & 3);
       const int sum = sext13(dut.bfn_sum_p3 >> (13 * slot));
       const int dir = (dut.bfn_dir_p3 >> slot) & 1;
@@ -480,116 +594,152 @@ void Bench::check(const Drive& drive) {
 
 // Writes of a cycle land before its reads, as a same-row read returns new data
 void Bench::advance_model(const Drive& drive) {
-  const bool neural_level = drive.level == kNeural || drive.level == kLoop;
-  const bool read_p0 = drive.valid_p0 && !drive.blank_p0 && neural_level;
-  const bool read_p1 = drive.valid_p1 && !drive.blank_p1 && neural_level;
-  const bool wread = weight_read(drive);
+  bool neural[kLanes];
+  for (int lane = 0; lane < kLanes; lane++) neural[lane] = block_neural(drive, lane);
+  const bool wread = neural[0] || neural[1];
   const bool want0 = grant0(drive);
   const bool want1 = grant1(drive);
+  const int p0_halves = half_read_p0(drive);
 
-  // Writes
+  // Writes. The sweep clears one word of every RAM: a status word holds two
+  // rows of its half, a 1D word four bank rows.
   if (drive.sweep) {
-    const int word = drive.sweep_row >> 1;
-    tables_.status[2 * word] = 0;
-    tables_.status[2 * word + 1] = 0;
-    for (int slot = 0; slot < 2; slot++) {
-      for (int term = 0; term < kTerms2d; term++) tables_.w2d[drive.sweep_row][slot][term] = 0;
-      for (int bank = 0; bank < RS_DEPTH; bank++) tables_.w1d[bank][drive.sweep_row][slot] = 0;
-    }
-  } else {
-    if (drive.bst_we) {
-      uint32_t& row = tables_.status[drive.bst_wrow];
-      row = (row & ~drive.bst_wmask) | (drive.bst_wdata & drive.bst_wmask);
-    }
-    if (drive.w2d_we) {
+    for (int half = 0; half < 2; half++) {
+      for (int row = 0; row < 2; row++) tables_.status[((drive.sweep_row & 0x3f) << 2) | (row << 1) | half] = 0;
       for (int slot = 0; slot < 2; slot++) {
         for (int term = 0; term < kTerms2d; term++) {
-          tables_.w2d[drive.w2d_wrow][slot][term] = drive.w2d_wdata[slot][term];
+          tables_.w2d[((drive.sweep_row & 0x7f) << 1) | half][slot][term] = 0;
         }
       }
     }
     for (int bank = 0; bank < RS_DEPTH; bank++) {
-      if (drive.w1d_we[bank]) {
+      for (int row = 0; row < kW1dLanes; row++) {
+        for (int slot = 0; slot < 2; slot++) tables_.w1d[bank][drive.sweep_row & 0x3f][row][slot] = 0;
+      }
+    }
+  } else {
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (drive.bst_we[lane]) {
+        uint32_t& row = tables_.status[drive.bst_wrow[lane]];
+        row = (row & ~drive.bst_wmask[lane]) | (drive.bst_wdata[lane] & drive.bst_wmask[lane]);
+      }
+      if (drive.w2d_we[lane]) {
+        std::memcpy(tables_.w2d[drive.w2d_wrow[lane]], drive.w2d_wdata[lane], sizeof(drive.w2d_wdata[lane]));
+      }
+    }
+    for (int bank = 0; bank < RS_DEPTH; bank++) {
+      if (!drive.w1d_we[bank]) continue;
+      for (int row = 0; row < kW1dLanes; row++) {
+        if (!((drive.w1d_wmask[bank] >> row) & 1)) continue;
         for (int slot = 0; slot < 2; slot++) {
-          tables_.w1d[bank][drive.w1d_wrow[bank]][slot] = drive.w1d_wdata[bank][slot];
+          tables_.w1d[bank][drive.w1d_wword[bank]][row][slot] = drive.w1d_wdata[bank][row][slot];
         }
       }
     }
   }
 
-  // P1 sum from the 2D and 1D rows read now, zero without a weight read
+  // P1 sums from the 2D rows and 1D words read now, zero without a weight use
   ExpectP3 expect;
-  if (read_p1) {
-    for (int slot = 0; slot < 2; slot++) {
-      expect.status[slot] = static_cast<int>((read_p1_.status >> (2 * drive.off_p1[slot])) & 3);
+  for (int lane = 0; lane < kLanes; lane++) {
+    const ReadP0& read = read_p1_[lane];
+    if (read_p1(drive, lane) && read.read) {
+      for (int slot = 0; slot < 2; slot++) {
+        expect.status[2 * lane + slot] = static_cast<int>((read.status >> (2 * drive.off_p1[2 * lane + slot])) & 3);
+      }
+    }
+    if (neural[lane]) {
+      bool ghist[11];
+      unfiltered(drive, lane, ghist);
+      const int row_lane = w1d_lane(drive.pc_p1[lane]);
+      const int (*w2d)[kTerms2d] = tables_.w2d[read.w2d_row];
+      for (int slot = 0; slot < 2; slot++) {
+        int sum = w2d[slot][0];
+        for (int i = 1; i < kTerms2d; i++) sum += (ghist[i - 1] ? 1 : -1) * w2d[slot][i];
+        for (int depth = 0; depth < RS_DEPTH; depth++) {
+          if (!drive.rs_valid_p1[depth]) continue;
+          const int y = drive.rs_out_p1[depth] ? 1 : -1;
+          sum += y * tables_.w1d[depth][w1d_word(drive.w1d_row_p1[depth])][row_lane][slot];
+        }
+        expect.sum[2 * lane + slot] = sum;
+        if (sum < sum_seen_min_) sum_seen_min_ = sum;
+        if (sum > sum_seen_max_) sum_seen_max_ = sum;
+      }
+      neural_sums_++;
+      if (lane == 1) shifted_[shift_count(drive)]++;
+      for (int write = 0; write < kLanes; write++) {
+        if (drive.w2d_we[write] && drive.w2d_wrow[write] == read.w2d_row) w2d_collisions_++;
+      }
+      for (int bank = 0; bank < RS_DEPTH; bank++) {
+        if (!drive.w1d_we[bank] || drive.w1d_wword[bank] != w1d_word(drive.w1d_row_p1[bank])) continue;
+        if ((drive.w1d_wmask[bank] >> row_lane) & 1) {
+          w1d_collisions_++;
+        } else {
+          w1d_neighbours_++;
+        }
+      }
+      int first = 16;
+      for (int offset = 15; offset >= read.start; offset--) {
+        if (((read.status >> (2 * offset)) & 3) == kNonBiased) first = offset;
+      }
+      if (first == 15) only_last_++;
+    } else if (read_p1(drive, lane)) {
+      skipped_reads_++;
+      for (int offset = 0; offset < read.start; offset++) {
+        if (((read.status >> (2 * offset)) & 3) == kNonBiased) {
+          below_start_++;
+          break;
+        }
+      }
     }
   }
-  if (wread) {
-    const int (*w2d)[kTerms2d] = tables_.w2d[read_p1_.w2d_row];
-    for (int slot = 0; slot < 2; slot++) {
-      int sum = w2d[slot][0];
-      for (int i = 1; i < kTerms2d; i++) {
-        const int x = drive.ghist_p1[i - 1] ? 1 : -1;
-        sum += x * w2d[slot][i];
-      }
-      for (int depth = 0; depth < RS_DEPTH; depth++) {
-        if (!drive.rs_valid_p1[depth]) continue;
-        const int y = drive.rs_out_p1[depth] ? 1 : -1;
-        sum += y * tables_.w1d[depth][drive.w1d_row_p1[depth]][slot];
-      }
-      expect.sum[slot] = sum;
-      if (sum < sum_seen_min_) sum_seen_min_ = sum;
-      if (sum > sum_seen_max_) sum_seen_max_ = sum;
-    }
-    neural_sums_++;
-    if (drive.w2d_we && drive.w2d_wrow == read_p1_.w2d_row) w2d_collisions_++;
-    for (int bank = 0; bank < RS_DEPTH; bank++) {
-      if (drive.w1d_we[bank] && drive.w1d_wrow[bank] == drive.w1d_row_p1[bank]) w1d_collisions_++;
-    }
-    int first = 16;
-    for (int offset = 15; offset >= read_p1_.start; offset--) {
-      if (((read_p1_.status >> (2 * offset)) & 3) == kNonBiased) first = offset;
-    }
-    if (first == 15) only_last_++;
-  } else if (read_p1) {
-    skipped_reads_++;
-    for (int offset = 0; offset < read_p1_.start; offset++) {
-      if (((read_p1_.status >> (2 * offset)) & 3) == kNonBiased) {
-        below_start_++;
-        break;
-      }
-    }
+  if (neural[0] && neural[1]) {
+    both_neural_++;
+    if (w1d_lane(drive.pc_p1[0]) == w1d_lane(drive.pc_p1[1])) shared_rows_++;
   }
+  if (!neural[0] && neural[1]) only_b_++;
   expect_.push_back(expect);
   while (expect_.size() > 2) expect_.pop_front();
 
-  // P0 status read
-  ReadP0 next;
-  if (read_p0) {
-    const uint32_t key = drive.key[drive.hart_p0];
-    const int srow = static_cast<int>(bst_row(drive.pc_p0, key, drive.hart_p0));
-    next.read = true;
-    next.status = tables_.status[srow];
-    next.start = static_cast<int>(drive.pc_p0 & 0xf);
-    next.w2d_row = static_cast<int>(w2d_row(drive.pc_p0, key, drive.hart_p0));
-    if (drive.bst_we && drive.bst_wrow == srow) status_collisions_++;
+  // P0 status reads
+  for (int lane = 0; lane < kLanes; lane++) {
+    ReadP0 next;
+    if (read_p0(drive, lane)) {
+      const uint32_t key = drive.key[drive.hart_p0];
+      const int srow = static_cast<int>(bst_row(drive.pc_p0[lane], key, drive.hart_p0));
+      next.read = true;
+      next.status = tables_.status[srow];
+      next.start = static_cast<int>(drive.pc_p0[lane] & 0xf);
+      next.w2d_row = static_cast<int>(w2d_row(drive.pc_p0[lane], key, drive.hart_p0));
+      for (int write = 0; write < kLanes; write++) {
+        if (drive.bst_we[write] && drive.bst_wrow[write] == srow) status_collisions_++;
+      }
+    }
+    read_p1_[lane] = next;
   }
-  read_p1_ = next;
 
   // Training reads
   rd0_pending_ = want0;
   if (want0) {
     rd0_grants_++;
-    rd0_status_ = tables_.status[drive.rd0_bst_row];
+    if (p0_halves != 0) half_grants_++;
+    for (int lane = 0; lane < kLanes; lane++) {
+      rd0_lanes_[lane] = drive.bst_rvalid[lane];
+      rd0_status_[lane] = tables_.status[drive.bst_row[lane]];
+    }
+  } else if (drive.rd0_valid && !drive.sweep && p0_halves != 3) {
+    half_refusals_++;
   }
   rd1_pending_ = want1;
   if (want1) {
     rd1_grants_++;
-    std::memcpy(rd1_w2d_, tables_.w2d[drive.rd1_w2d_row], sizeof(rd1_w2d_));
-    for (int bank = 0; bank < RS_DEPTH; bank++) {
-      for (int slot = 0; slot < 2; slot++) rd1_w1d_[bank][slot] = tables_.w1d[bank][drive.rd1_row[bank]][slot];
+    for (int lane = 0; lane < kLanes; lane++) {
+      rd1_lanes_[lane] = drive.w2d_rvalid[lane];
+      std::memcpy(rd1_w2d_[lane], tables_.w2d[drive.w2d_row[lane]], sizeof(rd1_w2d_[lane]));
     }
-    if (read_p1 && !wread) taken_port_++;
+    for (int bank = 0; bank < RS_DEPTH; bank++) {
+      std::memcpy(rd1_w1d_[bank], tables_.w1d[bank][drive.w1d_word[bank]], sizeof(rd1_w1d_[bank]));
+    }
+    if (!wread && (read_p1(drive, 0) || read_p1(drive, 1))) taken_port_++;
   }
   if (want0 && want1) both_grants_++;
   if ((want0 && drive.rd1_valid && !want1) || (want1 && drive.rd0_valid && !want0)) alone_grants_++;
@@ -655,7 +805,7 @@ void Bench::reset(int level) {
   tc_ = 0;
   expect_.clear();
   for (int i = 0; i < 2; i++) expect_.push_back(ExpectP3());
-  read_p1_ = ReadP0();
+  for (int lane = 0; lane < kLanes; lane++) read_p1_[lane] = ReadP0();
   rd0_pending_ = false;
   rd1_pending_ = false;
   have_last_ = false;
@@ -671,16 +821,35 @@ Drive Bench::idle(int level) {
   drive.level = level;
   drive.key[0] = key_[0];
   drive.key[1] = key_[1];
+  drive.pc_p0[0] = bits(47);
+  drive.pc_p0[1] = pair_b(drive.pc_p0[0]);
   if (have_last_) {
-    drive.valid_p1 = last_.valid_p0;
+    for (int lane = 0; lane < kLanes; lane++) {
+      drive.valid_p1[lane] = last_.valid_p0[lane];
+      drive.pc_p1[lane] = last_.pc_p0[lane];
+    }
     drive.blank_p1 = last_.blank_p0;
   }
   for (int bank = 0; bank < RS_DEPTH; bank++) drive.w1d_row_p1[bank] = static_cast<int>(bits(8));
-  for (int slot = 0; slot < 2; slot++) {
+  for (int slot = 0; slot < kSlots; slot++) {
     drive.off_p1[slot] = static_cast<int>(bits(4));
     drive.btb_dir_p3[slot] = static_cast<int>(bits(1));
     drive.loop_use_p3[slot] = static_cast<int>(bits(1));
     drive.loop_pred_p3[slot] = static_cast<int>(bits(1));
+  }
+
+  // P1 slots of both blocks: slot 1 is reached only past a not-taken slot 0
+  for (int lane = 0; lane < kLanes; lane++) {
+    const int s0 = 2 * lane;
+    const int s1 = s0 + 1;
+    drive.slot_valid_p1[s0] = chance(70);
+    drive.slot_valid_p1[s1] = chance(70);
+    drive.slot_type_p1[s0] = kCond;
+    drive.slot_type_p1[s1] = chance(70) ? kCond : static_cast<int>(rng_() % 7);
+    drive.taken_p1[s0] = drive.slot_valid_p1[s0] && chance(50);
+    drive.taken_p1[s1] = drive.slot_valid_p1[s1] && chance(50);
+    drive.reach_p1[s0] = drive.slot_valid_p1[s0];
+    drive.reach_p1[s1] = drive.slot_valid_p1[s1] && !drive.taken_p1[s0];
   }
   return drive;
 }
@@ -689,16 +858,24 @@ Drive Bench::idle(int level) {
 // 3 stack empty
 Drive Bench::random_drive(int level, int write_percent, int hist_mode) {
   Drive drive = idle(level);
-  const bool neural_level = level == kNeural || level == kLoop;
 
-  drive.valid_p0 = chance(85);
+  drive.valid_p0[0] = chance(85);
+  drive.valid_p0[1] = drive.valid_p0[0] && chance(70);
   drive.blank_p0 = chance(8);
   drive.hart_p0 = static_cast<int>(bits(1));
-  drive.pc_p0 = bits(47);
-  if (drive.valid_p1 && chance(5)) drive.valid_p1 = false;
+  if (chance(5)) {
+    drive.valid_p1[0] = false;
+    drive.valid_p1[1] = false;
+  } else if (chance(3)) {
+    drive.valid_p1[1] = false;
+  }
 
   for (int i = 0; i < 11; i++) {
     drive.ghist_p1[i] = hist_mode == 0 ? chance(50) : hist_mode == 1;
+  }
+  if (hist_mode == 1 || hist_mode == 2) {
+    for (int slot = 0; slot < 2; slot++) drive.taken_p1[slot] = hist_mode == 1;
+    drive.reach_p1[1] = drive.slot_valid_p1[1] && !(drive.reach_p1[0] && drive.taken_p1[0]);
   }
   const int fill = static_cast<int>(rng_() % (RS_DEPTH + 1));
   for (int depth = 0; depth < RS_DEPTH; depth++) {
@@ -722,36 +899,59 @@ Drive Bench::random_drive(int level, int write_percent, int hist_mode) {
     }
   }
 
-  if (!neural_level) return drive;
+  if (!neural_level(drive)) return drive;
 
-  // Training reads
+  // Training reads, the two job lanes in different halves
+  const int job_half = static_cast<int>(bits(1));
   drive.rd0_valid = chance(30);
-  drive.rd0_bst_row = static_cast<int>(bits(8));
-  drive.rd1_w2d_row = static_cast<int>(bits(8));
+  const int bst_lanes = 1 + static_cast<int>(rng_() % 3);
+  for (int lane = 0; lane < kLanes; lane++) {
+    drive.bst_rvalid[lane] = (bst_lanes >> lane) & 1;
+    drive.bst_row[lane] = row_in_half(job_half ^ lane);
+  }
   drive.rd1_valid = chance(30);
-  for (int bank = 0; bank < RS_DEPTH; bank++) drive.rd1_row[bank] = static_cast<int>(bits(8));
+  const int w2d_lanes = 1 + static_cast<int>(rng_() % 3);
+  for (int lane = 0; lane < kLanes; lane++) {
+    drive.w2d_rvalid[lane] = (w2d_lanes >> lane) & 1;
+    drive.w2d_row[lane] = row_in_half(job_half ^ lane);
+  }
+  for (int bank = 0; bank < RS_DEPTH; bank++) drive.w1d_word[bank] = static_cast<int>(bits(6));
 
   // Training writes, often on a row that P0 or P1 reads for prediction
   const uint32_t key = key_[drive.hart_p0];
-  if (chance(write_percent)) {
-    drive.bst_we = true;
-    drive.bst_wrow = chance(30) ? static_cast<int>(bst_row(drive.pc_p0, key, drive.hart_p0))
-                                : static_cast<int>(bits(8));
-    drive.bst_wdata = static_cast<uint32_t>(bits(32));
-    drive.bst_wmask = chance(30) ? 0xffffffffu : static_cast<uint32_t>(bits(32));
-  }
-  if (chance(write_percent)) {
-    drive.w2d_we = true;
-    drive.w2d_wrow = chance(30) && read_p1_.read ? read_p1_.w2d_row : static_cast<int>(bits(8));
-    for (int slot = 0; slot < 2; slot++) {
-      for (int term = 0; term < kTerms2d; term++) drive.w2d_wdata[slot][term] = weight();
+  const int write_half = static_cast<int>(bits(1));
+  for (int lane = 0; lane < kLanes; lane++) {
+    const int half = write_half ^ lane;
+    int p0_row = -1;
+    int p1_row = -1;
+    for (int block = 0; block < kLanes; block++) {
+      if (half_of(drive.pc_p0[block]) == half) {
+        p0_row = static_cast<int>(bst_row(drive.pc_p0[block], key, drive.hart_p0));
+      }
+      if (read_p1_[block].read && (read_p1_[block].w2d_row & 1) == half) p1_row = read_p1_[block].w2d_row;
+    }
+    if (chance(write_percent)) {
+      drive.bst_we[lane] = true;
+      drive.bst_wrow[lane] = p0_row >= 0 && chance(30) ? p0_row : row_in_half(half);
+      drive.bst_wdata[lane] = static_cast<uint32_t>(bits(32));
+      drive.bst_wmask[lane] = chance(30) ? 0xffffffffu : static_cast<uint32_t>(bits(32));
+    }
+    if (chance(write_percent)) {
+      drive.w2d_we[lane] = true;
+      drive.w2d_wrow[lane] = p1_row >= 0 && chance(30) ? p1_row : row_in_half(half);
+      for (int slot = 0; slot < 2; slot++) {
+        for (int term = 0; term < kTerms2d; term++) drive.w2d_wdata[lane][slot][term] = weight();
+      }
     }
   }
   for (int bank = 0; bank < RS_DEPTH; bank++) {
     if (chance(write_percent)) {
       drive.w1d_we[bank] = true;
-      drive.w1d_wrow[bank] = chance(30) ? drive.w1d_row_p1[bank] : static_cast<int>(bits(8));
-      for (int slot = 0; slot < 2; slot++) drive.w1d_wdata[bank][slot] = weight();
+      drive.w1d_wword[bank] = chance(30) ? w1d_word(drive.w1d_row_p1[bank]) : static_cast<int>(bits(6));
+      drive.w1d_wmask[bank] = chance(30) ? 0xf : 1 + static_cast<int>(rng_() % 15);
+      for (int row = 0; row < kW1dLanes; row++) {
+        for (int slot = 0; slot < 2; slot++) drive.w1d_wdata[bank][row][slot] = weight();
+      }
     }
   }
   if (chance(3)) {
@@ -764,11 +964,12 @@ Drive Bench::random_drive(int level, int write_percent, int hist_mode) {
   return drive;
 }
 
-// Blank blocks only, until no weight read is left in the pipeline
+// Blank pairs only, until no weight read is left in the pipeline
 void Bench::drain(int level) {
   for (int i = 0; i < 4; i++) {
     Drive drive = idle(level);
-    drive.valid_p0 = chance(50);
+    drive.valid_p0[0] = chance(50);
+    drive.valid_p0[1] = drive.valid_p0[0] && chance(50);
     drive.blank_p0 = true;
     cycle(drive);
   }
@@ -780,50 +981,59 @@ void Bench::sweep(int level) {
     Drive drive = idle(level);
     drive.sweep = true;
     drive.sweep_row = row;
-    drive.valid_p0 = chance(50);
+    drive.valid_p0[0] = chance(50);
+    drive.valid_p0[1] = drive.valid_p0[0] && chance(50);
     drive.blank_p0 = true;
     drive.rd0_valid = level != kBase && chance(30);
+    drive.bst_rvalid[0] = true;
     drive.rd1_valid = level != kBase && chance(30);
+    drive.w2d_rvalid[0] = true;
     cycle(drive);
   }
 }
 
-// Writes every row of every table while blocks are predicted. Mode 0 is
+// Writes every row of every table while pairs are predicted. Mode 0 is
 // random, mode 1 all +63, mode 2 all -64, mode 3 bias +63 and the rest -64.
 void Bench::fill(int level, int mode) {
-  for (int row = 0; row < kRows; row++) {
+  for (int index = 0; index < kRows / 2; index++) {
     Drive drive = random_drive(level, 0, 0);
-    drive.bst_we = true;
-    drive.bst_wrow = row;
-    if (mode != 0) {
-      drive.bst_wdata = 0xffffffffu;
-    } else if (chance(50)) {
-      drive.bst_wdata = static_cast<uint32_t>(bits(32));
-    } else {
-      uint32_t nb_mask = 0;
-      for (int offset = 0; offset < 16; offset++) nb_mask |= static_cast<uint32_t>(chance(8)) << offset;
-      drive.bst_wdata = status_row(nb_mask);
-    }
-    drive.bst_wmask = 0xffffffffu;
-    drive.w2d_we = true;
-    drive.w2d_wrow = row;
-    for (int slot = 0; slot < 2; slot++) {
-      for (int term = 0; term < kTerms2d; term++) {
-        int value = weight();
-        if (mode == 1) value = kWeightMax;
-        if (mode == 2) value = kWeightMin;
-        if (mode == 3) value = term == 0 ? kWeightMax : kWeightMin;
-        drive.w2d_wdata[slot][term] = value;
+    for (int lane = 0; lane < kLanes; lane++) {
+      const int row = 2 * index + lane;
+      drive.bst_we[lane] = true;
+      drive.bst_wrow[lane] = row;
+      if (mode != 0) {
+        drive.bst_wdata[lane] = 0xffffffffu;
+      } else if (chance(50)) {
+        drive.bst_wdata[lane] = static_cast<uint32_t>(bits(32));
+      } else {
+        uint32_t nb_mask = 0;
+        for (int offset = 0; offset < 16; offset++) nb_mask |= static_cast<uint32_t>(chance(8)) << offset;
+        drive.bst_wdata[lane] = status_row(nb_mask);
+      }
+      drive.bst_wmask[lane] = 0xffffffffu;
+      drive.w2d_we[lane] = true;
+      drive.w2d_wrow[lane] = row;
+      for (int slot = 0; slot < 2; slot++) {
+        for (int term = 0; term < kTerms2d; term++) {
+          int value = weight();
+          if (mode == 1) value = kWeightMax;
+          if (mode == 2) value = kWeightMin;
+          if (mode == 3) value = term == 0 ? kWeightMax : kWeightMin;
+          drive.w2d_wdata[lane][slot][term] = value;
+        }
       }
     }
     for (int bank = 0; bank < RS_DEPTH; bank++) {
       drive.w1d_we[bank] = true;
-      drive.w1d_wrow[bank] = row;
-      for (int slot = 0; slot < 2; slot++) {
-        int value = weight();
-        if (mode == 1) value = kWeightMax;
-        if (mode >= 2) value = kWeightMin;
-        drive.w1d_wdata[bank][slot] = value;
+      drive.w1d_wword[bank] = index % kW1dWords;
+      drive.w1d_wmask[bank] = 0xf;
+      for (int row = 0; row < kW1dLanes; row++) {
+        for (int slot = 0; slot < 2; slot++) {
+          int value = weight();
+          if (mode == 1) value = kWeightMax;
+          if (mode >= 2) value = kWeightMin;
+          drive.w1d_wdata[bank][row][slot] = value;
+        }
       }
     }
     drive.rd0_valid = false;
@@ -832,114 +1042,119 @@ void Bench::fill(int level, int mode) {
   }
 }
 
-// Status row, 2D row and 1D rows of one training job
-static void ask(Drive& drive, const Drive& job, bool status, bool weights) {
-  drive.rd0_valid = status;
-  drive.rd0_bst_row = job.rd0_bst_row;
-  drive.rd1_valid = weights;
-  drive.rd1_w2d_row = job.rd1_w2d_row;
-  for (int bank = 0; bank < RS_DEPTH; bank++) drive.rd1_row[bank] = job.rd1_row[bank];
-}
-
-// Directed cases of the weight read, the grants and same-row writes
-// Status row written with NON_BIASED at the offsets of the mask, then a P0
-// block of that row
-void Bench::issue_with_row(int level, int hart, uint64_t pc, uint32_t nb_mask) {
+// Status rows of a pair written with NON_BIASED at the offsets of the masks,
+// then the pair issued in P0
+void Bench::issue_pair(int level, int hart, const uint64_t* pc, bool pair, const uint32_t* nb_mask) {
   Drive write = idle(level);
-  write.bst_we = true;
-  write.bst_wrow = static_cast<int>(bst_row(pc, key_[hart], hart));
-  write.bst_wdata = status_row(nb_mask);
-  write.bst_wmask = 0xffffffffu;
+  for (int lane = 0; lane < kLanes; lane++) {
+    write.bst_we[lane] = true;
+    write.bst_wrow[lane] = static_cast<int>(bst_row(pc[lane], key_[hart], hart));
+    write.bst_wdata[lane] = status_row(nb_mask[lane]);
+    write.bst_wmask[lane] = 0xffffffffu;
+  }
   cycle(write);
 
   Drive p0 = idle(level);
-  p0.valid_p0 = true;
+  p0.valid_p0[0] = true;
+  p0.valid_p0[1] = pair;
   p0.hart_p0 = hart;
-  p0.pc_p0 = pc;
+  p0.pc_p0[0] = pc[0];
+  p0.pc_p0[1] = pc[1];
   cycle(p0);
 }
 
+// Directed cases of the weight use, the grants and same-row writes
 void Bench::directed(int level) {
   drain(level);
 
   // NON_BIASED only below the start offset, only at offset 15, at the start
-  // offset, and nowhere
+  // offset and nowhere, for A and B, with and without B in the pair
   struct Case {
     int start;
     uint32_t nb_mask;
     bool read;
   } cases[] = {{8, 0x00ff, false}, {15, 0x7fff, false}, {1, 0x0001, false}, {0, 0x8000, true},
                {9, 0x8000, true},  {15, 0x8000, true},  {5, 0x0020, true},  {0, 0x0000, false}};
-  for (const Case& test : cases) {
+  const int count = static_cast<int>(sizeof(cases) / sizeof(cases[0]));
+  for (int first = 0; first < count; first++) {
     for (int trial = 0; trial < 8; trial++) {
+      const Case& a = cases[first];
+      const Case& b = cases[rng_() % count];
+      const bool pair = trial != 0;
       const int hart = static_cast<int>(bits(1));
-      const uint64_t pc = (bits(47) & ~uint64_t(0xf)) | static_cast<uint64_t>(test.start);
-      issue_with_row(level, hart, pc, test.nb_mask);
+      uint64_t pc[kLanes];
+      pc[0] = (bits(47) & ~uint64_t(0xf)) | static_cast<uint64_t>(a.start);
+      pc[1] = (pair_b(pc[0]) & ~uint64_t(0xf)) | static_cast<uint64_t>(b.start);
+      if (chance(50)) pc[1] = share_row(pc[1], pc[0]);
+      const uint32_t masks[kLanes] = {a.nb_mask, b.nb_mask};
+      issue_pair(level, hart, pc, pair, masks);
 
       Drive p1 = idle(level);
       p1.rd1_valid = true;
-      p1.rd1_w2d_row = static_cast<int>(bits(8));
-      for (int bank = 0; bank < RS_DEPTH; bank++) p1.rd1_row[bank] = static_cast<int>(bits(8));
-      if (weight_read(p1) != test.read) fail("directed weight read", test.read, !test.read);
+      p1.w2d_rvalid[0] = true;
+      p1.w2d_row[0] = static_cast<int>(bits(8));
+      for (int bank = 0; bank < RS_DEPTH; bank++) p1.w1d_word[bank] = static_cast<int>(bits(6));
+      if (block_neural(p1, 0) != a.read) fail("directed weight use of A", a.read, !a.read);
+      if (block_neural(p1, 1) != (pair && b.read)) fail("directed weight use of B", pair && b.read, !b.read);
       cycle(p1);
       cycle(idle(level));
       cycle(idle(level));
     }
   }
 
-  // One job's two reads granted in one cycle, status first and weights first
+  // A status read granted beside a P0 read of the other half and refused on
+  // its own half, and one job's two reads granted in one cycle
   for (int trial = 0; trial < 16; trial++) {
-    Drive job;
-    job.rd0_bst_row = static_cast<int>(bits(8));
-    job.rd1_w2d_row = static_cast<int>(bits(8));
-    for (int bank = 0; bank < RS_DEPTH; bank++) job.rd1_row[bank] = static_cast<int>(bits(8));
+    const int hart = static_cast<int>(bits(1));
+    Drive p0 = idle(level);
+    p0.valid_p0[0] = true;
+    p0.hart_p0 = hart;
+    const int busy = half_of(p0.pc_p0[0]);
+    p0.rd0_valid = true;
+    p0.bst_rvalid[0] = true;
+    p0.bst_row[0] = row_in_half(busy ^ 1);
+    if (!grant0(p0)) fail("directed status grant beside P0", 1, 0);
+    cycle(p0);
+
+    Drive refused = idle(level);
+    refused.valid_p0[0] = true;
+    refused.hart_p0 = hart;
+    refused.rd0_valid = true;
+    refused.bst_rvalid[1] = true;
+    refused.bst_row[1] = row_in_half(half_of(refused.pc_p0[0]));
+    if (grant0(refused)) fail("directed status grant refused", 0, 1);
+    cycle(refused);
+    cycle(idle(level));
 
     Drive both = idle(level);
-    ask(both, job, true, true);
+    both.rd0_valid = true;
+    both.rd1_valid = true;
+    for (int lane = 0; lane < kLanes; lane++) {
+      both.bst_rvalid[lane] = true;
+      both.bst_row[lane] = row_in_half(busy ^ lane);
+      both.w2d_rvalid[lane] = true;
+      both.w2d_row[lane] = row_in_half(busy ^ lane);
+    }
     if (!grant0(both) || !grant1(both)) fail("directed grants in one cycle", 1, 0);
     cycle(both);
     cycle(idle(level));
-
-    const int hart = static_cast<int>(bits(1));
-    const uint64_t pc = bits(47);
-    issue_with_row(level, hart, pc, 0xffff);
-    Drive status_first = idle(level);
-    ask(status_first, job, true, true);
-    if (!grant0(status_first) || grant1(status_first)) fail("directed status grant first", 1, 0);
-    cycle(status_first);
-    Drive weights_later = idle(level);
-    ask(weights_later, job, false, true);
-    if (!grant1(weights_later)) fail("directed weight grant later", 1, 0);
-    cycle(weights_later);
-    cycle(idle(level));
-
-    Drive weights_first = idle(level);
-    weights_first.valid_p0 = true;
-    weights_first.hart_p0 = static_cast<int>(bits(1));
-    weights_first.pc_p0 = bits(47);
-    ask(weights_first, job, true, true);
-    if (grant0(weights_first) || !grant1(weights_first)) fail("directed weight grant first", 1, 0);
-    cycle(weights_first);
-    Drive status_later = idle(level);
-    ask(status_later, job, true, false);
-    if (!grant0(status_later)) fail("directed status grant later", 1, 0);
-    cycle(status_later);
-    cycle(idle(level));
-    cycle(idle(level));
   }
 
-  // Training writes to the rows that a block reads in the same cycle
-  for (int trial = 0; trial < 16; trial++) {
+  // Training writes to the rows and words that a pair reads in the same
+  // cycle, with the two blocks often on one row of the 1D words
+  for (int trial = 0; trial < 32; trial++) {
     const int hart = static_cast<int>(bits(1));
-    const uint64_t pc = bits(47);
     Drive p0 = idle(level);
-    p0.valid_p0 = true;
+    p0.valid_p0[0] = true;
+    p0.valid_p0[1] = true;
     p0.hart_p0 = hart;
-    p0.pc_p0 = pc;
-    p0.bst_we = true;
-    p0.bst_wrow = static_cast<int>(bst_row(pc, key_[hart], hart));
-    p0.bst_wdata = status_row(0x8000 | static_cast<uint32_t>(bits(16)));
-    p0.bst_wmask = chance(50) ? 0xffffffffu : 0xc0000000u | static_cast<uint32_t>(bits(30));
+    if (chance(50)) p0.pc_p0[1] = share_row(p0.pc_p0[1], p0.pc_p0[0]);
+    for (int lane = 0; lane < kLanes; lane++) {
+      p0.bst_we[lane] = true;
+      p0.bst_wrow[lane] = static_cast<int>(bst_row(p0.pc_p0[lane], key_[hart], hart));
+      p0.bst_wdata[lane] = status_row(0x8000 | static_cast<uint32_t>(bits(16)));
+      p0.bst_wmask[lane] = chance(50) ? 0xffffffffu : 0xc0000000u | static_cast<uint32_t>(bits(30));
+    }
     cycle(p0);
 
     Drive p1 = idle(level);
@@ -948,15 +1163,20 @@ void Bench::directed(int level) {
       p1.rs_valid_p1[depth] = chance(80);
       p1.rs_out_p1[depth] = chance(50);
       p1.w1d_we[depth] = true;
-      p1.w1d_wrow[depth] = p1.w1d_row_p1[depth];
-      for (int slot = 0; slot < 2; slot++) p1.w1d_wdata[depth][slot] = weight();
+      p1.w1d_wword[depth] = w1d_word(p1.w1d_row_p1[depth]);
+      p1.w1d_wmask[depth] = chance(40) ? 0xf : 1 + static_cast<int>(rng_() % 15);
+      for (int row = 0; row < kW1dLanes; row++) {
+        for (int slot = 0; slot < 2; slot++) p1.w1d_wdata[depth][row][slot] = weight();
+      }
     }
-    p1.w2d_we = true;
-    p1.w2d_wrow = read_p1_.w2d_row;
-    for (int slot = 0; slot < 2; slot++) {
-      for (int term = 0; term < kTerms2d; term++) p1.w2d_wdata[slot][term] = weight();
+    for (int lane = 0; lane < kLanes; lane++) {
+      p1.w2d_we[lane] = chance(80);
+      p1.w2d_wrow[lane] = read_p1_[lane].w2d_row;
+      for (int slot = 0; slot < 2; slot++) {
+        for (int term = 0; term < kTerms2d; term++) p1.w2d_wdata[lane][slot][term] = weight();
+      }
     }
-    if (!weight_read(p1)) fail("directed same-row weight read", 1, 0);
+    if (!block_neural(p1, 0) || !block_neural(p1, 1)) fail("directed same-row weight use", 1, 0);
     cycle(p1);
     cycle(idle(level));
     cycle(idle(level));
@@ -1026,13 +1246,22 @@ int Bench::run() {
       {"weight grants", rd1_grants_, 1000},
       {"grants of both ports at once", both_grants_, 100},
       {"one grant, other port busy", alone_grants_, 100},
+      {"status grant beside a P0 read", half_grants_, 100},
+      {"status grant refused, one half", half_refusals_, 100},
       {"weight grant beside a P1 block", taken_port_, 100},
-      {"blocks without weight read", skipped_reads_, 1000},
+      {"blocks without weight use", skipped_reads_, 1000},
       {"NON_BIASED below start only", below_start_, 40},
       {"NON_BIASED at offset 15 only", only_last_, 40},
+      {"pairs with two weight uses", both_neural_, 1000},
+      {"pairs with B's weight use only", only_b_, 100},
+      {"pairs sharing 1D rows", shared_rows_, 100},
+      {"B sums, A no conditional", shifted_[0], 100},
+      {"B sums shifted by one", shifted_[1], 100},
+      {"B sums shifted by two", shifted_[2], 100},
       {"status write beside its read", status_collisions_, 100},
       {"2D write beside its read", w2d_collisions_, 100},
       {"1D write beside its read", w1d_collisions_, 1000},
+      {"1D write beside, other row", w1d_neighbours_, 1000},
       {"resets in mid-traffic", resets_ - 1, 3},
       {"sum at its minimum", sum_seen_min_ == kSumMin, 1},
       {"sum at its maximum", sum_seen_max_ == kSumMax, 1},
