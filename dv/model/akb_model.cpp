@@ -169,6 +169,7 @@ void Model::do_reset() {
         pc_valid_[h] = false;
         pcreg_[h] = Candidate{};
         held_part_[h] = HeldPart{};
+        orphan_[h].reset();
         last_redirect_exe_[h] = false;
         park_[h].reset();
         first_after_redirect_[h] = false;
@@ -1323,6 +1324,7 @@ void Model::finish_job(Job& j) {
     if (!j.status_work && !j.weight_work && !j.loop_work && !writes) return;
 
     j.serial = ++job_serial_;
+    retire_job_ = true;
     if (verbose) {
         std::string text = "job " + std::to_string(j.serial) + " created, " + std::to_string(j.lanes) + " blocks: status " +
                            std::to_string(j.status_work) + " weight " + std::to_string(j.weight_work) + " loop " +
@@ -1345,10 +1347,22 @@ void Model::discard_held_part(int h, const std::vector<int>& discarded) {
     HeldPart& part = held_part_[h];
     if (!part.valid) return;
     if (std::find(discarded.begin(), discarded.end(), part.second_idx) == discarded.end()) return;
-    Job j = part.job;
+    orphan_[h] = part.job;
     part = HeldPart{};
-    log("SECOND of held FIRST " + hex64(j.lane[0].e.blk.pc << 1) + " discarded, A trains alone");
-    finish_job(j);
+    log("SECOND of held FIRST " + hex64(orphan_[h]->lane[0].e.blk.pc << 1) + " discarded, A trains alone");
+}
+
+// One job is created per cycle: a discarded SECOND's A waits for a cycle in
+// which no retire transfer creates a job, hart 0 first
+void Model::form_orphan_job() {
+    if (retire_job_) return;
+    for (int h = 0; h < HARTS; h++) {
+        if (!orphan_[h]) continue;
+        Job j = *orphan_[h];
+        orphan_[h].reset();
+        finish_job(j);
+        return;
+    }
 }
 
 void Model::create_job(int hart, const FtqEntry& e, int outcome) {
@@ -2047,13 +2061,21 @@ void Model::grant_reads(const Probe& pr) {
     }
     Job* g0 = nullptr;
     Job* g1 = nullptr;
-    bool p0_reads = pr.p0_valid && !pr.p0_blank;
     bool p1_reads = p1_ && pair_weight_read(*p1_);
     for (Job* j : window) {
         if (!j) continue;
         if (!g0 && j->status_work && !j->rd0_granted) g0 = j;
         if (!g1 && j->weight_work && !j->rd1_granted) g1 = j;
     }
+
+    // A P0 read of the other half leaves the status read free
+    bool p0_reads = false;
+    if (g0 && !pr.p0_blank && level_ != LVL_BASE)
+        for (int l = 0; l < LANES; l++) {
+            if (!((pr.p0_valid >> l) & 1)) continue;
+            for (int k = 0; k < g0->lanes; k++)
+                if (g0->lane[k].status_work && half_of(g0->lane[k].e.blk.pc) == half_of(pr.p0_pc[l])) p0_reads = true;
+        }
     if (p0_reads || sweep_) g0 = nullptr;
     if (p1_reads || sweep_) g1 = nullptr;
 
@@ -2066,7 +2088,7 @@ void Model::grant_reads(const Probe& pr) {
         if (pr.rd0_grant != (g0 != nullptr))
             return fail(ev, "bfn_rd0_grant",
                         g0 ? "1 (status row of job " + std::to_string(g0->serial) + ")"
-                           : "0 (" + busy(p0_reads, "P0 block reads the status table") + ")",
+                           : "0 (" + busy(p0_reads, "P0 block reads the job's status half") + ")",
                         std::to_string(pr.rd0_grant));
         if (pr.rd1_grant != (g1 != nullptr))
             return fail(ev, "bfn_rd1_grant",
@@ -2198,8 +2220,8 @@ bool Model::drain_condition() const {
     if (p1_ && !p1_->blank) return false;
     if (p2_ && !p2_->blank) return false;
     if (p3_ && !p3_->blank) return false;
-    for (const HeldPart& part : held_part_)
-        if (part.valid) return false;
+    for (int h = 0; h < HARTS; h++)
+        if (held_part_[h].valid || orphan_[h]) return false;
     return jobs_.empty() && arrivals_.empty();
 }
 
@@ -2518,6 +2540,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         repairing_[h] = cyc_ > last_redirect_cycle_[h] && cyc_ + 1 < repair_until_[h];
         if (repairing_[h]) pmu_expect_ |= 1u << EV_REPAIR_CYCLE;
     }
+    retire_job_ = false;
     bool fa_first = false;
     if (prev_in_.exe_valid && prev_in_.exe_type == RD_FLUSH_ALL) {
         fa_first = prev_in_.ret_valid && prev_in_.ret_hart == prev_in_.exe_hart;
@@ -2529,8 +2552,11 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         process_redirects(prev_in_);
         process_retire(prev_in_);
     }
-    if (sweep_)
+    form_orphan_job();
+    if (sweep_) {
         for (HeldPart& part : held_part_) part = HeldPart{};
+        for (auto& o : orphan_) o.reset();
+    }
     job_arrivals();
     if (pr.trn_drop != drop_expected_)
         fail("job creation", "trn_drop", std::to_string(drop_expected_), std::to_string(pr.trn_drop));

@@ -656,6 +656,10 @@ private:
         Job      job;
     };
     std::array<HeldPart, HARTS> held_part_{};
+    // A alone after its SECOND was discarded, waiting for a cycle without a retire job
+    std::array<std::optional<Job>, HARTS> orphan_{};
+    bool     retire_job_ = false;
+    void     form_orphan_job();
     std::deque<std::pair<uint64_t, Job>> arrivals_;
     uint64_t job_serial_ = 0;
     uint64_t dropped_ = 0;
