@@ -77,6 +77,20 @@ module akb_pipe_select (
   wire                            pipe_prefer_p0;
   wire                            pipe_pick_p0;
 
+  // Region plus one, built from prefix ANDs. Written as an add, synthesis
+  // shared one adder among the successors behind the late issue select.
+  function [REGION_W-1:0] region_inc;
+    input [REGION_W-1:0] region;
+    integer bit_index;
+    begin
+      region_inc[0] = ~region[0];
+      for (bit_index = 1; bit_index < REGION_W; bit_index = bit_index + 1) begin
+        region_inc[bit_index] = region[bit_index]
+                              ^ (&(region | ~({REGION_W{1'b1}} >> (REGION_W - bit_index))));
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Training slot
   // --------------------------------------------------------------------------
@@ -208,6 +222,7 @@ module akb_pipe_select (
       reg  [         1:0] cause_q;
       reg                 pc_valid_q;
       reg                 first_q;
+      reg  [    PC_W-1:0] a_base;
       reg  [    PC_W-1:0] a_d;
       reg  [    PC_W-1:0] b_d;
 
@@ -236,7 +251,9 @@ module akb_pipe_select (
       wire                load_p1;
       wire                load_l0;
       wire                load_seq;
-      wire                hold;
+      wire                base_l0;
+      wire                base_seq;
+      wire                base_hold;
 
       // Credit check, both lanes of every stage counted
       assign free = ftq_free[h*FREE_W+:FREE_W];
@@ -263,11 +280,11 @@ module akb_pipe_select (
                                        : want_b ? AKB_BOUT_CREDIT : cause_q;
 
       // Region successors, from the registers ahead of the late inputs
-      assign a_plus1 = a_q[PC_W-1:OFF_W] + {{(REGION_W - 2) {1'b0}}, 2'd1};
-      assign a_plus2 = a_q[PC_W-1:OFF_W] + {{(REGION_W - 2) {1'b0}}, 2'd2};
-      assign a_plus3 = a_q[PC_W-1:OFF_W] + {{(REGION_W - 2) {1'b0}}, 2'd3};
-      assign b_plus1 = b_q[PC_W-1:OFF_W] + {{(REGION_W - 2) {1'b0}}, 2'd1};
-      assign b_plus2 = b_q[PC_W-1:OFF_W] + {{(REGION_W - 2) {1'b0}}, 2'd2};
+      assign a_plus1 = region_inc(a_q[PC_W-1:OFF_W]);
+      assign a_plus2 = region_inc(a_plus1);
+      assign a_plus3 = region_inc(a_plus2);
+      assign b_plus1 = region_inc(b_q[PC_W-1:OFF_W]);
+      assign b_plus2 = region_inc(b_plus1);
 
       assign pipe_a_all_p0[h*PC_W+:PC_W] = a_q;
       assign pipe_b_all_p0[h*PC_W+:PC_W] = pipe_blank_p0 ? {a_plus1, {OFF_W{1'b0}}} : b_q;
@@ -292,19 +309,23 @@ module akb_pipe_select (
       assign load_p1 = ~load_rd & ~load_p3 & pipe_p1_override & (pipe_hart_p1 == HART);
       assign load_l0 = ~load_rd & ~load_p3 & ~load_p1 & issue & key_hit;
       assign load_seq = ~load_rd & ~load_p3 & ~load_p1 & issue & ~key_hit;
-      assign hold = ~load_rd & ~load_p3 & ~load_p1 & ~issue;
+      assign base_l0 = ~load_rd & ~load_p3 & issue & key_hit;
+      assign base_seq = ~load_rd & ~load_p3 & issue & ~key_hit;
+      assign base_hold = ~load_rd & ~load_p3 & ~issue;
 
-      // The L0 PCs are the latest inputs, so they only meet their own select
+      // The L0 PCs and the P1 override are the latest inputs, so each meets
+      // only its own select. B's PC ignores the overrides and redirects,
+      // which clear its valid bit, to keep the checks out of its path.
       always @(*) begin
-        a_d = ({PC_W{load_rd}} & ftq_rd_next_pc_rd[h*PC_W+:PC_W])
-            | ({PC_W{load_p3}} & pipe_next_pc_p3)
-            | ({PC_W{load_p1}} & pipe_next_pc_p1)
-            | ({PC_W{load_l0}} & l0_c)
-            | ({PC_W{load_seq}} & {key_plus1, {OFF_W{1'b0}}})
-            | ({PC_W{hold}} & a_q);
-        b_d = ({PC_W{load_l0}} & l0_d)
-            | ({PC_W{load_seq}} & {key_plus2, {OFF_W{1'b0}}})
-            | ({PC_W{~load_l0 & ~load_seq}} & b_q);
+        a_base = ({PC_W{load_rd}} & ftq_rd_next_pc_rd[h*PC_W+:PC_W])
+               | ({PC_W{load_p3}} & pipe_next_pc_p3)
+               | ({PC_W{base_l0}} & l0_c)
+               | ({PC_W{base_seq}} & {key_plus1, {OFF_W{1'b0}}})
+               | ({PC_W{base_hold}} & a_q);
+        a_d = load_p1 ? pipe_next_pc_p1 : a_base;
+        b_d = ({PC_W{issue & key_hit}} & l0_d)
+            | ({PC_W{issue & ~key_hit}} & {key_plus2, {OFF_W{1'b0}}})
+            | ({PC_W{~issue}} & b_q);
       end
 
       always @(posedge clk or negedge rst_n) begin
