@@ -173,6 +173,7 @@ void Env::restart() {
         hs.flush_inflight = false;
         hs.last_fetch_idx = -1;
         hs.last_fetch_role = kRoleAlone;
+        hs.alone_idx = -1;
         hs.split_second = -1;
         hs.split_flush_sent = false;
     }
@@ -571,8 +572,13 @@ bool Env::try_retire(PortIn& in, int h) {
             if (o.split_second >= 0) busy = true;
         split_now = !busy;
     }
+    // A FIRST whose SECOND has not come within 64 cycles of its fetch
+    // retires alone. That happens only when the harness missed the discard
+    // of the SECOND, so it is counted.
     bool pair = s_ready && !split_now && draw >= opt_.split_percent;
-    if (b->role == kRoleFirst && !pair && !split_now && !s_ready && draw >= opt_.split_percent) return false;
+    bool late = cyc_ > b->fetch_cycle + 64;
+    if (b->role == kRoleFirst && !pair && !split_now && !s_ready && draw >= opt_.split_percent && !late) return false;
+    if (b->role == kRoleFirst && !pair && !split_now && !s && late) res_.lone_firsts++;
 
     retire_block(in, h, 0, *b);
     if (pair) {
@@ -699,6 +705,11 @@ void Env::on_fetch(const Probe& pr, int lane) {
         return fail("fetch lane " + std::to_string(lane) + " idx " + std::to_string(b.idx) +
                     " is a SECOND, but the last fetched entry of hart " + std::to_string(b.hart) + " is idx " +
                     std::to_string(hs.last_fetch_idx) + " with role " + std::to_string(hs.last_fetch_role));
+    // A request loaded before a redirect at its FIRST still shows FIRST
+    if (b.idx == hs.alone_idx) {
+        if (b.role == kRoleFirst) b.role = kRoleAlone;
+        hs.alone_idx = -1;
+    }
     hs.last_fetch_idx = b.idx;
     hs.last_fetch_role = b.role;
 
@@ -922,6 +933,7 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         hs.split_flush_sent = false;
         hs.last_fetch_idx = -1;
         hs.last_fetch_role = kRoleAlone;
+        hs.alone_idx = -1;
         hs.flush_inflight = false;
         hs.blocks.clear();
         hs.order.clear();
@@ -945,7 +957,11 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         hs.order.erase(std::remove(hs.order.begin(), hs.order.end(), idx), hs.order.end());
     }
     if (hs.split_second >= 0 && !find(ev.hart, hs.split_second)) hs.split_second = -1;
-    if (!b) return;
+    if (std::find(ev.discarded.begin(), ev.discarded.end(), hs.alone_idx) != ev.discarded.end()) hs.alone_idx = -1;
+    if (!b) {
+        hs.alone_idx = ev.idx;
+        return;
+    }
 
     // A redirect at A discards its B, so A retires as ALONE
     if (b->role == kRoleFirst) res_.rd_first++;

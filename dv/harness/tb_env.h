@@ -222,6 +222,7 @@ struct Results {
     uint64_t fetch_pairs = 0;                       // cycles in which fetch took both lanes
     uint64_t retire_pairs = 0;                      // transfers with both lanes
     uint64_t retire_split = 0;                      // FIRST retired without its SECOND
+    uint64_t lone_firsts = 0;                       // FIRST retired with no SECOND fetched after 64 cycles
     uint64_t rd_first = 0, rd_second = 0;           // accepted redirects at A and at B of a pair
     uint64_t split_flushes = 0;                     // flush-alls with a FIRST retired and its SECOND held
     uint64_t deep = 0, deep_both = 0;               // full-depth flushes sent, both harts within a cycle
@@ -291,6 +292,7 @@ struct HartState {
     // Pairs
     int      last_fetch_idx = -1;     // last fetched entry and its role
     int      last_fetch_role = kRoleAlone;
+    int      alone_idx = -1;          // entry turned ALONE by a redirect, until a later entry is fetched
     int      split_second = -1;       // SECOND held for a directed flush-all, by serial
     uint64_t split_serial = 0;
     uint64_t split_due = 0;

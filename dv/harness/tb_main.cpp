@@ -492,6 +492,7 @@ int main(int argc, char** argv) {
         {"rd_second", rr.rd_second},
         {"retire_pairs", rr.retire_pairs},
         {"retire_split", rr.retire_split},
+        {"lone_firsts", rr.lone_firsts},
         {"fetch_pairs", rr.fetch_pairs},
         {"same_next_p3", rr.same_next_p3},
         {"ind_pairs", rr.ind_pairs},

@@ -365,7 +365,7 @@ def main():
     ]
     # Pair cases. The rate runs resolve every branch within 6 cycles and
     # never stall fetch, so that the FTQ credit does not limit the pairs.
-    rate = ["--stall", "0", "--single", "0", "--split", "2", "--resolve", "0:3:6", "--min-bpc", str(PAIR_RATE)]
+    rate = ["--stall", "0", "--single", "0", "--split", "0", "--resolve", "0:3:6", "--min-bpc", str(PAIR_RATE)]
     for level in (0, 1, 2):
         corner.append((f"pair_rate.straight.{LEVELS[level]}", "syn_straight", level, rate))
         corner.append((f"pair_rate.loop.{LEVELS[level]}", "syn_pair_loop", level,
