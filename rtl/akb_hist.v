@@ -132,15 +132,14 @@ module akb_hist #(
   wire [HST_W-1:0] hist_spec_p1 = pipe_hart_p1 ? hist_spec_q[HST_W+:HST_W] : hist_spec_q[0+:HST_W];
   wire [31:0] hist_key_p1 = pipe_hart_p1 ? ctl_key1 : ctl_key0;
 
-  // B makes no update when P1 overrides at A
-  wire [1:0] hist_lane_p1 = {pipe_valid_p1[1] & ~pipe_p1_disc_b, pipe_valid_p1[0]};
   wire [PAIR_SLOTS-1:0] hist_reach_p1 = pipe_slot_valid_p1 & pipe_reach_p1
-      & {{2{hist_lane_p1[1]}}, {2{hist_lane_p1[0]}}};
+      & {{2{pipe_valid_p1[1]}}, {2{pipe_valid_p1[0]}}};
   wire [PAIR_SLOTS-1:0] hist_cond_p1;
   wire [PAIR_SLOTS-1:0] hist_nb_p1;
   wire [PAIR_SLOTS*TAG_W-1:0] hist_tag_p1;
   wire [PAIR_SLOTS*2-1:0] hist_pbits_p1;
-  wire [HST_W-1:0] hist_spec_upd_p1;
+  wire [HST_W-1:0] hist_spec_pair_p1;
+  wire [HST_W-1:0] hist_spec_a_p1;
 
   genvar slot;
   generate
@@ -156,7 +155,9 @@ module akb_hist #(
     end
   endgenerate
 
-  // The late P1 directions reach all four updates at once
+  // The late P1 directions reach all four updates at once. The P1 override
+  // at A comes later still, from a compare of A's next PC, so it picks
+  // between the pair's result and A's alone.
   akb_hist_update #(
       .RS_DEPTH(RS_DEPTH),
       .SLOTS   (PAIR_SLOTS)
@@ -168,8 +169,24 @@ module akb_hist #(
       .hist_slot_nb   (hist_nb_p1),
       .hist_slot_tag  (hist_tag_p1),
       .hist_slot_path (hist_pbits_p1),
-      .hist_out       (hist_spec_upd_p1)
+      .hist_out       (hist_spec_pair_p1)
   );
+
+  akb_hist_update #(
+      .RS_DEPTH(RS_DEPTH),
+      .SLOTS   (AKB_SLOTS)
+  ) u_update_a_p1 (
+      .hist_in        (hist_spec_p1),
+      .hist_slot_reach(hist_reach_p1[0+:2]),
+      .hist_slot_cond (hist_cond_p1[0+:2]),
+      .hist_slot_taken(pipe_taken_p1[0+:2]),
+      .hist_slot_nb   (hist_nb_p1[0+:2]),
+      .hist_slot_tag  (hist_tag_p1[0+:2*TAG_W]),
+      .hist_slot_path (hist_pbits_p1[0+:4]),
+      .hist_out       (hist_spec_a_p1)
+  );
+
+  wire [HST_W-1:0] hist_spec_upd_p1 = pipe_p1_disc_b ? hist_spec_a_p1 : hist_spec_pair_p1;
 
   // Rows of A, whose word the pair shares
   akb_hist_hash #(
@@ -239,13 +256,15 @@ module akb_hist #(
   // ==========================================================================
 
   // B enters when it commits with A. A P3 block that parks commits nothing,
-  // but it is a restart block and so A alone.
+  // but it is a restart block and so A alone. The commit valid is late, so
+  // it picks between the pair's result and A's alone.
   wire hist_b_ovr_p3 = pipe_cmt_valid[1] & (pipe_cmt_hart == pipe_hart_p3);
   wire [PAIR_SLOTS-1:0] hist_reach_p3 = hist_ce_valid[SRC_P3*PAIR_SLOTS+:PAIR_SLOTS]
-      & hist_ce_reach[SRC_P3*PAIR_SLOTS+:PAIR_SLOTS] & {{2{hist_b_ovr_p3}}, 2'b11};
+      & hist_ce_reach[SRC_P3*PAIR_SLOTS+:PAIR_SLOTS];
 
   wire [HST_W-1:0] hist_final_p3 = pipe_hart_p3 ? hist_final_q[HST_W+:HST_W] : hist_final_q[0+:HST_W];
-  wire [HST_W-1:0] hist_spec_ovr_p3;
+  wire [HST_W-1:0] hist_spec_pair_p3;
+  wire [HST_W-1:0] hist_spec_a_p3;
 
   akb_hist_update #(
       .RS_DEPTH(RS_DEPTH),
@@ -258,8 +277,24 @@ module akb_hist #(
       .hist_slot_nb   (hist_ce_nb[SRC_P3*PAIR_SLOTS+:PAIR_SLOTS]),
       .hist_slot_tag  (hist_ce_tag[SRC_P3*PAIR_SLOTS*TAG_W+:PAIR_SLOTS*TAG_W]),
       .hist_slot_path (hist_ce_pbits[SRC_P3*PAIR_SLOTS*2+:PAIR_SLOTS*2]),
-      .hist_out       (hist_spec_ovr_p3)
+      .hist_out       (hist_spec_pair_p3)
   );
+
+  akb_hist_update #(
+      .RS_DEPTH(RS_DEPTH),
+      .SLOTS   (AKB_SLOTS)
+  ) u_update_a_p3 (
+      .hist_in        (hist_final_p3),
+      .hist_slot_reach(hist_reach_p3[0+:2]),
+      .hist_slot_cond (hist_ce_cond[SRC_P3*PAIR_SLOTS+:2]),
+      .hist_slot_taken(hist_ce_taken[SRC_P3*PAIR_SLOTS+:2]),
+      .hist_slot_nb   (hist_ce_nb[SRC_P3*PAIR_SLOTS+:2]),
+      .hist_slot_tag  (hist_ce_tag[SRC_P3*PAIR_SLOTS*TAG_W+:2*TAG_W]),
+      .hist_slot_path (hist_ce_pbits[SRC_P3*PAIR_SLOTS*2+:4]),
+      .hist_out       (hist_spec_a_p3)
+  );
+
+  wire [HST_W-1:0] hist_spec_ovr_p3 = hist_b_ovr_p3 ? hist_spec_pair_p3 : hist_spec_a_p3;
 
   // Loop counts read in P3, before the pair
   wire [CNT_ALL-1:0] hist_final_cnt_p3 = pipe_hart_p3 ?
@@ -406,9 +441,10 @@ module akb_hist #(
   // Commit bus and snapshots
   // ==========================================================================
 
+  // Lane 1 slots are not gated by the late lane 1 commit valid, which picks
+  // a result per hart instead
   wire [PAIR_SLOTS-1:0] hist_reach_cmt = hist_ce_valid[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]
-      & hist_ce_reach[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]
-      & {{2{pipe_cmt_valid[1]}}, {2{pipe_cmt_valid[0]}}};
+      & hist_ce_reach[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS];
 
   wire [HST_W-1:0] hist_final_cmt = pipe_cmt_hart ?
       hist_final_q[HST_W+:HST_W] : hist_final_q[0+:HST_W];
@@ -416,34 +452,14 @@ module akb_hist #(
       hist_final_cnt_q[CNT_ALL+:CNT_ALL] : hist_final_cnt_q[0+:CNT_ALL];
 
   // A snapshot at lane 1 holds H_final after lane 0's block
-  wire [HST_W-1:0] hist_final_a_cmt;
-  wire [CNT_ALL-1:0] hist_final_cnt_a_cmt;
+  wire [AKB_HARTS*HST_W-1:0] hist_final_a_upd;
+  wire [AKB_HARTS*CNT_ALL-1:0] hist_final_cnt_a_upd;
+  wire [HST_W-1:0] hist_final_a_cmt = pipe_cmt_hart ?
+      hist_final_a_upd[HST_W+:HST_W] : hist_final_a_upd[0+:HST_W];
+  wire [CNT_ALL-1:0] hist_final_cnt_a_cmt = pipe_cmt_hart ?
+      hist_final_cnt_a_upd[CNT_ALL+:CNT_ALL] : hist_final_cnt_a_upd[0+:CNT_ALL];
 
-  akb_hist_update #(
-      .RS_DEPTH(RS_DEPTH),
-      .SLOTS   (AKB_SLOTS)
-  ) u_update_a_cmt (
-      .hist_in        (hist_final_cmt),
-      .hist_slot_reach(hist_reach_cmt[0+:2]),
-      .hist_slot_cond (hist_ce_cond[SRC_CMT*PAIR_SLOTS+:2]),
-      .hist_slot_taken(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:2]),
-      .hist_slot_nb   (hist_ce_nb[SRC_CMT*PAIR_SLOTS+:2]),
-      .hist_slot_tag  (hist_ce_tag[SRC_CMT*PAIR_SLOTS*TAG_W+:2*TAG_W]),
-      .hist_slot_path (hist_ce_pbits[SRC_CMT*PAIR_SLOTS*2+:4]),
-      .hist_out       (hist_final_a_cmt)
-  );
-
-  akb_hist_loop #(
-      .SLOTS(AKB_SLOTS)
-  ) u_loop_a_cmt (
-      .hist_cnt_in(hist_final_cnt_cmt),
-      .hist_slot_hit(hist_reach_cmt[0+:2] & hist_ce_lhit[SRC_CMT*PAIR_SLOTS+:2]),
-      .hist_slot_id(hist_ce_lid[SRC_CMT*PAIR_SLOTS*ID_W+:2*ID_W]),
-      .hist_slot_cont(~(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:2] ^ hist_ce_ldir[SRC_CMT*PAIR_SLOTS+:2])),
-      .hist_cnt_out(hist_final_cnt_a_cmt)
-  );
-
-  wire [  2*HST_W-1:0] hist_snap_rd;
+  wire [2*HST_W-1:0] hist_snap_rd;
   wire [2*CNT_ALL-1:0] hist_snap_cnt_rd;
 
   akb_hist_snap #(
@@ -481,8 +497,8 @@ module akb_hist #(
       // Commit and retire updates run on both harts' state, so that the late
       // hart selects of the commit bus and the retire pick a result rather
       // than a history in front of the update.
-      wire [HST_W-1:0] hist_final_upd_cmt;
-      wire [CNT_ALL-1:0] hist_final_cnt_upd_cmt;
+      wire [HST_W-1:0] hist_final_pair_cmt;
+      wire [CNT_ALL-1:0] hist_final_cnt_pair_cmt;
       wire [HST_W-1:0] hist_rep_upd_rt;
       wire [CNT_ALL-1:0] hist_rep_cnt_upd_rt;
 
@@ -497,7 +513,7 @@ module akb_hist #(
           .hist_slot_nb   (hist_ce_nb[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
           .hist_slot_tag  (hist_ce_tag[SRC_CMT*PAIR_SLOTS*TAG_W+:PAIR_SLOTS*TAG_W]),
           .hist_slot_path (hist_ce_pbits[SRC_CMT*PAIR_SLOTS*2+:PAIR_SLOTS*2]),
-          .hist_out       (hist_final_upd_cmt)
+          .hist_out       (hist_final_pair_cmt)
       );
 
       akb_hist_loop #(
@@ -508,8 +524,37 @@ module akb_hist #(
           .hist_slot_id(hist_ce_lid[SRC_CMT*PAIR_SLOTS*ID_W+:PAIR_SLOTS*ID_W]),
           .hist_slot_cont(~(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]
               ^ hist_ce_ldir[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS])),
-          .hist_cnt_out(hist_final_cnt_upd_cmt)
+          .hist_cnt_out(hist_final_cnt_pair_cmt)
       );
+
+      akb_hist_update #(
+          .RS_DEPTH(RS_DEPTH),
+          .SLOTS   (AKB_SLOTS)
+      ) u_update_a_cmt (
+          .hist_in        (hist_final_cur),
+          .hist_slot_reach(hist_reach_cmt[0+:2]),
+          .hist_slot_cond (hist_ce_cond[SRC_CMT*PAIR_SLOTS+:2]),
+          .hist_slot_taken(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:2]),
+          .hist_slot_nb   (hist_ce_nb[SRC_CMT*PAIR_SLOTS+:2]),
+          .hist_slot_tag  (hist_ce_tag[SRC_CMT*PAIR_SLOTS*TAG_W+:2*TAG_W]),
+          .hist_slot_path (hist_ce_pbits[SRC_CMT*PAIR_SLOTS*2+:4]),
+          .hist_out       (hist_final_a_upd[hart*HST_W+:HST_W])
+      );
+
+      akb_hist_loop #(
+          .SLOTS(AKB_SLOTS)
+      ) u_loop_a_cmt (
+          .hist_cnt_in(hist_final_cnt_cur),
+          .hist_slot_hit(hist_reach_cmt[0+:2] & hist_ce_lhit[SRC_CMT*PAIR_SLOTS+:2]),
+          .hist_slot_id(hist_ce_lid[SRC_CMT*PAIR_SLOTS*ID_W+:2*ID_W]),
+          .hist_slot_cont(~(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:2] ^ hist_ce_ldir[SRC_CMT*PAIR_SLOTS+:2])),
+          .hist_cnt_out(hist_final_cnt_a_upd[hart*CNT_ALL+:CNT_ALL])
+      );
+
+      wire [HST_W-1:0] hist_final_upd_cmt = pipe_cmt_valid[1] ?
+          hist_final_pair_cmt : hist_final_a_upd[hart*HST_W+:HST_W];
+      wire [CNT_ALL-1:0] hist_final_cnt_upd_cmt = pipe_cmt_valid[1] ?
+          hist_final_cnt_pair_cmt : hist_final_cnt_a_upd[hart*CNT_ALL+:CNT_ALL];
 
       akb_hist_update #(
           .RS_DEPTH(RS_DEPTH),
