@@ -9,9 +9,10 @@ HIST_TB_DIR := dv/tb/hist
 HIST_OUT    := $(BUILD)/hist
 HIST_CYCLES := 100000
 
-# Runs as size:seed:hart. The full size runs both harts, the proof size one.
+# Runs as size:seed:harts. One hart owns the whole FTQ, two harts own a half
+# each and run side by side.
 HIST_SIZES  := full proof
-HIST_RUNS   := full:1:0 full:2:0 full:3:1 proof:4:0 proof:5:1
+HIST_RUNS   := full:1:1 full:2:1 full:3:2 full:6:2 proof:4:1 proof:5:2
 
 HIST_PARAMS_full  := 48 36 8
 HIST_PARAMS_proof := 4 4 2
@@ -48,16 +49,16 @@ $(HIST_OUT)/%/Vakb_hist: $(HIST_SRC) $(HIST_RTL) $(HIST_CHK) rtl/include/akb_def
 test-hist: $(foreach size,$(HIST_SIZES),$(HIST_OUT)/$(size)/Vakb_hist)
 	@passed=0; failed=0; \
 	for run in $(HIST_RUNS); do \
-	  size=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; hart=$${rest#*:}; \
+	  size=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; harts=$${rest#*:}; \
 	  log=$(HIST_OUT)/$$size/seed$$seed.log; \
-	  if $(HIST_OUT)/$$size/Vakb_hist +seed=$$seed +hart=$$hart +cycles=$(HIST_CYCLES) \
+	  if $(HIST_OUT)/$$size/Vakb_hist +seed=$$seed +harts=$$harts +cycles=$(HIST_CYCLES) \
 	       +verilator+rand+reset+2 +verilator+seed+$$seed \
 	       $(call cov_arg,hist/$$size-seed$$seed) > $$log 2>&1 && \
 	     grep -q ': 1 passed, 0 failed' $$log; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); \
-	    echo "FAIL $$size seed $$seed hart $$hart"; tail -20 $$log; \
+	    echo "FAIL $$size seed $$seed harts $$harts"; tail -20 $$log; \
 	  fi; \
 	done; \
 	echo "test-hist: $$passed passed, $$failed failed"; \

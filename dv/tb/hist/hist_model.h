@@ -153,8 +153,10 @@ inline uint8_t fold_bytes(uint64_t value, int bits) {
   return fold;
 }
 
+// Pair form, with the half of the PC in bit 0
 inline uint8_t w2d_row(uint64_t pc, uint32_t key, int hart) {
-  return uint8_t(fold_bytes(pc, 47) ^ fold_bytes(key, 32) ^ (hart << 7));
+  const uint8_t fold = uint8_t(fold_bytes(pc, 47) ^ fold_bytes(key, 32) ^ (hart << 7));
+  return uint8_t((((fold >> 1) ^ (fold & 1)) << 1) | ((pc >> 4) & 1));
 }
 
 inline uint8_t w1d_row(uint8_t w2d, const Entry& entry, int depth, uint32_t path) {
