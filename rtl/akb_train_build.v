@@ -133,22 +133,26 @@ module akb_train_build #(
   wire trn_bdisc_own_rt = ftq_bdisc_rd[ftq_rt_hart];
 
   reg [1:0] trn_held_q;
+  reg [1:0] trn_orphan_q;
 
   wire trn_first_rt = trn_take_rt & (trn_role_rt == AKB_ROLE_FIRST);
   wire trn_pair_rt = trn_first_rt & ftq_rt_valid[1];
   wire trn_hold_rt = trn_first_rt & ~ftq_rt_valid[1] & ~trn_bdisc_own_rt;
-  wire trn_second_rt = trn_take_rt & (trn_role_rt == AKB_ROLE_SECOND) & trn_held_q[ftq_rt_hart];
+  wire trn_second_rt = trn_take_rt & (trn_role_rt == AKB_ROLE_SECOND) & trn_held_q[ftq_rt_hart]
+                     & ~trn_orphan_q[ftq_rt_hart];
 
   // A FIRST whose SECOND is discarded in its own retire cycle trains alone
   wire trn_alone_rt = trn_take_rt & ~trn_pair_rt & ~trn_hold_rt & (trn_role_rt != AKB_ROLE_SECOND);
   wire trn_form_rt = trn_alone_rt | trn_pair_rt | trn_second_rt;
 
-  // A held part whose SECOND was discarded forms a job of its own, unless a
-  // retire takes the capture registers in that cycle. The part is then lost,
-  // because one job is created per cycle.
-  wire [1:0] trn_orphan_rt = ftq_bdisc_rd & trn_held_q & {2{~ctl_sweep}};
-  wire trn_orphan_hart_rt = ~trn_orphan_rt[0];
-  wire trn_orphan_form_rt = (|trn_orphan_rt) & ~trn_form_rt;
+  // A held part whose SECOND was discarded forms a job of A alone in the
+  // first cycle from the discard on in which no retire forms a job. A FIRST
+  // retired alone never forms one, so its hart's waiting part goes first and
+  // frees the register that the new part takes in the same cycle.
+  wire [1:0] trn_waiting_rt = (trn_orphan_q | (ftq_bdisc_rd & trn_held_q)) & {2{~ctl_sweep}};
+  wire trn_orphan_hart_rt = (trn_hold_rt & trn_waiting_rt[ftq_rt_hart]) ? ftq_rt_hart
+                          : ~trn_waiting_rt[0];
+  wire trn_orphan_form_rt = (|trn_waiting_rt) & ~trn_form_rt;
 
   // ===========================================================================
   // Held parts, one per hart
@@ -161,15 +165,21 @@ module akb_train_build #(
     for (hart = 0; hart < AKB_HARTS; hart = hart + 1) begin : g_held
       wire trn_here = (ftq_rt_hart == hart[0]);
       wire trn_set = trn_hold_rt & trn_here;
-      wire trn_clear = ctl_sweep | ftq_bdisc_rd[hart] | (trn_second_rt & trn_here);
+      wire trn_formed = trn_orphan_form_rt & (trn_orphan_hart_rt == hart[0]);
+      wire trn_clear = ctl_sweep | trn_formed | (trn_second_rt & trn_here);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          trn_held_q[hart] <= 1'b0;
+          trn_held_q[hart]   <= 1'b0;
+          trn_orphan_q[hart] <= 1'b0;
         end else if (trn_set) begin
-          trn_held_q[hart] <= 1'b1;
+          trn_held_q[hart]   <= 1'b1;
+          trn_orphan_q[hart] <= 1'b0;
         end else if (trn_clear) begin
-          trn_held_q[hart] <= 1'b0;
+          trn_held_q[hart]   <= 1'b0;
+          trn_orphan_q[hart] <= 1'b0;
+        end else begin
+          trn_orphan_q[hart] <= trn_waiting_rt[hart];
         end
       end
 

@@ -63,6 +63,7 @@ bind akb_train akb_train_chk #(
     .trn_lanes_b1       (u_build.trn_lanes_b1),
     .trn_hart_b1        (u_build.trn_hart_b1),
     .trn_held           (u_build.trn_held_q),
+    .trn_orphan         (u_build.trn_orphan_q),
     .trn_take_rt        (u_build.trn_take_rt),
     .trn_form_rt        (u_build.trn_form_rt),
     .trn_pend_cnt       (u_buffer.trn_pend_cnt_q),

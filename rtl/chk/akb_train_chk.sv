@@ -73,6 +73,7 @@ module akb_train_chk #(
     input logic [           1:0] trn_lanes_b1,
     input logic                  trn_hart_b1,
     input logic [           1:0] trn_held,
+    input logic [           1:0] trn_orphan,
     input logic                  trn_take_rt,
     input logic                  trn_form_rt,
     input logic [           4:0] trn_pend_cnt,
@@ -395,13 +396,18 @@ module akb_train_chk #(
                    && ftq_rt_role[3:2] == AKB_ROLE_SECOND)
   else $error("lane 1 retire without its FIRST on lane 0");
 
+  // Only a part whose SECOND was discarded may still wait for its job
   ap_held_once :
-  assert property (chk_first_alone |-> !trn_held[ftq_rt_hart])
+  assert property (chk_first_alone |-> !trn_held[ftq_rt_hart] || trn_orphan[ftq_rt_hart])
   else $error("FIRST retired alone while its hart holds a part");
 
   ap_second_held :
-  assert property (chk_second |-> trn_held[ftq_rt_hart])
+  assert property (chk_second |-> trn_held[ftq_rt_hart] && !trn_orphan[ftq_rt_hart])
   else $error("SECOND retired without the part of its FIRST");
+
+  ap_orphan_held :
+  assert property ((trn_orphan & ~trn_held) == 2'b00)
+  else $error("discarded SECOND marked without a held part");
 
   // The SECOND is the entry after its FIRST, wrapping at the end of a half
   logic [5:0] chk_first_idx;
@@ -426,10 +432,16 @@ module akb_train_chk #(
                    && trn_held[trn_hart_b1] == 1'b0)
   else $error("SECOND did not join its part");
 
+  // A part whose SECOND is gone forms a job of A alone in the first cycle
+  // without a retire that forms one
   ap_orphan_alone :
-  assert property (!ctl_sweep && (|(ftq_bdisc_rd & trn_held)) && !trn_form_rt |=>
+  assert property (!ctl_sweep && (|((ftq_bdisc_rd & trn_held) | trn_orphan)) && !trn_form_rt |=>
       trn_valid_b1 && trn_lanes_b1 == 2'b01)
   else $error("part of a discarded SECOND formed no job");
+
+  ap_orphan_kept :
+  assert property (!ctl_sweep && trn_form_rt && (|trn_orphan) |=> (|trn_orphan))
+  else $error("part of a discarded SECOND lost");
 
   ap_held_leaves :
   assert property (ctl_sweep |=> trn_held == 2'b00)
@@ -471,7 +483,8 @@ module akb_train_chk #(
 
   ap_sweep :
   assert property (trn_valid_b1 |-> !$past(ctl_sweep) && ($past(ftq_rt_valid[0])
-                                                         || $past(|ftq_bdisc_rd)))
+                                                         || $past(|ftq_bdisc_rd)
+                                                         || $past(|trn_orphan)))
   else $error("job started during the sweep or without a retire");
 
   // --------------------------------------------------------------------------
@@ -519,6 +532,9 @@ module akb_train_chk #(
 
   cp_orphan :
   cover property ((|(ftq_bdisc_rd & trn_held)) && !trn_form_rt);
+
+  cp_orphan_waits :
+  cover property ((|trn_orphan) && trn_form_rt);
 
   cp_shared_row :
   cover property (trn_bfn_w1d_we[0] && $countones(trn_bfn_w1d_wmask[3:0]) == 1
