@@ -3,6 +3,7 @@
 // Self-checking testbench for the training unit
 // =============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -156,8 +157,11 @@ static Bits take(const T& port, int width) {
 }
 
 // -----------------------------------------------------------------------------
-// Hashes, written from the specification's hash table
+// Hashes, written from the specification's hash and index tables
 // -----------------------------------------------------------------------------
+
+static const int kCeW = 336;
+enum Role { kAlone = 0, kFirst = 1, kSecond = 2 };
 
 static uint64_t key_fold8(uint32_t k) {
   return field(k, 0, 8) ^ field(k, 8, 8) ^ field(k, 16, 8) ^ field(k, 24, 8);
@@ -182,8 +186,16 @@ static uint64_t pc_fold9(uint64_t p) {
 static uint64_t path_fold9(uint32_t h) {
   return field(h, 0, 9) ^ field(h, 9, 9) ^ field(h, 18, 9) ^ field(h, 27, 5);
 }
+
+// Pair form of an index: the single-block hash s becomes
+// {s[n-1:1] ^ {0, s[0]}, P[4]}, so bit 0 names the half
+static int half_form(uint64_t s, int bits, uint64_t p) {
+  const uint64_t upper = ((s >> 1) ^ (s & 1)) & ((1ULL << (bits - 1)) - 1);
+  return static_cast<int>((upper << 1) | field(p, 4, 1));
+}
+
 static int btb_set(uint64_t p, uint32_t k, int hart) {
-  return static_cast<int>(field(p, 0, 9) ^ field(p, 9, 9) ^ key_fold9(k) ^ (uint64_t(hart) << 8));
+  return half_form(field(p, 0, 9) ^ field(p, 9, 9) ^ key_fold9(k) ^ (uint64_t(hart) << 8), 9, p);
 }
 static int btb_tag(uint64_t p, uint32_t k, int hart) {
   return static_cast<int>(field(p, 9, 12) ^ field(p, 21, 12) ^ field(p, 33, 12) ^ field(p, 45, 2) ^
@@ -191,19 +203,25 @@ static int btb_tag(uint64_t p, uint32_t k, int hart) {
 }
 static int bst_row(uint64_t p, uint32_t k, int hart) {
   const uint64_t r = p >> 4;
-  return static_cast<int>(field(r, 0, 8) ^ field(r, 8, 8) ^ field(r, 16, 8) ^ field(r, 24, 8) ^
-                          field(r, 32, 8) ^ field(r, 40, 3) ^ key_fold8(k) ^ (uint64_t(hart) << 7));
+  return half_form(field(r, 0, 8) ^ field(r, 8, 8) ^ field(r, 16, 8) ^ field(r, 24, 8) ^
+                       field(r, 32, 8) ^ field(r, 40, 3) ^ key_fold8(k) ^ (uint64_t(hart) << 7),
+                   8, p);
 }
 static int w2d_row(uint64_t p, uint32_t k, int hart) {
-  return static_cast<int>(pc_fold8(p) ^ key_fold8(k) ^ (uint64_t(hart) << 7));
+  return half_form(pc_fold8(p) ^ key_fold8(k) ^ (uint64_t(hart) << 7), 8, p);
 }
 static int ind_idx(uint64_t p, uint32_t path, uint32_t k, int hart) {
-  return static_cast<int>(pc_fold9(p) ^ path_fold9(path) ^ key_fold9(k) ^ (uint64_t(hart) << 8));
+  return half_form(pc_fold9(p) ^ path_fold9(path) ^ key_fold9(k) ^ (uint64_t(hart) << 8), 9, p);
 }
 static int ind_tag(uint64_t p, uint32_t k, int hart) {
   const int t = static_cast<int>(field(p, 9, 11) ^ field(p, 20, 11) ^ field(p, 31, 11) ^ field(p, 42, 5) ^
                                  key_fold11(k) ^ (uint64_t(hart) << 10));
   return t == 0 ? 1 : t;
+}
+static int w1d_word(int row) { return ((row >> 2) ^ (row & 3)) & 0x3f; }
+static int w1d_lane(uint64_t p) {
+  return static_cast<int>(field(p, 0, 2) ^ field(p, 2, 2) ^ field(p, 4, 2) ^ field(p, 6, 2) ^
+                          field(p, 8, 2));
 }
 
 // -----------------------------------------------------------------------------
@@ -225,8 +243,18 @@ struct SlotRec {
   int lid = 0;
 };
 
+// Replica before a block, as akb_hist gives it for lane 0 of a transfer
+struct Hist {
+  int w1d_row[RS_DEPTH] = {};
+  bool rs_valid[RS_DEPTH] = {};
+  bool rs_out[RS_DEPTH] = {};
+  int ghist = 0;
+  uint32_t path = 0;
+};
+
 struct Retire {
   int hart = 0;
+  int level = kLoop;
   bool blank = false;
   uint64_t pc = 0;
   uint64_t next_pc = 0;
@@ -243,12 +271,8 @@ struct Retire {
   int disc_type = 0;
   bool disc_cmp = false;
   bool disc_taken = false;
-  int w1d_row[RS_DEPTH] = {};
-  bool rs_valid[RS_DEPTH] = {};
-  bool rs_out[RS_DEPTH] = {};
-  int ghist = 0;
-  uint32_t path = 0;
   int loop_cnt[2] = {0, 0};
+  Hist hist;
 };
 
 struct BtbWrite {
@@ -267,15 +291,15 @@ struct IndWrite {
   uint64_t entry = 0;
 };
 
-struct Job {
-  uint64_t serial = 0;
-  int hart = 0;
+// One block of a job
+struct Lane {
+  bool valid = false;
   uint64_t pc = 0;
   bool need_rd0 = false;  // status row, on the P0 port
-  bool need_rd1 = false;  // 2D and 1D rows, on the P1 port
+  bool need_rd1 = false;  // 2D row, on the P1 port
   int bst_row = 0;
   int w2d_row = 0;
-  int w1d_row[RS_DEPTH] = {};
+  int w1d_lane = 0;
   bool src[3] = {false, false, false};
   int off[3] = {0, 0, 0};
   bool taken[3] = {false, false, false};
@@ -284,8 +308,6 @@ struct Job {
   bool train[2] = {false, false};
   int sum[2] = {0, 0};
   int ghist = 0;
-  bool rs_valid[RS_DEPTH] = {};
-  bool rs_out[RS_DEPTH] = {};
   bool loop_slot[2] = {false, false};
   bool loop_hit[2] = {false, false};
   int loop_id[2] = {0, 0};
@@ -294,16 +316,36 @@ struct Job {
   BtbWrite btb;
   bool ind_we = false;
   IndWrite ind;
+  bool btb_done = false;
+  bool ind_done = false;
+};
+
+struct Job {
+  uint64_t serial = 0;
+  int hart = 0;
+  int kind = 0;  // how it was formed, for the counts
+  Lane lane[2];
+  bool rs_valid[RS_DEPTH] = {};
+  bool rs_out[RS_DEPTH] = {};
+  int w1d_word[RS_DEPTH] = {};
+  bool need_rd0 = false;
+  bool need_rd1 = false;
   // Buffer state
   bool committed = false;
   bool read0 = false;  // status read granted
   bool read1 = false;  // weight read granted
   uint64_t read0_cycle = 0;
   uint64_t read1_cycle = 0;
-  bool btb_done = false;
-  bool ind_done = false;
   uint64_t commit_cycle = 0;
+  bool writes_done() const {
+    for (const auto& l : lane) {
+      if ((l.btb_we && !l.btb_done) || (l.ind_we && !l.ind_done)) return false;
+    }
+    return true;
+  }
 };
+
+enum JobKind { kKindAlone = 0, kKindPair = 1, kKindSplit = 2, kKindOrphan = 3, kKindFirstDisc = 4 };
 
 struct Created {
   uint64_t cycle = 0;
@@ -311,7 +353,6 @@ struct Created {
   bool create = false;
   Job job;
 };
-
 // BTB entry in fields
 struct Entry {
   int tag = 0;
@@ -394,12 +435,21 @@ struct Settings {
   uint32_t key[2] = {0, 0};
 };
 
-static Created build_job(const Retire& r, const Settings& s, uint64_t serial, uint64_t cycle) {
-  Created out;
-  out.cycle = cycle;
-  Job& j = out.job;
-  j.serial = serial;
-  j.hart = r.hart;
+// Global history after a block: each valid conditional slot with a resolved
+// retire outcome is shifted in, slot 0 first, bit 0 newest
+static int history_after(const Retire& r, int ghist) {
+  for (int s = 0; s < 2; s++) {
+    if (r.slot[s].valid && r.slot[s].type == kCond &&
+        (r.outcome[s] == kTaken || r.outcome[s] == kNotTaken)) {
+      ghist = ((ghist << 1) | (r.outcome[s] == kTaken ? 1 : 0)) & 0x7ff;
+    }
+  }
+  return ghist;
+}
+
+static Lane build_lane(const Retire& r, const Settings& s, int ghist, uint32_t path) {
+  Lane j;
+  j.valid = true;
   j.pc = r.pc;
   const uint32_t key = s.key[r.hart];
 
@@ -408,7 +458,7 @@ static Created build_job(const Retire& r, const Settings& s, uint64_t serial, ui
   auto resolved = [&](int i) { return eo[i] == kNotTaken || eo[i] == kTaken; };
 
   // Status and loop work. Weight work waits for the creation cycle's threshold.
-  const bool neural = s.level != kBase;
+  const bool neural = r.level != kBase;
   for (int i = 0; i < 2; i++) {
     const bool live = neural && resolved(i) && r.slot[i].type == kCond;
     const int stat = r.slot[i].stat;
@@ -420,7 +470,7 @@ static Created build_job(const Retire& r, const Settings& s, uint64_t serial, ui
     j.sum[i] = r.slot[i].sum;
     j.wrong[i] = (j.sum[i] >= 0) != j.taken[i];
     j.loop_hit[i] = r.slot[i].lhit;
-    j.loop_slot[i] = s.level == kLoop && j.nb[i] && (j.loop_hit[i] || j.wrong[i]);
+    j.loop_slot[i] = r.level == kLoop && j.nb[i] && (j.loop_hit[i] || j.wrong[i]);
     j.loop_id[i] = r.slot[i].lid;
     j.loop_cnt[i] = r.loop_cnt[i];
   }
@@ -429,12 +479,8 @@ static Created build_job(const Retire& r, const Settings& s, uint64_t serial, ui
   j.taken[2] = true;
   j.bst_row = bst_row(r.pc, key, r.hart);
   j.w2d_row = w2d_row(r.pc, key, r.hart);
-  j.ghist = r.ghist;
-  for (int d = 0; d < RS_DEPTH; d++) {
-    j.w1d_row[d] = r.w1d_row[d];
-    j.rs_valid[d] = r.rs_valid[d];
-    j.rs_out[d] = r.rs_out[d];
-  }
+  j.w1d_lane = w1d_lane(r.pc);
+  j.ghist = ghist;
 
   // BTB rule
   Entry e;
@@ -567,22 +613,48 @@ static Created build_job(const Retire& r, const Settings& s, uint64_t serial, ui
     ie = with_field(ie, 0, 2, ctr - 1);
   }
   j.ind_we = ind_go && ie != r.ient;
-  j.ind.idx = ind_idx(r.pc, r.path, key, r.hart);
+  j.ind.idx = ind_idx(r.pc, path, key, r.hart);
   j.ind.entry = ie;
+  return j;
+}
 
+// A job of block A and, for a pair, block B. Every index and the stack bits
+// use the replica before A, and B's unfiltered terms the history after A.
+static Created build_job(const Retire& a, const Retire* b, const Settings& s, int kind,
+                         uint64_t serial, uint64_t cycle) {
+  Created out;
+  out.cycle = cycle;
+  Job& j = out.job;
+  j.serial = serial;
+  j.hart = a.hart;
+  j.kind = kind;
+  j.lane[0] = build_lane(a, s, a.hist.ghist, a.hist.path);
+  if (b) j.lane[1] = build_lane(*b, s, history_after(a, a.hist.ghist), a.hist.path);
+  for (int d = 0; d < RS_DEPTH; d++) {
+    j.rs_valid[d] = a.hist.rs_valid[d];
+    j.rs_out[d] = a.hist.rs_out[d];
+    j.w1d_word[d] = w1d_word(a.hist.w1d_row[d]);
+  }
   return out;
 }
 
 // Weight work and creation, with the threshold of the creation cycle
 static void decide(Created& c, int theta) {
   Job& j = c.job;
-  for (int i = 0; i < 2; i++) {
-    const bool small = (j.sum[i] < 0 ? -j.sum[i] : j.sum[i]) <= theta;
-    j.train[i] = j.nb[i] && (j.wrong[i] || small);
+  c.create = false;
+  j.need_rd0 = j.need_rd1 = false;
+  for (auto& l : j.lane) {
+    if (!l.valid) continue;
+    for (int i = 0; i < 2; i++) {
+      const bool small = (l.sum[i] < 0 ? -l.sum[i] : l.sum[i]) <= theta;
+      l.train[i] = l.nb[i] && (l.wrong[i] || small);
+    }
+    l.need_rd0 = l.src[0] || l.src[1] || l.src[2];
+    l.need_rd1 = l.train[0] || l.train[1];
+    j.need_rd0 |= l.need_rd0;
+    j.need_rd1 |= l.need_rd1;
+    c.create |= l.need_rd0 || l.need_rd1 || l.loop_slot[0] || l.loop_slot[1] || l.btb_we || l.ind_we;
   }
-  j.need_rd0 = j.src[0] || j.src[1] || j.src[2];
-  j.need_rd1 = j.train[0] || j.train[1];
-  c.create = j.need_rd0 || j.need_rd1 || j.loop_slot[0] || j.loop_slot[1] || j.btb_we || j.ind_we;
   c.decided = true;
 }
 
@@ -593,7 +665,7 @@ static void decide(Created& c, int theta) {
 struct Tables {
   uint32_t bst[kRows] = {};
   Bits w2d[kRows];
-  uint16_t w1d[RS_DEPTH][kRows] = {};
+  uint16_t w1d[RS_DEPTH][kRows] = {};  // row {word, lane}
   int theta = kThetaInit;
   int tc = 0;
   Tables() {
@@ -602,13 +674,14 @@ struct Tables {
 };
 
 struct Expected {
-  bool bst_we = false;
-  uint32_t bst_data = 0;
-  uint32_t bst_mask = 0;
-  bool w2d_we = false;
-  Bits w2d_data = Bits(168);
+  bool bst_we[2] = {false, false};
+  uint32_t bst_data[2] = {0, 0};
+  uint32_t bst_mask[2] = {0, 0};
+  bool w2d_we[2] = {false, false};
+  Bits w2d_data[2] = {Bits(168), Bits(168)};
   bool w1d_we[RS_DEPTH] = {};
-  uint16_t w1d_data[RS_DEPTH] = {};
+  int w1d_mask = 0;  // rows of the word written in every enabled bank
+  uint16_t w1d_data[RS_DEPTH][4] = {};
   bool theta_we = false;
   int theta = 0;
   int tc = 0;
@@ -622,68 +695,80 @@ static int weight_step(int w, bool up) {
 // Status, weight and threshold rules applied to the tables as they stand
 static Expected commit_rule(const Job& j, const Tables& t) {
   Expected x;
-  uint32_t row = t.bst[j.bst_row];
-  for (int s = 0; s < 3; s++) {
-    if (!j.src[s]) continue;
-    const int shift = 2 * j.off[s];
-    int st = static_cast<int>((row >> shift) & 3);
-    if (st == kUnseen) {
-      st = j.taken[s] ? kBiasedT : kBiasedNt;
-    } else if (st == kBiasedNt && j.taken[s]) {
-      st = kNonBiased;
-    } else if (st == kBiasedT && !j.taken[s]) {
-      st = kNonBiased;
+  bool any = false;
+  for (int l = 0; l < 2; l++) {
+    const Lane& n = j.lane[l];
+    if (!n.valid) continue;
+    uint32_t row = t.bst[n.bst_row];
+    for (int s = 0; s < 3; s++) {
+      if (!n.src[s]) continue;
+      const int shift = 2 * n.off[s];
+      int st = static_cast<int>((row >> shift) & 3);
+      if (st == kUnseen) {
+        st = n.taken[s] ? kBiasedT : kBiasedNt;
+      } else if (st == kBiasedNt && n.taken[s]) {
+        st = kNonBiased;
+      } else if (st == kBiasedT && !n.taken[s]) {
+        st = kNonBiased;
+      }
+      row = (row & ~(3u << shift)) | (static_cast<uint32_t>(st) << shift);
+      x.bst_mask[l] |= 3u << shift;
     }
-    row = (row & ~(3u << shift)) | (static_cast<uint32_t>(st) << shift);
-    x.bst_mask |= 3u << shift;
-  }
-  x.bst_we = j.src[0] || j.src[1] || j.src[2];
-  x.bst_data = row;
+    x.bst_we[l] = n.src[0] || n.src[1] || n.src[2];
+    x.bst_data[l] = row;
 
-  const bool* train = j.train;
-  const bool any = train[0] || train[1];
-
-  x.w2d_data = t.w2d[j.w2d_row];
-  for (int s = 0; s < 2; s++) {
-    if (!train[s]) continue;
-    for (int i = 0; i < kTerms2d; i++) {
-      const bool x_taken = i == 0 ? true : ((j.ghist >> (i - 1)) & 1);
-      const int lsb = 84 * s + 7 * i;
-      const int w = static_cast<int>(sext(x.w2d_data.get(lsb, 7), 7));
-      x.w2d_data.set(lsb, 7, static_cast<uint64_t>(weight_step(w, x_taken == j.taken[s])) & 0x7f);
-    }
-  }
-  x.w2d_we = any;
-
-  for (int d = 0; d < RS_DEPTH; d++) {
-    uint16_t value = t.w1d[d][j.w1d_row[d]];
-    x.w1d_we[d] = any && j.rs_valid[d];
+    x.w2d_data[l] = t.w2d[n.w2d_row];
     for (int s = 0; s < 2; s++) {
-      if (!train[s] || !j.rs_valid[d]) continue;
-      const int w = static_cast<int>(sext((value >> (7 * s)) & 0x7f, 7));
-      const int n = weight_step(w, j.rs_out[d] == j.taken[s]);
-      value = static_cast<uint16_t>((value & ~(0x7f << (7 * s))) | ((n & 0x7f) << (7 * s)));
+      if (!n.train[s]) continue;
+      for (int i = 0; i < kTerms2d; i++) {
+        const bool x_taken = i == 0 ? true : ((n.ghist >> (i - 1)) & 1);
+        const int lsb = 84 * s + 7 * i;
+        const int w = static_cast<int>(sext(x.w2d_data[l].get(lsb, 7), 7));
+        x.w2d_data[l].set(lsb, 7, static_cast<uint64_t>(weight_step(w, x_taken == n.taken[s])) & 0x7f);
+      }
     }
-    x.w1d_data[d] = value;
+    x.w2d_we[l] = n.train[0] || n.train[1];
+    if (x.w2d_we[l]) x.w1d_mask |= 1 << n.w1d_lane;
+    any |= x.w2d_we[l];
   }
 
-  // Threshold and count of the commit cycle. A right sign trained for its
-  // small magnitude at creation.
+  // The pair shares one word per bank, and A's steps go before B's
+  for (int d = 0; d < RS_DEPTH; d++) {
+    for (int r = 0; r < 4; r++) x.w1d_data[d][r] = t.w1d[d][j.w1d_word[d] * 4 + r];
+    x.w1d_we[d] = any && j.rs_valid[d];
+    for (int l = 0; l < 2; l++) {
+      const Lane& n = j.lane[l];
+      if (!n.valid) continue;
+      uint16_t& value = x.w1d_data[d][n.w1d_lane];
+      for (int s = 0; s < 2; s++) {
+        if (!n.train[s] || !j.rs_valid[d]) continue;
+        const int w = static_cast<int>(sext((value >> (7 * s)) & 0x7f, 7));
+        const int m = weight_step(w, j.rs_out[d] == n.taken[s]);
+        value = static_cast<uint16_t>((value & ~(0x7f << (7 * s))) | ((m & 0x7f) << (7 * s)));
+      }
+    }
+  }
+
+  // Threshold and count of the commit cycle, A slot 0 to B slot 1. A right
+  // sign trained for its small magnitude at creation.
   int theta = t.theta;
   int tc = t.tc;
-  for (int s = 0; s < 2; s++) {
-    if (!train[s]) continue;
-    if (j.wrong[s]) {
-      tc++;
-      if (tc >= 31) {
-        theta = theta == 255 ? 255 : theta + 1;
-        tc = 0;
-      }
-    } else {
-      tc--;
-      if (tc <= -32) {
-        theta = theta == 0 ? 0 : theta - 1;
-        tc = 0;
+  for (int l = 0; l < 2; l++) {
+    for (int s = 0; s < 2; s++) {
+      const Lane& n = j.lane[l];
+      if (!n.valid || !n.train[s]) continue;
+      if (n.wrong[s]) {
+        tc++;
+        if (tc >= 31) {
+          theta = theta == 255 ? 255 : theta + 1;
+          tc = 0;
+        }
+      } else {
+        tc--;
+        if (tc <= -32) {
+          theta = theta == 0 ? 0 : theta - 1;
+          tc = 0;
+        }
       }
     }
   }
@@ -692,13 +777,16 @@ static Expected commit_rule(const Job& j, const Tables& t) {
   x.tc = tc;
   return x;
 }
-
 // -----------------------------------------------------------------------------
 // Testbench
 // -----------------------------------------------------------------------------
 
 struct Knobs {
   int retire_pct = 60;
+  int pair_pct = 40;     // transfers of both blocks of a pair
+  int split_pct = 25;    // FIRST retired alone
+  int bdisc_pct = 4;     // SECOND of a held part discarded, per cycle
+  int own_bdisc_pct = 5;  // FIRST retired alone with its SECOND discarded in that cycle
   int grant0_pct = 60;
   int grant1_pct = 60;
   int btb_ready_pct = 70;
@@ -712,6 +800,7 @@ struct Knobs {
   int repeat_pct = 0;    // retires that repeat the previous retire
   bool no_read = false;  // resolved slots that change no status and train no weight
   bool sweep = false;
+  bool close_only = false;  // only SECONDs of held parts, or their discard
 };
 
 struct Counts {
@@ -745,6 +834,14 @@ struct Counts {
   uint64_t level_high = 0;
   uint64_t high_no_read = 0;    // cycles at 12 or more jobs with A waiting for no read
   uint64_t quiet_high = 0;      // of those, in a phase of jobs without reads
+  uint64_t kinds[5] = {0, 0, 0, 0, 0};  // committed jobs by how they were formed
+  uint64_t late_orphans = 0;    // parts that waited for a cycle without a retire that forms a job
+  uint64_t shared_rows = 0;     // commits in which both blocks train on one 1D row
+  uint64_t both_train = 0;      // commits in which both blocks train
+  uint64_t b_only = 0;          // pair commits with work in B only
+  uint64_t two_btb = 0;         // second BTB write of a job
+  uint64_t two_ind = 0;         // second indirect write of a job
+  uint64_t wait_level = 0;      // cycles with the level high for a write wait alone
 };
 
 class Bench {
@@ -755,6 +852,15 @@ class Bench {
   int run();
 
  private:
+  struct Transfer {
+    bool valid[2] = {false, false};
+    int hart = 0;
+    int role[2] = {kAlone, kAlone};
+    int idx[2] = {0, 0};
+    Retire r[2];
+    bool bdisc[2] = {false, false};
+  };
+
   uint64_t rnd(uint64_t n) { return n ? rng_() % n : 0; }
   bool pct(int p) { return static_cast<int>(rnd(100)) < p; }
 
@@ -768,14 +874,18 @@ class Bench {
 
   void reset(int cycles);
   void step(const Knobs& k);
-  Retire make_retire(const Knobs& k);
-  void drive_retire(const Retire* r);
+  Retire make_retire(const Knobs& k, int hart, int half);
+  Transfer make_transfer(const Knobs& k);
+  void drive_transfer(const Transfer& t);
   void drive_reads();
-  void check_cycle(const Knobs& k, bool retire_live, const Retire& r);
+  void check_cycle(const Knobs& k, const Transfer& t);
+  void intake(const Knobs& k, const Transfer& t);
   void phase(const char* name, const Knobs& k, int cycles);
   bool drain(int limit);
   int held() const { return static_cast<int>(jobs_.size()); }
+  bool parts_held() const { return open_[0] || open_[1] || part_valid_[0] || part_valid_[1]; }
   void fill_tables();
+  int next_idx(int hart, int idx) const { return idx == 24 * hart + 23 ? 24 * hart : idx + 1; }
 
   std::mt19937_64 rng_;
   std::unique_ptr<Vakb_train> dut_;
@@ -793,25 +903,40 @@ class Bench {
   uint64_t serial_ = 0;
   int64_t latency_ = -1;
 
+  // Retire protocol: a FIRST retired alone leaves its SECOND open
+  bool open_[2] = {false, false};
+  int idx_[2] = {0, 24};
+  // Held part of the unit, per hart
+  bool part_valid_[2] = {false, false};
+  bool orphan_[2] = {false, false};  // its SECOND was discarded
+  uint64_t orphan_since_[2] = {0, 0};
+  Retire part_[2];
+
   // Read data for the next cycle
   bool rd0_next_ = false;
   bool rd1_next_ = false;
-  uint32_t bst_next_ = 0;
-  Bits w2d_next_ = Bits(168);
-  Bits w1d_next_ = Bits(RS_DEPTH * 14);
+  uint64_t bst_next_ = 0;
+  Bits w2d_next_ = Bits(336);
+  Bits w1d_next_ = Bits(RS_DEPTH * 56);
 
   // Rows written by the last commit, for the coverage of forwarding
   uint64_t last_commit_cycle_ = 0;
-  int last_bst_row_ = -1;
-  int last_w2d_row_ = -1;
+  int last_bst_row_[2] = {-1, -1};
+  int last_w2d_row_[2] = {-1, -1};
   bool last_w1d_we_[RS_DEPTH] = {};
-  int last_w1d_row_[RS_DEPTH] = {};
+  int last_w1d_word_[RS_DEPTH] = {};
 
   // Last committed BTB write, for the skip of a repeated write
   bool last_btb_valid_ = false;
   BtbWrite last_btb_;
   Retire last_retire_;
   bool have_last_retire_ = false;
+  Retire last_pair_;
+  bool have_last_pair_ = false;
+
+  // Cycles each write port offered a write that was refused
+  int btb_wait_ = 0;
+  int ind_wait_ = 0;
 
   // Small pools so that jobs meet on rows
   std::vector<uint64_t> pcs_;
@@ -839,12 +964,14 @@ void Bench::fill_tables() {
     }
   }
 }
-
-Retire Bench::make_retire(const Knobs& k) {
+// A block of the hart. B of a pair takes the other half from A.
+Retire Bench::make_retire(const Knobs& k, int hart, int half) {
   Retire r;
-  r.hart = static_cast<int>(rnd(2));
+  r.hart = hart;
+  r.level = set_.level;
   r.blank = pct(k.blank_pct);
   r.pc = (pcs_[rnd(pcs_.size())] & ~0xFULL) | rnd(16);
+  if (half >= 0) r.pc = (r.pc & ~0x10ULL) | (static_cast<uint64_t>(half) << 4);
   const uint32_t key = set_.key[r.hart];
 
   // Recorded BTB entry, kept to the BTB's own invariants
@@ -955,85 +1082,164 @@ Retire Bench::make_retire(const Knobs& k) {
   if (pct(40)) r.ient = with_field(r.ient, 2, 21, field(r.next_pc, 0, 21));
   if (pct(30)) r.ient = with_field(r.ient, 0, 2, 0);
 
-  // Replica
+  // Replica before the block
   for (int d = 0; d < RS_DEPTH; d++) {
-    r.w1d_row[d] = rows_[rnd(rows_.size())];
-    r.rs_valid[d] = pct(70);
-    r.rs_out[d] = pct(50);
+    r.hist.w1d_row[d] = rows_[rnd(rows_.size())];
+    r.hist.rs_valid[d] = pct(70);
+    r.hist.rs_out[d] = pct(50);
   }
-  r.ghist = static_cast<int>(rnd(2048));
-  r.path = static_cast<uint32_t>(rng_());
+  r.hist.ghist = static_cast<int>(rnd(2048));
+  r.hist.path = static_cast<uint32_t>(rng_());
   r.loop_cnt[0] = static_cast<int>(rnd(1024));
   r.loop_cnt[1] = static_cast<int>(rnd(1024));
   return r;
 }
 
-void Bench::drive_retire(const Retire* r) {
-  Bits entry(336);
+// A retire transfer that keeps the FTQ's order: a hart with an open SECOND
+// retires it next, unless a flush-all discards it first
+Bench::Transfer Bench::make_transfer(const Knobs& k) {
+  Transfer t;
+  for (int h = 0; h < 2; h++) t.bdisc[h] = open_[h] && !k.sweep && pct(k.close_only ? 30 : k.bdisc_pct);
+
+  const bool want = k.close_only ? (open_[0] || open_[1]) : pct(k.retire_pct);
+  if (!want) return t;
+  int hart = static_cast<int>(rnd(2));
+  if (k.close_only && !open_[hart]) hart ^= 1;
+  // The hart of a discarded SECOND sends nothing in the accepting cycle
+  if (t.bdisc[hart]) hart ^= 1;
+  if (t.bdisc[hart] || (k.close_only && !open_[hart])) return t;
+  t.hart = hart;
+
+  if (open_[hart]) {
+    // The SECOND of a FIRST retired earlier, in the other half
+    t.valid[0] = true;
+    t.role[0] = kSecond;
+    t.idx[0] = idx_[hart];
+    t.r[0] = make_retire(k, hart, static_cast<int>(field(part_[hart].pc, 4, 1)) ^ 1);
+    t.r[0].blank = false;
+    return t;
+  }
+
+  // A repeated pair repeats both blocks, so that B's write meets A's write of
+  // its own job after the same write of the job before
+  const bool repeat = have_last_retire_ && last_retire_.hart == hart && pct(k.repeat_pct);
+  t.valid[0] = true;
+  t.idx[0] = idx_[hart];
+  t.r[0] = repeat ? last_retire_ : make_retire(k, hart, -1);
+  const int roll = static_cast<int>(rnd(100));
+  if (roll < k.pair_pct || (repeat && have_last_pair_)) {
+    t.valid[1] = true;
+    t.role[0] = kFirst;
+    t.role[1] = kSecond;
+    t.idx[1] = next_idx(hart, t.idx[0]);
+    t.r[1] = (repeat && have_last_pair_) ? last_pair_
+                                         : make_retire(k, hart, static_cast<int>(field(t.r[0].pc, 4, 1)) ^ 1);
+    t.r[1].blank = t.r[0].blank;
+  } else if (roll < k.pair_pct + k.split_pct && !k.sweep && !t.r[0].blank) {
+    t.role[0] = kFirst;
+    if (pct(k.own_bdisc_pct)) t.bdisc[hart] = true;
+  }
+  return t;
+}
+
+void Bench::drive_transfer(const Transfer& t) {
+  Bits entry(2 * kCeW);
   for (auto& w : entry.word) w = static_cast<uint32_t>(rng_());
-  if (!r) {
-    dut_->ftq_rt_valid = 0;
-    put(dut_->ftq_rt_entry, entry);
-    return;
+  Bits next(94);
+  for (auto& w : next.word) w = static_cast<uint32_t>(rng_());
+  uint8_t outcome = static_cast<uint8_t>(rng_());
+  int disc_valid = 0, disc_off = 0, disc_type = 0, disc_cmp = 0, disc_taken = 0;
+  for (int l = 0; l < 2; l++) {
+    if (!t.valid[l]) continue;
+    const Retire& r = t.r[l];
+    const int ce = l * kCeW;
+    entry.set(ce + kCeBlank, 1, r.blank);
+    entry.set(ce + kCePc, 47, r.pc);
+    entry.set(ce + kCeNext, 47, r.next_pc);
+    entry.set(ce + kCeBhit, 1, r.bhit);
+    entry.set(ce + kCeBway, 2, r.bway);
+    entry.set(ce + kCeBvld, 4, r.bvld);
+    entry.set(ce + kCeBent, 64, r.bent);
+    entry.set(ce + kCeIhit, 1, r.ihit);
+    entry.set(ce + kCeIent, 34, r.ient);
+    for (int s = 0; s < 2; s++) {
+      const int base = ce + kCeSlot + s * kCsW;
+      const SlotRec& slot = r.slot[s];
+      entry.set(base + kCsValid, 1, slot.valid);
+      entry.set(base + kCsReach, 1, slot.reach);
+      entry.set(base + kCsTaken, 1, slot.taken);
+      entry.set(base + kCsCmp, 1, slot.cmp);
+      entry.set(base + kCsOff, 4, slot.off);
+      entry.set(base + kCsType, 3, slot.type);
+      entry.set(base + kCsStat, 2, slot.stat);
+      entry.set(base + kCsSrc, 2, slot.src);
+      entry.set(base + kCsSum, 13, static_cast<uint64_t>(slot.sum) & 0x1fff);
+      entry.set(base + kCsLhit, 1, slot.lhit);
+      entry.set(base + kCsLdir, 1, slot.ldir);
+      entry.set(base + kCsLid, 6, slot.lid);
+    }
+    next.set(47 * l, 47, r.next_pc);
+    outcome = static_cast<uint8_t>((outcome & ~(0xF << (4 * l))) |
+                                   ((r.outcome[0] | (r.outcome[1] << 2)) << (4 * l)));
+    disc_valid |= r.disc_valid << l;
+    disc_off |= r.disc_off << (4 * l);
+    disc_type |= r.disc_type << (3 * l);
+    disc_cmp |= r.disc_cmp << l;
+    disc_taken |= r.disc_taken << l;
   }
-  entry.set(kCeBlank, 1, r->blank);
-  entry.set(kCePc, 47, r->pc);
-  entry.set(kCeNext, 47, r->next_pc);
-  entry.set(kCeBhit, 1, r->bhit);
-  entry.set(kCeBway, 2, r->bway);
-  entry.set(kCeBvld, 4, r->bvld);
-  entry.set(kCeBent, 64, r->bent);
-  entry.set(kCeIhit, 1, r->ihit);
-  entry.set(kCeIent, 34, r->ient);
-  for (int s = 0; s < 2; s++) {
-    const int base = kCeSlot + s * kCsW;
-    const SlotRec& slot = r->slot[s];
-    entry.set(base + kCsValid, 1, slot.valid);
-    entry.set(base + kCsReach, 1, slot.reach);
-    entry.set(base + kCsTaken, 1, slot.taken);
-    entry.set(base + kCsCmp, 1, slot.cmp);
-    entry.set(base + kCsOff, 4, slot.off);
-    entry.set(base + kCsType, 3, slot.type);
-    entry.set(base + kCsStat, 2, slot.stat);
-    entry.set(base + kCsSrc, 2, slot.src);
-    entry.set(base + kCsSum, 13, static_cast<uint64_t>(slot.sum) & 0x1fff);
-    entry.set(base + kCsLhit, 1, slot.lhit);
-    entry.set(base + kCsLdir, 1, slot.ldir);
-    entry.set(base + kCsLid, 6, slot.lid);
-  }
-  dut_->ftq_rt_valid = 1;
-  dut_->ftq_rt_hart = r->hart;
-  dut_->ftq_rt_outcome = static_cast<uint8_t>(r->outcome[0] | (r->outcome[1] << 2));
+  dut_->ftq_rt_valid = static_cast<uint8_t>(t.valid[0] | (t.valid[1] << 1));
+  dut_->ftq_rt_hart = t.hart;
+  dut_->ftq_rt_idx = static_cast<uint16_t>(t.idx[0] | (t.idx[1] << 6));
+  dut_->ftq_rt_role = static_cast<uint8_t>(t.role[0] | (t.role[1] << 2));
+  dut_->ftq_rt_outcome = outcome;
   put(dut_->ftq_rt_entry, entry);
-  dut_->ftq_rt_next_pc = r->next_pc;
-  dut_->ftq_rt_disc_valid = r->disc_valid;
-  dut_->ftq_rt_disc_off = static_cast<uint8_t>(r->disc_off);
-  dut_->ftq_rt_disc_type = static_cast<uint8_t>(r->disc_type);
-  dut_->ftq_rt_disc_cmp = r->disc_cmp;
-  dut_->ftq_rt_disc_taken = r->disc_taken;
+  put(dut_->ftq_rt_next_pc, next);
+  dut_->ftq_rt_disc_valid = static_cast<uint8_t>(disc_valid);
+  dut_->ftq_rt_disc_off = static_cast<uint8_t>(disc_off);
+  dut_->ftq_rt_disc_type = static_cast<uint8_t>(disc_type);
+  dut_->ftq_rt_disc_cmp = static_cast<uint8_t>(disc_cmp);
+  dut_->ftq_rt_disc_taken = static_cast<uint8_t>(disc_taken);
+  dut_->ftq_bdisc_rd = static_cast<uint8_t>(t.bdisc[0] | (t.bdisc[1] << 1));
+
+  // Replica before the block on lane 0, loop counts of both lanes
+  Hist h;
+  for (int d = 0; d < RS_DEPTH; d++) {
+    h.w1d_row[d] = rows_[rnd(rows_.size())];
+    h.rs_valid[d] = pct(50);
+    h.rs_out[d] = pct(50);
+  }
+  h.ghist = static_cast<int>(rnd(2048));
+  h.path = static_cast<uint32_t>(rng_());
+  if (t.valid[0]) h = t.r[0].hist;
   Bits rows(RS_DEPTH * 8);
   Bits valid(RS_DEPTH);
   Bits out(RS_DEPTH);
   for (int d = 0; d < RS_DEPTH; d++) {
-    rows.set(8 * d, 8, r->w1d_row[d]);
-    valid.set(d, 1, r->rs_valid[d]);
-    out.set(d, 1, r->rs_out[d]);
+    rows.set(8 * d, 8, h.w1d_row[d]);
+    valid.set(d, 1, h.rs_valid[d]);
+    out.set(d, 1, h.rs_out[d]);
   }
   put(dut_->hist_w1d_row_rt, rows);
   put(dut_->hist_rs_valid_rt, valid);
   put(dut_->hist_rs_out_rt, out);
-  dut_->hist_ghist_rt = static_cast<uint16_t>(r->ghist);
-  dut_->hist_path_rt = r->path;
-  dut_->hist_loop_cnt_rt = static_cast<uint32_t>(r->loop_cnt[0] | (r->loop_cnt[1] << 10));
+  dut_->hist_ghist_rt = static_cast<uint16_t>(h.ghist);
+  dut_->hist_path_rt = h.path;
+  uint64_t counts = rng_() & ((1ULL << 40) - 1);
+  for (int l = 0; l < 2; l++) {
+    if (!t.valid[l]) continue;
+    counts = with_field(counts, 20 * l, 10, t.r[l].loop_cnt[0]);
+    counts = with_field(counts, 20 * l + 10, 10, t.r[l].loop_cnt[1]);
+  }
+  dut_->hist_loop_cnt_rt = counts;
 }
 
 // Read data of last cycle's grants, or another reader's data
 void Bench::drive_reads() {
-  Bits junk0(168);
+  Bits junk0(336);
   for (auto& w : junk0.word) w = static_cast<uint32_t>(rng_());
-  Bits junk1(RS_DEPTH * 14);
+  Bits junk1(RS_DEPTH * 56);
   for (auto& w : junk1.word) w = static_cast<uint32_t>(rng_());
-  dut_->bfn_bst_rdata_tr = rd0_next_ ? bst_next_ : static_cast<uint32_t>(rng_());
+  dut_->bfn_bst_rdata_tr = rd0_next_ ? bst_next_ : rng_();
   put(dut_->bfn_w2d_rdata_tr, rd1_next_ ? w2d_next_ : junk0);
   put(dut_->bfn_w1d_rdata_tr, rd1_next_ ? w1d_next_ : junk1);
   dut_->bfn_theta = static_cast<uint8_t>(tab_.theta);
@@ -1041,9 +1247,12 @@ void Bench::drive_reads() {
 }
 
 void Bench::reset(int cycles) {
+  // Assertions wait for the reset, because the first evaluation samples the
+  // random start state before rst_n is seen low
+  Verilated::assertOn(false);
   dut_->rst_n = 0;
   dut_->clk = 0;
-  drive_retire(nullptr);
+  drive_transfer(Transfer());
   dut_->bfn_rd0_grant = 0;
   dut_->bfn_rd1_grant = 0;
   dut_->btb_wr_ready = 0;
@@ -1057,6 +1266,7 @@ void Bench::reset(int cycles) {
     dut_->eval();
     cycle_++;
   }
+  Verilated::assertOn(true);
   dut_->rst_n = 1;
   dut_->eval();
   jobs_.clear();
@@ -1066,21 +1276,26 @@ void Bench::reset(int cycles) {
   tab_.theta = kThetaInit;
   tab_.tc = 0;
   last_btb_valid_ = false;
+  btb_wait_ = ind_wait_ = 0;
+  // The FTQ starts empty, so no SECOND is open and no part is held
+  for (int h = 0; h < 2; h++) {
+    open_[h] = false;
+    part_valid_[h] = false;
+    orphan_[h] = false;
+  }
   cnt_.resets++;
 }
 
 void Bench::step(const Knobs& k) {
   // Inputs that do not depend on the outputs
-  Retire r;
-  const bool retire = pct(k.retire_pct);
-  if (retire) {
-    r = (have_last_retire_ && pct(k.repeat_pct)) ? last_retire_ : make_retire(k);
-    last_retire_ = r;
+  const Transfer t = make_transfer(k);
+  if (t.valid[0] && t.role[0] != kSecond) {
+    last_retire_ = t.r[0];
     have_last_retire_ = true;
-    drive_retire(&r);
-  } else {
-    drive_retire(nullptr);
+    have_last_pair_ = t.valid[1];
+    if (t.valid[1]) last_pair_ = t.r[1];
   }
+  drive_transfer(t);
   dut_->ctl_level = static_cast<uint8_t>(set_.level);
   dut_->ctl_key0 = set_.key[0];
   dut_->ctl_key1 = set_.key[1];
@@ -1099,21 +1314,36 @@ void Bench::step(const Knobs& k) {
   dut_->bfn_rd1_grant = grant1;
   dut_->eval();
 
-  check_cycle(k, retire, r);
+  check_cycle(k, t);
 
   // Writes land at the edge, and a read of the same row returns the new data
-  if (dut_->trn_bfn_bst_we) {
-    const uint32_t mask = dut_->trn_bfn_bst_wmask;
-    uint32_t& row = tab_.bst[dut_->trn_bfn_bst_wrow];
-    row = (row & ~mask) | (dut_->trn_bfn_bst_wdata & mask);
+  const uint64_t bst_wdata = dut_->trn_bfn_bst_wdata;
+  const uint64_t bst_wmask = dut_->trn_bfn_bst_wmask;
+  const Bits w2d_wdata = take(dut_->trn_bfn_w2d_wdata, 336);
+  for (int l = 0; l < 2; l++) {
+    const int wrow = static_cast<int>(field(dut_->trn_bfn_bst_wrow, 8 * l, 8));
+    if ((dut_->trn_bfn_bst_we >> l) & 1) {
+      const uint32_t mask = static_cast<uint32_t>(bst_wmask >> (32 * l));
+      uint32_t& row = tab_.bst[wrow];
+      row = (row & ~mask) | (static_cast<uint32_t>(bst_wdata >> (32 * l)) & mask);
+    }
+    if ((dut_->trn_bfn_w2d_we >> l) & 1) {
+      Bits data(168);
+      for (int b = 0; b < 168; b += 8) data.set(b, 8, w2d_wdata.get(168 * l + b, 8));
+      tab_.w2d[field(dut_->trn_bfn_w2d_wrow, 8 * l, 8)] = data;
+    }
   }
-  if (dut_->trn_bfn_w2d_we) tab_.w2d[dut_->trn_bfn_w2d_wrow] = take(dut_->trn_bfn_w2d_wdata, 168);
   const Bits w1d_we = take(dut_->trn_bfn_w1d_we, RS_DEPTH);
-  const Bits w1d_wrow = take(dut_->trn_bfn_w1d_wrow, RS_DEPTH * 8);
-  const Bits w1d_wdata = take(dut_->trn_bfn_w1d_wdata, RS_DEPTH * 14);
+  const Bits w1d_wword = take(dut_->trn_bfn_w1d_wword, RS_DEPTH * 6);
+  const Bits w1d_wdata = take(dut_->trn_bfn_w1d_wdata, RS_DEPTH * 56);
+  const Bits w1d_wmask = take(dut_->trn_bfn_w1d_wmask, RS_DEPTH * 4);
   for (int d = 0; d < RS_DEPTH; d++) {
-    if (w1d_we.get(d, 1)) {
-      tab_.w1d[d][w1d_wrow.get(8 * d, 8)] = static_cast<uint16_t>(w1d_wdata.get(14 * d, 14));
+    if (!w1d_we.get(d, 1)) continue;
+    const int word = static_cast<int>(w1d_wword.get(6 * d, 6));
+    for (int r = 0; r < 4; r++) {
+      if (w1d_wmask.get(4 * d + r, 1)) {
+        tab_.w1d[d][word * 4 + r] = static_cast<uint16_t>(w1d_wdata.get(56 * d + 14 * r, 14));
+      }
     }
   }
   if (dut_->trn_bfn_theta_we) {
@@ -1124,15 +1354,32 @@ void Bench::step(const Knobs& k) {
   rd0_next_ = grant0;
   rd1_next_ = grant1;
   if (grant0) {
-    bst_next_ = tab_.bst[dut_->trn_bfn_bst_row];
-    if (dut_->trn_bfn_bst_we && dut_->trn_bfn_bst_wrow == dut_->trn_bfn_bst_row) cnt_.same_cycle_read++;
+    bst_next_ = rng_();
+    for (int l = 0; l < 2; l++) {
+      const int row = static_cast<int>(field(dut_->trn_bfn_bst_row, 8 * l, 8));
+      if ((dut_->trn_bfn_bst_rvalid >> l) & 1) {
+        bst_next_ = with_field(bst_next_, 32 * l, 32, tab_.bst[row]);
+      }
+      if (((dut_->trn_bfn_bst_we >> l) & 1) && field(dut_->trn_bfn_bst_wrow, 8 * l, 8) == uint64_t(row)) {
+        cnt_.same_cycle_read++;
+      }
+    }
   }
   if (grant1) {
-    w2d_next_ = tab_.w2d[dut_->trn_bfn_w2d_row];
-    if (dut_->trn_bfn_w2d_we && dut_->trn_bfn_w2d_wrow == dut_->trn_bfn_w2d_row) cnt_.same_cycle_read++;
-    const Bits rows = take(dut_->trn_bfn_w1d_row, RS_DEPTH * 8);
+    for (auto& w : w2d_next_.word) w = static_cast<uint32_t>(rng_());
+    for (int l = 0; l < 2; l++) {
+      const int row = static_cast<int>(field(dut_->trn_bfn_w2d_row, 8 * l, 8));
+      if ((dut_->trn_bfn_w2d_rvalid >> l) & 1) {
+        for (int b = 0; b < 168; b += 8) w2d_next_.set(168 * l + b, 8, tab_.w2d[row].get(b, 8));
+      }
+      if (((dut_->trn_bfn_w2d_we >> l) & 1) && field(dut_->trn_bfn_w2d_wrow, 8 * l, 8) == uint64_t(row)) {
+        cnt_.same_cycle_read++;
+      }
+    }
+    const Bits words = take(dut_->trn_bfn_w1d_word, RS_DEPTH * 6);
     for (int d = 0; d < RS_DEPTH; d++) {
-      w1d_next_.set(14 * d, 14, tab_.w1d[d][rows.get(8 * d, 8)]);
+      const int word = static_cast<int>(words.get(6 * d, 6));
+      for (int r = 0; r < 4; r++) w1d_next_.set(56 * d + 14 * r, 14, tab_.w1d[d][word * 4 + r]);
     }
   }
 
@@ -1142,13 +1389,12 @@ void Bench::step(const Knobs& k) {
   dut_->eval();
   cycle_++;
 }
-
-void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
+void Bench::check_cycle(const Knobs& k, const Transfer& t) {
   const int held_start = held();
   const bool commit = dut_->rootp->akb_train__DOT__trn_commit_valid;
   char text[256];
 
-  // Work is decided with the threshold left by the commit of the retire's own
+  // Work is decided with the threshold left by the commit of the creation
   // cycle, which is the threshold at the start of the next cycle
   for (auto& c : retired_) {
     if (!c.decided && c.cycle < cycle_) decide(c, tab_.theta);
@@ -1166,42 +1412,63 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
   Job* reader0 = wants0(window[0]) ? window[0] : (wants0(window[1]) ? window[1] : nullptr);
   Job* reader1 = wants1(window[0]) ? window[0] : (wants1(window[1]) ? window[1] : nullptr);
 
-  // Level and empty. A read granted in an earlier cycle no longer counts.
+  // Level and empty. A read granted in an earlier cycle no longer counts, and
+  // a BTB or indirect write refused in 8 cycles raises the level.
   const bool waiting = wants0(oldest) || wants1(oldest);
-  const bool level_high = held_start >= kLevelHigh && waiting;
+  const bool read_high = held_start >= kLevelHigh && waiting;
+  const bool wait_high = btb_wait_ >= 8 || ind_wait_ >= 8;
+  const bool level_high = read_high || wait_high;
   if (dut_->trn_level_high != level_high) {
-    snprintf(text, sizeof text, "held %d job A %llu waiting for a read %d, level_high %d", held_start,
-             oldest ? static_cast<unsigned long long>(oldest->serial) : 0ULL, waiting,
-             dut_->trn_level_high);
+    snprintf(text, sizeof text, "held %d job A %llu waiting for a read %d, write waits %d/%d, level_high %d",
+             held_start, oldest ? static_cast<unsigned long long>(oldest->serial) : 0ULL, waiting,
+             btb_wait_, ind_wait_, dut_->trn_level_high);
     fail("trn_level_high", text);
   }
   if (level_high) cnt_.level_high++;
+  if (wait_high && !read_high) cnt_.wait_level++;
   if (held_start >= kLevelHigh && !waiting) cnt_.high_no_read++;
   if (held_start >= kLevelHigh && !waiting && k.no_read) cnt_.quiet_high++;
-  bool outstanding = false;
+  bool outstanding = part_valid_[0] || part_valid_[1];
   for (const auto& c : retired_) outstanding |= c.create || !c.decided;
   if (dut_->trn_empty && (held_start != 0 || outstanding)) fail("trn_empty high with work held");
   if (held_start == kJobs) cnt_.full_cycles++;
 
-  // Each port asks for A while A still needs it, else for B. No grant comes
-  // during the sweep, so a request there is left open.
+  // Each port asks for A while A still needs it, else for B, with the rows of
+  // the lanes that need them. No grant comes during the sweep, so a request
+  // there is left open.
+  auto lanes0 = [](const Job* j) { return (j->lane[1].need_rd0 << 1) | j->lane[0].need_rd0; };
+  auto lanes1 = [](const Job* j) { return (j->lane[1].need_rd1 << 1) | j->lane[0].need_rd1; };
   if (dut_->trn_bfn_rd0_valid && !reader0) fail("status read request with no read waiting in the window");
   if (!dut_->trn_bfn_rd0_valid && reader0 && !k.sweep) {
     fail("no status read request", "job " + std::to_string(reader0->serial));
   }
-  if (dut_->trn_bfn_rd0_valid && reader0 && dut_->trn_bfn_bst_row != reader0->bst_row) {
-    snprintf(text, sizeof text, "job %llu row %d want %d", static_cast<unsigned long long>(reader0->serial),
-             dut_->trn_bfn_bst_row, reader0->bst_row);
-    fail("status read row", text);
+  if (dut_->trn_bfn_rd0_valid && reader0) {
+    bool same = dut_->trn_bfn_bst_rvalid == lanes0(reader0);
+    for (int l = 0; l < 2; l++) {
+      if (reader0->lane[l].need_rd0) {
+        same &= field(dut_->trn_bfn_bst_row, 8 * l, 8) == uint64_t(reader0->lane[l].bst_row);
+      }
+    }
+    if (!same) {
+      snprintf(text, sizeof text, "job %llu lanes %d rows %04x want lanes %d rows %02x %02x",
+               static_cast<unsigned long long>(reader0->serial), dut_->trn_bfn_bst_rvalid,
+               dut_->trn_bfn_bst_row, lanes0(reader0), reader0->lane[1].bst_row, reader0->lane[0].bst_row);
+      fail("status read rows", text);
+    }
   }
   if (dut_->trn_bfn_rd1_valid && !reader1) fail("weight read request with no read waiting in the window");
   if (!dut_->trn_bfn_rd1_valid && reader1 && !k.sweep) {
     fail("no weight read request", "job " + std::to_string(reader1->serial));
   }
   if (dut_->trn_bfn_rd1_valid && reader1) {
-    const Bits rows = take(dut_->trn_bfn_w1d_row, RS_DEPTH * 8);
-    bool same = dut_->trn_bfn_w2d_row == reader1->w2d_row;
-    for (int d = 0; d < RS_DEPTH; d++) same &= rows.get(8 * d, 8) == uint64_t(reader1->w1d_row[d]);
+    bool same = dut_->trn_bfn_w2d_rvalid == lanes1(reader1);
+    for (int l = 0; l < 2; l++) {
+      if (reader1->lane[l].need_rd1) {
+        same &= field(dut_->trn_bfn_w2d_row, 8 * l, 8) == uint64_t(reader1->lane[l].w2d_row);
+      }
+    }
+    const Bits words = take(dut_->trn_bfn_w1d_word, RS_DEPTH * 6);
+    for (int d = 0; d < RS_DEPTH; d++) same &= words.get(6 * d, 6) == uint64_t(reader1->w1d_word[d]);
     if (!same) fail("weight read rows", "job " + std::to_string(reader1->serial));
   }
 
@@ -1217,43 +1484,60 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
     } else {
       Job& j = *oldest;
       const Expected x = commit_rule(j, tab_);
+      const std::string name = "job " + std::to_string(j.serial);
       if (j.need_rd0 && !j.read0) fail("commit before the status read was granted");
       if (j.need_rd1 && !j.read1) fail("commit before the weight read was granted");
-      if (dut_->trn_bfn_bst_we != x.bst_we) fail("status write enable");
-      if (x.bst_we) {
-        if (dut_->trn_bfn_bst_wrow != j.bst_row) fail("status row");
-        if (dut_->trn_bfn_bst_wmask != x.bst_mask) fail("status mask");
-        if ((dut_->trn_bfn_bst_wdata & x.bst_mask) != (x.bst_data & x.bst_mask)) {
-          snprintf(text, sizeof text, "job %llu row %d got %08x want %08x mask %08x",
-                   static_cast<unsigned long long>(j.serial), j.bst_row, dut_->trn_bfn_bst_wdata,
-                   x.bst_data, x.bst_mask);
-          fail("status data", text);
+      const uint64_t bst_wdata = dut_->trn_bfn_bst_wdata;
+      const uint64_t bst_wmask = dut_->trn_bfn_bst_wmask;
+      const Bits w2d_wdata = take(dut_->trn_bfn_w2d_wdata, 336);
+      for (int l = 0; l < 2; l++) {
+        const Lane& n = j.lane[l];
+        const std::string lane = name + " lane " + std::to_string(l);
+        if (static_cast<bool>((dut_->trn_bfn_bst_we >> l) & 1) != x.bst_we[l]) fail("status write enable", lane);
+        if (x.bst_we[l]) {
+          const uint32_t got = static_cast<uint32_t>(bst_wdata >> (32 * l));
+          const uint32_t mask = static_cast<uint32_t>(bst_wmask >> (32 * l));
+          if (field(dut_->trn_bfn_bst_wrow, 8 * l, 8) != uint64_t(n.bst_row)) fail("status row", lane);
+          if (mask != x.bst_mask[l]) fail("status mask", lane);
+          if ((got & x.bst_mask[l]) != (x.bst_data[l] & x.bst_mask[l])) {
+            snprintf(text, sizeof text, "%s row %d got %08x want %08x mask %08x", lane.c_str(), n.bst_row,
+                     got, x.bst_data[l], x.bst_mask[l]);
+            fail("status data", text);
+          }
+        }
+        if (static_cast<bool>((dut_->trn_bfn_w2d_we >> l) & 1) != x.w2d_we[l]) fail("2D write enable", lane);
+        if (x.w2d_we[l]) {
+          cnt_.trained++;
+          if (field(dut_->trn_bfn_w2d_wrow, 8 * l, 8) != uint64_t(n.w2d_row)) fail("2D row", lane);
+          Bits got(168);
+          for (int b = 0; b < 168; b += 8) got.set(b, 8, w2d_wdata.get(168 * l + b, 8));
+          if (got != x.w2d_data[l]) {
+            fail("2D data", lane + " got " + got.hex() + " want " + x.w2d_data[l].hex());
+          }
         }
       }
-      if (dut_->trn_bfn_w2d_we != x.w2d_we) fail("2D write enable");
-      if (x.w2d_we) {
-        cnt_.trained++;
-        if (dut_->trn_bfn_w2d_wrow != j.w2d_row) fail("2D row");
-        const Bits got = take(dut_->trn_bfn_w2d_wdata, 168);
-        if (got != x.w2d_data) {
-          fail("2D data", "job " + std::to_string(j.serial) + " got " + got.hex() + " want " +
-                              x.w2d_data.hex());
-        }
-      }
-      const Bits wrow = take(dut_->trn_bfn_w1d_wrow, RS_DEPTH * 8);
-      const Bits wdata = take(dut_->trn_bfn_w1d_wdata, RS_DEPTH * 14);
+      const Bits wword = take(dut_->trn_bfn_w1d_wword, RS_DEPTH * 6);
+      const Bits wdata = take(dut_->trn_bfn_w1d_wdata, RS_DEPTH * 56);
+      const Bits wmask = take(dut_->trn_bfn_w1d_wmask, RS_DEPTH * 4);
       for (int d = 0; d < RS_DEPTH; d++) {
         if (static_cast<bool>(w1d_we.get(d, 1)) != x.w1d_we[d]) {
           fail("1D write enable", "depth " + std::to_string(d + 1));
           continue;
         }
         if (!x.w1d_we[d]) continue;
-        if (wrow.get(8 * d, 8) != uint64_t(j.w1d_row[d])) fail("1D row", std::to_string(d + 1));
-        if (wdata.get(14 * d, 14) != x.w1d_data[d]) {
-          snprintf(text, sizeof text, "job %llu depth %d got %04llx want %04x",
-                   static_cast<unsigned long long>(j.serial), d + 1,
-                   static_cast<unsigned long long>(wdata.get(14 * d, 14)), x.w1d_data[d]);
-          fail("1D data", text);
+        if (wword.get(6 * d, 6) != uint64_t(j.w1d_word[d])) fail("1D word", std::to_string(d + 1));
+        if (wmask.get(4 * d, 4) != uint64_t(x.w1d_mask)) {
+          snprintf(text, sizeof text, "%s depth %d got %llx want %x", name.c_str(), d + 1,
+                   static_cast<unsigned long long>(wmask.get(4 * d, 4)), x.w1d_mask);
+          fail("1D mask", text);
+        }
+        for (int r = 0; r < 4; r++) {
+          if (!((x.w1d_mask >> r) & 1)) continue;
+          if (wdata.get(56 * d + 14 * r, 14) != x.w1d_data[d][r]) {
+            snprintf(text, sizeof text, "%s depth %d row %d got %04llx want %04x", name.c_str(), d + 1, r,
+                     static_cast<unsigned long long>(wdata.get(56 * d + 14 * r, 14)), x.w1d_data[d][r]);
+            fail("1D data", text);
+          }
         }
       }
       if (dut_->trn_bfn_theta_we != x.theta_we) fail("threshold write enable");
@@ -1266,44 +1550,74 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
         if (x.theta != tab_.theta) cnt_.theta_moves++;
       }
 
-      // Loop updates
-      const bool loop_any = j.loop_slot[0] || j.loop_slot[1];
-      if (dut_->trn_loop_valid != loop_any) fail("loop valid");
-      if (dut_->trn_loop_slot_valid != ((j.loop_slot[1] << 1) | j.loop_slot[0])) fail("loop slots");
-      if (loop_any && dut_->trn_loop_hart != j.hart) fail("loop hart");
-      const Bits loop_pc = take(dut_->trn_loop_pc, 94);
-      for (int s = 0; s < 2; s++) {
-        if (!j.loop_slot[s]) continue;
-        const bool alloc = (j.sum[s] >= 0) != j.taken[s];
-        if (loop_pc.get(47 * s, 47) != slot_pc(j.pc, j.off[s])) fail("loop slot PC");
-        if (((dut_->trn_loop_taken >> s) & 1) != j.taken[s]) fail("loop taken");
-        if (((dut_->trn_loop_hit >> s) & 1) != j.loop_hit[s]) fail("loop hit");
-        if (static_cast<int>(field(dut_->trn_loop_id, 6 * s, 6)) != j.loop_id[s]) fail("loop id");
-        if (static_cast<int>(field(dut_->trn_loop_cnt, 10 * s, 10)) != j.loop_cnt[s]) fail("loop count");
-        if (((dut_->trn_loop_alloc >> s) & 1) != alloc) fail("loop allocation");
+      // Loop updates, A slot 0 to B slot 1
+      int loop_slots = 0;
+      for (int l = 0; l < 2; l++) {
+        for (int s = 0; s < 2; s++) {
+          if (j.lane[l].valid && j.lane[l].loop_slot[s]) loop_slots |= 1 << (2 * l + s);
+        }
+      }
+      if (dut_->trn_loop_valid != (loop_slots != 0)) fail("loop valid");
+      if (dut_->trn_loop_slot_valid != loop_slots) fail("loop slots");
+      if (loop_slots && dut_->trn_loop_hart != j.hart) fail("loop hart");
+      const Bits loop_pc = take(dut_->trn_loop_pc, 188);
+      for (int l = 0; l < 2; l++) {
+        for (int s = 0; s < 2; s++) {
+          const Lane& n = j.lane[l];
+          const int i = 2 * l + s;
+          if (!((loop_slots >> i) & 1)) continue;
+          const bool alloc = (n.sum[s] >= 0) != n.taken[s];
+          if (loop_pc.get(47 * i, 47) != slot_pc(n.pc, n.off[s])) fail("loop slot PC");
+          if (((dut_->trn_loop_taken >> i) & 1) != n.taken[s]) fail("loop taken");
+          if (((dut_->trn_loop_hit >> i) & 1) != n.loop_hit[s]) fail("loop hit");
+          if (static_cast<int>(field(dut_->trn_loop_id, 6 * i, 6)) != n.loop_id[s]) fail("loop id");
+          if (static_cast<int>(field(dut_->trn_loop_cnt, 10 * i, 10)) != n.loop_cnt[s]) fail("loop count");
+          if (((dut_->trn_loop_alloc >> i) & 1) != alloc) fail("loop allocation");
+        }
       }
 
+      // Counts of the cases reached
+      const bool w2d_any = x.w2d_we[0] || x.w2d_we[1];
+      const bool bst_any = x.bst_we[0] || x.bst_we[1];
       if (!j.need_rd0 && !j.need_rd1) cnt_.no_read++;
-      if (x.w2d_we && !x.bst_we) cnt_.weight_only++;
-      if (loop_any && !j.need_rd0) cnt_.loop_only++;
-      for (int s = 0; s < 2; s++) {
-        const bool small_now = (j.sum[s] < 0 ? -j.sum[s] : j.sum[s]) <= tab_.theta;
-        if (j.nb[s] && (j.wrong[s] || small_now) != j.train[s]) cnt_.late_theta++;
+      if (w2d_any && !bst_any) cnt_.weight_only++;
+      if (loop_slots && !j.need_rd0) cnt_.loop_only++;
+      if (x.w2d_we[0] && x.w2d_we[1]) {
+        cnt_.both_train++;
+        if (j.lane[0].w1d_lane == j.lane[1].w1d_lane) cnt_.shared_rows++;
+      }
+      if (j.lane[1].valid) {
+        const Lane& a = j.lane[0];
+        const bool a_work = a.need_rd0 || a.need_rd1 || a.loop_slot[0] || a.loop_slot[1] || a.btb_we || a.ind_we;
+        if (!a_work) cnt_.b_only++;
+      }
+      cnt_.kinds[j.kind]++;
+      for (const auto& n : j.lane) {
+        if (!n.valid) continue;
+        for (int s = 0; s < 2; s++) {
+          const bool small_now = (n.sum[s] < 0 ? -n.sum[s] : n.sum[s]) <= tab_.theta;
+          if (n.nb[s] && (n.wrong[s] || small_now) != n.train[s]) cnt_.late_theta++;
+        }
       }
 
-      if ((j.need_rd0 || j.need_rd1) && last_commit_cycle_ + 1 == cycle_ &&
-          ((j.need_rd0 && j.bst_row == last_bst_row_) || (j.need_rd1 && j.w2d_row == last_w2d_row_))) {
-        cnt_.overlap++;
+      bool back = false;
+      bool stale = false;
+      for (int l = 0; l < 2; l++) {
+        const Lane& n = j.lane[l];
+        for (int m = 0; m < 2; m++) {
+          const bool hit0 = n.need_rd0 && n.bst_row == last_bst_row_[m];
+          const bool hit1 = n.need_rd1 && n.w2d_row == last_w2d_row_[m];
+          back |= hit0 || hit1;
+          // A read granted before the last commit misses that commit's
+          // writes, which the unit must apply to the held data
+          stale |= (hit0 && j.read0_cycle < last_commit_cycle_) || (hit1 && j.read1_cycle < last_commit_cycle_);
+        }
       }
-
-      // A read granted before the last commit misses that commit's writes,
-      // which the unit must apply to the held data
-      bool stale = (j.need_rd0 && j.read0_cycle < last_commit_cycle_ && j.bst_row == last_bst_row_) ||
-                   (j.need_rd1 && j.read1_cycle < last_commit_cycle_ && j.w2d_row == last_w2d_row_);
       for (int d = 0; d < RS_DEPTH; d++) {
         stale |= j.need_rd1 && j.read1_cycle < last_commit_cycle_ && last_w1d_we_[d] &&
-                 j.w1d_row[d] == last_w1d_row_[d];
+                 j.w1d_word[d] == last_w1d_word_[d];
       }
+      if ((j.need_rd0 || j.need_rd1) && last_commit_cycle_ + 1 == cycle_ && back) cnt_.overlap++;
       if (stale) cnt_.stale_fixed++;
       if (j.need_rd0 && j.need_rd1) {
         if (j.read0_cycle < j.read1_cycle) cnt_.status_first++;
@@ -1311,17 +1625,20 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
         if (j.read0_cycle == j.read1_cycle) cnt_.same_cycle++;
       }
       last_commit_cycle_ = cycle_;
-      last_bst_row_ = x.bst_we ? j.bst_row : -1;
-      last_w2d_row_ = x.w2d_we ? j.w2d_row : -1;
+      for (int l = 0; l < 2; l++) {
+        last_bst_row_[l] = x.bst_we[l] ? j.lane[l].bst_row : -1;
+        last_w2d_row_[l] = x.w2d_we[l] ? j.lane[l].w2d_row : -1;
+      }
       for (int d = 0; d < RS_DEPTH; d++) {
         last_w1d_we_[d] = x.w1d_we[d];
-        last_w1d_row_[d] = j.w1d_row[d];
+        last_w1d_word_[d] = j.w1d_word[d];
       }
 
-      // A BTB write equal to the last committed one is skipped, except an
-      // allocation among four valid ways
-      if (j.btb_we) {
-        const BtbWrite& w = j.btb;
+      // A BTB write equal to the one committed before it is skipped, except
+      // an allocation among four valid ways. B's write follows A's.
+      for (auto& n : j.lane) {
+        if (!n.valid || !n.btb_we) continue;
+        const BtbWrite& w = n.btb;
         const BtbWrite& p = last_btb_;
         const bool lfsr = w.alloc && w.valid_ways == 0xF;
         const bool equal = last_btb_valid_ && w.set == p.set && w.way == p.way &&
@@ -1329,7 +1646,7 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
                            w.entry == p.entry && w.pc == p.pc && w.s1_new == p.s1_new &&
                            w.s1_target == p.s1_target;
         if (equal && !lfsr) {
-          j.btb_done = true;
+          n.btb_done = true;
           cnt_.btb_repeats++;
         }
         last_btb_ = w;
@@ -1359,15 +1676,27 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
   if (dut_->bfn_rd0_grant) cnt_.read0_grants++;
   if (dut_->bfn_rd1_grant) cnt_.read1_grants++;
 
-  // BTB and indirect writes, each kind in job order after the commit
-  Job* btb_next = nullptr;
-  Job* ind_next = nullptr;
+  // BTB and indirect writes, each kind in job order and lane order after the
+  // commit
+  Job* btb_job = nullptr;
+  Lane* btb_next = nullptr;
+  Job* ind_job = nullptr;
+  Lane* ind_next = nullptr;
   for (auto& j : jobs_) {
-    if (!btb_next && j.btb_we && !j.btb_done) btb_next = &j;
-    if (!ind_next && j.ind_we && !j.ind_done) ind_next = &j;
+    for (auto& n : j.lane) {
+      if (!n.valid) continue;
+      if (!btb_next && n.btb_we && !n.btb_done) {
+        btb_job = &j;
+        btb_next = &n;
+      }
+      if (!ind_next && n.ind_we && !n.ind_done) {
+        ind_job = &j;
+        ind_next = &n;
+      }
+    }
   }
   if (dut_->trn_btb_valid) {
-    if (!btb_next || !btb_next->committed) {
+    if (!btb_next || !btb_job->committed) {
       fail("BTB write of no committed job");
     } else {
       const BtbWrite& w = btb_next->btb;
@@ -1389,13 +1718,13 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
       if (static_cast<bool>(dut_->trn_btb_s1_near) != near ||
           (near && dut_->trn_btb_s1_disp != disp) || (!w.s1_new && dut_->trn_btb_s1_disp != 0)) {
         snprintf(text, sizeof text, "job %llu near %d/%d displacement %05x want %05llx",
-                 static_cast<unsigned long long>(btb_next->serial), dut_->trn_btb_s1_near, near,
+                 static_cast<unsigned long long>(btb_job->serial), dut_->trn_btb_s1_near, near,
                  dut_->trn_btb_s1_disp, static_cast<unsigned long long>(disp));
         fail("BTB slot 1 near encode", text);
       }
       if (!same) {
-        snprintf(text, sizeof text, "job %llu entry got %016llx want %016llx new %d/%d",
-                 static_cast<unsigned long long>(btb_next->serial),
+        snprintf(text, sizeof text, "job %llu lane %d entry got %016llx want %016llx new %d/%d",
+                 static_cast<unsigned long long>(btb_job->serial), btb_next == &btb_job->lane[1],
                  static_cast<unsigned long long>(dut_->trn_btb_entry),
                  static_cast<unsigned long long>(w.entry), dut_->trn_btb_s1_new, w.s1_new);
         fail("BTB write", text);
@@ -1403,17 +1732,18 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
       if (dut_->btb_wr_ready) {
         btb_next->btb_done = true;
         cnt_.btb_writes++;
+        if (btb_next == &btb_job->lane[1] && btb_job->lane[0].btb_we) cnt_.two_btb++;
         if (w.s1_new) (near ? cnt_.s1_near : cnt_.s1_far)++;
       }
     }
   }
   if (dut_->trn_ind_valid) {
-    if (!ind_next || !ind_next->committed) {
+    if (!ind_next || !ind_job->committed) {
       fail("indirect write of no committed job");
     } else {
       if (dut_->trn_ind_idx != ind_next->ind.idx || dut_->trn_ind_entry != ind_next->ind.entry) {
         snprintf(text, sizeof text, "job %llu got %03x/%09llx want %03x/%09llx",
-                 static_cast<unsigned long long>(ind_next->serial), dut_->trn_ind_idx,
+                 static_cast<unsigned long long>(ind_job->serial), dut_->trn_ind_idx,
                  static_cast<unsigned long long>(dut_->trn_ind_entry), ind_next->ind.idx,
                  static_cast<unsigned long long>(ind_next->ind.entry));
         fail("indirect write", text);
@@ -1421,9 +1751,14 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
       if (dut_->ind_wr_ready) {
         ind_next->ind_done = true;
         cnt_.ind_writes++;
+        if (ind_next == &ind_job->lane[1] && ind_job->lane[0].ind_we) cnt_.two_ind++;
       }
     }
   }
+
+  // Write waits of each port for the next cycle
+  if (dut_->trn_btb_valid) btb_wait_ = dut_->btb_wr_ready ? 0 : std::min(8, btb_wait_ + 1);
+  if (dut_->trn_ind_valid) ind_wait_ = dut_->ind_wr_ready ? 0 : std::min(8, ind_wait_ + 1);
 
   // Creation, matched to its retire at a fixed latency
   const bool created = (dut_->trn_events >> kEvJobCreated) & 1;
@@ -1489,20 +1824,65 @@ void Bench::check_cycle(const Knobs& k, bool retire_live, const Retire& r) {
 
   // Jobs leave once committed and written
   for (auto it = jobs_.begin(); it != jobs_.end();) {
-    const bool done = it->committed && (!it->btb_we || it->btb_done) && (!it->ind_we || it->ind_done);
-    it = done ? jobs_.erase(it) : it + 1;
+    it = (it->committed && it->writes_done()) ? jobs_.erase(it) : it + 1;
   }
 
   // The sweep clears the BTB
   if (k.sweep) last_btb_valid_ = false;
 
-  // This cycle's retire
-  if (retire_live && !r.blank) {
-    if (k.sweep) {
-      cnt_.sweep_retires++;
-    } else {
-      retired_.push_back(build_job(r, set_, ++serial_, cycle_));
+  intake(k, t);
+}
+
+// Jobs formed by this cycle's retire and discards, and the held parts
+void Bench::intake(const Knobs& k, const Transfer& t) {
+  const int h = t.hart;
+  const bool live = t.valid[0] && !t.r[0].blank;
+  if (k.sweep) {
+    if (live) cnt_.sweep_retires++;
+    for (int i = 0; i < 2; i++) part_valid_[i] = orphan_[i] = false;
+  } else {
+    const bool second = live && t.role[0] == kSecond && part_valid_[h] && !orphan_[h];
+    const bool hold = live && t.role[0] == kFirst && !t.valid[1] && !t.bdisc[h];
+    const bool form = live && (t.role[0] != kSecond || second) && !hold;
+
+    // A part whose SECOND is discarded trains A alone in the first cycle in
+    // which no retire forms a job. A FIRST retired alone lets its own hart's
+    // waiting part go first.
+    for (int i = 0; i < 2; i++) {
+      if (t.bdisc[i] && part_valid_[i]) {
+        if (!orphan_[i]) orphan_since_[i] = cycle_;
+        orphan_[i] = true;
+      }
     }
+    if (!form && (orphan_[0] || orphan_[1])) {
+      const int i = (hold && orphan_[h]) ? h : (orphan_[0] ? 0 : 1);
+      retired_.push_back(build_job(part_[i], nullptr, set_, kKindOrphan, ++serial_, cycle_));
+      if (orphan_since_[i] != cycle_) cnt_.late_orphans++;
+      part_valid_[i] = false;
+      orphan_[i] = false;
+    }
+
+    if (second) {
+      retired_.push_back(build_job(part_[h], &t.r[0], set_, kKindSplit, ++serial_, cycle_));
+      part_valid_[h] = false;
+    } else if (hold) {
+      part_[h] = t.r[0];
+      part_valid_[h] = true;
+    } else if (form) {
+      const bool pair = t.valid[1];
+      const int kind = pair ? kKindPair : (t.role[0] == kFirst ? kKindFirstDisc : kKindAlone);
+      retired_.push_back(build_job(t.r[0], pair ? &t.r[1] : nullptr, set_, kind, ++serial_, cycle_));
+    }
+  }
+
+  // Retire protocol and FTQ indices
+  for (int i = 0; i < 2; i++) {
+    if (t.bdisc[i]) open_[i] = false;
+  }
+  if (t.valid[0]) {
+    if (t.role[0] == kSecond) open_[h] = false;
+    if (t.role[0] == kFirst && !t.valid[1] && !t.bdisc[h]) open_[h] = true;
+    idx_[h] = next_idx(h, t.valid[1] ? t.idx[1] : t.idx[0]);
   }
 }
 
@@ -1515,7 +1895,7 @@ void Bench::phase(const char* name, const Knobs& k, int cycles) {
     step(k);
   }
   const bool ok = errors_ == before;
-  printf("  phase %-14s %s  created %llu committed %llu dropped %llu/%llu btb %llu ind %llu\n", name,
+  printf("  phase %-16s %s  created %llu committed %llu dropped %llu/%llu btb %llu ind %llu\n", name,
          ok ? "ok  " : "FAIL", static_cast<unsigned long long>(cnt_.created),
          static_cast<unsigned long long>(cnt_.committed),
          static_cast<unsigned long long>(cnt_.dropped_old),
@@ -1525,16 +1905,17 @@ void Bench::phase(const char* name, const Knobs& k, int cycles) {
   ok ? passed_phases_++ : failed_phases_++;
 }
 
-// Cycle watchdog: the buffer must empty with every port free
+// Cycle watchdog: the open SECONDs retire or are discarded, and then the
+// buffer must empty with every port free
 bool Bench::drain(int limit) {
   Knobs k;
-  k.retire_pct = 0;
+  k.close_only = true;
   k.grant0_pct = k.grant1_pct = 100;
   k.btb_ready_pct = k.ind_ready_pct = 100;
   phase_ = "drain";
   for (int i = 0; i < limit; i++) {
     step(k);
-    bool outstanding = false;
+    bool outstanding = parts_held();
     for (const auto& c : retired_) outstanding |= c.create || !c.decided;
     if (jobs_.empty() && !outstanding && dut_->trn_empty) return true;
   }
@@ -1558,7 +1939,8 @@ int Bench::run() {
   } rounds[] = {{kLoop, kThetaInit, 0, 0}, {kNeural, 254, 29, 0}, {kLoop, 200, -30, 90},
                 {kNeural, 0, -31, 95}, {kBase, kThetaInit, 0, 0}};
   for (const auto& round : rounds) {
-    // Settings change only with the buffer empty
+    // Settings change only with the buffer empty and no part held
+    drain(2000);
     set_.level = round.level;
     set_.key[0] = pct(50) ? 0 : static_cast<uint32_t>(rng_());
     set_.key[1] = pct(50) ? 0 : static_cast<uint32_t>(rng_());
@@ -1576,6 +1958,7 @@ int Bench::run() {
     starve.grant1_pct = 0;
     phase("starved-reads", starve, 400);
 
+    // BTB and indirect writes refused long enough to raise the level
     Knobs post = normal;
     post.retire_pct = 100;
     post.disc_pct = 90;
@@ -1583,12 +1966,27 @@ int Bench::run() {
     post.btb_ready_pct = 0;
     post.ind_ready_pct = 0;
     phase("starved-writes", post, 300);
+    Knobs slow = normal;
+    slow.disc_pct = 90;
+    slow.grant0_pct = slow.grant1_pct = 100;
+    slow.btb_ready_pct = 12;
+    slow.ind_ready_pct = 12;
+    phase("write-wait", slow, 1000);
 
     // The same retire again, so that BTB writes repeat
     Knobs again = normal;
     again.repeat_pct = 70;
     again.btb_ready_pct = 40;
     phase("repeated-writes", again, 1000);
+
+    // FIRSTs retired alone, their SECONDs later or discarded
+    Knobs split = normal;
+    split.pair_pct = 10;
+    split.split_pct = 70;
+    split.bdisc_pct = 15;
+    split.own_bdisc_pct = 15;
+    split.retire_pct = 80;
+    phase("split-pairs", split, 1500);
 
     Knobs sparse = normal;
     sparse.grant0_pct = 15;
@@ -1598,18 +1996,18 @@ int Bench::run() {
 
     // Weight reads held back for cycles after the status read of their
     // job, and the other way round
-    Knobs split = normal;
-    split.neural_pct = 95;
-    split.retire_pct = 50;
-    split.grant0_pct = 100;
-    split.grant1_pct = 10;
-    phase("split-reads", split, 1000);
-    split.grant0_pct = 10;
-    split.grant1_pct = 100;
-    phase("split-reads-2", split, 1000);
+    Knobs late = normal;
+    late.neural_pct = 95;
+    late.retire_pct = 50;
+    late.grant0_pct = 100;
+    late.grant1_pct = 10;
+    phase("split-reads", late, 1000);
+    late.grant0_pct = 10;
+    late.grant1_pct = 100;
+    phase("split-reads-2", late, 1000);
 
     // A buffer full of jobs that need no read, waiting for their BTB and
-    // indirect writes, takes no block slot
+    // indirect writes, takes no block slot until a write has waited long
     drain(2000);
     Knobs quiet = normal;
     quiet.retire_pct = 100;
@@ -1627,9 +2025,11 @@ int Bench::run() {
     edge.brink_every = 100;
     phase("threshold-edge", edge, 2000);
 
-    // One retire per cycle with free ports must never drop
+    // One transfer per cycle with free ports must never drop
     Knobs full = normal;
     full.retire_pct = 100;
+    full.pair_pct = 0;
+    full.split_pct = 0;
     full.grant0_pct = full.grant1_pct = 100;
     full.btb_ready_pct = full.ind_ready_pct = 100;
     drain(2000);
@@ -1645,11 +2045,11 @@ int Bench::run() {
     sweep.sweep = true;
     sweep.retire_pct = 80;
     phase("sweep", sweep, 200);
-    drain(2000);
   }
 
   // Reset in mid-traffic, then a retire in the first cycle after it
   {
+    drain(2000);
     Knobs busy;
     busy.retire_pct = 100;
     busy.grant0_pct = busy.grant1_pct = 30;
@@ -1667,23 +2067,38 @@ int Bench::run() {
   drain(4000);
 
   printf("  created %llu committed %llu dropped %llu oldest, %llu new, btb %llu (%llu repeats "
-         "skipped) ind %llu\n",
+         "skipped, %llu second writes of a job) ind %llu (%llu second writes of a job)\n",
          static_cast<unsigned long long>(cnt_.created),
          static_cast<unsigned long long>(cnt_.committed),
          static_cast<unsigned long long>(cnt_.dropped_old),
          static_cast<unsigned long long>(cnt_.dropped_new),
          static_cast<unsigned long long>(cnt_.btb_writes),
          static_cast<unsigned long long>(cnt_.btb_repeats),
-         static_cast<unsigned long long>(cnt_.ind_writes));
+         static_cast<unsigned long long>(cnt_.two_btb),
+         static_cast<unsigned long long>(cnt_.ind_writes),
+         static_cast<unsigned long long>(cnt_.two_ind));
+  printf("  committed jobs: alone %llu, pair %llu, split pair %llu, A after a discarded SECOND %llu, "
+         "FIRST with its SECOND discarded at once %llu; parts that waited after the discard %llu; pairs with work "
+         "in B only %llu\n",
+         static_cast<unsigned long long>(cnt_.kinds[kKindAlone]),
+         static_cast<unsigned long long>(cnt_.kinds[kKindPair]),
+         static_cast<unsigned long long>(cnt_.kinds[kKindSplit]),
+         static_cast<unsigned long long>(cnt_.kinds[kKindOrphan]),
+         static_cast<unsigned long long>(cnt_.kinds[kKindFirstDisc]),
+         static_cast<unsigned long long>(cnt_.late_orphans),
+         static_cast<unsigned long long>(cnt_.b_only));
   printf("  commits without reads %llu, weight writes without a status write %llu, loop updates "
          "without reads %llu, decisions the commit threshold would change %llu\n",
          static_cast<unsigned long long>(cnt_.no_read),
          static_cast<unsigned long long>(cnt_.weight_only),
          static_cast<unsigned long long>(cnt_.loop_only),
          static_cast<unsigned long long>(cnt_.late_theta));
-  printf("  trained %llu, threshold moves %llu, back-to-back commits on one row %llu, "
-         "reads beside a commit of their row %llu, full cycles %llu, retires in the sweep %llu\n",
+  printf("  trained %llu, both blocks trained %llu (one 1D row %llu), threshold moves %llu, "
+         "back-to-back commits on one row %llu, reads beside a commit of their row %llu, full cycles "
+         "%llu, retires in the sweep %llu\n",
          static_cast<unsigned long long>(cnt_.trained),
+         static_cast<unsigned long long>(cnt_.both_train),
+         static_cast<unsigned long long>(cnt_.shared_rows),
          static_cast<unsigned long long>(cnt_.theta_moves),
          static_cast<unsigned long long>(cnt_.overlap),
          static_cast<unsigned long long>(cnt_.same_cycle_read),
@@ -1699,9 +2114,10 @@ int Bench::run() {
          static_cast<unsigned long long>(cnt_.same_cycle),
          static_cast<unsigned long long>(cnt_.read_ahead),
          static_cast<unsigned long long>(cnt_.stale_fixed));
-  printf("  level high %llu cycles, 12 or more jobs with job A waiting for no read %llu cycles, "
-         "%llu of them with jobs that need no read\n",
+  printf("  level high %llu cycles (%llu for a write wait alone), 12 or more jobs with job A "
+         "waiting for no read %llu cycles, %llu of them with jobs that need no read\n",
          static_cast<unsigned long long>(cnt_.level_high),
+         static_cast<unsigned long long>(cnt_.wait_level),
          static_cast<unsigned long long>(cnt_.high_no_read),
          static_cast<unsigned long long>(cnt_.quiet_high));
 
@@ -1719,6 +2135,7 @@ int Bench::run() {
                {"reads of job B", cnt_.read_ahead},
                {"reads older than the last commit to their row", cnt_.stale_fixed},
                {"cycles with the level high", cnt_.level_high},
+               {"cycles with the level high for a write wait alone", cnt_.wait_level},
                {"12 or more jobs with job A waiting for no read", cnt_.high_no_read},
                {"12 or more jobs that need no read", cnt_.quiet_high},
                {"threshold moves", cnt_.theta_moves},
@@ -1728,8 +2145,18 @@ int Bench::run() {
                {"decisions the commit threshold would change", cnt_.late_theta},
                {"indirect writes", cnt_.ind_writes},
                {"repeated BTB writes skipped", cnt_.btb_repeats},
+               {"second BTB writes of a job", cnt_.two_btb},
+               {"second indirect writes of a job", cnt_.two_ind},
                {"new slot 1 targets in the near range", cnt_.s1_near},
                {"new slot 1 targets out of the near range", cnt_.s1_far},
+               {"pair jobs", cnt_.kinds[kKindPair]},
+               {"split pairs, B retired later", cnt_.kinds[kKindSplit]},
+               {"jobs of A after its SECOND was discarded", cnt_.kinds[kKindOrphan]},
+               {"FIRSTs whose SECOND was discarded in their retire cycle", cnt_.kinds[kKindFirstDisc]},
+               {"parts that waited after their SECOND was discarded", cnt_.late_orphans},
+               {"pairs with work in B only", cnt_.b_only},
+               {"commits with both blocks training", cnt_.both_train},
+               {"commits with both blocks on one 1D row", cnt_.shared_rows},
                {"retires in the sweep", cnt_.sweep_retires}};
   for (const auto& g : goals) {
     if (g.value == 0) {
