@@ -132,48 +132,39 @@ module akb_fv_train_sva #(
     input logic [13:0] ftq_count,
     input logic        ftq_mode,
     input logic [ 4:0] trn_pending,
-    input logic       ftq_rt_valid,
-    input logic       ftq_rt_hart,
-    input logic       rt_head_ok,
-    input logic       rt_held_ok,
-    input logic       rt_pc_ok,
-    input logic       rt_blank_ok,
-    input logic [1:0] pend_now,
-    input logic [1:0] pend_hold,
-    input logic [1:0] pend_flush,
-    input logic [1:0] pend_served,
-    input logic [3:0] pend_age,
-    input logic       trn_commit_valid,
-    input logic       trn_bfn_bst_we,
-    input logic [7:0] trn_bfn_bst_wrow,
-    input logic [7:0] front_row,
-    input logic [4:0] jobs_q,
-    input logic       trn_drop,
-    input logic       trn_empty,
-    input logic       job_arrive
+    input logic [ 1:0] queue_ok,
+    input logic [ 1:0] rt_ok,
+    input logic [ 1:0] exp_rt,
+    input logic [ 1:0] held,
+    input logic [ 1:0] orphan,
+    input logic        rt_second,
+    input logic        trn_commit_valid,
+    input logic [ 1:0] trn_bfn_bst_we,
+    input logic [15:0] trn_bfn_bst_wrow,
+    input logic [ 1:0] front_lanes,
+    input logic [15:0] front_rows,
+    input logic [ 4:0] jobs_q,
+    input logic        trn_drop,
+    input logic        trn_empty,
+    input logic        job_arrive
 );
 
-  localparam logic [1:0] RT_SLACK = 2'd2;
-  localparam logic [6:0] HALF     = 7'(FTQ_DEPTH / 2);
-  localparam logic [6:0] FULL     = 7'(FTQ_DEPTH);
+  localparam logic [6:0] HALF = 7'(FTQ_DEPTH / 2);
+  localparam logic [6:0] FULL = 7'(FTQ_DEPTH);
 
   default clocking sva_cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
-  // Retire of held entries, oldest first, with their own data
-  ap_rt_held : assert property (ftq_rt_valid |-> rt_held_ok);
-  ap_rt_head : assert property (ftq_rt_valid |-> rt_head_ok);
-  ap_rt_data : assert property (ftq_rt_valid |-> rt_pc_ok && rt_blank_ok);
-
-  // A retire at the port reaches training once
-  ap_rt_source : assert property (ftq_rt_valid |-> pend_served[ftq_rt_hart]);
+  // A retire transfer reaches training once, in the cycle after the port,
+  // at the head of its hart with the entries' own data and roles
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    ap_rt : assert property (rt_ok[lane]);
+  end
 
   for (genvar hart = 0; hart < 2; hart++) begin : g_hart
-    ap_rt_served : assert property (pend_now[hart] && !pend_hold[hart] && !pend_flush[hart]
-                                    && pend_age[hart*2+:2] >= RT_SLACK |-> pend_served[hart]);
-    cp_rt_late : cover property (pend_served[hart] && pend_age[hart*2+:2] != 2'd0);
+    ap_queue : assert property (queue_ok[hart]);
 
     // Occupancy stays within the half of the hart
     logic [6:0] half_size;
@@ -185,18 +176,25 @@ module akb_fv_train_sva #(
     cp_full : cover property (ftq_mode && ftq_count[hart*7+:7] == HALF);
   end
 
+  cp_pair_rt : cover property (exp_rt == 2'b11);
+
   // Jobs commit once, in creation order, unless dropped
   ap_job_commit : assert property (trn_commit_valid |-> jobs_q != 5'd0);
-  ap_job_row : assert property (trn_commit_valid |-> trn_bfn_bst_we && trn_bfn_bst_wrow == front_row);
+  ap_job_lanes : assert property (trn_commit_valid |-> trn_bfn_bst_we == front_lanes);
+  ap_job_row_a : assert property (trn_commit_valid |-> trn_bfn_bst_wrow[7:0] == front_rows[7:0]);
+  ap_job_row_b : assert property (trn_commit_valid && front_lanes[1] |-> trn_bfn_bst_wrow[15:8] == front_rows[15:8]);
   ap_job_drop : assert property (trn_drop |-> job_arrive);
   ap_job_room : assert property (jobs_q <= 5'd16);
   ap_job_enter : assert property (job_arrive |=> !trn_empty);
+  ap_held_busy : assert property (|held || |orphan |-> !trn_empty);
 
   // Every job in the buffer leaves by a commit or a counted drop
   ap_job_kept : assert property (trn_pending == jobs_q);
 
   cp_drop : cover property (trn_drop);
   cp_commit : cover property (trn_commit_valid);
+  cp_pair : cover property (trn_commit_valid && front_lanes == 2'b11);
+  cp_split : cover property (rt_second);
 
 endmodule
 
@@ -208,7 +206,13 @@ module akb_fv_progress_sva (
     input logic       clk,
     input logic       rst_n,
     input logic [1:0] ftq_rd_valid_rd,
-    input logic [1:0] issue
+    input logic [1:0] issue,
+    input logic [1:0] pipe_valid_p0,
+    input logic [1:0] wait_q,
+    input logic [1:0] pipe_eligible_p0,
+    input logic [1:0] pipe_first_p0,
+    input logic       pipe_hart_p0,
+    input logic       older
 );
 
   default clocking sva_cb @(posedge clk);
@@ -221,6 +225,11 @@ module akb_fv_progress_sva (
   for (genvar hart = 0; hart < 2; hart++) begin : g_hart
     ap_limit : assert property (ftq_rd_valid_rd[hart] |-> ##[1:5] (issue[hart] || ftq_rd_valid_rd[hart]));
     cp_limit : cover property (ftq_rd_valid_rd[hart] ##1 (!issue[hart] && !ftq_rd_valid_rd[hart]) [* 4] ##1 issue[hart]);
+    ap_alone : assert property (issue[hart] && wait_q[hart] |-> !pipe_valid_p0[1]);
   end
+
+  // Of two waiting restarts the older goes first
+  ap_order : assert property (pipe_eligible_p0 == 2'b11 && pipe_first_p0 == 2'b11 && wait_q == 2'b11
+                              |-> pipe_hart_p0 == older);
 
 endmodule

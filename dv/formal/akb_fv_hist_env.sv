@@ -10,21 +10,21 @@ module akb_fv_hist_env #(
     input logic        rst_n,
     input logic        ctl_two_hart,
 
-    input logic        pipe_valid_p1,
+    input logic [ 1:0] pipe_valid_p1,
     input logic        pipe_hart_p1,
     input logic        pipe_hart_p3,
     input logic        pipe_p3_override,
-    input logic        pipe_cmt_valid,
+    input logic [ 1:0] pipe_cmt_valid,
     input logic        pipe_cmt_hart,
-    input logic [ 5:0] pipe_cmt_idx,
+    input logic [11:0] pipe_cmt_idx,
 
     input logic [11:0] ftq_head_idx,
     input logic [ 1:0] ftq_rd_valid_rd,
     input logic [ 1:0] ftq_rd_all_rd,
     input logic [11:0] ftq_rd_idx_rd,
-    input logic        ftq_rt_valid,
+    input logic [ 1:0] ftq_rt_valid,
     input logic        ftq_rt_hart,
-    input logic [ 5:0] ftq_rt_idx,
+    input logic [11:0] ftq_rt_idx,
 
     input logic [ 1:0] hist_repairing,
 
@@ -56,12 +56,19 @@ module akb_fv_hist_env #(
   end
 
   // Units in reset drive nothing
+  // Lane 1 never goes without lane 0
+  always @(posedge clk) begin
+    asm_lane_p1 : assume (!pipe_valid_p1[1] || pipe_valid_p1[0]);
+    asm_lane_cmt : assume (!pipe_cmt_valid[1] || pipe_cmt_valid[0]);
+    asm_lane_rt : assume (!ftq_rt_valid[1] || ftq_rt_valid[0]);
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      asm_reset_cmt : assume (!pipe_cmt_valid);
-      asm_reset_rt : assume (!ftq_rt_valid);
+      asm_reset_cmt : assume (pipe_cmt_valid == 2'b00);
+      asm_reset_rt : assume (ftq_rt_valid == 2'b00);
       asm_reset_rd : assume (ftq_rd_valid_rd == 2'b00);
-      asm_reset_p1 : assume (!pipe_valid_p1);
+      asm_reset_p1 : assume (pipe_valid_p1 == 2'b00);
       asm_reset_p3 : assume (!pipe_p3_override);
     end
   end
@@ -109,6 +116,8 @@ module akb_fv_hist_env #(
     logic       rd_part;
     logic       cmt;
     logic       rt;
+    logic [1:0] cmt_n;
+    logic [1:0] rt_n;
     logic [3:0] count_rd;
     logic [2:0] quiet_q;
     logic       quiet;
@@ -118,8 +127,10 @@ module akb_fv_hist_env #(
     assign rd_idx  = ftq_rd_idx_rd[hart*6+:6];
     assign rd_dist = ring_dist(hart, head_q, rd_idx);
     assign rd_part = ftq_rd_valid_rd[hart] && !ftq_rd_all_rd[hart];
-    assign cmt     = pipe_cmt_valid && (pipe_cmt_hart == hart);
-    assign rt      = ftq_rt_valid && (ftq_rt_hart == hart);
+    assign cmt     = pipe_cmt_valid[0] && (pipe_cmt_hart == hart);
+    assign rt      = ftq_rt_valid[0] && (ftq_rt_hart == hart);
+    assign cmt_n   = cmt ? 2'(pipe_cmt_valid[0]) + 2'(pipe_cmt_valid[1]) : 2'd0;
+    assign rt_n    = rt ? 2'(ftq_rt_valid[0]) + 2'(ftq_rt_valid[1]) : 2'd0;
 
     assign count_rd = rd_dist + 4'd1;
 
@@ -128,10 +139,10 @@ module akb_fv_hist_env #(
         head_q  <= (hart == 1) ? 6'(HALF) : 6'd0;
         count_q <= 4'd0;
       end else begin
-        if (rt) head_q <= ring_add(hart, head_q, 4'd1);
+        if (rt) head_q <= ring_add(hart, head_q, 4'(rt_n));
         if (ftq_rd_all_rd[hart]) count_q <= 4'd0;
-        else if (ftq_rd_valid_rd[hart]) count_q <= count_rd - 4'(rt);
-        else count_q <= count_q + 4'(cmt) - 4'(rt);
+        else if (ftq_rd_valid_rd[hart]) count_q <= count_rd - 4'(rt_n);
+        else count_q <= count_q + 4'(cmt_n) - 4'(rt_n);
       end
     end
 
@@ -162,23 +173,26 @@ module akb_fv_hist_env #(
           asm_idle_cmt : assume (!cmt);
           asm_idle_rt : assume (!rt);
           asm_idle_rd : assume (!ftq_rd_valid_rd[hart]);
-          asm_idle_p1 : assume (!(pipe_valid_p1 && pipe_hart_p1 == hart));
+          asm_idle_p1 : assume (!(pipe_valid_p1[0] && pipe_hart_p1 == hart));
           asm_idle_p3 : assume (!(pipe_p3_override && pipe_hart_p3 == hart));
         end else begin
           asm_head : assume (ftq_head_idx[hart*6+:6] == head_q);
         end
 
-        // Commit at the tail of a hart with a free entry
+        // Commit at the tail of a hart with free entries, lane 1 after it
         if (cmt) begin
-          asm_cmt_free : assume (count_q < ring_size());
-          asm_cmt_tail : assume (pipe_cmt_idx == tail);
+          asm_cmt_free : assume (count_q + 4'(cmt_n) <= ring_size());
+          asm_cmt_tail : assume (pipe_cmt_idx[5:0] == tail);
+          asm_cmt_next : assume (!pipe_cmt_valid[1] || pipe_cmt_idx[11:6] == ring_add(hart, tail, 4'd1));
           asm_cmt_quiet : assume (!quiet && quiet_q == 3'd0);
         end
 
-        // Retire names the head of a hart that holds entries
+        // Retire names the head of a hart that holds entries, lane 1 the
+        // entry after it
         if (rt) begin
-          asm_rt_held : assume (count_q != 4'd0);
-          asm_rt_head : assume (ftq_rt_idx == head_q);
+          asm_rt_held : assume (count_q >= 4'(rt_n));
+          asm_rt_head : assume (ftq_rt_idx[5:0] == head_q);
+          asm_rt_next : assume (!ftq_rt_valid[1] || ftq_rt_idx[11:6] == ring_add(hart, head_q, 4'd1));
         end
 
         // A redirect names an entry the hart holds, and a retire of that
@@ -186,10 +200,10 @@ module akb_fv_hist_env #(
         if (rd_part) begin
           asm_rd_ring : assume (in_ring(hart, rd_idx));
           asm_rd_held : assume (rd_dist < count_q);
-          asm_rd_rt : assume (!(rt && rd_dist == 4'd0));
+          asm_rd_rt : assume (rd_dist >= 4'(rt_n));
         end
 
-        if (pipe_valid_p1 && pipe_hart_p1 == hart) begin
+        if (pipe_valid_p1[0] && pipe_hart_p1 == hart) begin
           asm_p1_quiet : assume (!quiet_q[0]);
           asm_p1_started : assume (started_q);
         end

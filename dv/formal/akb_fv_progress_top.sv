@@ -16,19 +16,23 @@ module akb_fv_progress_top #(
     input logic [11:0] ftq_free,
     input logic [ 1:0] ftq_rd_valid_rd,
     input logic [ 1:0] ftq_rd_all_rd,
+    input logic [ 1:0] ftq_rd_exe_rd,
     input logic [11:0] ftq_rd_idx_rd,
     input logic [93:0] ftq_rd_next_pc_rd,
     input logic [11:0] ftq_head_idx,
-    input logic        ftq_rt_valid,
+    input logic [ 1:0] ftq_rt_valid,
     input logic        ftq_rt_hart,
+    input logic [11:0] ftq_rt_idx,
     input logic        trn_level_high,
-    input logic        l0_hit_p0,
-    input logic [46:0] l0_next_pc_p0,
-    input logic        pipe_valid_p1,
+    input logic [ 1:0] l0_hit_p0,
+    input logic [93:0] l0_next_pc_p0,
+    input logic [ 1:0] l0_an_valid_p0,
+    input logic [93:0] l0_an_pc_p0,
+    input logic [ 1:0] pipe_valid_p1,
     input logic        pipe_hart_p1,
-    input logic        pipe_valid_p2,
+    input logic [ 1:0] pipe_valid_p2,
     input logic        pipe_hart_p2,
-    input logic        pipe_valid_p3,
+    input logic [ 1:0] pipe_valid_p3,
     input logic        pipe_hart_p3,
     input logic        pipe_p1_override,
     input logic [46:0] pipe_next_pc_p1,
@@ -43,8 +47,10 @@ module akb_fv_progress_top #(
   localparam int REPAIR_LIMIT = 6;
 
   logic [1:0] hist_repairing;
-  logic       pipe_valid_p0;
+  logic [1:0] pipe_valid_p0;
   logic       pipe_hart_p0;
+  logic [1:0] pipe_first_p0;
+  logic [1:0] pipe_eligible_p0;
 
   // ==========================================================================
   // Units
@@ -60,10 +66,13 @@ module akb_fv_progress_top #(
       .ftq_free          (ftq_free),
       .ftq_rd_valid_rd   (ftq_rd_valid_rd),
       .ftq_rd_next_pc_rd (ftq_rd_next_pc_rd),
+      .ftq_rd_exe_rd     (ftq_rd_exe_rd),
       .hist_repairing    (hist_repairing),
       .trn_level_high    (trn_level_high),
       .l0_hit_p0         (l0_hit_p0),
       .l0_next_pc_p0     (l0_next_pc_p0),
+      .l0_an_valid_p0    (l0_an_valid_p0),
+      .l0_an_pc_p0       (l0_an_pc_p0),
       .pipe_valid_p1     (pipe_valid_p1),
       .pipe_hart_p1      (pipe_hart_p1),
       .pipe_valid_p2     (pipe_valid_p2),
@@ -82,9 +91,12 @@ module akb_fv_progress_top #(
       .pipe_blank_p0     (),
       .pipe_pred_p0      (),
       .pipe_seq_p0       (),
+      .pipe_cause_p0     (),
       .pipe_pc_valid_p0  (),
-      .pipe_first_p0     (),
-      .pipe_eligible_p0  (),
+      .pipe_first_p0     (pipe_first_p0),
+      .pipe_eligible_p0  (pipe_eligible_p0),
+      .pipe_credit2_p0   (),
+      .pipe_older_p0     (),
       .pipe_train_take_p0(),
       .pipe_train_lost_p0()
   );
@@ -101,8 +113,7 @@ module akb_fv_progress_top #(
       .rst_n             (rst_n),
       .ctl_key0          (32'd0),
       .ctl_key1          (32'd0),
-      .ctl_two_hart      (TWO_HART),
-      .pipe_valid_p1     (1'b0),
+      .pipe_valid_p1     ('0),
       .pipe_hart_p1      (1'b0),
       .pipe_pc_p1        ('0),
       .pipe_blank_p1     (1'b0),
@@ -111,12 +122,13 @@ module akb_fv_progress_top #(
       .pipe_slot_type_p1 ('0),
       .pipe_reach_p1     ('0),
       .pipe_taken_p1     ('0),
+      .pipe_p1_disc_b    (1'b0),
       .bfn_status_p1     ('0),
       .pipe_hart_p3      (1'b0),
       .loop_id_p3        ('0),
       .pipe_p3_override  (1'b0),
       .pipe_blk_p3       ('0),
-      .pipe_cmt_valid    (1'b0),
+      .pipe_cmt_valid    ('0),
       .pipe_cmt_hart     (1'b0),
       .pipe_cmt_idx      ('0),
       .pipe_cmt_entry    ('0),
@@ -129,7 +141,7 @@ module akb_fv_progress_top #(
       .ftq_rd_type_rd    ('0),
       .ftq_rt_valid      (ftq_rt_valid),
       .ftq_rt_hart       (ftq_rt_hart),
-      .ftq_rt_idx        ('0),
+      .ftq_rt_idx        (ftq_rt_idx),
       .ftq_rt_outcome    ('0),
       .ftq_rt_entry      ('0),
       .hist_w1d_row_p1   (),
@@ -163,7 +175,7 @@ module akb_fv_progress_top #(
   logic [1:0] issue;
 
   for (genvar hart = 0; hart < 2; hart++) begin : g_wait
-    assign issue[hart] = pipe_valid_p0 && pipe_hart_p0 == hart;
+    assign issue[hart] = pipe_valid_p0[0] && pipe_hart_p0 == hart;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -186,6 +198,9 @@ module akb_fv_progress_top #(
   always @(posedge clk) begin
     if (first_q) asm_reset_first : assume (!rst_n);
     if (!TWO_HART) asm_one_hart : assume (!ftq_rd_valid_rd[1] && !pipe_park_valid[1] && !pipe_park_ready[1]);
+    asm_exe_rd : assume ((ftq_rd_exe_rd & ~ftq_rd_valid_rd) == 2'b00);
+    asm_rt_lanes : assume (!ftq_rt_valid[1] || ftq_rt_valid[0]);
+    if (!TWO_HART) asm_rt_one_hart : assume (!ftq_rt_valid[0] || !ftq_rt_hart);
   end
 
   // Entries of a hart lie in its half of the 48 entries
@@ -193,6 +208,20 @@ module akb_fv_progress_top #(
     if (!TWO_HART) return idx < 6'd48;
     return hart == 0 ? idx < 6'd24 : (idx >= 6'd24 && idx < 6'd48);
   endfunction
+
+  function automatic logic [5:0] half_next(input int hart, input logic [5:0] idx);
+    if (!TWO_HART) return (idx == 6'd47) ? 6'd0 : idx + 6'd1;
+    if (hart == 0) return (idx == 6'd23) ? 6'd0 : idx + 6'd1;
+    return (idx == 6'd47) ? 6'd24 : idx + 6'd1;
+  endfunction
+
+  // Retire lanes name the head and the entry after it
+  always @(posedge clk) begin
+    if (ftq_rt_valid[0]) begin
+      asm_rt_head : assume (ftq_rt_idx[5:0] == ftq_head_idx[ftq_rt_hart*6+:6]);
+      asm_rt_next : assume (!ftq_rt_valid[1] || ftq_rt_idx[11:6] == half_next(ftq_rt_hart, ftq_rt_idx[5:0]));
+    end
+  end
 
   for (genvar hart = 0; hart < 2; hart++) begin : g_rule
     always @(posedge clk) begin
@@ -210,12 +239,33 @@ module akb_fv_progress_top #(
   // Properties
   // ==========================================================================
 
+  // Hart whose redirect was accepted first. Of two in one cycle the execute
+  // one, and hart 0 when both came from the same kind of port.
+  logic older_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) older_q <= 1'b0;
+    else if (ftq_rd_valid_rd == 2'b01) older_q <= 1'b1;
+    else if (ftq_rd_valid_rd == 2'b10) older_q <= 1'b0;
+    else if (ftq_rd_valid_rd == 2'b11) older_q <= ftq_rd_exe_rd == 2'b10;
+  end
+
   for (genvar hart = 0; hart < 2; hart++) begin : g_prop
     always @(posedge clk) begin
       if (rst_n) begin
         ast_limit : assert property (!(wait_q[hart] && age_q[hart] == 3'(REPAIR_LIMIT)) || issue[hart]
                                      || ftq_rd_valid_rd[hart]);
+        ast_alone : assert property (!(issue[hart] && wait_q[hart]) || !pipe_valid_p0[1]);
       end
+    end
+  end
+
+  // The older redirect restarts first
+  always @(posedge clk) begin
+    if (rst_n && TWO_HART) begin
+      ast_order : assert property (!(pipe_eligible_p0 == 2'b11 && pipe_first_p0 == 2'b11 && wait_q == 2'b11)
+                                   || pipe_hart_p0 == older_q);
+      cov_both : cover property (wait_q == 2'b11 && issue != 2'b00);
     end
   end
 

@@ -15,25 +15,25 @@ module akb_fv_repair_prop #(
     input logic                             rst_n,
     input logic                             ctl_two_hart,
 
-    // Pipeline
-    input logic                             p1_valid,
-    input logic                             p1_live,
+    // Pipeline, lane l at field l
+    input logic [                      1:0] p1_valid,
+    input logic [                      1:0] p1_live,
     input logic                             p1_hart,
     input logic                             p1_blank,
-    input logic [                     46:0] p1_pc,
-    input logic [                      3:0] p1_off1,
-    input logic [                      2:0] p1_type1,
-    input logic                             p1_cmp1,
-    input logic                             p1_reach1,
-    input logic                             p1_taken1,
-    input logic                             valid_p2,
+    input logic [                     93:0] p1_pc,
+    input logic [                      7:0] p1_off1,
+    input logic [                      5:0] p1_type1,
+    input logic [                      1:0] p1_cmp1,
+    input logic [                      1:0] p1_reach1,
+    input logic [                      1:0] p1_taken1,
+    input logic [                      1:0] valid_p2,
     input logic                             hart_p2,
-    input logic                             valid_p3,
+    input logic [                      1:0] valid_p3,
     input logic                             hart_p3,
     input logic                             override_p3,
-    input logic [                    335:0] entry_p3,
-    input logic                             cmt_valid,
-    input logic [                      5:0] cmt_idx,
+    input logic [                    671:0] entry_p3,
+    input logic [                      1:0] cmt_valid,
+    input logic [                     11:0] cmt_idx,
 
     // FTQ
     input logic [                     11:0] env_head,
@@ -46,10 +46,10 @@ module akb_fv_repair_prop #(
     input logic [                    335:0] rd_fixed1,
     input logic [                      3:0] rd_ras_op,
     input logic [                     93:0] rd_ras_push,
-    input logic                             rt_valid,
+    input logic [                      1:0] rt_valid,
     input logic                             rt_hart,
-    input logic [                      3:0] rt_outcome,
-    input logic [                    335:0] rt_entry,
+    input logic [                      7:0] rt_outcome,
+    input logic [                    671:0] rt_entry,
 
     // Observed state
     input logic [                      1:0] hist_repairing,
@@ -93,24 +93,55 @@ module akb_fv_repair_prop #(
   logic [4:0]           model_ptr_q[2];
   logic [PC_W-1:0]      model_stack_q[2][RAS_DEPTH];
   logic [RAS_DEPTH-1:0] model_written_q[2];
-  ckpt_t           ckpt_p1;
-  ckpt_t           ckpt_p2_q;
-  ckpt_t           ckpt_p3_q;
+  ckpt_t           ckpt_p1[2];
+  ckpt_t           ckpt_p2_q[2];
+  ckpt_t           ckpt_p3_q[2];
   ckpt_t           ckpt_rec_q[FTQ_DEPTH];
+  logic [1:0]      p1_op[2];
+  logic [PC_W-1:0] p1_push[2];
 
-  // A checkpoint of an entry never written since reset restores no value
-  assign ckpt_p1.known = model_written_q[p1_hart][model_ptr_q[p1_hart]];
-  assign ckpt_p1.ptr   = model_ptr_q[p1_hart];
-  assign ckpt_p1.top   = model_stack_q[p1_hart][model_ptr_q[p1_hart]];
+  // P1 operation of each block from its slot 1
+  for (genvar lane = 0; lane < 2; lane++) begin : g_p1_op
+    always_comb begin
+      p1_op[lane]   = RAS_NONE;
+      p1_push[lane] = ret_addr(p1_pc[lane*47+:47], p1_off1[lane*4+:4], p1_cmp1[lane]);
+      if (p1_valid[lane] && !p1_blank && p1_reach1[lane] && p1_taken1[lane]) begin
+        if (p1_type1[lane*3+:3] == AKB_BR_CALL || p1_type1[lane*3+:3] == AKB_BR_ICALL) p1_op[lane] = RAS_PUSH;
+        if (p1_type1[lane*3+:3] == AKB_BR_RET) p1_op[lane] = RAS_POP;
+      end
+    end
+  end
+
+  // A's checkpoint is the stack before the pair and B's the stack after A's
+  // P1 operation, whether or not a kill stops that operation. A checkpoint
+  // of an entry never written since reset restores no value.
+  always_comb begin
+    logic [4:0] ptr;
+    ptr = model_ptr_q[p1_hart];
+    ckpt_p1[0].known = model_written_q[p1_hart][ptr];
+    ckpt_p1[0].ptr   = ptr;
+    ckpt_p1[0].top   = model_stack_q[p1_hart][ptr];
+    ckpt_p1[1]       = ckpt_p1[0];
+    if (p1_op[0] == RAS_PUSH) begin
+      ckpt_p1[1].known = 1'b1;
+      ckpt_p1[1].ptr   = ras_inc(ptr);
+      ckpt_p1[1].top   = p1_push[0];
+    end else if (p1_op[0] == RAS_POP) begin
+      ckpt_p1[1].known = model_written_q[p1_hart][ras_dec(ptr)];
+      ckpt_p1[1].ptr   = ras_dec(ptr);
+      ckpt_p1[1].top   = model_stack_q[p1_hart][ras_dec(ptr)];
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (cmt_valid) ckpt_rec_q[cmt_idx] <= ckpt_p3_q;
+    for (int lane = 0; lane < 2; lane++)
+      if (cmt_valid[lane]) ckpt_rec_q[cmt_idx[lane*6+:6]] <= ckpt_p3_q[lane];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ckpt_p2_q <= '0;
-      ckpt_p3_q <= '0;
+      ckpt_p2_q <= '{default: '0};
+      ckpt_p3_q <= '{default: '0};
     end else begin
       ckpt_p2_q <= ckpt_p1;
       ckpt_p3_q <= ckpt_p2_q;
@@ -122,23 +153,31 @@ module akb_fv_repair_prop #(
     ckpt_t           ckpt;
     logic [1:0]      op;
     logic [PC_W-1:0] push;
+    logic [1:0]      op_b;
     logic [4:0]      ptr;
-    logic            retire;
+    logic [4:0]      ptr_b;
+    logic [1:0]      retired;
     logic [5:0]      head;
     logic [3:0]      count;
     logic [5:0]      oldest;
+    logic            last;
 
     // Oldest entry left after a retire in the same cycle
-    assign retire = rt_valid && rt_hart == hart;
-    assign head   = env_head[hart*6+:6];
-    assign count  = env_count[hart*4+:4] - 4'(retire);
-    assign oldest = retire ? ring_next(hart, head) : head;
+    assign retired = (rt_hart == hart) ? 2'(rt_valid[0]) + 2'(rt_valid[1]) : 2'd0;
+    assign head    = env_head[hart*6+:6];
+    assign count   = env_count[hart*4+:4] - 4'(retired);
+    assign oldest  = (retired == 2'd2) ? ring_next(hart, ring_next(hart, head))
+                   : (retired == 2'd1) ? ring_next(hart, head) : head;
+
+    // A P3 override restores the checkpoint of the last committed block
+    assign last = cmt_valid[1];
 
     always_comb begin
       restore = 1'b0;
       ckpt    = '0;
       op      = RAS_NONE;
       push    = '0;
+      op_b    = RAS_NONE;
       if (rd_valid[hart]) begin
         if (!rd_all[hart]) begin
           restore = 1'b1;
@@ -146,29 +185,27 @@ module akb_fv_repair_prop #(
         end else if (count != 4'd0) begin
           restore = 1'b1;
           ckpt    = ckpt_rec_q[oldest];
-        end else if (valid_p3 && hart_p3 == hart) begin
+        end else if (valid_p3[0] && hart_p3 == hart) begin
           restore = 1'b1;
-          ckpt    = ckpt_p3_q;
-        end else if (valid_p2 && hart_p2 == hart) begin
+          ckpt    = ckpt_p3_q[0];
+        end else if (valid_p2[0] && hart_p2 == hart) begin
           restore = 1'b1;
-          ckpt    = ckpt_p2_q;
-        end else if (p1_valid && p1_hart == hart) begin
-          restore = 1'b1;
-          ckpt    = ckpt_p1;
+          ckpt    = ckpt_p2_q[0];
         end
         op   = rd_ras_op[hart*2+:2];
         push = rd_ras_push[hart*47+:47];
       end else if (override_p3 && hart_p3 == hart) begin
         restore = 1'b1;
-        ckpt    = ckpt_p3_q;
-        op      = ce_ras_op(entry_p3);
-        push    = ce_ras_push(entry_p3);
-      end else if (p1_live && p1_hart == hart && !p1_blank && p1_reach1 && p1_taken1) begin
-        if (p1_type1 == AKB_BR_CALL || p1_type1 == AKB_BR_ICALL) op = RAS_PUSH;
-        if (p1_type1 == AKB_BR_RET) op = RAS_POP;
-        push = ret_addr(p1_pc, p1_off1, p1_cmp1);
+        ckpt    = ckpt_p3_q[last];
+        op      = ce_ras_op(entry_p3[last*CE_W+:CE_W]);
+        push    = ce_ras_push(entry_p3[last*CE_W+:CE_W]);
+      end else if (p1_hart == hart) begin
+        if (p1_live[0]) op = p1_op[0];
+        if (p1_live[1]) op_b = p1_op[1];
+        push = p1_push[0];
       end
-      ptr = restore ? ckpt.ptr : model_ptr_q[hart];
+      ptr   = restore ? ckpt.ptr : model_ptr_q[hart];
+      ptr_b = ras_ptr_op(ptr, op);
     end
 
     // Entries not written since reset hold no value of the specification
@@ -177,9 +214,10 @@ module akb_fv_repair_prop #(
         model_ptr_q[hart]     <= '0;
         model_written_q[hart] <= '0;
       end else begin
-        model_ptr_q[hart] <= ras_ptr_op(ptr, op);
+        model_ptr_q[hart] <= ras_ptr_op(ptr_b, op_b);
         if (restore) model_written_q[hart][ckpt.ptr] <= ckpt.known;
         if (op == RAS_PUSH) model_written_q[hart][ras_inc(ptr)] <= 1'b1;
+        if (op_b == RAS_PUSH) model_written_q[hart][ras_inc(ptr_b)] <= 1'b1;
       end
     end
 
@@ -187,6 +225,7 @@ module akb_fv_repair_prop #(
       if (rst_n) begin
         if (restore) model_stack_q[hart][ckpt.ptr] <= ckpt.top;
         if (op == RAS_PUSH) model_stack_q[hart][ras_inc(ptr)] <= push;
+        if (op_b == RAS_PUSH) model_stack_q[hart][ras_inc(ptr_b)] <= p1_push[1];
       end
     end
   end
@@ -239,21 +278,38 @@ module akb_fv_repair_prop #(
     logic [CNT_W-1:0] exp_cnt;
     logic [      4:0] exp_ptr;
 
-    assign retire = rt_valid && rt_hart == hart;
-    assign commit = cmt_valid && hart_p3 == hart;
+    logic [HST_W-1:0] final_a;
+    logic [CNT_W-1:0] final_cnt_a;
+    logic [      4:0] cmt_ptr_a;
+
+    assign retire = rt_valid[0] && rt_hart == hart;
+    assign commit = cmt_valid[0] && hart_p3 == hart;
     assign head   = env_head[hart*6+:6];
     assign count  = env_count[hart*4+:4];
     assign idx    = rd_idx[hart*6+:6];
     assign fixed  = (hart == 0) ? rd_fixed0 : rd_fixed1;
 
-    assign rep_next     = retire ? hist_block(rep_q[hart], rt_entry, 1'b1, rt_outcome) : rep_q[hart];
-    assign rep_cnt_next = retire ? cnt_block(rep_cnt_q[hart], rt_entry, 1'b1, rt_outcome, WATCH)
-                                 : rep_cnt_q[hart];
+    // Retired blocks in lane order
+    always_comb begin
+      rep_next     = rep_q[hart];
+      rep_cnt_next = rep_cnt_q[hart];
+      for (int lane = 0; lane < 2; lane++) begin
+        if (retire && rt_valid[lane]) begin
+          rep_next     = hist_block(rep_next, rt_entry[lane*CE_W+:CE_W], 1'b1, rt_outcome[lane*4+:4]);
+          rep_cnt_next = cnt_block(rep_cnt_next, rt_entry[lane*CE_W+:CE_W], 1'b1, rt_outcome[lane*4+:4], WATCH);
+        end
+      end
+    end
+
+    // Committed path after lane 0
+    assign final_a     = hist_block(final_q[hart], entry_p3[0+:CE_W], 1'b0, 4'd0);
+    assign final_cnt_a = cnt_block(final_cnt_q[hart], entry_p3[0+:CE_W], 1'b0, 4'd0, WATCH);
+    assign cmt_ptr_a   = ras_ptr_op(cmt_ptr_q[hart], ce_ras_op(entry_p3[0+:CE_W]));
 
     // Repair base and replay. A retire of another entry in the same cycle is
     // applied first, as for a flush-all. The group base serves only when it
     // is held and not younger than the redirected entry.
-    assign head_next  = retire ? ring_next(hart, head) : head;
+    assign head_next  = !retire ? head : rt_valid[1] ? ring_next(hart, ring_next(hart, head)) : ring_next(hart, head);
     assign group      = idx & GROUP_MASK;
     assign group_held = ring_dist(hart, head_next, group) <= ring_dist(hart, head_next, idx);
     assign start      = group_held ? group : head_next;
@@ -278,7 +334,7 @@ module akb_fv_repair_prop #(
       if (rd_all[hart]) begin
         exp_hist = rep_next;
         exp_cnt  = rep_cnt_next;
-        exp_ptr  = (count - 4'(retire) != 4'd0) ? pre_ptr_q[head_next] : cmt_ptr_q[hart];
+        exp_ptr  = (count - 4'(retire) - 4'(retire && rt_valid[1]) != 4'd0) ? pre_ptr_q[head_next] : cmt_ptr_q[hart];
       end
     end
 
@@ -307,10 +363,14 @@ module akb_fv_repair_prop #(
           exp_cnt_q[hart]   <= exp_cnt;
           exp_ptr_q[hart]   <= exp_ptr;
         end else begin
-          if (commit) begin
-            final_q[hart]     <= hist_block(final_q[hart], entry_p3, 1'b0, 4'd0);
-            final_cnt_q[hart] <= cnt_block(final_cnt_q[hart], entry_p3, 1'b0, 4'd0, WATCH);
-            cmt_ptr_q[hart]   <= ras_ptr_op(cmt_ptr_q[hart], ce_ras_op(entry_p3));
+          if (commit && !cmt_valid[1]) begin
+            final_q[hart]     <= final_a;
+            final_cnt_q[hart] <= final_cnt_a;
+            cmt_ptr_q[hart]   <= cmt_ptr_a;
+          end else if (commit) begin
+            final_q[hart]     <= hist_block(final_a, entry_p3[CE_W+:CE_W], 1'b0, 4'd0);
+            final_cnt_q[hart] <= cnt_block(final_cnt_a, entry_p3[CE_W+:CE_W], 1'b0, 4'd0, WATCH);
+            cmt_ptr_q[hart]   <= ras_ptr_op(cmt_ptr_a, ce_ras_op(entry_p3[CE_W+:CE_W]));
           end
           if (pend_q[hart] && last_q[hart]) pend_q[hart] <= 1'b0;
         end
@@ -318,12 +378,17 @@ module akb_fv_repair_prop #(
     end
   end
 
-  // Committed-path state before each entry
+  // Committed-path state before each entry, lane 1 after lane 0
   always_ff @(posedge clk) begin
-    if (cmt_valid) begin
-      pre_hist_q[cmt_idx] <= final_q[hart_p3];
-      pre_cnt_q[cmt_idx]  <= final_cnt_q[hart_p3];
-      pre_ptr_q[cmt_idx]  <= cmt_ptr_q[hart_p3];
+    if (cmt_valid[0]) begin
+      pre_hist_q[cmt_idx[5:0]] <= final_q[hart_p3];
+      pre_cnt_q[cmt_idx[5:0]]  <= final_cnt_q[hart_p3];
+      pre_ptr_q[cmt_idx[5:0]]  <= cmt_ptr_q[hart_p3];
+    end
+    if (cmt_valid[1]) begin
+      pre_hist_q[cmt_idx[11:6]] <= hart_p3 ? g_hist[1].final_a : g_hist[0].final_a;
+      pre_cnt_q[cmt_idx[11:6]]  <= hart_p3 ? g_hist[1].final_cnt_a : g_hist[0].final_cnt_a;
+      pre_ptr_q[cmt_idx[11:6]]  <= hart_p3 ? g_hist[1].cmt_ptr_a : g_hist[0].cmt_ptr_a;
     end
   end
 
@@ -404,6 +469,7 @@ module akb_fv_repair_prop #(
           ast_replica_count : assert property (rep_cnt == rep_cnt_q[hart]);
         end
         cov_done : cover property (done);
+        cov_pair : cover property (cmt_valid == 2'b11 && hart_p3 == hart);
       end
     end
   end

@@ -15,24 +15,25 @@ module akb_fv_repair_top #(
     input logic        rst_n,
     input logic        ctl_two_hart,
 
-    // Block entering P1
-    input logic        in_p1_valid,
+    // Pair entering P1, lane l at field l
+    input logic [ 1:0] in_p1_valid,
     input logic        in_p1_hart,
-    input logic [46:0] in_p1_pc,
+    input logic [93:0] in_p1_pc,
     input logic        in_p1_blank,
-    input logic [ 1:0] in_p1_slot_valid,
-    input logic [ 7:0] in_p1_slot_off,
-    input logic [ 2:0] in_p1_s1_type,
-    input logic [ 1:0] in_p1_cmp,
-    input logic [ 1:0] in_p1_dir,
-    input logic [ 3:0] in_p1_status,
+    input logic [ 3:0] in_p1_slot_valid,
+    input logic [15:0] in_p1_slot_off,
+    input logic [ 5:0] in_p1_s1_type,
+    input logic [ 3:0] in_p1_cmp,
+    input logic [ 3:0] in_p1_dir,
+    input logic [ 7:0] in_p1_status,
+    input logic        in_p1_disc_b,
 
     // Final prediction in P3
-    input logic [ 1:0] in_p3_dir,
-    input logic        in_p3_extra,
-    input logic [ 1:0] in_p3_lhit,
-    input logic [ 1:0] in_p3_ldir,
-    input logic [11:0] in_p3_lid,
+    input logic [ 3:0] in_p3_dir,
+    input logic [ 1:0] in_p3_extra,
+    input logic [ 3:0] in_p3_lhit,
+    input logic [ 3:0] in_p3_ldir,
+    input logic [23:0] in_p3_lid,
 
     // Accepted redirects, hart h at field h
     input logic [ 1:0] in_rd_valid,
@@ -43,10 +44,10 @@ module akb_fv_repair_top #(
     input logic [ 5:0] in_rd_type,
     input logic [ 1:0] in_rd_cmp,
 
-    // Retire of the head
-    input logic        in_rt_valid,
+    // Retire of the head, or of the head and the entry after it
+    input logic [ 1:0] in_rt_valid,
     input logic        in_rt_hart,
-    input logic [ 3:0] in_rt_outcome
+    input logic [ 7:0] in_rt_outcome
 );
 
   `include "akb_defs.vh"
@@ -59,15 +60,22 @@ module akb_fv_repair_top #(
   logic [ 11:0] env_head;
   logic [ 11:0] env_tail;
   logic [  7:0] env_count;
-  logic [  4:0] ras_ckpt_ptr_p3;
-  logic [ 46:0] ras_ckpt_top_p3;
+  logic [  9:0] ras_ckpt_ptr_p3;
+  logic [ 93:0] ras_ckpt_top_p3;
+
+  function automatic logic [5:0] ring_next(input int hart, input logic [5:0] idx);
+    logic [5:0] base;
+    logic [5:0] size;
+    base = (ctl_two_hart && hart == 1) ? 6'(HALF) : 6'd0;
+    size = ctl_two_hart ? 6'(HALF) : 6'(FTQ_DEPTH);
+    return (idx + 6'd1 == base + size) ? base : idx + 6'd1;
+  endfunction
 
   // ==========================================================================
   // Pipeline stand-in
   // ==========================================================================
 
   typedef struct packed {
-    logic        hart;
     logic        blank;
     logic [46:0] pc;
     logic [ 1:0] valid;
@@ -79,105 +87,134 @@ module akb_fv_repair_top #(
     logic [ 3:0] status;
   } blk_t;
 
-  blk_t       blk_p1;
-  blk_t       blk_p2_q;
-  blk_t       blk_p3_q;
-  logic       valid_p2_q;
-  logic       valid_p3_q;
-  logic [1:0] dir_p1;
-  logic [1:0] dir_p3;
-  logic [1:0] reach_p3;
-  logic [1:0] taken_p3;
+  blk_t       blk_p1[2];
+  blk_t       blk_p2_q[2];
+  blk_t       blk_p3_q[2];
+  logic       hart_p2_q;
+  logic       hart_p3_q;
+  logic [1:0] valid_p2_q;
+  logic [1:0] valid_p3_q;
+  logic [1:0] reach_p3[2];
+  logic [1:0] taken_p3[2];
+  logic [1:0] fail_p3;
+  logic       fail_a_p3;
   logic       override_p3;
   logic       kill_p1;
   logic       kill_p2;
-  logic       cmt_valid;
-  logic [CE_W-1:0] blk_entry_p3;
+  logic [1:0] live_p1;
+  logic [1:0] cmt_valid;
+  logic [CE_W-1:0] blk_entry_p3[2];
+  logic [2*CE_W-1:0] blk_p3;
+  logic [2*CE_W-1:0] cmt_entry;
+  logic [11:0] cmt_idx;
 
   // Slot 0 holds only conditional branches, and non-conditional slots are taken
-  always_comb begin
-    blk_p1        = '0;
-    blk_p1.hart   = in_p1_hart;
-    blk_p1.blank  = in_p1_blank;
-    blk_p1.pc     = in_p1_pc;
-    blk_p1.valid  = in_p1_blank ? 2'b00 : in_p1_slot_valid;
-    for (int slot = 0; slot < 2; slot++) begin
-      if (blk_p1.valid[slot]) begin
-        blk_p1.off[slot*4+:4]   = in_p1_slot_off[slot*4+:4];
-        blk_p1.btype[slot*3+:3] = (slot == 0) ? AKB_BR_COND : in_p1_s1_type;
-        blk_p1.cmp[slot]        = in_p1_cmp[slot];
-        blk_p1.status[slot*2+:2] = in_p1_status[slot*2+:2];
+  for (genvar lane = 0; lane < 2; lane++) begin : g_p1
+    logic [1:0] dir;
+
+    always_comb begin
+      blk_p1[lane]       = '0;
+      blk_p1[lane].blank = in_p1_blank;
+      blk_p1[lane].pc    = in_p1_pc[lane*47+:47];
+      blk_p1[lane].valid = in_p1_blank ? 2'b00 : in_p1_slot_valid[lane*2+:2];
+      for (int slot = 0; slot < 2; slot++) begin
+        if (blk_p1[lane].valid[slot]) begin
+          blk_p1[lane].off[slot*4+:4]    = in_p1_slot_off[(lane*2+slot)*4+:4];
+          blk_p1[lane].btype[slot*3+:3]  = (slot == 0) ? AKB_BR_COND : in_p1_s1_type[lane*3+:3];
+          blk_p1[lane].cmp[slot]         = in_p1_cmp[lane*2+slot];
+          blk_p1[lane].status[slot*2+:2] = in_p1_status[(lane*2+slot)*2+:2];
+        end
       end
+      dir[0] = in_p1_dir[lane*2];
+      dir[1] = (blk_p1[lane].btype[5:3] == AKB_BR_COND) ? in_p1_dir[lane*2+1] : 1'b1;
+      blk_p1[lane].reach[0] = blk_p1[lane].valid[0];
+      blk_p1[lane].taken[0] = blk_p1[lane].reach[0] && dir[0];
+      blk_p1[lane].reach[1] = blk_p1[lane].valid[1] && !blk_p1[lane].taken[0];
+      blk_p1[lane].taken[1] = blk_p1[lane].reach[1] && dir[1];
     end
-    dir_p1[0] = in_p1_dir[0];
-    dir_p1[1] = (blk_p1.btype[5:3] == AKB_BR_COND) ? in_p1_dir[1] : 1'b1;
-    blk_p1.reach[0] = blk_p1.valid[0];
-    blk_p1.taken[0] = blk_p1.reach[0] && dir_p1[0];
-    blk_p1.reach[1] = blk_p1.valid[1] && !blk_p1.taken[0];
-    blk_p1.taken[1] = blk_p1.reach[1] && dir_p1[1];
   end
 
-  // Final directions
-  always_comb begin
-    dir_p3[0]   = in_p3_dir[0];
-    dir_p3[1]   = (blk_p3_q.btype[5:3] == AKB_BR_COND) ? in_p3_dir[1] : 1'b1;
-    reach_p3[0] = blk_p3_q.valid[0];
-    taken_p3[0] = reach_p3[0] && dir_p3[0];
-    reach_p3[1] = blk_p3_q.valid[1] && !taken_p3[0];
-    taken_p3[1] = reach_p3[1] && dir_p3[1];
+  // Final directions and the P3 check of each block
+  for (genvar lane = 0; lane < 2; lane++) begin : g_p3
+    logic [1:0] dir;
+
+    always_comb begin
+      dir[0]               = in_p3_dir[lane*2];
+      dir[1]               = (blk_p3_q[lane].btype[5:3] == AKB_BR_COND) ? in_p3_dir[lane*2+1] : 1'b1;
+      reach_p3[lane][0]    = blk_p3_q[lane].valid[0];
+      taken_p3[lane][0]    = reach_p3[lane][0] && dir[0];
+      reach_p3[lane][1]    = blk_p3_q[lane].valid[1] && !taken_p3[lane][0];
+      taken_p3[lane][1]    = reach_p3[lane][1] && dir[1];
+    end
+
+    assign fail_p3[lane] = valid_p3_q[lane] && !blk_p3_q[lane].blank
+                           && (in_p3_extra[lane] || reach_p3[lane] != blk_p3_q[lane].reach
+                               || taken_p3[lane] != blk_p3_q[lane].taken);
   end
 
-  assign override_p3 = valid_p3_q && !blk_p3_q.blank
-                       && (in_p3_extra || reach_p3 != blk_p3_q.reach || taken_p3 != blk_p3_q.taken);
+  // P3 takes the first failing block. A failing A commits alone.
+  assign fail_a_p3   = fail_p3[0];
+  assign override_p3 = |fail_p3;
 
   // A redirect kills every stage of its hart, and a P3 override the younger
-  // stages of its hart.
-  assign kill_p1   = in_rd_valid[blk_p1.hart] || (override_p3 && blk_p3_q.hart == blk_p1.hart);
-  assign kill_p2   = in_rd_valid[blk_p2_q.hart] || (override_p3 && blk_p3_q.hart == blk_p2_q.hart);
-  assign cmt_valid = valid_p3_q && !in_rd_valid[blk_p3_q.hart];
+  // stages of its hart. B of a P1 override at A makes no P1 update.
+  assign kill_p1    = in_rd_valid[in_p1_hart] || (override_p3 && hart_p3_q == in_p1_hart);
+  assign kill_p2    = in_rd_valid[hart_p2_q] || (override_p3 && hart_p3_q == hart_p2_q);
+  assign live_p1    = kill_p1 ? 2'b00 : {in_p1_valid[1] && !in_p1_disc_b, in_p1_valid[0]};
+  assign cmt_valid  = in_rd_valid[hart_p3_q] ? 2'b00 : (valid_p3_q & {!fail_a_p3, 1'b1});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_p2_q <= 1'b0;
-      valid_p3_q <= 1'b0;
-      blk_p2_q   <= '0;
-      blk_p3_q   <= '0;
+      valid_p2_q <= 2'b00;
+      valid_p3_q <= 2'b00;
+      hart_p2_q  <= 1'b0;
+      hart_p3_q  <= 1'b0;
+      blk_p2_q   <= '{default: '0};
+      blk_p3_q   <= '{default: '0};
     end else begin
-      valid_p2_q <= in_p1_valid && !kill_p1;
-      valid_p3_q <= valid_p2_q && !kill_p2;
+      valid_p2_q <= live_p1;
+      valid_p3_q <= kill_p2 ? 2'b00 : valid_p2_q;
+      hart_p2_q  <= in_p1_hart;
+      hart_p3_q  <= hart_p2_q;
       blk_p2_q   <= blk_p1;
       blk_p3_q   <= blk_p2_q;
     end
   end
 
-  // Commit entry of the P3 block
-  always_comb begin
-    logic [CS_W-1:0] slot;
-    blk_entry_p3 = '0;
-    blk_entry_p3[AKB_CE_BLANK_BIT] = blk_p3_q.blank;
-    blk_entry_p3[AKB_CE_PC_LSB+:PC_W] = blk_p3_q.pc;
-    blk_entry_p3[AKB_CE_END_LSB+:4] = 4'd15;
-    blk_entry_p3[AKB_CE_RPTR_LSB+:5] = ras_ckpt_ptr_p3;
-    blk_entry_p3[AKB_CE_RTOP_LSB+:PC_W] = ras_ckpt_top_p3;
-    for (int index = 0; index < 2; index++) begin
-      slot = '0;
-      if (blk_p3_q.valid[index]) begin
-        slot[AKB_CS_VALID_BIT] = 1'b1;
-        slot[AKB_CS_REACH_BIT] = reach_p3[index];
-        slot[AKB_CS_TAKEN_BIT] = taken_p3[index];
-        slot[AKB_CS_CMP_BIT] = blk_p3_q.cmp[index];
-        slot[AKB_CS_OFF_LSB+:4] = blk_p3_q.off[index*4+:4];
-        slot[AKB_CS_TYPE_LSB+:3] = blk_p3_q.btype[index*3+:3];
-        slot[AKB_CS_STAT_LSB+:2] = blk_p3_q.status[index*2+:2];
-        if (blk_p3_q.btype[index*3+:3] == AKB_BR_COND) begin
-          slot[AKB_CS_LHIT_BIT] = in_p3_lhit[index];
-          slot[AKB_CS_LDIR_BIT] = in_p3_lhit[index] && in_p3_ldir[index];
-          slot[AKB_CS_LID_LSB+:6] = in_p3_lhit[index] ? in_p3_lid[index*6+:6] : 6'd0;
+  // Commit entries of the P3 pair
+  for (genvar lane = 0; lane < 2; lane++) begin : g_entry
+    always_comb begin
+      logic [CS_W-1:0] slot;
+      blk_entry_p3[lane] = '0;
+      blk_entry_p3[lane][AKB_CE_BLANK_BIT] = blk_p3_q[lane].blank;
+      blk_entry_p3[lane][AKB_CE_PC_LSB+:PC_W] = blk_p3_q[lane].pc;
+      blk_entry_p3[lane][AKB_CE_END_LSB+:4] = 4'd15;
+      blk_entry_p3[lane][AKB_CE_RPTR_LSB+:5] = ras_ckpt_ptr_p3[lane*5+:5];
+      blk_entry_p3[lane][AKB_CE_RTOP_LSB+:PC_W] = ras_ckpt_top_p3[lane*47+:47];
+      for (int index = 0; index < 2; index++) begin
+        slot = '0;
+        if (blk_p3_q[lane].valid[index]) begin
+          slot[AKB_CS_VALID_BIT] = 1'b1;
+          slot[AKB_CS_REACH_BIT] = reach_p3[lane][index];
+          slot[AKB_CS_TAKEN_BIT] = taken_p3[lane][index];
+          slot[AKB_CS_CMP_BIT] = blk_p3_q[lane].cmp[index];
+          slot[AKB_CS_OFF_LSB+:4] = blk_p3_q[lane].off[index*4+:4];
+          slot[AKB_CS_TYPE_LSB+:3] = blk_p3_q[lane].btype[index*3+:3];
+          slot[AKB_CS_STAT_LSB+:2] = blk_p3_q[lane].status[index*2+:2];
+          if (blk_p3_q[lane].btype[index*3+:3] == AKB_BR_COND) begin
+            slot[AKB_CS_LHIT_BIT] = in_p3_lhit[lane*2+index];
+            slot[AKB_CS_LDIR_BIT] = in_p3_lhit[lane*2+index] && in_p3_ldir[lane*2+index];
+            slot[AKB_CS_LID_LSB+:6] = in_p3_lhit[lane*2+index] ? in_p3_lid[(lane*2+index)*6+:6] : 6'd0;
+          end
         end
+        blk_entry_p3[lane][AKB_CE_SLOT_LSB+index*CS_W+:CS_W] = slot;
       end
-      blk_entry_p3[AKB_CE_SLOT_LSB+index*CS_W+:CS_W] = slot;
     end
   end
+
+  assign blk_p3    = {blk_entry_p3[1], blk_entry_p3[0]};
+  assign cmt_entry = {cmt_valid[1] ? blk_entry_p3[1] : {CE_W{1'b0}}, blk_entry_p3[0]};
+  assign cmt_idx   = {ring_next(hart_p3_q, env_tail[hart_p3_q*6+:6]), env_tail[hart_p3_q*6+:6]};
 
   // ==========================================================================
   // FTQ stand-in
@@ -185,34 +222,36 @@ module akb_fv_repair_top #(
 
   logic [CE_W-1:0] rec_q[FTQ_DEPTH];
   logic [     3:0] lim_q[FTQ_DEPTH];
-  logic [     1:0] rd_valid;
-  logic [     1:0] rd_all;
-  logic [    11:0] rd_idx;
   logic [     1:0] rd_ckpt_valid;
   logic [     9:0] rd_ras_ptr;
   logic [    93:0] rd_ras_top;
   logic [     3:0] rd_ras_op;
   logic [    93:0] rd_ras_push;
   logic [CE_W-1:0] rd_fixed[2];
-  logic [     5:0] rt_idx;
+  logic [     5:0] rt_idx[2];
+  logic [    11:0] rt_idx_bus;
+  logic [2*CE_W-1:0] rt_entry;
   logic [     5:0] rt_head_next[2];
   logic [     3:0] rt_count_next[2];
+  logic [     1:0] rt_n;
+  logic [     3:0] cmt_lim[2];
 
-  logic [3:0] cmt_lim;
-
-  // Last offset of the block, at its first taken slot
-  always_comb begin
-    cmt_lim = 4'd15;
-    if (blk_entry_p3[AKB_CE_SLOT_LSB+CS_W+AKB_CS_TAKEN_BIT])
-      cmt_lim = blk_entry_p3[AKB_CE_SLOT_LSB+CS_W+AKB_CS_OFF_LSB+:4];
-    if (blk_entry_p3[AKB_CE_SLOT_LSB+AKB_CS_TAKEN_BIT])
-      cmt_lim = blk_entry_p3[AKB_CE_SLOT_LSB+AKB_CS_OFF_LSB+:4];
+  // Last offset of a block, at its first taken slot
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lim
+    always_comb begin
+      cmt_lim[lane] = 4'd15;
+      if (blk_entry_p3[lane][AKB_CE_SLOT_LSB+CS_W+AKB_CS_TAKEN_BIT])
+        cmt_lim[lane] = blk_entry_p3[lane][AKB_CE_SLOT_LSB+CS_W+AKB_CS_OFF_LSB+:4];
+      if (blk_entry_p3[lane][AKB_CE_SLOT_LSB+AKB_CS_TAKEN_BIT])
+        cmt_lim[lane] = blk_entry_p3[lane][AKB_CE_SLOT_LSB+AKB_CS_OFF_LSB+:4];
+    end
   end
 
-  assign rd_valid = in_rd_valid;
-  assign rd_all   = in_rd_all;
-  assign rd_idx   = in_rd_idx;
-  assign rt_idx   = env_head[in_rt_hart*6+:6];
+  assign rt_idx[0]  = env_head[in_rt_hart*6+:6];
+  assign rt_idx[1]  = ring_next(in_rt_hart, rt_idx[0]);
+  assign rt_idx_bus = {in_rt_valid[1] ? rt_idx[1] : 6'd0, rt_idx[0]};
+  assign rt_entry   = {in_rt_valid[1] ? rec_q[rt_idx[1]] : {CE_W{1'b0}}, rec_q[rt_idx[0]]};
+  assign rt_n       = 2'(in_rt_valid[0]) + 2'(in_rt_valid[1]);
 
   logic [FTQ_DEPTH*CE_W-1:0] records;
 
@@ -220,38 +259,31 @@ module akb_fv_repair_top #(
     assign records[entry*CE_W+:CE_W] = rec_q[entry];
   end
 
-  function automatic logic [5:0] ring_next(input int hart, input logic [5:0] idx);
-    logic [5:0] base;
-    logic [5:0] size;
-    base = (ctl_two_hart && hart == 1) ? 6'(HALF) : 6'd0;
-    size = ctl_two_hart ? 6'(HALF) : 6'(FTQ_DEPTH);
-    return (idx + 6'd1 == base + size) ? base : idx + 6'd1;
-  endfunction
-
   for (genvar hart = 0; hart < 2; hart++) begin : g_rd
     logic [5:0] idx;
     logic [3:0] off;
     logic [2:0] btype;
-    logic       retire;
+    logic [1:0] retired;
 
-    assign idx    = rd_idx[hart*6+:6];
-    assign off    = in_rd_off[hart*4+:4];
-    assign btype  = in_rd_type[hart*3+:3];
-    assign retire = in_rt_valid && in_rt_hart == hart;
+    assign idx     = in_rd_idx[hart*6+:6];
+    assign off     = in_rd_off[hart*4+:4];
+    assign btype   = in_rd_type[hart*3+:3];
+    assign retired = (in_rt_hart == hart) ? rt_n : 2'd0;
 
-    // Head and occupancy after a retire in the same cycle
-    assign rt_head_next[hart]  = retire ? ring_next(hart, env_head[hart*6+:6]) : env_head[hart*6+:6];
-    assign rt_count_next[hart] = env_count[hart*4+:4] - 4'(retire);
+    // Oldest entry and occupancy after a retire in the same cycle
+    assign rt_head_next[hart]  = (retired == 2'd2) ? ring_next(hart, ring_next(hart, env_head[hart*6+:6]))
+                               : (retired == 2'd1) ? ring_next(hart, env_head[hart*6+:6]) : env_head[hart*6+:6];
+    assign rt_count_next[hart] = env_count[hart*4+:4] - 4'(retired);
 
     assign rd_fixed[hart] = ce_correct(rec_q[idx], off, btype, in_rd_taken[hart]);
 
     always_comb begin
-      rd_ckpt_valid[hart]    = 1'b1;
-      rd_ras_ptr[hart*5+:5]  = rec_q[idx][AKB_CE_RPTR_LSB+:5];
-      rd_ras_top[hart*47+:47] = rec_q[idx][AKB_CE_RTOP_LSB+:PC_W];
-      rd_ras_op[hart*2+:2]   = RAS_NONE;
+      rd_ckpt_valid[hart]      = 1'b1;
+      rd_ras_ptr[hart*5+:5]    = rec_q[idx][AKB_CE_RPTR_LSB+:5];
+      rd_ras_top[hart*47+:47]  = rec_q[idx][AKB_CE_RTOP_LSB+:PC_W];
+      rd_ras_op[hart*2+:2]     = RAS_NONE;
       rd_ras_push[hart*47+:47] = ret_addr(ce_pc(rec_q[idx]), off, in_rd_cmp[hart]);
-      if (rd_all[hart]) begin
+      if (in_rd_all[hart]) begin
         rd_ckpt_valid[hart]     = rt_count_next[hart] != 4'd0;
         rd_ras_ptr[hart*5+:5]   = rec_q[rt_head_next[hart]][AKB_CE_RPTR_LSB+:5];
         rd_ras_top[hart*47+:47] = rec_q[rt_head_next[hart]][AKB_CE_RTOP_LSB+:PC_W];
@@ -264,14 +296,16 @@ module akb_fv_repair_top #(
   end
 
   always_ff @(posedge clk) begin
-    if (cmt_valid) begin
-      rec_q[env_tail[blk_p3_q.hart*6+:6]] <= blk_entry_p3;
-      lim_q[env_tail[blk_p3_q.hart*6+:6]] <= cmt_lim;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (cmt_valid[lane]) begin
+        rec_q[cmt_idx[lane*6+:6]] <= blk_entry_p3[lane];
+        lim_q[cmt_idx[lane*6+:6]] <= cmt_lim[lane];
+      end
     end
     for (int hart = 0; hart < 2; hart++) begin
-      if (rst_n && rd_valid[hart] && !rd_all[hart]) begin
-        rec_q[rd_idx[hart*6+:6]] <= rd_fixed[hart];
-        lim_q[rd_idx[hart*6+:6]] <= in_rd_off[hart*4+:4];
+      if (rst_n && in_rd_valid[hart] && !in_rd_all[hart]) begin
+        rec_q[in_rd_idx[hart*6+:6]] <= rd_fixed[hart];
+        lim_q[in_rd_idx[hart*6+:6]] <= in_rd_off[hart*4+:4];
       end
     end
   end
@@ -289,38 +323,40 @@ module akb_fv_repair_top #(
       .rst_n             (rst_n),
       .ctl_key0          (32'd0),
       .ctl_key1          (32'd0),
-      .ctl_two_hart      (ctl_two_hart),
       .pipe_valid_p1     (in_p1_valid),
-      .pipe_hart_p1      (blk_p1.hart),
-      .pipe_pc_p1        (blk_p1.pc),
-      .pipe_blank_p1     (blk_p1.blank),
-      .pipe_slot_valid_p1(blk_p1.valid),
-      .pipe_slot_off_p1  (blk_p1.off),
-      .pipe_slot_type_p1 (blk_p1.btype),
-      .pipe_reach_p1     (blk_p1.reach),
-      .pipe_taken_p1     (blk_p1.taken),
-      .bfn_status_p1     (blk_p1.status),
-      .pipe_hart_p3      (blk_p3_q.hart),
-      .loop_id_p3        ({blk_entry_p3[AKB_CE_SLOT_LSB+CS_W+AKB_CS_LID_LSB+:6],
-                           blk_entry_p3[AKB_CE_SLOT_LSB+AKB_CS_LID_LSB+:6]}),
+      .pipe_hart_p1      (in_p1_hart),
+      .pipe_pc_p1        ({blk_p1[1].pc, blk_p1[0].pc}),
+      .pipe_blank_p1     (in_p1_blank),
+      .pipe_slot_valid_p1({blk_p1[1].valid, blk_p1[0].valid}),
+      .pipe_slot_off_p1  ({blk_p1[1].off, blk_p1[0].off}),
+      .pipe_slot_type_p1 ({blk_p1[1].btype, blk_p1[0].btype}),
+      .pipe_reach_p1     ({blk_p1[1].reach, blk_p1[0].reach}),
+      .pipe_taken_p1     ({blk_p1[1].taken, blk_p1[0].taken}),
+      .pipe_p1_disc_b    (in_p1_disc_b),
+      .bfn_status_p1     ({blk_p1[1].status, blk_p1[0].status}),
+      .pipe_hart_p3      (hart_p3_q),
+      .loop_id_p3        ({blk_entry_p3[1][AKB_CE_SLOT_LSB+CS_W+AKB_CS_LID_LSB+:6],
+                           blk_entry_p3[1][AKB_CE_SLOT_LSB+AKB_CS_LID_LSB+:6],
+                           blk_entry_p3[0][AKB_CE_SLOT_LSB+CS_W+AKB_CS_LID_LSB+:6],
+                           blk_entry_p3[0][AKB_CE_SLOT_LSB+AKB_CS_LID_LSB+:6]}),
       .pipe_p3_override  (override_p3),
-      .pipe_blk_p3       (blk_entry_p3),
+      .pipe_blk_p3       (blk_p3),
       .pipe_cmt_valid    (cmt_valid),
-      .pipe_cmt_hart     (blk_p3_q.hart),
-      .pipe_cmt_idx      (env_tail[blk_p3_q.hart*6+:6]),
-      .pipe_cmt_entry    (blk_entry_p3),
+      .pipe_cmt_hart     (hart_p3_q),
+      .pipe_cmt_idx      (cmt_idx),
+      .pipe_cmt_entry    (cmt_entry),
       .ftq_head_idx      (env_head),
-      .ftq_rd_valid_rd   (rd_valid),
-      .ftq_rd_all_rd     (rd_all),
-      .ftq_rd_idx_rd     (rd_idx),
+      .ftq_rd_valid_rd   (in_rd_valid),
+      .ftq_rd_all_rd     (in_rd_all),
+      .ftq_rd_idx_rd     (in_rd_idx),
       .ftq_rd_off_rd     (in_rd_off),
       .ftq_rd_taken_rd   (in_rd_taken),
       .ftq_rd_type_rd    (in_rd_type),
       .ftq_rt_valid      (in_rt_valid),
       .ftq_rt_hart       (in_rt_hart),
-      .ftq_rt_idx        (rt_idx),
+      .ftq_rt_idx        (rt_idx_bus),
       .ftq_rt_outcome    (in_rt_outcome),
-      .ftq_rt_entry      (rec_q[rt_idx]),
+      .ftq_rt_entry      (rt_entry),
       .hist_w1d_row_p1   (),
       .hist_rs_valid_p1  (),
       .hist_rs_out_p1    (),
@@ -343,29 +379,32 @@ module akb_fv_repair_top #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .pipe_valid_p1       (in_p1_valid),
-      .pipe_hart_p1        (blk_p1.hart),
-      .pipe_pc_p1          (blk_p1.pc),
-      .pipe_blank_p1       (blk_p1.blank),
-      .pipe_slot_valid_p1  (blk_p1.valid),
-      .pipe_slot_off_p1    (blk_p1.off),
-      .pipe_slot_type_p1   (blk_p1.btype),
-      .pipe_slot_cmp_p1    (blk_p1.cmp),
-      .pipe_reach_p1       (blk_p1.reach),
-      .pipe_taken_p1       (blk_p1.taken),
+      .pipe_hart_p1        (in_p1_hart),
+      .pipe_pc_p1          ({blk_p1[1].pc, blk_p1[0].pc}),
+      .pipe_blank_p1       (in_p1_blank),
+      .pipe_slot_valid_p1  ({blk_p1[1].valid, blk_p1[0].valid}),
+      .pipe_slot_off_p1    ({blk_p1[1].off, blk_p1[0].off}),
+      .pipe_slot_type_p1   ({blk_p1[1].btype, blk_p1[0].btype}),
+      .pipe_slot_cmp_p1    ({blk_p1[1].cmp, blk_p1[0].cmp}),
+      .pipe_reach_p1       ({blk_p1[1].reach, blk_p1[0].reach}),
+      .pipe_taken_p1       ({blk_p1[1].taken, blk_p1[0].taken}),
+      .pipe_p1_disc_b      (in_p1_disc_b),
       .pipe_valid_p2       (valid_p2_q),
-      .pipe_hart_p2        (blk_p2_q.hart),
+      .pipe_hart_p2        (hart_p2_q),
       .pipe_valid_p3       (valid_p3_q),
-      .pipe_hart_p3        (blk_p3_q.hart),
+      .pipe_hart_p3        (hart_p3_q),
       .pipe_p3_override    (override_p3),
-      .pipe_blk_p3         (blk_entry_p3),
-      .ftq_rd_valid_rd     (rd_valid),
-      .ftq_rd_all_rd       (rd_all),
+      .pipe_blk_p3         (blk_p3),
+      .pipe_cmt_valid      (cmt_valid),
+      .ftq_rd_valid_rd     (in_rd_valid),
+      .ftq_rd_all_rd       (in_rd_all),
       .ftq_rd_ckpt_valid_rd(rd_ckpt_valid),
       .ftq_rd_ras_ptr_rd   (rd_ras_ptr),
       .ftq_rd_ras_top_rd   (rd_ras_top),
       .ftq_rd_ras_op_rd    (rd_ras_op),
       .ftq_rd_ras_push_rd  (rd_ras_push),
       .ras_top_p1          (),
+      .ras_next_p1         (),
       .ras_ckpt_ptr_p3     (ras_ckpt_ptr_p3),
       .ras_ckpt_top_p3     (ras_ckpt_top_p3)
   );
@@ -381,30 +420,32 @@ module akb_fv_repair_top #(
       .rst_n           (rst_n),
       .ctl_two_hart    (ctl_two_hart),
       .pipe_valid_p1   (in_p1_valid),
-      .pipe_hart_p1    (blk_p1.hart),
-      .pipe_hart_p3    (blk_p3_q.hart),
+      .pipe_hart_p1    (in_p1_hart),
+      .pipe_hart_p3    (hart_p3_q),
       .pipe_p3_override(override_p3),
       .pipe_cmt_valid  (cmt_valid),
-      .pipe_cmt_hart   (blk_p3_q.hart),
-      .pipe_cmt_idx    (env_tail[blk_p3_q.hart*6+:6]),
+      .pipe_cmt_hart   (hart_p3_q),
+      .pipe_cmt_idx    (cmt_idx),
       .ftq_head_idx    (env_head),
-      .ftq_rd_valid_rd (rd_valid),
-      .ftq_rd_all_rd   (rd_all),
-      .ftq_rd_idx_rd   (rd_idx),
+      .ftq_rd_valid_rd (in_rd_valid),
+      .ftq_rd_all_rd   (in_rd_all),
+      .ftq_rd_idx_rd   (in_rd_idx),
       .ftq_rt_valid    (in_rt_valid),
       .ftq_rt_hart     (in_rt_hart),
-      .ftq_rt_idx      (rt_idx),
+      .ftq_rt_idx      (rt_idx_bus),
       .hist_repairing  (hist_repairing),
       .env_head        (env_head),
       .env_tail        (env_tail),
       .env_count       (env_count)
   );
 
+  // P0 of a hart is killed by its P1 and P3 overrides
   logic [1:0] override_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) override_q <= 2'b00;
-    else override_q <= {override_p3 && blk_p3_q.hart, override_p3 && !blk_p3_q.hart};
+    else override_q <= {override_p3 && hart_p3_q, override_p3 && !hart_p3_q}
+                     | {in_p1_valid[0] && in_p1_disc_b && in_p1_hart, in_p1_valid[0] && in_p1_disc_b && !in_p1_hart};
   end
 
   for (genvar hart = 0; hart < 2; hart++) begin : g_rule
@@ -412,22 +453,23 @@ module akb_fv_repair_top #(
     logic [3:0] size;
     logic [5:0] rd_entry;
 
-    assign inflight = 4'(valid_p2_q && blk_p2_q.hart == hart) + 4'(valid_p3_q && blk_p3_q.hart == hart);
+    assign inflight = ((hart_p2_q == hart) ? 4'(valid_p2_q[0]) + 4'(valid_p2_q[1]) : 4'd0)
+                    + ((hart_p3_q == hart) ? 4'(valid_p3_q[0]) + 4'(valid_p3_q[1]) : 4'd0);
     assign size     = ctl_two_hart ? 4'(HALF) : 4'(FTQ_DEPTH);
-    assign rd_entry = rd_idx[hart*6+:6];
+    assign rd_entry = in_rd_idx[hart*6+:6];
 
     always @(posedge clk) begin
       if (rst_n) begin
         // P0 issues after the override that killed it and only with credit
-        // for an FTQ entry, so every block that survives P3 commits.
-        if (in_p1_valid && blk_p1.hart == hart) begin
+        // for its FTQ entries, so every block that survives P3 commits.
+        if (in_p1_valid[0] && in_p1_hart == hart) begin
           asm_p1_override : assume (!override_q[hart]);
-          asm_p1_credit : assume (env_count[hart*4+:4] + inflight < size);
+          asm_p1_credit : assume (env_count[hart*4+:4] + inflight + 4'(in_p1_valid[0]) + 4'(in_p1_valid[1]) <= size);
         end
 
         // Redirect fields. A non-conditional branch is taken, a no-branch
         // redirect is not, and the offset lies inside the block.
-        if (rd_valid[hart] && !rd_all[hart]) begin
+        if (in_rd_valid[hart] && !in_rd_all[hart]) begin
           asm_rd_type : assume (in_rd_type[hart*3+:3] != AKB_RD_FLUSH_ALL);
           asm_rd_taken : assume (
               (in_rd_type[hart*3+:3] == AKB_RD_FLUSH) ? !in_rd_taken[hart]
@@ -438,16 +480,21 @@ module akb_fv_repair_top #(
     end
   end
 
-  // Retire outcomes as the back end reports them for the entry as corrected
-  for (genvar index = 0; index < 2; index++) begin : g_outcome
+  // B's P1 discard needs B
+  always @(posedge clk) begin
+    if (rst_n) asm_disc_b : assume (!in_p1_disc_b || in_p1_valid[1]);
+  end
+
+  // Retire outcomes as the back end reports them for the entries as corrected
+  for (genvar index = 0; index < 4; index++) begin : g_outcome
     logic [CS_W-1:0] slot;
     logic [     1:0] out;
 
-    assign slot = ce_slot(rec_q[rt_idx], index);
+    assign slot = ce_slot(rt_entry[(index/2)*CE_W+:CE_W], index % 2);
     assign out  = in_rt_outcome[index*2+:2];
 
     always @(posedge clk) begin
-      if (rst_n && in_rt_valid) begin
+      if (rst_n && in_rt_valid[index/2]) begin
         if (!slot[AKB_CS_REACH_BIT]) asm_rt_unreached : assume (out == AKB_OUT_UNREACHED);
         else if (slot[AKB_CS_TAKEN_BIT]) asm_rt_taken : assume (out == AKB_OUT_TAKEN);
         else asm_rt_not_taken : assume (out == AKB_OUT_NOT_TAKEN || out == AKB_OUT_NOT_BRANCH);
@@ -455,18 +502,22 @@ module akb_fv_repair_top #(
     end
   end
 
-  // Slot layout of a P1 block
-  for (genvar index = 0; index < 2; index++) begin : g_slot
+  // Slot layout of each P1 block
+  for (genvar index = 0; index < 4; index++) begin : g_slot
     always @(posedge clk) begin
-      if (rst_n && in_p1_valid && !in_p1_blank && in_p1_slot_valid[index])
-        asm_p1_start : assume (in_p1_slot_off[index*4+:4] >= in_p1_pc[3:0]);
+      if (rst_n && in_p1_valid[index/2] && !in_p1_blank && in_p1_slot_valid[index])
+        asm_p1_start : assume (in_p1_slot_off[index*4+:4] >= in_p1_pc[(index/2)*47+:4]);
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n && in_p1_valid && !in_p1_blank) begin
-      if (in_p1_slot_valid[1]) asm_p1_type : assume (in_p1_s1_type != AKB_BR_NONE && in_p1_s1_type != 3'd7);
-      if (&in_p1_slot_valid) asm_p1_order : assume (in_p1_slot_off[3:0] < in_p1_slot_off[7:4]);
+  for (genvar lane = 0; lane < 2; lane++) begin : g_layout
+    always @(posedge clk) begin
+      if (rst_n && in_p1_valid[lane] && !in_p1_blank) begin
+        if (in_p1_slot_valid[lane*2+1])
+          asm_p1_type : assume (in_p1_s1_type[lane*3+:3] != AKB_BR_NONE && in_p1_s1_type[lane*3+:3] != 3'd7);
+        if (&in_p1_slot_valid[lane*2+:2])
+          asm_p1_order : assume (in_p1_slot_off[lane*8+:4] < in_p1_slot_off[lane*8+4+:4]);
+      end
     end
   end
 
@@ -486,29 +537,29 @@ module akb_fv_repair_top #(
       .rst_n           (rst_n),
       .ctl_two_hart    (ctl_two_hart),
       .p1_valid        (in_p1_valid),
-      .p1_live         (in_p1_valid && !kill_p1),
-      .p1_hart         (blk_p1.hart),
-      .p1_blank        (blk_p1.blank),
-      .p1_pc           (blk_p1.pc),
-      .p1_off1         (blk_p1.off[7:4]),
-      .p1_type1        (blk_p1.btype[5:3]),
-      .p1_cmp1         (blk_p1.cmp[1]),
-      .p1_reach1       (blk_p1.reach[1]),
-      .p1_taken1       (blk_p1.taken[1]),
+      .p1_live         (live_p1),
+      .p1_hart         (in_p1_hart),
+      .p1_blank        (in_p1_blank),
+      .p1_pc           ({blk_p1[1].pc, blk_p1[0].pc}),
+      .p1_off1         ({blk_p1[1].off[7:4], blk_p1[0].off[7:4]}),
+      .p1_type1        ({blk_p1[1].btype[5:3], blk_p1[0].btype[5:3]}),
+      .p1_cmp1         ({blk_p1[1].cmp[1], blk_p1[0].cmp[1]}),
+      .p1_reach1       ({blk_p1[1].reach[1], blk_p1[0].reach[1]}),
+      .p1_taken1       ({blk_p1[1].taken[1], blk_p1[0].taken[1]}),
       .valid_p2        (valid_p2_q),
-      .hart_p2         (blk_p2_q.hart),
+      .hart_p2         (hart_p2_q),
       .valid_p3        (valid_p3_q),
-      .hart_p3         (blk_p3_q.hart),
+      .hart_p3         (hart_p3_q),
       .override_p3     (override_p3),
-      .entry_p3        (blk_entry_p3),
+      .entry_p3        (blk_p3),
       .cmt_valid       (cmt_valid),
-      .cmt_idx         (env_tail[blk_p3_q.hart*6+:6]),
+      .cmt_idx         (cmt_idx),
       .env_head        (env_head),
       .env_count       (env_count),
       .records         (records),
-      .rd_valid        (rd_valid),
-      .rd_all          (rd_all),
-      .rd_idx          (rd_idx),
+      .rd_valid        (in_rd_valid),
+      .rd_all          (in_rd_all),
+      .rd_idx          (in_rd_idx),
       .rd_fixed0       (rd_fixed[0]),
       .rd_fixed1       (rd_fixed[1]),
       .rd_ras_op       (rd_ras_op),
@@ -516,7 +567,7 @@ module akb_fv_repair_top #(
       .rt_valid        (in_rt_valid),
       .rt_hart         (in_rt_hart),
       .rt_outcome      (in_rt_outcome),
-      .rt_entry        (rec_q[rt_idx]),
+      .rt_entry        (rt_entry),
       .hist_repairing  (hist_repairing),
       .hist_spec_q     (u_hist.hist_spec_q),
       .hist_final_q    (u_hist.hist_final_q),

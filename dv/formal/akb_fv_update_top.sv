@@ -8,12 +8,12 @@ module akb_fv_update_top #(
 ) (
     input logic                         clk,
     input logic [16+32+RS_DEPTH*22-1:0] hist_in,
-    input logic [                  1:0] slot_reach,
-    input logic [                  1:0] slot_cond,
-    input logic [                  1:0] slot_taken,
-    input logic [                  1:0] slot_nb,
-    input logic [                 23:0] slot_tag,
-    input logic [                  3:0] slot_path
+    input logic [                  3:0] slot_reach,
+    input logic [                  3:0] slot_cond,
+    input logic [                  3:0] slot_taken,
+    input logic [                  3:0] slot_nb,
+    input logic [                 47:0] slot_tag,
+    input logic [                  7:0] slot_path
 );
 
   `include "akb_defs.vh"
@@ -27,7 +27,7 @@ module akb_fv_update_top #(
 
   akb_hist_update #(
       .RS_DEPTH(RS_DEPTH),
-      .SLOTS   (2)
+      .SLOTS   (4)
   ) u_update (
       .hist_in        (hist_in),
       .hist_slot_reach(slot_reach),
@@ -39,10 +39,10 @@ module akb_fv_update_top #(
       .hist_out       (hist_out)
   );
 
-  // Reached slots in slot order
+  // Reached slots in the order A slot 0, A slot 1, B slot 0, B slot 1
   always_comb begin
     expect_out = hist_in;
-    for (int slot = 0; slot < 2; slot++)
+    for (int slot = 0; slot < 4; slot++)
       if (slot_reach[slot])
         expect_out = hist_step(expect_out, slot_cond[slot], slot_taken[slot], slot_nb[slot],
                                slot_tag[slot*12+:12], slot_path[slot*2+:2]);

@@ -36,7 +36,7 @@ order_final_spec: abc bmc3
 unique_rep: abc bmc3
 unique_final: abc bmc3
 unique_spec: abc bmc3
-update: smtbmc yices
+update: abc pdr
 
 [script]
 prefix: read_slang -G COPY_MASK=7 -G KIND_MASK=1 -f rtl/flist/akb_hist.f -f dv/formal/rs.f
