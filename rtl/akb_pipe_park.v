@@ -113,8 +113,8 @@ module akb_pipe_park #(
   // --------------------------------------------------------------------------
   // Commit bus
   // --------------------------------------------------------------------------
-  // Lane 1 carries the P3 B block even when it does not commit, to keep the
-  // P3 check of A out of the entry path.
+  // Lane 1 is zero when it does not commit, so the bus never shows a
+  // discarded B. This puts the P3 check of A on the lane 1 fields.
   wire             pipe_park_hart;
   wire             pipe_cmt_pair;
   wire [IDX_W-1:0] pipe_idx0;
@@ -139,10 +139,10 @@ module akb_pipe_park #(
                                         : {AKB_ROLE_ALONE, AKB_ROLE_ALONE};
 
   assign pipe_cmt_entry = pipe_p3_commit
-      ? pipe_blk_p3
+      ? {pipe_blk_p3[AKB_CE_W+:AKB_CE_W] & {AKB_CE_W{pipe_cmt_pair}}, pipe_blk_p3[0+:AKB_CE_W]}
       : {{AKB_CE_W{1'b0}}, pipe_park_entry[pipe_park_hart*AKB_CE_W+:AKB_CE_W]};
   assign pipe_cmt_target = pipe_p3_commit
-      ? pipe_target_p3
+      ? {pipe_target_p3[TGT_W+:TGT_W] & {TGT_W{pipe_cmt_pair}}, pipe_target_p3[0+:TGT_W]}
       : {{TGT_W{1'b0}}, pipe_park_target[pipe_park_hart*TGT_W+:TGT_W]};
 
 endmodule
