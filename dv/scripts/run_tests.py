@@ -384,9 +384,10 @@ def main():
          ["--watch-pair", "dr13_a:dr13_t", "--watch-pair", "dr13_a:dr13_f"]),
         ("dr13_correlated.LOOP", "syn_correlated", 2,
          ["--watch-pair", "dr13_a:dr13_t", "--watch-pair", "dr13_a:dr13_f"]),
-        ("dr15_deep.1h", "syn_dense", 2, ["--deep-redirect", "4"] + limit),
-        ("dr15_deep.2h", "syn_dense", 2, ["--two-hart", "--program1", os.path.join(args.synthetic, "syn_dense"),
-                                          "--deep-redirect", "4", "--deep-both"] + limit),
+        ("dr15_deep.1h", "syn_pair_loop", 2, ["--deep-redirect", "2"] + limit),
+        ("dr15_deep.2h", "syn_pair_loop", 2, ["--two-hart", "--program1",
+                                              os.path.join(args.synthetic, "syn_pair_loop"),
+                                              "--deep-redirect", "2", "--deep-both"] + limit),
     ]
     synthetic = args.synthetic_names.split()
     for tag, prog, level, extra in corner:

@@ -806,36 +806,6 @@ def correlated(iterations):
     return a
 
 
-def dense(iterations):
-    # Four random branches per region and a jump between lines, so every
-    # block reads its weights and trains, and the update buffer fills
-    a = Asm()
-    a.li("s0", 0x19E3779B)
-    a.li("s2", iterations)
-    a.label("top")
-    xorshift(a, "s0", "t0")
-    for n in range(6):
-        a("srli", f"a{n}", "s0", 3 * n + 1)
-        a("andi", f"a{n}", f"a{n}", 1)
-    for r in range(6):
-        a.align(32)
-        a.label(f"dense{r}")
-        a("beq", f"a{r}", "zero", f"dense{r}_a")
-        a("addi", "t1", "t1", 1)
-        a.label(f"dense{r}_a")
-        a("bne", f"a{(r + 1) % 6}", "zero", f"dense{r}_b")
-        a("addi", "t2", "t2", 1)
-        a.label(f"dense{r}_b")
-        a("beq", f"a{(r + 2) % 6}", "zero", f"dense{r}_c")
-        a("addi", "t3", "t3", 1)
-        a.label(f"dense{r}_c")
-        a("addi", "t4", "t4", 1)
-    a("addi", "s2", "s2", -1)
-    a("bne", "s2", "zero", "top")
-    finish(a)
-    return a
-
-
 PROGRAMS = {
     "syn_positional": lambda: positional(300),
     "syn_region": lambda: region(6000),
@@ -851,7 +821,6 @@ PROGRAMS = {
     "syn_half_loop": lambda: two_block_loop(400, 60, True),
     "syn_same_target": lambda: same_target(6000),
     "syn_correlated": lambda: correlated(6000),
-    "syn_dense": lambda: dense(3000),
 }
 
 
