@@ -1365,12 +1365,6 @@ void Model::form_orphan_job() {
     }
 }
 
-void Model::create_job(int hart, const FtqEntry& e, int outcome) {
-    Job j;
-    build_job_lane(j, 0, e, outcome, rep_[hart], rep_cnt_[hart]);
-    finish_job(j);
-}
-
 void Model::job_arrivals() {
     while (!arrivals_.empty() && arrivals_.front().first <= cyc_) {
         Job j = arrivals_.front().second;

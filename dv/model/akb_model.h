@@ -754,7 +754,6 @@ private:
     void     accept_redirect(int hart, bool from_exe, const PortIn& in, RedirectEvent& ev);
     void     kill_hart(int hart);
     void     process_retire(const PortIn& in);
-    void     create_job(int hart, const FtqEntry& e, int outcome);
     void     retire_block(int hart, int idx, int outcome);
     void     job_arrivals();
 
