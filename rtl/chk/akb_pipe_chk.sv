@@ -21,6 +21,12 @@ module akb_pipe_chk #(
     input logic         trn_level_high,
     input logic [ 46:0] ras_top_p1,
     input logic [ 46:0] ras_next_p1,
+    input logic [  1:0] l0_hit_p0,
+    input logic [ 93:0] l0_next_pc_p0,
+    input logic [  1:0] l0_an_valid_p0,
+    input logic [ 93:0] l0_an_pc_p0,
+    input logic [ 46:0] pipe_next_pc_p1,
+    input logic [ 46:0] pipe_next_pc_p3,
     input logic [  1:0] pipe_valid_p0,
     input logic         pipe_hart_p0,
     input logic [ 93:0] pipe_pc_p0,
@@ -177,6 +183,84 @@ module akb_pipe_chk #(
     chk_event_mask[AKB_EV_IND_HIT] = 1'b1;
     chk_event_mask[AKB_EV_B_DISC_P3:AKB_EV_PAIR] = '1;
   end
+
+  // --------------------------------------------------------------------------
+  // Candidate pairs
+  // --------------------------------------------------------------------------
+  // The checker forms each hart's next candidate from the P0 pair and the L0
+  // ports, and follows the overrides with the design's next PCs.
+  logic        chk_key;
+  logic [46:0] chk_key_pc;
+  logic [46:0] chk_next_a;
+  logic [46:0] chk_next_b;
+  logic        chk_next_bv;
+  logic [ 1:0] chk_cand_valid_q;
+  logic [46:0] chk_cand_a_q     [2];
+  logic [46:0] chk_cand_b_q     [2];
+  logic [ 1:0] chk_cand_bv_q;
+
+  assign chk_key = pipe_valid_p0[1];
+  assign chk_key_pc = chk_key ? pipe_pc_p0[93:47] : pipe_pc_p0[46:0];
+
+  always_comb begin
+    if (!pipe_blank_p0 && l0_hit_p0[chk_key]) begin
+      chk_next_a  = l0_next_pc_p0[chk_key*47+:47];
+      chk_next_b  = l0_an_pc_p0[chk_key*47+:47];
+      chk_next_bv = l0_an_valid_p0[chk_key] && (chk_next_b[4] != chk_next_a[4]);
+    end else begin
+      chk_next_a  = {chk_key_pc[46:4] + 43'd1, 4'd0};
+      chk_next_b  = {chk_key_pc[46:4] + 43'd2, 4'd0};
+      chk_next_bv = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_cand_valid_q <= 2'b00;
+      chk_cand_bv_q    <= 2'b00;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (ftq_rd_valid_rd[h]) begin
+          chk_cand_valid_q[h] <= 1'b0;
+        end else if (pipe_p3_override && pipe_hart_p3 == 1'(h)) begin
+          chk_cand_valid_q[h] <= 1'b1;
+          chk_cand_a_q[h]     <= pipe_next_pc_p3;
+          chk_cand_bv_q[h]    <= 1'b0;
+        end else if (pipe_p1_override && pipe_hart_p1 == 1'(h)) begin
+          chk_cand_valid_q[h] <= 1'b1;
+          chk_cand_a_q[h]     <= pipe_next_pc_p1;
+          chk_cand_bv_q[h]    <= 1'b0;
+        end else if (pipe_valid_p0[0] && pipe_hart_p0 == 1'(h)) begin
+          chk_cand_valid_q[h] <= 1'b1;
+          chk_cand_a_q[h]     <= chk_next_a;
+          chk_cand_b_q[h]     <= chk_next_b;
+          chk_cand_bv_q[h]    <= chk_next_bv;
+        end
+      end
+    end
+  end
+
+  ap_candidate_a :
+  assert property (pipe_valid_p0[0] && chk_cand_valid_q[pipe_hart_p0]
+                   |-> pipe_pc_p0[46:0] == chk_cand_a_q[pipe_hart_p0])
+  else
+    $error(
+        "hart %0d issued A at %h, the candidate rule gives %h",
+        pipe_hart_p0,
+        pipe_pc_p0[46:0],
+        chk_cand_a_q[pipe_hart_p0]
+    );
+
+  ap_candidate_b :
+  assert property (pipe_valid_p0[1] && !pipe_blank_p0 && chk_cand_valid_q[pipe_hart_p0]
+                   |-> chk_cand_bv_q[pipe_hart_p0] && pipe_pc_p0[93:47] == chk_cand_b_q[pipe_hart_p0])
+  else $error("hart %0d issued B at %h without that candidate B", pipe_hart_p0, pipe_pc_p0[93:47]);
+
+  ap_candidate_b_taken :
+  assert property (pipe_valid_p0[0] && !pipe_blank_p0 && chk_cand_valid_q[pipe_hart_p0]
+                   && chk_cand_bv_q[pipe_hart_p0] && pipe_credit2_p0[pipe_hart_p0]
+                   |-> pipe_valid_p0[1])
+  else $error("hart %0d left out a candidate B with credit for two blocks", pipe_hart_p0);
 
   // --------------------------------------------------------------------------
   // Return stack top that B sees after A's final operation
