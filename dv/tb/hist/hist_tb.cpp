@@ -897,7 +897,8 @@ bool HistTb::cycle(long now) {
 
       // Expected result: the replica before this retire and every held entry up to k
       hc.target = rep_before;
-      for (int age = 0; age < hc.count; age++) update_block(hc.target, hc.ftq[size_t((hc.head + age) % hc.size)].blk, true);
+      for (int age = 0; age < hc.count; age++)
+        update_block(hc.target, hc.ftq[size_t((hc.head + age) % hc.size)].blk, true);
 
       // An evicted entry that the repair must bring back
       if (hc.spec_known) {
@@ -1032,8 +1033,8 @@ bool HistTb::cycle(long now) {
   }
 
   if (trace_) {
-    std::printf("cycle %ld: rd %d/%d all %d/%d k %d/%d | rt h%d x%d | cmt h%d x%d idx %d | p3 h%d ovr %d a%d b%d | p1 %d "
-                "killed %d\n",
+    std::printf("cycle %ld: rd %d/%d all %d/%d k %d/%d | rt h%d x%d | cmt h%d x%d idx %d | p3 h%d ovr %d a%d b%d"
+                " | p1 %d killed %d\n",
                 now, rd[0].valid, rd[1].valid, rd[0].all, rd[1].all, hc_[0].global(rd[0].local),
                 hc_[1].active ? hc_[1].global(rd[1].local) : 0, rt_hart, rt_lanes, cmt_hart, cmt_lanes,
                 cmt_hart >= 0 ? hc_[cmt_hart].global(cmt_local) : -1, h3, override_p3, a_fails, b_fails, bool(p1_),
@@ -1140,7 +1141,8 @@ bool HistTb::run() {
 
   std::printf("repairs %ld (snapshot %ld, replica %ld, replica after wrap %ld, whole group %ld)\n", cov_.repairs,
               cov_.base_snapshot, cov_.base_replica, cov_.base_replica_wrapped, cov_.replay_max);
-  std::printf("base rule changed by a retire in the accepting cycle %ld (two lanes %ld), retires in the base cycle %ld\n",
+  std::printf("base rule changed by a retire in the accepting cycle %ld (two lanes %ld), "
+              "retires in the base cycle %ld\n",
               cov_.base_head_moved, cov_.base_head_moved_pair, cov_.retire_at_base);
   std::printf("full-FTQ redirects %ld, restarts %ld, flush-alls %ld (with retire %ld), parks %ld (overriding %ld)\n",
               cov_.full_redirect, cov_.restarts, cov_.flush_alls, cov_.flush_with_retire, cov_.parks,
@@ -1188,15 +1190,16 @@ bool HistTb::run() {
   };
   // A two-lane retire moves the head past a group start with entry k still
   // held only when the hart owns more than one group
-  if (hc_[0].size > SNAP_INTERVAL) needs.push_back({"base rule changed by a two-lane retire", cov_.base_head_moved_pair});
+  if (hc_[0].size > SNAP_INTERVAL)
+    needs.push_back({"base rule changed by a two-lane retire", cov_.base_head_moved_pair});
   if (harts_ == 2) {
     needs.push_back({"redirects of both harts in one cycle", cov_.both_redirect});
     needs.push_back({"both harts repairing", cov_.both_repairing});
   }
   for (int pos = 0; pos < SNAP_INTERVAL; pos++) {
-    needs.push_back({"repair from a snapshot at group position " + std::to_string(pos), cov_.pos_snapshot[size_t(pos)]});
-    if (pos > 0)
-      needs.push_back({"repair from the replica at group position " + std::to_string(pos), cov_.pos_replica[size_t(pos)]});
+    const std::string at = " at group position " + std::to_string(pos);
+    needs.push_back({"repair from a snapshot" + at, cov_.pos_snapshot[size_t(pos)]});
+    if (pos > 0) needs.push_back({"repair from the replica" + at, cov_.pos_replica[size_t(pos)]});
   }
   for (const auto& need : needs) {
     if (need.value == 0) {
