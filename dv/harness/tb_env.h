@@ -153,7 +153,7 @@ struct Options {
     uint32_t    seed = 1;
     int         stall_percent = 10;      // fetch takes no lane
     int         single_percent = 10;     // fetch takes lane 0 only
-    int         split_percent = 20;      // a ready FIRST retires without its SECOND
+    int         split_percent = 5;       // a ready FIRST retires without its SECOND
     int         resolve_min[akb::HARTS] = {3, 3};
     int         resolve_max[akb::HARTS] = {30, 30};
     int         decode_min = 2;
