@@ -572,9 +572,9 @@ bool Env::try_retire(PortIn& in, int h) {
             if (o.split_second >= 0) busy = true;
         split_now = !busy;
     }
-    // A FIRST whose SECOND has not come within 64 cycles of its fetch
-    // retires alone. That happens only when the harness missed the discard
-    // of the SECOND, so it is counted.
+    // A FIRST still waiting for its SECOND 64 cycles after its fetch
+    // retires alone. Without a fetched SECOND by then, the harness may have
+    // missed its discard, so that case is counted.
     bool pair = s_ready && !split_now && draw >= opt_.split_percent;
     bool late = cyc_ > b->fetch_cycle + 64;
     if (b->role == kRoleFirst && !pair && !split_now && !s_ready && draw >= opt_.split_percent && !late) return false;
