@@ -256,24 +256,52 @@ weights are three 128 x 64 register files per half. The 1D banks are
 unchanged. When A and B pick the same row of a word they share its weights.
 
 A pair reads its weight rows (``bfn_wread_p1``) when the status row of A or
-of B holds NON_BIASED at or after that block's start offset. A block whose
-own status row holds no NON_BIASED at or after its start offset has sum zero.
+of B holds NON_BIASED at or after that block's start offset. A block uses
+the weights when it is valid, not blank, at NEURAL or LOOP level, and its own
+status row holds NON_BIASED at or after its own start offset. Every sum of a
+block that does not use them is zero, even when the pair reads.
+
+A training status read is granted (``bfn_rd0_grant``) in a cycle with no
+sweep in which no half that the job reads is read by a P0 block of the pair
+(valid, not blank, at NEURAL or LOOP level). A P0 read of the other half does
+not hold the grant back. A training weight read is granted
+(``bfn_rd1_grant``) in a cycle with no sweep in which the P1 pair reads no
+weights, because every weight read uses all 36 1D banks. The read data of a
+job lane that was not requested is undefined, and the 1D read data is the
+whole word of each bank. A read of a word written in the same cycle returns
+the new data under the write mask and the old data elsewhere. The sweep row
+n clears status word ``n[5:0]`` and 2D word ``n[6:0]`` of both halves and 1D
+word ``n[5:0]`` of every bank. The two blocks of a pair, and the two rows of a
+job's reads and writes, always lie in different halves, which the checker of
+akb_bfn asserts.
 
 The indirect table is read in P2, only for a block whose P1 slot 1 is a
-usable IJUMP or ICALL, and its tag is compared in P3. The read uses the
-block's half. A training write of either table goes ahead only in a cycle in
-which prediction does not read that RAM.
+usable IJUMP or ICALL, and its tag is compared in P3. Lane l reads in P2 when
+it was valid in a non-blank P1 pair with such a slot 1 in the previous cycle
+and ``pipe_valid_p2[l]`` is set, so kills of the read cycle itself do not
+stop the read. The read uses the block's half. A lane that did not read gives
+no hit and a zero entry. A training write of either table goes ahead only in
+a cycle in which prediction does not read that RAM. For the BTB that means no
+valid lane of a non-blank P0 pair in the write's half, killed or not, and no
+sweep.
 
-The loop table is looked up for both blocks. When a slot of B hits the entry
-that a slot of A hit, that slot of B ignores the hit: no loop override, no
-recorded hit and no count update.
+The loop table is looked up for both blocks, after the training write of
+the same P1 cycle. When a slot of B hits the entry that a slot of A hit, that
+slot of B reports a miss: no loop override, no recorded hit and no count
+update. Two slots of one block that hit one entry are not filtered. Training
+applies the four slots of a job in the order A slot 0, A slot 1, B slot 0,
+B slot 1, each on the table that the slots before it left. An allocation
+takes the first invalid way of its set that no earlier slot of the job
+allocated, else the first way with confidence 0 that no earlier slot of the
+job allocated. When several slots write one entry the last one wins.
 
 Neural sums of a pair
 ---------------------
 
 Every index and the 36 bias-free terms of both blocks use the history before
 the pair. The 11 unfiltered terms of B use the global history shifted by A's
-reached conditional slots with their P1 directions, slot 0 first. If P3
+reached conditional slots with their P1 directions, slot 0 first, so with
+both slots shifted A's slot 1 is the newest outcome. If P3
 changes a direction of A, B is discarded by the P3 check. akb_bfn forms four
 48-term sums over P2 and P3.
 
@@ -287,7 +315,13 @@ cycle.
 
 Each block carries its return-stack checkpoint (pointer and top before its
 own operation). In P1 the return stack applies A's operation, then B's. A
-return in B after a call in A therefore takes A's pushed address.
+return in B after a call in A therefore takes A's pushed address, and a pop
+of A followed by a push of B writes B's address at the entry that A popped.
+B's checkpoint is the stack after A's P1 operation, taken whenever lane 0 is
+valid and not blank: the pointer plus one and A's return address after a
+push, the pointer minus one and the entry below the top after a pop, else
+the pointer and the top. A flush-all of a hart with no held entry restores
+the checkpoint of A of the hart's pair in P3, else in P2, else nothing.
 
 FTQ, fetch and retire
 ---------------------
@@ -299,6 +333,28 @@ alternating among the harts with unfetched entries. A retire transfer
 carries one block on lane 0, or the two blocks of one pair (FIRST on lane 0,
 its SECOND on lane 1). A pair's A may retire alone and its B in a later
 transfer, on lane 0.
+
+The request is loaded one cycle ahead. A hart's unloaded entries are its
+stored entries not yet loaded followed by the lanes it commits in the same
+cycle, so an entry committed in one cycle can be offered in the next. When
+lane 0 is not accepted, the request stays, and an empty lane 1 is filled from
+the same hart. When lane 0 is accepted and lane 1 is not, lane 1 moves to
+lane 0 and lane 1 is refilled from the same hart. Otherwise a new request is
+picked: the hart other than that of the last new request when both harts
+have an entry (hart 0 first after reset), else the hart that has one, with
+its two oldest unloaded entries. A hart whose redirect port register is
+valid loads nothing in that cycle. A held request keeps its fields, role
+included.
+
+A redirect accepted at a FIRST, other than a flush-all, makes it ALONE at
+the end of the accepting cycle. A flush-all whose hart, after the retire of
+the same cycle, holds a SECOND as its oldest entry raises ``ftq_bdisc_rd``
+for the training unit (the FIRST has retired and its SECOND is discarded).
+A retire lane 1 is taken only with lane 0 at the head, naming the next entry,
+with a FIRST at the head. Otherwise it is ignored and the bound checker
+fires. Every field of a lane that does not retire is zero. A flush-all and a
+retire of one hart in one cycle restore the checkpoint of the entry after
+the retired blocks.
 
 Training
 --------
