@@ -272,15 +272,16 @@ module akb_train_buffer #(
   // post queue, to keep the job mux out of the BTB target encode. They load
   // the next head a cycle ahead, so a write reaches the RAM in the same cycle
   // as it would from the queue itself. Only the head has finished a write.
+  // The next head is picked by the queue count alone, so the late write
+  // readies reach only the load enable.
   reg [1:0] trn_head_btb_q;
   reg [1:0] trn_head_ind_q;
   reg [AKB_TP_W-1:0] trn_head_wr_q;
 
   wire trn_post_two = (trn_post_cnt_q > {{(CNT_W - 1) {1'b0}}, 1'b1});
-  wire trn_head_next2 = trn_post_leave & trn_post_two;
   wire trn_head_load = trn_post_leave | ~trn_post_valid;
-  wire [AKB_TJ_W-1:0] trn_head_job = trn_head_next2 ? trn_post2_job : trn_a_wjob;
-  wire [1:0] trn_head_btb = trn_head_next2 ? trn_btb_pend_q[trn_post2_idx] : trn_a_btb_left;
+  wire [AKB_TJ_W-1:0] trn_head_job = trn_post_two ? trn_post2_job : trn_a_wjob;
+  wire [1:0] trn_head_btb = trn_post_two ? trn_btb_pend_q[trn_post2_idx] : trn_a_btb_left;
   wire [1:0] trn_head_ind = {trn_head_job[TL_W+AKB_TL_IND_WE_BIT], trn_head_job[AKB_TL_IND_WE_BIT]};
 
   reg [AKB_TP_W-1:0] trn_head_wr;

@@ -96,6 +96,7 @@ module akb_train_rmw #(
   integer source;
   integer lane;
   integer set;
+  integer row;
 
   // Saturating step of one weight
   function [W_W-1:0] trn_w_step;
@@ -106,6 +107,36 @@ module akb_train_rmw #(
         trn_w_step = (weight == W_MAX) ? weight : weight + 1'b1;
       end else begin
         trn_w_step = (weight == W_MIN) ? weight : weight - 1'b1;
+      end
+    end
+  endfunction
+
+  // A's step and then B's step on one weight, as one add of -2 to +2. When the
+  // two steps differ in direction, a weight at A's limit ends one off it.
+  // Two saturating steps in series missed the clock on the 1D write data.
+  function [W_W-1:0] trn_w_pair;
+    input [W_W-1:0] weight;
+    input step_a;
+    input up_a;
+    input step_b;
+    input up_b;
+    reg signed [  2:0] delta;
+    reg signed [W_W:0] sum;
+    begin
+      delta = (step_a ? (up_a ? 3'sd1 : -3'sd1) : 3'sd0) + (step_b ? (up_b ? 3'sd1 : -3'sd1) : 3'sd0);
+      sum = $signed({weight[W_W-1], weight}) + $signed({{(W_W - 2) {delta[2]}}, delta});
+      if (sum > $signed({1'b0, W_MAX})) begin
+        trn_w_pair = W_MAX;
+      end else if (sum < $signed({1'b1, W_MIN})) begin
+        trn_w_pair = W_MIN;
+      end else begin
+        trn_w_pair = sum[W_W-1:0];
+      end
+      if (step_a && step_b && up_a && !up_b && (weight == W_MAX)) begin
+        trn_w_pair = W_MAX - 1'b1;
+      end
+      if (step_a && step_b && !up_a && up_b && (weight == W_MIN)) begin
+        trn_w_pair = W_MIN + 1'b1;
       end
     end
   endfunction
@@ -294,20 +325,22 @@ module akb_train_rmw #(
 
     trn_w1d_new  = trn_a_w1d;
     trn_w1d_mask = {RS_DEPTH * 4{1'b0}};
-    trn_row      = 2'd0;
     for (depth = 0; depth < RS_DEPTH; depth = depth + 1) begin
       for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin
         trn_row = trn_w1d_lane[lane*AKB_W1D_LANE_W+:AKB_W1D_LANE_W];
         if (|trn_train[lane*2+:2]) begin
           trn_w1d_mask[depth*4+:4] = trn_w1d_mask[depth*4+:4] | (4'b0001 << trn_row);
         end
+      end
+      for (row = 0; row < 4; row = row + 1) begin
         for (slot = 0; slot < 2; slot = slot + 1) begin
-          if (trn_train[lane*2+slot] && trn_a_rs_valid[depth]) begin
-            trn_w1d_new[depth*WORD_W+trn_row*ROW_W+slot*W_W+:W_W] = trn_w_step(
-              trn_w1d_new[depth*WORD_W+trn_row*ROW_W+slot*W_W+:W_W],
-              trn_a_rs_out[depth] == trn_taken[lane*3+slot]
-            );
-          end
+          trn_w1d_new[depth*WORD_W+row*ROW_W+slot*W_W+:W_W] = trn_w_pair(
+            trn_a_w1d[depth*WORD_W+row*ROW_W+slot*W_W+:W_W],
+            trn_train[slot] && trn_a_rs_valid[depth] && (trn_w1d_lane[1:0] == row[1:0]),
+            trn_a_rs_out[depth] == trn_taken[slot],
+            trn_train[2+slot] && trn_a_rs_valid[depth] && (trn_w1d_lane[3:2] == row[1:0]),
+            trn_a_rs_out[depth] == trn_taken[3+slot]
+          );
         end
       end
     end
@@ -318,33 +351,73 @@ module akb_train_rmw #(
   // ---------------------------------------------------------------------------
   // A training slot with the right sign was small against the threshold of
   // its creation cycle, so it counts down whatever the threshold is now.
+  //
+  // The four steps are not chained. A count that meets a limit clears, and
+  // the at most three steps left cannot meet one again, so only the first
+  // step that meets a limit counts. Each step compares the count with a
+  // limit moved by the steps before it, which the job's bits give early.
+  // Four chained steps missed the clock from bfn_theta.
+  reg signed [            3:0] trn_tc_before  [0:3];
+  reg signed [            3:0] trn_tc_after   [0:3];
+  reg        [            3:0] trn_tc_rise;
+  reg        [            3:0] trn_tc_fall;
+  reg                          trn_theta_up;
+  reg                          trn_theta_down;
+  reg signed [            3:0] trn_tc_rest;
+  reg                          trn_tc_met;
   reg        [AKB_THETA_W-1:0] trn_theta_new;
   reg signed [   AKB_TC_W-1:0] trn_tc_new;
-  reg signed [     AKB_TC_W:0] trn_tc_step;
+  reg signed [     AKB_TC_W:0] trn_tc_wide;
+  reg signed [            3:0] trn_tc_sum;
+  integer                      later;
 
   always @* begin
-    trn_theta_new = bfn_theta;
-    trn_tc_new    = bfn_tc;
+    trn_tc_wide = {bfn_tc[AKB_TC_W-1], bfn_tc};
+    trn_tc_sum  = 4'sd0;
     for (slot = 0; slot < 4; slot = slot + 1) begin
-      trn_tc_step = {trn_tc_new[AKB_TC_W-1], trn_tc_new};
-      if (trn_train[slot] && trn_wrong[slot]) begin
-        trn_tc_step = trn_tc_step + 7'sd1;
-        if (trn_tc_step >= TC_RISE) begin
-          if (trn_theta_new != THETA_MAX) begin
-            trn_theta_new = trn_theta_new + 1'b1;
-          end
-          trn_tc_step = 7'sd0;
-        end
-      end else if (trn_train[slot]) begin
-        trn_tc_step = trn_tc_step - 7'sd1;
-        if (trn_tc_step <= TC_FALL) begin
-          if (trn_theta_new != {AKB_THETA_W{1'b0}}) begin
-            trn_theta_new = trn_theta_new - 1'b1;
-          end
-          trn_tc_step = 7'sd0;
+      trn_tc_before[slot] = trn_tc_sum;
+      if (trn_train[slot]) begin
+        trn_tc_sum = trn_wrong[slot] ? trn_tc_sum + 4'sd1 : trn_tc_sum - 4'sd1;
+      end
+      trn_tc_rise[slot] = trn_train[slot] && trn_wrong[slot]
+                        && (trn_tc_wide >= TC_RISE - 7'sd1 - $signed({{3{trn_tc_before[slot][3]}},
+                                                                      trn_tc_before[slot]}));
+      trn_tc_fall[slot] = trn_train[slot] && !trn_wrong[slot]
+                        && (trn_tc_wide <= TC_FALL + 7'sd1 - $signed({{3{trn_tc_before[slot][3]}},
+                                                                      trn_tc_before[slot]}));
+    end
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      trn_tc_after[slot] = 4'sd0;
+      for (later = slot + 1; later < 4; later = later + 1) begin
+        if (trn_train[later]) begin
+          trn_tc_after[slot] = trn_wrong[later] ? trn_tc_after[slot] + 4'sd1
+                                                : trn_tc_after[slot] - 4'sd1;
         end
       end
-      trn_tc_new = trn_tc_step[AKB_TC_W-1:0];
+    end
+
+    // First step that meets a limit
+    trn_theta_up   = 1'b0;
+    trn_theta_down = 1'b0;
+    trn_tc_met     = 1'b0;
+    trn_tc_rest    = 4'sd0;
+    for (slot = 3; slot >= 0; slot = slot - 1) begin
+      if (trn_tc_rise[slot] || trn_tc_fall[slot]) begin
+        trn_theta_up   = trn_tc_rise[slot];
+        trn_theta_down = trn_tc_fall[slot];
+        trn_tc_met     = 1'b1;
+        trn_tc_rest    = trn_tc_after[slot];
+      end
+    end
+
+    trn_tc_new = trn_tc_met ? {{(AKB_TC_W - 4) {trn_tc_rest[3]}}, trn_tc_rest}
+                            : bfn_tc + {{(AKB_TC_W - 4) {trn_tc_sum[3]}}, trn_tc_sum};
+    trn_theta_new = bfn_theta;
+    if (trn_theta_up && (bfn_theta != THETA_MAX)) begin
+      trn_theta_new = bfn_theta + 1'b1;
+    end
+    if (trn_theta_down && (bfn_theta != {AKB_THETA_W{1'b0}})) begin
+      trn_theta_new = bfn_theta - 1'b1;
     end
   end
 
@@ -416,7 +489,6 @@ module akb_train_rmw #(
   reg [ROW1_W-1:0] trn_fwd_mask1;
   reg [ROW1_W-1:0] trn_fwd_data1;
   integer old_lane;
-  integer row;
 
   always @* begin
     trn_fwd_mask0 = {ROW0_W{1'b0}};
