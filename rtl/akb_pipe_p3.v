@@ -84,7 +84,6 @@ module akb_pipe_p3 (
   // --------------------------------------------------------------------------
   wire pipe_eq_ind_p3;
   wire pipe_eq_t1_p3;
-  wire pipe_eq_next_p3;
 
   assign pipe_use_ind_p3 = pipe_ind1_p3 & ind_hit_p3;
   assign pipe_target1_final_p3 = pipe_use_ind_p3 ? ind_target_p3 : pipe_target1_p3;
@@ -96,9 +95,6 @@ module akb_pipe_p3 (
 
   assign pipe_eq_ind_p3 = (ind_target_p3 == pipe_p1_next_p3);
   assign pipe_eq_t1_p3 = pipe_use_ind_p3 ? pipe_eq_ind_p3 : pipe_eq_p3[EQ_T1];
-  assign pipe_eq_next_p3 = pipe_taken0_p3 ? pipe_eq_p3[EQ_T0]
-                         : pipe_taken1_p3 ? pipe_eq_t1_p3
-                         : pipe_fall1_p3 ? pipe_eq_p3[EQ_FALL] : pipe_eq_p3[EQ_SEQ];
 
   // --------------------------------------------------------------------------
   // Check against P1
@@ -109,9 +105,32 @@ module akb_pipe_p3 (
   assign pipe_reach_p3 = {pipe_reach1_p3, pipe_slot_valid_p3[0]};
   assign pipe_taken_p3 = {pipe_taken1_p3, pipe_taken0_p3};
 
-  assign pipe_fail_p3 = pipe_valid_p3 & ~pipe_blank_p3
-                      & (~pipe_eq_next_p3 | (pipe_reach_p3 != pipe_p1_reach_p3)
-                         | (pipe_taken_p3 != pipe_p1_taken_p3));
+  // The check is worked out for each of the four final directions, which
+  // then select the result, because the directions arrive late and the lane
+  // 1 commit behind the check leaves the unit.
+  function fail_of;
+    input [1:0] dir;
+    reg taken0;
+    reg reach1;
+    reg taken1;
+    reg fall1;
+    reg eq_next;
+    begin
+      taken0 = pipe_slot_valid_p3[0] & dir[0];
+      reach1 = pipe_slot_valid_p3[1] & ~taken0;
+      taken1 = reach1 & (~pipe_cond1_p3 | dir[1]);
+      fall1 = reach1 & ~taken1 & pipe_end_p3;
+      eq_next = taken0 ? pipe_eq_p3[EQ_T0]
+              : taken1 ? pipe_eq_t1_p3
+              : fall1 ? pipe_eq_p3[EQ_FALL] : pipe_eq_p3[EQ_SEQ];
+      fail_of = ~eq_next | ({reach1, pipe_slot_valid_p3[0]} != pipe_p1_reach_p3)
+              | ({taken1, taken0} != pipe_p1_taken_p3);
+    end
+  endfunction
+
+  wire [3:0] pipe_fail_dir_p3 = {fail_of(2'd3), fail_of(2'd2), fail_of(2'd1), fail_of(2'd0)};
+
+  assign pipe_fail_p3 = pipe_valid_p3 & ~pipe_blank_p3 & pipe_fail_dir_p3[bfn_dir_p3];
 
   // --------------------------------------------------------------------------
   // Block end
