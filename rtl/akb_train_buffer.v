@@ -266,56 +266,85 @@ module akb_train_buffer #(
   end
 
   // ===========================================================================
-  // Post head registers
+  // Post register sets
   // ===========================================================================
-  // The BTB and indirect writes leave from registers that hold the head of the
-  // post queue, to keep the job mux out of the BTB target encode. They load
-  // the next head a cycle ahead, so a write reaches the RAM in the same cycle
-  // as it would from the queue itself. Only the head has finished a write.
-  // The next head is picked by the queue count alone, so the late write
-  // readies reach only the load enable.
-  reg [1:0] trn_head_btb_q;
-  reg [1:0] trn_head_ind_q;
-  reg [AKB_TP_W-1:0] trn_head_wr_q;
+  // The BTB and indirect writes leave from two register sets, one holding the
+  // head of the post queue and one the job behind it, to keep the job mux out
+  // of the BTB target encode. A set is loaded by the commit when the queue
+  // holds at most one job, or from the queue when the set behind the head
+  // is empty. The head moves to the other set when its last write is done,
+  // so a write reaches the RAM in the same cycle as it would from the queue
+  // itself, and the late write readies reach only the set pointer.
+  reg trn_ptr_q;
+  reg [1:0] trn_set_full_q;
+  reg [1:0] trn_set_btb_q[0:1];
+  reg [1:0] trn_set_ind_q[0:1];
+  reg [AKB_TP_W-1:0] trn_set_wr_q[0:1];
 
   wire trn_post_two = (trn_post_cnt_q > {{(CNT_W - 1) {1'b0}}, 1'b1});
-  wire trn_head_load = trn_post_leave | ~trn_post_valid;
-  wire [AKB_TJ_W-1:0] trn_head_job = trn_post_two ? trn_post2_job : trn_a_wjob;
-  wire [1:0] trn_head_btb = trn_post_two ? trn_btb_pend_q[trn_post2_idx] : trn_a_btb_left;
-  wire [1:0] trn_head_ind = {trn_head_job[TL_W+AKB_TL_IND_WE_BIT], trn_head_job[AKB_TL_IND_WE_BIT]};
+  wire trn_next_set = ~trn_ptr_q;
 
-  reg [AKB_TP_W-1:0] trn_head_wr;
+  // Fill of the set behind the head from the queue, else a commit
+  wire trn_fill = trn_post_two & ~trn_set_full_q[trn_next_set];
+  wire trn_take = trn_to_post & (trn_post_cnt_q < {{(CNT_W - 2) {1'b0}}, 2'd2});
+  wire trn_take_set = trn_post_valid ? trn_next_set : trn_ptr_q;
+  wire trn_load = trn_fill | trn_take;
+  wire trn_load_set = trn_fill ? trn_next_set : trn_take_set;
+  wire [AKB_TJ_W-1:0] trn_load_job = trn_fill ? trn_post2_job : trn_a_wjob;
+  wire [1:0] trn_load_btb = trn_fill ? trn_btb_pend_q[trn_post2_idx] : trn_a_btb_left;
+  wire [1:0] trn_load_ind = {trn_load_job[TL_W+AKB_TL_IND_WE_BIT], trn_load_job[AKB_TL_IND_WE_BIT]};
+
+  reg [AKB_TP_W-1:0] trn_load_wr;
 
   always @* begin
     for (slot = 0; slot < AKB_LANES; slot = slot + 1) begin
-      trn_head_wr[slot*TP_LANE_W+:AKB_PC_W] = trn_head_job[slot*TL_W+AKB_TL_PC_LSB+:AKB_PC_W];
-      trn_head_wr[slot*TP_LANE_W+AKB_PC_W+:AKB_TL_WR_W] =
-          trn_head_job[slot*TL_W+AKB_TL_WR_LSB+:AKB_TL_WR_W];
+      trn_load_wr[slot*TP_LANE_W+:AKB_PC_W] = trn_load_job[slot*TL_W+AKB_TL_PC_LSB+:AKB_PC_W];
+      trn_load_wr[slot*TP_LANE_W+AKB_PC_W+:AKB_TL_WR_W] =
+          trn_load_job[slot*TL_W+AKB_TL_WR_LSB+:AKB_TL_WR_W];
     end
   end
+
+  genvar set;
+  generate
+    for (set = 0; set < 2; set = set + 1) begin : g_set
+      wire trn_here_load = trn_load & (trn_load_set == set[0]);
+      wire trn_here_head = (trn_ptr_q == set[0]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          trn_set_full_q[set] <= 1'b0;
+          trn_set_btb_q[set]  <= 2'b00;
+          trn_set_ind_q[set]  <= 2'b00;
+        end else if (trn_here_load) begin
+          trn_set_full_q[set] <= 1'b1;
+          trn_set_btb_q[set]  <= trn_load_btb;
+          trn_set_ind_q[set]  <= trn_load_ind;
+        end else if (trn_here_head) begin
+          trn_set_full_q[set] <= trn_set_full_q[set] & ~trn_post_leave;
+          trn_set_btb_q[set]  <= trn_set_btb_q[set] & ~trn_post_btb_done;
+          trn_set_ind_q[set]  <= trn_set_ind_q[set] & ~trn_post_ind_done;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (trn_here_load) begin
+          trn_set_wr_q[set] <= trn_load_wr;
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trn_head_btb_q <= 2'b00;
-      trn_head_ind_q <= 2'b00;
-    end else if (trn_head_load) begin
-      trn_head_btb_q <= trn_head_btb;
-      trn_head_ind_q <= trn_head_ind;
-    end else begin
-      trn_head_btb_q <= trn_head_btb_q & ~trn_post_btb_done;
-      trn_head_ind_q <= trn_head_ind_q & ~trn_post_ind_done;
+      trn_ptr_q <= 1'b0;
+    end else if (trn_post_leave) begin
+      trn_ptr_q <= ~trn_ptr_q;
     end
   end
 
-  always @(posedge clk) begin
-    if (trn_head_load) begin
-      trn_head_wr_q <= trn_head_wr;
-    end
-  end
-
-  assign trn_post_btb_pend = trn_head_btb_q;
-  assign trn_post_ind_pend = trn_head_ind_q;
-  assign trn_post_wr = trn_head_wr_q;
+  assign trn_post_btb_pend = trn_set_btb_q[trn_ptr_q];
+  assign trn_post_ind_pend = trn_set_ind_q[trn_ptr_q];
+  assign trn_post_wr       = trn_set_wr_q[trn_ptr_q];
 
   // ===========================================================================
   // Order queues
