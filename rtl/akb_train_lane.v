@@ -55,6 +55,10 @@ module akb_train_lane #(
 
   wire [AKB_BTB_SET_W-1:0] trn_btb_set_b1 = akb_btb_set(trn_pc_b1, trn_key_b1, trn_hart_b1);
   wire [AKB_BTB_TAG_W-1:0] trn_btb_tag_b1 = akb_btb_tag(trn_pc_b1, trn_key_b1, trn_hart_b1);
+
+  // Entry the BTB rule starts from. It is picked here because the hit bit
+  // fans out to every entry bit, which made the rule miss the clock in B2.
+  wire [63:0] trn_e_b1 = trn_raw_b1[AKB_TR_BHIT_BIT] ? trn_bent_b1 : {trn_btb_tag_b1, 52'd0};
   wire [AKB_BST_ROW_W-1:0] trn_bst_row_b1 = akb_bst_row(trn_pc_b1, trn_key_b1, trn_hart_b1);
   wire [AKB_W2D_ROW_W-1:0] trn_w2d_row_b1 = akb_w2d_row(trn_pc_b1, trn_key_b1, trn_hart_b1);
   wire [AKB_W1D_LANE_W-1:0] trn_w1d_lane_b1 = akb_w1d_lane(trn_pc_b1);
@@ -112,7 +116,7 @@ module akb_train_lane #(
   reg [AKB_UNFILT_W-1:0] trn_ghist_b2;
   reg [7:0] trn_theta_b2;
   reg [AKB_BTB_SET_W-1:0] trn_btb_set_b2;
-  reg [AKB_BTB_TAG_W-1:0] trn_btb_tag_b2;
+  reg [63:0] trn_e_b2;
   reg [AKB_BST_ROW_W-1:0] trn_bst_row_b2;
   reg [AKB_W2D_ROW_W-1:0] trn_w2d_row_b2;
   reg [AKB_W1D_LANE_W-1:0] trn_w1d_lane_b2;
@@ -140,7 +144,7 @@ module akb_train_lane #(
       trn_ghist_b2      <= trn_ghist_b1;
       trn_theta_b2      <= bfn_theta;
       trn_btb_set_b2    <= trn_btb_set_b1;
-      trn_btb_tag_b2    <= trn_btb_tag_b1;
+      trn_e_b2          <= trn_e_b1;
       trn_bst_row_b2    <= trn_bst_row_b1;
       trn_w2d_row_b2    <= trn_w2d_row_b1;
       trn_w1d_lane_b2   <= trn_w1d_lane_b1;
@@ -240,7 +244,6 @@ module akb_train_lane #(
   // ===========================================================================
   // B2: BTB rule
   // ===========================================================================
-  wire [                63:0] trn_e_b2 = trn_bhit_b2 ? trn_bent_b2 : {trn_btb_tag_b2, 52'd0};
 
   wire                        trn_e_end_b2 = trn_e_b2[AKB_BE_END_BIT];
   wire                        trn_e_v0_b2 = trn_e_b2[AKB_BE_S0V_BIT];
