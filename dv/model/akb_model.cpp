@@ -1450,6 +1450,9 @@ void Model::build_btb(Job& job, int lane) {
     j.s1.far = field(e, BE_S1FAR_BIT, 1);
     const int end0 = j.new_end, s0v0 = j.s0v, s0ctr0 = j.s0ctr, s1typ0 = j.s1.typ, s1ctr0 = j.s1.ctr;
     const int s0off0 = j.s0off, s1off0 = j.s1.off;
+    const bool s0cmp0 = j.s0cmp, s1cmp0 = j.s1.cmp, far0 = j.s1.far;
+    const uint64_t s0target0 = j.s0target;
+    const uint32_t raw0 = j.s1.raw;
 
     // 1. Counters of reached conditional slots
     for (int s = 0; s < SLOTS; s++) {
@@ -1477,7 +1480,6 @@ void Model::build_btb(Job& job, int lane) {
     }
 
     // 4. Discovered branch
-    bool inserted = false;
     if (j.e.disc.valid) {
         struct Item {
             int off, type;
@@ -1500,7 +1502,6 @@ void Model::build_btb(Job& job, int lane) {
             if (diff < -2048 || diff > 2047) ok = false;
         }
         if (ok) {
-            inserted = true;
             if (f.type == BR_COND) {
                 j.s0v = true;
                 j.s0off = f.off;
@@ -1547,9 +1548,13 @@ void Model::build_btb(Job& job, int lane) {
     if (!b.bhit) {
         differs = any_slot;
     } else {
-        differs = j.new_end != (bool)end0 || j.s0v != (bool)s0v0 || j.s1.typ != s1typ0 || inserted || s1_retarget;
-        if (j.s0v && (j.s0ctr != s0ctr0 || j.s0off != s0off0)) differs = true;
-        if (j.s1.typ != BR_NONE && (j.s1.ctr != s1ctr0 || j.s1.off != s1off0)) differs = true;
+        // A discovered branch that falls out of the entry changes nothing
+        differs = j.new_end != (bool)end0 || j.s0v != (bool)s0v0 || j.s1.typ != s1typ0 || s1_retarget;
+        if (j.s0v && (j.s0ctr != s0ctr0 || j.s0off != s0off0 || j.s0cmp != s0cmp0 || j.s0target != s0target0))
+            differs = true;
+        if (j.s1.typ != BR_NONE && (j.s1.ctr != s1ctr0 || j.s1.off != s1off0 || j.s1.cmp != s1cmp0 ||
+                                    !j.s1.keep_raw || j.s1.raw != raw0 || j.s1.far != far0))
+            differs = true;
     }
     j.btb_write = differs;
 }

@@ -268,7 +268,7 @@ struct Job {
     bool     status_work = false;
     bool     weight_work = false;
     bool     loop_work = false;
-    std::array<uint32_t, RS_DEPTH> rows{};     // 1D rows of A, the word of the pair in bits 7:2
+    std::array<uint32_t, RS_DEPTH> rows{};     // single-block 1D rows of A, which give the word
     std::array<bool, RS_DEPTH> rs_valid{};
     std::array<bool, RS_DEPTH> rs_out{};
     bool     rd0_granted = false;      // status rows, P0 read port

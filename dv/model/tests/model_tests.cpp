@@ -523,6 +523,15 @@ static void test_btb_rule() {
     CHECK_EQ(field(r, BE_S1TGT_LSB, 20) >> 16, 0);
     CHECK_EQ(m.far_pointer(), 1);
 
+    // A discovered conditional branch after a jump in slot 1 falls out, and
+    // the unchanged entry is not written
+    e = btb_entry(tag, false, false, 0, 0, 0, BR_JUMP, 1, 0x30, false, 0);
+    j = make_job(m, pc + 3, e, true, OUT_UNREACHED, OUT_UNREACHED);
+    j.lane[0].e.disc = Discovered{true, 6, BR_COND, false, true};
+    j.lane[0].e.next = slot_pc(pc, 6) - 2;
+    m.build_btb(j);
+    CHECK(!j.lane[0].btb_write);
+
     // Slot 0 target out of the 12-bit range: not inserted
     e = btb_entry(tag, false, false, 0, 0, 0, BR_NONE, 0, 0, false, 0);
     j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_UNREACHED);
