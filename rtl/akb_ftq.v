@@ -147,7 +147,7 @@ module akb_ftq #(
     ftq_two_hart_q ? HALF_CNT : {CNT_W{1'b0}}, ftq_two_hart_q ? HALF_CNT : FULL_CNT
   };
 
-  function [IDX_W-1:0] next_idx;
+  function automatic [IDX_W-1:0] next_idx;
     input [IDX_W-1:0] idx;
     input [IDX_W-1:0] base;
     input [IDX_W-1:0] last;
@@ -176,7 +176,7 @@ module akb_ftq #(
     end
   end
 
-  function [1:0] role_at;
+  function automatic [1:0] role_at;
     input [2*FTQ_DEPTH-1:0] roles;
     input [IDX_W-1:0] idx;
     begin
