@@ -164,6 +164,7 @@ module akb_train #(
   // Update buffer
   // ===========================================================================
   wire             trn_a_valid;
+  wire [      1:0] trn_a_need;
   wire [JOB_W-1:0] trn_a_job;
   wire             trn_b_valid;
   wire [JOB_W-1:0] trn_b_job;
@@ -190,6 +191,7 @@ module akb_train #(
       .trn_bld_job_b2   (trn_bld_job_b2),
       .trn_bld_busy     (trn_bld_busy),
       .trn_a_valid      (trn_a_valid),
+      .trn_a_need       (trn_a_need),
       .trn_a_job        (trn_a_job),
       .trn_b_valid      (trn_b_valid),
       .trn_b_job        (trn_b_job),
@@ -219,6 +221,7 @@ module akb_train #(
       .clk                (clk),
       .rst_n              (rst_n),
       .trn_a_valid        (trn_a_valid),
+      .trn_a_need         (trn_a_need),
       .trn_a_job          (trn_a_job),
       .trn_b_valid        (trn_b_valid),
       .trn_b_job          (trn_b_job),

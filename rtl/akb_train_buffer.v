@@ -17,6 +17,7 @@ module akb_train_buffer #(
 
     // Oldest uncommitted job and the one behind it
     output wire                      trn_a_valid,
+    output wire [               1:0] trn_a_need,
     output wire [8*RS_DEPTH+666-1:0] trn_a_job,
     output wire                      trn_b_valid,
     output wire [8*RS_DEPTH+666-1:0] trn_b_job,
@@ -357,9 +358,20 @@ module akb_train_buffer #(
   wire [IDX_W-1:0] trn_a_copy_next = (trn_push && (trn_pend_rd_new == trn_pend_wr_q)) ? trn_new_idx
                                    : trn_pend_q[trn_pend_rd_new];
 
+  // The read needs of the oldest job are registered with its index, because
+  // trn_level_high leaves early in the cycle and the job mux is too slow for it
+  reg [1:0] trn_a_need_q;
+  wire [AKB_TJ_W-1:0] trn_a_next_job = trn_job_flat[trn_a_copy_next*AKB_TJ_W+:AKB_TJ_W];
+  wire [         1:0] trn_a_need_next = (trn_push && (trn_pend_rd_new == trn_pend_wr_q)) ?
+      {trn_bld_job_b2[AKB_TJ_NEED1_BIT], trn_bld_job_b2[AKB_TJ_NEED0_BIT]} :
+      {trn_a_next_job[AKB_TJ_NEED1_BIT], trn_a_next_job[AKB_TJ_NEED0_BIT]};
+
+  assign trn_a_need = trn_a_need_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trn_a_copy_q   <= {IDX_W{1'b0}};
+      trn_a_need_q   <= 2'b00;
       trn_a_hot_q    <= {{(JOBS - 1) {1'b0}}, 1'b1};
       trn_pend_rd_q  <= {IDX_W{1'b0}};
       trn_pend_wr_q  <= {IDX_W{1'b0}};
@@ -378,6 +390,7 @@ module akb_train_buffer #(
       end
       trn_pend_rd_q  <= trn_pend_rd_q + trn_pend_pops[IDX_W-1:0];
       trn_a_copy_q   <= trn_a_copy_next;
+      trn_a_need_q   <= trn_a_need_next;
       trn_a_hot_q    <= {{(JOBS - 1) {1'b0}}, 1'b1} << trn_a_copy_next;
       trn_pend_cnt_q <= trn_pend_cnt_q - trn_pend_pops + {{(CNT_W - 1) {1'b0}}, trn_push};
 

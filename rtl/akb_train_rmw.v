@@ -11,6 +11,7 @@ module akb_train_rmw #(
 
     // Window from the update buffer
     input  wire                      trn_a_valid,
+    input  wire [               1:0] trn_a_need,
     input  wire [8*RS_DEPTH+666-1:0] trn_a_job,
     input  wire                      trn_b_valid,
     // Only the read rows and read needs of the second job are used
@@ -152,8 +153,8 @@ module akb_train_rmw #(
   assign trn_b_lane[0] = trn_b_job[0+:TL_W];
   assign trn_b_lane[1] = trn_b_job[TL_W+:TL_W];
 
-  wire trn_a_need0 = trn_a_job[AKB_TJ_NEED0_BIT];
-  wire trn_a_need1 = trn_a_job[AKB_TJ_NEED1_BIT];
+  wire trn_a_need0 = trn_a_need[0];
+  wire trn_a_need1 = trn_a_need[1];
   wire trn_b_need0 = trn_b_job[AKB_TJ_NEED0_BIT];
   wire trn_b_need1 = trn_b_job[AKB_TJ_NEED1_BIT];
 
