@@ -27,10 +27,10 @@ jobs: read_slang -G CHECK_RETIRE=0 -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train
 cover: read_slang -f rtl/flist/akb_ftq.f -f rtl/flist/akb_train.f -f dv/formal/train.f
 prep -flatten -top akb_fv_train_top
 jobs: peepopt
-jobs: memory_map
-jobs: opt -full
-jobs: techmap
-jobs: opt -fast
+~cover: memory_map
+~cover: opt -full
+~cover: techmap
+~cover: opt -fast
 setundef -zero
 opt_clean
 
