@@ -105,6 +105,7 @@ module akb_hist_rec #(
 
   reg [FTQ_DEPTH*REC_W-1:0] hist_rec_q;
   wire [FTQ_DEPTH*REC_W-1:0] hist_rec_d;
+  wire [FTQ_DEPTH*REC_W-1:0] hist_rec_fixed;
 
   wire [2*REC_W-1:0] hist_wr_rec;
 
@@ -147,9 +148,11 @@ module akb_hist_rec #(
       );
 
       // The two commit lanes name different entries
-      assign hist_rec_d[entry*REC_W+:REC_W] = hist_fix0 ? hist_fixed0 :
-          (hist_fix1 ? hist_fixed1 : (hist_wr0 ? hist_wr_rec[0+:REC_W] :
-          (hist_wr1 ? hist_wr_rec[REC_W+:REC_W] : hist_cur)));
+      assign hist_rec_fixed[entry*REC_W+:REC_W] = hist_fix0 ? hist_fixed0 :
+          (hist_fix1 ? hist_fixed1 : hist_cur);
+      assign hist_rec_d[entry*REC_W+:REC_W] = (hist_fix0 | hist_fix1) ?
+          hist_rec_fixed[entry*REC_W+:REC_W] : (hist_wr0 ? hist_wr_rec[0+:REC_W] :
+          (hist_wr1 ? hist_wr_rec[REC_W+:REC_W] : hist_cur));
 
       // Records are storage and are not reset
       always @(posedge clk) begin
@@ -164,16 +167,19 @@ module akb_hist_rec #(
     for (lane = 0; lane < RD_LANES; lane = lane + 1) begin : g_lane
       wire [IDX_W-1:0] hist_idx = hist_rd_idx[lane*IDX_W+:IDX_W];
 
-      // The lanes read the records as they stand after this cycle's correction
-      // and commit write, because akb_hist registers them for the next replay
-      // step. AND-OR read, zero for an index past the last entry.
+      // The lanes read the records as they stand after this cycle's correction,
+      // because akb_hist registers them for the next replay step. The commit
+      // writes are left out of the read to keep the commit bus off this path.
+      // A hart commits nothing from its accepting cycle to its last replay
+      // step, and the other hart writes only its own half. AND-OR read, zero
+      // for an index past the last entry.
       reg [REC_W-1:0] hist_rec;
       integer rd_entry;
       always @(*) begin
         hist_rec = {REC_W{1'b0}};
         for (rd_entry = 0; rd_entry < FTQ_DEPTH; rd_entry = rd_entry + 1) begin
           if ({{(32 - IDX_W) {1'b0}}, hist_idx} == rd_entry) begin
-            hist_rec = hist_rec | hist_rec_d[rd_entry*REC_W+:REC_W];
+            hist_rec = hist_rec | hist_rec_fixed[rd_entry*REC_W+:REC_W];
           end
         end
       end
