@@ -257,10 +257,13 @@ def pair_summary(tests, results, programs):
               f"{pf['ev_disc_p1']:>7d} {pf['ev_disc_p3']:>7d}")
     for level in (0, 2):
         rows = by_level[level]
-        complete = len(rows) == len(programs) and all(r["status"] == "PASS" for r in rows)
+        failed = sum(1 for r in rows if r["status"] != "PASS")
         mpki = sum(float(r["fields"]["mpki"]) for r in rows) / len(rows) if rows else None
         pf = pair_figures([r["fields"] for r in rows])
-        note = "" if complete else f" (incomplete: {len(rows)} of {len(programs)} runs gave figures or a run failed)"
+        note = ""
+        if len(rows) < len(programs) or failed:
+            note = (f" (not a suite figure: {len(rows)} of {len(programs)} runs gave figures, {failed} of them "
+                    f"failed)")
         print(f"suite {LEVELS[level]:5s} MPKI {fmt(mpki, '.2f')} (release 1.0: {RELEASE_MPKI[level]:.2f}), "
               f"{fmt(pf['bpc'], '.3f')} blocks per prediction cycle over {pf['issues']} cycles, "
               f"{fmt(pf['two'], '.1%')} of {pf['pairs']} pairs with two blocks{note}")
