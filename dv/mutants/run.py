@@ -314,7 +314,13 @@ TOP_SETTINGS = ['DV_OPT=-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 '
                 '-MAKEFLAGS OPT_SLOW=-O0']
 
 
-def run_top(test, folder, log, deadline):
+# Runs of the unmutated top-level copy that failed, with their reasons
+top_base_failed = {}
+
+
+def run_top(test, folder, log, deadline, every=False):
+    # The unmutated copy (every) goes on past a failed run, so that the rows
+    # whose own runs passed there can still be judged
     sim = os.path.join(folder, TOP_SIM)
     status = run_command(['make', '-f', 'dv/dv.mk', 'BUILD=build', 'JOBS=%d' % copy_jobs]
                          + COPY_SETTINGS + TOP_SETTINGS + ['sim'], folder, log, deadline)
@@ -339,8 +345,12 @@ def run_top(test, folder, log, deadline):
         if status == 'timeout':
             return 'timeout', name
         outcome, detail = top_outcome(log, start, name)
-        if outcome != 'pass':
+        if outcome != 'pass' and not every:
             return outcome, detail
+        if outcome != 'pass':
+            top_base_failed[(name, insns)] = detail or outcome
+    if top_base_failed:
+        return 'fail', '; '.join(top_base_failed.values())
     return 'pass', ''
 
 
@@ -368,10 +378,10 @@ def top_outcome(log, start, name):
     return 'fail', ('%s: %s' % (name, detail))[:200]
 
 
-def run_test(test, folder, log, deadline):
+def run_test(test, folder, log, deadline, every=False):
     """Returns (outcome, note) with outcome pass, fail, no-build or timeout."""
     if test.startswith(TOP + ':'):
-        return run_top(test, folder, log, deadline)
+        return run_top(test, folder, log, deadline, every)
     makefile = makefile_of(test)
     if not os.path.exists(os.path.join(folder, makefile)):
         return 'no-run', '%s is missing' % makefile
@@ -502,7 +512,7 @@ def run_baseline(test, timeout):
     account.cpu = {}
     start = time.time()
     make_copy(folder, COPIED_TOP if test.startswith(TOP + ':') else COPIED)
-    outcome, detail = run_test(test, folder, log, start + timeout)
+    outcome, detail = run_test(test, folder, log, start + timeout, every=True)
     return outcome, int(time.time() - start), detail, dict(account.cpu)
 
 
@@ -649,8 +659,15 @@ def main():
                 account.cpu = {}
                 return run_mutant(row, 0) + ({},)
             outcome, seconds = baseline[suite_of(row)]
+            blocked = []
+            if row['test'].startswith(TOP + ':') and outcome == 'fail':
+                blocked = ['%s@%d %s' % (run + (top_base_failed[run],))
+                           for run in top_runs(row['test']) if run in top_base_failed]
+                if not blocked:
+                    outcome = 'pass'
             if outcome != 'pass':
-                return 'not run', 0, 'unmutated %s: %s' % (suite_of(row), outcome), {}
+                return 'not run', 0, 'unmutated %s: %s' % (
+                    suite_of(row), '; '.join(blocked) if blocked else outcome), {}
             timeout = max(args.min_timeout, int(args.factor * seconds))
             status, spent, note = run_mutant(row, timeout)
             if status == 'killed' and not args.keep:
