@@ -577,7 +577,11 @@ bool Env::try_retire(PortIn& in, int h) {
     // missed its discard, so that case is counted.
     bool pair = s_ready && !split_now && draw >= opt_.split_percent;
     bool late = cyc_ > b->fetch_cycle + 64;
-    if (b->role == kRoleFirst && !pair && !split_now && !s_ready && draw >= opt_.split_percent && !late) return false;
+    // The single retire of a held FTQ goes out in its cycle, so a FIRST
+    // then leaves without its SECOND
+    if (b->role == kRoleFirst && !pair && !split_now && !s_ready && draw >= opt_.split_percent && !late &&
+        !step_retire_)
+        return false;
     if (b->role == kRoleFirst && !pair && !split_now && !s && late) res_.lone_firsts++;
 
     retire_block(in, h, 0, *b);
