@@ -41,7 +41,9 @@ if {$unit in {akb_bfn akb_loop}} {
 # several units were spread the same way, among them the P3 loop prediction
 # (loop_id_p3, hist_loop_cnt_p3, loop_pred_p3, bfn_dir_p3, pipe_p3_override)
 # and the P1 slot decode (btb_*_p1, pipe_slot_*_p1). Probes that no unit
-# reads (pipe_p1_override, pipe_blank_p2, pipe_blank_p3) get 0.95.
+# reads (pipe_p1_override, pipe_blank_p2, pipe_blank_p3, bfn_wread_p1) get
+# 0.95. The ports added for two-block prediction take the share of the net
+# beside them and have not yet been moved by layout.
 #
 # Before placement the reset input is cut (see Exceptions).
 #
@@ -122,6 +124,7 @@ dict set share pipe_slot_type_p1      0.55
 dict set share pipe_slot_cmp_p1       0.56
 dict set share pipe_reach_p1          0.56
 dict set share pipe_taken_p1          0.60
+dict set share pipe_p1_disc_b         0.70
 dict set share pipe_p1_override       0.95
 dict set share pipe_btb_dir_p3        0.30
 dict set share pipe_p3_override       0.67
@@ -129,6 +132,7 @@ dict set share pipe_blk_p3            0.63
 dict set share pipe_cmt_valid         0.45
 dict set share pipe_cmt_hart          0.44
 dict set share pipe_cmt_idx           0.50
+dict set share pipe_cmt_role          0.50
 dict set share pipe_cmt_entry         0.62
 dict set share pipe_cmt_target        0.65
 dict set share pipe_nonblank_busy     0.45
@@ -137,6 +141,8 @@ dict set share pipe_events            0.87
 # Driven by akb_l0
 dict set share l0_hit_p0              0.75
 dict set share l0_next_pc_p0          0.80
+dict set share l0_an_valid_p0         0.80
+dict set share l0_an_pc_p0            0.80
 dict set share l0_hit_p1              0.40
 dict set share l0_s0_valid_p1         0.40
 dict set share l0_s0_off_p1           0.40
@@ -168,6 +174,7 @@ dict set share btb_wr_ready           0.65
 
 # Driven by akb_bfn
 dict set share bfn_status_p1          0.55
+dict set share bfn_wread_p1           0.95
 dict set share bfn_dir_p3             0.508
 dict set share bfn_src_p3             0.48
 dict set share bfn_status_p3          0.35
@@ -195,6 +202,7 @@ dict set share ind_wr_ready           0.60
 
 # Driven by akb_ras
 dict set share ras_top_p1             0.58
+dict set share ras_next_p1            0.58
 dict set share ras_ckpt_ptr_p3        0.35
 dict set share ras_ckpt_top_p3        0.35
 
@@ -223,6 +231,7 @@ dict set share fetch_end_o            0.75
 dict set share fetch_cross_o          0.75
 dict set share fetch_slot_valid_o     0.75
 dict set share fetch_slot_offset_o    0.75
+dict set share fetch_role_o           0.75
 dict set share fetch_slot_taken_o     0.75
 dict set share fetch_next_pc_o        0.75
 dict set share ftq_free               0.25
@@ -231,6 +240,8 @@ dict set share ftq_head_idx           0.30
 dict set share ftq_nonblank           0.45
 dict set share ftq_empty              0.45
 dict set share ftq_rd_valid_rd        0.35
+dict set share ftq_rd_exe_rd          0.35
+dict set share ftq_bdisc_rd           0.45
 dict set share ftq_rd_all_rd          0.39
 dict set share ftq_rd_idx_rd          0.40
 dict set share ftq_rd_off_rd          0.50
@@ -245,6 +256,7 @@ dict set share ftq_rd_ras_push_rd     0.75
 dict set share ftq_rt_valid           0.35
 dict set share ftq_rt_hart            0.35
 dict set share ftq_rt_idx             0.35
+dict set share ftq_rt_role            0.35
 dict set share ftq_rt_outcome         0.35
 dict set share ftq_rt_entry           0.45
 dict set share ftq_rt_next_pc         0.65
@@ -260,10 +272,12 @@ dict set share trn_level_high         0.29
 dict set share trn_empty              0.50
 dict set share trn_drop               0.60
 dict set share trn_bfn_rd0_valid      0.55
+dict set share trn_bfn_bst_rvalid     0.55
 dict set share trn_bfn_bst_row        0.60
 dict set share trn_bfn_w2d_row        0.55
 dict set share trn_bfn_rd1_valid      0.52
-dict set share trn_bfn_w1d_row        0.55
+dict set share trn_bfn_w2d_rvalid     0.52
+dict set share trn_bfn_w1d_word       0.55
 dict set share trn_bfn_bst_we         0.55
 dict set share trn_bfn_bst_wrow       0.50
 dict set share trn_bfn_bst_wdata      0.759
@@ -272,7 +286,8 @@ dict set share trn_bfn_w2d_we         0.60
 dict set share trn_bfn_w2d_wrow       0.50
 dict set share trn_bfn_w2d_wdata      0.72
 dict set share trn_bfn_w1d_we         0.60
-dict set share trn_bfn_w1d_wrow       0.50
+dict set share trn_bfn_w1d_wword      0.50
+dict set share trn_bfn_w1d_wmask      0.60
 dict set share trn_bfn_w1d_wdata      0.68
 dict set share trn_bfn_theta_we       0.50
 dict set share trn_bfn_theta          0.75
