@@ -458,32 +458,43 @@ context and left files with only a header.
 Formal proofs
 =============
 
-SymbiYosys proves the three invariants of the requirements at the proof size:
-``FTQ_DEPTH`` 4, ``RS_DEPTH`` 4 and ``SNAP_INTERVAL`` 2, with a return stack
-of four entries (``RAS_DEPTH`` 4). It also proves the ordering, nothing-lost
-and progress properties of the block: the occupancy of each FTQ half, the
-fate of every training job and the repair limit. Each proof runs on the
-smallest part of the design that holds its property. A wrapper in
-``dv/formal`` drives the unit inputs freely, an environment restricts them to
-the input rules (Input rules), and a property module observes the unit ports
-and the probe registers that Arkabutla-BPU Microarchitecture lists under
-Probe points. The expected values come from shadow models written from that
-specification: the update function (Histories, Update function), the
-correction of entry k and the repair base (Redirects and repair), and the
-return stack rule (Tables, Return stack).
+SymbiYosys proves the three invariants of the requirements on the pair ports
+of the units, at the proof size: ``FTQ_DEPTH`` 4, ``RS_DEPTH`` 4 and
+``SNAP_INTERVAL`` 2, with a return stack of four entries (``RAS_DEPTH`` 4).
+In two-hart mode each hart holds a half of two entries, so lane 1 of a pair
+wraps within the half. It also proves the ordering, nothing-lost and progress
+properties of the block: the occupancy of each FTQ half, the fate of every
+training job and the repair limit. Each proof runs on the smallest part of
+the design that holds its property. A wrapper in ``dv/formal`` drives the
+unit inputs freely, an environment restricts them to the input rules (Input
+rules), and a property module observes the unit ports and the probe registers
+that Arkabutla-BPU Microarchitecture lists under Probe points. The expected
+values come from shadow models written from that specification: the update
+function (Histories, Update function), the correction of entry k and the
+repair base (Redirects and repair), the return stack rule (Tables, Return
+stack) and the pair rules (Pairs).
+
+The shadow models follow the pair rules. The committed path takes up to two
+blocks per cycle, lane 0 first, and a snapshot at lane 1's entry holds the
+path after lane 0. The replica takes one retired block or a pair, lane 0
+first. The return stack model applies A's P1 operation before B's, and gives
+B the checkpoint after A's operation. The training model makes one job per
+pair and holds a FIRST retired alone until its SECOND retires or is
+discarded.
 
 Yosys reads the sources through read_slang, which takes immediate assertions
 and a clocked assertion of one expression, so the proof properties have that
-form. Simulation of the properties gives the same properties as concurrent assertions.
+form. Simulation of the properties gives the same properties as concurrent
+assertions.
 
 ``make -f dv/formal/formal.mk formal`` runs every proof in parallel, ``JOBS``
 at a time and the longest first, and prints one line per proof with its
 outcome, the depth of a bounded proof, the wall time and the CPU time (user
 and system time of the proof and every process it started). It then prints
-the CPU time of all proofs and runs the simulation of the properties.
-It fails on a failed proof, on an undecided or timed-out proof, on a missing
-result and on a failed simulation. A failure of a check listed in section
-2.4 is reported and does not fail the target.
+the CPU time of all proofs and runs the simulation of the properties. It
+fails on a failed proof, on an undecided or timed-out proof, on a missing
+result and on a failed simulation. A failure of a check listed in Known
+issues is reported and does not fail the target.
 
 Proofs
 ------
@@ -491,8 +502,8 @@ Proofs
 The table lists the proofs. Invariant 1 is repair to the committed path,
 invariant 2 is train once and in order or discard, and invariant 3 is the
 recency stack order. A proof by abc pdr or by induction is unbounded. The
-last column gives the CPU time of the proof, and Run time explains the
-engines and the run times.
+last column gives the outcome and CPU time of the proof in the run of Run
+time.
 
 .. list-table::
    :header-rows: 1
@@ -510,45 +521,46 @@ engines and the run times.
        the stack from depth 1
      - akb_hist
      - abc pdr
-     - Proved, 34 s
+     - Proved, 126 s
    * - ``akb_rs.order_rep``
      - 3
      - Positions of valid replica entries grow with depth and are equal only
        when both saturate at 255, which implies that they never fall
      - akb_hist
      - abc pdr after dc2
-     - Proved, 192 s
+     - Proved, 441 s
    * - ``akb_rs.order_final_spec``
      - 3
      - The same order in H_final and H_spec
      - akb_hist
      - abc bmc3
-     - Bounded to depth 10, 70 s
+     - Bounded to depth 10, 709 s
    * - ``akb_rs.unique_rep``
      - 3
      - No tag twice among valid replica entries
      - akb_hist
      - abc bmc3
-     - Bounded to depth 20, 18 s
+     - Not run on the pair design
    * - ``akb_rs.unique_final``
      - 3
      - No tag twice in H_final
      - akb_hist
      - abc bmc3
-     - Bounded to depth 7, 21 s
+     - Bounded to depth 7, 352 s
    * - ``akb_rs.unique_spec``
      - 3
      - No tag twice in H_spec
      - akb_hist
      - abc bmc3
-     - Bounded to depth 7, 29 s
+     - Undecided, no counterexample through step 4 when stopped
    * - ``akb_rs.update``
      - 3
-     - The update function of two slots equals the specification's for any
-       input, and keeps prefix, unique tags and order
+     - The update function of four slots (A slot 0, A slot 1, B slot 0,
+       B slot 1) equals the specification's for any input, and keeps
+       prefix, unique tags and order
      - akb_hist_update
-     - smtbmc yices
-     - Proved, 6 s
+     - abc pdr
+     - Proved, 163 s
    * - ``akb_repair.hist``
      - 1
      - When a repair ends, H_spec and H_final equal the history of the
@@ -556,7 +568,7 @@ engines and the run times.
        committed value
      - akb_hist, akb_ras, pipeline and FTQ stand-ins
      - abc bmc3 after dc2
-     - Bounded to depth 12, 458 s
+     - Undecided at depth 12 after 60 min, no counterexample through step 10
    * - ``akb_repair.ras``
      - 1
      - When a repair ends, the return stack pointer equals the committed
@@ -564,60 +576,71 @@ engines and the run times.
        specification
      - as above
      - abc bmc3 after dc2
-     - Bounded to depth 12, 66 s
+     - Bounded to depth 12, 483 s
    * - ``akb_repair.replica``
      - 1
      - The replica equals the retired path in every cycle
      - as above
      - abc bmc3 after dc2
-     - Bounded to depth 12, 34 s
+     - Bounded to depth 12, 193 s
    * - ``akb_repair.cover``
      - 1
-     - A repair of each hart reaches the check
+     - A repair of each hart reaches the check, and each hart commits a
+       pair of two blocks
      - as above
      - btor btormc
-     - Covered to depth 10, 23 s
+     - Covered to depth 10, 65 s
    * - ``akb_train.retire``
      - 2
-     - A retire that reaches training names the head of its hart, held and
-       not discarded, with the entry's own PC and blank bit, and a retire at
-       the port reaches training once. The head and tail of each hart follow
-       the model, and the occupancy of each hart stays within its half (the
-       whole FTQ for hart 0 in one-hart mode, none for hart 1), with the free
-       count equal to the half size less the occupancy
+     - A retire transfer reaches training once, in the cycle after the port,
+       lane 0 at the head of its hart and lane 1 at the entry after it, each
+       with the entry's own PC, blank bit and role. The head and tail of each
+       hart follow the model, an accepted redirect names a held entry,
+       ``ftq_bdisc_rd`` rises exactly when a flush-all discards a SECOND whose
+       FIRST has retired, and the occupancy of each hart stays within its
+       half (the whole FTQ for hart 0 in one-hart mode, none for hart 1), with
+       the free count equal to the half size less the occupancy
      - akb_ftq, akb_train
      - abc pdr
-     - Proved, 166 s
+     - Undecided, the model does not build (Known issues)
    * - ``akb_train.jobs``
      - 2
-     - Jobs commit once and in creation order or are dropped, and an arriving
-       job is in the buffer in the next cycle. The jobs waiting in the buffer
-       are exactly those created and neither committed nor dropped, so every
-       job leaves by a commit or by a drop, which the DROPPED register counts
+     - One job per pair. Jobs commit once and in creation order or are
+       dropped, and each commit writes the status row of each block of its
+       job. A FIRST retired alone is held until its SECOND retires, or forms
+       a job alone after its SECOND is discarded, in the first cycle without
+       a retire job, hart 0 first. An arriving job is in the buffer in the
+       next cycle, and a held part keeps ``trn_empty`` low. The jobs waiting
+       in the buffer are exactly those created and neither committed nor
+       dropped, so every job leaves by a commit or by a drop, which the
+       DROPPED register counts
      - akb_ftq, akb_train
      - abc bmc3 after dc2
-     - Bounded to depth 20, 145 s
+     - Undecided, the model does not build (Known issues)
    * - ``akb_train.cover``
      - 2
-     - A job commits, a retire arrives in the cycle after a redirect of its
-       entry, and a retire reaches training beside a flush-all of its hart
+     - A job commits, a pair job commits, a SECOND joins its held FIRST, a
+       retire arrives in the cycle after a redirect of its entry, and a
+       retire reaches training beside a flush-all of its hart
      - akb_ftq, akb_train
      - btor btormc
-     - Covered to depth 14, 101 s
+     - Four of five covers reached by step 13 when stopped. An earlier run of the same task at depth 24 reached all five by step 13
    * - ``akb_progress.one_hart``
      - \-
      - After an accepted redirect the restart block of the hart issues in P0
-       within 6 cycles of the port, unless a newer redirect of the hart is
-       accepted first
+       alone within 6 cycles of the port, unless a newer redirect of the
+       hart is accepted first
      - akb_pipe_select, akb_hist at ``SNAP_INTERVAL`` 8
      - abc pdr
-     - Proved, 5 s
+     - Proved, 14 s
    * - ``akb_progress.two_hart``
      - \-
-     - The same in two-hart mode
+     - The same in two-hart mode, and of two eligible restart blocks the
+       one whose redirect was accepted first issues first (the execute one
+       when both were accepted in one cycle, else hart 0)
      - as above
      - abc pdr
-     - Proved, 6 s
+     - Proved, 13 s
 
 A bounded proof covers every run of the proof size up to its depth, and no
 run that is longer. The table gives what each depth holds. Runs that need
@@ -631,21 +654,24 @@ more cycles are listed in Limits.
      - What the depth holds
    * - ``akb_rs.order_final_spec``, ``akb_rs.unique_final``,
        ``akb_rs.unique_spec``
-     - Reset (3 cycles) and at least four cycles of updates, at up to two
+     - Reset (3 cycles) and at least four cycles of updates, at up to four
        updates a cycle, which is enough to fill the four-entry stack. No
        cover checks that the stack fills within the depth. The simulation of
        the properties fills it
    * - ``akb_rs.unique_rep``
-     - The replica changes only at retire, at most one block a cycle. Twenty
-       cycles hold reset and more than twice the stack depth of retires
+     - The replica changes only at retire, at most two blocks a cycle.
+       Twenty cycles hold reset and more than twice the stack depth of
+       retires
    * - ``akb_repair.hist``, ``akb_repair.ras``, ``akb_repair.replica``
      - ``akb_repair.cover`` reaches a finished repair of each hart in step 4
-       (the fifth cycle), so depth 12 holds such a repair and seven more
-       cycles
+       and a pair commit of each hart in step 6 (the seventh cycle), so
+       depth 12 holds them and five more cycles. ``akb_repair.hist`` holds
+       them only to step 10
    * - ``akb_train.jobs``
-     - ``akb_train.cover`` reaches the first job commit in step 13 (the
-       14th cycle), so depth 20 holds it and six more cycles. The drop of a
-       full buffer needs 16 waiting jobs and is not reached
+     - ``akb_train.cover`` reaches the first job commit and the first pair
+       job commit in step 13 (the 14th cycle), so depth 20 holds them and
+       six more cycles. The drop of a full buffer needs 16 waiting jobs and
+       is not reached
    * - Covers
      - A cover passes at the first depth that reaches every cover statement
 
@@ -660,56 +686,42 @@ other input is free within the input rules.
 Run time
 ~~~~~~~~
 
-The times in the table come from one run of ``make formal JOBS=2`` on eight
-cores that other jobs shared, which took 15 min 28 s and 1,380 s of CPU
-time. The proofs took 1,374 s of it and the simulation of the properties took
-3 s. In the 8-core ``.ci/run`` on a clean clone the formal target took
-7 min 38 s and its proofs 1,497 s of CPU time, and no run can end sooner
-than ``akb_repair.hist``, its longest proof (457 s there). Before the
-changes below, the formal target took about 67 CPU minutes.
+The times in the table come from single runs of each proof through its
+result rule of ``make -f dv/formal/formal.mk`` (the file names the rule),
+three or four at a time on eight cores that other jobs shared at a load of
+about 20. The whole ``formal`` target was not run on the pair design, so its
+wall time and total CPU time are not given. The simulation of the
+properties (``formal-sva``) was run on its own and passed.
 
-The changes below keep every property, cover and assumption, and no depth is
-lower than before.
+The depths are those of the single-block design, and no depth is lower.
+Against that design two scripts changed:
 
-* The repair check is split into three tasks by the ``CHECK_MASK`` parameter
-  of the property module: the histories and the watched loop count
-  (``hist``), the return stack (``ras``) and the replica (``replica``). The
-  history unit and the return stack share only the stand-ins, so each task
-  holds a smaller model, and the three run in parallel.
-* ``akb_repair`` and ``akb_train.jobs`` run peepopt after prep. It turns a
-  part select at a multiple of the entry width (the job store of the
-  training buffer and the FTQ records of the repair stand-in) into a word
-  select. Without it the select becomes a shifter over the whole store,
-  which made building the model the longest step of ``akb_train.jobs``.
-* The covers run on btormc in place of smtbmc with yices.
-  ``akb_train.cover`` took 1,654 s in that ``.ci/run``.
-* ``akb_repair.hist``, ``akb_repair.ras``, ``akb_repair.replica``,
-  ``akb_train.jobs`` and ``akb_rs.order_rep`` rewrite the AIG with dc2 of ABC
-  before bmc3 or pdr. The rewrite is combinational and keeps the sequential
-  behaviour.
+* ``akb_rs.update`` runs abc pdr in place of smtbmc with yices. With four
+  slots, yices did not decide the proof within its limit of 900 s.
+* ``akb_train.retire`` maps memories, runs opt -full and techmap ahead of
+  setundef -zero, as ``akb_train.jobs`` does. The pair model reads its entry
+  arrays at an index one past the head, and without the mapping that read
+  left x bits that the AIGER step rejected.
 
-The bit-level models of ``akb_rs`` (other than ``akb_rs.update``),
-``akb_repair`` and ``akb_train.jobs`` keep memory_map, opt -full, techmap and
-opt -fast ahead of setundef -zero. Without them a read beyond the end of a
-memory or vector leaves x bits after the mapping that sby runs itself, and
-its AIGER step rejects them. ``multiclock`` is off, the default, so
-async2sync turns the asynchronous resets into synchronous ones.
-
-Tried and not taken, each in one run of the task alone under sby: btormc for
-the bounded proofs (slower from step 8 on), smtbmc with yices for the repair
-check (slower from step 10 on), scorr ahead of bmc3 (no register removed),
-dc2 ahead of pdr in ``akb_train.retire`` (slower), peepopt in ``akb_rs`` (no
-gain) and a split of ``akb_repair.hist`` into one-hart and two-hart runs. That
-split halves the longest proof, but each half builds the whole model again,
-so the CPU time grows. The covers are not split by cover statement, because
-the job commit alone sets the depth that ``akb_train.cover`` reaches.
+The repair check is split into three tasks by the ``CHECK_MASK`` parameter of
+the property module: the histories and the watched loop count (``hist``),
+the return stack (``ras``) and the replica (``replica``). ``akb_repair`` and
+``akb_train.jobs`` run peepopt after prep, which turns a part select at a
+multiple of the entry width into a word select. The covers run on btormc.
+``akb_repair.hist``, ``akb_repair.ras``, ``akb_repair.replica``,
+``akb_train.jobs`` and ``akb_rs.order_rep`` rewrite the AIG with dc2 of ABC
+before bmc3 or pdr. The bit-level models keep memory_map, opt -full, techmap
+and opt -fast ahead of setundef -zero, other than ``akb_rs.update`` and the
+covers. ``multiclock`` is off, the default, so async2sync turns the
+asynchronous resets into synchronous ones.
 
 Input rules
 -----------
 
 The environments assume only the rules of the table, each from the named
-section of Arkabutla-BPU Microarchitecture or Arkabutla-BPU Interface. The stand-ins in the repair proof produce the
-pipeline and FTQ behaviour by construction and assume the same rules.
+section of Arkabutla-BPU Microarchitecture or Arkabutla-BPU Interface. The
+stand-ins in the repair proof produce the pipeline and FTQ behaviour by
+construction and assume the same rules.
 
 .. list-table::
    :header-rows: 1
@@ -724,35 +736,47 @@ pipeline and FTQ behaviour by construction and assume the same rules.
      - Microarchitecture, Modes, drain and sweep
    * - A hart issues blocks only after a redirect has started it
      - Microarchitecture, Hart select and P0
+   * - Lane 1 of a stage, of the commit bus and of a retire transfer is
+       never valid without lane 0, and both blocks of a pair belong to one
+       hart and are both blank or both not blank
+     - Microarchitecture, Pairs, Lanes and roles
    * - A block of a hart is in P1 no earlier than one cycle, and is
        committed no earlier than three cycles, after a cycle in which a
        redirect of the hart was accepted or the hart was repairing
      - Microarchitecture, Hart select and P0, Repair
-   * - The commit bus writes the tail of a hart with a free entry and never
-       in the cycle of an accepted redirect of that hart
-     - Microarchitecture, Commit bus and park register, Discard
-   * - A P3 override kills P1 and P2 of its hart, and a redirect kills every
-       stage of its hart and empties its park register
-     - Microarchitecture, Stage valid and kills, Commit bus and park
-       register
+   * - The commit bus writes lane 0 at the tail of a hart and lane 1 at the
+       entry after it, within the hart's half, with a free entry for each
+       lane, and never in the cycle of an accepted redirect of that hart. A
+       pair is committed as FIRST and SECOND, a single block as ALONE
+     - Microarchitecture, Commit bus and park register, Discard, Pairs,
+       Commit bus
+   * - A P3 override kills P1 and P2 of its hart, a redirect kills every
+       stage of its hart and empties its park register, and B of a P1
+       override at A makes no P1 update and does not go on to P2
+     - Microarchitecture, Stage valid and kills, Pairs, P1 checks
+   * - A P3 override at A commits A alone, and one at B commits both blocks
+     - Microarchitecture, Pairs, P3 checks
    * - A redirect names an entry the hart holds. A non-conditional branch is
        taken, a redirect without a branch is not, and the offset lies inside
        the block as corrected so far
      - Microarchitecture, Intake, Correction of entry k
-   * - A retire names the head of a hart that holds entries, one block of a
-       hart is in flight at a time, and its outcomes describe the entry as
-       corrected (UNREACHED when not reached, TAKEN when taken, NOT_TAKEN or
-       NOT_BRANCH otherwise)
+   * - A retire transfer names the head of a hart that holds entries on
+       lane 0, and on lane 1 only the entry after it, when the head is a
+       FIRST. A hart has one transfer in flight at a time, and the outcomes
+       describe each entry as corrected (UNREACHED when not reached, TAKEN
+       when taken, NOT_TAKEN or NOT_BRANCH otherwise)
      - Interface, Retire
    * - A retire is never valid in the same cycle as a decode or execute
-       redirect of its hart that names the same entry, other than a
+       redirect of its hart that names one of its entries, other than a
        flush-all
      - Interface, Retire
    * - Slot 0 holds a conditional branch, slot 1 any type, and valid slots
        lie at or after the block start in offset order
      - Microarchitecture, BTB entry, P1 decision
 
-The proofs also narrow the scope where the table says so.
+The repair environment does not model roles, because akb_hist and akb_ras
+do not read them, so its lane 1 retire may follow any head. The proofs also
+narrow the scope where the table says so.
 
 .. list-table::
    :header-rows: 1
@@ -761,16 +785,16 @@ The proofs also narrow the scope where the table says so.
    * - Proof
      - Narrowed scope
    * - ``akb_repair``
-     - P0 issues with credit for an FTQ entry, so every surviving P3 block
-       commits and the park register path is not taken. One loop entry is
-       watched. Return stack entries not written since reset are not
-       compared, because reset leaves their value open
+     - P0 issues with credit for the FTQ entries of its pair, so every
+       surviving P3 block commits and the park register path is not taken.
+       One loop entry is watched. Return stack entries not written since
+       reset are not compared, because reset leaves their value open
    * - ``akb_train``
      - NEURAL or LOOP level, shared mode and no sweep. Slot 0 of every block
        that is not blank is a reached conditional slot with status work
        (UNSEEN, or biased against its predicted outcome), and redirects fall
-       behind it, so every retired block creates a job and every job writes
-       the status row that names it
+       behind it, so every lane of a job has status work and writes the
+       status row that names it
    * - ``akb_progress``
      - While a hart waits for its restart block, the mode hold of a drain is
        off and the park register of the other hart is not ready to commit.
@@ -795,17 +819,27 @@ leaves a choice open.
        redirect removed
      - The slot is reached again with the redirect direction, because the
        entry ends at the redirected instruction
-   * - The cycle in which a retire reaches training
+   * - The cycle in which a retire transfer reaches training
      - The cycle after the port. The job enters the update buffer two cycles
-       later
+       later, for a held FIRST two cycles after the job is created
+   * - The checkpoint that B carries
+     - The stack after A's P1 operation, taken from A's P1 slots whenever A
+       is valid and not blank, also when a kill of the same cycle stops
+       that operation
+   * - The checkpoint a flush-all restores when the hart holds no entry
+       after the retire
+     - That of A of the hart's pair in P3, else of its pair in P2, else none
+   * - A held FIRST whose SECOND is discarded in a cycle in which a retire
+       forms a job
+     - Its job waits for the first cycle without a retire job. When parts of
+       both harts wait, hart 0's goes first
+   * - A redirect (not a flush-all) at a FIRST
+     - The entry becomes ALONE at the end of the accepting cycle, so a retire
+       transfer from the next cycle on carries it alone
    * - The first cycle in which a job is in the read window
      - The cycle after the one in which it enters the buffer, because the
        window and the full test are taken from the buffer at the start of
-       the cycle. A job without reads commits there at the earliest, when it
-       is job A
-   * - The cycle from which a job holds a read
-     - The cycle after its grant, in which the data arrives. A job commits one
-       cycle after its last grant at the earliest
+       the cycle
    * - The weight read of a P1 block killed in the same cycle
      - The read is made and the P1 port gives no grant, because
        ``pipe_valid_p1`` does not include kills of the current cycle
@@ -816,18 +850,35 @@ leaves a choice open.
 Known issues
 ------------
 
-No proof fails on the design. The restart limit in two-hart mode
-(``akb_progress.two_hart``) failed while two restart blocks that became
-ready in the same cycle could put one of them 7 cycles after its port. P0
-now picks a waiting restart first, the older ahead, and a hart issues in the
-cycle of its last replay step, and the proof passes unbounded in the
-``.ci/run`` on the integrated design.
+No proof fails on the design. Three checks do not reach a result:
+
+* ``akb_train.retire`` and ``akb_train.jobs`` do not build. In akb_ftq the
+  function that steps an index within a half is static and is called under
+  branches of two combinational processes, so the netlist that the proof
+  tools read holds a loop through its argument variables, and the AIGER
+  step stops with an error. The target reports both as undecided and fails.
+  The covers of ``akb_train`` run on btormc, whose flow accepted that
+  netlist, and their traces were not inspected. On a copy of the RTL in
+  which only that function is declared automatic,
+  which is not part of the design, ``akb_train.retire`` is proved in 728 s of CPU time and ``akb_train.jobs`` had finished steps 0 to 17 without a counterexample when it was stopped at the end of the working time.
+* ``akb_repair.hist`` did not reach depth 12 within its limit of 60 min.
+  bmc3 finished steps 0 to 10 without a counterexample (the eleventh step
+  alone took 2,363 s of its time), and an earlier run of the same task at
+  depth 7 passed.
+* ``akb_rs.unique_spec`` was stopped at the end of the working time with
+  steps 0 to 4 done and no counterexample, and ``akb_rs.unique_rep`` was
+  not run on the pair design. With four updates a cycle the unique-tag
+  checks take far longer than in the single-block design
+  (``akb_rs.unique_final`` took 352 s of CPU time against 21 s).
+
+The restart limit in two-hart mode holds with no cycle to spare: a copy of
+the proof tightened to 5 cycles from the port fails in two-hart mode and
+passes in one-hart mode.
 
 At the proof size a replay holds at most two entries, one step, so
 ``hist_repairing`` never rises there and the cover of a repair with a
-multi-step replay cannot be reached. That cover was removed from
-``akb_repair.cover``, and multi-step replays are checked by the top-level
-runs, which compare every repaired history.
+multi-step replay cannot be reached. Multi-step replays are checked by the
+top-level runs, which compare every repaired history.
 
 Limits
 ------
@@ -836,7 +887,7 @@ The proofs leave these points open:
 
 * Order and unique tags of H_final and H_spec are bounded. An unbounded
   proof needs an invariant on the snapshot store, which is not a probe
-  point. The update function itself is proved for any input
+  point. The update function of four slots is proved for any input
   (``akb_rs.update``), but that the history copies are loaded only from one
   another and from that function is not proved.
 * Invariant 1 and the job properties of invariant 2 are bounded to the
@@ -846,13 +897,20 @@ The proofs leave these points open:
   is checked only in the simulation of the properties. The DROPPED register
   itself lies in akb_ctl, outside the proof, which shows only that every job
   that leaves without a commit raises ``trn_drop``.
+* The repair proof does not model entry roles, the P1 override at the last
+  block (check 2), nor the B that the pipeline forms from A's target. Its
+  blocks have free PCs, which the histories and the return stack accept.
 * Not covered: the park register, a trap that retires reached slots as
-  UNREACHED before its flush-all, keyed mode, the sweep, BASE level and
-  loop entries other than the watched one.
+  UNREACHED before its flush-all, keyed mode, the sweep (which clears held
+  FIRST parts), BASE level and loop entries other than the watched one.
+* The train proof checks only the status rows of a job. Its BTB, indirect,
+  2D and 1D writes, their lane order and the skip of a repeated BTB write
+  are left to the training unit testbench.
 * The restart limit is proved for P0 and the repair control of akb_hist.
   That the FTQ accepts a redirect in the cycle after the port is taken from
   the specification (Redirects and repair, Intake), and the drain hold and
-  the other hart's park register are left out as Input rules says.
+  the other hart's park register are left out as Input rules says. The order
+  of two restarts is checked only when both are eligible in the same cycle.
 * That every entry is eventually retired or discarded depends on the back
   end and is not proved.
 * The train proof drives both read grants as free inputs and gives every
@@ -867,22 +925,17 @@ Simulation of the properties
 four checkers, bound into akb_hist and into the property modules and the
 progress top. ``make -f dv/formal/formal.mk formal-sva`` runs them in the
 simulator with a random legal stimulus of its own at the proof size, in
-which every input rule is an assertion. Each stand-in runs
-4,000 cycles with a reset halfway, the repair and train stand-ins in one-
-and two-hart mode and the progress top in one-hart mode at the real snapshot
-interval. The two-hart progress case is not simulated, because it was a
-known failure when the simulation was written (Known issues). The properties use implication, cycle delays, delay
-ranges and consecutive repetition only, all of which Verilator checks as
-well. A copy of the repair-limit check tightened to five cycles from the port
-failed in this run while a restart could take 6 cycles. Restarts now take at
-most 5, and a copy tightened to four cycles was not run, so that the check
-is not vacuous is shown for the earlier timing only. Seeds 1 to 10 passed
-on an earlier state of the design, and only seed 1 was run on this one. With
-the training reads split onto the status and weight ports, seed 1 passed and
-reached the same counts.
+which every input rule is an assertion. Each stand-in runs 4,000 cycles with
+a reset halfway: the repair and train stand-ins in one- and two-hart mode,
+and the progress top in both modes at the real snapshot interval. The
+stimulus issues pairs and single blocks, commits and retires pairs, and
+retires FIRST blocks alone. The properties use implication, cycle delays,
+delay ranges and consecutive repetition only. Only seed 1 was run on the
+pair design.
 
-The table gives what the run with seed 1 in ``make formal`` (Run time)
-reached.
+The table gives what the run of ``make -f dv/formal/formal.mk formal-sva``
+with seed 1 reached. Only three held parts formed their job alone, and the
+run does not count whether any of them waited behind a retire job.
 
 .. list-table::
    :header-rows: 1
@@ -891,22 +944,30 @@ reached.
    * - Stand-in
      - Reached
    * - Repair, one hart
-     - 532 repairs checked after 183 partial redirects and 92
-       flush-alls, 384 P3 overrides, 48 retires with NOT_BRANCH, recency
-       stack full in 3,812 cycles
+     - 517 repairs checked after 157 partial redirects and 112 flush-alls,
+       426 P3 overrides, 271 pair commits, 258 pair retires, 48 NOT_BRANCH
+       outcomes, recency stack full in 3,721 cycles
    * - Repair, two harts
-     - 1,093 repairs checked after 308 partial redirects and 257
-       flush-alls, 365 P3 overrides, 29 retires with NOT_BRANCH, recency
-       stack full in 3,240 cycles
+     - 1,123 repairs checked after 283 partial redirects and 296
+       flush-alls, 406 P3 overrides, 184 pair commits, 195 pair retires, 38
+       NOT_BRANCH outcomes, recency stack full in 3,436 cycles
    * - Train, one hart
-     - 1,043 retires, 665 job commits, 229 drops, 41 retires in the cycle
-       after a redirect of their entry, 12 retires beside a flush-all
+     - 1,043 retires of which 140 pairs, 105 SECONDs joining a held FIRST,
+       1 held part forming its job alone, 649 job commits of which 176 pair
+       jobs, 172 drops, 34 retires in the cycle after a redirect of their
+       entry, 11 retires beside a flush-all
    * - Train, two harts
-     - 1,160 retires, 701 job commits, 328 drops, 42 retires in the cycle
-       after a redirect of their entry, 5 retires beside a flush-all
+     - 1,103 retires of which 128 pairs, 69 SECONDs joining a held FIRST,
+       2 held parts forming their job alone, 651 job commits of which 131
+       pair jobs, 256 drops, 37 retires in the cycle after a redirect of
+       their entry, 6 retires beside a flush-all
    * - Progress, one hart
-     - 503 accepted redirects. No restart block issued at the limit of 6
-       cycles, because restarts now take at most 5
+     - 457 accepted redirects. No restart block issued at the limit of 6
+       cycles
+   * - Progress, two harts
+     - 1,000 accepted redirects, 135 restarts while both harts waited. No
+       restart block issued at the limit of 6 cycles, although the proof
+       shows that one can
 
 Mutants
 =======
@@ -935,7 +996,9 @@ One ``shuf`` call orders all candidate lines, with a random source made from
 a fixed seed by SHA-256 in counter mode, so the draw is the same on every
 machine. The first lines that fit each unit's quota are taken. The units
 share the 30 rows in proportion to their line counts, and the rows are split
-evenly into 15 control and 15 data lines.
+evenly into 15 control and 15 data lines. A row that leaves the count is
+replaced by ``draw.py --add UNIT:CLASS:COUNT`` with the unit and class of the
+row it replaces, so the shares and the split hold.
 
 The fault of a line is the first operator in this list that applies to it.
 
@@ -989,7 +1052,7 @@ the generated files, and the rest are cache hits. With DFG, 101 of the 141
 C++ files of M18 differed from those of the unmutated build. Without it,
 four of the 169 generated files differed. A mutant that removes a signal of the model still
 changes the model header, which every split file includes, and so compiles
-in full (M04, M21, M22 and M23). The unmutated copy of each test is built first and fills the cache for
+in full (M21, M22 and M23). The unmutated copy of each test is built first and fills the cache for
 the mutants of its testbench. The target still runs when ccache is missing,
 and then says so and compiles every copy in full.
 
@@ -1002,7 +1065,10 @@ instructions of its program or synthetic trace, as many as the number after
 ``@`` or 40,000 where the row gives none. The target writes the cut traces to
 ``<build>/mutants/short/<count>`` from the full traces of ``make -f dv/dv.mk
 programs synthetic``. The unmutated copy runs every named test at the length
-of each row, so a cut run that fails there cannot count as a kill. Every
+of each row, so a cut run that fails there cannot count as a kill. The
+unmutated copy goes on past a failed run, and a row is judged when every run
+that it names passed there. A row with a run that failed unmutated is not
+run. Every
 model check of the full test applies to the cut run. The first failing test
 kills the row. A failure with the reason "wall-clock time-out" is a time-out,
 while the testbench's cycle watchdog is a kill. The harness's cycle limit is
@@ -1071,8 +1137,8 @@ name. A killed
 top-level row names the one test that kills it, cut to the shortest of the
 steps 500, 1,000, 2,000, 5,000, 10,000, 20,000, 30,000 and 40,000
 instructions that still kills it. A killed run stops at its first failure,
-so the cut mainly shortens the unmutated runs. The waived rows M07 and M16
-keep their drawn tests and lengths.
+so the cut mainly shortens the unmutated runs. The rows drawn for the pair
+conversion (M35 to M46) keep their drawn tests.
 
 Results
 -------
