@@ -624,7 +624,7 @@ time.
        retire reaches training beside a flush-all of its hart
      - akb_ftq, akb_train
      - btor btormc
-     - Four of five covers reached by step 13 when stopped. An earlier run of the same task at depth 24 reached all five by step 13
+     - Covered to depth 14, 255 s
    * - ``akb_progress.one_hart``
      - \-
      - After an accepted redirect the restart block of the hart issues in P0
