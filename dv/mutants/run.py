@@ -329,6 +329,7 @@ def run_top(test, folder, log, deadline, every=False):
     if status != 0 or not os.path.exists(sim):
         return 'no-build', 'build'
     model_tests = os.path.abspath(os.path.join(BUILD, 'dv', 'model_tests'))
+    failed = []
     for name, insns in top_runs(test):
         short, names = short_sets[insns]
         remaining = int(deadline - time.time())
@@ -348,9 +349,10 @@ def run_top(test, folder, log, deadline, every=False):
         if outcome != 'pass' and not every:
             return outcome, detail
         if outcome != 'pass':
+            failed.append(detail or outcome)
             top_base_failed[(name, insns)] = detail or outcome
-    if top_base_failed:
-        return 'fail', '; '.join(top_base_failed.values())
+    if failed:
+        return 'fail', '; '.join(failed)
     return 'pass', ''
 
 
