@@ -228,27 +228,31 @@ Tables and indices
 
 A region's half is ``pc[5]`` (``P[4]``). The BTB, the branch status table,
 the 2D weights and the indirect table are read once per half per cycle, by
-the block of that half, with its own PC. Every index keeps the half in bit 0:
+the block of that half, with its own PC. Every index keeps the half in bit 0.
+Bit 4 of the single-block hash, without pc[5], is folded into bit 0 of the
+rest, so that blocks that start at different offsets of one region keep
+different BTB sets and 2D rows:
 
 ==============  ==============================================================
 Index           Definition
 ==============  ==============================================================
-btb_set         ``{s[8:1]^{7'b0,s[0]}, P[4]}`` with s the single-block hash.
-                RAM of way w is half ``set[0]``, row ``set[8:1]``
-bst_row         ``{r[7:1]^{6'b0,r[0]}, P[4]}`` with r the single-block hash.
-                Half RAM ``row[0]``, word ``row[7:2]``, row of the word
-                ``row[1]``
-w2d_row         ``{r[7:1]^{6'b0,r[0]}, P[4]}``. Half ``row[0]``, RAM word
-                ``row[7:1]``, one row per word
+btb_set         ``{s[8:5], s[3:1], s[0]^s[4]^P[4], P[4]}`` with s the
+                single-block hash. RAM of way w is half ``set[0]``, row
+                ``set[8:1]``
+bst_row         ``{r[7:5], r[3:1], r[0]^r[4]^P[4], P[4]}`` with r the
+                single-block hash. Half RAM ``row[0]``, word ``row[7:2]``,
+                row of the word ``row[1]``
+w2d_row         ``{r[7:5], r[3:1], r[0]^r[4]^P[4], P[4]}``. Half ``row[0]``,
+                RAM word ``row[7:1]``, one row per word
 w1d_word (j)    ``w[7:2]^{4'b0,w[1:0]}`` with w the single-block 1D row of
                 depth j computed from the w2d_row of this table (with the
                 half bit) of A and the history before the pair
 w1d_lane        ``P[1:0]^P[3:2]^P[5:4]^P[7:6]^P[9:8]`` of the block's own PC
 w1d row (j)     ``{w1d_word(j), w1d_lane}`` for each block, so each block takes
                 its own 14-bit row of the pair's word
-ind_idx         ``{i[8:1]^{7'b0,i[0]}, P[4]}`` with i the single-block hash of
-                the block PC and the path before the pair. RAM ``idx[0]``,
-                row ``idx[8:1]``
+ind_idx         ``{i[8:5], i[3:1], i[0]^i[4]^P[4], P[4]}`` with i the
+                single-block hash of the block PC and the path before the
+                pair. RAM ``idx[0]``, row ``idx[8:1]``
 ==============  ==============================================================
 
 The status table is two masked 64 x 64 register files, one per half. The 2D

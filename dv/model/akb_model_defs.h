@@ -242,11 +242,13 @@ inline uint32_t pc_fold9(uint64_t p)   { return chunk_fold(p & PC_MASK, 47, 9); 
 inline uint32_t path_fold8(uint32_t h) { return chunk_fold(h, 32, 8); }
 inline uint32_t path_fold9(uint32_t h) { return chunk_fold(h, 32, 9); }
 
-// Pair forms keep the half pc[5] in bit 0 and fold the single-block bit 0
-// into the rest
+// Pair forms keep the half pc[5] in bit 0. The single-block bit 4 is folded
+// into bit 0 with pc[5] taken out, so bits 3:0 of a block PC still reach the
+// index one to one.
 inline uint32_t half_index(uint32_t single, int width, uint64_t p) {
-    uint32_t upper = (single >> 1) ^ (single & 1u);
-    return ((upper << 1) | (uint32_t)field(p, 4, 1)) & ((1u << width) - 1);
+    uint32_t p4 = (uint32_t)field(p, 4, 1);
+    uint32_t upper = ((single >> 5) << 4) | (((single >> 1) & 7u) << 1) | ((single ^ (single >> 4) ^ p4) & 1u);
+    return ((upper << 1) | p4) & ((1u << width) - 1);
 }
 
 inline uint32_t btb_set_single(uint64_t p, uint32_t k, int h) {

@@ -61,7 +61,7 @@ function [8:0] akb_btb_set;
   reg   [8:0]  hash_fold;
   begin
     hash_fold   = hash_pc[8:0] ^ hash_pc[17:9] ^ akb_key_fold9(hash_key) ^ {hash_hart, 8'd0};
-    akb_btb_set = {hash_fold[8:1] ^ {7'd0, hash_fold[0]}, hash_pc[4]};
+    akb_btb_set = {hash_fold[8:5], hash_fold[3:1], hash_fold[0] ^ hash_fold[4] ^ hash_pc[4], hash_pc[4]};
   end
 endfunction
 
@@ -86,7 +86,7 @@ function [7:0] akb_bst_row;
     hash_region      = hash_pc[46:4];
     hash_fold   = hash_region[7:0] ^ hash_region[15:8] ^ hash_region[23:16] ^ hash_region[31:24] ^ hash_region[39:32]
                 ^ {5'd0, hash_region[42:40]} ^ akb_key_fold8(hash_key) ^ {hash_hart, 7'd0};
-    akb_bst_row = {hash_fold[7:1] ^ {6'd0, hash_fold[0]}, hash_pc[4]};
+    akb_bst_row = {hash_fold[7:5], hash_fold[3:1], hash_fold[0] ^ hash_fold[4] ^ hash_pc[4], hash_pc[4]};
   end
 endfunction
 
@@ -97,7 +97,7 @@ function [7:0] akb_w2d_row;
   reg   [7:0]  hash_fold;
   begin
     hash_fold   = akb_pc_fold8(hash_pc) ^ akb_key_fold8(hash_key) ^ {hash_hart, 7'd0};
-    akb_w2d_row = {hash_fold[7:1] ^ {6'd0, hash_fold[0]}, hash_pc[4]};
+    akb_w2d_row = {hash_fold[7:5], hash_fold[3:1], hash_fold[0] ^ hash_fold[4] ^ hash_pc[4], hash_pc[4]};
   end
 endfunction
 
@@ -142,7 +142,7 @@ function [8:0] akb_ind_idx;
   reg   [8:0]  hash_fold;
   begin
     hash_fold   = akb_pc_fold9(hash_pc) ^ akb_path_fold9(hash_path) ^ akb_key_fold9(hash_key) ^ {hash_hart, 8'd0};
-    akb_ind_idx = {hash_fold[8:1] ^ {7'd0, hash_fold[0]}, hash_pc[4]};
+    akb_ind_idx = {hash_fold[8:5], hash_fold[3:1], hash_fold[0] ^ hash_fold[4] ^ hash_pc[4], hash_pc[4]};
   end
 endfunction
 

@@ -58,8 +58,8 @@ static void test_hashes() {
     // BTB set: the hart flips bit 8
     uint64_t p = 0x123456789abull;
     CHECK_EQ(btb_set(p, 0, 1) ^ btb_set(p, 0, 0), 0x100);
-    // Single-block fold 0x1ab ^ 0x1c4 = 0x06f, then {0x37 ^ 1, P[4] = 0}
-    CHECK_EQ(btb_set(p, 0, 0), 0x06c);
+    // Single-block fold 0x1ab ^ 0x1c4 = 0x06f, then {0x3, 0x7, 1 ^ 0 ^ 0, P[4] = 0}
+    CHECK_EQ(btb_set(p, 0, 0), 0x07e);
     CHECK_EQ(btb_tag(p, 0, 0), (((p >> 9) & 0xfff) ^ ((p >> 21) & 0xfff) ^ ((p >> 33) & 0xfff) ^ ((p >> 45) & 3)));
     CHECK_EQ(btb_tag(p, 0x1000u, 0) ^ btb_tag(p, 0, 0), 0x001);
 
@@ -72,10 +72,10 @@ static void test_hashes() {
     // Status row depends only on the region
     CHECK_EQ(bst_row(0x1230, 0, 0), bst_row(0x123f, 0, 0));
     CHECK_EQ(bst_row(0x1230, 0, 1) ^ bst_row(0x1230, 0, 0), 0x80);
-    CHECK_EQ(bst_row(0x1230, 0, 0), 0x23);
+    CHECK_EQ(bst_row(0x1230, 0, 0), 0x27);
 
     // 2D row and depth term of the 1D row
-    CHECK_EQ(w2d_row(0x0102, 0, 0), 0x00);
+    CHECK_EQ(w2d_row(0x0102, 0, 0), 0x06);
     CHECK_EQ(w1d_row(0, 0, 0, 7, 0), 3);
     CHECK_EQ(w1d_row(0, 0, 0, 36, 0), (36 * 37) & 0xff);
     CHECK_EQ(w1d_row(0, 0xabc, 0, 0, 0), 0xbc ^ 0xa0);
@@ -844,20 +844,21 @@ static void test_l0() {
 static void test_pair_hashes() {
     current = "pair hashes";
 
-    // BTB set: single fold s, then {s[8:1] ^ s[0], P[4]}
-    CHECK_EQ(btb_set(0x10, 0, 0), 0x011);
+    // BTB set: single fold s, then {s[8:5], s[3:1], s[0] ^ s[4] ^ P[4], P[4]}.
+    // Start offsets 0 and 3 of one region keep sets of their own.
+    CHECK_EQ(btb_set(0x10, 0, 0), 0x001);
     CHECK_EQ(btb_set(0x01, 0, 0), 0x002);
-    CHECK_EQ(btb_set(0x03, 0, 0), 0x000);
-    CHECK_EQ(btb_set(0x13, 0, 1), 0x111);
+    CHECK_EQ(btb_set(0x03, 0, 0), 0x006);
+    CHECK_EQ(btb_set(0x13, 0, 1), 0x107);
 
-    // Status row: region 0x122 folds to 0x23, then {0x11 ^ 1, 0}
-    CHECK_EQ(bst_row(0x1220, 0, 0), 0x20);
-    CHECK_EQ(bst_row(0x1230, 0, 1), 0xa3);
+    // Status row: region 0x122 folds to 0x23, then {1, 1, 1 ^ 0 ^ 0, 0}
+    CHECK_EQ(bst_row(0x1220, 0, 0), 0x26);
+    CHECK_EQ(bst_row(0x1230, 0, 1), 0xa7);
     CHECK_EQ(bst_row(0x1230, 0, 0) & 1, 1);
 
-    // 2D row: fold 0x12 ^ 0x01 = 0x13, then {0x09 ^ 1, 1}
-    CHECK_EQ(w2d_row(0x0112, 0, 0), 0x11);
-    CHECK_EQ(w2d_row(0x0112, 0x01000000u, 0), 0x13);
+    // 2D row: fold 0x12 ^ 0x01 = 0x13, then {0, 1, 1 ^ 1 ^ 1, 1}
+    CHECK_EQ(w2d_row(0x0112, 0, 0), 0x07);
+    CHECK_EQ(w2d_row(0x0112, 0x01000000u, 0), 0x05);
 
     // 1D word and lane
     CHECK_EQ(w1d_word(0xb7), 0x2e);
@@ -870,11 +871,11 @@ static void test_pair_hashes() {
     CHECK_EQ(w1d_pair_row(0x2e, 0x0c4), 0xba);
 
     // Indirect index with the path before the pair
-    CHECK_EQ(ind_idx(0x10, 0, 0, 0), 0x011);
+    CHECK_EQ(ind_idx(0x10, 0, 0, 0), 0x001);
     CHECK_EQ(ind_idx(0x01, 0, 0, 0), 0x002);
-    CHECK_EQ(ind_idx(0x00, 0x00000003u, 0, 0), 0x000);
-    CHECK_EQ(ind_idx(0x00, 0x00000005u, 0, 0), 0x006);
-    CHECK_EQ(ind_idx(0x10, 0, 0, 1), 0x111);
+    CHECK_EQ(ind_idx(0x00, 0x00000003u, 0, 0), 0x006);
+    CHECK_EQ(ind_idx(0x00, 0x00000005u, 0, 0), 0x00a);
+    CHECK_EQ(ind_idx(0x10, 0, 0, 1), 0x101);
 
     // A sequential pair always spans both halves
     uint64_t a = 0x40000020, s = seq_next(a);

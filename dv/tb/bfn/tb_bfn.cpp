@@ -101,7 +101,9 @@ static uint32_t key_fold8(uint32_t key) {
 
 // Single-block row r to the pair form {r[7:1]^{6'b0,r[0]}, P[4]}
 static uint32_t half_form(uint32_t row, uint64_t pc) {
-  return ((((row >> 1) ^ (row & 1)) << 1) | static_cast<uint32_t>((pc >> 4) & 1)) & 0xff;
+  const uint32_t p4 = static_cast<uint32_t>((pc >> 4) & 1);
+  const uint32_t upper = ((row >> 5) << 4) | (((row >> 1) & 7) << 1) | ((row ^ (row >> 4) ^ p4) & 1);
+  return ((upper << 1) | p4) & 0xff;
 }
 
 static uint32_t bst_row(uint64_t pc, uint32_t key, int hart) {

@@ -156,7 +156,9 @@ inline uint8_t fold_bytes(uint64_t value, int bits) {
 // Pair form, with the half of the PC in bit 0
 inline uint8_t w2d_row(uint64_t pc, uint32_t key, int hart) {
   const uint8_t fold = uint8_t(fold_bytes(pc, 47) ^ fold_bytes(key, 32) ^ (hart << 7));
-  return uint8_t((((fold >> 1) ^ (fold & 1)) << 1) | ((pc >> 4) & 1));
+  const uint8_t p4 = uint8_t((pc >> 4) & 1);
+  const uint8_t upper = uint8_t(((fold >> 5) << 4) | (((fold >> 1) & 7) << 1) | ((fold ^ (fold >> 4) ^ p4) & 1));
+  return uint8_t((upper << 1) | p4);
 }
 
 inline uint8_t w1d_row(uint8_t w2d, const Entry& entry, int depth, uint32_t path) {

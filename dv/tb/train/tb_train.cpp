@@ -188,10 +188,12 @@ static uint64_t path_fold9(uint32_t h) {
 }
 
 // Pair form of an index: the single-block hash s becomes
-// {s[n-1:1] ^ {0, s[0]}, P[4]}, so bit 0 names the half
+// {s[n-1:5], s[3:1], s[0] ^ s[4] ^ P[4], P[4]}, so bit 0 names the half
 static int half_form(uint64_t s, int bits, uint64_t p) {
-  const uint64_t upper = ((s >> 1) ^ (s & 1)) & ((1ULL << (bits - 1)) - 1);
-  return static_cast<int>((upper << 1) | field(p, 4, 1));
+  const uint64_t p4 = field(p, 4, 1);
+  const uint64_t upper = (((s >> 5) << 4) | (((s >> 1) & 7) << 1) | ((s ^ (s >> 4) ^ p4) & 1)) &
+                         ((1ULL << (bits - 1)) - 1);
+  return static_cast<int>((upper << 1) | p4);
 }
 
 static int btb_set(uint64_t p, uint32_t k, int hart) {
