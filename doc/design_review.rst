@@ -197,8 +197,9 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - P3 also compares the reach and taken bits of each block with its P1
        values, and a difference overrides at that block with the H_spec and
        return-stack reload
-     - ``pair_dr12``, and every top-level run compares the histories after
-       each repair and P3 override
+     - ``dr12_same_target.NEURAL`` and ``dr12_same_target.LOOP``, which fail
+       unless the case occurs, and every top-level run compares the histories
+       after each repair and P3 override
      - Not run
    * - Two-block prediction. B's weights chosen without B's PC make the
        taken and fall-through blocks of A's last branch share weights, so an
@@ -207,16 +208,20 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - The status, 2D and indirect tables split into halves by pc[5], so
        each block reads its own row. The pair reads one 1D word per bank and
        each block picks its own row in it with bits of its own PC
-     - ``pair_dr13``, and the suite MPKI printed beside the release 1.0
-       figures
+     - ``dr13_correlated.NEURAL`` and ``dr13_correlated.LOOP``, which fail
+       unless both pairs issue, and the suite MPKI printed beside the release
+       1.0 figures. Whether B's branches are predicted better is not
+       measured
      - Not run
    * - Two-block prediction. Two interpreter handlers in different halves,
        paired with one path history, pick one indirect RAM, so B loses the
        read and P3 overrides a correct L0 target
      - Medium
      - The indirect RAM is the block's half
-     - The interpreter programs with a count of P3 overrides on indirect
-       slots whose L0 target was final
+     - ``dr14_interp.BASE`` and ``dr14_interp.LOOP`` on ``interp_goto``, which
+       require committed pairs whose blocks both end in a taken indirect
+       jump. The count of P3 overrides on indirect slots whose L0 target was
+       final is not made
      - Not run
    * - Two-block prediction. Redirects of both harts with eight entries to
        replay each wait in cycle 5, a training slot takes that cycle, and
@@ -225,7 +230,10 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - A training slot never takes a cycle in which a restart block waits.
        The restart of the earlier redirect goes first, and an execute
        redirect ahead of a decode redirect of the same cycle
-     - ``pair_dr15`` and ``target_repair_modes``
+     - ``dr15_deep.1h`` and ``dr15_deep.2h`` (flushes of both harts in
+       consecutive cycles at full replay depth with 12 or more uncommitted
+       jobs), the proof ``akb_progress.two_hart`` and
+       ``target_repair_modes``
      - Not run
    * - Two-block prediction. An after-next PC defined as the next PC of the
        block after the successor is one block too far, so B is discarded in
@@ -233,5 +241,7 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - Medium
      - The after-next PC is the final next PC of the entry's successor,
        written when that successor leaves P3
-     - ``pair_loop_halves`` at every level, with a count of B discarded in P1
+     - ``pair_rate.loop.BASE``, ``pair_rate.loop.NEURAL`` and
+       ``pair_rate.loop.LOOP``, which require 1.9 blocks or more per
+       prediction cycle, with the count of B discarded in P1 printed
      - Not run
