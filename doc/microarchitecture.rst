@@ -145,16 +145,31 @@ B is counted by its cause (CREDIT when the candidate had a B). A restart
 block needs, as before, only more free entries than blocks in flight. The
 pair then holds one block, so the repair budget stands at 5 cycles.
 
-During the sweep and a drain every pair is blank. A blank pair is a
-sequential pair with the usual credit check, and neither block carries a
-slot, reads a table or updates a history.
+During the sweep and a drain every pair is blank. A blank pair is A from
+the PC register and B the sequential successor of A, whatever B the
+candidate held, with the usual credit check. Neither block carries a slot,
+reads a table or updates a history. The candidate after a blank pair is the
+sequential pair of its key block.
+
+The first block after a redirect keeps the credit rule of a single block (it
+is issued at any number of free entries and parks when none is free) and
+always goes alone, cause RESTART, also when it is blank. A candidate loaded by
+a P1 or P3 override holds no B and needs the normal credit. A lone A is
+counted as RESTART when it is the first block after a redirect, otherwise as
+CREDIT when the candidate had a B, otherwise by the cause held with the
+candidate. Exactly one of PAIR and the four B_OUT events pulses for every
+issued pair, also for one that a kill of the same cycle removes. B_DISC_P1
+and B_DISC_P3, like the override events, count only a pair that survives its
+cycle. BLANK pulses once per blank pair, L0_HIT once per non-blank pair in
+which either port hit, and IND_HIT and LOOP_OVERRIDE once in a cycle in which
+either committed lane qualifies.
 
 When both harts wait to restart in the same cycle, the hart whose redirect
-was accepted first goes first. When both were accepted in one cycle, the
-hart of the execute redirect goes first, and hart 0 when both came from the
-same kind of port (only possible with two execute or two decode redirects in
-different cycles landing together, so by the first rule). A training slot is
-never taken in a cycle in which a restart block of either hart is eligible.
+was accepted first goes first. When both were accepted in one cycle, hart 1
+goes first only when its redirect came from the execute port and that of
+hart 0 from the decode port (``ftq_rd_exe_rd`` is 2'b10), otherwise hart 0
+goes first. A training slot is never taken in a cycle in which a restart
+block of either hart is eligible.
 
 P1 checks
 ---------
@@ -167,9 +182,10 @@ order:
 1. When B is valid and A's P1 next PC differs from B's PC, P1 overrides at A:
    B is discarded (event B_DISC_P1), and the hart restarts at A's P1 next PC.
 2. Otherwise, when the P1 next PC of the pair's last valid block differs
-   from the A PC that P0 loaded into the hart's PC register after issuing
-   this pair, P1 overrides at that block, and the hart restarts at its P1
-   next PC.
+   from the A PC of the candidate that P0 computed after issuing this pair
+   (also when a higher-priority write of the same cycle replaced it in the
+   PC register), P1 overrides at that block, and the hart restarts at its
+   P1 next PC.
 
 A P1 override kills P0 of the hart. Only surviving blocks update H_spec and
 the return stack in P1, A before B.
@@ -204,7 +220,15 @@ target pairs and the roles (``pipe_cmt_role``). A park register holds one
 block, because a restart pair holds one block. Every P3 side effect is
 applied lane 0 first: H_final update, snapshot, replay record, loop counts,
 L0 update, return stack. A snapshot at lane 1's entry holds H_final after
-lane 0's update.
+lane 0's update. Lane 1 of the entry and target fields is zero when lane 1
+does not commit. The roles are FIRST and SECOND for a committed pair and
+ALONE otherwise, a parked block included. Lane 1's index wraps within the
+hart's half by the hart mode in force.
+
+A P3 override whose block moves to the park register commits nothing in that
+cycle, and H_spec is still loaded with H_final updated by that block. The
+loop counts that P3 reads (``hist_loop_cnt_p3``) are those of H_final before
+the commit of the same cycle, for all four slots.
 
 L0
 --
@@ -221,7 +245,15 @@ hart h is applied, a valid record of h writes X's final next PC into its
 entry's after-next PC and sets its valid bit. An entry write (rewrite or
 allocation) clears the after-next valid bit, and so does a counter step that
 changes the entry's L0 next PC. A committed blank block clears the record,
-and so does an accepted redirect of the hart. The sweep clears all records.
+and so does an accepted redirect of the hart, after the commit applied in the
+same cycle. The sweep clears all records and every after-next valid bit. When
+two lanes commit in one cycle, the L0 takes these steps in order: the
+record's after-next write with lane 0's final next PC, lane 0's search and
+entry update, the record update for lane 0, and the same three steps for
+lane 1, which see the state that lane 0 left. When two steps name one entry,
+the later one wins. A record keeps its entry index even when the other hart
+rewrites that entry, so an after-next PC can land in an unrelated entry,
+which costs only a wrong prediction.
 
 Tables and indices
 ------------------
@@ -379,8 +411,39 @@ slots. Its BTB writes are done in lane order. A BTB write is skipped when it
 repeats the last BTB write committed before it, the job's own A write
 included.
 
-The training-slot rule (``trn_level_high``) also holds while the oldest
-committed job's BTB or indirect write has waited 8 or more cycles.
+A FIRST retired alone is captured with the replica before it (1D rows,
+stack bits, global history, path and loop counts) and held per hart. A FIRST
+retired alone in the cycle in which ``ftq_bdisc_rd`` of its hart is raised
+forms a job of A alone at once. A held part whose SECOND is discarded forms a
+job of A alone in the first cycle, from the accepting cycle on, in which no
+retire forms a job, hart 0 first when both harts wait. A SECOND retired with
+no held part is ignored, and the checker of akb_train fires. The sweep and a
+reset clear the held parts. ``trn_empty`` stays low while a part is held, so
+a drain waits for its job. Each lane uses the level captured at its own
+retire and the key in force when the job is created. Every work decision of
+the job, the threshold included, is made when the job is created.
+
+B's unfiltered terms use the global history of the replica before A shifted
+by each valid conditional slot of A whose outcome is NOT_TAKEN or TAKEN,
+slot 0 first. B's stack bits, 1D word, path and every index use the history
+before A. A pair job is created when either lane has work, and it counts
+once in JOB_CREATED and once in a drop. Each lane with status work reads and
+writes its own status row, and each lane with a training slot its own 2D row.
+A 1D bank is written when any slot trains and its depth is valid, with a mask
+that holds the row of each lane with a training slot, and when A and B share
+the row both updates land in it, A's first.
+
+A's BTB write is compared with the last committed BTB write, and B's with
+A's write when A has one, skipped or not, otherwise with the last committed
+BTB write. The record of the last write then becomes B's write when B has
+one, otherwise A's. The BTB port takes a job's lane 0 write before its lane 1
+write, and so does the indirect port. The writes of the next committed job
+start after every write of the job before it is done.
+
+The training-slot rule (``trn_level_high``) also holds in a cycle whose
+count at its start is 8 on either write port. Each port counts the cycles in
+which it offered a write and its ready was low, from reset or the last write
+it took, and stops at 8.
 
 PMU events of pairs
 -------------------
