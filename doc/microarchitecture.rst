@@ -400,8 +400,7 @@ alone, as before. When a FIRST retires with its SECOND, the job holds both.
 When a FIRST retires alone, its part is built from the replica before it and
 held, one per hart, until its SECOND retires (the job is created in the cycle
 in which that retire is processed) or until its SECOND is discarded by an
-accepted redirect or flush-all (the job is created in the accepting cycle,
-with A alone). The job reads the status row and the 2D row of each of its
+accepted flush-all (the job then holds A alone). The job reads the status row and the 2D row of each of its
 blocks (one per half) and one 1D word per bank (the word of the pair, A's
 index), applies the rules slot by slot in the order A slot 0, A slot 1, B
 slot 0, B slot 1 (threshold steps included), with B's unfiltered terms from
