@@ -1143,167 +1143,92 @@ conversion (M35 to M46) keep their drawn tests.
 Results
 -------
 
-The table gives the rows per unit and class and their status, measured by
-``make -f dv/mutants/mutants.mk mutants BUILD=build/formal JOBS=6`` (three
-mutants at once) on the work tree with the final table. Row M10 is gone, so
-the count holds 30 rows. An earlier full run had named weaker tests for M19,
-M22 and M23 and had lost M17 to a fault of the runner, which passed the
-calling make's ``BUILD`` on to the copy. The runner now keeps those settings
-out of the copies.
+The pair conversion rewrote most of the unit RTL. Before the run on the pair
+design each row was checked against its line, and rows whose text had moved
+were given the line that now holds it. Twelve rows left the count as gone.
+The lines of M02, M04, M06, M07, M15, M25, M28, M29 and M34 no longer exist,
+M18's line now has other spacing, and the old text of M16 and M24 stands on
+several lines, which the runner can't tell apart. The waivers of M07 and M16
+went with them. ``draw.py --add`` then drew M35 to M46 for the same units and
+classes, and the table was committed before the run.
 
-=======  =======  ====  ======  ========  ======
-Unit     Control  Data  Killed  Survived  Waived
-=======  =======  ====  ======  ========  ======
+The table below gives the 30 rows of the count per unit and class and their
+status, measured by ``make -f dv/mutants/mutants.mk mutants
+BUILD=build-mutants JOBS=4 MUTANT_COMMIT=HEAD`` and, for the top-level rows,
+by ``run.py --units btb ind l0 loop pipe ras`` after the runner's unmutated
+top-level copy was changed to go on past a failed run.
+
+=======  =======  ====  ======  ========  =======
+Unit     Control  Data  Killed  Survived  Pending
+=======  =======  ====  ======  ========  =======
 lib      1        0     1       0         0
 bfn      1        1     2       0         0
 train    3        3     6       0         0
 hist     2        2     4       0         0
 ctl      1        0     1       0         0
-ftq      2        3     4       0         1
-pipe     2        2     4       0         0
-l0       0        1     0       0         1
+ftq      2        3     5       0         0
+pipe     2        2     3       0         1
+l0       0        1     0       1         0
 btb      1        1     2       0         0
 ind      1        0     1       0         0
 ras      0        1     1       0         0
 loop     1        1     2       0         0
-Total    15       15    28      0         2
-=======  =======  ====  ======  ========  ======
+Total    15       15    28      1         1
+=======  =======  ====  ======  ========  =======
 
-Of the 30 rows, 28 are killed and two are waived (M07 and M16), so no row
-survives. On the integrated design the history update was rewritten, so the
-line of M14 is gone, and ``draw.py --add hist:data:1`` drew M32 in its place,
-which ``test-hist`` kills. In that run M22 survived ``repair_full_twice``,
-whose restart block no longer waits in the park register since a hart issues
-in the cycle of its last replay step. The two-hart runs ``park_wait.2h.h0``
-and ``park_wait.2h.h1`` were added to its tests and kill it. ``make mutants
-BUILD=build/mut JOBS=5`` took 27 minutes of wall time on eight cores beside
-other work, with M16, M22 and M32 run after it by ``run.py --ids``. No row failed to build or timed out. Of the 11 top-level rows, 10
-are killed by their cut tests.
+Of the 30 rows, 28 are killed, M40 survives and M22 could not be judged. No
+row is waived, no row failed to build and none timed out. All 19 unit rows
+are killed by their unit testbenches. Of the 11 top-level rows, nine are
+killed by their cut runs.
 
-The first full run took 1,444 s of wall time with three mutants at once and
-an empty compiler cache, on eight cores that other jobs loaded to a load
-average of 25 to 45. Each top-level row took about 150 s (build and cut
-test), a unit row 20 s to 210 s. A second full run of the final table with
-the cache filled by the first took 618 s (top-level rows about 35 s, unit
-rows 5 s to 160 s) and had the outcome of the table.
+The rows drawn before the pair conversion ran only at the subsets that their
+test column names, not at their full targets.
 
 Run time
 --------
 
-The figures below are CPU time (user and system) and were measured with
-``JOBS=2`` on the shared eight-core machine, each from an empty build folder
-and compiler cache. The total is that of ``make mutants`` as a whole, taken
-with ``/usr/bin/time``, and the parts are the runner's own counts per copy.
-The run before the change used the drawn tests, the 40,000-instruction cut,
-coverage in the top-level and wrapper builds, DFG, one compile unit per build
-job and one mutant at a time with one compile job (``run.py --jobs 1
---copy-jobs 1`` in place of the default of two compile jobs).
+``make -f dv/mutants/mutants.mk mutants BUILD=build-mutants JOBS=4`` took
+998 s of wall time and 2,300 s of CPU time with four mutants at once, on
+eight cores that other jobs loaded to a load average above 20. ccache was
+not installed, so every copy compiled in full. The unit rows took 17 s to
+129 s each. The unmutated top-level copy took 510 s, and stopped at its
+first failed run. The later top-level run (``run.py --units``) took 1,384 s
+of wall time, with 544 s for the unmutated copy and about 300 s per row,
+nearly all of it the build of the simulator.
 
-=====================================  ===========  ===========
-Part                                   Before       After
-=====================================  ===========  ===========
-Programs, traces and model tests       84 s         83 s
-Unmutated runs                         1,021 s      1,073 s
-Top-level rows, build                  1,478 s      954 s
-Top-level rows, run                    146 s        97 s
-Unit rows                              1,641 s      409 s
-Whole target                           4,407 s      2,648 s
-Compiler cache hits                    445 of 748   1,771 of 3,183
-=====================================  ===========  ===========
+Survivors and rows out of the count
+-----------------------------------
 
-Both runs gave the outcome of the table. The After column was measured with
-``make mutants JOBS=2`` (two mutants at once), which took 24 minutes of wall
-time. Its unmutated runs include the full ``test-hist`` (216 s), run only for
-the gone row M14. The runner now leaves out the unmutated run of a test
-whose rows are all gone, which ``run.py --ids M10 M14 M05`` showed, but the
-full target was not timed again there. In the 8-core ``.ci/run`` on a clean
-clone, with eight mutants at once, the target took 6 min 29 s and 1,590 s of
-CPU time. The largest remaining parts are the cold top-level build (226 s), the
-top-level rows that compile in full because the mutant changes the model
-header (M04, M21, M22 and M23, 155 s to 207 s each), the full
-``test-ftq`` that the waived row M07 keeps (204 s unmutated), and the two
-40,000-instruction runs of the waived row M16 (78 s).
+M40 holds ``l0_cmt_hart_q`` at zero, so every L0 commit is taken as one of
+hart 0. Its drawn test, the cut ``quicksort.LOOP`` run, has one hart and
+passes. A two-hart run (``repair_full.2h.h0`` cut to 10,000 instructions)
+was started against it but stopped for time before its unmutated copy
+finished, so the row stays survived until a two-hart test is shown to kill
+it.
 
-Survivors
----------
+M22 names ``park_wait.2h.h0``, which fails on the unmutated pair design
+because the park wait that it requires never occurs, even at 40,000
+instructions. The row is pending. In a later unmutated copy cut at 40,000
+instructions ``park_wait.2h.h1``, ``repair_full_twice`` and
+``repair_full.2h.h0`` passed and only ``park_wait.2h.h0`` failed. The runner
+skips a row when any run it names fails unmutated, so M22 was not run against
+them. ``park_wait.2h.h1`` is the likely test for it.
 
-The rows below survived a run, or left the count, since the table was drawn.
+The first top-level run of the changed runner took a failed unmutated run
+as the outcome of every mutant whose own runs passed. That run reported M40
+as killed, and its status was corrected to survived from the row's log,
+where ``quicksort.LOOP`` passes. The runner no longer does this.
 
-=====  ===========================  ======================================  ===========
-Row    Line                         Fault                                   Status
-=====  ===========================  ======================================  ===========
-M07    ``rtl/akb_ftq_fetch.v`` 110  Reset value of ``ftq_req_idx_q`` is     Waived
-                                    all ones instead of zero
-M09    ``rtl/akb_ftq_redirect.v``   Window offset of the decode redirect    Gone
-       232                          check is zero
-M10    ``rtl/akb_ftq_retire.v``     ``ftq_push && (...)`` becomes           Gone
-       131                          ``ftq_push || (...)`` on the write of
-                                    the retire hold queue
-M16    ``rtl/akb_l0.v`` 421         Reset value of ``l0_lru_q`` is all      Waived
-                                    ones instead of zero
-M26    ``rtl/akb_train_build.v``    The displacement subtract of the        Gone
-       170                          training build drops its subtrahend
-M19    ``rtl/akb_loop_rule.v`` 59   A loop entry's trip count is cleared    Killed
-                                    instead of set to the count that
-                                    missed it
-M22    ``rtl/akb_pipe_park.v`` 98   Slot targets of a parked block are      Killed
-                                    zero
-M23    ``rtl/akb_pipe_park.v`` 107  A park commit always takes the entry    Killed
-                                    of hart 1
-M30    ``rtl/akb_train_rmw.v`` 386  ``(trn_has0_q | trn_arr0)`` becomes     Killed
-                                    ``(trn_has0_q & trn_arr0)``, so the
-                                    held row 0 flag never sets
-=====  ===========================  ======================================  ===========
-
-M07 changes ``fetch_ftq_idx_o`` only while ``fetch_valid_o`` is low after
-reset. The register also selects the discard bit of the request, but only
-while ``ftq_req_valid_q`` is set, and it is loaded with every request. The
-row is waived because ``fetch_ftq_idx_o`` has no meaning while
-``fetch_valid_o`` is low.
-
-M10 lost its line when the retire hold queue was removed from akb_ftq_retire,
-because the interface now rules out a retire in the same cycle as a
-same-entry redirect (Arkabutla-BPU Interface, Retire). ``draw.py --add
-ftq:control:1`` drew M31 in its place, which the FTQ test kills.
-
-The timing changes to akb_ftq_redirect and akb_train_build removed the
-lines of M09 (the window offset now comes from per-hart index compares) and
-M26 (the subtract is split into halves). ``draw.py --add ftq:data:1`` and
-``draw.py --add train:data:1`` drew M33 and M34 in their place, and the FTQ
-and training tests kill both, at their full targets and at the subsets the
-table names. M08 moved one line down and is applied where its old text now
-stands.
-
-M19 survived the cut quicksort test. The cut matrix_check test at LOOP level
-kills it at cycle 2,199, where the prediction source of the committed slot 0
-differs from the model's, so the row names that test. The full edit_distance
-and nqueens tests at LOOP level also kill it.
-
-M22 and M23 survived the cut repair_full test, which showed no difference at
-the commit bus. The cut repair_full_twice test kills both at cycle 3,256, the
-commit of a parked block, so both rows name that test.
-
-M30 keeps the held flag of a job's read 0 from setting, so the job sees
-that read only in the cycle in which it returns.
-The training testbench checks in every cycle that each read port requests
-the rows of job A while A still needs that port, else those of job B, and
-nothing else. After the status and weight reads were split onto the two
-ports, ``run.py --ids M30 M34`` killed both rows at their subset
-(``test-train TRAIN_DEPTHS=4 TRAIN_SEEDS=1``). M30 failed at cycle 76 of
-the random phase on a status read request with no read waiting in the
-window. Its text now stands at line 386, where the runner applies it.
-
-M16 resets the L0 replacement state to all ones. The initialization sweep
-starts with every reset (``ctl_sweep_q`` resets to one) and clears the state
-in the first cycle, ahead of any L0 write, so the reset value is never used.
-The row is waived for that reason. Its line moved by 25 lines and its text
-occurs twice (reset and sweep), so the runner could not follow it by text.
-The line column was set to the reset branch, which is the line drawn.
+The rows that left the count since the table was drawn are M02, M04, M06,
+M07, M09, M10, M14, M15, M16, M18, M24, M25, M26, M28, M29 and M34. Every
+one of them is gone, and none failed to build.
 
 Not run
 -------
 
-Every row of the count ran. No mcy run has been made.
+M22 was not run against its named test, because that test fails unmutated.
+The gone rows M16 and M24 were not run, because their old text is on more
+than one line. No mcy or eqy run has been made for a survivor.
 
 Layout
 ======
