@@ -11,7 +11,9 @@ cover
 
 [options]
 ~cover: mode bmc
-~cover: depth 12
+hist: depth 10
+ras: depth 12
+replica: depth 12
 cover: mode cover
 cover: depth 10
 

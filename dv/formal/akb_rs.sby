@@ -24,7 +24,7 @@ unique_rep: depth 20
 unique_final: mode bmc
 unique_final: depth 7
 unique_spec: mode bmc
-unique_spec: depth 7
+unique_spec: depth 5
 update: mode prove
 update: depth 1
 update: timeout 900

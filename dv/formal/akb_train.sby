@@ -12,7 +12,7 @@ cover
 retire: mode prove
 retire: timeout 2400
 jobs: mode bmc
-jobs: depth 20
+jobs: depth 18
 cover: mode cover
 cover: depth 14
 

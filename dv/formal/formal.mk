@@ -35,8 +35,9 @@ FORMAL_PROOFS := akb_rs.prefix \
                  akb_progress.two_hart
 
 # Longest first, so that the short proofs fill in beside them
-FORMAL_ORDER  := akb_repair.hist akb_rs.order_rep akb_train.jobs akb_train.retire \
-                 $(filter-out akb_repair.hist akb_rs.order_rep akb_train.jobs akb_train.retire,$(FORMAL_PROOFS))
+FORMAL_LONG   := akb_train.retire akb_rs.order_final_spec akb_train.jobs akb_repair.ras \
+                 akb_rs.order_rep akb_rs.unique_final
+FORMAL_ORDER  := $(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 
 # Checks that fail on the design today. Each is a known issue: a failure is
 # reported and does not fail the target, any other result does.
