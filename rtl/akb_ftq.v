@@ -176,11 +176,21 @@ module akb_ftq #(
     end
   end
 
+  // Indices past the queue read ALONE from the padding, so that no read
+  // leaves the array.
+  localparam integer ROLE_SPAN = 1 << IDX_W;
+
   function automatic [1:0] role_at;
     input [2*FTQ_DEPTH-1:0] roles;
     input [IDX_W-1:0] idx;
+    reg [2*ROLE_SPAN-1:0] padded;
+    integer entry;
     begin
-      role_at = ({1'b0, idx} < FULL_CNT) ? roles[idx*2+:2] : AKB_ROLE_ALONE;
+      for (entry = 0; entry < ROLE_SPAN; entry = entry + 1) begin
+        padded[entry*2+:2] = AKB_ROLE_ALONE;
+      end
+      padded[2*FTQ_DEPTH-1:0] = roles;
+      role_at = padded[idx*2+:2];
     end
   endfunction
 
