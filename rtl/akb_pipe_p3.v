@@ -108,27 +108,24 @@ module akb_pipe_p3 (
   // The check is worked out for each of the four final directions, which
   // then select the result, because the directions arrive late and the lane
   // 1 commit behind the check leaves the unit.
-  function fail_of;
-    input [1:0] dir;
-    reg taken0;
-    reg reach1;
-    reg taken1;
-    reg fall1;
-    reg eq_next;
-    begin
-      taken0 = pipe_slot_valid_p3[0] & dir[0];
-      reach1 = pipe_slot_valid_p3[1] & ~taken0;
-      taken1 = reach1 & (~pipe_cond1_p3 | dir[1]);
-      fall1 = reach1 & ~taken1 & pipe_end_p3;
-      eq_next = taken0 ? pipe_eq_p3[EQ_T0]
-              : taken1 ? pipe_eq_t1_p3
-              : fall1 ? pipe_eq_p3[EQ_FALL] : pipe_eq_p3[EQ_SEQ];
-      fail_of = ~eq_next | ({reach1, pipe_slot_valid_p3[0]} != pipe_p1_reach_p3)
-              | ({taken1, taken0} != pipe_p1_taken_p3);
-    end
-  endfunction
+  wire [3:0] pipe_fail_dir_p3;
 
-  wire [3:0] pipe_fail_dir_p3 = {fail_of(2'd3), fail_of(2'd2), fail_of(2'd1), fail_of(2'd0)};
+  genvar dir;
+  generate
+    for (dir = 0; dir < 4; dir = dir + 1) begin : g_dir
+      localparam [1:0] DIR = dir;
+      wire pipe_dir_taken0 = pipe_slot_valid_p3[0] & DIR[0];
+      wire pipe_dir_reach1 = pipe_slot_valid_p3[1] & ~pipe_dir_taken0;
+      wire pipe_dir_taken1 = pipe_dir_reach1 & (~pipe_cond1_p3 | DIR[1]);
+      wire pipe_dir_fall1 = pipe_dir_reach1 & ~pipe_dir_taken1 & pipe_end_p3;
+      wire pipe_dir_eq = pipe_dir_taken0 ? pipe_eq_p3[EQ_T0]
+          : pipe_dir_taken1 ? pipe_eq_t1_p3
+          : pipe_dir_fall1 ? pipe_eq_p3[EQ_FALL] : pipe_eq_p3[EQ_SEQ];
+      assign pipe_fail_dir_p3[dir] = ~pipe_dir_eq
+          | ({pipe_dir_reach1, pipe_slot_valid_p3[0]} != pipe_p1_reach_p3)
+          | ({pipe_dir_taken1, pipe_dir_taken0} != pipe_p1_taken_p3);
+    end
+  endgenerate
 
   assign pipe_fail_p3 = pipe_valid_p3 & ~pipe_blank_p3 & pipe_fail_dir_p3[bfn_dir_p3];
 
