@@ -148,6 +148,21 @@ module akb_l0 (
     end
   endfunction
 
+  // Counter steps of a hit whose next PC agrees, with the next PC they give
+  function [LE_W-1:0] l0_advance;
+    input [LE_W-1:0] entry;
+    input [3:0] train;
+    input [REGION_W-1:0] region;
+    begin
+      l0_advance = entry;
+      l0_advance[LE_S0CTR_LSB+:AKB_CTR_W] =
+          l0_step(entry[LE_S0CTR_LSB+:AKB_CTR_W], train[0], train[1]);
+      l0_advance[LE_S1CTR_LSB+:AKB_CTR_W] =
+          l0_step(entry[LE_S1CTR_LSB+:AKB_CTR_W], train[2], train[3]);
+      l0_advance[LE_NEXT_LSB+:PC_W] = l0_next_of(l0_advance, region);
+    end
+  endfunction
+
   // Tree node n has children 2n+1 and 2n+2. A node bit of zero sends the
   // victim walk to the lower-numbered child.
   function [IDX_W-1:0] l0_victim_of;
@@ -436,22 +451,16 @@ module akb_l0 (
     end
   end
 
-  wire            l0_hit0_p4 = l0_cmt_p4[0] & (|l0_match0_p4);
+  wire l0_hit0_p4 = l0_cmt_p4[0] & (|l0_match0_p4);
   wire [PC_W-1:0] l0_old_next0_p4 = l0_old0_p4[LE_NEXT_LSB+:PC_W];
-  wire            l0_same0_p4 = l0_hit0_p4 & (l0_old_next0_p4 == l0_cmt_next_p4[0+:PC_W]);
-  reg  [LE_W-1:0] l0_step0_p4;
+  wire l0_same0_p4 = l0_hit0_p4 & (l0_old_next0_p4 == l0_cmt_next_p4[0+:PC_W]);
 
-  // Counter step of a hit whose next PC agrees. The next PC is worked out for
-  // the stepped and the built entry and picked by the compare, because taken
-  // after the pick it missed the clock behind the compare.
-  always @* begin
-    l0_step0_p4 = l0_old0_p4;
-    l0_step0_p4[LE_S0CTR_LSB+:AKB_CTR_W] =
-        l0_step(l0_old0_p4[LE_S0CTR_LSB+:AKB_CTR_W], l0_train_p4[0], l0_train_p4[1]);
-    l0_step0_p4[LE_S1CTR_LSB+:AKB_CTR_W] =
-        l0_step(l0_old0_p4[LE_S1CTR_LSB+:AKB_CTR_W], l0_train_p4[2], l0_train_p4[3]);
-    l0_step0_p4[LE_NEXT_LSB+:PC_W] = l0_next_of(l0_step0_p4, l0_cmt_pc_p4[AKB_OFF_W+:REGION_W]);
-  end
+  // The next PC is worked out for the stepped and the built entry and picked
+  // by the compare, because taken after the pick it missed the clock behind
+  // the compare.
+  wire [LE_W-1:0] l0_step0_p4 = l0_advance(
+      l0_old0_p4, l0_train_p4[0+:4], l0_cmt_pc_p4[AKB_OFF_W+:REGION_W]
+  );
 
   wire [LE_W-1:0] l0_new0_p4 = l0_same0_p4 ? l0_step0_p4 : l0_blk_entry_p4[0+:LE_W];
   wire l0_wr0_p4 = l0_cmt_p4[0] & (l0_hit0_p4 | l0_cmt_taken_p4[0]);
@@ -460,7 +469,6 @@ module akb_l0 (
   wire             l0_an_clear0_p4 = l0_wr0_p4
                                    & (~l0_same0_p4
                                       | (l0_step0_p4[LE_NEXT_LSB+:PC_W] != l0_old_next0_p4));
-  wire [LRU_W-1:0] l0_lru0_p4 = l0_wr0_p4 ? l0_touch_of(l0_lru_q, l0_wr_idx0_p4) : l0_lru_q;
 
   // ===========================================================================
   // Lane 1 update
@@ -474,42 +482,61 @@ module akb_l0 (
   reg [LE_W-1:0] l0_found1_p4;
   reg [IDX_W-1:0] l0_found_idx1_p4;
 
+  // The entry lane 0 writes is its match on a hit and the victim otherwise.
+  // The one-hot match stands in for the index compare to keep lane 0's
+  // encoder off the lane 1 search.
   always @* begin
     l0_found1_p4     = {LE_W{1'b0}};
     l0_found_idx1_p4 = {IDX_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
       l0_match1_p4[i] = l0_cmt_ctx_p4[i]
                       & (l0_entry_q[i][LE_PC_LSB+:PC_W] == l0_cmt_pc_p4[PC_W+:PC_W])
-                      & ~(l0_wr0_p4 & (l0_wr_idx0_p4 == i[IDX_W-1:0]));
+                      & ~(l0_wr0_p4 & (l0_hit0_p4 ? l0_match0_p4[i]
+                                                  : (l0_victim0_p4 == i[IDX_W-1:0])));
       l0_found1_p4 = l0_found1_p4 | (l0_entry_q[i] & {LE_W{l0_match1_p4[i]}});
       l0_found_idx1_p4 = l0_found_idx1_p4 | (i[IDX_W-1:0] & {IDX_W{l0_match1_p4[i]}});
     end
   end
 
-  wire             l0_hit1_p4 = l0_cmt_p4[1] & (l0_bypass1_p4 | (|l0_match1_p4));
-  wire [ LE_W-1:0] l0_old1_p4 = l0_bypass1_p4 ? l0_new0_p4 : l0_found1_p4;
+  wire l0_hit1_p4 = l0_cmt_p4[1] & (l0_bypass1_p4 | (|l0_match1_p4));
   wire [IDX_W-1:0] l0_idx1_p4 = l0_bypass1_p4 ? l0_wr_idx0_p4 : l0_found_idx1_p4;
-  wire [ PC_W-1:0] l0_old_next1_p4 = l0_old1_p4[LE_NEXT_LSB+:PC_W];
-  wire             l0_same1_p4 = l0_hit1_p4 & (l0_old_next1_p4 == l0_cmt_next_p4[PC_W+:PC_W]);
-  reg  [ LE_W-1:0] l0_step1_p4;
+  wire [PC_W-1:0] l0_next1_p4 = l0_cmt_next_p4[PC_W+:PC_W];
+  wire [REGION_W-1:0] l0_region1_p4 = l0_cmt_pc_p4[PC_W+AKB_OFF_W+:REGION_W];
 
-  always @* begin
-    l0_step1_p4 = l0_old1_p4;
-    l0_step1_p4[LE_S0CTR_LSB+:AKB_CTR_W] =
-        l0_step(l0_old1_p4[LE_S0CTR_LSB+:AKB_CTR_W], l0_train_p4[4], l0_train_p4[5]);
-    l0_step1_p4[LE_S1CTR_LSB+:AKB_CTR_W] =
-        l0_step(l0_old1_p4[LE_S1CTR_LSB+:AKB_CTR_W], l0_train_p4[6], l0_train_p4[7]);
-    l0_step1_p4[LE_NEXT_LSB+:PC_W] =
-        l0_next_of(l0_step1_p4, l0_cmt_pc_p4[PC_W+AKB_OFF_W+:REGION_W]);
-  end
+  // Lane 1 is stepped from each entry it can find: the stepped or the built
+  // entry of lane 0 under the bypass, or its own match. Lane 0's compare then
+  // picks among finished results, because stepping behind it missed the clock.
+  wire [LE_W-1:0] l0_blk0_p4 = l0_blk_entry_p4[0+:LE_W];
+  wire [LE_W-1:0] l0_blk1_p4 = l0_blk_entry_p4[LE_W+:LE_W];
+  wire [LE_W-1:0] l0_step1_s_p4 = l0_advance(l0_step0_p4, l0_train_p4[4+:4], l0_region1_p4);
+  wire [LE_W-1:0] l0_step1_b_p4 = l0_advance(l0_blk0_p4, l0_train_p4[4+:4], l0_region1_p4);
+  wire [LE_W-1:0] l0_step1_f_p4 = l0_advance(l0_found1_p4, l0_train_p4[4+:4], l0_region1_p4);
 
-  wire [LE_W-1:0] l0_new1_p4 = l0_same1_p4 ? l0_step1_p4 : l0_blk_entry_p4[LE_W+:LE_W];
+  wire l0_eq1_s_p4 = (l0_step0_p4[LE_NEXT_LSB+:PC_W] == l0_next1_p4);
+  wire l0_eq1_b_p4 = (l0_blk0_p4[LE_NEXT_LSB+:PC_W] == l0_next1_p4);
+  wire l0_eq1_f_p4 = (l0_found1_p4[LE_NEXT_LSB+:PC_W] == l0_next1_p4);
+
+  wire l0_moved1_s_p4 = (l0_step1_s_p4[LE_NEXT_LSB+:PC_W] != l0_step0_p4[LE_NEXT_LSB+:PC_W]);
+  wire l0_moved1_b_p4 = (l0_step1_b_p4[LE_NEXT_LSB+:PC_W] != l0_blk0_p4[LE_NEXT_LSB+:PC_W]);
+  wire l0_moved1_f_p4 = (l0_step1_f_p4[LE_NEXT_LSB+:PC_W] != l0_found1_p4[LE_NEXT_LSB+:PC_W]);
+
+  wire [LE_W-1:0] l0_new1_s_p4 = l0_eq1_s_p4 ? l0_step1_s_p4 : l0_blk1_p4;
+  wire [LE_W-1:0] l0_new1_b_p4 = l0_eq1_b_p4 ? l0_step1_b_p4 : l0_blk1_p4;
+  wire [LE_W-1:0] l0_new1_f_p4 = (l0_eq1_f_p4 & (|l0_match1_p4)) ? l0_step1_f_p4 : l0_blk1_p4;
+
+  wire l0_keep1_s_p4 = l0_eq1_s_p4 & ~l0_moved1_s_p4;
+  wire l0_keep1_b_p4 = l0_eq1_b_p4 & ~l0_moved1_b_p4;
+  wire l0_keep1_f_p4 = l0_eq1_f_p4 & (|l0_match1_p4) & ~l0_moved1_f_p4;
+
+  wire [LE_W-1:0] l0_new1_p4 = ~l0_bypass1_p4 ? l0_new1_f_p4
+                             : l0_same0_p4 ? l0_new1_s_p4 : l0_new1_b_p4;
+  wire l0_keep1_p4 = ~l0_bypass1_p4 ? l0_keep1_f_p4 : l0_same0_p4 ? l0_keep1_s_p4 : l0_keep1_b_p4;
+
   wire l0_wr1_p4 = l0_cmt_p4[1] & (l0_hit1_p4 | l0_cmt_taken_p4[1]);
+  wire [LRU_W-1:0] l0_lru0_p4 = l0_wr0_p4 ? l0_touch_of(l0_lru_q, l0_wr_idx0_p4) : l0_lru_q;
   wire [IDX_W-1:0] l0_victim1_p4 = l0_victim_of(l0_lru0_p4);
   wire [IDX_W-1:0] l0_wr_idx1_p4 = l0_hit1_p4 ? l0_idx1_p4 : l0_victim1_p4;
-  wire             l0_an_clear1_p4 = l0_wr1_p4
-                                   & (~l0_same1_p4
-                                      | (l0_step1_p4[LE_NEXT_LSB+:PC_W] != l0_old_next1_p4));
+  wire l0_an_clear1_p4 = l0_wr1_p4 & ~l0_keep1_p4;
   wire [LRU_W-1:0] l0_lru1_p4 = l0_wr1_p4 ? l0_touch_of(l0_lru0_p4, l0_wr_idx1_p4) : l0_lru0_p4;
 
   // ===========================================================================
@@ -530,6 +557,46 @@ module akb_l0 (
   wire [IDX_W-1:0] l0_rec_idx1_p4 = l0_wr1_p4 ? l0_wr_idx1_p4 : l0_rec_idx0_p4;
 
   // ===========================================================================
+  // One-hot write selects
+  // ===========================================================================
+  // The entry and after-next writes are selected by one-hot vectors built
+  // from the match vectors, so that no encoded index is decoded again behind
+  // the search. Lane 1's victim after a lane 0 hit is worked out from the
+  // tree for every entry lane 0 could touch, and the match picks one.
+  reg [ENTRIES-1:0] l0_victim0_hot_p4;
+  reg [ENTRIES-1:0] l0_victim_alloc_hot_p4;
+  reg [ENTRIES-1:0] l0_victim_hit_hot_p4;
+  reg [ENTRIES-1:0] l0_rec_hot_p4;
+  reg [IDX_W-1:0] l0_victim_alloc_p4;
+  reg [IDX_W-1:0] l0_victim_after_p4;
+  integer touched;
+
+  always @* begin
+    l0_victim_alloc_p4   = l0_victim_of(l0_touch_of(l0_lru_q, l0_victim0_p4));
+    l0_victim_hit_hot_p4 = {ENTRIES{1'b0}};
+    for (touched = 0; touched < ENTRIES; touched = touched + 1) begin
+      l0_victim_after_p4 = l0_victim_of(l0_touch_of(l0_lru_q, touched[IDX_W-1:0]));
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        l0_victim_hit_hot_p4[i] = l0_victim_hit_hot_p4[i]
+            | (l0_match0_p4[touched] & (l0_victim_after_p4 == i[IDX_W-1:0]));
+      end
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      l0_victim0_hot_p4[i]      = (l0_victim0_p4 == i[IDX_W-1:0]);
+      l0_victim_alloc_hot_p4[i] = (l0_victim_alloc_p4 == i[IDX_W-1:0]);
+      l0_rec_hot_p4[i]          = (l0_rec_idx_p4 == i[IDX_W-1:0]);
+    end
+  end
+
+  wire [ENTRIES-1:0] l0_wr0_hot_p4 = {ENTRIES{l0_wr0_p4}}
+      & (l0_hit0_p4 ? l0_match0_p4 : l0_victim0_hot_p4);
+  wire [ENTRIES-1:0] l0_victim1_hot_p4 = ~l0_wr0_p4 ? l0_victim0_hot_p4
+                                       : l0_hit0_p4 ? l0_victim_hit_hot_p4 : l0_victim_alloc_hot_p4;
+  wire [ENTRIES-1:0] l0_wr1_hot_p4 = {ENTRIES{l0_wr1_p4}}
+      & (~l0_hit1_p4 ? l0_victim1_hot_p4 : l0_bypass1_p4 ? l0_wr0_hot_p4 : l0_match1_p4);
+  wire [ENTRIES-1:0] l0_rec0_hot_p4 = l0_wr0_p4 ? l0_wr0_hot_p4 : l0_rec_hot_p4;
+
+  // ===========================================================================
   // State update
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -541,8 +608,7 @@ module akb_l0 (
       l0_lru_q   <= {LRU_W{1'b0}};
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if ((l0_wr0_p4 && (l0_wr_idx0_p4 == i[IDX_W-1:0]))
-            || (l0_wr1_p4 && (l0_wr_idx1_p4 == i[IDX_W-1:0]))) begin
+        if (l0_wr0_hot_p4[i] || l0_wr1_hot_p4[i]) begin
           l0_valid_q[i] <= 1'b1;
         end
       end
@@ -558,13 +624,13 @@ module akb_l0 (
       l0_an_valid_q <= {ENTRIES{1'b0}};
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (l0_an_clear1_p4 && (l0_wr_idx1_p4 == i[IDX_W-1:0])) begin
+        if (l0_an_clear1_p4 && l0_wr1_hot_p4[i]) begin
           l0_an_valid_q[i] <= 1'b0;
-        end else if (l0_an_set1_p4 && (l0_rec_idx0_p4 == i[IDX_W-1:0])) begin
+        end else if (l0_an_set1_p4 && l0_rec0_hot_p4[i]) begin
           l0_an_valid_q[i] <= 1'b1;
-        end else if (l0_an_clear0_p4 && (l0_wr_idx0_p4 == i[IDX_W-1:0])) begin
+        end else if (l0_an_clear0_p4 && l0_wr0_hot_p4[i]) begin
           l0_an_valid_q[i] <= 1'b0;
-        end else if (l0_an_set0_p4 && (l0_rec_idx_p4 == i[IDX_W-1:0])) begin
+        end else if (l0_an_set0_p4 && l0_rec_hot_p4[i]) begin
           l0_an_valid_q[i] <= 1'b1;
         end
       end
@@ -595,14 +661,14 @@ module akb_l0 (
   // Entries are flops with no reset. Only the valid bits guard them.
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (l0_wr1_p4 && (l0_wr_idx1_p4 == i[IDX_W-1:0])) begin
+      if (l0_wr1_hot_p4[i]) begin
         l0_entries_q[i*LE_W+:LE_W] <= l0_new1_p4;
-      end else if (l0_wr0_p4 && (l0_wr_idx0_p4 == i[IDX_W-1:0])) begin
+      end else if (l0_wr0_hot_p4[i]) begin
         l0_entries_q[i*LE_W+:LE_W] <= l0_new0_p4;
       end
-      if (l0_an_set1_p4 && (l0_rec_idx0_p4 == i[IDX_W-1:0])) begin
+      if (l0_an_set1_p4 && l0_rec0_hot_p4[i]) begin
         l0_an_pcs_q[i*PC_W+:PC_W] <= l0_cmt_next_p4[PC_W+:PC_W];
-      end else if (l0_an_set0_p4 && (l0_rec_idx_p4 == i[IDX_W-1:0])) begin
+      end else if (l0_an_set0_p4 && l0_rec_hot_p4[i]) begin
         l0_an_pcs_q[i*PC_W+:PC_W] <= l0_cmt_next_p4[0+:PC_W];
       end
     end
