@@ -56,9 +56,18 @@ module akb_loop (
   localparam integer PC_W = AKB_PC_W;
   localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
 
+  // Trip sources of a training view, one-hot
+  localparam integer SRC_W = SLOTS + 2;
+  localparam integer SRC_BASE = 0;
+  localparam integer SRC_ZERO = 1;
+  localparam integer SRC_CNT = 2;
+  localparam [SRC_W-1:0] ONE_BASE = 1 << SRC_BASE;
+  localparam [SRC_W-1:0] ONE_ZERO = 1 << SRC_ZERO;
+
   genvar slot;
   genvar way;
   genvar prior;
+  genvar source;
   genvar entry;
 
   // ===========================================================================
@@ -254,9 +263,9 @@ module akb_loop (
   // Training, slot by slot on the table left by the slots before
   // ===========================================================================
   // Each slot sees its recorded entry and the ways of its allocation set as
-  // the earlier slots of the job left them. The entry compares of the
-  // recorded ids and sets depend on the job alone, so only the outcome and
-  // the allocated way of each earlier slot come late.
+  // the earlier slots of the job left them. The compares of the recorded
+  // ids, sets and tags depend on the job alone, so only the outcome and the
+  // allocated way of each earlier slot come late.
 
   wire [AKB_KEY_W-1:0] loop_key_tr = trn_loop_hart ? ctl_key1 : ctl_key0;
 
@@ -266,16 +275,39 @@ module akb_loop (
       wire [TAG_W-1:0] tag = akb_loop_tag(pc, loop_key_tr, trn_loop_hart);
       wire [SET_W-1:0] set = akb_loop_set(pc, loop_key_tr, trn_loop_hart);
       wire [ID_W-1:0] id = trn_loop_id[slot*ID_W+:ID_W];
+      wire [CNT_W-1:0] cnt = trn_loop_cnt[slot*CNT_W+:CNT_W];
       wire on = trn_loop_valid & trn_loop_slot_valid[slot];
 
       // Table as it stands
       wire base_valid = loop_valid[id];
-      wire [TAG_W-1:0] base_tag = loop_tag[id*TAG_W+:TAG_W];
+      wire base_same = (loop_tag[id*TAG_W+:TAG_W] == tag);
       wire base_dir = loop_dir[id];
       wire [CNT_W-1:0] base_trip = loop_trip[id*CNT_W+:CNT_W];
       wire [CONF_W-1:0] base_conf = loop_conf[id*CONF_W+:CONF_W];
       wire [WAYS-1:0] base_free;
       wire [WAYS-1:0] base_weak;
+
+      // The trip a slot sees is the stored one, zero after an allocation, or
+      // the count of an earlier slot that moved it. The count is compared
+      // with every one of them here, and the view carries only which one it
+      // holds, to keep the trip compares off the chain of slots.
+      wire [SRC_W-1:0] src_eq;
+      wire [SRC_W-1:0] src_ge;
+
+      assign src_eq[SRC_BASE] = (cnt == base_trip);
+      assign src_ge[SRC_BASE] = (cnt >= base_trip);
+      assign src_eq[SRC_ZERO] = (cnt == {CNT_W{1'b0}});
+      assign src_ge[SRC_ZERO] = 1'b1;
+
+      for (source = 0; source < SLOTS; source = source + 1) begin : g_source
+        if (source < slot) begin : g_earlier
+          assign src_eq[SRC_CNT+source] = (cnt == g_train[source].cnt);
+          assign src_ge[SRC_CNT+source] = (cnt >= g_train[source].cnt);
+        end else begin : g_later
+          assign src_eq[SRC_CNT+source] = 1'b0;
+          assign src_ge[SRC_CNT+source] = 1'b0;
+        end
+      end
 
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
         localparam [WAY_W-1:0] WAY_ID = way;
@@ -288,15 +320,20 @@ module akb_loop (
       // Writes of the earlier slots, oldest first. A way that an earlier
       // slot allocated is neither free nor weak for a later allocation.
       for (prior = 0; prior < slot; prior = prior + 1) begin : g_prior
-        wire prior_we = g_train[prior].we;
         wire prior_new = g_train[prior].fresh;
-        wire [ID_W-1:0] prior_wid = g_train[prior].wid;
-        wire same_entry = prior_we & (prior_wid == id);
+        wire prior_hit = g_train[prior].we & ~prior_new;
+        wire [WAY_W-1:0] prior_way = g_train[prior].wway;
+        wire same_id = (g_train[prior].id == id);
+        wire same_set = (g_train[prior].set == id[ID_W-1:WAY_W]);
+        wire own_set = (g_train[prior].set == set);
+        wire same_entry = (prior_hit & same_id)
+            | (prior_new & same_set & (prior_way == id[WAY_W-1:0]));
 
         wire in_valid;
-        wire [TAG_W-1:0] in_tag;
+        wire in_same;
         wire in_dir;
         wire [CNT_W-1:0] in_trip;
+        wire [SRC_W-1:0] in_src;
         wire [CONF_W-1:0] in_conf;
         wire [WAYS-1:0] in_free;
         wire [WAYS-1:0] in_weak;
@@ -304,18 +341,20 @@ module akb_loop (
 
         if (prior == 0) begin : g_first
           assign in_valid = base_valid;
-          assign in_tag   = base_tag;
+          assign in_same  = base_same;
           assign in_dir   = base_dir;
           assign in_trip  = base_trip;
+          assign in_src   = ONE_BASE;
           assign in_conf  = base_conf;
           assign in_free  = base_free;
           assign in_weak  = base_weak;
           assign in_taken = {WAYS{1'b0}};
         end else begin : g_next
           assign in_valid = g_prior[prior-1].out_valid;
-          assign in_tag   = g_prior[prior-1].out_tag;
+          assign in_same  = g_prior[prior-1].out_same;
           assign in_dir   = g_prior[prior-1].out_dir;
           assign in_trip  = g_prior[prior-1].out_trip;
+          assign in_src   = g_prior[prior-1].out_src;
           assign in_conf  = g_prior[prior-1].out_conf;
           assign in_free  = g_prior[prior-1].out_free;
           assign in_weak  = g_prior[prior-1].out_weak;
@@ -323,9 +362,10 @@ module akb_loop (
         end
 
         wire out_valid = same_entry | in_valid;
-        wire [TAG_W-1:0] out_tag = same_entry ? g_train[prior].tag : in_tag;
+        wire out_same = same_entry ? (g_train[prior].tag == tag) : in_same;
         wire out_dir = same_entry ? g_train[prior].wdir : in_dir;
         wire [CNT_W-1:0] out_trip = same_entry ? g_train[prior].wtrip : in_trip;
+        wire [SRC_W-1:0] out_src = same_entry ? g_train[prior].wsrc : in_src;
         wire [CONF_W-1:0] out_conf = same_entry ? g_train[prior].wconf : in_conf;
         wire [WAYS-1:0] out_free;
         wire [WAYS-1:0] out_weak;
@@ -333,7 +373,8 @@ module akb_loop (
 
         for (way = 0; way < WAYS; way = way + 1) begin : g_prior_way
           localparam [WAY_W-1:0] WAY_ID = way;
-          wire here = prior_we & (prior_wid == {set, WAY_ID});
+          wire here = (prior_hit & (g_train[prior].id == {set, WAY_ID}))
+              | (prior_new & own_set & (prior_way == WAY_ID));
           assign out_taken[way] = in_taken[way] | (here & prior_new);
           assign out_free[way]  = in_free[way] & ~here;
           assign out_weak[way]  = here ? (g_train[prior].wconf == {CONF_W{1'b0}}) : in_weak[way];
@@ -341,27 +382,30 @@ module akb_loop (
       end
 
       wire view_valid;
-      wire [TAG_W-1:0] view_tag;
+      wire view_same;
       wire view_dir;
       wire [CNT_W-1:0] view_trip;
+      wire [SRC_W-1:0] view_src;
       wire [CONF_W-1:0] view_conf;
       wire [WAYS-1:0] view_free;
       wire [WAYS-1:0] view_weak;
 
       if (slot == 0) begin : g_view_base
         assign view_valid = base_valid;
-        assign view_tag   = base_tag;
+        assign view_same  = base_same;
         assign view_dir   = base_dir;
         assign view_trip  = base_trip;
+        assign view_src   = ONE_BASE;
         assign view_conf  = base_conf;
         assign view_free  = base_free;
         assign view_weak  = base_weak;
       end else begin : g_view_prior
         wire [WAYS-1:0] taken = g_prior[slot-1].out_taken;
         assign view_valid = g_prior[slot-1].out_valid;
-        assign view_tag   = g_prior[slot-1].out_tag;
+        assign view_same  = g_prior[slot-1].out_same;
         assign view_dir   = g_prior[slot-1].out_dir;
         assign view_trip  = g_prior[slot-1].out_trip;
+        assign view_src   = g_prior[slot-1].out_src;
         assign view_conf  = g_prior[slot-1].out_conf;
         assign view_free  = g_prior[slot-1].out_free & ~taken;
         assign view_weak  = g_prior[slot-1].out_weak & ~taken;
@@ -371,13 +415,19 @@ module akb_loop (
       wire we;
       wire fresh;
       wire [ID_W-1:0] wid;
-      // The way is also part of wid
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [WAY_W-1:0] wway;
-      /* verilator lint_on UNUSEDSIGNAL */
       wire wdir;
       wire [CNT_W-1:0] wtrip;
       wire [CONF_W-1:0] wconf;
+
+      wire at_trip = |(view_src & src_eq);
+      wire reached_trip = |(view_src & src_ge);
+      wire moved = (trn_loop_taken[slot] != view_dir) & ~at_trip;
+      // No slot reads the source of the last one
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SRC_W-1:0] wsrc = (~we | fresh) ? ONE_ZERO
+                            : moved ? ({{(SRC_W - 1) {1'b0}}, 1'b1} << (SRC_CNT + slot)) : view_src;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       akb_loop_rule u_rule (
           .loop_on         (on),
@@ -385,13 +435,14 @@ module akb_loop (
           .loop_alloc      (trn_loop_alloc[slot]),
           .loop_taken      (trn_loop_taken[slot]),
           .loop_cnt        (trn_loop_cnt[slot*CNT_W+:CNT_W]),
-          .loop_tag        (tag),
           .loop_set        (set),
           .loop_id         (id),
           .loop_entry_valid(view_valid),
-          .loop_entry_tag  (view_tag),
+          .loop_entry_same (view_same),
           .loop_entry_dir  (view_dir),
           .loop_entry_trip (view_trip),
+          .loop_at_trip    (at_trip),
+          .loop_reached    (reached_trip),
           .loop_entry_conf (view_conf),
           .loop_way_free   (view_free),
           .loop_way_weak   (view_weak),
@@ -406,12 +457,12 @@ module akb_loop (
     end
   endgenerate
 
-  // Slot outcomes for the table, allocations for the bound checker
-  wire [     SLOTS-1:0] loop_we_tr;
+  // Slot outcomes for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [     SLOTS-1:0] loop_we_tr;
   wire [     SLOTS-1:0] loop_new_tr;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOTS*ID_W-1:0] loop_wid_tr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_outcome
@@ -433,9 +484,14 @@ module akb_loop (
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       localparam [ID_W-1:0] ENTRY_ID = entry;
 
+      // A hit writes its recorded id and an allocation its set and way, so
+      // the late way meets only a two-bit compare here.
       wire [SLOTS-1:0] sel;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_sel
-        assign sel[slot] = loop_we_tr[slot] & (loop_wid_tr[slot*ID_W+:ID_W] == ENTRY_ID);
+        wire hit_write = g_train[slot].we & ~g_train[slot].fresh;
+        assign sel[slot] = (hit_write & (g_train[slot].id == ENTRY_ID))
+            | (g_train[slot].fresh & (g_train[slot].set == ENTRY_ID[ID_W-1:WAY_W])
+               & (g_train[slot].wway == ENTRY_ID[WAY_W-1:0]));
       end
 
       wire [       1:0] last = sel[3] ? 2'd3 : sel[2] ? 2'd2 : sel[1] ? 2'd1 : 2'd0;

@@ -9,14 +9,15 @@ module akb_loop_rule (
     input  wire       loop_alloc,
     input  wire       loop_taken,
     input  wire [9:0] loop_cnt,
-    input  wire [9:0] loop_tag,
     input  wire [3:0] loop_set,
     input  wire [5:0] loop_id,
     input  wire       loop_entry_valid,
-    input  wire [9:0] loop_entry_tag,
+    input  wire       loop_entry_same,
     input  wire       loop_entry_dir,
     input  wire [9:0] loop_entry_trip,
     input  wire [1:0] loop_entry_conf,
+    input  wire       loop_at_trip,
+    input  wire       loop_reached,
     input  wire [3:0] loop_way_free,
     input  wire [3:0] loop_way_weak,
     output wire       loop_we,
@@ -41,9 +42,9 @@ module akb_loop_rule (
   // Recorded hit
   // ---------------------------------------------------------------------------
 
-  wire loop_update = loop_on & loop_hit & loop_entry_valid & (loop_entry_tag == loop_tag);
+  // The caller compares the entry tag and trip with the slot's tag and count
+  wire loop_update = loop_on & loop_hit & loop_entry_valid & loop_entry_same;
   wire loop_other = (loop_taken != loop_entry_dir);
-  wire loop_at_trip = (loop_cnt == loop_entry_trip);
 
   reg [AKB_LOOP_CNT_W-1:0] loop_next_trip;
   reg [AKB_LOOP_CONF_W-1:0] loop_next_conf;
@@ -58,7 +59,7 @@ module akb_loop_rule (
     end else if (loop_other) begin
       loop_next_trip = loop_cnt;
       loop_next_conf = {AKB_LOOP_CONF_W{1'b0}};
-    end else if (loop_cnt >= loop_entry_trip) begin
+    end else if (loop_reached) begin
       loop_next_conf = {AKB_LOOP_CONF_W{1'b0}};
     end
   end
@@ -90,8 +91,8 @@ module akb_loop_rule (
   // ---------------------------------------------------------------------------
   // Entry write
   // ---------------------------------------------------------------------------
-  // An allocation writes the new tag, so the caller takes the tag from
-  // loop_tag and sets valid for every write.
+  // An allocation writes the new tag, so the caller takes the tag of the
+  // slot and sets valid for every write.
 
   assign loop_way   = (|loop_way_free) ? loop_free_way : loop_weak_way;
   assign loop_we    = loop_update | loop_allocate;
