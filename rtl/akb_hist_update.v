@@ -132,10 +132,20 @@ module akb_hist_update #(
 
     for (depth = 0; depth < RS_DEPTH; depth = depth + 1) begin : g_old
       wire [RSE_W-1:0] hist_entry = hist_in[AKB_HST_RS_LSB+depth*RSE_W+:RSE_W];
-      wire [POS_W:0] hist_pos_sum = {1'b0, hist_entry[AKB_RSE_POS_LSB+:POS_W]}
-          + {{(POS_W + 1 - SUM_W) {1'b0}}, hist_shift_n};
-      wire [POS_W-1:0] hist_pos_next = (hist_pos_sum > POS_MAX) ?
-          POS_MAX[POS_W-1:0] : hist_pos_sum[POS_W-1:0];
+      // Every possible age is summed from the stored position, and the late
+      // shift count only picks one.
+      reg [POS_W-1:0] hist_pos_next;
+      reg [POS_W:0] hist_pos_sum;
+      integer step;
+      always @(*) begin
+        hist_pos_next = hist_entry[AKB_RSE_POS_LSB+:POS_W];
+        for (step = 1; step <= SLOTS; step = step + 1) begin
+          hist_pos_sum = {1'b0, hist_entry[AKB_RSE_POS_LSB+:POS_W]} + step[POS_W:0];
+          if (hist_shift_n == step[SUM_W-1:0]) begin
+            hist_pos_next = (hist_pos_sum > POS_MAX) ? POS_MAX[POS_W-1:0] : hist_pos_sum[POS_W-1:0];
+          end
+        end
+      end
 
       assign hist_aged[depth*RSE_W+:RSE_W] = hist_entry[AKB_RSE_VALID_BIT] ?
           {hist_entry[RSE_W-1:POS_W], hist_pos_next} : hist_entry;
