@@ -78,15 +78,24 @@ module akb_pipe_select (
   wire                            pipe_pick_p0;
 
   // Region plus one, built from prefix ANDs. Written as an add, synthesis
-  // shared one adder among the successors behind the late issue select.
+  // shared one adder among the successors behind the late issue select. The
+  // ANDs form a log-depth prefix tree, because a chain of them set the path
+  // from the PC register through the blank B PC to the L0 search.
   function [REGION_W-1:0] region_inc;
     input [REGION_W-1:0] region;
+    reg [REGION_W-1:0] ones;
+    integer span;
     integer bit_index;
     begin
+      ones = region;
+      for (span = 1; span < REGION_W; span = span * 2) begin
+        for (bit_index = REGION_W - 1; bit_index >= span; bit_index = bit_index - 1) begin
+          ones[bit_index] = ones[bit_index] & ones[bit_index-span];
+        end
+      end
       region_inc[0] = ~region[0];
       for (bit_index = 1; bit_index < REGION_W; bit_index = bit_index + 1) begin
-        region_inc[bit_index] = region[bit_index]
-                              ^ (&(region | ~({REGION_W{1'b1}} >> (REGION_W - bit_index))));
+        region_inc[bit_index] = region[bit_index] ^ ones[bit_index-1];
       end
     end
   endfunction
