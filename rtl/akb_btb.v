@@ -14,7 +14,10 @@ module akb_btb (
     input  wire         pipe_hart_p0,
     input  wire [ 93:0] pipe_pc_p0,
     input  wire         pipe_blank_p0,
+    // Read by the bound checker, the lookup takes its PCs from its own flops
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ 93:0] pipe_pc_p1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire         trn_btb_valid,
     input  wire [  8:0] trn_btb_set,
     input  wire [  1:0] trn_btb_way,
@@ -88,6 +91,7 @@ module akb_btb (
   wire [LANES*SET_W-1:0] btb_set_p0;
   wire [HALVES-1:0] btb_rd_half_p0;
   wire [HALVES*ROW_W-1:0] btb_rd_row_p0;
+  wire [HALVES*PC_W-1:0] btb_half_pc_p0;
 
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_set
@@ -108,6 +112,7 @@ module akb_btb (
       assign btb_rd_half_p0[h] = lane0 | lane1;
       assign btb_rd_row_p0[h*ROW_W+:ROW_W] = lane0 ? btb_set_p0[1+:ROW_W]
                                                    : btb_set_p0[SET_W+1+:ROW_W];
+      assign btb_half_pc_p0[h*PC_W+:PC_W] = lane0 ? pipe_pc_p0[0+:PC_W] : pipe_pc_p0[PC_W+:PC_W];
     end
   endgenerate
 
@@ -228,16 +233,21 @@ module akb_btb (
   reg [LANES-1:0] btb_rd_p1;
   reg [LANES-1:0] btb_half_p1;
   reg btb_hart_p1;
+  reg [HALVES*PC_W-1:0] btb_half_pc_p1;
 
+  // The PC of each half is picked in P0 and held in flops of its own, so
+  // that the lane select stays off the tag compare and the target adders.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      btb_rd_p1   <= {LANES{1'b0}};
-      btb_half_p1 <= {LANES{1'b0}};
-      btb_hart_p1 <= 1'b0;
+      btb_rd_p1      <= {LANES{1'b0}};
+      btb_half_p1    <= {LANES{1'b0}};
+      btb_hart_p1    <= 1'b0;
+      btb_half_pc_p1 <= {HALVES * PC_W{1'b0}};
     end else begin
-      btb_rd_p1   <= btb_rd_p0;
-      btb_half_p1 <= btb_half_p0;
-      btb_hart_p1 <= pipe_hart_p0;
+      btb_rd_p1      <= btb_rd_p0;
+      btb_half_p1    <= btb_half_p0;
+      btb_hart_p1    <= pipe_hart_p0;
+      btb_half_pc_p1 <= btb_half_pc_p0;
     end
   end
 
@@ -260,7 +270,7 @@ module akb_btb (
       localparam [0:0] HALF = h;
       wire lane0 = btb_rd_p1[0] & (btb_half_p1[0] == HALF);
       wire lane1 = btb_rd_p1[1] & (btb_half_p1[1] == HALF);
-      wire [PC_W-1:0] pc = lane0 ? pipe_pc_p1[0+:PC_W] : pipe_pc_p1[PC_W+:PC_W];
+      wire [PC_W-1:0] pc = btb_half_pc_p1[h*PC_W+:PC_W];
       wire [AKB_BTB_TAG_W-1:0] tag0 = akb_btb_tag(pc, ctl_key0, 1'b0);
       wire [AKB_BTB_TAG_W-1:0] tag1 = akb_btb_tag(pc, ctl_key1, 1'b1);
       wire [AKB_BTB_TAG_W-1:0] tag = btb_hart_p1 ? tag1 : tag0;
