@@ -557,46 +557,6 @@ module akb_l0 (
   wire [IDX_W-1:0] l0_rec_idx1_p4 = l0_wr1_p4 ? l0_wr_idx1_p4 : l0_rec_idx0_p4;
 
   // ===========================================================================
-  // One-hot write selects
-  // ===========================================================================
-  // The entry and after-next writes are selected by one-hot vectors built
-  // from the match vectors, so that no encoded index is decoded again behind
-  // the search. Lane 1's victim after a lane 0 hit is worked out from the
-  // tree for every entry lane 0 could touch, and the match picks one.
-  reg [ENTRIES-1:0] l0_victim0_hot_p4;
-  reg [ENTRIES-1:0] l0_victim_alloc_hot_p4;
-  reg [ENTRIES-1:0] l0_victim_hit_hot_p4;
-  reg [ENTRIES-1:0] l0_rec_hot_p4;
-  reg [IDX_W-1:0] l0_victim_alloc_p4;
-  reg [IDX_W-1:0] l0_victim_after_p4;
-  integer touched;
-
-  always @* begin
-    l0_victim_alloc_p4   = l0_victim_of(l0_touch_of(l0_lru_q, l0_victim0_p4));
-    l0_victim_hit_hot_p4 = {ENTRIES{1'b0}};
-    for (touched = 0; touched < ENTRIES; touched = touched + 1) begin
-      l0_victim_after_p4 = l0_victim_of(l0_touch_of(l0_lru_q, touched[IDX_W-1:0]));
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        l0_victim_hit_hot_p4[i] = l0_victim_hit_hot_p4[i]
-            | (l0_match0_p4[touched] & (l0_victim_after_p4 == i[IDX_W-1:0]));
-      end
-    end
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      l0_victim0_hot_p4[i]      = (l0_victim0_p4 == i[IDX_W-1:0]);
-      l0_victim_alloc_hot_p4[i] = (l0_victim_alloc_p4 == i[IDX_W-1:0]);
-      l0_rec_hot_p4[i]          = (l0_rec_idx_p4 == i[IDX_W-1:0]);
-    end
-  end
-
-  wire [ENTRIES-1:0] l0_wr0_hot_p4 = {ENTRIES{l0_wr0_p4}}
-      & (l0_hit0_p4 ? l0_match0_p4 : l0_victim0_hot_p4);
-  wire [ENTRIES-1:0] l0_victim1_hot_p4 = ~l0_wr0_p4 ? l0_victim0_hot_p4
-                                       : l0_hit0_p4 ? l0_victim_hit_hot_p4 : l0_victim_alloc_hot_p4;
-  wire [ENTRIES-1:0] l0_wr1_hot_p4 = {ENTRIES{l0_wr1_p4}}
-      & (~l0_hit1_p4 ? l0_victim1_hot_p4 : l0_bypass1_p4 ? l0_wr0_hot_p4 : l0_match1_p4);
-  wire [ENTRIES-1:0] l0_rec0_hot_p4 = l0_wr0_p4 ? l0_wr0_hot_p4 : l0_rec_hot_p4;
-
-  // ===========================================================================
   // State update
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -608,7 +568,8 @@ module akb_l0 (
       l0_lru_q   <= {LRU_W{1'b0}};
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (l0_wr0_hot_p4[i] || l0_wr1_hot_p4[i]) begin
+        if ((l0_wr0_p4 && (l0_wr_idx0_p4 == i[IDX_W-1:0]))
+            || (l0_wr1_p4 && (l0_wr_idx1_p4 == i[IDX_W-1:0]))) begin
           l0_valid_q[i] <= 1'b1;
         end
       end
@@ -624,13 +585,13 @@ module akb_l0 (
       l0_an_valid_q <= {ENTRIES{1'b0}};
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (l0_an_clear1_p4 && l0_wr1_hot_p4[i]) begin
+        if (l0_an_clear1_p4 && (l0_wr_idx1_p4 == i[IDX_W-1:0])) begin
           l0_an_valid_q[i] <= 1'b0;
-        end else if (l0_an_set1_p4 && l0_rec0_hot_p4[i]) begin
+        end else if (l0_an_set1_p4 && (l0_rec_idx0_p4 == i[IDX_W-1:0])) begin
           l0_an_valid_q[i] <= 1'b1;
-        end else if (l0_an_clear0_p4 && l0_wr0_hot_p4[i]) begin
+        end else if (l0_an_clear0_p4 && (l0_wr_idx0_p4 == i[IDX_W-1:0])) begin
           l0_an_valid_q[i] <= 1'b0;
-        end else if (l0_an_set0_p4 && l0_rec_hot_p4[i]) begin
+        end else if (l0_an_set0_p4 && (l0_rec_idx_p4 == i[IDX_W-1:0])) begin
           l0_an_valid_q[i] <= 1'b1;
         end
       end
@@ -661,14 +622,14 @@ module akb_l0 (
   // Entries are flops with no reset. Only the valid bits guard them.
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (l0_wr1_hot_p4[i]) begin
+      if (l0_wr1_p4 && (l0_wr_idx1_p4 == i[IDX_W-1:0])) begin
         l0_entries_q[i*LE_W+:LE_W] <= l0_new1_p4;
-      end else if (l0_wr0_hot_p4[i]) begin
+      end else if (l0_wr0_p4 && (l0_wr_idx0_p4 == i[IDX_W-1:0])) begin
         l0_entries_q[i*LE_W+:LE_W] <= l0_new0_p4;
       end
-      if (l0_an_set1_p4 && l0_rec0_hot_p4[i]) begin
+      if (l0_an_set1_p4 && (l0_rec_idx0_p4 == i[IDX_W-1:0])) begin
         l0_an_pcs_q[i*PC_W+:PC_W] <= l0_cmt_next_p4[PC_W+:PC_W];
-      end else if (l0_an_set0_p4 && l0_rec_hot_p4[i]) begin
+      end else if (l0_an_set0_p4 && (l0_rec_idx_p4 == i[IDX_W-1:0])) begin
         l0_an_pcs_q[i*PC_W+:PC_W] <= l0_cmt_next_p4[0+:PC_W];
       end
     end
