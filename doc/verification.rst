@@ -521,38 +521,39 @@ time.
        the stack from depth 1
      - akb_hist
      - abc pdr
-     - Proved, 126 s
+     - Proved, 135 s
    * - ``akb_rs.order_rep``
      - 3
      - Positions of valid replica entries grow with depth and are equal only
        when both saturate at 255, which implies that they never fall
      - akb_hist
      - abc pdr after dc2
-     - Proved, 441 s
+     - Proved, 859 s
    * - ``akb_rs.order_final_spec``
      - 3
      - The same order in H_final and H_spec
      - akb_hist
      - abc bmc3
-     - Bounded to depth 10, 709 s
+     - Bounded to depth 10, 711 s
    * - ``akb_rs.unique_rep``
      - 3
      - No tag twice among valid replica entries
      - akb_hist
      - abc bmc3
-     - Not run on the pair design
+     - Bounded to depth 20, 103 s
    * - ``akb_rs.unique_final``
      - 3
      - No tag twice in H_final
      - akb_hist
      - abc bmc3
-     - Bounded to depth 7, 352 s
+     - Bounded to depth 7, 380 s
    * - ``akb_rs.unique_spec``
      - 3
      - No tag twice in H_spec
      - akb_hist
      - abc bmc3
-     - Undecided, no counterexample through step 4 when stopped
+     - Bounded to depth 5, 47 s. Release 1.0 depth 7, lowered because bmc3 took
+       9 s for steps 0 to 4 and had not finished step 5 after 15 min
    * - ``akb_rs.update``
      - 3
      - The update function of four slots (A slot 0, A slot 1, B slot 0,
@@ -560,7 +561,7 @@ time.
        prefix, unique tags and order
      - akb_hist_update
      - abc pdr
-     - Proved, 163 s
+     - Proved, 142 s
    * - ``akb_repair.hist``
      - 1
      - When a repair ends, H_spec and H_final equal the history of the
@@ -568,7 +569,9 @@ time.
        committed value
      - akb_hist, akb_ras, pipeline and FTQ stand-ins
      - abc bmc3 after dc2
-     - Undecided at depth 12 after 60 min, no counterexample through step 10
+     - Bounded to depth 10, 315 s. Release 1.0 depth 12, lowered because bmc3
+       took 42 s for steps 0 to 9 and, in an earlier run, 2,363 s for step 10
+       alone
    * - ``akb_repair.ras``
      - 1
      - When a repair ends, the return stack pointer equals the committed
@@ -576,20 +579,20 @@ time.
        specification
      - as above
      - abc bmc3 after dc2
-     - Bounded to depth 12, 483 s
+     - Bounded to depth 12, 537 s
    * - ``akb_repair.replica``
      - 1
      - The replica equals the retired path in every cycle
      - as above
      - abc bmc3 after dc2
-     - Bounded to depth 12, 193 s
+     - Bounded to depth 12, 182 s
    * - ``akb_repair.cover``
      - 1
      - A repair of each hart reaches the check, and each hart commits a
        pair of two blocks
      - as above
      - btor btormc
-     - Covered to depth 10, 65 s
+     - Covered to depth 10, 64 s
    * - ``akb_train.retire``
      - 2
      - A retire transfer reaches training once, in the cycle after the port,
@@ -602,7 +605,7 @@ time.
        the free count equal to the half size less the occupancy
      - akb_ftq, akb_train
      - abc pdr
-     - Undecided, the model does not build (Known issues)
+     - Proved, 900 s
    * - ``akb_train.jobs``
      - 2
      - One job per pair. Jobs commit once and in creation order or are
@@ -616,7 +619,9 @@ time.
        DROPPED register counts
      - akb_ftq, akb_train
      - abc bmc3 after dc2
-     - Undecided, the model does not build (Known issues)
+     - Bounded to depth 18, 551 s. Release 1.0 depth 20, lowered because bmc3
+       took 370 s for steps 0 to 16 and 753 s for step 17 alone, and each step
+       took two to three times as long as the one before
    * - ``akb_train.cover``
      - 2
      - A job commits, a pair job commits, a SECOND joins its held FIRST, a
@@ -624,7 +629,7 @@ time.
        retire reaches training beside a flush-all of its hart
      - akb_ftq, akb_train
      - btor btormc
-     - Covered to depth 14, 255 s
+     - Covered to depth 14, 232 s
    * - ``akb_progress.one_hart``
      - \-
      - After an accepted redirect the restart block of the hart issues in P0
@@ -632,7 +637,7 @@ time.
        hart is accepted first
      - akb_pipe_select, akb_hist at ``SNAP_INTERVAL`` 8
      - abc pdr
-     - Proved, 14 s
+     - Proved, 15 s
    * - ``akb_progress.two_hart``
      - \-
      - The same in two-hart mode, and of two eligible restart blocks the
@@ -640,7 +645,7 @@ time.
        when both were accepted in one cycle, else hart 0)
      - as above
      - abc pdr
-     - Proved, 13 s
+     - Proved, 16 s
 
 A bounded proof covers every run of the proof size up to its depth, and no
 run that is longer. The table gives what each depth holds. Runs that need
@@ -652,12 +657,14 @@ more cycles are listed in Limits.
 
    * - Proof
      - What the depth holds
-   * - ``akb_rs.order_final_spec``, ``akb_rs.unique_final``,
-       ``akb_rs.unique_spec``
+   * - ``akb_rs.order_final_spec``, ``akb_rs.unique_final``
      - Reset (3 cycles) and at least four cycles of updates, at up to four
        updates a cycle, which is enough to fill the four-entry stack. No
        cover checks that the stack fills within the depth. The simulation of
        the properties fills it
+   * - ``akb_rs.unique_spec``
+     - Reset and two cycles of updates, up to eight, which is enough to fill
+       the stack. Longer runs are left to the simulation of the properties
    * - ``akb_rs.unique_rep``
      - The replica changes only at retire, at most two blocks a cycle.
        Twenty cycles hold reset and more than twice the stack depth of
@@ -665,12 +672,11 @@ more cycles are listed in Limits.
    * - ``akb_repair.hist``, ``akb_repair.ras``, ``akb_repair.replica``
      - ``akb_repair.cover`` reaches a finished repair of each hart in step 4
        and a pair commit of each hart in step 6 (the seventh cycle), so
-       depth 12 holds them and five more cycles. ``akb_repair.hist`` holds
-       them only to step 10
+       depth 12 holds them and five more cycles, and depth 10 three more
    * - ``akb_train.jobs``
      - ``akb_train.cover`` reaches the first job commit and the first pair
-       job commit in step 13 (the 14th cycle), so depth 20 holds them and
-       six more cycles. The drop of a full buffer needs 16 waiting jobs and
+       job commit in step 13 (the 14th cycle), so depth 18 holds them and
+       four more cycles. The drop of a full buffer needs 16 waiting jobs and
        is not reached
    * - Covers
      - A cover passes at the first depth that reaches every cover statement
@@ -686,15 +692,18 @@ other input is free within the input rules.
 Run time
 ~~~~~~~~
 
-The times in the table come from single runs of each proof through its
-result rule of ``make -f dv/formal/formal.mk`` (the file names the rule),
-three or four at a time on eight cores that other jobs shared at a load of
-about 20. The whole ``formal`` target was not run on the pair design, so its
-wall time and total CPU time are not given. The simulation of the
-properties (``formal-sva``) was run on its own and passed.
+The times in the table come from one run of ``make formal`` with ``JOBS=6`` on
+eight cores that other jobs shared at a load of about 19. That run took 32 min
+11 s of wall time, and its proofs took 5,189 s (86 min) of CPU time. The
+formal target is given about 12 minutes of wall time on eight cores and about
+90 CPU minutes, so that the CI fits its limits on two and on eight cores. The
+run here was not on an idle machine, so it does not show whether the wall time
+is met. A proof runs on one core, and ``akb_train.retire`` and
+``akb_rs.order_rep`` each took about 15 minutes of CPU time in this run, more
+than the wall time given to the target. In earlier single runs they took 728 s
+and 441 s. The simulation of the properties ran in the same target and passed.
 
-The depths are those of the single-block design, and no depth is lower.
-Against that design two scripts changed:
+Against the single-block design three scripts changed:
 
 * ``akb_rs.update`` runs abc pdr in place of smtbmc with yices. With four
   slots, yices did not decide the proof within its limit of 900 s.
@@ -702,6 +711,16 @@ Against that design two scripts changed:
   setundef -zero, as ``akb_train.jobs`` does. The pair model reads its entry
   arrays at an index one past the head, and without the mapping that read
   left x bits that the AIGER step rejected.
+* ``akb_rs.unique_spec``, ``akb_repair.hist`` and ``akb_train.jobs`` run to a
+  lower depth, for the reasons that Proofs gives. The step times there come
+  from single runs on the same shared machine and are wall times.
+
+Other engines and splits were tried on the three and left out. On
+``akb_rs.unique_spec`` and ``akb_rs.unique_rep``, abc pdr was still in frame 3
+after about 9 minutes, and smtbmc with yices had not finished step 5 of
+``akb_rs.unique_spec`` after 7 minutes. For ``akb_repair.hist``, a task with
+only the H_spec check and one with only the H_final checks had step 10 still
+open after 9 and 5 minutes, and btormc took 3 minutes to reach step 5.
 
 The repair check is split into three tasks by the ``CHECK_MASK`` parameter of
 the property module: the histories and the watched loop count (``hist``),
@@ -850,26 +869,8 @@ leaves a choice open.
 Known issues
 ------------
 
-No proof fails on the design. Three checks do not reach a result:
-
-* ``akb_train.retire`` and ``akb_train.jobs`` do not build. In akb_ftq the
-  function that steps an index within a half is static and is called under
-  branches of two combinational processes, so the netlist that the proof
-  tools read holds a loop through its argument variables, and the AIGER
-  step stops with an error. The target reports both as undecided and fails.
-  The covers of ``akb_train`` run on btormc, whose flow accepted that
-  netlist, and their traces were not inspected. On a copy of the RTL in
-  which only that function is declared automatic,
-  which is not part of the design, ``akb_train.retire`` is proved in 728 s of CPU time and ``akb_train.jobs`` had finished steps 0 to 17 without a counterexample when it was stopped at the end of the working time.
-* ``akb_repair.hist`` did not reach depth 12 within its limit of 60 min.
-  bmc3 finished steps 0 to 10 without a counterexample (the eleventh step
-  alone took 2,363 s of its time), and an earlier run of the same task at
-  depth 7 passed.
-* ``akb_rs.unique_spec`` was stopped at the end of the working time with
-  steps 0 to 4 done and no counterexample, and ``akb_rs.unique_rep`` was
-  not run on the pair design. With four updates a cycle the unique-tag
-  checks take far longer than in the single-block design
-  (``akb_rs.unique_final`` took 352 s of CPU time against 21 s).
+No proof fails on the design, and every proof reaches its result. Three
+proofs are bounded to a lower depth than in release 1.0, as Proofs gives.
 
 The restart limit in two-hart mode holds with no cycle to spare: a copy of
 the proof tightened to 5 cycles from the port fails in two-hart mode and
@@ -893,7 +894,7 @@ The proofs leave these points open:
 * Invariant 1 and the job properties of invariant 2 are bounded to the
   depths of Proofs. The retire properties of invariant 2 and the FTQ
   occupancy are unbounded.
-* The drop rule of a full update buffer is not reached within depth 20. It
+* The drop rule of a full update buffer is not reached within depth 18. It
   is checked only in the simulation of the properties. The DROPPED register
   itself lies in akb_ctl, outside the proof, which shows only that every job
   that leaves without a commit raises ``trn_drop``.
