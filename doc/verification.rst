@@ -324,7 +324,8 @@ Property                      Event
                               out of H_spec
 ``cp_rs_return``              A repair load brings the last evicted tag
                               back into H_spec
-``cp_both_non_biased``        A P1 read with both slots NON_BIASED
+``cp_both_non_biased``        A P1 block that uses its weights with both
+                              slots NON_BIASED
 ``cp_train_row_conflict``     A training write and a prediction read of
                               the same RAM row of one weight or status
                               bank in one cycle

@@ -369,6 +369,10 @@ module akb_bfn_chk #(
   cp_pair_neural :
   cover property (bfn_neural_p1 == 2'b11);
 
+  cp_both_non_biased :
+  cover property ((bfn_neural_p1[0] && bfn_status_p1[3:0] == {2{AKB_ST_NON_BIASED}}) ||
+                  (bfn_neural_p1[1] && bfn_status_p1[7:4] == {2{AKB_ST_NON_BIASED}}));
+
   cp_shared_w1d_row :
   cover property (bfn_neural_p1 == 2'b11 && bfn_w1d_lane_p1[1:0] == bfn_w1d_lane_p1[3:2]);
 

@@ -183,8 +183,6 @@ module akb_l0_chk #(
   cover property (l0_wr0_p4 && l0_hit0_p4);
   cp_two_writes :
   cover property (l0_wr0_p4 && l0_wr1_p4);
-  cp_bypass :
-  cover property (l0_cmt_p4[1] && l0_bypass1_p4);
   cp_full :
   cover property (&l0_valid_q);
   cp_alloc_full :

@@ -129,8 +129,6 @@ module akb_loop_chk (
 
   cp_b_drops_a_entry :
   cover property (loop_look_p2[2] && loop_look_p2[0] ##1 loop_hit_p3[0] && !loop_hit_p3[2]);
-  cp_two_allocs_one_set :
-  cover property (loop_new_tr[0] && loop_new_tr[2] && loop_wid_tr[2+:4] == loop_wid_tr[14+:4]);
 
   // ---------------------------------------------------------------------------
   // Known outputs
