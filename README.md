@@ -135,6 +135,7 @@ equivalence proofs and gate-level runs were not made for the pair design.
 | Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 5 to 20, three lowered from release 1.0), 2 covers; none fails | every proof passes | `make formal` |
 | Table state | 367,188 bits (44.8 KiB) | at most 48 KiB | `make synth` |
 | Table state in akb_bfn and akb_loop | 206,452 bits (25.2 KiB) | at most 32 KiB | `make synth` |
+| Whole design, all flops and macros | 434,924 bits (53.1 KiB) | | `make synth` |
 | Cells, registers, area | 579,964, 81,644, 95,640 um2 | | `make synth` |
 | Worst setup slack at 2.604 ns, slow corner | -145.5 ps | 0 or more | `make synth` |
 
