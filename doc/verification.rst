@@ -1215,7 +1215,8 @@ Row    Test                             Status  First failure
 =====  ===============================  ======  =================================
 M22    ``repair_full_twice@10000``      killed  Cycle 3,189, commit target of
                                                 hart 0 is 0
-M40    ``repair_full.2h.h1@10000``      M40RES  M40FAIL
+M40    ``repair_full.2h.h1@10000``      killed  Cycle 356, P0 valid of hart 0
+                                                is 1, not 3
 M41    ``quicksort.LOOP``               killed  Assertion after cycle 7
 =====  ===============================  ======  =================================
 
@@ -1238,12 +1239,18 @@ first failed run. The later top-level run (``run.py --units``) took 1,384 s
 of wall time, with 544 s for the unmutated copy and about 300 s per row,
 nearly all of it the build of the simulator.
 
+With ccache installed, the run of M22, M40 and M41 took 873 s of wall time.
+Its unmutated copy took 519 s, M22 349 s and M41 42 s, most of whose build
+came from the cache. The second run of M40, in a scratch build folder with a
+cache of its own, took 675 s, of which 275 s for the row.
+
 Survivors and rows out of the count
 -----------------------------------
 
 M40 holds ``l0_cmt_hart_q`` at zero, so every L0 commit is taken as one of
 hart 0. Its drawn test, the cut ``quicksort.LOOP`` run, has one hart and
-passes. M40RESULT
+passes. The two-hart run ``repair_full.2h.h1`` cut to 10,000 instructions
+kills it at cycle 356, so the row names that run.
 
 M22 was drawn with ``park_wait.2h.h0``, which fails on the unmutated pair
 design because the park wait that it requires never occurs, even at 40,000
@@ -1263,7 +1270,12 @@ Not run
 -------
 
 The gone rows M16 and M24 were not run, because their old text is on more
-than one line. ROUND2 No row survives, so no mcy or eqy run was needed.
+than one line. The other rows whose lines moved, M03, M19, M36 and M37, were
+run again with ``run.py --build build-mutants2 --jobs 2 --ids M03 M19 M36
+M37`` and are still killed, M03 and M19 at the same cycles as before. The
+remaining rows were not run again on the committed RTL, but each was checked
+to hold its old text at its line. No row survives, so no mcy or eqy run was
+needed.
 
 Layout
 ======
