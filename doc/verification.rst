@@ -1121,6 +1121,12 @@ failed``, where N counts killed rows and M counts survivors that are not
 waived, time-outs and rows that could not run. The line before it names the
 waived survivors.
 
+A row whose status in the table is already gone or no-build has left the
+count. The runner lists it and does not run it again, so it neither passes
+nor fails the target. Before this rule the gone rows M16 and M24, whose old
+text now stands on several lines, were reported as rows that could not run
+and failed the target.
+
 The wrapper test runs as two make steps. A failure of the 2-state step with
 no binary built counts as no-build. The 4-state step compiles and runs in one
 command, so its failure counts as a kill only when the testbench has printed

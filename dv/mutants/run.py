@@ -26,6 +26,7 @@ COLUMNS = ['id', 'unit', 'file', 'line', 'class', 'operator', 'old', 'new', 'tes
 RESULT_COLUMNS = ['id', 'unit', 'test', 'file', 'line', 'class', 'operator', 'status',
                   'seconds', 'build_cpu', 'run_cpu', 'note']
 MAX_WAIVERS = 2
+OUT_OF_COUNT = ('gone', 'no-build')
 
 # Hist runs last, because its RTL changes most often
 TEST_ORDER = ['test-lib', 'test-bfn', 'test-train', 'test-ctl', 'test-ftq', 'test-hist']
@@ -604,6 +605,13 @@ def main():
     chosen = [row for row in rows
               if (not args.units or row['unit'] in args.units)
               and (not args.ids or row['id'] in args.ids)]
+    # A row that left the count stays in the table but is not run again,
+    # since a later tree may hold its old text on several lines
+    left = [row for row in chosen if row['status'] in OUT_OF_COUNT]
+    chosen = [row for row in chosen if row['status'] not in OUT_OF_COUNT]
+    for row in left:
+        say('%s %-5s %s:%s %s, out of the count, not run' % (row['id'], row['unit'], row['file'],
+                                                            row['line'], row['status']))
     pending = [row for row in chosen if row['test'] == TOP]
     to_run = [row for row in chosen if row['test'] != TOP]
     unknown = [row for row in to_run
@@ -707,10 +715,10 @@ def main():
 
     print()
     print('mutants: %d run, %d killed, %d survived (%d waived), %d timeout, %d not run, '
-          '%d no-build, %d gone, %d pending top-level test'
+          '%d no-build, %d gone, %d pending top-level test, %d out of the count before the run'
           % (len(ordered), killed, len(survived), len(survived) - len(open_survivors),
              counts.get('timeout', 0), counts.get('not run', 0), counts.get('no-build', 0),
-             counts.get('gone', 0), len(pending)))
+             counts.get('gone', 0), len(pending), len(left)))
     for result in survived:
         print('survived %s %s:%s' % (result['id'], result['file'], result['line']))
     out_of_count = counts.get('no-build', 0) + counts.get('gone', 0)
