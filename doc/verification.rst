@@ -1283,6 +1283,13 @@ remaining rows were not run again on the committed RTL, but each was checked
 to hold its old text at its line. No row survives, so no mcy or eqy run was
 needed.
 
+The whole target, ``make -f dv/mutants/mutants.mk mutants BUILD=build-mutants2
+JOBS=3 MUTANT_JOBS=3``, then ran on the committed RTL with the runner as it
+stood before rows out of the count were left out. It killed all 30 rows in
+781 s of wall time, and failed only on the gone rows M16 and M24, which could
+not run. The target has not been run again since that change. A run of only
+the gone rows M02, M16 and M24 with the changed runner passed.
+
 Layout
 ======
 
