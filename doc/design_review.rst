@@ -200,7 +200,7 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - ``dr12_same_target.NEURAL`` and ``dr12_same_target.LOOP``, which fail
        unless the case occurs, and every top-level run compares the histories
        after each repair and P3 override
-     - Not run
+     - Runs
    * - Two-block prediction. B's weights chosen without B's PC make the
        taken and fall-through blocks of A's last branch share weights, so an
        XNOR of an older branch and A's outcome must be learned
@@ -212,7 +212,7 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
        unless both pairs issue, and the suite MPKI printed beside the release
        1.0 figures. Whether B's branches are predicted better is not
        measured
-     - Not run
+     - Runs
    * - Two-block prediction. Two interpreter handlers in different halves,
        paired with one path history, pick one indirect RAM, so B loses the
        read and P3 overrides a correct L0 target
@@ -220,9 +220,10 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - The indirect RAM is the block's half
      - ``dr14_interp.BASE`` and ``dr14_interp.LOOP`` on ``interp_goto``, which
        require committed pairs whose blocks both end in a taken indirect
-       jump. The count of P3 overrides on indirect slots whose L0 target was
-       final is not made
-     - Not run
+       jump. The LOOP run passes, and the BASE run never reaches the case
+       (known issue). The count of P3 overrides on indirect slots whose L0
+       target was final is not made
+     - Partly
    * - Two-block prediction. Redirects of both harts with eight entries to
        replay each wait in cycle 5, a training slot takes that cycle, and
        the second hart predicts in cycle 7
@@ -234,7 +235,7 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
        consecutive cycles at full replay depth with 12 or more uncommitted
        jobs), the proof ``akb_progress.two_hart`` and
        ``target_repair_modes``
-     - Not run
+     - Runs
    * - Two-block prediction. An after-next PC defined as the next PC of the
        block after the successor is one block too far, so B is discarded in
        P1 on every L0 pair and a two-block loop never issues B
@@ -244,4 +245,4 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - ``pair_rate.loop.BASE``, ``pair_rate.loop.NEURAL`` and
        ``pair_rate.loop.LOOP``, which require 1.9 blocks or more per
        prediction cycle, with the count of B discarded in P1 printed
-     - Not run
+     - Runs
