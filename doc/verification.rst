@@ -443,24 +443,25 @@ Results
 -------
 
 The figures come from ``make coverage`` on the data of one ``make test`` of
-the pair design on the shared 8-core machine: the two-state wrapper
-testbench, every unit testbench (akb_bfn, akb_train, akb_hist, akb_ftq and
-akb_ctl) and the 123 top-level runs, in 152 data files. The two runs of the
-known issues failed on their required corner and wrote their data. The RTL
-of that run predates the last timing changes, and its checkers still held
-three cover properties that were changed after it (Cover points).
+the pair design on a clean clone on the shared 8-core machine: the two-state
+wrapper testbench, every unit testbench (akb_bfn, akb_train, akb_hist,
+akb_ftq and akb_ctl) and the 123 top-level runs, in 152 data files. The two
+runs of the known issues failed on their required corner and wrote their
+data.
 
 =========================  ==============  ========
 Figure                     Measured        Target
 =========================  ==============  ========
-Lines                      2,284 of 2,285  90%
-                           (100.0%)
-Branches                   893 of 896      90%
-                           (99.7%)
-Cover properties hit       162 of 164      all
+Lines                      2,287 of 2,289  90%
+                           (99.9%)
+Branches                   904 of 912      90%
+                           (99.1%)
+Cover properties hit       163 of 163      all
 =========================  ==============  ========
 
-The two covers never hit in that run were ``cp_bypass`` of the L0 checker,
+An earlier run, on the RTL before the last timing changes, hit 162 of 164
+cover properties.
+The two covers never hit in the earlier run were ``cp_bypass`` of the L0 checker,
 a lane 1 commit of the same PC as lane 0, which a legal pair cannot have,
 and ``cp_two_allocs_one_set`` of the loop checker, two allocations of one job
 in one set, which the suite did not reach. Both were removed from the

@@ -111,13 +111,15 @@ and `make pnr` is not part of `make ci`.
 ## 5. Measured results
 
 The table gives each measured figure, its target and the make target that
-measured it. The suite is 16 programs in one-hart mode. The `make test`
-figures come from one `make test` on 8 cores shared with other work, on the
-RTL before the last timing changes, which leave the behaviour at the ports
-and probes unchanged. The `make synth` figures come from one run on the
-final RTL, and those of `make formal` and `make mutants` from the runs that
-Arkabutla-BPU Verification (Formal proofs, Mutants) gives. Layouts,
-equivalence proofs and gate-level runs were not made for the pair design.
+measured it. The suite is 16 programs in one-hart mode. The figures of
+`make test` and `make coverage` come from one run of both on a clean clone
+on 8 cores shared with other work, at the commit before the last
+documentation changes. An earlier `make test` on the RTL before the last
+timing changes gave the same figures. The `make synth` figures come from
+one run on the final RTL, and those of `make formal` and `make mutants` from
+separate runs on clean clones at commits with the same RTL, proofs and
+mutant table. Layouts, equivalence proofs and gate-level runs were not made
+for the pair design.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
@@ -131,7 +133,8 @@ equivalence proofs and gate-level runs were not made for the pair design.
 | Port conflicts, LOOP level (lost slots plus dropped jobs) | 1.543% of cycles (1.460% lost slots, 0.083% dropped jobs) | at most 3% | `make test` |
 | Port conflicts over the two-hart runs | 1.643% of cycles | none | `make test` |
 | Top-level runs | 126 passed, 2 failed and listed as known issues | all pass | `make test` |
-| Line and branch coverage of the shipped RTL | 100.0% and 99.7% | at least 90% each | `make coverage` |
+| Line and branch coverage of the shipped RTL, cover properties | 99.9% and 99.1%, 163 of 163 hit | at least 90% each, all hit | `make coverage` |
+| Mutants | 30 rows in the count, all killed, none waived, 16 rows gone and replaced by new draws | at most 2 waived | `make mutants` |
 | Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 5 to 20, three lowered from release 1.0), 2 covers; none fails | every proof passes | `make formal` |
 | Table state | 367,188 bits (44.8 KiB) | at most 48 KiB | `make synth` |
 | Table state in akb_bfn and akb_loop | 206,452 bits (25.2 KiB) | at most 32 KiB | `make synth` |
