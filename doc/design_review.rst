@@ -197,7 +197,7 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - P3 also compares the reach and taken bits of each block with its P1
        values, and a difference overrides at that block with the H_spec and
        return-stack reload
-     - ``dr12_same_target.NEURAL`` and ``dr12_same_target.LOOP``, which fail
+     - ``pair_same_target.NEURAL`` and ``pair_same_target.LOOP``, which fail
        unless the case occurs, and every top-level run compares the histories
        after each repair and P3 override
      - Runs
@@ -208,7 +208,7 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - The status, 2D and indirect tables split into halves by pc[5], so
        each block reads its own row. The pair reads one 1D word per bank and
        each block picks its own row in it with bits of its own PC
-     - ``dr13_correlated.NEURAL`` and ``dr13_correlated.LOOP``, which fail
+     - ``pair_correlated.NEURAL`` and ``pair_correlated.LOOP``, which fail
        unless both pairs issue, and the suite MPKI printed beside the release
        1.0 figures. Whether B's branches are predicted better is not
        measured
@@ -218,7 +218,7 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
        read and P3 overrides a correct L0 target
      - Medium
      - The indirect RAM is the block's half
-     - ``dr14_interp.BASE`` and ``dr14_interp.LOOP`` on ``interp_goto``, which
+     - ``pair_indirect.BASE`` and ``pair_indirect.LOOP`` on ``interp_goto``, which
        require committed pairs whose blocks both end in a taken indirect
        jump. The LOOP run passes, and the BASE run never reaches the case
        (known issue). The count of P3 overrides on indirect slots whose L0
@@ -231,7 +231,7 @@ covers the case only in part (Partly), fails (Fails) or does not exist yet
      - A training slot never takes a cycle in which a restart block waits.
        The restart of the earlier redirect goes first, and an execute
        redirect ahead of a decode redirect of the same cycle
-     - ``dr15_deep.1h`` and ``dr15_deep.2h`` (flushes of both harts in
+     - ``pair_deep_repair.1h`` and ``pair_deep_repair.2h`` (flushes of both harts in
        consecutive cycles at full replay depth with 12 or more uncommitted
        jobs), the proof ``akb_progress.two_hart`` and
        ``target_repair_modes``

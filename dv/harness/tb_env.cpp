@@ -1153,7 +1153,7 @@ void Env::watch_issue(const Probe& pr) {
 
     // The pair in P3 was issued three cycles ago. When only A commits with
     // a P3 override, B was discarded, and a restart at B's own PC means that
-    // A changed its reach or taken bits but kept its next PC (DR-12).
+    // A changed its reach or taken bits but kept its next PC.
     if (p3_watch_hart_ >= 0 && (now.valid & 1) && now.hart == p3_watch_hart_) {
         if (now.pc[0] == p3_watch_pc_) res_.same_next_p3++;
         p3_watch_hart_ = -1;

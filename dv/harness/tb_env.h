@@ -299,7 +299,7 @@ struct HartState {
     bool     split_flush_sent = false;
 };
 
-// P0 issue of one cycle, for the P3 check of DR-12
+// P0 issue of one cycle, for the P3 check of reach and taken bits
 struct IssueRecord {
     int      valid = 0;
     int      hart = 0;

@@ -275,7 +275,7 @@ def pair_summary(tests, results, programs):
     print(f"{'pair run':28s} {'blk/cyc':>7s} {'two':>6s} {'half':>7s} {'credit':>7s} {'at A':>6s} {'at B':>6s} "
           f"{'split':>6s} {'flush':>5s} {'same':>5s} {'deep':>4s} {'repair':>6s} {'jobs':>4s}  status")
     for t in tests:
-        if t["suite"] or not t["name"].startswith(("pair_", "dr1")):
+        if t["suite"] or not t["name"].startswith("pair_"):
             continue
         r = results[t["name"]]
         fl = r.get("fields", {})
@@ -381,14 +381,14 @@ def main():
         ("pair_split_flush.2h", "syn_region", 2, ["--two-hart", "--program1",
                                                   os.path.join(args.synthetic, "syn_correlated"),
                                                   "--split-flush", "20"]),
-        ("dr12_same_target.NEURAL", "syn_same_target", 1, ["--require", "same_next_p3", "--require", "ev_disc_p3"]),
-        ("dr12_same_target.LOOP", "syn_same_target", 2, ["--require", "same_next_p3", "--require", "ev_disc_p3"]),
-        ("dr13_correlated.NEURAL", "syn_correlated", 1,
-         ["--watch-pair", "dr13_a:dr13_t", "--watch-pair", "dr13_a:dr13_f"]),
-        ("dr13_correlated.LOOP", "syn_correlated", 2,
-         ["--watch-pair", "dr13_a:dr13_t", "--watch-pair", "dr13_a:dr13_f"]),
-        ("dr15_deep.1h", "syn_pair_loop", 2, ["--deep-redirect", "2"] + limit),
-        ("dr15_deep.2h", "syn_pair_loop", 2, ["--two-hart", "--program1",
+        ("pair_same_target.NEURAL", "syn_same_target", 1, ["--require", "same_next_p3", "--require", "ev_disc_p3"]),
+        ("pair_same_target.LOOP", "syn_same_target", 2, ["--require", "same_next_p3", "--require", "ev_disc_p3"]),
+        ("pair_correlated.NEURAL", "syn_correlated", 1,
+         ["--watch-pair", "corr_a:corr_t", "--watch-pair", "corr_a:corr_f"]),
+        ("pair_correlated.LOOP", "syn_correlated", 2,
+         ["--watch-pair", "corr_a:corr_t", "--watch-pair", "corr_a:corr_f"]),
+        ("pair_deep_repair.1h", "syn_pair_loop", 2, ["--deep-redirect", "2"] + limit),
+        ("pair_deep_repair.2h", "syn_pair_loop", 2, ["--two-hart", "--program1",
                                               os.path.join(args.synthetic, "syn_pair_loop"),
                                               "--deep-redirect", "2", "--deep-both"] + limit),
     ]
@@ -398,13 +398,17 @@ def main():
             tests.append({"name": tag, "stem": os.path.join(args.synthetic, prog), "level": level,
                           "program": prog, "suite": False, "extra": extra,
                           "two_hart": "--two-hart" in extra})
-    # DR-14: pairs whose blocks both end in a taken indirect jump, on the
-    # threaded interpreter
-    for level in (0, 2):
+    # Indirect pairs: pairs whose blocks both end in a taken indirect jump, on the
+    # threaded interpreter. The case rests on the seed, and the LOOP run keeps
+    # one that reaches it.
+    for level, seed in ((0, None), (2, 54518)):
         if "interp_goto" in programs:
-            tests.append({"name": f"dr14_interp.{LEVELS[level]}", "stem": os.path.join(args.programs, "interp_goto"),
-                          "level": level, "program": "interp_goto", "suite": False,
-                          "extra": ["--require", "ind_pairs"]})
+            test = {"name": f"pair_indirect.{LEVELS[level]}", "stem": os.path.join(args.programs, "interp_goto"),
+                    "level": level, "program": "interp_goto", "suite": False,
+                    "extra": ["--require", "ind_pairs"]}
+            if seed is not None:
+                test["seed"] = seed
+            tests.append(test)
     for t in tests:
         t.setdefault("seed", zlib.crc32(t["name"].encode()) & 0xffff)
     if args.only:

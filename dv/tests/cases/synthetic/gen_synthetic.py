@@ -730,7 +730,7 @@ def two_block_loop(inner, outer, same_half):
 
 
 def same_target(iterations):
-    # DR-12: block A holds two random branches to one target T, so a P3
+    # Same target: block A holds two random branches to one target T, so a P3
     # override that changes only slot 0 keeps A's next PC. K ends with a
     # jump to A, and T lies in the other half, so the L0 pairs A with T.
     a = Asm()
@@ -741,20 +741,20 @@ def same_target(iterations):
     a("andi", "a0", "s0", 1)
     a("srli", "a2", "s0", 9)
     a("andi", "a2", "a2", 1)
-    a("jal", "zero", "dr12_a")
+    a("jal", "zero", "same_a")
     a.align(64)
-    a.label("dr12_a")
-    a("beq", "a0", "zero", "dr12_t")
+    a.label("same_a")
+    a("beq", "a0", "zero", "same_t")
     a("addi", "a1", "a1", 1)
-    a("bne", "a2", "zero", "dr12_t")
+    a("bne", "a2", "zero", "same_t")
     a("addi", "a3", "a3", 1)
-    a("jal", "zero", "dr12_join")
+    a("jal", "zero", "same_join")
     a.align(64)
     for _ in range(8):
         a("addi", "zero", "zero", 0)
-    a.label("dr12_t")
+    a.label("same_t")
     a("addi", "a4", "a4", 1)
-    a.label("dr12_join")
+    a.label("same_join")
     a("addi", "s2", "s2", -1)
     a("bne", "s2", "zero", "top")
     finish(a)
@@ -762,7 +762,7 @@ def same_target(iterations):
 
 
 def correlated(iterations):
-    # DR-13: an older random branch in K sets x. A ends in a random bltu
+    # Correlated halves: an older random branch in K sets x. A ends in a random bltu
     # whose taken block T and fall-through block F both lie in the other
     # half, so either can be B of a pair with A. T's branch is taken when x
     # is clear and F's when x is set.
@@ -775,31 +775,31 @@ def correlated(iterations):
     a("srli", "a3", "s0", 13)
     a("andi", "a3", "a3", 7)
     a("addi", "a4", "zero", 4)
-    a("jal", "zero", "dr13_k")
+    a("jal", "zero", "corr_k")
     a.align(64)
-    a.label("dr13_k")
-    a("beq", "a0", "zero", "dr13_kx")
+    a.label("corr_k")
+    a("beq", "a0", "zero", "corr_kx")
     a("addi", "a1", "a1", 1)
-    a.label("dr13_kx")
-    a("jal", "zero", "dr13_a")
+    a.label("corr_kx")
+    a("jal", "zero", "corr_a")
     a.align(64)
-    a.label("dr13_a")
+    a.label("corr_a")
     for i in range(7):
         a("addi", "a5", "a5", i + 1)
-    a("bltu", "a3", "a4", "dr13_t")
-    a.label("dr13_f")
-    a("bne", "a0", "zero", "dr13_fx")
+    a("bltu", "a3", "a4", "corr_t")
+    a.label("corr_f")
+    a("bne", "a0", "zero", "corr_fx")
     a("addi", "a6", "a6", 1)
-    a.label("dr13_fx")
-    a("jal", "zero", "dr13_join")
+    a.label("corr_fx")
+    a("jal", "zero", "corr_join")
     a.align(64)
     for _ in range(8):
         a("addi", "zero", "zero", 0)
-    a.label("dr13_t")
-    a("beq", "a0", "zero", "dr13_tx")
+    a.label("corr_t")
+    a("beq", "a0", "zero", "corr_tx")
     a("addi", "a7", "a7", 1)
-    a.label("dr13_tx")
-    a.label("dr13_join")
+    a.label("corr_tx")
+    a.label("corr_join")
     a("addi", "s2", "s2", -1)
     a("bne", "s2", "zero", "top")
     finish(a)

@@ -167,14 +167,14 @@ with its reason.
 | In akb_bfn and akb_loop the equivalence check does not judge pulses or crossings between `clk` and `clk_tables` | The checker needs its control rule off with two clock inputs |
 | Unit mutant rows run one seed at one size of their testbench, and cut top-level rows stop close to their kill (`make mutants`) | Each row names the cheapest test that kills it, to keep `make mutants` within the CI time. The rows drawn before the pair conversion ran only at the subsets their test column names. Three rows whose text changed only in spacing or moved to several lines (M16, M18, M24) were marked gone, with their waivers |
 | No mcy run (`make mutants`) | Only the drawn table of 30 rows was run |
-| The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`dr15_deep.1h` 1.264, `dr15_deep.2h` 1.072 blocks per prediction cycle, `make test`) | One retire transfer per cycle carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
+| The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.264, `pair_deep_repair.2h` 1.072 blocks per prediction cycle, `make test`) | One retire transfer per cycle carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | The training proof leaves the read window, the commit timing and the training-slot rule unproved (`make formal`) | Every job of the proof has status work, so jobs without reads never occur there. The akb_train unit testbench checks these rules instead |
 | Six PMU events (BLANK, L0_HIT, TRAIN_SLOT, FTQ_FULL, LOOP_OVERRIDE, IND_HIT) are counted but not compared cycle by cycle (`make test`) | The reference model has no cycle-exact rule for them |
 | The repair latency of a redirect accepted during a hart-mode change is not measured, and the cycle in which the change applies is held only to a window (`make test`) | Neither hart issues a block until the change applies, and the specification leaves the cycle of the change open |
 | No directed case forces a P3 override on a call or return, and P1 overrides of indirect slots and P3 overrides of non-biased branches are not counted (`make test`) | These design-review findings are covered only by the model's compares over the program suite |
 | Proofs of invariant 1, the job properties of invariant 2 and the recency stack order are bounded, and three depths are lower than in release 1.0 (`make formal`) | An unbounded proof needs an invariant on the snapshot store, which is not a probe point. With four branch updates per cycle the unique-tag proof of H_spec (5, was 7), the repair history proof (10, was 12) and the job proof (18, was 20) did not finish at the old depths within the run time |
 | No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
-| `park_wait.2h.h0` and `dr14_interp.BASE` fail, listed in `dv/tests/known_issues.txt` (`make test`) | Their corners (a parked restart block of hart 0 that waits for a commit of hart 1, and a committed pair whose blocks both end in a taken indirect jump at level BASE) are not reached by their stimulus with pairs. Both runs have no model mismatch. `park_wait.2h.h1` and `dr14_interp.LOOP` reach the corners |
+| `park_wait.2h.h0` and `pair_indirect.BASE` fail, listed in `dv/tests/known_issues.txt` (`make test`) | Their corners (a parked restart block of hart 0 that waits for a commit of hart 1, and a committed pair whose blocks both end in a taken indirect jump at level BASE) are not reached by their stimulus with pairs. Both runs have no model mismatch. `park_wait.2h.h1` and `pair_indirect.LOOP` reach the corners, the latter with the seed it keeps (it missed the case with another seed) |
 | The repair proof leaves out entry roles, the P1 check against the next pair and B's PC following A's target, and the training proof checks only the status writes of each job (`make formal`) | Block PCs are free in the repair proof. The BTB, indirect, 2D and 1D writes, their lane order and the skipped repeat write are checked by the unit testbench of akb_train and the top-level compares |
 | An L0 record may write an after-next PC into an entry that the other hart has rewritten, and akb_l0 keeps a lane 1 bypass for two lanes with one PC, which a legal pair cannot have | The first costs a wrong prediction only. The bypass serves only illegal pairs, which the checkers assert against |
 | A held FIRST part whose SECOND is discarded can wait without bound while a retire forms a job in every cycle | The part forms its job in the first cycle with no retire job. The wait is not bounded by the design |
