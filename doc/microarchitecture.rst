@@ -627,9 +627,13 @@ trip count and a two-bit confidence. Entry id = 4 x set + way. Set and tag are
 lowest valid way with a matching tag. The table is read in P1 for the usable
 conditional slots of both blocks of the pair, after that cycle's training
 write. Lookups happen only in LOOP level, and a miss gives zero entry,
-direction and prediction. When a slot of B hits the entry that a slot of A
-hit, that slot of B reports a miss: no loop override, no recorded hit and no
-count update. Two slots of one block that hit one entry are not filtered.
+direction and prediction. The lookups of a pair are taken in the slot order
+A0, A1, B0, B1. A slot whose lookup hits an entry that the lookup of an
+earlier slot of the same pair also hit reports a miss: no loop override, no
+recorded hit and no count update. This holds for two slots of one block as
+well as for a slot of B after a slot of A, and the earlier slot filters the
+later one whether or not it is reached. The first slot of the pair that hits
+an entry keeps its hit, so a pair moves the count of an entry at most once.
 
 The entry is confident when the confidence is 3 and the trip count is not
 zero. The prediction uses the hart's speculative count c of the entry from
