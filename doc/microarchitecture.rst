@@ -636,11 +636,43 @@ later one whether or not it is reached. The first slot of the pair that hits
 an entry keeps its hit, so a pair moves the count of an entry at most once.
 
 The entry is confident when the confidence is 3 and the trip count is not
-zero. The prediction uses the hart's speculative count c of the entry from
-H_final: the loop exits (direction not dir) when c equals the trip count,
-and continues (dir) otherwise. The counts that P3 reads
-(``hist_loop_cnt_p3``) are those of H_final before the commit of the same
-cycle, for all four slots of the pair.
+zero. The prediction uses the hart's speculative count c of the entry in
+H_final as it stands in P3, before the commit of the same cycle: the loop
+exits (direction not dir) when c equals the trip count, and continues (dir)
+otherwise.
+
+The trip compare is made in P2, one cycle ahead of the prediction. akb_hist
+reads for each slot the count of the entry that its lookup selected from
+H_final of the pair's hart as it stands in the P2 cycle. akb_loop compares
+the trip count with that count, with the count plus one (saturating at
+1,023) and with zero, and registers the three results. In the same cycle it
+registers the change that the commit bus makes to that entry when the
+commit belongs to the pair's hart: one more when the committed slot that hit
+the entry continued the loop, zero when it left it. In P3 the prediction
+takes the result that matches the change, or the compare with the count
+itself when the commit belongs to the other hart, nothing commits, or the
+commit does not touch the entry. Because a pair moves an entry at most once,
+one change covers a whole commit. The table lists the signals between the
+units.
+
+======================  =====  ===============================================
+Signal                  Bits   Content
+======================  =====  ===============================================
+``loop_id_p2``          24     Entry selected by the lookup of each slot, way 0
+                               of the set on a miss, before earlier hits of
+                               the pair are dropped
+``hist_loop_cnt_p2``    40     Count of that entry in H_final of the hart of
+                               the P2 pair, per slot
+``loop_pred_p3``        4      Prediction of each slot, zero without a hit
+======================  =====  ===============================================
+
+Only the commit of the older pair can change H_final of a pair's hart
+between the pair's P2 and P3 cycles. A redirect kills every stage of its
+hart, and the first pair after it reaches P2 only after the flush-all load
+or the last replay step. A parked block has no block of its hart behind it.
+A P3 override kills the P2 pair of its hart, and the H_spec that it loads
+holds no counts. A commit of the other hart changes only that hart's
+counts.
 
 Indirect entry
 --------------

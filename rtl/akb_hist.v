@@ -31,9 +31,11 @@ module akb_hist #(
     input wire        pipe_p1_disc_b,
     input wire [ 7:0] bfn_status_p1,
 
+    // P2 loop entries
+    input wire [23:0] loop_id_p2,
+
     // P3 pair and commit bus, of which only the history fields are read
     input wire         pipe_hart_p3,
-    input wire [ 23:0] loop_id_p3,
     input wire         pipe_p3_override,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [671:0] pipe_blk_p3,
@@ -72,8 +74,8 @@ module akb_hist #(
     output wire [          10:0] hist_ghist_p1,
     output wire [          31:0] hist_path_p1,
 
-    // P3 and repair outputs
-    output wire [39:0] hist_loop_cnt_p3,
+    // P2 and repair outputs
+    output wire [39:0] hist_loop_cnt_p2,
     output wire [ 1:0] hist_repairing,
 
     // Retire outputs, replica before the lane 0 block
@@ -296,14 +298,29 @@ module akb_hist #(
 
   wire [HST_W-1:0] hist_spec_ovr_p3 = hist_b_ovr_p3 ? hist_spec_pair_p3 : hist_spec_a_p3;
 
-  // Loop counts read in P3, before the pair
-  wire [CNT_ALL-1:0] hist_final_cnt_p3 = pipe_hart_p3 ?
+  // ==========================================================================
+  // P2 loop counts
+  // ==========================================================================
+
+  // H_final as it stands in the P2 cycle. The P2 hart is kept here, so that
+  // the hart select is done before the late entry ids arrive.
+  reg hist_hart_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_hart_p2 <= 1'b0;
+    end else begin
+      hist_hart_p2 <= pipe_hart_p1;
+    end
+  end
+
+  wire [CNT_ALL-1:0] hist_final_cnt_p2 = hist_hart_p2 ?
       hist_final_cnt_q[CNT_ALL+:CNT_ALL] : hist_final_cnt_q[0+:CNT_ALL];
 
   generate
-    for (slot = 0; slot < PAIR_SLOTS; slot = slot + 1) begin : g_cnt_p3
-      assign hist_loop_cnt_p3[slot*CNT_W+:CNT_W] =
-          hist_final_cnt_p3[loop_id_p3[slot*ID_W+:ID_W]*CNT_W+:CNT_W];
+    for (slot = 0; slot < PAIR_SLOTS; slot = slot + 1) begin : g_cnt_p2
+      assign hist_loop_cnt_p2[slot*CNT_W+:CNT_W] =
+          hist_final_cnt_p2[loop_id_p2[slot*ID_W+:ID_W]*CNT_W+:CNT_W];
     end
   endgenerate
 

@@ -19,7 +19,14 @@ module akb_loop (
     input  wire [  7:0] btb_s0_off_p1,
     input  wire [  5:0] btb_s1_type_p1,
     input  wire [  7:0] btb_s1_off_p1,
-    input  wire [ 39:0] hist_loop_cnt_p3,
+    input  wire [ 39:0] hist_loop_cnt_p2,
+    // Lane 1 of the entry is zero unless it commits, so its valid is not
+    // read, and of the entry only the blank bits and slot loop fields are
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  1:0] pipe_cmt_valid,
+    input  wire         pipe_cmt_hart,
+    input  wire [671:0] pipe_cmt_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire         trn_loop_valid,
     input  wire         trn_loop_hart,
     input  wire [  3:0] trn_loop_slot_valid,
@@ -30,6 +37,7 @@ module akb_loop (
     input  wire [255:0] trn_loop_hot,
     input  wire [ 39:0] trn_loop_cnt,
     input  wire [  3:0] trn_loop_alloc,
+    output wire [ 23:0] loop_id_p2,
     output wire [  3:0] loop_hit_p3,
     output wire [ 23:0] loop_id_p3,
     output wire [  3:0] loop_dir_p3,
@@ -55,7 +63,10 @@ module akb_loop (
   localparam integer CNT_W = AKB_LOOP_CNT_W;
   localparam integer CONF_W = AKB_LOOP_CONF_W;
   localparam integer PC_W = AKB_PC_W;
+  localparam integer CE_W = AKB_CE_W;
   localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
 
   // Trip sources of a training view, one-hot
   localparam integer SRC_W = SLOTS + 2;
@@ -110,14 +121,17 @@ module akb_loop (
   endgenerate
 
   reg [      SLOTS-1:0] loop_look_p2;
+  reg                   loop_hart_p2;
   reg [SLOTS*SET_W-1:0] loop_set_p2;
   reg [SLOTS*TAG_W-1:0] loop_tag_p2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_look_p2 <= {SLOTS{1'b0}};
+      loop_hart_p2 <= 1'b0;
     end else begin
       loop_look_p2 <= loop_look_p1;
+      loop_hart_p2 <= pipe_hart_p1;
     end
   end
 
@@ -191,42 +205,129 @@ module akb_loop (
     end
   endgenerate
 
+  // akb_hist reads the count of each entry before the hits are filtered
+  assign loop_id_p2 = loop_entry_p2;
+
   // ---------------------------------------------------------------------------
-  // Hits of B on an entry that A hit are dropped
+  // Hits on an entry that an earlier slot of the pair hit are dropped
   // ---------------------------------------------------------------------------
-  wire [      SLOTS-1:0] loop_hit_p2;
-  wire [ SLOTS*ID_W-1:0] loop_id_p2;
-  wire [      SLOTS-1:0] loop_dir_p2;
-  wire [SLOTS*CNT_W-1:0] loop_trip_p2;
-  wire [      SLOTS-1:0] loop_sure_p2;
+  // A dropped slot is a miss, so a pair moves the count of an entry at most
+  // once. The P2 compares below rely on that.
+
+  wire [     SLOTS-1:0] loop_hit_p2;
+  wire [SLOTS*ID_W-1:0] loop_id_filt_p2;
+  wire [     SLOTS-1:0] loop_dir_p2;
+  wire [     SLOTS-1:0] loop_sure_p2;
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_keep
-      wire [ID_W-1:0] id = loop_entry_p2[slot*ID_W+:ID_W];
-      wire shared;
+      wire [ ID_W-1:0] id = loop_entry_p2[slot*ID_W+:ID_W];
+      wire [SLOTS-1:0] shared;
 
-      if (slot < AKB_SLOTS) begin : g_lane_a
-        assign shared = 1'b0;
-      end else begin : g_lane_b
-        assign shared = (loop_match_p2[0] & (loop_entry_p2[0+:ID_W] == id))
-                      | (loop_match_p2[1] & (loop_entry_p2[ID_W+:ID_W] == id));
+      for (prior = 0; prior < SLOTS; prior = prior + 1) begin : g_prior
+        if (prior < slot) begin : g_earlier
+          assign shared[prior] = loop_match_p2[prior] & (loop_entry_p2[prior*ID_W+:ID_W] == id);
+        end else begin : g_later
+          assign shared[prior] = 1'b0;
+        end
       end
 
-      wire hit = loop_match_p2[slot] & ~shared;
+      wire hit = loop_match_p2[slot] & ~(|shared);
 
       assign loop_hit_p2[slot] = hit;
-      assign loop_id_p2[slot*ID_W+:ID_W] = {ID_W{hit}} & id;
+      assign loop_id_filt_p2[slot*ID_W+:ID_W] = {ID_W{hit}} & id;
       assign loop_dir_p2[slot] = hit & loop_dir_sel_p2[slot];
-      assign loop_trip_p2[slot*CNT_W+:CNT_W] = {CNT_W{hit}} & loop_trip_sel_p2[slot*CNT_W+:CNT_W];
       assign loop_sure_p2[slot] = hit & loop_sure_sel_p2[slot];
     end
   endgenerate
 
-  reg [      SLOTS-1:0] loop_hit_p3_q;
-  reg [ SLOTS*ID_W-1:0] loop_id_p3_q;
-  reg [      SLOTS-1:0] loop_dir_p3_q;
-  reg [SLOTS*CNT_W-1:0] loop_trip_p3;
-  reg [      SLOTS-1:0] loop_sure_p3;
+  // ---------------------------------------------------------------------------
+  // Trip compares against every count that P3 can see
+  // ---------------------------------------------------------------------------
+  // The count is that of H_final in P2. By P3 the commit of the older pair
+  // can have added one to it or cleared it, so the trip is compared with all
+  // three values here and P3 picks one.
+
+  wire [SLOTS-1:0] loop_eq_cnt_p2;
+  wire [SLOTS-1:0] loop_eq_inc_p2;
+  wire [SLOTS-1:0] loop_eq_zero_p2;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_trip_p2
+      wire [CNT_W-1:0] cnt = hist_loop_cnt_p2[slot*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] trip = loop_trip_sel_p2[slot*CNT_W+:CNT_W];
+
+      // One more, saturating, is compared as the trip less one, which is
+      // formed beside the count read
+      wire [CNT_W-1:0] trip_less = trip - CNT_ONE;
+      wire trip_zero = (trip == {CNT_W{1'b0}});
+      wire inc_eq = ((cnt == trip_less) & ~trip_zero) | ((cnt == CNT_MAX) & (trip == CNT_MAX));
+
+      assign loop_eq_cnt_p2[slot]  = (cnt == trip);
+      assign loop_eq_inc_p2[slot]  = inc_eq;
+      assign loop_eq_zero_p2[slot] = trip_zero;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Count update of the older pair
+  // ---------------------------------------------------------------------------
+  // The commit bus of this cycle carries the pair in P3. Its write of the
+  // count of each P2 slot's entry is taken as H_final takes it: lane 0 owns
+  // the bus and lane 1 is zero unless it commits. No other write of H_final
+  // meets a P2 pair that reaches P3, because a redirect kills the hart's
+  // stages and a parked block has none behind it.
+
+  wire [SLOTS-1:0] loop_cmt_hit;
+  wire [SLOTS-1:0] loop_cmt_cont;
+  wire [SLOTS*ID_W-1:0] loop_cmt_id;
+  wire loop_cmt_own = pipe_cmt_valid[0] & (pipe_cmt_hart == loop_hart_p2);
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_cmt
+      localparam integer LANE = slot / AKB_SLOTS;
+      localparam integer BASE = LANE * CE_W + AKB_CE_SLOT_LSB + (slot % AKB_SLOTS) * AKB_CS_W;
+
+      assign loop_cmt_hit[slot] = pipe_cmt_entry[BASE+AKB_CS_VALID_BIT]
+                                & ~pipe_cmt_entry[LANE*CE_W+AKB_CE_BLANK_BIT]
+                                & pipe_cmt_entry[BASE+AKB_CS_REACH_BIT]
+                                & pipe_cmt_entry[BASE+AKB_CS_LHIT_BIT];
+      assign loop_cmt_cont[slot] = (pipe_cmt_entry[BASE+AKB_CS_TAKEN_BIT]
+                                 == pipe_cmt_entry[BASE+AKB_CS_LDIR_BIT]);
+      assign loop_cmt_id[slot*ID_W+:ID_W] = pipe_cmt_entry[BASE+AKB_CS_LID_LSB+:ID_W];
+    end
+  endgenerate
+
+  wire [SLOTS-1:0] loop_older_inc_p2;
+  wire [SLOTS-1:0] loop_older_zero_p2;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_older
+      wire [ ID_W-1:0] id = loop_entry_p2[slot*ID_W+:ID_W];
+      wire [SLOTS-1:0] same;
+
+      for (source = 0; source < SLOTS; source = source + 1) begin : g_source
+        assign same[source] = loop_cmt_hit[source] & (loop_cmt_id[source*ID_W+:ID_W] == id);
+      end
+
+      assign loop_older_inc_p2[slot]  = loop_cmt_own & (|(same & loop_cmt_cont));
+      assign loop_older_zero_p2[slot] = loop_cmt_own & (|(same & ~loop_cmt_cont));
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // P3 registers
+  // ---------------------------------------------------------------------------
+
+  reg [     SLOTS-1:0] loop_hit_p3_q;
+  reg [SLOTS*ID_W-1:0] loop_id_p3_q;
+  reg [     SLOTS-1:0] loop_dir_p3_q;
+  reg [     SLOTS-1:0] loop_sure_p3;
+  reg [     SLOTS-1:0] loop_eq_cnt_p3;
+  reg [     SLOTS-1:0] loop_eq_inc_p3;
+  reg [     SLOTS-1:0] loop_eq_zero_p3;
+  reg [     SLOTS-1:0] loop_older_inc_p3;
+  reg [     SLOTS-1:0] loop_older_zero_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,22 +338,30 @@ module akb_loop (
   end
 
   always @(posedge clk) begin
-    loop_id_p3_q  <= loop_id_p2;
-    loop_dir_p3_q <= loop_dir_p2;
-    loop_trip_p3  <= loop_trip_p2;
-    loop_sure_p3  <= loop_sure_p2;
+    loop_id_p3_q       <= loop_id_filt_p2;
+    loop_dir_p3_q      <= loop_dir_p2;
+    loop_sure_p3       <= loop_sure_p2;
+    loop_eq_cnt_p3     <= loop_eq_cnt_p2;
+    loop_eq_inc_p3     <= loop_eq_inc_p2;
+    loop_eq_zero_p3    <= loop_eq_zero_p2;
+    loop_older_inc_p3  <= loop_older_inc_p2;
+    loop_older_zero_p3 <= loop_older_zero_p2;
   end
 
   // ===========================================================================
   // P3 prediction
   // ===========================================================================
 
+  wire [SLOTS-1:0] loop_exit_p3;
+
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_pred
-      wire loop_exit = (hist_loop_cnt_p3[slot*CNT_W+:CNT_W] == loop_trip_p3[slot*CNT_W+:CNT_W]);
+      assign loop_exit_p3[slot] = loop_older_zero_p3[slot] ? loop_eq_zero_p3[slot]
+                                : loop_older_inc_p3[slot] ? loop_eq_inc_p3[slot]
+                                : loop_eq_cnt_p3[slot];
 
-      assign loop_pred_p3[slot] = loop_hit_p3_q[slot] & (loop_dir_p3_q[slot] ^ loop_exit);
-      assign loop_use_p3[slot]  = loop_hit_p3_q[slot] & loop_sure_p3[slot] & loop_level;
+      assign loop_pred_p3[slot] = loop_hit_p3_q[slot] & (loop_dir_p3_q[slot] ^ loop_exit_p3[slot]);
+      assign loop_use_p3[slot] = loop_hit_p3_q[slot] & loop_sure_p3[slot] & loop_level;
     end
   endgenerate
 

@@ -210,6 +210,7 @@ module akb_top #(
   // ---------------------------------------------------------------------------
   // akb_loop
   // ---------------------------------------------------------------------------
+  wire [           23:0] loop_id_p2;
   wire [            3:0] loop_hit_p3;
   wire [           23:0] loop_id_p3;
   wire [            3:0] loop_dir_p3;
@@ -240,7 +241,7 @@ module akb_top #(
   wire [   RS_DEPTH-1:0] hist_rs_out_p1;
   wire [           10:0] hist_ghist_p1;
   wire [           31:0] hist_path_p1;
-  wire [           39:0] hist_loop_cnt_p3;
+  wire [           39:0] hist_loop_cnt_p2;
   wire [            1:0] hist_repairing;
   wire [       RS_W-1:0] hist_w1d_row_rt;
   wire [   RS_DEPTH-1:0] hist_rs_valid_rt;
@@ -726,7 +727,10 @@ module akb_top #(
       .btb_s0_off_p1      (btb_s0_off_p1),
       .btb_s1_type_p1     (btb_s1_type_p1),
       .btb_s1_off_p1      (btb_s1_off_p1),
-      .hist_loop_cnt_p3   (hist_loop_cnt_p3),
+      .hist_loop_cnt_p2   (hist_loop_cnt_p2),
+      .pipe_cmt_valid     (pipe_cmt_valid),
+      .pipe_cmt_hart      (pipe_cmt_hart),
+      .pipe_cmt_entry     (pipe_cmt_entry),
       .trn_loop_valid     (trn_loop_valid),
       .trn_loop_hart      (trn_loop_hart),
       .trn_loop_slot_valid(trn_loop_slot_valid),
@@ -737,6 +741,7 @@ module akb_top #(
       .trn_loop_hot       (trn_loop_hot),
       .trn_loop_cnt       (trn_loop_cnt),
       .trn_loop_alloc     (trn_loop_alloc),
+      .loop_id_p2         (loop_id_p2),
       .loop_hit_p3        (loop_hit_p3),
       .loop_id_p3         (loop_id_p3),
       .loop_dir_p3        (loop_dir_p3),
@@ -767,8 +772,8 @@ module akb_top #(
       .pipe_taken_p1     (pipe_taken_p1),
       .pipe_p1_disc_b    (pipe_p1_disc_b),
       .bfn_status_p1     (bfn_status_p1),
+      .loop_id_p2        (loop_id_p2),
       .pipe_hart_p3      (pipe_hart_p3),
-      .loop_id_p3        (loop_id_p3),
       .pipe_p3_override  (pipe_p3_override),
       .pipe_blk_p3       (pipe_blk_p3),
       .pipe_cmt_valid    (pipe_cmt_valid),
@@ -792,7 +797,7 @@ module akb_top #(
       .hist_rs_out_p1    (hist_rs_out_p1),
       .hist_ghist_p1     (hist_ghist_p1),
       .hist_path_p1      (hist_path_p1),
-      .hist_loop_cnt_p3  (hist_loop_cnt_p3),
+      .hist_loop_cnt_p2  (hist_loop_cnt_p2),
       .hist_repairing    (hist_repairing),
       .hist_w1d_row_rt   (hist_w1d_row_rt),
       .hist_rs_valid_rt  (hist_rs_valid_rt),

@@ -45,7 +45,9 @@ if {$unit in {akb_bfn akb_loop}} {
 # An entry for a net is taken before that of its driver. bfn_dir_p3 is also
 # driven from loop_pred_p3 through logic of some 65 ps at the fast corner, so
 # it changes after 50 + 65 ps at the earliest, and the figure of akb_bfn would
-# have akb_bfn pad a path that misses setup.
+# have akb_bfn pad a path that misses setup. hist_loop_cnt_p2 follows
+# loop_id_p2 through the count read of akb_hist, so it takes the figure of
+# akb_loop.
 set hold_arrival [dict create]
 dict set hold_arrival input     50
 dict set hold_arrival output    50
@@ -63,6 +65,7 @@ dict set hold_arrival akb_btb   60
 dict set hold_arrival akb_ctl   45
 dict set hold_arrival akb_ind   35
 dict set hold_arrival bfn_dir_p3 100
+dict set hold_arrival hist_loop_cnt_p2 50
 
 # ----------------------------------------------------------------------------
 # Port budgets
@@ -77,17 +80,18 @@ dict set hold_arrival bfn_dir_p3 100
 # name[bit]) is taken before the entry of the whole port.
 #
 # A share was first taken from the timing of the synthesized akb_top, as the
-# arrival at the driver's border plus half the slack of the worst path
-# through the net, and then moved net by net until the driver and its
-# readers kept about the same slack in their own layouts. Paths that cross
-# several units were spread the same way, among them the P3 loop prediction
-# (loop_id_p3, hist_loop_cnt_p3, loop_pred_p3, bfn_dir_p3, pipe_p3_override)
-# and the P1 slot decode (btb_*_p1, pipe_slot_*_p1). Probes that no unit
-# reads (pipe_p1_override, pipe_blank_p2, pipe_blank_p3, bfn_wread_p1) get
-# 0.95. B commits only once A has passed its P3 check, so pipe_cmt_valid[1]
-# and pipe_cmt_role take the share of pipe_p3_override. The next free count
-# of the FTQ (ftq_free_n) comes late from the count logic, and akb_pipe only
-# compares it and registers the result, so it takes a late share.
+# arrival at the driver's border plus half the slack of the worst path through
+# the net, and then moved net by net until the driver and its readers kept
+# about the same slack in their own layouts. Paths that cross several units
+# were spread the same way, among them the P2 loop count read (loop_id_p2,
+# hist_loop_cnt_p2), the P3 direction (bfn_dir_p3, pipe_p3_override) and the
+# P1 slot decode (btb_*_p1, pipe_slot_*_p1). loop_pred_p3 comes from registers
+# through a few gates and takes an early share. Probes that no unit reads
+# (pipe_p1_override, pipe_blank_p2, pipe_blank_p3, bfn_wread_p1) get 0.95. B
+# commits only once A has passed its P3 check, so pipe_cmt_valid[1] and
+# pipe_cmt_role take the share of pipe_p3_override. The next free count of the
+# FTQ (ftq_free_n) comes late from the count logic, and akb_pipe only compares
+# it and registers the result, so it takes a late share.
 #
 # Before placement the reset input is cut (see Exceptions).
 #
@@ -220,7 +224,7 @@ dict set share akb_btb   btb_wr_ready           0.65
 # Driven by akb_bfn
 dict set share akb_bfn   bfn_status_p1          0.56
 dict set share akb_bfn   bfn_wread_p1           0.95
-dict set share akb_bfn   bfn_dir_p3             0.52
+dict set share akb_bfn   bfn_dir_p3             0.50
 dict set share akb_bfn   bfn_src_p3             0.50
 dict set share akb_bfn   bfn_status_p3          0.35
 dict set share akb_bfn   bfn_sum_p3             0.52
@@ -233,11 +237,12 @@ dict set share akb_bfn   bfn_rd1_grant          0.65
 dict set share akb_bfn   bfn_w1d_rdata_tr       0.40
 
 # Driven by akb_loop
+dict set share akb_loop  loop_id_p2             0.30
 dict set share akb_loop  loop_hit_p3            0.30
 dict set share akb_loop  loop_id_p3             0.10
 dict set share akb_loop  loop_dir_p3            0.30
 dict set share akb_loop  loop_use_p3            0.385
-dict set share akb_loop  loop_pred_p3           0.44
+dict set share akb_loop  loop_pred_p3           0.20
 
 # Driven by akb_ind
 dict set share akb_ind   ind_hit_p3             0.30
@@ -257,7 +262,7 @@ dict set share akb_hist  hist_rs_valid_p1       0.60
 dict set share akb_hist  hist_rs_out_p1         0.60
 dict set share akb_hist  hist_ghist_p1          0.60
 dict set share akb_hist  hist_path_p1           0.45
-dict set share akb_hist  hist_loop_cnt_p3       0.34
+dict set share akb_hist  hist_loop_cnt_p2       0.55
 dict set share akb_hist  hist_repairing         0.24
 dict set share akb_hist  hist_w1d_row_rt        0.75
 dict set share akb_hist  hist_rs_valid_rt       0.65

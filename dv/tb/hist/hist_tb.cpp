@@ -281,6 +281,7 @@ class HistTb {
   std::optional<Pair> p1_;
   std::optional<Pair> p2_;
   std::optional<Pair> p3_;
+  int hart_p2_ = 0;  // pipe_hart_p1 of the last edge, as the unit keeps it
 
   Coverage cov_;
   long errors_ = 0;
@@ -397,6 +398,7 @@ void HistTb::reset_model() {
     hc.ftq.assign(size_t(hc.size), FtqEntry());
   }
   p1_.reset();
+  hart_p2_ = 0;
   p2_.reset();
   p3_.reset();
 }
@@ -438,7 +440,7 @@ void HistTb::drive_idle() {
   d.pipe_p1_disc_b = uint8_t(rng_() & 1);
   d.bfn_status_p1 = uint8_t(rng_());
   d.pipe_hart_p3 = uint8_t(rng_() & 1);
-  d.loop_id_p3 = uint32_t(rng_() & 0xffffff);
+  d.loop_id_p2 = uint32_t(rng_() & 0xffffff);
   d.pipe_p3_override = 0;
   randomize(d.pipe_blk_p3, rng_);
   randomize(d.pipe_cmt_entry, rng_);
@@ -845,12 +847,12 @@ bool HistTb::cycle(long now) {
   if (p1_ && hc_[p1_->hart].spec_known) check_p1(now, *p1_);
   if (rt_hart >= 0) check_rt(now, rt_hart, retired, rt_lanes);
   {
-    const int hart = d.pipe_hart_p3;
+    const int hart = hart_p2_;
     if (hc_[hart].final_known) {
       for (int slot = 0; slot < 4; slot++) {
-        const int id = int((d.loop_id_p3 >> (6 * slot)) & 0x3f);
-        if (get_bits(d.hist_loop_cnt_p3, slot * kCntW, kCntW) != hc_[hart].fin.count[size_t(id)])
-          fail(now, "hist_loop_cnt_p3 slot " + std::to_string(slot));
+        const int id = int((d.loop_id_p2 >> (6 * slot)) & 0x3f);
+        if (get_bits(d.hist_loop_cnt_p2, slot * kCntW, kCntW) != hc_[hart].fin.count[size_t(id)])
+          fail(now, "hist_loop_cnt_p2 slot " + std::to_string(slot));
       }
     }
   }
@@ -1049,6 +1051,7 @@ bool HistTb::cycle(long now) {
   // Edge and state checks
   // --------------------------------------------------------------------------
 
+  hart_p2_ = d.pipe_hart_p1;
   d.clk = 1;
   d.eval();
 
