@@ -24,3 +24,5 @@ rtl/chk/akb_ftq_chk.sv
 rtl/chk/akb_ftq_bind.sv
 rtl/chk/akb_ctl_chk.sv
 rtl/chk/akb_ctl_bind.sv
+rtl/chk/akb_top_chk.sv
+rtl/chk/akb_top_bind.sv

@@ -14,6 +14,12 @@ module akb_loop_chk (
     input logic [ 23:0] trn_loop_id,
     input logic [255:0] trn_loop_hot,
     input logic [  3:0] loop_look_p2,
+    input logic [  3:0] loop_match_p2,
+    input logic [ 23:0] loop_entry_p2,
+    input logic [  3:0] loop_older_inc_p3,
+    input logic [  3:0] loop_older_zero_p3,
+    input logic [  1:0] pipe_cmt_valid,
+    input logic [671:0] pipe_cmt_entry,
     input logic [ 63:0] loop_valid,
     input logic [639:0] loop_trip,
     input logic [127:0] loop_conf,
@@ -51,6 +57,34 @@ module akb_loop_chk (
                                  (loop_conf[entry*AKB_LOOP_CONF_W+:AKB_LOOP_CONF_W] != '0))) begin
         chk_clean = 1'b0;
       end
+    end
+  end
+
+  // Lookups of the pair that an earlier slot hit on the same entry
+  logic [3:0] chk_seen_p2;
+
+  always_comb begin
+    for (int slot = 0; slot < 4; slot++) begin
+      chk_seen_p2[slot] = 1'b0;
+      for (int prior = 0; prior < slot; prior++) begin
+        if (loop_match_p2[prior] && loop_entry_p2[6*prior+:6] == loop_entry_p2[6*slot+:6]) begin
+          chk_seen_p2[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Recorded loop hits on the commit bus
+  logic [ 3:0] chk_cmt_lhit;
+  logic [23:0] chk_cmt_lid;
+
+  always_comb begin
+    for (int slot = 0; slot < 4; slot++) begin
+      int base;
+      base = (slot / 2) * AKB_CE_W + AKB_CE_SLOT_LSB + (slot % 2) * AKB_CS_W;
+      chk_cmt_lhit[slot] = pipe_cmt_entry[base+AKB_CS_VALID_BIT]
+                         & pipe_cmt_entry[base+AKB_CS_LHIT_BIT];
+      chk_cmt_lid[6*slot+:6] = pipe_cmt_entry[base+AKB_CS_LID_LSB+:6];
     end
   end
 
@@ -120,13 +154,31 @@ module akb_loop_chk (
         loop_id_p3[6*slot+:6] == '0 && !loop_dir_p3[slot] && !loop_pred_p3[slot])
     else $error("slot %0d: fields of a miss not zero", slot);
 
-    if (slot >= 2) begin : g_lane_b
-      ap_b_not_a_entry :
-      assert property (loop_hit_p3[slot] |->
-          !(loop_hit_p3[0] && loop_id_p3[6*slot+:6] == loop_id_p3[0+:6])
-          && !(loop_hit_p3[1] && loop_id_p3[6*slot+:6] == loop_id_p3[6+:6]))
-      else $error("slot %0d of B reports the entry that A hit", slot);
+    ap_first_hit :
+    assert property (loop_hit_p3[slot] == $past(loop_match_p2[slot] && !chk_seen_p2[slot]))
+    else $error("slot %0d: hit differs from a first lookup hit of its entry in the pair", slot);
+
+    ap_older_once :
+    assert property (!(loop_older_inc_p3[slot] && loop_older_zero_p3[slot]))
+    else $error("slot %0d: older pair both adds to and clears the count", slot);
+
+    for (genvar later = slot + 1; later < 4; later++) begin : g_later
+      ap_one_hit_per_entry :
+      assert property (!(loop_hit_p3[slot] && loop_hit_p3[later]
+                         && loop_id_p3[6*slot+:6] == loop_id_p3[6*later+:6]))
+      else $error("slots %0d and %0d both report entry %0d", slot, later, loop_id_p3[6*slot+:6]);
+
+      ap_cmt_one_hit_per_entry :
+      assert property (pipe_cmt_valid[0] |->
+                       !(chk_cmt_lhit[slot] && chk_cmt_lhit[later]
+                         && chk_cmt_lid[6*slot+:6] == chk_cmt_lid[6*later+:6]))
+      else $error("commit bus slots %0d and %0d record hits on one entry", slot, later);
     end
+
+    cp_older_inc :
+    cover property (loop_hit_p3[slot] && loop_older_inc_p3[slot]);
+    cp_older_zero :
+    cover property (loop_hit_p3[slot] && loop_older_zero_p3[slot]);
 
     cp_hit :
     cover property (loop_hit_p3[slot]);
