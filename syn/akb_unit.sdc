@@ -224,7 +224,7 @@ dict set share akb_btb   btb_wr_ready           0.65
 # Driven by akb_bfn
 dict set share akb_bfn   bfn_status_p1          0.56
 dict set share akb_bfn   bfn_wread_p1           0.95
-dict set share akb_bfn   bfn_dir_p3             0.50
+dict set share akb_bfn   bfn_dir_p3             0.51
 dict set share akb_bfn   bfn_src_p3             0.50
 dict set share akb_bfn   bfn_status_p3          0.35
 dict set share akb_bfn   bfn_sum_p3             0.52
