@@ -890,11 +890,19 @@ The list gives every check that failed, was not run or leaves a point open.
   close to their kill. The rows drawn before the pair design ran only at the
   subsets that their test column names. M16 and M24 were never run on the
   pair design, and no mcy run was made.
-* The layouts of akb_hist, akb_loop and akb_pipe miss setup at WC by
-  19.1 ps, 38.5 ps and 4.9 ps (Layout). Their netlists are proved equal to
-  the RTL, which says nothing of their timing. The hold arrivals of the unit
+* The figures of Layout predate the move of the loop trip compare to P2.
+  After it only akb_hist, akb_loop, akb_pipe and akb_bfn were laid out
+  again, one at a time, and they pass at WC and BC (Arkabutla-BPU, Known
+  issues). Their routed netlists were proved equal to the RTL again
+  (``make eqcheck-<unit>``) for all four.
+  ``make pnr`` and ``make eqcheck`` were not run as a whole. The hold arrivals of the unit
   constraints were taken again from the final layouts only for akb_bfn and
-  akb_train.
+  akb_train. The hold figure of ``hist_loop_cnt_p2`` is taken over from
+  akb_loop, which drives ``loop_id_p2``, without a measurement.
+* The bound checkers have no cover of two slots of one block that hit one
+  loop entry, because no top-level run reaches that case and
+  ``make coverage`` requires every cover to be hit. The assertions of the
+  first-hit filter are checked in every run with the bound checkers.
 * ``akb_top`` is not laid out. Its paths between units are covered only by
   the port budgets, which split each net between its two ends.
 * The only design-rule check is the router's own. No sign-off DRC or LVS was

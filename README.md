@@ -142,7 +142,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 
 | Item | Reason |
 |---|---|
-| `make synth` misses 2.604 ns by 87.1 ps (1,274 failing endpoints) | The failing endpoints fall into four groups: 988 loop table entries from the loop fields of the oldest training job (`trn_a_loop_q`, worst -87.1 ps, through the four-slot loop training rule), 253 return-stack entries from a BTB RAM (-55.9 ps), 23 P0 PC registers of akb_pipe from the redirect acceptance of akb_ftq (-37.9 ps) and 10 registers of akb_hist, nine from akb_ftq and one H_final bit from akb_bfn (-35.0 ps). Results move by tens of ps between runs for small text changes, and the layout estimate that synthesis prints gives the clock 5 ps to spare. The unit layouts are timed on their own (Unit layouts) |
+| `make synth` misses 2.604 ns by 235.7 ps (2,064 failing endpoints) on 8ef3679, against 87.1 ps (1,274) on the release commit | The failing endpoints fall into three groups: 1,436 loop table entries from the key registers of akb_ctl through the loop-table write of a training job (worst -235.7 ps), 578 H_final bits of akb_hist from the P3 sums of akb_bfn (-128.1 ps) and 50 return-stack entries from the same sums (-87.2 ps). No failing endpoint lies on the P2 loop count read or the P3 loop select, and the P0 PC and FTQ-fed history groups of the release pass. The training half of akb_loop, the sums of akb_bfn and the H_final update of akb_hist did not change, and results move by tens of ps or more between runs for small text changes. The layout estimate that synthesis prints gives the clock 10 ps to spare. The unit layouts are timed on their own (Unit layouts) |
 | `pair_indirect.BASE` and `park_wait.2h.h0` fail and are listed in `dv/tests/known_issues.txt` (`make test`) | Their stimulus does not reach the required case with pairs: a committed pair whose blocks both end in a taken indirect jump at level BASE, and a parked restart block of hart 0 that waits for a commit of hart 1. Neither run has a model mismatch. `pair_indirect.BASE.seed54518` and `park_wait.2h.h0.at6000` reach the same cases with another seed and a later retire hold |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
@@ -156,7 +156,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The runner selects the runs of `ONLY` by name and drops an unknown name without a message (`make -f dv/dv.mk test ONLY=...`) | A mistyped name runs nothing and reports nothing for it. `make test` runs the whole list and is not affected |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
-| The layouts of akb_hist, akb_loop and akb_pipe miss setup at WC by 19.1 ps, 38.5 ps and 4.9 ps (`make pnr`) | All three paths belong to the P3 loop prediction chain between the units, which the one-hot loop ids and trip compares made longer. The units beside them keep too little slack for a budget move, so an RTL change is needed |
+| The unit layout figures of Measured results predate the move of the loop trip compare to P2 | After it, akb_hist, akb_loop, akb_pipe and akb_bfn were laid out again one at a time (`make pnr-synth-<unit> pnr-layout-<unit>`, then `pnr_report.py` on the four, constraints of 277eed9) and pass at WC and BC: WC setup 29.5, 58.9, 23.3 and 4.6 ps, BC setup 359.0, 156.7, 153.1 and 160.2 ps, no negative hold slack. akb_bfn now needs 17,613 hold buffers. The routed netlists of the four were proved equal to their RTL again (`make eqcheck-<unit>`). The other seven units, `make pnr` and `make eqcheck` as a whole were not run again |
 | akb_bfn, akb_train and akb_ftq need 11,940, 25,802 and 10,719 hold buffers (`make pnr-report`) | The hold arrivals of the unit constraints are fast-corner figures, and a port delay applies at both corners, so at WC a reader pads for a driver that changes much later there. Release 1.0 needed some 22,000 in akb_bfn |
 | The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing (`make gate`) | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run reads SDF |
 | The gate-level top-level test compares at the ports only, on one test with one seed (`make gate-top`) | The netlist has no probes, so the model takes the internal events from a recorded RTL run of the same test |
