@@ -1000,8 +1000,9 @@ Training job
 A training job holds one block or the two blocks of a pair, A on lane 0 and
 B on lane 1. A block retired with role ALONE forms a job alone. When a FIRST
 retires with its SECOND, the job holds both. When a FIRST retires alone, its
-part is held until its SECOND retires, and the job is created in the cycle
-in which that retire is processed (Held parts).
+part is held until its SECOND retires. A job is created in the cycle in
+which its retire is processed, or one cycle later when that retire waits in
+the skid register (Held parts).
 
 A slot takes part in training when its valid bit is set and its outcome is
 NOT_TAKEN or TAKEN (a resolved slot). The reach bit is not used. Outside the
@@ -1056,15 +1057,40 @@ Held parts
 
 A FIRST retired alone is captured with the replica before it (1D rows,
 stack bits, global history, path and loop counts) and held, one part per
-hart. The job of the pair is created when its SECOND retires. When the
-SECOND is discarded by an accepted flush-all (``ftq_bdisc_rd``), the held
-part forms a job of A alone in the first cycle, from the accepting cycle on,
-in which no retire forms a job, hart 0 first when both harts wait. A FIRST
-retired alone in the cycle in which ``ftq_bdisc_rd`` of its hart is raised
-forms a job of A alone at once. A SECOND retired with no held part is
-ignored, and the checker of akb_train fires. The sweep and a reset clear the
-held parts. ``trn_empty`` stays low while a part is held, so a drain waits
-for its job.
+hart. The job of the pair is created when its SECOND retires. A SECOND
+retired with no held part is ignored, and the checker of akb_train fires.
+
+When the SECOND is discarded by an accepted flush-all, the FTQ raises
+``ftq_bdisc_rd`` for the hart and the held part forms a job of A alone.
+Cycles are counted from the discard, cycle 0 being the cycle in which
+``ftq_bdisc_rd`` is raised. The part creates its job in cycle 0. When the
+parts of both harts are discarded in the same cycle, the part of hart 0
+creates its job in cycle 0 and the part of hart 1 in cycle 1. A part's job
+goes ahead of the skid register and of the retire of the same cycle, so it
+comes before every later job of its hart. A FIRST retired alone in the cycle
+in which ``ftq_bdisc_rd`` of its hart is raised forms a job of A alone, as
+an ALONE block does.
+
+The job builder creates at most one job per cycle. A retire that forms a job
+in a cycle in which a held part creates its job, or in which the skid
+register is full, is placed in the skid register. The register holds one
+retire transfer with everything its job needs: its blocks, a held part that
+its SECOND joins, the level captured at the retire and the replica as it
+stood before the transfer. The replica itself is updated at the retire as
+usual, and the retire port has no ready, so the back end is never stalled.
+In a cycle in which no held part creates a job, the skid register creates
+its job and the retire of that cycle, if it forms a job, takes its place.
+The skid register is never full in a cycle in which a held part creates its
+job, which the checker of akb_train asserts, so a retire in the skid
+register creates its job exactly one cycle after its retire is processed.
+Each later retire that forms a job is also delayed by one cycle, until a
+cycle in which no retire forms a job empties the register. The cycle in
+which a job leaves the skid register is its creation cycle for every rule of
+Training job.
+
+The sweep and a reset clear the held parts and the skid register.
+``trn_empty`` stays low while a part is held or the skid register is full,
+so a drain waits for their jobs.
 
 Update buffer
 -------------
