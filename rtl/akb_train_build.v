@@ -145,14 +145,16 @@ module akb_train_build #(
   wire trn_alone_rt = trn_take_rt & ~trn_pair_rt & ~trn_hold_rt & (trn_role_rt != AKB_ROLE_SECOND);
   wire trn_form_rt = trn_alone_rt | trn_pair_rt | trn_second_rt;
 
-  // A held part whose SECOND was discarded forms a job of A alone in the
-  // first cycle from the discard on in which no retire forms a job. A FIRST
-  // retired alone never forms one, so its hart's waiting part goes first and
-  // frees the register that the new part takes in the same cycle.
+  // A held part whose SECOND was discarded forms a job of A alone at once,
+  // hart 0 first. It goes ahead of the skid register and of the retire.
   wire [1:0] trn_waiting_rt = (trn_orphan_q | (ftq_bdisc_rd & trn_held_q)) & {2{~ctl_sweep}};
-  wire trn_orphan_hart_rt = (trn_hold_rt & trn_waiting_rt[ftq_rt_hart]) ? ftq_rt_hart
-                          : ~trn_waiting_rt[0];
-  wire trn_orphan_form_rt = (|trn_waiting_rt) & ~trn_form_rt;
+  wire trn_orphan_hart_rt = ~trn_waiting_rt[0];
+  wire trn_orphan_form_rt = |trn_waiting_rt;
+
+  reg trn_skid_valid_q;
+  wire trn_skid_form_rt = trn_skid_valid_q & ~trn_orphan_form_rt & ~ctl_sweep;
+  wire trn_skid_load_rt = trn_form_rt & (trn_orphan_form_rt | trn_skid_valid_q);
+  wire trn_direct_rt = trn_form_rt & ~trn_skid_load_rt;
 
   // ===========================================================================
   // Held parts, one per hart
@@ -193,23 +195,61 @@ module akb_train_build #(
   endgenerate
 
   // ===========================================================================
+  // Retire job and skid register
+  // ===========================================================================
+  // A retire job that cannot be created in its own cycle waits here with the
+  // replica before its blocks, because the replica moves on at every retire.
+  wire            trn_two_new_rt = trn_pair_rt | trn_second_rt;
+  wire [TR_W-1:0] trn_lane0_new_rt = trn_second_rt ? trn_held_raw_q[ftq_rt_hart] : trn_rt_raw[0];
+  wire [TR_W-1:0] trn_lane1_new_rt = trn_second_rt ? trn_rt_raw[0] : trn_rt_raw[1];
+  wire [TH_W-1:0] trn_hraw_new_rt = trn_second_rt ? trn_held_hraw_q[ftq_rt_hart] : trn_rt_hraw;
+
+  reg             trn_skid_pair_q;
+  reg             trn_skid_hart_q;
+  reg  [TR_W-1:0] trn_skid_lane0_q;
+  reg  [TR_W-1:0] trn_skid_lane1_q;
+  reg  [TH_W-1:0] trn_skid_hraw_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trn_skid_valid_q <= 1'b0;
+    end else begin
+      trn_skid_valid_q <= ~ctl_sweep & (trn_skid_load_rt | (trn_skid_valid_q & trn_orphan_form_rt));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trn_skid_load_rt) begin
+      trn_skid_pair_q  <= trn_two_new_rt;
+      trn_skid_hart_q  <= ftq_rt_hart;
+      trn_skid_lane0_q <= trn_lane0_new_rt;
+      trn_skid_lane1_q <= trn_lane1_new_rt;
+      trn_skid_hraw_q  <= trn_hraw_new_rt;
+    end
+  end
+
+  // ===========================================================================
   // B1: capture
   // ===========================================================================
-  wire            trn_from_held = trn_second_rt | trn_orphan_form_rt;
-  wire            trn_held_hart = trn_second_rt ? ftq_rt_hart : trn_orphan_hart_rt;
-  wire            trn_valid_rt = trn_form_rt | trn_orphan_form_rt;
-  wire [     1:0] trn_lanes_rt = {trn_pair_rt | trn_second_rt, trn_valid_rt};
+  wire trn_valid_rt = trn_orphan_form_rt | trn_skid_form_rt | trn_direct_rt;
+  wire [     1:0] trn_lanes_rt = trn_orphan_form_rt ? 2'b01
+                               : trn_skid_form_rt ? {trn_skid_pair_q, 1'b1}
+                               : {trn_two_new_rt & trn_direct_rt, trn_direct_rt};
+  wire            trn_hart_rt = trn_orphan_form_rt ? trn_orphan_hart_rt
+                              : trn_skid_form_rt ? trn_skid_hart_q : ftq_rt_hart;
 
-  wire [TR_W-1:0] trn_lane0_rt = trn_from_held ? trn_held_raw_q[trn_held_hart] : trn_rt_raw[0];
-  wire [TR_W-1:0] trn_lane1_rt = trn_second_rt ? trn_rt_raw[0] : trn_rt_raw[1];
-  wire [TH_W-1:0] trn_hraw_rt = trn_from_held ? trn_held_hraw_q[trn_held_hart] : trn_rt_hraw;
+  wire [TR_W-1:0] trn_lane0_rt = trn_orphan_form_rt ? trn_held_raw_q[trn_orphan_hart_rt]
+                               : trn_skid_form_rt ? trn_skid_lane0_q : trn_lane0_new_rt;
+  wire [TR_W-1:0] trn_lane1_rt = trn_skid_form_rt ? trn_skid_lane1_q : trn_lane1_new_rt;
+  wire [TH_W-1:0] trn_hraw_rt = trn_orphan_form_rt ? trn_held_hraw_q[trn_orphan_hart_rt]
+                              : trn_skid_form_rt ? trn_skid_hraw_q : trn_hraw_new_rt;
 
-  reg             trn_valid_b1;
-  reg  [     1:0] trn_lanes_b1;
-  reg             trn_hart_b1;
-  reg  [TR_W-1:0] trn_lane0_b1;
-  reg  [TR_W-1:0] trn_lane1_b1;
-  reg  [TH_W-1:0] trn_hraw_b1;
+  reg trn_valid_b1;
+  reg [1:0] trn_lanes_b1;
+  reg trn_hart_b1;
+  reg [TR_W-1:0] trn_lane0_b1;
+  reg [TR_W-1:0] trn_lane1_b1;
+  reg [TH_W-1:0] trn_hraw_b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,7 +263,7 @@ module akb_train_build #(
 
   always @(posedge clk) begin
     if (trn_valid_rt) begin
-      trn_hart_b1  <= trn_orphan_form_rt ? trn_orphan_hart_rt : ftq_rt_hart;
+      trn_hart_b1  <= trn_hart_rt;
       trn_lane0_b1 <= trn_lane0_rt;
       trn_lane1_b1 <= trn_lane1_rt;
       trn_hraw_b1  <= trn_hraw_rt;
@@ -357,6 +397,6 @@ module akb_train_build #(
 
   assign trn_bld_valid_b2 = trn_valid_b2 & (|trn_lane_work_b2);
   assign trn_bld_job_b2 = trn_job_b2;
-  assign trn_bld_busy = trn_valid_b1 | trn_valid_b2 | (|trn_held_q);
+  assign trn_bld_busy = trn_skid_valid_q | trn_valid_b1 | trn_valid_b2 | (|trn_held_q);
 
 endmodule
