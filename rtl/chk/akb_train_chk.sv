@@ -17,6 +17,10 @@ module akb_train_chk #(
     input logic [            11:0] ftq_rt_idx,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [             3:0] ftq_rt_role,
+    // Only the block PCs and blank bits of the entries are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [           671:0] ftq_rt_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [             1:0] ftq_bdisc_rd,
     input logic                    bfn_rd0_grant,
     input logic                    bfn_rd1_grant,
@@ -74,8 +78,18 @@ module akb_train_chk #(
     input logic                    trn_hart_b1,
     input logic [             1:0] trn_held,
     input logic [             1:0] trn_orphan,
+    // Only the block PCs of the captured lanes are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [           294:0] trn_lane0_b1,
+    input logic [           294:0] trn_lane1_b1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    trn_take_rt,
     input logic                    trn_form_rt,
+    input logic [             1:0] trn_waiting,
+    input logic                    trn_orphan_form,
+    input logic                    trn_orphan_hart,
+    input logic                    trn_skid_valid,
+    input logic                    trn_skid_load,
     input logic [             4:0] trn_pend_cnt,
     input logic [             4:0] trn_post_cnt,
     input logic [             3:0] trn_a_idx,
@@ -386,30 +400,56 @@ module akb_train_chk #(
   // --------------------------------------------------------------------------
 
   logic [1:0] chk_role0;
+  logic       chk_own_bdisc;
   logic       chk_first_alone;
   logic       chk_second;
+  logic       chk_pair;
+  logic       chk_alone;
+  logic       chk_hold;
   assign chk_role0       = ftq_rt_role[1:0];
+  assign chk_own_bdisc   = ftq_bdisc_rd[ftq_rt_hart];
   assign chk_first_alone = trn_take_rt && chk_role0 == AKB_ROLE_FIRST && !ftq_rt_valid[1];
   assign chk_second      = trn_take_rt && chk_role0 == AKB_ROLE_SECOND;
+  assign chk_pair        = trn_take_rt && chk_role0 == AKB_ROLE_FIRST && ftq_rt_valid[1];
+  assign chk_hold        = chk_first_alone && !chk_own_bdisc;
+  assign chk_alone       = trn_take_rt && (chk_role0 == AKB_ROLE_ALONE
+                                           || (chk_first_alone && chk_own_bdisc));
 
   // Ghost copy of the FTQ index of each held FIRST
   logic [5:0] chk_held_idx_q[2];
 
   always_ff @(posedge clk) begin
-    if (chk_first_alone && !ftq_bdisc_rd[ftq_rt_hart]) begin
+    if (chk_hold) begin
       chk_held_idx_q[ftq_rt_hart] <= ftq_rt_idx[5:0];
     end
   end
+
+  // The entry after idx in the half of the hart, in either hart mode
+  function automatic logic chk_is_next(input logic [5:0] first, input logic [5:0] idx);
+    return (idx == first + 6'd1)
+        || ((first == 6'd23 || first == 6'd47) && (idx == 6'd0 || idx == 6'd24));
+  endfunction
 
   ap_lane1_role :
   assert property (ftq_rt_valid[1] |-> ftq_rt_valid[0] && chk_role0 == AKB_ROLE_FIRST
                    && ftq_rt_role[3:2] == AKB_ROLE_SECOND)
   else $error("lane 1 retire without its FIRST on lane 0");
 
-  // Only a part whose SECOND was discarded may still wait for its job
+  ap_lane1_next :
+  assert property (ftq_rt_valid[1] |-> chk_is_next(ftq_rt_idx[5:0], ftq_rt_idx[11:6]))
+  else $error("pair retired at %0d and %0d", ftq_rt_idx[5:0], ftq_rt_idx[11:6]);
+
+  // A hart that holds a part retires its SECOND next, unless a flush-all
+  // discards it. A part whose SECOND was discarded creates its job in that
+  // cycle, before a FIRST of the same hart retires alone.
   ap_held_once :
-  assert property (chk_first_alone |-> !trn_held[ftq_rt_hart] || trn_orphan[ftq_rt_hart])
+  assert property (chk_first_alone |-> !trn_held[ftq_rt_hart]
+                   || (trn_orphan_form && trn_orphan_hart == ftq_rt_hart))
   else $error("FIRST retired alone while its hart holds a part");
+
+  ap_held_passed :
+  assert property (trn_take_rt && !chk_second |-> !trn_held[ftq_rt_hart] || trn_waiting[ftq_rt_hart])
+  else $error("retire of hart %0d passed the part it holds", ftq_rt_hart);
 
   ap_second_held :
   assert property (chk_second |-> trn_held[ftq_rt_hart] && !trn_orphan[ftq_rt_hart])
@@ -419,51 +459,170 @@ module akb_train_chk #(
   assert property ((trn_orphan & ~trn_held) == 2'b00)
   else $error("discarded SECOND marked without a held part");
 
-  // The SECOND is the entry after its FIRST, wrapping at the end of a half
   logic [5:0] chk_first_idx;
-  logic       chk_next_idx;
   assign chk_first_idx = chk_held_idx_q[ftq_rt_hart];
-  assign chk_next_idx  = (ftq_rt_idx[5:0] == chk_first_idx + 6'd1)
-                      || ((chk_first_idx == 6'd23 || chk_first_idx == 6'd47)
-                          && (ftq_rt_idx[5:0] == 6'd0 || ftq_rt_idx[5:0] == 6'd24));
 
   ap_second_next :
-  assert property (chk_second && trn_held[ftq_rt_hart] |-> chk_next_idx)
+  assert property (chk_second && trn_held[ftq_rt_hart] |-> chk_is_next(chk_first_idx, ftq_rt_idx[5:0]))
   else $error("SECOND retired at %0d after its FIRST at %0d", ftq_rt_idx[5:0], chk_first_idx);
 
   ap_bdisc_second :
   assert property (chk_second |-> !ftq_bdisc_rd[ftq_rt_hart])
   else $error("SECOND retired and discarded in one cycle");
 
-  // A part joins its SECOND, or forms a job alone when the SECOND is
-  // discarded, in the cycle after
-  ap_second_joins :
-  assert property (chk_second && trn_held[ftq_rt_hart] |=> trn_valid_b1 && trn_lanes_b1 == 2'b11
-                   && trn_held[trn_hart_b1] == 1'b0)
-  else $error("SECOND did not join its part");
-
-  // A part whose SECOND is gone forms a job of A alone in the first cycle
-  // without a retire that forms one
-  ap_orphan_alone :
-  assert property (!ctl_sweep && (|((ftq_bdisc_rd & trn_held) | trn_orphan)) && !trn_form_rt |=>
-      trn_valid_b1 && trn_lanes_b1 == 2'b01)
+  // A part whose SECOND is discarded creates its job in that cycle, hart 0
+  // first, and hart 1's waits one cycle when both are discarded together
+  ap_orphan_now :
+  assert property (!ctl_sweep && (|trn_waiting) |-> trn_orphan_form
+                   && trn_orphan_hart == !trn_waiting[0])
   else $error("part of a discarded SECOND formed no job");
 
-  ap_orphan_kept :
-  assert property (!ctl_sweep && trn_form_rt && (|trn_orphan) |=> (|trn_orphan))
-  else $error("part of a discarded SECOND lost");
+  ap_orphan_alone :
+  assert property (!ctl_sweep && (|trn_waiting) |=> trn_valid_b1 && trn_lanes_b1 == 2'b01)
+  else $error("part of a discarded SECOND formed a job of two lanes");
+
+  ap_orphan_late :
+  assert property ((|trn_orphan) |-> trn_orphan == 2'b10 && $past(trn_waiting == 2'b11))
+  else $error("part of a discarded SECOND waited more than one cycle");
+
+  // The skid register is empty whenever a part creates its job, so a retire
+  // that waits there creates its job in the next cycle, and none is lost
+  ap_skid_once :
+  assert property (trn_skid_valid |-> !trn_orphan_form || ctl_sweep)
+  else $error("retire waited more than one cycle in the skid register");
+
+  ap_skid_room :
+  assert property (!(trn_skid_valid && trn_orphan_form && trn_form_rt))
+  else $error("retire lost at a full skid register");
+
+  ap_skid_load :
+  assert property (trn_skid_load == (trn_form_rt && (trn_orphan_form || trn_skid_valid)))
+  else $error("skid register loaded by the wrong retire");
 
   ap_held_leaves :
-  assert property (ctl_sweep |=> trn_held == 2'b00)
-  else $error("part held through the sweep");
+  assert property (ctl_sweep |=> trn_held == 2'b00 && !trn_skid_valid)
+  else $error("part or skid register held through the sweep");
 
   ap_lanes_b1 :
   assert property ((!trn_lanes_b1[1] || trn_lanes_b1[0]) && (trn_valid_b1 == trn_lanes_b1[0]))
   else $error("B lane captured without A");
 
   ap_empty_held :
-  assert property (trn_empty |-> trn_held == 2'b00)
-  else $error("trn_empty high with a part held");
+  assert property (trn_empty |-> trn_held == 2'b00 && !trn_skid_valid)
+  else $error("trn_empty high with a part held or a retire waiting");
+
+  // --------------------------------------------------------------------------
+  // Jobs of each hart in retire order
+  // --------------------------------------------------------------------------
+  // A ghost queue per hart holds the jobs that its retires and discards make,
+  // in the order of the FIRST or ALONE block of each: the block PCs, whether
+  // the job holds a pair, and the cycle from which it can be created. A pair
+  // is a FIRST and the SECOND at the entry after it, retired together or the
+  // SECOND later with no discard and no other retire of the hart between.
+  // Each job the builder captures must be its hart's oldest, with the same
+  // lanes and PCs, created at most one cycle after it became ready.
+  localparam int GQ = 4;
+
+  typedef struct packed {
+    logic        two;
+    logic        ready;
+    logic [46:0] pc_a;
+    logic [46:0] pc_b;
+    logic [31:0] since;
+  } chk_job_t;
+
+  chk_job_t   chk_q[2][GQ];
+  logic [2:0] chk_cnt_q[2];
+  logic [31:0] chk_cycle_q;
+
+  logic [46:0] chk_pc0;
+  logic [46:0] chk_pc1;
+  assign chk_pc0 = ftq_rt_entry[AKB_CE_PC_LSB+:47];
+  assign chk_pc1 = ftq_rt_entry[AKB_CE_W+AKB_CE_PC_LSB+:47];
+
+  chk_job_t   chk_head_b1;
+  logic       chk_cap;
+  assign chk_head_b1 = chk_q[trn_hart_b1][0];
+  assign chk_cap     = trn_valid_b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_cycle_q <= '0;
+      chk_cnt_q[0] <= '0;
+      chk_cnt_q[1] <= '0;
+    end else begin
+      chk_cycle_q <= chk_cycle_q + 32'd1;
+      for (int h = 0; h < 2; h++) begin
+        automatic logic [2:0] cnt = chk_cnt_q[h];
+        automatic chk_job_t q[GQ] = chk_q[h];
+
+        // Job captured by the builder
+        if (chk_cap && trn_hart_b1 == 1'(h) && cnt != 3'd0) begin
+          for (int e = 0; e < GQ - 1; e++) q[e] = q[e+1];
+          cnt = cnt - 3'd1;
+        end
+
+        if (ctl_sweep) begin
+          cnt = '0;
+        end else begin
+          // A discard readies the held part as a job of A alone
+          if (ftq_bdisc_rd[h] && cnt != 3'd0 && !q[2'(cnt-3'd1)].ready) begin
+            q[2'(cnt-3'd1)].ready = 1'b1;
+            q[2'(cnt-3'd1)].since = chk_cycle_q;
+          end
+          if (ftq_rt_hart == 1'(h)) begin
+            if (chk_second && cnt != 3'd0 && !q[2'(cnt-3'd1)].ready) begin
+              q[2'(cnt-3'd1)].two   = 1'b1;
+              q[2'(cnt-3'd1)].ready = 1'b1;
+              q[2'(cnt-3'd1)].pc_b  = chk_pc0;
+              q[2'(cnt-3'd1)].since = chk_cycle_q;
+            end else if ((chk_alone || chk_pair || chk_hold) && cnt != 3'(GQ)) begin
+              q[2'(cnt)] = '{two: chk_pair, ready: !chk_hold, pc_a: chk_pc0, pc_b: chk_pc1,
+                         since: chk_cycle_q};
+              cnt = cnt + 3'd1;
+            end
+          end
+        end
+        chk_q[h] <= q;
+        chk_cnt_q[h] <= cnt;
+      end
+    end
+  end
+
+  ap_job_room :
+  assert property (chk_cnt_q[0] < 3'(GQ) && chk_cnt_q[1] < 3'(GQ))
+  else $error("more than %0d jobs of a hart wait to be created", GQ - 1);
+
+  ap_job_expected :
+  assert property (chk_cap |-> chk_cnt_q[trn_hart_b1] != 3'd0 && chk_head_b1.ready)
+  else $error("job of hart %0d created from no retire or discard", trn_hart_b1);
+
+  ap_job_order :
+  assert property (chk_cap && chk_cnt_q[trn_hart_b1] != 3'd0 |->
+      trn_lane0_b1[AKB_TR_PC_LSB+:47] == chk_head_b1.pc_a)
+  else $error("job of hart %0d created out of retire order", trn_hart_b1);
+
+  // No job joins entries of two different pairs
+  ap_job_pair :
+  assert property (chk_cap && chk_cnt_q[trn_hart_b1] != 3'd0 |->
+      trn_lanes_b1[1] == chk_head_b1.two
+      && (!trn_lanes_b1[1] || trn_lane1_b1[AKB_TR_PC_LSB+:47] == chk_head_b1.pc_b))
+  else $error("job of hart %0d does not hold one committed pair", trn_hart_b1);
+
+  // A job is created in the cycle in which it becomes ready or the next one,
+  // and captured one cycle after its creation
+  ap_job_bound :
+  assert property (chk_cap && chk_cnt_q[trn_hart_b1] != 3'd0 |->
+      chk_cycle_q - chk_head_b1.since inside {32'd1, 32'd2})
+  else $error("job of hart %0d created %0d cycles after it became ready", trn_hart_b1,
+              chk_cycle_q - chk_head_b1.since - 32'd1);
+
+  for (genvar h = 0; h < 2; h++) begin : g_job_late
+    ap_job_late :
+    assert property (!(chk_cnt_q[h] != 3'd0 && chk_q[h][0].ready
+                       && chk_cycle_q - chk_q[h][0].since > 32'd2))
+    else $error("ready job of hart %0d never created", h);
+  end
 
   // Every job leaves the pending queue in creation order, once
   logic [31:0] chk_serial_q;
@@ -494,7 +653,8 @@ module akb_train_chk #(
   ap_sweep :
   assert property (trn_valid_b1 |-> !$past(ctl_sweep) && ($past(ftq_rt_valid[0])
                                                          || $past(|ftq_bdisc_rd)
-                                                         || $past(|trn_orphan)))
+                                                         || $past(|trn_orphan)
+                                                         || $past(trn_skid_valid)))
   else $error("job started during the sweep or without a retire");
 
   // --------------------------------------------------------------------------
@@ -543,8 +703,17 @@ module akb_train_chk #(
   cp_orphan :
   cover property ((|(ftq_bdisc_rd & trn_held)) && !trn_form_rt);
 
-  cp_orphan_waits :
-  cover property ((|trn_orphan) && trn_form_rt);
+  cp_orphan_beside_retire :
+  cover property ((|(ftq_bdisc_rd & trn_held)) && trn_form_rt);
+
+  cp_orphan_both :
+  cover property (trn_waiting == 2'b11);
+
+  cp_skid_second :
+  cover property (trn_skid_load && chk_second);
+
+  cp_skid_chain :
+  cover property (trn_skid_load && trn_skid_valid);
 
   cp_shared_row :
   cover property (trn_bfn_w1d_we[0] && $countones(trn_bfn_w1d_wmask[3:0]) == 1
