@@ -365,7 +365,9 @@ module akb_fv_train_prop #(
   // Job of a retire transfer: an ALONE block, a pair, a FIRST whose SECOND is
   // discarded in the same cycle, or a SECOND that joins its held FIRST. A
   // FIRST retired alone is held. A held part whose SECOND is discarded forms
-  // its job in the first cycle without a retire job, hart 0 first.
+  // its job at once, hart 0 first. A retire job that finds the cycle taken
+  // by a part, or the skid register full, waits there and is created in the
+  // next cycle without a part's job.
   typedef struct packed {
     logic [1:0] lanes;
     logic [7:0] row_b;
@@ -384,7 +386,12 @@ module akb_fv_train_prop #(
   logic       rt_hold;
   logic       orphan_job;
   logic       orphan_hart;
+  logic       skid_q;
+  job_t       skid_job_q;
+  logic       skid_job;
+  logic       skid_load;
   logic       create;
+  job_t       rt_new;
   job_t       job;
 
   assign role0 = ftq_rt_role[1:0];
@@ -397,23 +404,43 @@ module akb_fv_train_prop #(
 
   assign orphan      = orphan_q | (ftq_bdisc_rd & held_q);
   assign orphan_hart = !orphan[0];
-  assign orphan_job  = |orphan && !rt_job;
-  assign create      = rt_job || orphan_job;
+  assign orphan_job  = |orphan;
+  assign skid_job    = skid_q && !orphan_job;
+  assign skid_load   = rt_job && (orphan_job || skid_q);
+  assign create      = orphan_job || skid_job || rt_job;
+
+  always_comb begin
+    rt_new = '0;
+    if (role0 == AKB_ROLE_SECOND) begin
+      rt_new.lanes = 2'b11;
+      rt_new.row_a = held_row_q[ftq_rt_hart];
+      rt_new.row_b = row0;
+    end else begin
+      rt_new.lanes = {ftq_rt_valid[1], 1'b1};
+      rt_new.row_a = row0;
+      rt_new.row_b = ftq_rt_valid[1] ? row1 : 8'd0;
+    end
+  end
 
   always_comb begin
     job = '0;
-    if (rt_job && role0 == AKB_ROLE_SECOND) begin
-      job.lanes = 2'b11;
-      job.row_a = held_row_q[ftq_rt_hart];
-      job.row_b = row0;
-    end else if (rt_job) begin
-      job.lanes = {ftq_rt_valid[1], 1'b1};
-      job.row_a = row0;
-      job.row_b = ftq_rt_valid[1] ? row1 : 8'd0;
-    end else if (orphan_job) begin
+    if (orphan_job) begin
       job.lanes = 2'b01;
       job.row_a = held_row_q[orphan_hart];
+    end else if (skid_job) begin
+      job = skid_job_q;
+    end else if (rt_job) begin
+      job = rt_new;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skid_q <= 1'b0;
+    else skid_q <= skid_load || (skid_q && orphan_job);
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_load) skid_job_q <= rt_new;
   end
 
   for (genvar hart = 0; hart < 2; hart++) begin : g_held
@@ -434,9 +461,18 @@ module akb_fv_train_prop #(
     end
   end
 
+  // A part whose SECOND is discarded waits at most one cycle, and a retire
+  // waits in the skid register at most one cycle and is never lost
+  always @(posedge clk) begin
+    if (CHECK_JOBS && rst_n) begin
+      ast_orphan_wait : assert property (orphan_q != 2'b11 && !orphan_q[0]);
+      ast_skid_once : assert property (!(skid_q && orphan_job));
+    end
+  end
+
   // A held part keeps the training unit busy
   always @(posedge clk) begin
-    if (CHECK_JOBS && rst_n) ast_held_busy : assert property (!(|held_q || |orphan_q) || !trn_empty);
+    if (CHECK_JOBS && rst_n) ast_held_busy : assert property (!(|held_q || |orphan_q || skid_q) || !trn_empty);
   end
 
   // The queue holds the jobs not yet committed or dropped. Every lane of a

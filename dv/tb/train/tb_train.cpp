@@ -839,7 +839,9 @@ struct Counts {
   uint64_t high_no_read = 0;    // cycles at 12 or more jobs with A waiting for no read
   uint64_t quiet_high = 0;      // of those, in a phase of jobs without reads
   uint64_t kinds[5] = {0, 0, 0, 0, 0};  // committed jobs by how they were formed
-  uint64_t late_orphans = 0;    // parts that waited for a cycle without a retire that forms a job
+  uint64_t late_orphans = 0;    // parts of hart 1 discarded together with a part of hart 0
+  uint64_t skid_waits = 0;      // retire jobs that waited in the skid register
+  uint64_t skid_chain = 0;      // of those, behind another one that waited
   uint64_t shared_rows = 0;     // commits in which both blocks train on one 1D row
   uint64_t both_train = 0;      // commits in which both blocks train
   uint64_t b_only = 0;          // pair commits with work in B only
@@ -887,7 +889,9 @@ class Bench {
   void phase(const char* name, const Knobs& k, int cycles);
   bool drain(int limit);
   int held() const { return static_cast<int>(jobs_.size()); }
-  bool parts_held() const { return open_[0] || open_[1] || part_valid_[0] || part_valid_[1]; }
+  bool parts_held() const {
+    return open_[0] || open_[1] || part_valid_[0] || part_valid_[1] || skid_valid_;
+  }
   void fill_tables();
   int next_idx(int hart, int idx) const { return idx == 24 * hart + 23 ? 24 * hart : idx + 1; }
 
@@ -915,6 +919,16 @@ class Bench {
   bool orphan_[2] = {false, false};  // its SECOND was discarded
   uint64_t orphan_since_[2] = {0, 0};
   Retire part_[2];
+  // Retire job waiting one cycle in the skid register
+  struct Skid {
+    Retire a;
+    Retire b;
+    bool pair = false;
+    int kind = kKindAlone;
+  };
+  Skid skid_;
+  bool skid_valid_ = false;
+  bool skid_valid_last_ = false;
 
   // Read data for the next cycle
   bool rd0_next_ = false;
@@ -1287,6 +1301,7 @@ void Bench::reset(int cycles) {
     part_valid_[h] = false;
     orphan_[h] = false;
   }
+  skid_valid_ = skid_valid_last_ = false;
   cnt_.resets++;
 }
 
@@ -1852,30 +1867,39 @@ void Bench::intake(const Knobs& k, const Transfer& t) {
   if (k.sweep) {
     if (live) cnt_.sweep_retires++;
     for (int i = 0; i < 2; i++) part_valid_[i] = orphan_[i] = false;
+    skid_valid_ = false;
   } else {
     const bool second = live && t.role[0] == kSecond && part_valid_[h] && !orphan_[h];
     const bool hold = live && t.role[0] == kFirst && !t.valid[1] && !t.bdisc[h];
     const bool form = live && (t.role[0] != kSecond || second) && !hold;
 
-    // A part whose SECOND is discarded trains A alone in the first cycle in
-    // which no retire forms a job. A FIRST retired alone lets its own hart's
-    // waiting part go first.
+    // A part whose SECOND is discarded creates its job at once, hart 0 first.
+    // Else the retire waiting in the skid register creates its job. A retire
+    // job that finds the cycle taken waits in the skid register.
     for (int i = 0; i < 2; i++) {
       if (t.bdisc[i] && part_valid_[i]) {
         if (!orphan_[i]) orphan_since_[i] = cycle_;
         orphan_[i] = true;
       }
     }
-    if (!form && (orphan_[0] || orphan_[1])) {
-      const int i = (hold && orphan_[h]) ? h : (orphan_[0] ? 0 : 1);
+    bool taken = false;
+    if (orphan_[0] || orphan_[1]) {
+      const int i = orphan_[0] ? 0 : 1;
+      if (hold && h != i && orphan_[h]) fail("FIRST retired alone over its hart's waiting part");
       retired_.push_back(build_job(part_[i], nullptr, set_, kKindOrphan, ++serial_, cycle_));
       if (orphan_since_[i] != cycle_) cnt_.late_orphans++;
       part_valid_[i] = false;
       orphan_[i] = false;
+      taken = true;
+    } else if (skid_valid_) {
+      retired_.push_back(build_job(skid_.a, skid_.pair ? &skid_.b : nullptr, set_, skid_.kind, ++serial_, cycle_));
+      skid_valid_ = false;
+      taken = true;
     }
 
+    Skid job;
     if (second) {
-      retired_.push_back(build_job(part_[h], &t.r[0], set_, kKindSplit, ++serial_, cycle_));
+      job = Skid{part_[h], t.r[0], true, kKindSplit};
       part_valid_[h] = false;
     } else if (hold) {
       part_[h] = t.r[0];
@@ -1883,9 +1907,21 @@ void Bench::intake(const Knobs& k, const Transfer& t) {
     } else if (form) {
       const bool pair = t.valid[1];
       const int kind = pair ? kKindPair : (t.role[0] == kFirst ? kKindFirstDisc : kKindAlone);
-      retired_.push_back(build_job(t.r[0], pair ? &t.r[1] : nullptr, set_, kind, ++serial_, cycle_));
+      job = Skid{t.r[0], pair ? t.r[1] : Retire(), pair, kind};
+    }
+    if (second || form) {
+      if (!taken) {
+        retired_.push_back(build_job(job.a, job.pair ? &job.b : nullptr, set_, job.kind, ++serial_, cycle_));
+      } else {
+        if (skid_valid_) fail("retire lost at a full skid register");
+        if (skid_valid_last_) cnt_.skid_chain++;
+        cnt_.skid_waits++;
+        skid_ = job;
+        skid_valid_ = true;
+      }
     }
   }
+  skid_valid_last_ = skid_valid_;
 
   // Retire protocol and FTQ indices
   for (int i = 0; i < 2; i++) {
@@ -2093,14 +2129,16 @@ int Bench::run() {
          static_cast<unsigned long long>(cnt_.ind_writes),
          static_cast<unsigned long long>(cnt_.two_ind));
   printf("  committed jobs: alone %llu, pair %llu, split pair %llu, A after a discarded SECOND %llu, "
-         "FIRST with its SECOND discarded at once %llu; parts that waited after the discard %llu; pairs with work "
-         "in B only %llu\n",
+         "FIRST with its SECOND discarded at once %llu; parts that waited after the discard %llu; retire jobs "
+         "delayed in the skid register %llu (%llu behind another); pairs with work in B only %llu\n",
          static_cast<unsigned long long>(cnt_.kinds[kKindAlone]),
          static_cast<unsigned long long>(cnt_.kinds[kKindPair]),
          static_cast<unsigned long long>(cnt_.kinds[kKindSplit]),
          static_cast<unsigned long long>(cnt_.kinds[kKindOrphan]),
          static_cast<unsigned long long>(cnt_.kinds[kKindFirstDisc]),
          static_cast<unsigned long long>(cnt_.late_orphans),
+         static_cast<unsigned long long>(cnt_.skid_waits),
+         static_cast<unsigned long long>(cnt_.skid_chain),
          static_cast<unsigned long long>(cnt_.b_only));
   printf("  commits without reads %llu, weight writes without a status write %llu, loop updates "
          "without reads %llu, decisions the commit threshold would change %llu\n",
@@ -2170,7 +2208,9 @@ int Bench::run() {
                {"split pairs, B retired later", cnt_.kinds[kKindSplit]},
                {"jobs of A after its SECOND was discarded", cnt_.kinds[kKindOrphan]},
                {"FIRSTs whose SECOND was discarded in their retire cycle", cnt_.kinds[kKindFirstDisc]},
-               {"parts that waited after their SECOND was discarded", cnt_.late_orphans},
+               {"parts discarded together with the other hart's part", cnt_.late_orphans},
+               {"retire jobs that waited in the skid register", cnt_.skid_waits},
+               {"retire jobs that waited behind another in the skid register", cnt_.skid_chain},
                {"pairs with work in B only", cnt_.b_only},
                {"commits with both blocks training", cnt_.both_train},
                {"commits with both blocks on one 1D row", cnt_.shared_rows},
