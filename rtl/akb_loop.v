@@ -21,6 +21,9 @@ module akb_loop (
     input  wire [  7:0] btb_s1_off_p1,
     input  wire [ 39:0] hist_loop_cnt_p3,
     input  wire         trn_loop_valid,
+    // The training chain reads its own copy of the oldest job, which the
+    // bound checker compares with these
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire         trn_loop_hart,
     input  wire [  3:0] trn_loop_slot_valid,
     input  wire [187:0] trn_loop_pc,
@@ -30,6 +33,8 @@ module akb_loop (
     input  wire [255:0] trn_loop_hot,
     input  wire [ 39:0] trn_loop_cnt,
     input  wire [  3:0] trn_loop_alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [182:0] trn_loop_next,
     output wire [  3:0] loop_hit_p3,
     output wire [ 23:0] loop_id_p3,
     output wire [  3:0] loop_dir_p3,
@@ -264,21 +269,165 @@ module akb_loop (
   // Training, slot by slot on the table left by the slots before
   // ===========================================================================
   // Each slot sees its recorded entry and the ways of its allocation set as
-  // the earlier slots of the job left them. The compares of the recorded
-  // ids, sets and tags depend on the job alone, so only the outcome and the
-  // allocated way of each earlier slot come late.
+  // the earlier slots of the job left them. The unit keeps its own copy of
+  // the oldest job's loop fields, loaded from trn_loop_next as akb_train
+  // loads its register, and beside it everything that depends on the job
+  // alone: the key-free parts of the set and tag hashes and the compares
+  // between slots. The chain of slots then starts from registers, and the
+  // commit gates only the table write at its end. The hashes take the key of
+  // the cycle before, which a commit always shares: a key changes only at the
+  // end of a drain, after a cycle in which no job was held or built.
 
-  wire [AKB_KEY_W-1:0] loop_key_tr = trn_loop_hart ? ctl_key1 : ctl_key0;
+  localparam integer SETS = ENTRIES / WAYS;
+  localparam integer TO_LANE_W = 91;
+  localparam integer TO_PC_LSB = 0;
+  localparam integer TO_OFF_LSB = 43;
+  localparam integer TO_TAKEN_LSB = 51;
+  localparam integer TO_WRONG_LSB = 53;
+  localparam integer TO_SV_LSB = 55;
+  localparam integer TO_HIT_LSB = 57;
+  localparam integer TO_ID_LSB = 59;
+  localparam integer TO_CNT_LSB = 71;
+  localparam integer TO_HART_BIT = 2 * TO_LANE_W;
+
+  // ---------------------------------------------------------------------------
+  // Job fields of the next cycle
+  // ---------------------------------------------------------------------------
+  wire                   loop_hart_nx = trn_loop_next[TO_HART_BIT];
+  wire [  AKB_KEY_W-1:0] loop_key_nx = loop_hart_nx ? ctl_key1 : ctl_key0;
+  wire [      SLOTS-1:0] loop_sv_nx;
+  wire [      SLOTS-1:0] loop_taken_nx;
+  wire [      SLOTS-1:0] loop_hit_nx;
+  wire [      SLOTS-1:0] loop_alloc_nx;
+  wire [ SLOTS*ID_W-1:0] loop_id_nx;
+  wire [SLOTS*CNT_W-1:0] loop_cnt_nx;
+  wire [SLOTS*SET_W-1:0] loop_pset_nx;
+  wire [SLOTS*TAG_W-1:0] loop_ptag_nx;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_next_job
+      localparam integer LANE = slot / AKB_SLOTS;
+      localparam integer PART = slot % AKB_SLOTS;
+      localparam integer BASE = LANE * TO_LANE_W;
+
+      wire [PC_W-1:0] pc = {
+        trn_loop_next[BASE+TO_PC_LSB+:PC_W-AKB_OFF_W],
+        trn_loop_next[BASE+TO_OFF_LSB+PART*AKB_OFF_W+:AKB_OFF_W]
+      };
+
+      assign loop_sv_nx[slot] = trn_loop_next[BASE+TO_SV_LSB+PART];
+      assign loop_taken_nx[slot] = trn_loop_next[BASE+TO_TAKEN_LSB+PART];
+      assign loop_hit_nx[slot] = trn_loop_next[BASE+TO_HIT_LSB+PART];
+      assign loop_alloc_nx[slot] = trn_loop_next[BASE+TO_WRONG_LSB+PART];
+      assign loop_id_nx[slot*ID_W+:ID_W] = trn_loop_next[BASE+TO_ID_LSB+PART*ID_W+:ID_W];
+      assign loop_cnt_nx[slot*CNT_W+:CNT_W] = trn_loop_next[BASE+TO_CNT_LSB+PART*CNT_W+:CNT_W];
+      assign loop_pset_nx[slot*SET_W+:SET_W] = akb_loop_set(pc, loop_key_nx, loop_hart_nx);
+      assign loop_ptag_nx[slot*TAG_W+:TAG_W] = akb_loop_tag(pc, loop_key_nx, loop_hart_nx);
+    end
+  endgenerate
+
+  // Pair compares, earlier slot j and later slot k at bit j * SLOTS + k
+  reg     [SLOTS*SLOTS-1:0] loop_same_id_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_same_tag_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_same_pset_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_same_set_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_cnt_eq_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_cnt_ge_nx;
+  reg     [      SLOTS-1:0] loop_cnt_zero_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_in_set_nx;
+  integer                   early;
+  integer                   late;
+
+  always @(*) begin
+    loop_same_id_nx   = {SLOTS * SLOTS{1'b0}};
+    loop_same_tag_nx  = {SLOTS * SLOTS{1'b0}};
+    loop_same_pset_nx = {SLOTS * SLOTS{1'b0}};
+    loop_same_set_nx  = {SLOTS * SLOTS{1'b0}};
+    loop_cnt_eq_nx    = {SLOTS * SLOTS{1'b0}};
+    loop_cnt_ge_nx    = {SLOTS * SLOTS{1'b0}};
+    loop_in_set_nx    = {SLOTS * SLOTS{1'b0}};
+    for (late = 0; late < SLOTS; late = late + 1) begin
+      loop_cnt_zero_nx[late] = (loop_cnt_nx[late*CNT_W+:CNT_W] == {CNT_W{1'b0}});
+      for (early = 0; early < late; early = early + 1) begin
+        loop_same_id_nx[early*SLOTS+late] =
+            (loop_id_nx[early*ID_W+:ID_W] == loop_id_nx[late*ID_W+:ID_W]);
+        loop_same_tag_nx[early*SLOTS+late] =
+            (loop_ptag_nx[early*TAG_W+:TAG_W] == loop_ptag_nx[late*TAG_W+:TAG_W]);
+        loop_same_pset_nx[early*SLOTS+late] =
+            (loop_pset_nx[early*SET_W+:SET_W] == loop_pset_nx[late*SET_W+:SET_W]);
+        loop_cnt_eq_nx[early*SLOTS+late] =
+            (loop_cnt_nx[late*CNT_W+:CNT_W] == loop_cnt_nx[early*CNT_W+:CNT_W]);
+        loop_cnt_ge_nx[early*SLOTS+late] =
+            (loop_cnt_nx[late*CNT_W+:CNT_W] >= loop_cnt_nx[early*CNT_W+:CNT_W]);
+        // Set of the earlier slot against the later slot's recorded id, and
+        // the earlier slot's recorded id against the later slot's set
+        loop_same_set_nx[early*SLOTS+late] =
+            (loop_pset_nx[early*SET_W+:SET_W] == loop_id_nx[late*ID_W+WAY_W+:SET_W]);
+        loop_in_set_nx[early*SLOTS+late] =
+            (loop_id_nx[early*ID_W+WAY_W+:SET_W] == loop_pset_nx[late*SET_W+:SET_W]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job registers
+  // ---------------------------------------------------------------------------
+  // No reset, like the register in akb_train, because nothing is written
+  // without a commit
+  reg     [        SLOTS-1:0] loop_sv_tr;
+  reg     [        SLOTS-1:0] loop_taken_tr;
+  reg     [        SLOTS-1:0] loop_hit_tr;
+  reg     [        SLOTS-1:0] loop_alloc_tr;
+  reg     [   SLOTS*ID_W-1:0] loop_id_tr;
+  reg     [  SLOTS*CNT_W-1:0] loop_cnt_tr;
+  reg     [  SLOTS*SET_W-1:0] loop_pset_tr;
+  reg     [  SLOTS*TAG_W-1:0] loop_ptag_tr;
+  reg     [SLOTS*ENTRIES-1:0] loop_hot_tr;
+  reg     [  SLOTS*SLOTS-1:0] loop_same_id_tr;
+  reg     [  SLOTS*SLOTS-1:0] loop_same_tag_tr;
+  reg     [  SLOTS*SLOTS-1:0] loop_same_pset_tr;
+  reg     [  SLOTS*SLOTS-1:0] loop_same_set_tr;
+  reg     [  SLOTS*SLOTS-1:0] loop_in_set_tr;
+  reg     [   SLOTS*SETS-1:0] loop_set_hot_tr;
+  reg     [  SLOTS*SLOTS-1:0] loop_cnt_eq_tr;
+  reg     [  SLOTS*SLOTS-1:0] loop_cnt_ge_tr;
+  reg     [        SLOTS-1:0] loop_cnt_zero_tr;
+  integer                     hot_slot;
+
+  always @(posedge clk) begin
+    loop_sv_tr        <= loop_sv_nx;
+    loop_taken_tr     <= loop_taken_nx;
+    loop_hit_tr       <= loop_hit_nx;
+    loop_alloc_tr     <= loop_alloc_nx;
+    loop_id_tr        <= loop_id_nx;
+    loop_cnt_tr       <= loop_cnt_nx;
+    loop_pset_tr      <= loop_pset_nx;
+    loop_ptag_tr      <= loop_ptag_nx;
+    loop_same_id_tr   <= loop_same_id_nx;
+    loop_same_tag_tr  <= loop_same_tag_nx;
+    loop_same_pset_tr <= loop_same_pset_nx;
+    loop_same_set_tr  <= loop_same_set_nx;
+    loop_in_set_tr    <= loop_in_set_nx;
+    loop_cnt_eq_tr    <= loop_cnt_eq_nx;
+    loop_cnt_ge_tr    <= loop_cnt_ge_nx;
+    loop_cnt_zero_tr  <= loop_cnt_zero_nx;
+    for (hot_slot = 0; hot_slot < SLOTS; hot_slot = hot_slot + 1) begin
+      loop_hot_tr[hot_slot*ENTRIES+:ENTRIES] <= {{(ENTRIES - 1) {1'b0}}, 1'b1}
+          << loop_id_nx[hot_slot*ID_W+:ID_W];
+      loop_set_hot_tr[hot_slot*SETS+:SETS] <= {{(SETS - 1) {1'b0}}, 1'b1}
+          << loop_pset_nx[hot_slot*SET_W+:SET_W];
+    end
+  end
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_train
-      wire [PC_W-1:0] pc = trn_loop_pc[slot*PC_W+:PC_W];
-      wire [TAG_W-1:0] tag = akb_loop_tag(pc, loop_key_tr, trn_loop_hart);
-      wire [SET_W-1:0] set = akb_loop_set(pc, loop_key_tr, trn_loop_hart);
-      wire [ID_W-1:0] id = trn_loop_id[slot*ID_W+:ID_W];
-      wire [ENTRIES-1:0] hot = trn_loop_hot[slot*ENTRIES+:ENTRIES];
-      wire [CNT_W-1:0] cnt = trn_loop_cnt[slot*CNT_W+:CNT_W];
-      wire on = trn_loop_valid & trn_loop_slot_valid[slot];
+      wire [TAG_W-1:0] tag = loop_ptag_tr[slot*TAG_W+:TAG_W];
+      wire [SET_W-1:0] set = loop_pset_tr[slot*SET_W+:SET_W];
+      wire [SETS-1:0] set_hot = loop_set_hot_tr[slot*SETS+:SETS];
+      wire [ID_W-1:0] id = loop_id_tr[slot*ID_W+:ID_W];
+      wire [ENTRIES-1:0] hot = loop_hot_tr[slot*ENTRIES+:ENTRIES];
+      wire [CNT_W-1:0] cnt = loop_cnt_tr[slot*CNT_W+:CNT_W];
+      wire on = loop_sv_tr[slot];
 
       // Table as it stands, read through the one-hot copy of the id
       reg base_valid;
@@ -314,36 +463,34 @@ module akb_loop (
       wire [SRC_W-1:0] src_eq;
       wire [SRC_W-1:0] src_ge;
 
-      // Stored trip of every entry, so the recorded id picks one bit
-      wire [ENTRIES-1:0] entry_eq;
-      wire [ENTRIES-1:0] entry_ge;
-
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_trip
-        assign entry_eq[entry] = (cnt == loop_trip[entry*CNT_W+:CNT_W]);
-        assign entry_ge[entry] = (cnt >= loop_trip[entry*CNT_W+:CNT_W]);
-      end
-
-      assign src_eq[SRC_BASE] = |(entry_eq & hot);
-      assign src_ge[SRC_BASE] = |(entry_ge & hot);
-      assign src_eq[SRC_ZERO] = (cnt == {CNT_W{1'b0}});
+      // Stored trip of the recorded entry
+      assign src_eq[SRC_BASE] = (cnt == base_trip);
+      assign src_ge[SRC_BASE] = (cnt >= base_trip);
+      assign src_eq[SRC_ZERO] = loop_cnt_zero_tr[slot];
       assign src_ge[SRC_ZERO] = 1'b1;
 
       for (source = 0; source < SLOTS; source = source + 1) begin : g_source
         if (source < slot) begin : g_earlier
-          assign src_eq[SRC_CNT+source] = (cnt == g_train[source].cnt);
-          assign src_ge[SRC_CNT+source] = (cnt >= g_train[source].cnt);
+          assign src_eq[SRC_CNT+source] = loop_cnt_eq_tr[source*SLOTS+slot];
+          assign src_ge[SRC_CNT+source] = loop_cnt_ge_tr[source*SLOTS+slot];
         end else begin : g_later
           assign src_eq[SRC_CNT+source] = 1'b0;
           assign src_ge[SRC_CNT+source] = 1'b0;
         end
       end
 
+      // Ways of the allocation set, read through the one-hot copy of the set
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
-        localparam [WAY_W-1:0] WAY_ID = way;
-        wire [ID_W-1:0] loop_entry = {set, WAY_ID};
+        wire [SETS-1:0] valid_ways;
+        wire [SETS-1:0] weak_ways;
 
-        assign base_free[way] = ~loop_valid[loop_entry];
-        assign base_weak[way] = (loop_conf[loop_entry*CONF_W+:CONF_W] == {CONF_W{1'b0}});
+        for (entry = 0; entry < SETS; entry = entry + 1) begin : g_set
+          assign valid_ways[entry] = loop_valid[entry*WAYS+way];
+          assign weak_ways[entry]  = (loop_conf[(entry*WAYS+way)*CONF_W+:CONF_W] == {CONF_W{1'b0}});
+        end
+
+        assign base_free[way] = ~|(set_hot & valid_ways);
+        assign base_weak[way] = |(set_hot & weak_ways);
       end
 
       // Writes of the earlier slots, oldest first. A way that an earlier
@@ -352,9 +499,9 @@ module akb_loop (
         wire prior_new = g_train[prior].fresh;
         wire prior_hit = g_train[prior].we & ~prior_new;
         wire [WAY_W-1:0] prior_way = g_train[prior].wway;
-        wire same_id = (g_train[prior].id == id);
-        wire same_set = (g_train[prior].set == id[ID_W-1:WAY_W]);
-        wire own_set = (g_train[prior].set == set);
+        wire same_id = loop_same_id_tr[prior*SLOTS+slot];
+        wire same_set = loop_same_set_tr[prior*SLOTS+slot];
+        wire own_set = loop_same_pset_tr[prior*SLOTS+slot];
         wire same_entry = (prior_hit & same_id)
             | (prior_new & same_set & (prior_way == id[WAY_W-1:0]));
 
@@ -391,7 +538,7 @@ module akb_loop (
         end
 
         wire out_valid = same_entry | in_valid;
-        wire out_same = same_entry ? (g_train[prior].tag == tag) : in_same;
+        wire out_same = same_entry ? loop_same_tag_tr[prior*SLOTS+slot] : in_same;
         wire out_dir = same_entry ? g_train[prior].wdir : in_dir;
         wire [CNT_W-1:0] out_trip = same_entry ? g_train[prior].wtrip : in_trip;
         wire [SRC_W-1:0] out_src = same_entry ? g_train[prior].wsrc : in_src;
@@ -402,7 +549,7 @@ module akb_loop (
 
         for (way = 0; way < WAYS; way = way + 1) begin : g_prior_way
           localparam [WAY_W-1:0] WAY_ID = way;
-          wire here = (prior_hit & (g_train[prior].id == {set, WAY_ID}))
+          wire here = (prior_hit & loop_in_set_tr[prior*SLOTS+slot] & (g_train[prior].id[WAY_W-1:0] == WAY_ID))
               | (prior_new & own_set & (prior_way == WAY_ID));
           assign out_taken[way] = in_taken[way] | (here & prior_new);
           assign out_free[way]  = in_free[way] & ~here;
@@ -451,7 +598,7 @@ module akb_loop (
 
       wire at_trip = |(view_src & src_eq);
       wire reached_trip = |(view_src & src_ge);
-      wire moved = (trn_loop_taken[slot] != view_dir) & ~at_trip;
+      wire moved = (loop_taken_tr[slot] != view_dir) & ~at_trip;
       // No slot reads the source of the last one
       /* verilator lint_off UNUSEDSIGNAL */
       wire [SRC_W-1:0] wsrc = (~we | fresh) ? ONE_ZERO
@@ -460,10 +607,10 @@ module akb_loop (
 
       akb_loop_rule u_rule (
           .loop_on         (on),
-          .loop_hit        (trn_loop_hit[slot]),
-          .loop_alloc      (trn_loop_alloc[slot]),
-          .loop_taken      (trn_loop_taken[slot]),
-          .loop_cnt        (trn_loop_cnt[slot*CNT_W+:CNT_W]),
+          .loop_hit        (loop_hit_tr[slot]),
+          .loop_alloc      (loop_alloc_tr[slot]),
+          .loop_taken      (loop_taken_tr[slot]),
+          .loop_cnt        (cnt),
           .loop_set        (set),
           .loop_id         (id),
           .loop_entry_valid(view_valid),
@@ -495,8 +642,8 @@ module akb_loop (
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_outcome
-      assign loop_we_tr[slot] = g_train[slot].we;
-      assign loop_new_tr[slot] = g_train[slot].fresh;
+      assign loop_we_tr[slot] = trn_loop_valid & g_train[slot].we;
+      assign loop_new_tr[slot] = trn_loop_valid & g_train[slot].fresh;
       assign loop_wid_tr[slot*ID_W+:ID_W] = g_train[slot].wid;
     end
   endgenerate
@@ -519,7 +666,7 @@ module akb_loop (
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_sel
         wire hit_write = g_train[slot].we & ~g_train[slot].fresh;
         assign sel[slot] = (hit_write & g_train[slot].hot[entry])
-            | (g_train[slot].fresh & (g_train[slot].set == ENTRY_ID[ID_W-1:WAY_W])
+            | (g_train[slot].fresh & g_train[slot].set_hot[entry/WAYS]
                & (g_train[slot].wway == ENTRY_ID[WAY_W-1:0]));
       end
 
@@ -544,7 +691,7 @@ module akb_loop (
           loop_dir_q   <= 1'b0;
           loop_trip_q  <= {CNT_W{1'b0}};
           loop_conf_q  <= {CONF_W{1'b0}};
-        end else if (|sel) begin
+        end else if (trn_loop_valid && (|sel)) begin
           loop_valid_q <= 1'b1;
           case (last)
             2'd3: begin

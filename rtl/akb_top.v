@@ -324,6 +324,7 @@ module akb_top #(
   wire [          255:0] trn_loop_hot;
   wire [           39:0] trn_loop_cnt;
   wire [            3:0] trn_loop_alloc;
+  wire [          182:0] trn_loop_next;
   wire                   trn_btb_valid;
   wire [            8:0] trn_btb_set;
   wire [            1:0] trn_btb_way;
@@ -737,6 +738,7 @@ module akb_top #(
       .trn_loop_hot       (trn_loop_hot),
       .trn_loop_cnt       (trn_loop_cnt),
       .trn_loop_alloc     (trn_loop_alloc),
+      .trn_loop_next      (trn_loop_next),
       .loop_hit_p3        (loop_hit_p3),
       .loop_id_p3         (loop_id_p3),
       .loop_dir_p3        (loop_dir_p3),
@@ -958,6 +960,7 @@ module akb_top #(
       .trn_loop_hot       (trn_loop_hot),
       .trn_loop_cnt       (trn_loop_cnt),
       .trn_loop_alloc     (trn_loop_alloc),
+      .trn_loop_next      (trn_loop_next),
       .trn_btb_valid      (trn_btb_valid),
       .trn_btb_set        (trn_btb_set),
       .trn_btb_way        (trn_btb_way),

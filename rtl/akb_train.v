@@ -94,6 +94,8 @@ module akb_train #(
     output wire [255:0] trn_loop_hot,
     output wire [ 39:0] trn_loop_cnt,
     output wire [  3:0] trn_loop_alloc,
+    // Loop fields of the oldest job of the next cycle
+    output wire [182:0] trn_loop_next,
 
     // BTB and indirect tables
     output wire        trn_btb_valid,
@@ -198,6 +200,7 @@ module akb_train #(
       .trn_a_job        (trn_a_job),
       .trn_a_loop       (trn_a_loop),
       .trn_a_loop_hot   (trn_loop_hot),
+      .trn_a_loop_next  (trn_loop_next),
       .trn_b_valid      (trn_b_valid),
       .trn_b_job        (trn_b_job),
       .trn_commit       (trn_commit_valid),

@@ -21,6 +21,7 @@ module akb_train_buffer #(
     output wire [8*RS_DEPTH+666-1:0] trn_a_job,
     output wire [             182:0] trn_a_loop,
     output wire [             255:0] trn_a_loop_hot,
+    output wire [             182:0] trn_a_loop_next,
     output wire                      trn_b_valid,
     output wire [8*RS_DEPTH+666-1:0] trn_b_job,
     input  wire                      trn_commit,
@@ -424,7 +425,8 @@ module akb_train_buffer #(
 
   assign trn_a_need     = trn_a_need_q;
   assign trn_a_loop     = trn_a_loop_q;
-  assign trn_a_loop_hot = trn_a_loop_hot_q;
+  assign trn_a_loop_hot  = trn_a_loop_hot_q;
+  assign trn_a_loop_next = trn_a_next[0+:AKB_TO_W];
 
   // ===========================================================================
   // Order queues

@@ -8,11 +8,28 @@ module akb_loop_chk (
     input logic         clk_tables,
     input logic         rst_n,
     input logic [  1:0] ctl_level,
+    input logic [ 31:0] ctl_key0,
+    input logic [ 31:0] ctl_key1,
     input logic         ctl_sweep,
     input logic         trn_loop_valid,
+    input logic         trn_loop_hart,
     input logic [  3:0] trn_loop_slot_valid,
+    input logic [187:0] trn_loop_pc,
+    input logic [  3:0] trn_loop_taken,
+    input logic [  3:0] trn_loop_hit,
     input logic [ 23:0] trn_loop_id,
     input logic [255:0] trn_loop_hot,
+    input logic [ 39:0] trn_loop_cnt,
+    input logic [  3:0] trn_loop_alloc,
+    input logic [  3:0] loop_sv_tr,
+    input logic [  3:0] loop_taken_tr,
+    input logic [  3:0] loop_hit_tr,
+    input logic [  3:0] loop_alloc_tr,
+    input logic [ 23:0] loop_id_tr,
+    input logic [ 39:0] loop_cnt_tr,
+    input logic [255:0] loop_hot_tr,
+    input logic [ 15:0] loop_set_tr,
+    input logic [ 39:0] loop_tag_tr,
     input logic [  3:0] loop_look_p2,
     input logic [ 63:0] loop_valid,
     input logic [639:0] loop_trip,
@@ -30,6 +47,7 @@ module akb_loop_chk (
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off UNUSEDSIGNAL */
   `include "akb_defs.vh"
+  `include "akb_hash.vh"
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
@@ -67,6 +85,31 @@ module akb_loop_chk (
     assert property (trn_loop_valid && trn_loop_slot_valid[slot] |->
                      trn_loop_hot[64*slot+:64] == 64'd1 << trn_loop_id[6*slot+:6])
     else $error("slot %0d one-hot id differs from its id", slot);
+  end
+
+  // The unit's own copy of the oldest job matches the fields of akb_train,
+  // and its hashes, taken with the key of the cycle before, match the key of
+  // every commit
+  ap_train_copy :
+  assert property ((loop_sv_tr & {4{trn_loop_valid}}) == trn_loop_slot_valid
+                   && loop_taken_tr == trn_loop_taken && loop_hit_tr == trn_loop_hit
+                   && loop_alloc_tr == trn_loop_alloc && loop_id_tr == trn_loop_id
+                   && loop_cnt_tr == trn_loop_cnt && loop_hot_tr == trn_loop_hot)
+  else $error("own copy of the oldest job differs from the training unit's");
+
+  ap_train_key :
+  assert property (trn_loop_valid |-> $stable(ctl_key0) && $stable(ctl_key1))
+  else $error("key changed in the cycle of a loop commit");
+
+  for (genvar slot = 0; slot < 4; slot++) begin : g_hash
+    logic [31:0] chk_key;
+    assign chk_key = trn_loop_hart ? ctl_key1 : ctl_key0;
+
+    ap_train_hash :
+    assert property (trn_loop_valid |->
+        loop_set_tr[4*slot+:4] == akb_loop_set(trn_loop_pc[47*slot+:47], chk_key, trn_loop_hart)
+        && loop_tag_tr[10*slot+:10] == akb_loop_tag(trn_loop_pc[47*slot+:47], chk_key, trn_loop_hart))
+    else $error("slot %0d loop set or tag differs from the hash of its PC", slot);
   end
 
   ap_train_level :
