@@ -348,6 +348,7 @@ dict set share akb_train trn_loop_id            0.32
 dict set share akb_train trn_loop_hot           0.28
 dict set share akb_train trn_loop_cnt           0.40
 dict set share akb_train trn_loop_alloc         0.40
+dict set share akb_train trn_loop_next          0.55
 dict set share akb_train trn_btb_valid          0.45
 dict set share akb_train trn_btb_set            0.40
 dict set share akb_train trn_btb_way            0.45
