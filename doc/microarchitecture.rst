@@ -1144,12 +1144,20 @@ that the queue read does not precede the loop training rule. The fields that
 the loop table trains on (block PC, slot offsets, directions,
 mispredictions, loop hits, ids, trip counts and the hart) are held in a
 register of their own. In every cycle it is loaded with the job that will be
-oldest in the next cycle, chosen among A, B, the job behind B and the new job
-by the commit, the drop and the push, so that the loop training rule starts
-from a register and not from the job mux. Each slot's recorded loop id is
-loaded beside it in one-hot form as well (``trn_loop_hot``), and the loop
-table selects the recorded entry of a slot, for its read and for a hit's
-write, from this copy instead of decoding the id.
+oldest in the next cycle, chosen among A, B, the job behind B and the new
+job by the commit, the drop and the push, so that the loop training rule
+starts from a register and not from the job mux. Each slot's recorded loop
+id is loaded beside it in one-hot form as well (``trn_loop_hot``). The same
+choice leaves the unit as ``trn_loop_next``, and akb_loop loads its own copy
+of these fields from it in the same cycle. Beside that copy akb_loop
+registers what depends on the job alone: each slot's loop set and tag, the
+set in one-hot form, and the compares between the slots of the job (ids,
+sets, tags and counts). The hashes take the key of the cycle before the
+commit, which is the key of the commit, because a key changes only at the
+end of a drain, after a cycle in which no job is held or built. The loop
+table selects the recorded entry of a slot and the ways of its allocation
+set from the one-hot copies instead of decoding them, and the commit
+(``trn_loop_valid``) gates only the table write at the end of the rule.
 
 A BTB write is skipped at the commit of its job when it repeats the last BTB
 write committed before it, that is when set, way, allocation flag, valid
@@ -1226,8 +1234,9 @@ NOT_TAKEN outcome, with c the replica count of its recorded entry:
 
 The slots are applied in the slot order of the job, each on the table that
 the slots before it left. When several slots write one entry the last one
-wins. Each slot compares c with the trip count of every entry, so the
-recorded entry's equal and reached bits are selected like its other fields.
+wins. Each slot compares c with the trip count of its recorded entry as the
+table holds it, and with the counts of the earlier slots of the job, so a
+slot's view carries only which of these trip counts it holds.
 
 BTB rule
 --------
