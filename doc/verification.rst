@@ -420,9 +420,11 @@ Proof                         States                                        Resu
                               creation order or dropped, writing the        551 s
                               status row of each block. A FIRST retired
                               alone waits for its SECOND, or forms a job
-                              alone once its SECOND is discarded. The
-                              waiting jobs are exactly those created and
-                              neither committed nor dropped
+                              alone once its SECOND is discarded, and a
+                              retire job that finds the cycle taken waits
+                              one cycle in the skid register. The waiting
+                              jobs are exactly those created and neither
+                              committed nor dropped
 ``akb_train.cover``           A job and a pair job commit, a SECOND joins   Covered at
                               its held FIRST, a retire follows a redirect   depth 14,
                               of its entry and meets a flush-all of its     232 s
@@ -879,8 +881,8 @@ The list gives every check that failed, was not run or leaves a point open.
 * That every entry is eventually retired or discarded depends on the back
   end and is not proved.
 * The simulation of the properties ran one seed. In it only three held parts
-  formed their job alone, and the run does not count whether any waited
-  behind a retire job. No restart reached the limit of 6 cycles, so the
+  formed their job alone, and the run does not count whether a retire waited
+  in the skid register. No restart reached the limit of 6 cycles, so the
   limit property is not shown to be non-vacuous there.
 * The proof depths and times of Proofs, the reach of the simulation of the
   properties and the mutant rows by unit were measured before the timing
