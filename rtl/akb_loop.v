@@ -633,6 +633,19 @@ module akb_loop (
     end
   endgenerate
 
+  // Write data of each slot
+  wire [       SLOTS-1:0] loop_wdir_tr;
+  wire [ SLOTS*CNT_W-1:0] loop_wtrip_tr;
+  wire [SLOTS*CONF_W-1:0] loop_wconf_tr;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_wdata
+      assign loop_wdir_tr[slot] = g_train[slot].wdir;
+      assign loop_wtrip_tr[slot*CNT_W+:CNT_W] = g_train[slot].wtrip;
+      assign loop_wconf_tr[slot*CONF_W+:CONF_W] = g_train[slot].wconf;
+    end
+  endgenerate
+
   // Slot outcomes for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [     SLOTS-1:0] loop_we_tr;
@@ -670,13 +683,40 @@ module akb_loop (
                & (g_train[slot].wway == ENTRY_ID[WAY_W-1:0]));
       end
 
-      wire [       1:0] last = sel[3] ? 2'd3 : sel[2] ? 2'd2 : sel[1] ? 2'd1 : 2'd0;
+      // The last writer of the entry, one-hot. A hit finds the tag it would
+      // write, so only an allocation writes one.
+      wire [SLOTS-1:0] pick = sel & ~{1'b0, sel[3], |sel[3:2], |sel[3:1]};
+      wire [SLOTS-1:0] fresh_sel;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_fresh
+        assign fresh_sel[slot] = g_train[slot].fresh & g_train[slot].set_hot[entry/WAYS]
+                               & (g_train[slot].wway == ENTRY_ID[WAY_W-1:0]);
+      end
 
-      reg               loop_valid_q;
-      reg  [ TAG_W-1:0] loop_tag_q;
-      reg               loop_dir_q;
-      reg  [ CNT_W-1:0] loop_trip_q;
-      reg  [CONF_W-1:0] loop_conf_q;
+      wire [SLOTS-1:0] tag_pick = fresh_sel & ~{1'b0, fresh_sel[3], |fresh_sel[3:2], |fresh_sel[3:1]};
+
+      reg [TAG_W-1:0] new_tag;
+      reg new_dir;
+      reg [CNT_W-1:0] new_trip;
+      reg [CONF_W-1:0] new_conf;
+      integer writer;
+      always @(*) begin
+        new_tag  = {TAG_W{1'b0}};
+        new_dir  = 1'b0;
+        new_trip = {CNT_W{1'b0}};
+        new_conf = {CONF_W{1'b0}};
+        for (writer = 0; writer < SLOTS; writer = writer + 1) begin
+          new_tag  = new_tag | ({TAG_W{tag_pick[writer]}} & loop_ptag_tr[writer*TAG_W+:TAG_W]);
+          new_dir  = new_dir | (pick[writer] & loop_wdir_tr[writer]);
+          new_trip = new_trip | ({CNT_W{pick[writer]}} & loop_wtrip_tr[writer*CNT_W+:CNT_W]);
+          new_conf = new_conf | ({CONF_W{pick[writer]}} & loop_wconf_tr[writer*CONF_W+:CONF_W]);
+        end
+      end
+
+      reg              loop_valid_q;
+      reg [ TAG_W-1:0] loop_tag_q;
+      reg              loop_dir_q;
+      reg [ CNT_W-1:0] loop_trip_q;
+      reg [CONF_W-1:0] loop_conf_q;
 
       always @(posedge clk_tables or negedge rst_n) begin
         if (!rst_n) begin
@@ -693,32 +733,10 @@ module akb_loop (
           loop_conf_q  <= {CONF_W{1'b0}};
         end else if (trn_loop_valid && (|sel)) begin
           loop_valid_q <= 1'b1;
-          case (last)
-            2'd3: begin
-              loop_tag_q  <= g_train[3].tag;
-              loop_dir_q  <= g_train[3].wdir;
-              loop_trip_q <= g_train[3].wtrip;
-              loop_conf_q <= g_train[3].wconf;
-            end
-            2'd2: begin
-              loop_tag_q  <= g_train[2].tag;
-              loop_dir_q  <= g_train[2].wdir;
-              loop_trip_q <= g_train[2].wtrip;
-              loop_conf_q <= g_train[2].wconf;
-            end
-            2'd1: begin
-              loop_tag_q  <= g_train[1].tag;
-              loop_dir_q  <= g_train[1].wdir;
-              loop_trip_q <= g_train[1].wtrip;
-              loop_conf_q <= g_train[1].wconf;
-            end
-            default: begin
-              loop_tag_q  <= g_train[0].tag;
-              loop_dir_q  <= g_train[0].wdir;
-              loop_trip_q <= g_train[0].wtrip;
-              loop_conf_q <= g_train[0].wconf;
-            end
-          endcase
+          if (|fresh_sel) loop_tag_q <= new_tag;
+          loop_dir_q  <= new_dir;
+          loop_trip_q <= new_trip;
+          loop_conf_q <= new_conf;
         end
       end
 
