@@ -116,11 +116,11 @@ of `make coverage` from the data of that run.
 | Line and branch coverage of the shipped RTL, cover properties | 2,454 of 2,455 lines (99.96%), 983 of 992 branches (99.1%), 163 of 163 cover properties hit | at least 90% each, all hit | `make coverage`, be55cbd |
 | Mutants | 30 of 30 rows in the count killed, none waived | at most 2 waived | `make mutants`, 3e6eb8a |
 | Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 5 to 20), 2 covers; none fails; simulation of the properties passed | every proof passes | `make formal`, 3e6eb8a |
-| Table state | 367,229 bits (44.83 KiB) | at most 48 KiB | `make synth`, be55cbd |
-| Table state in akb_bfn and akb_loop | 206,452 bits (25.20 KiB) | at most 32 KiB | `make synth`, be55cbd |
-| Whole design, all flops and macros | 436,044 bits (53.23 KiB) | | `make synth`, be55cbd |
-| Cells, registers, area | 572,094, 82,764, 95,229 um2 | | `make synth`, be55cbd |
-| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -87.1 ps, 1,274 failing endpoints | 0 or more | `make synth`, be55cbd |
+| Table state | 367,693 bits (44.88 KiB) | at most 48 KiB | `make synth`, ccc8599 |
+| Table state in akb_bfn and akb_loop | 206,916 bits (25.26 KiB) | at most 32 KiB | `make synth`, ccc8599 |
+| Whole design, all flops and macros | 437,244 bits (53.37 KiB) | | `make synth`, ccc8599 |
+| Cells, registers, area | 575,047, 83,964, 95,483 um2 | | `make synth`, ccc8599 |
+| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -137.4 ps, 344 failing endpoints | 0 or more | `make synth`, ccc8599 |
 | Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC) | 8 of 11. Every net routed, no router fault and no negative hold slack in all 11 | all 11 | `make pnr`, be55cbd with the constraints of f8b7f55 |
 | Hold buffers of akb_bfn (release 1.0: some 22,000) | 11,940 | | `make pnr-report`, be55cbd with the constraints of f8b7f55 |
 | Routed unit netlists proved equal to their RTL | 11 of 11, each within 1,800 s | all 11 | `make eqcheck`, be55cbd |
@@ -142,22 +142,25 @@ listed in Arkabutla-BPU Verification (Checks not run).
 
 | Item | Reason |
 |---|---|
-| `make synth` misses 2.604 ns by 87.1 ps (1,274 failing endpoints) | The failing endpoints fall into four groups: 988 loop table entries from the loop fields of the oldest training job (`trn_a_loop_q`, worst -87.1 ps, through the four-slot loop training rule), 253 return-stack entries from a BTB RAM (-55.9 ps), 23 P0 PC registers of akb_pipe from the redirect acceptance of akb_ftq (-37.9 ps) and 10 registers of akb_hist, nine from akb_ftq and one H_final bit from akb_bfn (-35.0 ps). Results move by tens of ps between runs for small text changes, and the layout estimate that synthesis prints gives the clock 5 ps to spare. The unit layouts are timed on their own (Unit layouts) |
+| `make synth` misses 2.604 ns by 137.4 ps (344 failing endpoints, ccc8599) | The failing endpoints fall into two groups: 296 loop table entries from the registered one-hot loop ids of akb_loop (`loop_hot_tr`, worst -137.4 ps, through the four-slot loop training rule) and 48 P0 PC registers of akb_pipe from the pipe select registers (-65.4 ps). The job-only parts of the loop rule are now registered a cycle ahead in akb_loop. The loop group had 988 endpoints and a worst slack of -87.1 ps on be55cbd, so it has fewer failing endpoints but a longer worst path. Its nets of high fan-out (each one-hot id bit, and the write enables and data of each slot, which reach all 64 entries) take about a third of the path in this synthesis. The unit layout of akb_loop meets the clock, with 30.4 ps at WC on ccc8599 (`make pnr-synth-akb_loop pnr-layout-akb_loop`). Results move by tens of ps between runs for small text changes, and the layout estimate that synthesis prints gives the clock 5 ps to spare. The unit layouts are timed on their own (Unit layouts) |
 | `pair_indirect.BASE` and `park_wait.2h.h0` fail and are listed in `dv/tests/known_issues.txt` (`make test`) | Their stimulus does not reach the required case with pairs: a committed pair whose blocks both end in a taken indirect jump at level BASE, and a parked restart block of hart 0 that waits for a commit of hart 1. Neither run has a model mismatch. `pair_indirect.BASE.seed54518` and `park_wait.2h.h0.at6000` reach the same cases with another seed and a later retire hold |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
 | An L0 record may write an after-next PC into an entry that the other hart has rewritten | It costs a wrong prediction only |
 | akb_l0 keeps a lane 1 bypass for two lanes with one PC, which a legal pair cannot have | The bypass serves only illegal pairs, against which the checkers assert |
-| A held FIRST part whose SECOND is discarded can wait without bound while a retire forms a job in every cycle | The part forms its job in the first cycle without a retire job, and the design does not bound that wait |
 | The L0 commit search takes the hart and key match registered in P3 | This holds only while no key changes with a non-blank block on the commit bus. The drain rule ensures that, because a key changes only after the pipeline, the park registers and the FTQ hold no non-blank block. The L0 checker asserts it (`ap_key_held_cmt`), and no run writes a key at the end of a drain on purpose beyond `drain_edge.2h` |
 | The FTQ reads the retire entries one cycle ahead into registers, which repeat the commit and correction writes of akb_ftq_store | A new write source of the entries that is not repeated there would leave the registered copy stale |
-| The loop fields of the oldest training job and their one-hot ids are held in registers without reset | Before the first job after reset they differ from the job store, while no loop training is valid. Their assertions check only training slots |
+| The loop fields of the oldest training job and their one-hot ids are held in registers without reset, in akb_train and in the copy of akb_loop beside its hashes and slot compares | Before the first job after reset they differ from the job store, while no loop training is valid. Their assertions check only training slots. The loop checker compares the copy of akb_loop with the fields of akb_train in every cycle (`ap_train_copy`) |
+| `pair_split_flush.2h` and `pair_meet.flush.2h` fail with a mismatch of `pmu_event_o` (`make -f dv/dv.mk test ONLY=...` with the RTL of 0a333c3, and the simulator with the same arguments on ccc8599) | The RTL creates a held part's job in the cycle of its discard and delays a retire job in the skid register (Arkabutla-BPU Microarchitecture, Held parts), and the reference model still creates the part's job in the first cycle without a retire job, so JOB_CREATED is counted in another cycle. They are not listed in `dv/tests/known_issues.txt` |
+| The skid register holds one retire, and a retire job that met a full skid register in a cycle in which a held part creates its job would be lost | That needs a hart to retire a job while its part is held, which the FTQ order rules out. The checker asserts it (`ap_skid_room`, `ap_skid_once`) and `akb_train.jobs` shows it to depth 18 with an FTQ of 4 entries, but no unbounded proof covers it |
+| The ghost queue of the training checker identifies a job by the block PCs of its lanes | Two jobs of one hart with the same PCs in swapped order would pass `ap_job_order` and `ap_job_pair` |
+| The loop sets and tags of akb_loop are hashed with the key of the cycle before the commit | They equal those of the commit only because a key changes at the end of a drain, after a cycle in which no job is held or built. The loop checker asserts that no key changes in a cycle with a loop commit (`ap_train_key`) |
 | The runner selects the runs of `ONLY` by name and drops an unknown name without a message (`make -f dv/dv.mk test ONLY=...`) | A mistyped name runs nothing and reports nothing for it. `make test` runs the whole list and is not affected |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
-| The layouts of akb_hist, akb_loop and akb_pipe miss setup at WC by 19.1 ps, 38.5 ps and 4.9 ps (`make pnr`) | All three paths belong to the P3 loop prediction chain between the units, which the one-hot loop ids and trip compares made longer. The units beside them keep too little slack for a budget move, so an RTL change is needed |
-| akb_bfn, akb_train and akb_ftq need 11,940, 25,802 and 10,719 hold buffers (`make pnr-report`) | The hold arrivals of the unit constraints are fast-corner figures, and a port delay applies at both corners, so at WC a reader pads for a driver that changes much later there. Release 1.0 needed some 22,000 in akb_bfn |
+| The layouts of akb_hist and akb_pipe miss setup at WC by 19.1 ps and 4.9 ps (`make pnr`, be55cbd) | Both paths belong to the P3 loop prediction chain between the units, which the one-hot loop ids and trip compares made longer. The units beside them keep too little slack for a budget move, so an RTL change is needed. The akb_loop layout, which missed by 38.5 ps there, passes on ccc8599 with 30.4 ps at WC (`make pnr-synth-akb_loop pnr-layout-akb_loop`), its worst path being the P3 output `loop_pred_p3` |
+| akb_bfn, akb_train and akb_ftq need 11,940, 30,414 and 10,719 hold buffers (`make pnr-report`, akb_train on ccc8599, 25,802 on be55cbd) | The hold arrivals of the unit constraints are fast-corner figures, and a port delay applies at both corners, so at WC a reader pads for a driver that changes much later there. Release 1.0 needed some 22,000 in akb_bfn |
 | The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing (`make gate`) | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run reads SDF |
 | The gate-level top-level test compares at the ports only, on one test with one seed (`make gate-top`) | The netlist has no probes, so the model takes the internal events from a recorded RTL run of the same test |
 | The whole netlist is not proved equal to the RTL (`make eqcheck`) | The equivalence check runs unit by unit. The glue of akb_top (reset synchronizer, clock gates, wiring between the units) is covered only by the gate-level runs |
