@@ -1036,8 +1036,9 @@ Training job
 A training job holds one block or the two blocks of a pair, A on lane 0 and
 B on lane 1. A block retired with role ALONE forms a job alone. When a FIRST
 retires with its SECOND, the job holds both. When a FIRST retires alone, its
-part is held until its SECOND retires, and the job is created in the cycle
-in which that retire is processed (Held parts).
+part is held until its SECOND retires. A job is created in the cycle in
+which its retire is processed, or one cycle later when that retire waits in
+the skid register (Held parts).
 
 A slot takes part in training when its valid bit is set and its outcome is
 NOT_TAKEN or TAKEN (a resolved slot). The reach bit is not used. Outside the
@@ -1092,15 +1093,40 @@ Held parts
 
 A FIRST retired alone is captured with the replica before it (1D rows,
 stack bits, global history, path and loop counts) and held, one part per
-hart. The job of the pair is created when its SECOND retires. When the
-SECOND is discarded by an accepted flush-all (``ftq_bdisc_rd``), the held
-part forms a job of A alone in the first cycle, from the accepting cycle on,
-in which no retire forms a job, hart 0 first when both harts wait. A FIRST
-retired alone in the cycle in which ``ftq_bdisc_rd`` of its hart is raised
-forms a job of A alone at once. A SECOND retired with no held part is
-ignored, and the checker of akb_train fires. The sweep and a reset clear the
-held parts. ``trn_empty`` stays low while a part is held, so a drain waits
-for its job.
+hart. The job of the pair is created when its SECOND retires. A SECOND
+retired with no held part is ignored, and the checker of akb_train fires.
+
+When the SECOND is discarded by an accepted flush-all, the FTQ raises
+``ftq_bdisc_rd`` for the hart and the held part forms a job of A alone.
+Cycles are counted from the discard, cycle 0 being the cycle in which
+``ftq_bdisc_rd`` is raised. The part creates its job in cycle 0. When the
+parts of both harts are discarded in the same cycle, the part of hart 0
+creates its job in cycle 0 and the part of hart 1 in cycle 1. A part's job
+goes ahead of the skid register and of the retire of the same cycle, so it
+comes before every later job of its hart. A FIRST retired alone in the cycle
+in which ``ftq_bdisc_rd`` of its hart is raised forms a job of A alone, as
+an ALONE block does.
+
+The job builder creates at most one job per cycle. A retire that forms a job
+in a cycle in which a held part creates its job, or in which the skid
+register is full, is placed in the skid register. The register holds one
+retire transfer with everything its job needs: its blocks, a held part that
+its SECOND joins, the level captured at the retire and the replica as it
+stood before the transfer. The replica itself is updated at the retire as
+usual, and the retire port has no ready, so the back end is never stalled.
+In a cycle in which no held part creates a job, the skid register creates
+its job and the retire of that cycle, if it forms a job, takes its place.
+The skid register is never full in a cycle in which a held part creates its
+job, which the checker of akb_train asserts, so a retire in the skid
+register creates its job exactly one cycle after its retire is processed.
+Each later retire that forms a job is also delayed by one cycle, until a
+cycle in which no retire forms a job empties the register. The cycle in
+which a job leaves the skid register is its creation cycle for every rule of
+Training job.
+
+The sweep and a reset clear the held parts and the skid register.
+``trn_empty`` stays low while a part is held or the skid register is full,
+so a drain waits for their jobs.
 
 Update buffer
 -------------
@@ -1154,12 +1180,20 @@ that the queue read does not precede the loop training rule. The fields that
 the loop table trains on (block PC, slot offsets, directions,
 mispredictions, loop hits, ids, trip counts and the hart) are held in a
 register of their own. In every cycle it is loaded with the job that will be
-oldest in the next cycle, chosen among A, B, the job behind B and the new job
-by the commit, the drop and the push, so that the loop training rule starts
-from a register and not from the job mux. Each slot's recorded loop id is
-loaded beside it in one-hot form as well (``trn_loop_hot``), and the loop
-table selects the recorded entry of a slot, for its read and for a hit's
-write, from this copy instead of decoding the id.
+oldest in the next cycle, chosen among A, B, the job behind B and the new
+job by the commit, the drop and the push, so that the loop training rule
+starts from a register and not from the job mux. Each slot's recorded loop
+id is loaded beside it in one-hot form as well (``trn_loop_hot``). The same
+choice leaves the unit as ``trn_loop_next``, and akb_loop loads its own copy
+of these fields from it in the same cycle. Beside that copy akb_loop
+registers what depends on the job alone: each slot's loop set and tag, the
+set in one-hot form, and the compares between the slots of the job (ids,
+sets, tags and counts). The hashes take the key of the cycle before the
+commit, which is the key of the commit, because a key changes only at the
+end of a drain, after a cycle in which no job is held or built. The loop
+table selects the recorded entry of a slot and the ways of its allocation
+set from the one-hot copies instead of decoding them, and the commit
+(``trn_loop_valid``) gates only the table write at the end of the rule.
 
 A BTB write is skipped at the commit of its job when it repeats the last BTB
 write committed before it, that is when set, way, allocation flag, valid
@@ -1236,8 +1270,9 @@ NOT_TAKEN outcome, with c the replica count of its recorded entry:
 
 The slots are applied in the slot order of the job, each on the table that
 the slots before it left. When several slots write one entry the last one
-wins. Each slot compares c with the trip count of every entry, so the
-recorded entry's equal and reached bits are selected like its other fields.
+wins. Each slot compares c with the trip count of its recorded entry as the
+table holds it, and with the counts of the earlier slots of the job, so a
+slot's view carries only which of these trip counts it holds.
 
 BTB rule
 --------
