@@ -464,7 +464,16 @@ void Model::read_loop(Pair& pair) {
         if (pair.valid[l]) read_loop(pair.blk[l], l ? &pair.blk[0] : nullptr);
 }
 
-// A slot of B that hits the entry a slot of A hit ignores the hit
+// Lookups go in the slot order A0, A1, B0, B1. A slot that hits an entry
+// that an earlier slot of the pair hit reports a miss, reached or not.
+static bool loop_hit_before(const Block& x, int slots, int id) {
+    for (int t = 0; t < slots; t++) {
+        const SlotPred& y = x.slot[t];
+        if (y.valid && y.type == BR_COND && y.lhit && y.lid == id) return true;
+    }
+    return false;
+}
+
 void Model::read_loop(Block& b, const Block* a) {
     b.loop_read = true;
     if (b.blank || level_ != LVL_LOOP) return;
@@ -477,23 +486,23 @@ void Model::read_loop(Block& b, const Block* a) {
         uint32_t set = loop_set(q, k, b.hart), tag = loop_tag(q, k, b.hart);
         for (int w = 0; w < LOOP_WAYS; w++) {
             const LoopEntry& e = loop_[set * LOOP_WAYS + w];
-            if (e.valid && e.tag == tag) {
-                int id = (int)(set * LOOP_WAYS + w);
-                bool shared = false;
-                if (a)
-                    for (const SlotPred& x : a->slot) shared |= x.valid && x.type == BR_COND && x.lhit && x.lid == id;
-                if (shared) {
-                    stats_.meet_loop_ab++;
-                    break;
-                }
-                if (std::find(wrote_loop_.begin(), wrote_loop_.end(), id) != wrote_loop_.end()) stats_.meet_loop_entry++;
-                sp.lhit = true;
-                sp.ldir = e.dir;
-                sp.lid = id;
-                sp.lconf = e.conf == 3 && e.trip != 0;
-                sp.ltrip = e.trip;
+            if (!e.valid || e.tag != tag) continue;
+            int id = (int)(set * LOOP_WAYS + w);
+            if (a && loop_hit_before(*a, SLOTS, id)) {
+                stats_.meet_loop_ab++;
                 break;
             }
+            if (loop_hit_before(b, s, id)) {
+                stats_.meet_loop_slot++;
+                break;
+            }
+            if (std::find(wrote_loop_.begin(), wrote_loop_.end(), id) != wrote_loop_.end()) stats_.meet_loop_entry++;
+            sp.lhit = true;
+            sp.ldir = e.dir;
+            sp.lid = id;
+            sp.lconf = e.conf == 3 && e.trip != 0;
+            sp.ltrip = e.trip;
+            break;
         }
     }
 }

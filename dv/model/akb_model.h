@@ -464,6 +464,7 @@ struct Stats {
     uint64_t meet_w2d_row = 0;         // 2D row written and read by a two-block P1 pair
     uint64_t meet_loop_entry = 0;      // loop entry written and looked up in one cycle
     uint64_t meet_loop_ab = 0;         // slot of B hitting the loop entry that A hit
+    uint64_t meet_loop_slot = 0;       // slot 1 hitting the loop entry that slot 0 of its block hit
     uint64_t meet_btb_half = 0;        // BTB write beside a P0 read of the other half
     uint64_t meet_ind_half = 0;        // indirect write beside a P2 read of the other RAM
 };

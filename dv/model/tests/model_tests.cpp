@@ -1171,6 +1171,113 @@ static void test_pair_checks() {
     CHECK(y.slot[0].lhit);
 }
 
+// -----------------------------------------------------------------------------
+// Loop lookups in slot order
+// -----------------------------------------------------------------------------
+static Block loop_block(uint64_t pc, int off0, int off1) {
+    Block b;
+    b.pc = pc;
+    b.slot[0].valid = true;
+    b.slot[0].type = BR_COND;
+    b.slot[0].off = off0;
+    b.slot[1].valid = off1 >= 0;
+    b.slot[1].type = BR_COND;
+    b.slot[1].off = off1 < 0 ? 0 : off1;
+    return b;
+}
+
+static void test_loop_order() {
+    current = "loop sets of one block";
+    // The set takes the slot offset, so two slots of one block never share
+    // an entry, in any mode or hart
+    const uint32_t keys[] = {0, 0x5a17c3e9u, 0x0badf00du};
+    uint64_t pc = 0x2468ace1357ull;
+    for (int n = 0; n < 64; n++) {
+        pc = (pc * 6364136223846793005ull + 1442695040888963407ull) & PC_MASK;
+        for (uint32_t k : keys)
+            for (int h = 0; h < HARTS; h++)
+                for (int o0 = 0; o0 < 16; o0++)
+                    for (int o1 = o0 + 1; o1 < 16; o1++)
+                        CHECK(loop_set(slot_pc(pc, o0), k, h) != loop_set(slot_pc(pc, o1), k, h));
+    }
+
+    // A and B of a sequential pair: B's offset flipped in bit 0 gives A's
+    // set and tag
+    uint64_t pa = 0x40000000, pb = 0x40000010;
+    CHECK(half_of(pa) != half_of(pb));
+    CHECK_EQ(loop_set(slot_pc(pa, 2), 0, 0), loop_set(slot_pc(pb, 3), 0, 0));
+    CHECK_EQ(loop_tag(slot_pc(pa, 2), 0, 0), loop_tag(slot_pc(pb, 3), 0, 0));
+    CHECK_EQ(loop_set(slot_pc(pa, 6), 0, 0), loop_set(slot_pc(pb, 7), 0, 0));
+
+    current = "loop lookups in slot order";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    uint32_t set = loop_set(slot_pc(pa, 2), 0, 0), tag = loop_tag(slot_pc(pa, 2), 0, 0);
+    uint32_t set2 = loop_set(slot_pc(pa, 6), 0, 0), tag2 = loop_tag(slot_pc(pa, 6), 0, 0);
+    int e1 = (int)set * 4 + 2, e2 = (int)set2 * 4;
+    m.set_loop(e1 - 1, LoopEntry{true, (tag + 5) & 0x3ff, true, 9, 3});
+    m.set_loop(e1, LoopEntry{true, tag, true, 4, 3});
+    m.set_loop(e2, LoopEntry{true, tag2, false, 6, 1});
+
+    // A1 hits its own entry, B0 and B1 both alias A's entries
+    Block a = loop_block(pa, 2, 6);
+    Block b = loop_block(pb, 3, 7);
+    m.read_loop(a);
+    CHECK(a.slot[0].lhit && a.slot[0].lid == e1);
+    CHECK(a.slot[0].lconf && a.slot[0].ltrip == 4 && a.slot[0].ldir);
+    CHECK(a.slot[1].lhit && a.slot[1].lid == e2);
+    CHECK(!a.slot[1].lconf);
+    m.read_loop(b, &a);
+    CHECK(!b.slot[0].lhit && !b.slot[1].lhit);
+    CHECK_EQ(b.slot[0].lid, 0);
+    CHECK_EQ(m.stats().meet_loop_ab, 2);
+
+    // An earlier slot filters a later one whether or not it is reached
+    a.slot[1].p1_reach = a.slot[1].reach = false;
+    b = loop_block(pb, 7, -1);
+    m.read_loop(b, &a);
+    CHECK(!b.slot[0].lhit);
+    CHECK_EQ(m.stats().meet_loop_ab, 3);
+
+    // A slot of A that did not hit filters nothing: B keeps its hit
+    a.slot[1].lhit = false;
+    b = loop_block(pb, 7, -1);
+    m.read_loop(b, &a);
+    CHECK(b.slot[0].lhit && b.slot[0].lid == e2);
+
+    // B slot 1 after a B slot 0 that hit another entry keeps its hit
+    Block c = loop_block(pb, 3, 7);
+    Block lone = loop_block(pa, 9, -1);
+    m.read_loop(lone);
+    CHECK(!lone.slot[0].lhit);
+    m.read_loop(c, &lone);
+    CHECK(c.slot[0].lhit && c.slot[0].lid == e1);
+    CHECK(c.slot[1].lhit && c.slot[1].lid == e2);
+
+    // Two slots of one block on one entry: the second reports a miss. Only
+    // a block built by hand gets here, as the sets above show.
+    Block d = loop_block(pa, 2, 2);
+    m.read_loop(d);
+    CHECK(d.slot[0].lhit && d.slot[0].lid == e1);
+    CHECK(!d.slot[1].lhit && !d.slot[1].lconf);
+    CHECK_EQ(m.stats().meet_loop_slot, 1);
+
+    // A slot that is not conditional looks nothing up and filters nothing
+    Block f = loop_block(pa, 2, 2);
+    f.slot[0].type = BR_JUMP;
+    m.read_loop(f);
+    CHECK(!f.slot[0].lhit);
+    CHECK(f.slot[1].lhit && f.slot[1].lid == e1);
+
+    // Lookups only at LOOP level
+    Model base;
+    base.force_settings(LVL_NEURAL, false, false, 0, 0);
+    base.set_loop(e1, LoopEntry{true, tag, true, 4, 3});
+    Block g = loop_block(pa, 2, -1);
+    base.read_loop(g);
+    CHECK(!g.slot[0].lhit);
+}
+
 int main() {
     test_hashes();
     test_update();
@@ -1189,6 +1296,7 @@ int main() {
     test_pair_credit();
     test_pair_job();
     test_pair_checks();
+    test_loop_order();
     std::printf("model_tests: %d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
