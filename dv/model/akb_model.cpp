@@ -162,6 +162,8 @@ void Model::do_reset() {
     far_ptr_ = 0;
     ras_ptr_.fill(0);
 
+    skid_.reset();
+    retire_job_.reset();
     for (int h = 0; h < HARTS; h++) {
         spec_[h] = final_[h] = rep_[h] = Hist{};
         final_cnt_[h].fill(0);
@@ -1228,7 +1230,7 @@ void Model::process_retire(const PortIn& in) {
             retire_block(h, idx0, out0);
             build_job_lane(j, 1, ftq_[idx1], out1, rep_[h], rep_cnt_[h]);
             retire_block(h, idx1, out1);
-            finish_job(j);
+            retire_job_ = j;
         } else if (e0.role == ROLE_FIRST) {
             HeldPart& part = held_part_[h];
             part = HeldPart{};
@@ -1245,12 +1247,12 @@ void Model::process_retire(const PortIn& in) {
             part = HeldPart{};
             build_job_lane(j, 1, e0, out0, rep_[h], rep_cnt_[h]);
             retire_block(h, idx0, out0);
-            finish_job(j);
+            retire_job_ = j;
         } else {
             Job j;
             build_job_lane(j, 0, e0, out0, rep_[h], rep_cnt_[h]);
             retire_block(h, idx0, out0);
-            finish_job(j);
+            retire_job_ = j;
         }
     } else {
         retire_block(h, idx0, out0);
@@ -1321,14 +1323,8 @@ void Model::build_job_lane(Job& j, int lane, const FtqEntry& e, int outcome, con
     for (int s = 0; s < SLOTS; s++) jl.loop_count[s] = b.slot[s].lhit ? cnt[b.slot[s].lid] : 0;
 }
 
-void Model::finish_job(Job& j) {
-    if (sweep_) return;
-    for (int l = 0; l < j.lanes; l++) {
-        const Block& b = j.lane[l].e.blk;
-        if (b.epoch != epoch_)
-            return fail("retire hart " + std::to_string(j.hart) + " pc " + hex64(b.pc << 1), "settings",
-                        "job built under the settings of its prediction", "settings changed since the prediction");
-    }
+// Work decisions of a job in its creation cycle
+bool Model::job_work(Job& j) {
     j.key = key(j.hart);
     j.level = level_;
     decide_work(j);
@@ -1338,10 +1334,28 @@ void Model::finish_job(Job& j) {
     }
     bool writes = false;
     for (int l = 0; l < j.lanes; l++) writes |= j.lane[l].btb_write || j.lane[l].ind_write;
-    if (!j.status_work && !j.weight_work && !j.loop_work && !writes) return;
+    return j.status_work || j.weight_work || j.loop_work || writes;
+}
+
+bool Model::forms_job(const Job& j) {
+    if (sweep_) return false;
+    Job x = j;
+    return job_work(x);
+}
+
+bool Model::finish_job(Job& j) {
+    if (sweep_) return false;
+    for (int l = 0; l < j.lanes; l++) {
+        const Block& b = j.lane[l].e.blk;
+        if (b.epoch != epoch_) {
+            fail("retire hart " + std::to_string(j.hart) + " pc " + hex64(b.pc << 1), "settings",
+                 "job built under the settings of its prediction", "settings changed since the prediction");
+            return false;
+        }
+    }
+    if (!job_work(j)) return false;
 
     j.serial = ++job_serial_;
-    retire_job_ = true;
     if (verbose) {
         std::string text = "job " + std::to_string(j.serial) + " created, " + std::to_string(j.lanes) + " blocks: status " +
                            std::to_string(j.status_work) + " weight " + std::to_string(j.weight_work) + " loop " +
@@ -1357,35 +1371,72 @@ void Model::finish_job(Job& j) {
         log(text);
     }
     arrivals_.emplace_back(cyc_ + (uint64_t)job_delay, j);
+    return true;
 }
 
-// The SECOND of a held FIRST is discarded: the job holds A alone
+// The SECOND of a held FIRST is discarded: the job holds A alone. A FIRST
+// retired alone in the cycle of the discard forms its job as an ALONE block.
 void Model::discard_held_part(int h, const std::vector<int>& discarded) {
     HeldPart& part = held_part_[h];
     if (!part.valid) return;
     if (std::find(discarded.begin(), discarded.end(), part.second_idx) == discarded.end()) return;
-    if (part.cycle == cyc_) stats_.orphan_same++;
-    else stats_.orphan_held++;
-    orphan_[h] = part.job;
+    log("SECOND of held FIRST " + hex64(part.job.lane[0].e.blk.pc << 1) + " discarded, A trains alone");
+    if (part.cycle == cyc_) {
+        stats_.orphan_same++;
+        retire_job_ = part.job;
+    } else {
+        stats_.orphan_held++;
+        orphan_[h] = part.job;
+        orphan_cycle_[h] = cyc_;
+    }
     part = HeldPart{};
-    log("SECOND of held FIRST " + hex64(orphan_[h]->lane[0].e.blk.pc << 1) + " discarded, A trains alone");
 }
 
-// One job is created per cycle: a discarded SECOND's A waits for a cycle in
-// which no retire transfer creates a job, hart 0 first
-void Model::form_orphan_job() {
+// One job is created per cycle. A discarded part goes first, hart 0 first
+// when both harts discard in one cycle, then the skid register, then the
+// retire of the cycle. A retire that cannot create its job waits one cycle
+// in the skid register.
+void Model::create_jobs() {
     if (orphan_[0] && orphan_[1]) stats_.orphan_both++;
-    if (retire_job_) {
-        if (orphan_[0] || orphan_[1]) stats_.orphan_wait++;
-        return;
+    int part = -1;
+    for (int h = 0; h < HARTS; h++)
+        if (orphan_[h] && (part < 0 || orphan_cycle_[h] < orphan_cycle_[part])) part = h;
+    bool retire = retire_job_ && forms_job(*retire_job_);
+    bool part_job = false;
+    if (part >= 0) {
+        if (cyc_ > orphan_cycle_[part] + 1)
+            fail("job creation hart " + std::to_string(part), "held part", "job within two cycles of its discard",
+                 "cycle " + std::to_string(cyc_ - orphan_cycle_[part]) + " after the discard");
+        Job j = *orphan_[part];
+        orphan_[part].reset();
+        part_job = finish_job(j);
     }
-    for (int h = 0; h < HARTS; h++) {
-        if (!orphan_[h]) continue;
-        Job j = *orphan_[h];
-        orphan_[h].reset();
-        finish_job(j);
-        return;
+    if (part_job) {
+        if (skid_)
+            fail("job creation", "skid register", "empty in a cycle in which a held part creates its job", "full");
+        if (retire) {
+            stats_.orphan_wait++;
+            skid_ = *retire_job_;
+            log("retire job of hart " + std::to_string(retire_job_->hart) + " waits in the skid register");
+        }
+    } else {
+        bool skid_full = skid_.has_value();
+        if (skid_full) {
+            Job j = *skid_;
+            skid_.reset();
+            stats_.skid_jobs++;
+            finish_job(j);
+        }
+        if (retire) {
+            if (skid_full) {
+                skid_ = *retire_job_;
+                log("retire job of hart " + std::to_string(retire_job_->hart) + " waits in the skid register");
+            } else {
+                finish_job(*retire_job_);
+            }
+        }
     }
+    retire_job_.reset();
 }
 
 void Model::job_arrivals() {
@@ -2252,7 +2303,7 @@ bool Model::drain_condition() const {
     if (p3_ && !p3_->blank) return false;
     for (int h = 0; h < HARTS; h++)
         if (held_part_[h].valid || orphan_[h]) return false;
-    return jobs_.empty() && arrivals_.empty();
+    return !skid_ && jobs_.empty() && arrivals_.empty();
 }
 
 void Model::apply_settings() {
@@ -2604,7 +2655,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         repairing_[h] = cyc_ > last_redirect_cycle_[h] && cyc_ + 1 < repair_until_[h];
         if (repairing_[h]) pmu_expect_ |= 1u << EV_REPAIR_CYCLE;
     }
-    retire_job_ = false;
+    retire_job_.reset();
     bool fa_first = false;
     if (prev_in_.exe_valid && prev_in_.exe_type == RD_FLUSH_ALL) {
         fa_first = prev_in_.ret_valid && prev_in_.ret_hart == prev_in_.exe_hart;
@@ -2616,10 +2667,11 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         process_redirects(prev_in_);
         process_retire(prev_in_);
     }
-    form_orphan_job();
+    create_jobs();
     if (sweep_) {
         for (HeldPart& part : held_part_) part = HeldPart{};
         for (auto& o : orphan_) o.reset();
+        skid_.reset();
     }
     job_arrivals();
     if (pr.trn_drop != drop_expected_)

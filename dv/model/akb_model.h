@@ -457,8 +457,9 @@ struct Stats {
     // Requests that meet on one entry, row or hart
     uint64_t orphan_same = 0;          // flush-all in the cycle of its FIRST's lone retire
     uint64_t orphan_held = 0;          // flush-all with a FIRST's part held from an earlier retire
-    uint64_t orphan_wait = 0;          // cycles in which an A-alone job waits for a retire job
+    uint64_t orphan_wait = 0;          // retire jobs placed in the skid register by an A-alone job
     uint64_t orphan_both = 0;          // cycles in which A-alone jobs of both harts wait
+    uint64_t skid_jobs = 0;            // jobs created from the skid register
     uint64_t restart_both = 0;         // restart blocks of both harts eligible in one cycle
     uint64_t meet_bst_row = 0;         // status row written and read by a two-block P0 pair
     uint64_t meet_w2d_row = 0;         // 2D row written and read by a two-block P1 pair
@@ -672,15 +673,18 @@ private:
         Job      job;
     };
     std::array<HeldPart, HARTS> held_part_{};
-    // A alone after its SECOND was discarded, waiting for a cycle without a retire job
+    // A alone after its SECOND was discarded, the retire job of this cycle
+    // and the one retire job that waits a cycle for the builder
     std::array<std::optional<Job>, HARTS> orphan_{};
-    bool     retire_job_ = false;
+    std::array<uint64_t, HARTS> orphan_cycle_{};
+    std::optional<Job> retire_job_;
+    std::optional<Job> skid_;
 
     // Table writes of the cycle, for the counts of same-row reads
     std::vector<uint32_t> wrote_bst_, wrote_w2d_;
     std::vector<int>      wrote_loop_;
     int      wrote_btb_set_ = -1, wrote_ind_idx_ = -1;
-    void     form_orphan_job();
+    bool     job_work(Job& j);
     std::deque<std::pair<uint64_t, Job>> arrivals_;
     uint64_t job_serial_ = 0;
     uint64_t dropped_ = 0;
@@ -747,6 +751,19 @@ public:
     void     job_order(Job& j, std::vector<int>& slots) const;
     int      far_pointer() const { return far_ptr_; }
 
+    // Job builder, public for the unit tests
+    void     create_jobs();
+    bool     forms_job(const Job& j);
+    void     hold_orphan(int hart, const Job& j) { orphan_[hart] = j; orphan_cycle_[hart] = cyc_; }
+    void     offer_retire_job(const Job& j) { retire_job_ = j; }
+    bool     skid_full() const { return skid_.has_value(); }
+    void     next_cycle() { cyc_++; }
+    std::vector<std::pair<uint64_t, int>> arrivals() const {
+        std::vector<std::pair<uint64_t, int>> v;
+        for (const auto& a : arrivals_) v.emplace_back(a.first, a.second.hart);
+        return v;
+    }
+
 private:
     // Helpers
     uint32_t key(int hart) const { return keyed_ ? key_[hart] : 0u; }
@@ -761,7 +778,7 @@ private:
     void     ras_final_op(int hart, const Block& b);
     void     build_job_lane(Job& j, int lane, const FtqEntry& e, int outcome, const Hist& before,
                             const LoopCounts& cnt);
-    void     finish_job(Job& j);
+    bool     finish_job(Job& j);
     void     discard_held_part(int hart, const std::vector<int>& discarded);
     void     entry_update_slots(const FtqEntry& e, std::array<UpdateSlot, SLOTS>& s) const;
     void     commit_block(Block& b, int lane, int role, const Probe& pr);

@@ -1278,6 +1278,108 @@ static void test_loop_order() {
     CHECK(!g.slot[0].lhit);
 }
 
+// -----------------------------------------------------------------------------
+// Job builder: discarded parts and the skid register
+// -----------------------------------------------------------------------------
+static void test_job_builder() {
+    current = "job builder";
+    uint64_t pc = 0x40000010;
+    auto job = [](Model& m, uint64_t p, int hart, bool work) {
+        uint64_t e = btb_entry(btb_tag(p, 0, hart), false, true, 2, 6, 3, BR_NONE, 0, 0, false, 0);
+        Job j = make_job(m, p, e, true, OUT_TAKEN, OUT_UNREACHED);
+        j.hart = hart;
+        j.lane[0].e.blk.hart = hart;
+        j.lane[0].e.blk.slot[0].stat = work ? ST_UNSEEN : ST_BIASED_T;
+        return j;
+    };
+    using Arrivals = std::vector<std::pair<uint64_t, int>>;
+
+    {
+        Model m;
+        m.force_settings(LVL_LOOP, true, false, 0, 0);
+        CHECK(m.forms_job(job(m, pc, 0, true)));
+        CHECK(!m.forms_job(job(m, pc, 0, false)));
+    }
+
+    // A part of hart 0 meets a retire job of hart 1: the retire waits one
+    // cycle, and a chain of retires each waits one cycle until a cycle
+    // without a retire job
+    {
+        Model m;
+        m.force_settings(LVL_LOOP, true, false, 0, 0);
+        m.hold_orphan(0, job(m, pc, 0, true));
+        m.offer_retire_job(job(m, pc + 0x100, 1, true));
+        m.create_jobs();
+        CHECK(m.skid_full());
+        CHECK(m.arrivals() == Arrivals({{2, 0}}));
+        m.next_cycle();
+        m.offer_retire_job(job(m, pc + 0x200, 0, true));
+        m.create_jobs();
+        CHECK(m.skid_full());
+        m.next_cycle();
+        m.offer_retire_job(job(m, pc + 0x300, 1, false));
+        m.create_jobs();
+        CHECK(!m.skid_full());
+        CHECK(m.arrivals() == Arrivals({{2, 0}, {3, 1}, {4, 0}}));
+        CHECK_EQ(m.stats().orphan_wait, 1);
+        CHECK_EQ(m.stats().skid_jobs, 2);
+        CHECK(!m.failed());
+    }
+
+    // Parts of both harts discarded in one cycle: hart 0 in cycle 0, hart 1
+    // in cycle 1, and a retire of cycle 1 waits for the part
+    {
+        Model m;
+        m.force_settings(LVL_LOOP, true, false, 0, 0);
+        m.hold_orphan(0, job(m, pc, 0, true));
+        m.hold_orphan(1, job(m, pc, 1, true));
+        m.create_jobs();
+        CHECK_EQ(m.stats().orphan_both, 1);
+        m.next_cycle();
+        m.offer_retire_job(job(m, pc + 0x100, 0, true));
+        m.create_jobs();
+        CHECK(m.skid_full());
+        m.next_cycle();
+        m.create_jobs();
+        CHECK(m.arrivals() == Arrivals({{2, 0}, {3, 1}, {4, 0}}));
+        CHECK(!m.failed());
+    }
+
+    // A part without work leaves the cycle to the retire
+    {
+        Model m;
+        m.force_settings(LVL_LOOP, true, false, 0, 0);
+        m.hold_orphan(1, job(m, pc, 1, false));
+        m.offer_retire_job(job(m, pc + 0x100, 0, true));
+        m.create_jobs();
+        CHECK(!m.skid_full());
+        CHECK(m.arrivals() == Arrivals({{2, 0}}));
+    }
+
+    // A retire job in the skid register when a part creates its job breaks
+    // the rule, and so does a part that waits past cycle 1
+    {
+        Model m;
+        m.force_settings(LVL_LOOP, true, false, 0, 0);
+        m.hold_orphan(0, job(m, pc, 0, true));
+        m.hold_orphan(1, job(m, pc, 1, true));
+        m.offer_retire_job(job(m, pc + 0x100, 0, true));
+        m.create_jobs();
+        m.next_cycle();
+        m.create_jobs();
+        CHECK(m.failed());
+    }
+    {
+        Model m;
+        m.force_settings(LVL_LOOP, true, false, 0, 0);
+        m.hold_orphan(1, job(m, pc, 1, true));
+        m.next_cycle();
+        m.next_cycle();
+        m.create_jobs();
+        CHECK(m.failed());
+    }
+}
+
 int main() {
     test_hashes();
     test_update();
@@ -1297,6 +1399,7 @@ int main() {
     test_pair_job();
     test_pair_checks();
     test_loop_order();
+    test_job_builder();
     std::printf("model_tests: %d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
