@@ -1230,7 +1230,7 @@ void Model::process_retire(const PortIn& in) {
             retire_block(h, idx0, out0);
             build_job_lane(j, 1, ftq_[idx1], out1, rep_[h], rep_cnt_[h]);
             retire_block(h, idx1, out1);
-            retire_job_ = j;
+            retire_job_ = std::move(j);
         } else if (e0.role == ROLE_FIRST) {
             HeldPart& part = held_part_[h];
             part = HeldPart{};
@@ -1247,12 +1247,12 @@ void Model::process_retire(const PortIn& in) {
             part = HeldPart{};
             build_job_lane(j, 1, e0, out0, rep_[h], rep_cnt_[h]);
             retire_block(h, idx0, out0);
-            retire_job_ = j;
+            retire_job_ = std::move(j);
         } else {
             Job j;
             build_job_lane(j, 0, e0, out0, rep_[h], rep_cnt_[h]);
             retire_block(h, idx0, out0);
-            retire_job_ = j;
+            retire_job_ = std::move(j);
         }
     } else {
         retire_block(h, idx0, out0);
@@ -1401,40 +1401,35 @@ void Model::create_jobs() {
     int part = -1;
     for (int h = 0; h < HARTS; h++)
         if (orphan_[h] && (part < 0 || orphan_cycle_[h] < orphan_cycle_[part])) part = h;
-    bool retire = retire_job_ && forms_job(*retire_job_);
     bool part_job = false;
     if (part >= 0) {
         if (cyc_ > orphan_cycle_[part] + 1)
             fail("job creation hart " + std::to_string(part), "held part", "job within two cycles of its discard",
                  "cycle " + std::to_string(cyc_ - orphan_cycle_[part]) + " after the discard");
-        Job j = *orphan_[part];
+        Job j = std::move(*orphan_[part]);
         orphan_[part].reset();
         part_job = finish_job(j);
     }
-    if (part_job) {
-        if (skid_)
-            fail("job creation", "skid register", "empty in a cycle in which a held part creates its job", "full");
-        if (retire) {
-            stats_.orphan_wait++;
-            skid_ = *retire_job_;
-            log("retire job of hart " + std::to_string(retire_job_->hart) + " waits in the skid register");
-        }
-    } else {
-        bool skid_full = skid_.has_value();
-        if (skid_full) {
-            Job j = *skid_;
+
+    // The work of a retire is decided twice only when it may wait
+    if (part_job || skid_) {
+        bool waits = retire_job_ && forms_job(*retire_job_);
+        if (part_job) {
+            if (skid_)
+                fail("job creation", "skid register", "empty in a cycle in which a held part creates its job", "full");
+            if (waits) stats_.orphan_wait++;
+        } else {
+            Job j = std::move(*skid_);
             skid_.reset();
             stats_.skid_jobs++;
             finish_job(j);
         }
-        if (retire) {
-            if (skid_full) {
-                skid_ = *retire_job_;
-                log("retire job of hart " + std::to_string(retire_job_->hart) + " waits in the skid register");
-            } else {
-                finish_job(*retire_job_);
-            }
+        if (waits) {
+            skid_ = std::move(*retire_job_);
+            log("retire job of hart " + std::to_string(skid_->hart) + " waits in the skid register");
         }
+    } else if (retire_job_) {
+        finish_job(*retire_job_);
     }
     retire_job_.reset();
 }

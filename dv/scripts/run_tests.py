@@ -418,6 +418,15 @@ def main():
          ["--require", "orphan_wait", "--require", "meet_ret_pair_rd_other", "--require", "meet_fetch_other",
           "--require", "restart_both"]),
     ]
+    # Loop branches of A and B on one loop entry, so that the later slot of
+    # each such pair reports a miss
+    alias = os.path.join(args.synthetic, "syn_loop_alias")
+    corner += [
+        ("loop_alias.pair", "syn_loop_alias", 2, ["--require", "meet_loop_ab"]),
+        ("loop_alias.2h.keyed", "syn_loop_alias", 2, ["--two-hart", "--program1", alias, "--apb",
+                                                      "0:0x00C:0x5a17c3e9", "--apb", "0:0x010:0x3c6ef372",
+                                                      "--apb", "0:0x004:0x112", "--require", "meet_loop_ab"]),
+    ]
     synthetic = args.synthetic_names.split()
     for tag, prog, level, extra in corner:
         if prog in synthetic:

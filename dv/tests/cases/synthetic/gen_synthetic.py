@@ -725,6 +725,7 @@ def two_block_loop(inner, outer, same_half):
     a("bne", "s2", "zero", "loop_x")
     a("addi", "s3", "s3", -1)
     a("bne", "s3", "zero", "outer")
+    a.cnop()
     finish(a)
     return a
 
@@ -806,6 +807,75 @@ def correlated(iterations):
     return a
 
 
+def loop_alias(inner, outer):
+    # Loop branches of A and B whose slot PCs share a loop set and tag. The
+    # set is Q[3:0]^Q[7:4] of the slot PC Q and the tag comes from bits
+    # above the 512-byte line, so a slot at offset o of the line's region r
+    # aliases one at offset o^r^r' of region r'. Two slots of one block
+    # never alias, as their offsets differ.
+    #
+    # Line 1: A in region 0 falls through to B in region 1, and B's slots
+    # sit at A's offsets plus one (B0 on A0, B1 on A1). Line 2: A in region
+    # 0 ends in a taken X1 to B in region 5, with B's offsets flipped by 5
+    # (B0 on A1, B1 on A0). Each conditional branch is taken or not taken
+    # in one trip of the inner loop only, or is its back edge.
+    a = Asm()
+    a.li("s3", outer)
+    a.li("t4", inner)
+    a.li("t5", 5)
+    a.li("t6", inner - 7)
+    a.li("s4", inner - 3)
+    a.label("outer")
+    a("addi", "t1", "zero", 0)
+    a("jal", "zero", "alias_a")
+
+    a.align(512)
+    a.label("alias_a")
+    a("addi", "t1", "t1", 1)
+    a("beq", "t1", "t5", "alias_a_x0")
+    a("addi", "a1", "a1", 1)
+    a.label("alias_a_x0")
+    a("beq", "t1", "t6", "alias_a_x1")
+    a("addi", "a2", "a2", 1)
+    a.label("alias_a_x1")
+    for n in range(3):
+        a("addi", "a3", "a3", n + 1)
+    a.label("alias_b")
+    a("addi", "a5", "a5", 1)
+    a.cnop()
+    a("beq", "t1", "s4", "alias_b_y0")
+    a("addi", "a6", "a6", 1)
+    a.label("alias_b_y0")
+    a("blt", "t1", "t4", "alias_a")
+    a("addi", "t1", "zero", 0)
+    a("jal", "zero", "cross_a")
+    a.cnop()
+
+    a.align(512)
+    a.label("cross_a")
+    a("addi", "t1", "t1", 1)
+    a("beq", "t1", "t5", "cross_a_x0")
+    a("addi", "a1", "a1", 1)
+    a.label("cross_a_x0")
+    a("bne", "t1", "t6", "cross_b")
+    a("addi", "a2", "a2", 1)
+    a("jal", "zero", "cross_b")
+    for _ in range(34):
+        a("addi", "zero", "zero", 0)
+    a.label("cross_b")
+    a("addi", "a3", "a3", 1)
+    a.cnop()
+    a("beq", "t1", "s4", "cross_b_y0")
+    a("addi", "a4", "a4", 1)
+    a.label("cross_b_y0")
+    a("blt", "t1", "t4", "cross_a")
+    a("addi", "s3", "s3", -1)
+    a("bne", "s3", "zero", "outer")
+    a.cnop()
+    finish(a)
+    return a
+
+
 PROGRAMS = {
     "syn_positional": lambda: positional(300),
     "syn_region": lambda: region(6000),
@@ -821,6 +891,7 @@ PROGRAMS = {
     "syn_half_loop": lambda: two_block_loop(400, 60, True),
     "syn_same_target": lambda: same_target(6000),
     "syn_correlated": lambda: correlated(6000),
+    "syn_loop_alias": lambda: loop_alias(24, 150),
 }
 
 
