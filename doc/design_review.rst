@@ -12,8 +12,9 @@ lists every finding of its design review with the fix that the design
 carries. The findings on the single-block plan came from the review of the
 plan, from a second reading of the plan against the requirements, from
 design and verification, and from the known issues of the top-level runs.
-The five findings on the pair design were made before it was written, and
-their rows begin with "Two-block prediction".
+The nine findings on the pair design were made before it was written, and
+their rows begin with "Two-block prediction", as does the later row on the
+job of a held part whose SECOND is discarded.
 
 Each row gives the failing case, its severity, the fix in the specification
 or the reason for none, and the runs that cover it. A run is a top-level run
@@ -253,3 +254,71 @@ names and pass there (Outside), cover the case only in part (Partly), fail
        ``pair_rate.loop.LOOP``, which require 1.9 blocks or more per
        prediction cycle, with the count of B discarded in P1 printed
      - Runs
+   * - Two-block prediction. A FIRST retired alone waits in the FTQ for its
+       SECOND with the replica not yet updated. A flush-all at the SECOND
+       restores H_spec and H_final from the replica, which lacks the FIRST,
+       so the restart predicts from a history that is not the committed path
+     - High
+     - A retire transfer carries one block or one pair, and the replica is
+       updated at every transfer, so a FIRST retired alone is in the replica
+       before its SECOND retires
+     - ``pair_split_flush``, ``pair_split_flush.2h`` and ``pair_meet.flush``
+       send flush-alls while a FIRST's SECOND is held, and every top-level run
+       compares the histories after each repair and the replica in every
+       cycle. ``flushall_held_first.1h`` and ``flushall_held_first.2h`` aim at
+       the case in each hart mode
+     - Partly
+   * - Two-block prediction. A redirect at FIRST 10 discards SECOND 11, and
+       the restart block is written at 11 as an ALONE block. When 10 retires
+       it waits for a SECOND that never comes, or is joined with 11 in one job
+     - High
+     - Every discard of a SECOND, by a redirect or flush at its FIRST or by a
+       flush-all, makes the FIRST an ALONE block in that cycle, retired or
+       not, and a block whose P1 or P3 check fails at A is written alone.
+       The bound checkers assert the rule
+     - ``pair_redirect_ab`` requires redirects at A and at B of a pair, and
+       the model checks the roles of every retired pair and every job.
+       ``dr18_exe_at_first`` and ``dr18_dec_at_first`` aim execute and decode
+       redirects at A before A retires
+     - Partly
+   * - Two-block prediction. A holds one non-biased branch, not taken, and
+       B's branch is predicted with unfiltered terms that include A's
+       outcome, but trained from the history before the pair, so the row
+       that predicts it never learns
+     - Medium
+     - B's unfiltered terms at training are the 11 global outcomes shifted by
+       A's resolved conditional slots, the history that predicted B. The
+       design has no statistical corrector, whose indices the finding also
+       names, so no other table is affected
+     - The model unit test of pair jobs checks B's 2D terms, and every
+       top-level run compares each 2D write with the model. No run measures
+       the mispredictions of a branch in B that depends on A
+     - Partly
+   * - Two-block prediction. Two slots of one pair hit loop entry E with trip
+       count 6 and count 3. Slot 0 exits and slot 1 continues, so the younger
+       pair reads a count that misses one of the two updates
+     - Low
+     - A slot that hits an entry that an earlier slot of the pair hit, in
+       the order A0, A1, B0, B1, reports a miss, so a pair moves an entry at
+       most once. The loop set takes the slot offset, so two slots of one
+       block never share an entry and only a slot of B can be filtered
+     - ``loop_alias.pair`` and ``loop_alias.2h.keyed`` on ``syn_loop_alias``,
+       whose loop branches in A and B share sets and tags in all four slot
+       orders, fail unless a slot of B ignores an entry of A
+       (``meet_loop_ab``). The model unit tests check the filter within one
+       block on a block built by hand, which no program can reach
+     - Partly
+   * - Two-block prediction. A held FIRST whose SECOND is discarded waits
+       for a cycle in which no retire forms a job. While the other hart
+       retires a job in every cycle it waits without bound, and a later job
+       of its own hart can be created ahead of it
+     - High
+     - The part creates its job in the cycle of the discard, or one cycle
+       later when the parts of both harts are discarded together. A retire
+       job of that cycle waits one cycle in a skid register, and the retires
+       behind it each wait one cycle until a cycle without a retire job
+     - ``held_part_busy_retire.2h`` aims the discard at a busy retire port
+       of the other hart. ``pair_meet.flush.2h`` requires a retire job placed
+       in the skid register by a part (``orphan_wait``). The model unit test
+       of the job builder checks the order and the cycles
+     - Partly

@@ -1337,12 +1337,6 @@ bool Model::job_work(Job& j) {
     return j.status_work || j.weight_work || j.loop_work || writes;
 }
 
-bool Model::forms_job(const Job& j) {
-    if (sweep_) return false;
-    Job x = j;
-    return job_work(x);
-}
-
 bool Model::finish_job(Job& j) {
     if (sweep_) return false;
     for (int l = 0; l < j.lanes; l++) {
@@ -1392,44 +1386,37 @@ void Model::discard_held_part(int h, const std::vector<int>& discarded) {
     part = HeldPart{};
 }
 
-// One job is created per cycle. A discarded part goes first, hart 0 first
-// when both harts discard in one cycle, then the skid register, then the
-// retire of the cycle. A retire that cannot create its job waits one cycle
-// in the skid register.
+// The builder takes one job per cycle, with or without work: a discarded
+// part first, hart 0 first when both harts discard in one cycle, then the
+// skid register, then the retire of the cycle. A retire that finds the cycle
+// taken waits one cycle in the skid register.
 void Model::create_jobs() {
     if (orphan_[0] && orphan_[1]) stats_.orphan_both++;
     int part = -1;
     for (int h = 0; h < HARTS; h++)
         if (orphan_[h] && (part < 0 || orphan_cycle_[h] < orphan_cycle_[part])) part = h;
-    bool part_job = false;
     if (part >= 0) {
         if (cyc_ > orphan_cycle_[part] + 1)
             fail("job creation hart " + std::to_string(part), "held part", "job within two cycles of its discard",
                  "cycle " + std::to_string(cyc_ - orphan_cycle_[part]) + " after the discard");
+        if (skid_)
+            fail("job creation", "skid register", "empty in a cycle in which a held part creates its job", "full");
         Job j = std::move(*orphan_[part]);
         orphan_[part].reset();
-        part_job = finish_job(j);
-    }
-
-    // The work of a retire is decided twice only when it may wait
-    if (part_job || skid_) {
-        bool waits = retire_job_ && forms_job(*retire_job_);
-        if (part_job) {
-            if (skid_)
-                fail("job creation", "skid register", "empty in a cycle in which a held part creates its job", "full");
-            if (waits) stats_.orphan_wait++;
-        } else {
-            Job j = std::move(*skid_);
-            skid_.reset();
-            stats_.skid_jobs++;
-            finish_job(j);
-        }
-        if (waits) {
-            skid_ = std::move(*retire_job_);
-            log("retire job of hart " + std::to_string(skid_->hart) + " waits in the skid register");
-        }
+        finish_job(j);
+        if (retire_job_) stats_.orphan_wait++;
+    } else if (skid_) {
+        Job j = std::move(*skid_);
+        skid_.reset();
+        stats_.skid_jobs++;
+        finish_job(j);
     } else if (retire_job_) {
         finish_job(*retire_job_);
+        retire_job_.reset();
+    }
+    if (retire_job_) {
+        skid_ = std::move(*retire_job_);
+        log("retire job of hart " + std::to_string(skid_->hart) + " waits in the skid register");
     }
     retire_job_.reset();
 }

@@ -457,7 +457,7 @@ struct Stats {
     // Requests that meet on one entry, row or hart
     uint64_t orphan_same = 0;          // flush-all in the cycle of its FIRST's lone retire
     uint64_t orphan_held = 0;          // flush-all with a FIRST's part held from an earlier retire
-    uint64_t orphan_wait = 0;          // retire jobs placed in the skid register by an A-alone job
+    uint64_t orphan_wait = 0;          // retires placed in the skid register by an A-alone job
     uint64_t orphan_both = 0;          // cycles in which A-alone jobs of both harts wait
     uint64_t skid_jobs = 0;            // jobs created from the skid register
     uint64_t restart_both = 0;         // restart blocks of both harts eligible in one cycle
@@ -753,7 +753,6 @@ public:
 
     // Job builder, public for the unit tests
     void     create_jobs();
-    bool     forms_job(const Job& j);
     void     hold_orphan(int hart, const Job& j) { orphan_[hart] = j; orphan_cycle_[hart] = cyc_; }
     void     offer_retire_job(const Job& j) { retire_job_ = j; }
     bool     skid_full() const { return skid_.has_value(); }

@@ -1294,16 +1294,9 @@ static void test_job_builder() {
     };
     using Arrivals = std::vector<std::pair<uint64_t, int>>;
 
-    {
-        Model m;
-        m.force_settings(LVL_LOOP, true, false, 0, 0);
-        CHECK(m.forms_job(job(m, pc, 0, true)));
-        CHECK(!m.forms_job(job(m, pc, 0, false)));
-    }
-
-    // A part of hart 0 meets a retire job of hart 1: the retire waits one
-    // cycle, and a chain of retires each waits one cycle until a cycle
-    // without a retire job
+    // A part of hart 0 meets a retire of hart 1: the retire waits one cycle,
+    // and a chain of retires each waits one cycle until a cycle without a
+    // retire that forms a job. A job without work still takes its cycle.
     {
         Model m;
         m.force_settings(LVL_LOOP, true, false, 0, 0);
@@ -1319,10 +1312,16 @@ static void test_job_builder() {
         m.next_cycle();
         m.offer_retire_job(job(m, pc + 0x300, 1, false));
         m.create_jobs();
+        CHECK(m.skid_full());
+        m.next_cycle();
+        m.create_jobs();
         CHECK(!m.skid_full());
-        CHECK(m.arrivals() == Arrivals({{2, 0}, {3, 1}, {4, 0}}));
+        m.next_cycle();
+        m.offer_retire_job(job(m, pc + 0x400, 1, true));
+        m.create_jobs();
+        CHECK(m.arrivals() == Arrivals({{2, 0}, {3, 1}, {4, 0}, {6, 1}}));
         CHECK_EQ(m.stats().orphan_wait, 1);
-        CHECK_EQ(m.stats().skid_jobs, 2);
+        CHECK_EQ(m.stats().skid_jobs, 3);
         CHECK(!m.failed());
     }
 
@@ -1345,15 +1344,18 @@ static void test_job_builder() {
         CHECK(!m.failed());
     }
 
-    // A part without work leaves the cycle to the retire
+    // A part without work takes its cycle as well
     {
         Model m;
         m.force_settings(LVL_LOOP, true, false, 0, 0);
         m.hold_orphan(1, job(m, pc, 1, false));
         m.offer_retire_job(job(m, pc + 0x100, 0, true));
         m.create_jobs();
-        CHECK(!m.skid_full());
-        CHECK(m.arrivals() == Arrivals({{2, 0}}));
+        CHECK(m.skid_full());
+        CHECK(m.arrivals().empty());
+        m.next_cycle();
+        m.create_jobs();
+        CHECK(m.arrivals() == Arrivals({{3, 0}}));
     }
 
     // A retire job in the skid register when a part creates its job breaks
