@@ -725,7 +725,6 @@ def two_block_loop(inner, outer, same_half):
     a("bne", "s2", "zero", "loop_x")
     a("addi", "s3", "s3", -1)
     a("bne", "s3", "zero", "outer")
-    a.cnop()
     finish(a)
     return a
 
