@@ -468,12 +468,12 @@ void Model::read_loop(Pair& pair) {
 
 // Lookups go in the slot order A0, A1, B0, B1. A slot that hits an entry
 // that an earlier slot of the pair hit reports a miss, reached or not.
-static bool loop_hit_before(const Block& x, int slots, int id) {
+static int loop_hit_before(const Block& x, int slots, int id) {
     for (int t = 0; t < slots; t++) {
         const SlotPred& y = x.slot[t];
-        if (y.valid && y.type == BR_COND && y.lhit && y.lid == id) return true;
+        if (y.valid && y.type == BR_COND && y.lhit && y.lid == id) return t;
     }
-    return false;
+    return -1;
 }
 
 void Model::read_loop(Block& b, const Block* a) {
@@ -490,11 +490,15 @@ void Model::read_loop(Block& b, const Block* a) {
             const LoopEntry& e = loop_[set * LOOP_WAYS + w];
             if (!e.valid || e.tag != tag) continue;
             int id = (int)(set * LOOP_WAYS + w);
-            if (a && loop_hit_before(*a, SLOTS, id)) {
+            int earlier = a ? loop_hit_before(*a, SLOTS, id) : -1;
+            if (earlier >= 0) {
                 stats_.meet_loop_ab++;
+                if (verbose)
+                    log("loop slot B" + std::to_string(s) + " ignores entry " + std::to_string(id) + " of A" +
+                        std::to_string(earlier));
                 break;
             }
-            if (loop_hit_before(b, s, id)) {
+            if (loop_hit_before(b, s, id) >= 0) {
                 stats_.meet_loop_slot++;
                 break;
             }
