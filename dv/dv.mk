@@ -28,6 +28,10 @@ DV_SYN_NAMES  := syn_positional syn_region syn_dispatch syn_cross \
                  syn_deep_call syn_straight syn_pair_loop syn_half_loop \
                  syn_same_target syn_correlated
 DV_SYN_TRACES := $(DV_SYN_NAMES:%=$(DV_SYN_DIR)/%.trace)
+DV_DIR_DIR    := $(BUILD)/directed
+DV_DIR_GEN    := dv/tests/cases/directed/gen_directed.py
+DV_DIR_NAMES  := dir_ind_pair
+DV_DIR_TRACES := $(DV_DIR_NAMES:%=$(DV_DIR_DIR)/%.trace)
 DV_KNOWN      := dv/tests/known_issues.txt
 DV_RUNNER     := dv/scripts/run_tests.py
 
@@ -92,21 +96,26 @@ $(DV_SIM): $(RTL_FILES) $(MODEL_SRC) $(MODEL_HDR) $(HARNESS_SRC) $(HARNESS_HDR) 
 # -----------------------------------------------------------------------------
 # Synthetic programs and committed paths
 # -----------------------------------------------------------------------------
-synthetic: $(DV_SYN_TRACES)
+synthetic: $(DV_SYN_TRACES) $(DV_DIR_TRACES)
 
 $(DV_SYN_TRACES) &: $(DV_SYN_GEN)
 	$(PYTHON) $(DV_SYN_GEN) -o $(DV_SYN_DIR) $(DV_SYN_NAMES)
 
+# Directed programs reuse the assembler and interpreter of the synthetic ones
+$(DV_DIR_TRACES) &: $(DV_DIR_GEN) $(DV_SYN_GEN)
+	$(PYTHON) $(DV_DIR_GEN) -o $(DV_DIR_DIR) $(DV_DIR_NAMES)
+
 # -----------------------------------------------------------------------------
 # Top-level tests
 # -----------------------------------------------------------------------------
-test: $(DV_SIM) $(DV_UNIT) programs $(DV_SYN_TRACES)
+test: $(DV_SIM) $(DV_UNIT) programs $(DV_SYN_TRACES) $(DV_DIR_TRACES)
 	$(if $(ONLY),,rm -rf $(DV_COV_DIR))
 	$(PYTHON) $(DV_RUNNER) --sim $(DV_SIM) --model-tests $(DV_UNIT) \
 	    $(if $(COV_VFLAGS),--coverage $(DV_COV_DIR)) \
 	    --programs $(PROGRAMS_OUT) --program-names "$(PROGRAMS)" \
 	    --synthetic $(DV_SYN_DIR) --synthetic-names "$(DV_SYN_NAMES)" \
+	    --directed $(DV_DIR_DIR) --directed-names "$(DV_DIR_NAMES)" \
 	    --known $(DV_KNOWN) --record $(DV_BUILD)/results.txt --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
 
 dv-clean:
-	rm -rf $(DV_BUILD) $(DV_SYN_DIR)
+	rm -rf $(DV_BUILD) $(DV_SYN_DIR) $(DV_DIR_DIR)
