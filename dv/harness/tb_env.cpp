@@ -180,7 +180,10 @@ void Env::restart() {
         hs.split_second_retired = false;
         hs.fetched_since_redirect = false;
         hs.restart_port_cycle = 0;
+        hs.held_state = 0;
+        hs.held_accept_cycle = 0;
     }
+    busy_phase_ = 0;
     for (IssueRecord& r : issues_) r = IssueRecord{};
     last_in_ = PortIn{};
     last_take_[0] = last_take_[1] = false;
@@ -341,6 +344,15 @@ void Env::drive(PortIn& in, bool ready) {
     if (opt_.drain_edge && in_drain_ && apb_phase_ == 0 && apb_queue_.empty())
         apb_queue_.push_back(ApbOp{false, 0x008, 0, 0xf, 1, false, "STATUS drain"});
 
+    // THRESHOLD and DROPPED in turn while the port is idle
+    if (opt_.poll_counts && first_ready_seen_ && !end_cycle_ && mode_phase_ == 0 && apb_phase_ == 0 &&
+        apb_queue_.empty()) {
+        // A register is read in every access until one read meets its change
+        bool dropped = res_.meet_apb_threshold ? (res_.meet_apb_dropped ? poll_dropped_ : true) : false;
+        apb_queue_.push_back(ApbOp{false, dropped ? 0x018u : 0x014u, 0, 0xf, 1, false, "poll"});
+        poll_dropped_ = !poll_dropped_;
+    }
+
     // APB: setup, then access held until ready
     bool idle = cyc_ < opt_.idle_start;
     if (apb_phase_ == 0 && !apb_queue_.empty() && !idle) {
@@ -431,7 +443,10 @@ void Env::drive(PortIn& in, bool ready) {
     // A directed flush at lane 0's entry goes out with the take of both lanes
     int e = -1;
     bool dec_met = false;
-    if (fr_state_ == 1) {
+    drive_held_flush(in);
+    if (exe_driven_) {
+        fr_state_ = 0;
+    } else if (fr_state_ == 1) {
         drive_exe(in, fr_redirect_);
         fr_state_ = 2;
     } else {
@@ -574,6 +589,7 @@ void Env::drive(PortIn& in, bool ready) {
             drive_exe(in, m);
         }
     }
+    if (opt_.meet_tie && dec_driven_ && !exe_driven_) drive_tie(in);
 
     // Retire one block, the hart not served last first
     bool retired = false;
@@ -654,6 +670,8 @@ bool Env::try_retire(PortIn& in, int h) {
     if (hs.order.empty() || hs.flush_inflight) return false;
     FetchedBlock* b = find(h, hs.order.front());
     bool hold = holding() && h == opt_.force_hart && !step_retire_;
+    if (busy_phase_ == 1 && h == 1) hold = true;
+    if (b && b->first_redirect == 1) hold = true;
     if (!b || hold || !retire_ready(*b, in, h)) return false;
     if (hs.split_second >= 0 && b->idx == hs.split_second && b->serial == hs.split_serial) {
         // With --split-meet some SECONDs retire in the cycle of the flush-all
@@ -672,6 +690,7 @@ bool Env::try_retire(PortIn& in, int h) {
         if (s && (s->role != kRoleSecond || s->idx != next_idx(h, b->idx))) s = nullptr;
     }
     bool s_ready = s && !b->final_block && !step_retire_ && retire_ready(*s, in, h);
+    if ((opt_.held_flush || opt_.busy_discards) && held_retire(in, h, *b, s, s_ready)) return true;
     int draw = rnd(0, 99);
 
     // Directed flush-all: the FIRST retires alone and its SECOND is held
@@ -746,6 +765,9 @@ void Env::retire_block(PortIn& in, int h, int lane, FetchedBlock& b) {
     hs.last_retire_cycle = cyc_;
     hs.retired_tpos = b.tpos_end;
     last_retire_hart_ = h;
+    if (h == 1) busy_retired_ |= 1;
+    if (b.first_redirect == 2 && b.restart_written) (b.first_redirect_exe ? res_.first_rd_exe : res_.first_rd_dec)++;
+    else if (b.first_redirect) res_.first_rd_early++;
     if (b.final_block) {
         // The trap at the end of the trace: the flush-all goes out with the
         // retire when the execute port is free. A hart whose partner has not
@@ -1071,7 +1093,17 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         if (hs.split_flush_sent && hs.split_second >= 0) {
             FetchedBlock* s = find(ev.hart, hs.split_second);
             if ((s && s->serial == hs.split_serial) || hs.split_second_retired) res_.split_flushes++;
+
+            // A directed flush-all of a held part, alone or beside the other
+            // hart's, one cycle apart
+            if (hs.held_state == 3 && s && s->serial == hs.split_serial) {
+                hs.held_accept_cycle = cyc_;
+                if (!model.two_hart()) (hs.held_gap == 0 ? res_.held_flush_same : res_.held_flush_next)++;
+                else if (hart_[1 - ev.hart].held_accept_cycle + 1 == cyc_) res_.held_flush_both++;
+            }
+            if (busy_phase_ == 2 && ev.hart == 0 && s && s->serial == hs.split_serial) busy_phase_ = 3;
         }
+        hs.held_state = 0;
         hs.split_second = -1;
         hs.split_flush_sent = false;
         hs.split_mode = 0;
@@ -1108,7 +1140,14 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         return;
     }
 
-    // A redirect at A discards its B, so A retires as ALONE
+    // A redirect at A discards its B, so A retires as ALONE. Some of
+    // these As wait for the restart block at the next entry.
+    if (b->role == kRoleFirst && opt_.first_redirects && ev.from_exe == (opt_.first_redirect_port == 1) &&
+        !b->first_redirect && (int)(res_.first_rd_exe + res_.first_rd_dec) < opt_.first_redirects) {
+        b->first_redirect = (res_.rd_first & 1) ? 2 : 1;
+        b->first_redirect_exe = ev.from_exe;
+        b->first_redirect_cycle = cyc_;
+    }
     if (b->role == kRoleFirst) res_.rd_first++;
     if (b->role == kRoleSecond) res_.rd_second++;
     if (b->role == kRoleFirst) b->role = kRoleAlone;
@@ -1186,7 +1225,12 @@ bool Env::holding() const {
 void Env::try_force(const Probe& pr, const Model& model) {
     int h = opt_.force_hart;
     HartState& hs = hart_[h];
-    if ((int)res_.forced >= opt_.force_redirects || force_inflight_ || !holding() || hs.order.empty()) return;
+    // With --park-wait the block parked after the last forced redirect still
+    // gets its timed retire. The first forced redirect leaves the half full,
+    // as the credit check never fills its last entry, so only the restart
+    // block of a later one parks.
+    bool forcing = (int)res_.forced < opt_.force_redirects;
+    if ((!forcing && !opt_.park_wait) || force_inflight_ || !holding() || hs.order.empty()) return;
     if ((pr.fetch_valid && pr.fetch_hart == h) || hs.end_state != 0 || !hs.active || mode_phase_ != 0) return;
     FetchedBlock* y = find(h, hs.order.back());
 
@@ -1216,6 +1260,7 @@ void Env::try_force(const Probe& pr, const Model& model) {
             park_step_now_ = opt_.park_wait;
         }
     }
+    if (!forcing) return;
     if (!y || !y->walked || y->wrong_path || (y->pending && !queued) || y->corrected || y->final_block ||
         y->exec.empty() || y->insns.empty())
         return;
@@ -1535,13 +1580,19 @@ void Env::count_meetings(const PortIn& in, const Probe& pr, const Model& model, 
     if (access && in.pwrite) {
         if (drain_prev_) res_.meet_apb_drain++;
         if (sweep_prev_) res_.meet_apb_sweep++;
-        if ((in.paddr & 0xfff) == 0x004 && ((in.pwdata >> 16) & 1) && (in.pstrb & 4) && (drain_prev_ || sweep_prev_))
+        if ((in.paddr & 0xfff) == 0x004 && ((in.pwdata >> 16) & 1) && (in.pstrb & 4) && (drain_prev_ || sweep_prev_)) {
             res_.meet_reinit_busy++;
+            if (drain_prev_) res_.meet_reinit_drain++;
+            if (sweep_prev_) res_.meet_reinit_sweep++;
+        }
     }
-    if (access && !in.pwrite &&
-        (((in.paddr & 0xfff) == 0x014 && model.threshold() != theta_prev_) ||
-         ((in.paddr & 0xfff) == 0x018 && model.dropped() != dropped_prev_)))
-        res_.meet_apb_count++;
+    bool theta_read = access && !in.pwrite && (in.paddr & 0xfff) == 0x014 && model.threshold() != theta_prev_;
+    bool dropped_read = access && !in.pwrite && (in.paddr & 0xfff) == 0x018 && model.dropped() != dropped_prev_;
+    if (theta_read || dropped_read) res_.meet_apb_count++;
+    if (theta_read) res_.meet_apb_threshold++;
+    if (dropped_read) res_.meet_apb_dropped++;
+    if (model.threshold() != theta_prev_) res_.theta_changes++;
+    if (model.dropped() != dropped_prev_) res_.dropped_changes++;
     drain_prev_ = model.in_drain();
     sweep_prev_ = model.in_sweep();
     theta_prev_ = model.threshold();
@@ -1554,9 +1605,9 @@ void Env::count_meetings(const PortIn& in, const Probe& pr, const Model& model, 
 // with a flush at lane 0's entry. The flush names the block's first
 // instruction, a plain one on the committed path, so the hart goes on at
 // the instruction after it.
-void Env::arm_fetch_redirect(const PortIn& in, const Probe& pr, const Model& model) {
+void Env::arm_fetch_redirect(const PortIn& in, const Probe& pr, const Model& model, int lane) {
     if (fr_state_ || !pr.ready || pr.fetch_valid != 3 || !(in.fetch_stall & 1)) return;
-    if (pr.fetch_role[0] != kRoleFirst || pr.fetch_role[1] != kRoleSecond) return;
+    if (lane == 0 && (pr.fetch_role[0] != kRoleFirst || pr.fetch_role[1] != kRoleSecond)) return;
     int h = pr.fetch_hart;
     HartState& hs = hart_[h];
     if (!hs.prog || !hs.active || hs.start_pending || hs.end_state != 0 || hs.wrong_path || hs.flush_inflight ||
@@ -1577,15 +1628,24 @@ void Env::arm_fetch_redirect(const PortIn& in, const Probe& pr, const Model& mod
     const auto& tr = hs.prog->trace;
     if (hs.carry && hs.carry_pc == pc) return;
     if (hs.tpos + 1 >= tr.size() || tr[hs.tpos].pc != pc) return;
+
+    // At lane 1 the block of lane 0 must lead along the committed path to
+    // lane 1's PC, with no redirect of its own
+    size_t pos = hs.tpos;
+    if (lane == 1) {
+        if (!lane0_on_path(hs, pr, pos)) return;
+        pc = pr.fetch_pc[1];
+        if (pos + 1 >= tr.size() || tr[pos].pc != pc) return;
+    }
     DecInsn d = decode_at(*hs.prog, pc);
     int off = (int)((pc >> 1) & 0xf);
-    if (d.type != BR_NONE || off + d.len / 2 - 1 > pr.fetch_end[0] || tr[hs.tpos + 1].pc != pc + (uint64_t)d.len)
+    if (d.type != BR_NONE || off + d.len / 2 - 1 > pr.fetch_end[lane] || tr[pos + 1].pc != pc + (uint64_t)d.len)
         return;
 
     Redirect r;
     r.exe = true;
     r.hart = h;
-    r.idx = pr.fetch_idx[0];
+    r.idx = pr.fetch_idx[lane];
     r.off = off;
     r.taken = false;
     r.next = pc + (uint64_t)d.len;
@@ -1598,7 +1658,222 @@ void Env::arm_fetch_redirect(const PortIn& in, const Probe& pr, const Model& mod
     fr_hart_ = h;
     fr_idx_[0] = pr.fetch_idx[0];
     fr_idx_[1] = pr.fetch_idx[1];
+    fr_lane_ = lane;
     fr_state_ = 1;
+}
+
+// Lane 0's block follows the trace from pos, its predicted slots and next PC
+// agree with it, and it ends at lane 1's PC. pos is left at lane 1's first
+// instruction.
+bool Env::lane0_on_path(const HartState& hs, const Probe& pr, size_t& pos) const {
+    const auto& tr = hs.prog->trace;
+    uint64_t pc = pr.fetch_pc[0], region = pc & ~0x1full;
+    int valid = pr.fetch_slot_valid & 3, taken = pr.fetch_slot_taken & valid, offsets = pr.fetch_slot_offset & 0xff;
+    for (uint64_t a = pc; a < region + 32 && (int)((a >> 1) & 0xf) <= pr.fetch_end[0];) {
+        if (pos + 1 >= tr.size() || tr[pos].pc != a) return false;
+        DecInsn d = decode_at(*hs.prog, a);
+        if (a + (uint64_t)d.len > region + 32) return false;
+        int off = (int)((a >> 1) & 0xf);
+        bool t = false;
+        for (int s = 0; s < 2; s++)
+            if (((taken >> s) & 1) && ((offsets >> (4 * s)) & 0xf) == off) t = true;
+        pos++;
+        if (tr[pos].pc != (t ? pr.fetch_next[0] : a + (uint64_t)d.len)) return false;
+        if (t) break;
+        a += (uint64_t)d.len;
+    }
+    return tr[pos].pc == pr.fetch_next[0] && pr.fetch_next[0] == pr.fetch_pc[1];
+}
+
+// An execute redirect at the instruction of the decode redirect just
+// driven, with the same next PC. Execute wins the tie.
+void Env::drive_tie(PortIn& in) {
+    const Redirect& dr = dec_last_;
+    if (dr.stale || dr.late || dr.serial == 0 || hart_[dr.hart].flush_inflight) return;
+    FetchedBlock* b = find(dr.hart, dr.idx);
+    if (!b || b->serial != dr.serial) return;
+    const DecInsn* at = nullptr;
+    for (const DecInsn& x : b->insns)
+        if ((int)((x.pc >> 1) & 0xf) == dr.off) at = &x;
+    if (!at) return;
+    Redirect m;
+    m.exe = true;
+    m.hart = dr.hart;
+    m.idx = dr.idx;
+    m.off = dr.off;
+    m.cmp = dr.cmp;
+    m.next = dr.next;
+    m.serial = dr.serial;
+    m.due = cyc_;
+    if (dr.type == DEC_JUMP) {
+        m.type = dr.call ? BR_CALL : BR_JUMP;
+        m.taken = true;
+    } else {
+        if (at->type != BR_NONE) return;
+        m.type = RD_FLUSH;
+    }
+    b->pending++;
+    drive_exe(in, m);
+}
+
+// A FIRST retires alone and its SECOND is held for a directed flush-all.
+// In one-hart mode the flush-all goes with the retire or one cycle later, in
+// turn. In two-hart mode each hart holds a part, and the flush-alls go out
+// one cycle apart, the harts taking turns to go first. Under a busy discard
+// the flush-all of hart 0 waits for the retires of hart 1.
+bool Env::held_retire(PortIn& in, int h, FetchedBlock& b, FetchedBlock* s, bool s_ready) {
+    (void)s_ready;
+    HartState& hs = hart_[h];
+    if (b.role != kRoleFirst || !s || s->wrong_path || b.final_block || s->final_block || mode_phase_ != 0 ||
+        hs.end_state != 0 || hs.held_state != 0 || hs.split_second >= 0 || hs.flush_inflight ||
+        hs.retired_tpos >= hs.prog->trace.size())
+        return false;
+    bool busy = busy_phase_ == 1 && h == 0;
+    bool held = opt_.held_flush && held_flushes_ < opt_.held_flush && !busy_phase_;
+    if (!busy && !held) return false;
+    int gap = two_hart_now_ || busy ? 1 : (held_flushes_ & 1);
+    if (gap == 0 && exe_driven_) return false;
+
+    hs.split_second = s->idx;
+    hs.split_serial = s->serial;
+    hs.split_due = ~0ull;
+    hs.split_mode = 0;
+    hs.split_flush_sent = false;
+    hs.split_second_retired = false;
+    hs.held_retire_cycle = cyc_;
+    hs.held_gap = gap;
+    retire_block(in, h, 0, b);
+    res_.retire_split++;
+    if (busy) {
+        hs.held_state = 1;
+        return true;
+    }
+    if (!two_hart_now_) {
+        held_flushes_++;
+        hs.held_state = 2;
+        hs.held_due = cyc_ + (uint64_t)gap;
+        if (gap == 0) {
+            hs.held_state = 3;
+            hs.split_flush_sent = true;
+            send_interrupt(in, h);
+        }
+        return true;
+    }
+    hs.held_state = 1;
+    if (hart_[1 - h].held_state == 1) {
+        held_flushes_++;
+        int first = held_first_hart_;
+        held_first_hart_ ^= 1;
+        hart_[first].held_state = hart_[1 - first].held_state = 2;
+        hart_[first].held_due = cyc_ + 1;
+        hart_[1 - first].held_due = cyc_ + 2;
+    }
+    return true;
+}
+
+// Flush-alls of held parts go ahead of every other execute redirect, so
+// that they keep their cycles. A part that waits too long for the other
+// hart's is flushed alone.
+void Env::drive_held_flush(PortIn& in) {
+    for (int h = 0; h < HARTS; h++) {
+        HartState& hs = hart_[h];
+        if (hs.held_state == 1 && !busy_phase_ && cyc_ > hs.held_retire_cycle + 3000) {
+            hs.held_state = 2;
+            hs.held_due = cyc_;
+        }
+        if (hs.held_state != 2 || cyc_ < hs.held_due || exe_driven_ || hs.flush_inflight) continue;
+        hs.held_state = 3;
+        hs.split_flush_sent = true;
+        if (busy_phase_ == 2 && h == 0) busy_flush_cycle_ = cyc_;
+        send_interrupt(in, h);
+    }
+}
+
+// Busy discard: hart 1 builds a backlog of ready blocks while hart 0 holds a
+// part, then retires in every cycle, and the flush-all of hart 0 goes out
+// after its first two retires. The retires of hart 1 in the port cycles from
+// one before the flush-all to three after it are checked once they are
+// known. The wait of each A-alone job is taken from the model, which the
+// design matches cycle by cycle.
+void Env::watch_busy(const PortIn& in, const Model& model) {
+    (void)in;
+    uint64_t waited = model.stats().orphan_wait;
+    orphan_run_ = waited > orphan_wait_prev_ ? orphan_run_ + 1 : 0;
+    orphan_wait_prev_ = waited;
+    res_.orphan_worst_wait = std::max(res_.orphan_worst_wait, orphan_run_);
+    if (opt_.orphan_bound && orphan_run_ > opt_.orphan_bound)
+        fail("the A-alone job of a discarded SECOND waited " + std::to_string(orphan_run_) +
+             " cycles after the discard, at most " + std::to_string(opt_.orphan_bound) + " allowed");
+    if (!opt_.busy_discards) return;
+
+    HartState& held = hart_[0];
+    HartState& other = hart_[1];
+    bool running = model.two_hart() && mode_phase_ == 0 && held.active && other.active && !held.start_pending &&
+                   !other.start_pending && held.end_state == 0 && other.end_state == 0;
+    // Each discard starts 50 cycles after a sweep, once the blank blocks of
+    // the sweep have retired, while the tables hold little of hart 1, so
+    // that its retires form jobs. The sweep of a re-initialize ends with its
+    // drain in the model.
+    bool busy = model.in_sweep() || model.in_drain();
+    bool sweep_end = busy_sweep_prev_ && !busy;
+    busy_sweep_prev_ = busy;
+    if (sweep_end) busy_start_ = cyc_ + 50;
+    if (busy_phase_ == 0) {
+        if ((int)res_.busy_discard < opt_.busy_discards && cyc_ == busy_start_ && running && held.held_state == 0 &&
+            held.split_second < 0) {
+            busy_phase_ = 1;
+            busy_wait_start_ = cyc_;
+        }
+    } else if (busy_phase_ == 1) {
+        int ready = 0;
+        for (int idx : other.order) {
+            const FetchedBlock* b = find(1, idx);
+            if (!b || !b->walked || b->wrong_path || b->pending || cyc_ < b->resolve_cycle ||
+                cyc_ <= b->last_redirect_cycle || b->final_block)
+                break;
+            ready++;
+        }
+        if (held.held_state == 1 && ready >= 16) {
+            busy_phase_ = 2;
+            busy_wait_start_ = cyc_;
+            busy_retired_ = 0;
+        } else if (cyc_ > busy_wait_start_ + 800 || !running) {
+            // No backlog or no part: the SECOND retires as usual
+            if (held.held_state == 1) {
+                held.held_state = 0;
+                held.split_second = -1;
+            }
+            busy_phase_ = 0;
+        }
+    } else if (busy_phase_ == 2) {
+        if (held.held_state == 1 && (busy_retired_ & 3) == 3) {
+            held.held_state = 2;
+            held.held_due = cyc_ + 1;
+        } else if (cyc_ > busy_wait_start_ + 200) {
+            if (held.held_state == 1) held.held_state = 2, held.held_due = cyc_ + 1;
+            busy_phase_ = 0;
+        }
+    } else if (busy_phase_ == 3 && cyc_ >= busy_flush_cycle_ + 3) {
+        if ((busy_retired_ & 0x1f) == 0x1f) res_.busy_discard++;
+        busy_phase_ = 0;
+    }
+    busy_retired_ <<= 1;
+}
+
+// A FIRST redirected before its retire waits until the restart block holds
+// the next entry, or for 200 cycles at most
+void Env::watch_first_redirects(const Model& model) {
+    for (int h = 0; h < HARTS; h++)
+        for (auto& kv : hart_[h].blocks) {
+            FetchedBlock& b = kv.second;
+            if (b.first_redirect != 1) continue;
+            if (model.entry_held(h, next_idx(h, b.idx))) {
+                b.first_redirect = 2;
+                b.restart_written = true;
+            } else if (cyc_ > b.first_redirect_cycle + 200) {
+                b.first_redirect = 2;
+            }
+        }
 }
 
 void Env::finish() {
@@ -1625,6 +1900,20 @@ void Env::finish() {
     if ((int)res_.fetch_redirects < opt_.fetch_redirects)
         fail("only " + std::to_string(res_.fetch_redirects) + " of " + std::to_string(opt_.fetch_redirects) +
              " flushes at lane 0's entry met the take of both lanes");
+    if ((int)res_.fetch_redirects1 < opt_.fetch_redirects1)
+        fail("only " + std::to_string(res_.fetch_redirects1) + " of " + std::to_string(opt_.fetch_redirects1) +
+             " flushes at lane 1's entry met the take of both lanes");
+    uint64_t held = res_.held_flush_same + res_.held_flush_next + res_.held_flush_both;
+    if (opt_.held_flush && (int)held < opt_.held_flush)
+        fail("only " + std::to_string(held) + " of " + std::to_string(opt_.held_flush) +
+             " directed flush-alls found their held parts");
+    if ((int)res_.busy_discard < opt_.busy_discards)
+        fail("only " + std::to_string(res_.busy_discard) + " of " + std::to_string(opt_.busy_discards) +
+             " held parts were discarded while hart 1 retired in every cycle");
+    uint64_t firsts = res_.first_rd_exe + res_.first_rd_dec;
+    if ((int)firsts < opt_.first_redirects)
+        fail("only " + std::to_string(firsts) + " of " + std::to_string(opt_.first_redirects) +
+             " redirected FIRSTs retired after their restart block was written");
     double bpc = res_.issue_cycles ? (double)res_.issue_blocks / (double)res_.issue_cycles : 0.0;
     if (opt_.min_bpc > 0.0 && bpc < opt_.min_bpc) {
         char buf[120];
@@ -1661,7 +1950,7 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
                  std::to_string(pr.fetch_valid) + " hart " + std::to_string(pr.fetch_hart) + " idx " +
                  std::to_string(pr.fetch_idx[0]) + "/" + std::to_string(pr.fetch_idx[1]));
         else
-            res_.fetch_redirects++;
+            (fr_lane_ ? res_.fetch_redirects1 : res_.fetch_redirects)++;
     }
 
     // Redirect decisions of this cycle
@@ -1740,7 +2029,10 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
 
     try_force(pr, model);
     try_deep(in, model);
-    if ((int)res_.fetch_redirects < opt_.fetch_redirects) arm_fetch_redirect(in, pr, model);
+    if ((int)res_.fetch_redirects < opt_.fetch_redirects) arm_fetch_redirect(in, pr, model, 0);
+    if ((int)res_.fetch_redirects1 < opt_.fetch_redirects1) arm_fetch_redirect(in, pr, model, 1);
+    watch_busy(in, model);
+    if (opt_.first_redirects) watch_first_redirects(model);
 
     // First request of a hart after its redirect
     if (pr.fetch_valid & 1) {

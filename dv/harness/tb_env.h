@@ -108,6 +108,13 @@ struct FetchedBlock {
     uint64_t resolve_cycle = 0;
     int      trace_insns = 0;
     size_t   tpos_end = 0;        // trace line after the block
+
+    // Redirect at a FIRST before its retire: 0 none, 1 waits for the
+    // restart block at the next entry, 2 free to retire
+    int      first_redirect = 0;
+    bool     first_redirect_exe = false;
+    uint64_t first_redirect_cycle = 0;
+    bool     restart_written = false;
 };
 
 // Scheduled redirect
@@ -197,6 +204,17 @@ struct Options {
     bool        meet_ab = false;        // redirects at A and at B of a pair in one cycle
     int         fetch_redirects = 0;    // flushes at lane 0's entry in the cycle that fetch takes both lanes
     bool        split_meet = false;     // directed flush-alls meet a FIRST's or a SECOND's retire, or a pair's
+    int         fetch_redirects1 = 0;   // flushes at lane 1's entry in the cycle that fetch takes both lanes
+    bool        meet_tie = false;       // an execute redirect at the instruction of every decode redirect
+    bool        poll_counts = false;    // THRESHOLD and DROPPED read whenever the APB port is idle
+    int         held_flush = 0;         // flush-alls of harts that hold a FIRST's part
+    int         busy_discards = 0;      // held parts discarded while the other hart retires in every cycle
+    uint64_t    orphan_bound = 0;       // cycles a discarded SECOND's FIRST may wait for its job, 0 for no check
+    int         first_redirects = 0;    // retires of a FIRST after a redirect at it, restart block written
+    int         first_redirect_port = 1;    // port of those redirects: 0 decode, 1 execute
+
+    // Committed path cut to its first lines, 0 for the whole trace
+    size_t      trace_lines = 0;
 
     // Reset cases
     uint64_t    idle_start = 0;         // no APB access or hart start before this cycle
@@ -266,6 +284,20 @@ struct Results {
     uint64_t meet_reinit_busy = 0;                  // re-initialize written during a drain or sweep
     uint64_t meet_apb_count = 0;                    // THRESHOLD or DROPPED read in a cycle that changes it
     uint64_t fetch_redirects = 0;                   // directed flushes that met their fetch take
+    uint64_t fetch_redirects1 = 0;                  // the same at lane 1's entry
+    uint64_t meet_reinit_drain = 0;                 // re-initialize written during a drain
+    uint64_t meet_reinit_sweep = 0;                 // re-initialize written during a sweep
+    uint64_t meet_apb_threshold = 0;                // THRESHOLD read in a cycle that changes it
+    uint64_t meet_apb_dropped = 0;                  // DROPPED read in a cycle that changes it
+    uint64_t held_flush_same = 0;                   // flush-all with the FIRST's lone retire
+    uint64_t held_flush_next = 0;                   // flush-all one cycle after the FIRST's lone retire
+    uint64_t held_flush_both = 0;                   // flush-alls of both harts one cycle apart, each part held
+    uint64_t busy_discard = 0;                      // held part discarded, other hart retiring in every cycle
+    uint64_t orphan_worst_wait = 0;                 // most cycles an A-alone job waited after its discard
+    uint64_t first_rd_exe = 0;                      // FIRST retired after an execute redirect at it, restart written
+    uint64_t first_rd_dec = 0;                      // the same after a decode redirect
+    uint64_t first_rd_early = 0;                    // FIRST retired before its restart block was written
+    uint64_t theta_changes = 0, dropped_changes = 0;
     uint64_t fa_pairs_sent = 0;
     uint64_t restart_fetch_min = 0;                 // fewest cycles from a redirect at the port to its restart request
     std::vector<uint64_t> watch_counts;
@@ -336,6 +368,13 @@ struct HartState {
     bool     split_second_retired = false;
     bool     fetched_since_redirect = false;
     uint64_t restart_port_cycle = 0;      // port cycle of the last accepted redirect, 0 once timed
+
+    // Held parts for directed flush-alls
+    int      held_state = 0;              // 1 part held, 2 flush-all due at held_due
+    uint64_t held_retire_cycle = 0;
+    uint64_t held_due = 0;
+    int      held_gap = 0;                // flush-all cycles after the FIRST's retire
+    uint64_t held_accept_cycle = 0;       // cycle in which its flush-all found the part held
 };
 
 // P0 issue of one cycle, for the P3 check of reach and taken bits
@@ -419,10 +458,24 @@ private:
     uint32_t theta_prev_ = 0;
     uint64_t dropped_prev_ = 0;
     int      fr_state_ = 0;                 // 1 armed, 2 flush driven with the take
+    int      fr_lane_ = 0;
     int      fr_hart_ = 0, fr_idx_[2] = {0, 0};
     Redirect fr_redirect_;
     uint64_t fa_pair_next_ = 3000;
     int      split_meets_ = 0;
+
+    // Directed held parts and polls
+    bool     poll_dropped_ = false;
+    int      held_flushes_ = 0;           // directed flush-alls of held parts sent
+    int      held_first_hart_ = 0;        // hart whose flush-all goes first in two-hart mode
+    int      busy_phase_ = 0;             // 0 idle, 1 backlog, 2 other hart retiring, 3 window checked
+    uint64_t busy_flush_cycle_ = 0;       // port cycle of the held part's flush-all
+    bool     busy_sweep_prev_ = false;
+    uint64_t busy_start_ = 0;
+    uint64_t busy_retired_ = 0;           // other hart's retires, bit n for n cycles ago
+    uint64_t busy_wait_start_ = 0;
+    uint64_t orphan_wait_prev_ = 0;
+    uint64_t orphan_run_ = 0;             // consecutive cycles in which an A-alone job waited
 
     // Directed cases
     uint64_t force_serial_ = 0;
@@ -465,7 +518,13 @@ private:
     void     drive_dec(akb::PortIn& in, const Redirect& r);
     void     count_meetings(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model, bool take0,
                             bool take1);
-    void     arm_fetch_redirect(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model);
+    void     arm_fetch_redirect(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model, int lane);
+    bool     lane0_on_path(const HartState& hs, const akb::Probe& pr, size_t& pos) const;
+    void     drive_tie(akb::PortIn& in);
+    bool     held_retire(akb::PortIn& in, int h, FetchedBlock& b, FetchedBlock* s, bool s_ready);
+    void     drive_held_flush(akb::PortIn& in);
+    void     watch_busy(const akb::PortIn& in, const akb::Model& model);
+    void     watch_first_redirects(const akb::Model& model);
     int      rnd(int lo, int hi) { return lo + (int)(rng_() % (uint32_t)(hi - lo + 1)); }
     int      hrnd(int h, int lo, int hi) { return lo + (int)(hart_[h].rng() % (uint32_t)(hi - lo + 1)); }
 };

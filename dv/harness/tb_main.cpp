@@ -214,6 +214,9 @@ static void usage() {
                  "              [--single PERCENT] [--split PERCENT] [--split-flush N] [--min-bpc BLOCKS]\n"
                  "              [--deep-redirect N] [--deep-jobs N] [--deep-both] [--watch-pair LABEL:LABEL]...\n"
                  "              [--meet-retire] [--meet-ab] [--fetch-redirect N] [--split-meet]\n"
+                 "              [--fetch-redirect-lane1 N] [--meet-tie] [--poll-counts] [--held-flush N]\n"
+                 "              [--busy-discard N] [--orphan-bound CYCLES] [--first-redirect exe|dec:N]\n"
+                 "              [--trace-lines N]\n"
                  "              [--record-probes FILE [--ras-power-up FILE] | --replay-probes FILE]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
@@ -249,6 +252,24 @@ int main(int argc, char** argv) {
         else if (a == "--meet-ab") opt.meet_ab = true;
         else if (a == "--fetch-redirect") opt.fetch_redirects = std::stoi(next());
         else if (a == "--split-meet") opt.split_meet = true;
+        else if (a == "--fetch-redirect-lane1") opt.fetch_redirects1 = std::stoi(next());
+        else if (a == "--meet-tie") opt.meet_tie = true;
+        else if (a == "--poll-counts") opt.poll_counts = true;
+        else if (a == "--held-flush") opt.held_flush = std::stoi(next());
+        else if (a == "--busy-discard") opt.busy_discards = std::stoi(next());
+        else if (a == "--orphan-bound") opt.orphan_bound = std::stoull(next());
+        else if (a == "--trace-lines") opt.trace_lines = std::stoull(next());
+        else if (a == "--first-redirect") {
+            // exe:N or dec:N
+            std::string v = next();
+            size_t c = v.find(':');
+            if (c == std::string::npos || (v.substr(0, c) != "exe" && v.substr(0, c) != "dec")) {
+                usage();
+                return 2;
+            }
+            opt.first_redirect_port = v.substr(0, c) == "exe" ? 1 : 0;
+            opt.first_redirects = std::stoi(v.substr(c + 1));
+        }
         else if (a == "--watch-pair") {
             // LABEL:LABEL, A and B of a pair that must issue
             std::string v = next();
@@ -359,6 +380,8 @@ int main(int argc, char** argv) {
         return 1;
     }
     if (opt.name.empty()) opt.name = prog.name;
+    for (tb::Program* p : {&prog, &prog1})
+        if (opt.trace_lines && p->trace.size() > opt.trace_lines) p->trace.resize(opt.trace_lines);
     if ((opt.two_hart || !opt.mode_changes.empty()) && stem1.empty()) {
         std::printf("RESULT %s FAIL setup: two-hart operation needs --program1\n", opt.name.c_str());
         return 1;
@@ -582,6 +605,21 @@ int main(int argc, char** argv) {
         {"meet_ind_half", ms.meet_ind_half},
         {"shared_w1d_rows", ms.shared_w1d_rows},
         {"fetch_redirects", rr.fetch_redirects},
+        {"fetch_redirects1", rr.fetch_redirects1},
+        {"meet_reinit_drain", rr.meet_reinit_drain},
+        {"meet_reinit_sweep", rr.meet_reinit_sweep},
+        {"meet_apb_threshold", rr.meet_apb_threshold},
+        {"meet_apb_dropped", rr.meet_apb_dropped},
+        {"held_flush_same", rr.held_flush_same},
+        {"held_flush_next", rr.held_flush_next},
+        {"held_flush_both", rr.held_flush_both},
+        {"busy_discard", rr.busy_discard},
+        {"orphan_worst_wait", rr.orphan_worst_wait},
+        {"first_rd_exe", rr.first_rd_exe},
+        {"first_rd_dec", rr.first_rd_dec},
+        {"first_rd_early", rr.first_rd_early},
+        {"theta_changes", rr.theta_changes},
+        {"dropped_changes", rr.dropped_changes},
         {"restart_fetch_min", rr.restart_fetch_min},
     };
     std::string delays;

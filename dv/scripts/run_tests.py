@@ -299,6 +299,8 @@ def main():
     ap.add_argument("--program-names", required=True)
     ap.add_argument("--synthetic", required=True)
     ap.add_argument("--synthetic-names", required=True)
+    ap.add_argument("--directed", default="", help="folder of the directed programs")
+    ap.add_argument("--directed-names", default="")
     ap.add_argument("--known", required=True)
     ap.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     ap.add_argument("--timeout", type=int, default=900)
@@ -424,11 +426,55 @@ def main():
             tests.append({"name": tag, "stem": os.path.join(args.synthetic, prog), "level": level,
                           "program": prog, "suite": False, "extra": extra,
                           "two_hart": "--two-hart" in extra})
-    # Indirect pairs: pairs whose blocks both end in a taken indirect jump, on the
-    # threaded interpreter. The case rests on the seed. The LOOP run and the
-    # second BASE run keep one that reaches it, and the first BASE run, which
-    # misses it, stays as a known issue.
-    for level, seed, tag in ((0, None, ""), (2, 54518, ""), (0, 54518, ".seed54518")):
+    # Meetings that the stimulus drives at their cycle, on short paths
+    short = ["--trace-lines", "40000"]
+    both = ["--trace-lines", "20000", "--two-hart", "--program1", os.path.join(args.synthetic, "syn_correlated")]
+
+    # A re-initialize empties the tables, so that every block retired before
+    # its BTB entry is trained forms a job with a BTB write and every jump
+    # that the BTB has lost gets a decode redirect. The write keeps the hart
+    # mode of the run.
+    def reinit(cycles, two_hart=False):
+        return [x for c in cycles for x in ("--apb", f"{c}:0x004:{0x10012 if two_hart else 0x10002:#x}")]
+
+    meet = [
+        ("pair_meet.fetch_lane1", "syn_region", ["--fetch-redirect-lane1", "20", "--require", "meet_fetch_lane1"]),
+        ("pair_meet.tie", "syn_region", ["--meet-tie", "--require", "meet_rd_tie"]),
+        ("reinit_busy", "syn_region", ["--apb", "0:0x004:0x10002", "--apb", "4000:0x00C:0x1234abcd",
+                                       "--apb", "4000:0x004:0x10002", "--require", "meet_reinit_sweep",
+                                       "--require", "meet_reinit_drain"]),
+        ("flushall_held_first.1h", "syn_region", ["--held-flush", "20", "--require", "held_flush_same",
+                                                  "--require", "held_flush_next", "--require", "orphan_same",
+                                                  "--require", "orphan_held"]),
+        ("flushall_held_first.2h", "syn_region", both + ["--held-flush", "10", "--require", "held_flush_both",
+                                                         "--require", "orphan_held"]),
+        ("held_part_busy_retire.2h", "syn_region", both + reinit(range(5000, 30000, 7000), True) +
+         ["--busy-discard", "3", "--orphan-bound", "2", "--require", "busy_discard"]),
+        ("dr18_exe_at_first", "syn_correlated", ["--first-redirect", "exe:20", "--require", "first_rd_exe"]),
+        ("dr18_dec_at_first", "syn_correlated", reinit(range(3000, 40000, 3000)) +
+         ["--first-redirect", "dec:10", "--require", "first_rd_dec"]),
+    ]
+    # The merge sort changes the threshold and drops jobs within its first
+    # 60,000 instructions
+    if "mergesort" in programs:
+        tests.append({"name": "apb_counts", "stem": os.path.join(args.programs, "mergesort"), "level": 2,
+                      "program": "mergesort", "suite": False,
+                      "extra": ["--trace-lines", "60000", "--poll-counts", "--require", "meet_apb_threshold",
+                                "--require", "meet_apb_dropped"]})
+    for tag, prog, extra in meet:
+        if prog in synthetic:
+            cut = [] if "--trace-lines" in extra else short
+            tests.append({"name": tag, "stem": os.path.join(args.synthetic, prog), "level": 2, "program": prog,
+                          "suite": False, "extra": cut + extra, "two_hart": "--two-hart" in extra})
+
+    # Indirect pairs: pairs whose blocks both end in a taken indirect jump.
+    # The BASE run takes the directed loop of two such blocks, which reaches
+    # the case in every pass. On the threaded interpreter the case rests on
+    # the seed, so its runs keep one that reaches it.
+    if "dir_ind_pair" in args.directed_names.split():
+        tests.append({"name": "pair_indirect.BASE", "stem": os.path.join(args.directed, "dir_ind_pair"),
+                      "level": 0, "program": "dir_ind_pair", "suite": False, "extra": ["--require", "ind_pairs"]})
+    for level, seed, tag in ((2, 54518, ""), (0, 54518, ".seed54518")):
         if "interp_goto" in programs:
             test = {"name": f"pair_indirect.{LEVELS[level]}{tag}",
                     "stem": os.path.join(args.programs, "interp_goto"),
