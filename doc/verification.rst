@@ -103,7 +103,7 @@ Test list
 =========
 
 ``make test`` runs the wrapper and unit testbenches, the register check and
-the reset testbench in parallel, then the 130 runs of the top-level suite.
+the reset testbench in parallel, then the 139 runs of the top-level suite.
 Each top-level run has a wall-clock limit of 900 s and a cycle watchdog that
 fails the run when no block retires for 10,000 cycles. A run listed in
 ``dv/tests/known_issues.txt`` with its reason is shown as failed-known and
@@ -161,6 +161,10 @@ described in these places.
   ``pair_correlated.*``, ``pair_indirect.*`` and ``pair_deep_repair.*``.
 * Arkabutla-BPU Top-Level Verification (Meeting requests) lists the
   ``pair_meet.*`` runs and the meetings of the interface that each reaches.
+* Arkabutla-BPU Top-Level Verification (Meeting requests) also lists the
+  directed meeting runs ``pair_meet.fetch_lane1``, ``pair_meet.tie``,
+  ``reinit_busy``, ``apb_counts``, ``flushall_held_first.*``,
+  ``held_part_busy_retire.2h`` and ``dr18_*_at_first``.
 * Directed runs, below, lists the corner-case, checker-cover and reset runs.
 
 Directed runs
@@ -337,9 +341,9 @@ single-block design of release 1.0, ``cp_hit_way3``, ``cp_alloc_lfsr`` and
 ``cp_s1_far`` were hit only by ``btb_set_full``, ``cp_wrap`` only by
 ``ras_wrap``, and ``cp_both_eligible`` and ``cp_redirect_both`` by the
 two-hart runs. On the pair design the park wait of ``cp_park_wait`` is
-reached by ``park_wait.2h.h1`` and ``park_wait.2h.h0.at6000``, which require
-its count, and not by ``park_wait.2h.h0``. Every cover property must be hit
-for ``make coverage`` to pass.
+reached by ``park_wait.2h.h0``, ``park_wait.2h.h1`` and
+``park_wait.2h.h0.at6000``, which require its count. Every cover property
+must be hit for ``make coverage`` to pass.
 
 Formal proofs
 =============
@@ -813,19 +817,14 @@ Checks not run
 
 The list gives every check that failed, was not run or leaves a point open.
 
-* ``pair_indirect.BASE`` and ``park_wait.2h.h0`` fail and are listed as
-  known issues, because their stimulus does not reach the required case with
-  pairs: a committed pair whose blocks both end in a taken indirect jump at
-  level BASE, and a parked restart block of hart 0 that waits for a commit of
-  hart 1. Neither has a model mismatch. ``pair_indirect.BASE.seed54518`` and
-  ``park_wait.2h.h0.at6000`` reach the same cases with another seed and a
-  later retire hold, and ``pair_indirect.LOOP`` reaches its case only with
-  the seed it keeps.
-* Four meetings of requests of the interface are reached by no run that was
-  read (``meet_fetch_lane1``, ``meet_rd_tie``, ``meet_reinit_busy`` and
-  ``orphan_both``), four are never driven by the stimulus, and a STATUS read
-  at the start or end of a drain, a sweep or a hart-mode change is not
-  compared (Arkabutla-BPU Top-Level Verification, Meeting requests).
+* ``pair_indirect.LOOP`` and ``pair_indirect.BASE.seed54518`` reach their
+  case on the threaded interpreter only with the seed they keep.
+  ``pair_indirect.BASE`` reaches it on a directed loop of two indirect jumps.
+* One meeting of requests of the interface is reached by no run that was
+  read (``orphan_both``, both A-alone jobs waiting in one cycle), three are
+  never driven by the stimulus, and a STATUS read at the start or end of a
+  drain, a sweep or a hart-mode change is not compared (Arkabutla-BPU
+  Top-Level Verification, Meeting requests).
 * The model does not compare six PMU events cycle by cycle, does not time a
   repair accepted during a hart-mode change, and holds the cycle of that
   change only to a window (Arkabutla-BPU Top-Level Verification, What is

@@ -143,7 +143,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | Item | Reason |
 |---|---|
 | `make synth` misses 2.604 ns by 87.1 ps (1,274 failing endpoints) | The failing endpoints fall into four groups: 988 loop table entries from the loop fields of the oldest training job (`trn_a_loop_q`, worst -87.1 ps, through the four-slot loop training rule), 253 return-stack entries from a BTB RAM (-55.9 ps), 23 P0 PC registers of akb_pipe from the redirect acceptance of akb_ftq (-37.9 ps) and 10 registers of akb_hist, nine from akb_ftq and one H_final bit from akb_bfn (-35.0 ps). Results move by tens of ps between runs for small text changes, and the layout estimate that synthesis prints gives the clock 5 ps to spare. The unit layouts are timed on their own (Unit layouts) |
-| `pair_indirect.BASE` and `park_wait.2h.h0` fail and are listed in `dv/tests/known_issues.txt` (`make test`) | Their stimulus does not reach the required case with pairs: a committed pair whose blocks both end in a taken indirect jump at level BASE, and a parked restart block of hart 0 that waits for a commit of hart 1. Neither run has a model mismatch. `pair_indirect.BASE.seed54518` and `park_wait.2h.h0.at6000` reach the same cases with another seed and a later retire hold |
+| `held_part_busy_retire.2h` fails and is listed in `dv/tests/known_issues.txt` (`make -f dv/dv.mk test ONLY=held_part_busy_retire.2h`) | While hart 1 retires a block in every cycle, the A-alone job of a SECOND discarded by a flush-all of hart 0 waits for a cycle in which no retire forms a job. The run requires that job within two cycles of the discard, and it waited three. The model follows the current rule and agrees with the design cycle by cycle |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
