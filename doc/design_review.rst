@@ -265,22 +265,21 @@ names and pass there (Outside), cover the case only in part (Partly), fail
      - ``pair_split_flush``, ``pair_split_flush.2h`` and ``pair_meet.flush``
        send flush-alls while a FIRST's SECOND is held, and every top-level run
        compares the histories after each repair and the replica in every
-       cycle. ``flushall_held_first.1h`` and ``flushall_held_first.2h`` aim at
-       the case in each hart mode
-     - Partly
+       cycle. ``flushall_held_first.1h`` and ``flushall_held_first.2h`` aim
+       flush-alls at held parts in each hart mode
+     - Runs
    * - Two-block prediction. A redirect at FIRST 10 discards SECOND 11, and
        the restart block is written at 11 as an ALONE block. When 10 retires
        it waits for a SECOND that never comes, or is joined with 11 in one job
      - High
      - Every discard of a SECOND, by a redirect or flush at its FIRST or by a
        flush-all, makes the FIRST an ALONE block in that cycle, retired or
-       not, and a block whose P1 or P3 check fails at A is written alone.
-       The bound checkers assert the rule
+       not, and a block whose P1 or P3 check fails at A is written alone
      - ``pair_redirect_ab`` requires redirects at A and at B of a pair, and
        the model checks the roles of every retired pair and every job.
        ``dr18_exe_at_first`` and ``dr18_dec_at_first`` aim execute and decode
        redirects at A before A retires
-     - Partly
+     - Runs
    * - Two-block prediction. A holds one non-biased branch, not taken, and
        B's branch is predicted with unfiltered terms that include A's
        outcome, but trained from the history before the pair, so the row
@@ -318,7 +317,10 @@ names and pass there (Outside), cover the case only in part (Partly), fail
        job of that cycle waits one cycle in a skid register, and the retires
        behind it each wait one cycle until a cycle without a retire job
      - ``held_part_busy_retire.2h`` aims the discard at a busy retire port
-       of the other hart. ``pair_meet.flush.2h`` requires a retire job placed
-       in the skid register by a part (``orphan_wait``). The model unit test
-       of the job builder checks the order and the cycles
-     - Partly
+       of the other hart and fails when a part creates its job later than
+       two cycles after the discard. ``pair_meet.flush.2h`` requires a retire
+       placed in the skid register by a part (``orphan_wait``). The model,
+       which every top-level run compares cycle by cycle, predicts the cycle
+       and order of every job, and its unit test of the job builder checks
+       the chain through the skid register
+     - Runs
