@@ -162,6 +162,8 @@ void Model::do_reset() {
     far_ptr_ = 0;
     ras_ptr_.fill(0);
 
+    skid_.reset();
+    retire_job_.reset();
     for (int h = 0; h < HARTS; h++) {
         spec_[h] = final_[h] = rep_[h] = Hist{};
         final_cnt_[h].fill(0);
@@ -464,7 +466,16 @@ void Model::read_loop(Pair& pair) {
         if (pair.valid[l]) read_loop(pair.blk[l], l ? &pair.blk[0] : nullptr);
 }
 
-// A slot of B that hits the entry a slot of A hit ignores the hit
+// Lookups go in the slot order A0, A1, B0, B1. A slot that hits an entry
+// that an earlier slot of the pair hit reports a miss, reached or not.
+static int loop_hit_before(const Block& x, int slots, int id) {
+    for (int t = 0; t < slots; t++) {
+        const SlotPred& y = x.slot[t];
+        if (y.valid && y.type == BR_COND && y.lhit && y.lid == id) return t;
+    }
+    return -1;
+}
+
 void Model::read_loop(Block& b, const Block* a) {
     b.loop_read = true;
     if (b.blank || level_ != LVL_LOOP) return;
@@ -477,23 +488,27 @@ void Model::read_loop(Block& b, const Block* a) {
         uint32_t set = loop_set(q, k, b.hart), tag = loop_tag(q, k, b.hart);
         for (int w = 0; w < LOOP_WAYS; w++) {
             const LoopEntry& e = loop_[set * LOOP_WAYS + w];
-            if (e.valid && e.tag == tag) {
-                int id = (int)(set * LOOP_WAYS + w);
-                bool shared = false;
-                if (a)
-                    for (const SlotPred& x : a->slot) shared |= x.valid && x.type == BR_COND && x.lhit && x.lid == id;
-                if (shared) {
-                    stats_.meet_loop_ab++;
-                    break;
-                }
-                if (std::find(wrote_loop_.begin(), wrote_loop_.end(), id) != wrote_loop_.end()) stats_.meet_loop_entry++;
-                sp.lhit = true;
-                sp.ldir = e.dir;
-                sp.lid = id;
-                sp.lconf = e.conf == 3 && e.trip != 0;
-                sp.ltrip = e.trip;
+            if (!e.valid || e.tag != tag) continue;
+            int id = (int)(set * LOOP_WAYS + w);
+            int earlier = a ? loop_hit_before(*a, SLOTS, id) : -1;
+            if (earlier >= 0) {
+                stats_.meet_loop_ab++;
+                if (verbose)
+                    log("loop slot B" + std::to_string(s) + " ignores entry " + std::to_string(id) + " of A" +
+                        std::to_string(earlier));
                 break;
             }
+            if (loop_hit_before(b, s, id) >= 0) {
+                stats_.meet_loop_slot++;
+                break;
+            }
+            if (std::find(wrote_loop_.begin(), wrote_loop_.end(), id) != wrote_loop_.end()) stats_.meet_loop_entry++;
+            sp.lhit = true;
+            sp.ldir = e.dir;
+            sp.lid = id;
+            sp.lconf = e.conf == 3 && e.trip != 0;
+            sp.ltrip = e.trip;
+            break;
         }
     }
 }
@@ -1219,7 +1234,7 @@ void Model::process_retire(const PortIn& in) {
             retire_block(h, idx0, out0);
             build_job_lane(j, 1, ftq_[idx1], out1, rep_[h], rep_cnt_[h]);
             retire_block(h, idx1, out1);
-            finish_job(j);
+            retire_job_ = std::move(j);
         } else if (e0.role == ROLE_FIRST) {
             HeldPart& part = held_part_[h];
             part = HeldPart{};
@@ -1236,12 +1251,12 @@ void Model::process_retire(const PortIn& in) {
             part = HeldPart{};
             build_job_lane(j, 1, e0, out0, rep_[h], rep_cnt_[h]);
             retire_block(h, idx0, out0);
-            finish_job(j);
+            retire_job_ = std::move(j);
         } else {
             Job j;
             build_job_lane(j, 0, e0, out0, rep_[h], rep_cnt_[h]);
             retire_block(h, idx0, out0);
-            finish_job(j);
+            retire_job_ = std::move(j);
         }
     } else {
         retire_block(h, idx0, out0);
@@ -1312,14 +1327,8 @@ void Model::build_job_lane(Job& j, int lane, const FtqEntry& e, int outcome, con
     for (int s = 0; s < SLOTS; s++) jl.loop_count[s] = b.slot[s].lhit ? cnt[b.slot[s].lid] : 0;
 }
 
-void Model::finish_job(Job& j) {
-    if (sweep_) return;
-    for (int l = 0; l < j.lanes; l++) {
-        const Block& b = j.lane[l].e.blk;
-        if (b.epoch != epoch_)
-            return fail("retire hart " + std::to_string(j.hart) + " pc " + hex64(b.pc << 1), "settings",
-                        "job built under the settings of its prediction", "settings changed since the prediction");
-    }
+// Work decisions of a job in its creation cycle
+bool Model::job_work(Job& j) {
     j.key = key(j.hart);
     j.level = level_;
     decide_work(j);
@@ -1329,10 +1338,22 @@ void Model::finish_job(Job& j) {
     }
     bool writes = false;
     for (int l = 0; l < j.lanes; l++) writes |= j.lane[l].btb_write || j.lane[l].ind_write;
-    if (!j.status_work && !j.weight_work && !j.loop_work && !writes) return;
+    return j.status_work || j.weight_work || j.loop_work || writes;
+}
+
+bool Model::finish_job(Job& j) {
+    if (sweep_) return false;
+    for (int l = 0; l < j.lanes; l++) {
+        const Block& b = j.lane[l].e.blk;
+        if (b.epoch != epoch_) {
+            fail("retire hart " + std::to_string(j.hart) + " pc " + hex64(b.pc << 1), "settings",
+                 "job built under the settings of its prediction", "settings changed since the prediction");
+            return false;
+        }
+    }
+    if (!job_work(j)) return false;
 
     j.serial = ++job_serial_;
-    retire_job_ = true;
     if (verbose) {
         std::string text = "job " + std::to_string(j.serial) + " created, " + std::to_string(j.lanes) + " blocks: status " +
                            std::to_string(j.status_work) + " weight " + std::to_string(j.weight_work) + " loop " +
@@ -1348,35 +1369,60 @@ void Model::finish_job(Job& j) {
         log(text);
     }
     arrivals_.emplace_back(cyc_ + (uint64_t)job_delay, j);
+    return true;
 }
 
-// The SECOND of a held FIRST is discarded: the job holds A alone
+// The SECOND of a held FIRST is discarded: the job holds A alone. A FIRST
+// retired alone in the cycle of the discard forms its job as an ALONE block.
 void Model::discard_held_part(int h, const std::vector<int>& discarded) {
     HeldPart& part = held_part_[h];
     if (!part.valid) return;
     if (std::find(discarded.begin(), discarded.end(), part.second_idx) == discarded.end()) return;
-    if (part.cycle == cyc_) stats_.orphan_same++;
-    else stats_.orphan_held++;
-    orphan_[h] = part.job;
+    log("SECOND of held FIRST " + hex64(part.job.lane[0].e.blk.pc << 1) + " discarded, A trains alone");
+    if (part.cycle == cyc_) {
+        stats_.orphan_same++;
+        retire_job_ = part.job;
+    } else {
+        stats_.orphan_held++;
+        orphan_[h] = part.job;
+        orphan_cycle_[h] = cyc_;
+    }
     part = HeldPart{};
-    log("SECOND of held FIRST " + hex64(orphan_[h]->lane[0].e.blk.pc << 1) + " discarded, A trains alone");
 }
 
-// One job is created per cycle: a discarded SECOND's A waits for a cycle in
-// which no retire transfer creates a job, hart 0 first
-void Model::form_orphan_job() {
+// The builder takes one job per cycle, with or without work: a discarded
+// part first, hart 0 first when both harts discard in one cycle, then the
+// skid register, then the retire of the cycle. A retire that finds the cycle
+// taken waits one cycle in the skid register.
+void Model::create_jobs() {
     if (orphan_[0] && orphan_[1]) stats_.orphan_both++;
-    if (retire_job_) {
-        if (orphan_[0] || orphan_[1]) stats_.orphan_wait++;
-        return;
-    }
-    for (int h = 0; h < HARTS; h++) {
-        if (!orphan_[h]) continue;
-        Job j = *orphan_[h];
-        orphan_[h].reset();
+    int part = -1;
+    for (int h = 0; h < HARTS; h++)
+        if (orphan_[h] && (part < 0 || orphan_cycle_[h] < orphan_cycle_[part])) part = h;
+    if (part >= 0) {
+        if (cyc_ > orphan_cycle_[part] + 1)
+            fail("job creation hart " + std::to_string(part), "held part", "job within two cycles of its discard",
+                 "cycle " + std::to_string(cyc_ - orphan_cycle_[part]) + " after the discard");
+        if (skid_)
+            fail("job creation", "skid register", "empty in a cycle in which a held part creates its job", "full");
+        Job j = std::move(*orphan_[part]);
+        orphan_[part].reset();
         finish_job(j);
-        return;
+        if (retire_job_) stats_.orphan_wait++;
+    } else if (skid_) {
+        Job j = std::move(*skid_);
+        skid_.reset();
+        stats_.skid_jobs++;
+        finish_job(j);
+    } else if (retire_job_) {
+        finish_job(*retire_job_);
+        retire_job_.reset();
     }
+    if (retire_job_) {
+        skid_ = std::move(*retire_job_);
+        log("retire job of hart " + std::to_string(skid_->hart) + " waits in the skid register");
+    }
+    retire_job_.reset();
 }
 
 void Model::job_arrivals() {
@@ -2243,7 +2289,7 @@ bool Model::drain_condition() const {
     if (p3_ && !p3_->blank) return false;
     for (int h = 0; h < HARTS; h++)
         if (held_part_[h].valid || orphan_[h]) return false;
-    return jobs_.empty() && arrivals_.empty();
+    return !skid_ && jobs_.empty() && arrivals_.empty();
 }
 
 void Model::apply_settings() {
@@ -2595,7 +2641,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         repairing_[h] = cyc_ > last_redirect_cycle_[h] && cyc_ + 1 < repair_until_[h];
         if (repairing_[h]) pmu_expect_ |= 1u << EV_REPAIR_CYCLE;
     }
-    retire_job_ = false;
+    retire_job_.reset();
     bool fa_first = false;
     if (prev_in_.exe_valid && prev_in_.exe_type == RD_FLUSH_ALL) {
         fa_first = prev_in_.ret_valid && prev_in_.ret_hart == prev_in_.exe_hart;
@@ -2607,10 +2653,11 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         process_redirects(prev_in_);
         process_retire(prev_in_);
     }
-    form_orphan_job();
+    create_jobs();
     if (sweep_) {
         for (HeldPart& part : held_part_) part = HeldPart{};
         for (auto& o : orphan_) o.reset();
+        skid_.reset();
     }
     job_arrivals();
     if (pr.trn_drop != drop_expected_)
