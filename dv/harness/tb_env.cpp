@@ -690,7 +690,7 @@ bool Env::try_retire(PortIn& in, int h) {
         if (s && (s->role != kRoleSecond || s->idx != next_idx(h, b->idx))) s = nullptr;
     }
     bool s_ready = s && !b->final_block && !step_retire_ && retire_ready(*s, in, h);
-    if ((opt_.held_flush || opt_.busy_discards) && held_retire(in, h, *b, s, s_ready)) return true;
+    if ((opt_.held_flush || opt_.busy_discards) && held_retire(in, h, *b, s)) return true;
     int draw = rnd(0, 99);
 
     // Directed flush-all: the FIRST retires alone and its SECOND is held
@@ -1721,8 +1721,7 @@ void Env::drive_tie(PortIn& in) {
 // turn. In two-hart mode each hart holds a part, and the flush-alls go out
 // one cycle apart, the harts taking turns to go first. Under a busy discard
 // the flush-all of hart 0 waits for the retires of hart 1.
-bool Env::held_retire(PortIn& in, int h, FetchedBlock& b, FetchedBlock* s, bool s_ready) {
-    (void)s_ready;
+bool Env::held_retire(PortIn& in, int h, FetchedBlock& b, FetchedBlock* s) {
     HartState& hs = hart_[h];
     if (b.role != kRoleFirst || !s || s->wrong_path || b.final_block || s->final_block || mode_phase_ != 0 ||
         hs.end_state != 0 || hs.held_state != 0 || hs.split_second >= 0 || hs.flush_inflight ||
@@ -1795,8 +1794,7 @@ void Env::drive_held_flush(PortIn& in) {
 // one before the flush-all to three after it are checked once they are
 // known. The wait of each A-alone job is taken from the model, which the
 // design matches cycle by cycle.
-void Env::watch_busy(const PortIn& in, const Model& model) {
-    (void)in;
+void Env::watch_busy(const Model& model) {
     uint64_t waited = model.stats().orphan_wait;
     orphan_run_ = waited > orphan_wait_prev_ ? orphan_run_ + 1 : 0;
     orphan_wait_prev_ = waited;
@@ -2031,7 +2029,7 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
     try_deep(in, model);
     if ((int)res_.fetch_redirects < opt_.fetch_redirects) arm_fetch_redirect(in, pr, model, 0);
     if ((int)res_.fetch_redirects1 < opt_.fetch_redirects1) arm_fetch_redirect(in, pr, model, 1);
-    watch_busy(in, model);
+    watch_busy(model);
     if (opt_.first_redirects) watch_first_redirects(model);
 
     // First request of a hart after its redirect

@@ -521,9 +521,9 @@ private:
     void     arm_fetch_redirect(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model, int lane);
     bool     lane0_on_path(const HartState& hs, const akb::Probe& pr, size_t& pos) const;
     void     drive_tie(akb::PortIn& in);
-    bool     held_retire(akb::PortIn& in, int h, FetchedBlock& b, FetchedBlock* s, bool s_ready);
+    bool     held_retire(akb::PortIn& in, int h, FetchedBlock& b, FetchedBlock* s);
     void     drive_held_flush(akb::PortIn& in);
-    void     watch_busy(const akb::PortIn& in, const akb::Model& model);
+    void     watch_busy(const akb::Model& model);
     void     watch_first_redirects(const akb::Model& model);
     int      rnd(int lo, int hi) { return lo + (int)(rng_() % (uint32_t)(hi - lo + 1)); }
     int      hrnd(int h, int lo, int hi) { return lo + (int)(hart_[h].rng() % (uint32_t)(hi - lo + 1)); }
