@@ -146,15 +146,25 @@ module akb_ras #(
       wire [AKB_OFF_W-1:0] off = pipe_slot_off_p1[(2*lane+slot)*AKB_OFF_W+:AKB_OFF_W];
       wire cmp = pipe_slot_cmp_p1[2*lane+slot];
       wire live = pipe_valid_p1[lane] & ~pipe_blank_p1 & (|go);
-      wire [PC_W-1:0] slot_pc = {pipe_pc_p1[lane*PC_W+AKB_OFF_W+:PC_W-AKB_OFF_W], off};
+
+      // The region and its successor come from the stage register, and the
+      // late slot offset only picks one by the carry of the low add
+      wire [PC_W-AKB_OFF_W-1:0] region = pipe_pc_p1[lane*PC_W+AKB_OFF_W+:PC_W-AKB_OFF_W];
+      wire [PC_W-AKB_OFF_W-1:0] region_up = region + 1'b1;
+      wire [AKB_OFF_W:0] low = {1'b0, off} + (cmp ? 5'd1 : 5'd2);
 
       assign ras_op_p1[2*lane+:2] = block_op(live, slot_type);
-      assign ras_link_p1[lane*PC_W+:PC_W] = slot_pc + (cmp ? 47'd1 : 47'd2);
+      assign ras_link_p1[lane*PC_W+:PC_W] = {
+        low[AKB_OFF_W] ? region_up : region, low[AKB_OFF_W-1:0]
+      };
     end
   endgenerate
 
+  // B's operation is taken as if B survives. The discard of B comes from the
+  // compare of A's P1 next PC, late in the cycle, so it only picks between
+  // finished results at the pointer and at B's entry.
   wire [1:0] ras_op_a_p1 = ras_op_p1[1:0];
-  wire [1:0] ras_op_b_p1 = pipe_p1_disc_b ? OP_NONE : ras_op_p1[3:2];
+  wire [1:0] ras_op_b_p1 = ras_op_p1[3:2];
   wire [PC_W-1:0] ras_link_a_p1 = ras_link_p1[0+:PC_W];
   wire [PC_W-1:0] ras_link_b_p1 = ras_link_p1[PC_W+:PC_W];
 
@@ -299,6 +309,7 @@ module akb_ras #(
       wire [PTR_W-1:0] ras_ptr_up2 = ptr_up(ras_ptr_up1);
       wire [PTR_W-1:0] ras_ptr_down1 = ptr_down(ras_ptr_cur);
       wire [PTR_W-1:0] ras_ptr_down2 = ptr_down(ras_ptr_down1);
+      wire [PTR_W-1:0] ras_ptr_a = ras_a_push ? ras_ptr_up1 : ras_a_pop ? ras_ptr_down1 : ras_ptr_cur;
       wire [PTR_W-1:0] ras_ptr_pair = ras_a_push ? (ras_b_push ? ras_ptr_up2
                                                  : ras_b_pop ? ras_ptr_cur : ras_ptr_up1)
                                     : ras_a_pop ? (ras_b_push ? ras_ptr_cur
@@ -306,7 +317,9 @@ module akb_ras #(
                                     : (ras_b_push ? ras_ptr_up1
                                                  : ras_b_pop ? ras_ptr_down1 : ras_ptr_cur);
 
-      wire [PTR_W-1:0] ras_ptr_next = (ras_rd_hit | ras_p3_hit) ? ras_ptr_one : ras_ptr_pair;
+      wire [PTR_W-1:0] ras_ptr_keep = (ras_rd_hit | ras_p3_hit) ? ras_ptr_one : ras_ptr_pair;
+      wire [PTR_W-1:0] ras_ptr_drop = (ras_rd_hit | ras_p3_hit) ? ras_ptr_one : ras_ptr_a;
+      wire [PTR_W-1:0] ras_ptr_next = pipe_p1_disc_b ? ras_ptr_drop : ras_ptr_keep;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -337,6 +350,16 @@ module akb_ras #(
                                         : ftq_rd_ckpt_valid_rd[hart] ? ras_rd_hot
                                         : ras_rd_stage ? ras_stage_hot : ras_cur_hot;
 
+      // B's push lands on one entry, and a discarded B leaves that entry as
+      // it was. The entry's old value is read for the three places that A's
+      // operation can leave it, so that the late discard only picks B's data
+      // once per hart instead of at every entry.
+      wire [PC_W-1:0] ras_cur_top = ras_stack_q[hart*STACK_W+ras_ptr_cur*PC_W+:PC_W];
+      wire [PC_W-1:0] ras_up1_top = ras_stack_q[hart*STACK_W+ras_ptr_up1*PC_W+:PC_W];
+      wire [PC_W-1:0] ras_up2_top = ras_stack_q[hart*STACK_W+ras_ptr_up2*PC_W+:PC_W];
+      wire [PC_W-1:0] ras_b_old = ras_a_push ? ras_up2_top : ras_a_pop ? ras_cur_top : ras_up1_top;
+      wire [PC_W-1:0] ras_b_data = pipe_p1_disc_b ? ras_b_old : ras_link_b_p1;
+
       // Entries are storage and are not reset
       for (entry = 0; entry < RAS_DEPTH; entry = entry + 1) begin : g_entry
         localparam integer BELOW = (entry + RAS_DEPTH - 1) % RAS_DEPTH;
@@ -347,16 +370,11 @@ module akb_ras #(
         wire b_here = ras_b_push & ((ras_a_push & ras_cur_hot[BELOW2])
                                   | (ras_a_pop & ras_cur_hot[entry])
                                   | (ras_a_none & ras_cur_hot[BELOW]));
+        wire [PC_W-1:0] cur = ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W];
+        wire [PC_W-1:0] without_b = push_here ? ras_link : restore_here ? ras_base_top
+                               : a_here ? ras_link_a_p1 : cur;
         always @(posedge clk) begin
-          if (push_here) begin
-            ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_link;
-          end else if (restore_here) begin
-            ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_base_top;
-          end else if (b_here) begin
-            ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_link_b_p1;
-          end else if (a_here) begin
-            ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_link_a_p1;
-          end
+          ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= b_here ? ras_b_data : without_b;
         end
       end
 
