@@ -358,7 +358,7 @@ module akb_hist #(
     ftq_rd_type_rd[5:3] != AKB_RD_FLUSH, ftq_rd_type_rd[2:0] != AKB_RD_FLUSH
   };
 
-  wire [23:0] hist_fetch_idx;
+  wire [4*FTQ_DEPTH-1:0] hist_fetch_hot;
   wire [7:0] hist_fetch_reach;
   wire [7:0] hist_fetch_cond;
   wire [7:0] hist_fetch_taken;
@@ -390,7 +390,7 @@ module akb_hist #(
       .hist_fix_off   (ftq_rd_off_rd),
       .hist_fix_taken (ftq_rd_taken_rd),
       .hist_fix_branch(hist_fix_branch),
-      .hist_rd_idx    (hist_fetch_idx),
+      .hist_rd_hot    (hist_fetch_hot),
       .hist_rd_reach  (hist_fetch_reach),
       .hist_rd_cond   (hist_fetch_cond),
       .hist_rd_taken  (hist_fetch_taken),
@@ -445,6 +445,29 @@ module akb_hist #(
   // needs no late pick by the lane 1 commit valid
   wire [PAIR_SLOTS-1:0] hist_reach_cmt = hist_ce_valid[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]
       & hist_ce_reach[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS];
+
+  // The lane 1 commit valid comes from the P3 check of A, late in the cycle.
+  // The pair's H_final update therefore takes lane 1 from the P3 block, which
+  // is lane 1 whenever lane 1 commits, and the commit valid picks between
+  // that result and lane 0's alone.
+  localparam integer LANE1 = AKB_SLOTS;
+  wire [PAIR_SLOTS-1:0] hist_reach_pair_cmt = {hist_reach_p3[LANE1+:2], hist_reach_cmt[0+:2]};
+  wire [PAIR_SLOTS-1:0] hist_cond_cmt = {
+    hist_ce_cond[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_ce_cond[SRC_CMT*PAIR_SLOTS+:2]
+  };
+  wire [PAIR_SLOTS-1:0] hist_taken_cmt = {
+    hist_ce_taken[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_ce_taken[SRC_CMT*PAIR_SLOTS+:2]
+  };
+  wire [PAIR_SLOTS-1:0] hist_nb_cmt = {
+    hist_ce_nb[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_ce_nb[SRC_CMT*PAIR_SLOTS+:2]
+  };
+  wire [PAIR_SLOTS*TAG_W-1:0] hist_tag_cmt = {
+    hist_ce_tag[(SRC_P3*PAIR_SLOTS+LANE1)*TAG_W+:2*TAG_W],
+    hist_ce_tag[SRC_CMT*PAIR_SLOTS*TAG_W+:2*TAG_W]
+  };
+  wire [PAIR_SLOTS*2-1:0] hist_pbits_cmt = {
+    hist_ce_pbits[(SRC_P3*PAIR_SLOTS+LANE1)*2+:4], hist_ce_pbits[SRC_CMT*PAIR_SLOTS*2+:4]
+  };
 
   wire [HST_W-1:0] hist_final_cmt = pipe_cmt_hart ?
       hist_final_q[HST_W+:HST_W] : hist_final_q[0+:HST_W];
@@ -507,12 +530,12 @@ module akb_hist #(
           .SLOTS   (PAIR_SLOTS)
       ) u_update_cmt (
           .hist_in        (hist_final_cur),
-          .hist_slot_reach(hist_reach_cmt),
-          .hist_slot_cond (hist_ce_cond[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
-          .hist_slot_taken(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
-          .hist_slot_nb   (hist_ce_nb[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
-          .hist_slot_tag  (hist_ce_tag[SRC_CMT*PAIR_SLOTS*TAG_W+:PAIR_SLOTS*TAG_W]),
-          .hist_slot_path (hist_ce_pbits[SRC_CMT*PAIR_SLOTS*2+:PAIR_SLOTS*2]),
+          .hist_slot_reach(hist_reach_pair_cmt),
+          .hist_slot_cond (hist_cond_cmt),
+          .hist_slot_taken(hist_taken_cmt),
+          .hist_slot_nb   (hist_nb_cmt),
+          .hist_slot_tag  (hist_tag_cmt),
+          .hist_slot_path (hist_pbits_cmt),
           .hist_out       (hist_final_pair_cmt)
       );
 
@@ -579,13 +602,6 @@ module akb_hist #(
       wire [HST_W-1:0] hist_rep_next = hist_rep_we ? hist_rep_upd_rt : hist_rep_cur;
       wire [CNT_ALL-1:0] hist_rep_cnt_next = hist_rep_we ? hist_rep_cnt_upd_rt : hist_rep_cnt_cur;
 
-      // Head after this cycle's retire. With two lanes it follows lane 1's
-      // index, which has already wrapped within the half when lane 0 took
-      // the half's last entry.
-      wire [IDX_W-1:0] hist_head = ftq_head_idx[hart*IDX_W+:IDX_W];
-      wire [IDX_W:0] hist_head_next = hist_rt_own[1] ?
-          {1'b0, ftq_rt_idx[IDX_W+:IDX_W]} + 1'b1 : {1'b0, hist_head} + {{IDX_W{1'b0}}, hist_rt_own[0]};
-
       // Replay engine
       wire hist_flush;
       wire hist_base_we;
@@ -598,6 +614,7 @@ module akb_hist #(
       wire hist_busy;
 
       akb_hist_replay #(
+          .FTQ_DEPTH    (FTQ_DEPTH),
           .RS_DEPTH     (RS_DEPTH),
           .SNAP_INTERVAL(SNAP_INTERVAL)
       ) u_replay (
@@ -606,14 +623,16 @@ module akb_hist #(
           .hist_rd_valid     (ftq_rd_valid_rd[hart]),
           .hist_rd_all       (ftq_rd_all_rd[hart]),
           .hist_rd_idx       (ftq_rd_idx_rd[hart*IDX_W+:IDX_W]),
-          .hist_head_next    (hist_head_next),
+          .hist_head         (ftq_head_idx[hart*IDX_W+:IDX_W]),
+          .hist_rt_own       (hist_rt_own),
+          .hist_rt_idx1      (ftq_rt_idx[IDX_W+:IDX_W]),
           .hist_snap_in      (hist_snap_rd[hart*HST_W+:HST_W]),
           .hist_snap_cnt_in  (hist_snap_cnt_rd[hart*CNT_ALL+:CNT_ALL]),
           .hist_rep_in       (hist_rep_next),
           .hist_rep_cnt_in   (hist_rep_cnt_next),
           .hist_final_in     (hist_final_cur),
           .hist_final_cnt_in (hist_final_cnt_cur),
-          .hist_fetch_idx    (hist_fetch_idx[hart*12+:12]),
+          .hist_fetch_hot    (hist_fetch_hot[hart*2*FTQ_DEPTH+:2*FTQ_DEPTH]),
           .hist_lane_reach   (hist_lane_reach_q[hart*4+:4]),
           .hist_lane_cond    (hist_lane_cond_q[hart*4+:4]),
           .hist_lane_taken   (hist_lane_taken_q[hart*4+:4]),
@@ -658,7 +677,8 @@ module akb_hist #(
           // commits three cycles after the last step. The commit is tested
           // first because its select and data arrive last.
           if (hist_cmt_own) begin
-            hist_final_q[hart*HST_W+:HST_W]         <= hist_final_pair_cmt;
+            hist_final_q[hart*HST_W+:HST_W]         <= pipe_cmt_valid[1] ?
+                hist_final_pair_cmt : hist_final_a_upd[hart*HST_W+:HST_W];
             hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_final_cnt_pair_cmt;
           end else if (hist_flush) begin
             hist_final_q[hart*HST_W+:HST_W]         <= hist_rep_cur;

@@ -29,16 +29,17 @@ module akb_hist_rec #(
     input wire [ 1:0] hist_fix_taken,
     input wire [ 1:0] hist_fix_branch,
 
-    // Replay lane reads for the next cycle, lane l of hart h at h * 2 + l
-    input  wire [23:0] hist_rd_idx,
-    output wire [ 7:0] hist_rd_reach,
-    output wire [ 7:0] hist_rd_cond,
-    output wire [ 7:0] hist_rd_taken,
-    output wire [ 7:0] hist_rd_nb,
+    // Replay lane reads for the next cycle, one-hot entry selects, lane l of
+    // hart h at h * 2 + l
+    input wire [4*FTQ_DEPTH-1:0] hist_rd_hot,
+    output wire [7:0] hist_rd_reach,
+    output wire [7:0] hist_rd_cond,
+    output wire [7:0] hist_rd_taken,
+    output wire [7:0] hist_rd_nb,
     output wire [95:0] hist_rd_tag,
     output wire [15:0] hist_rd_path,
-    output wire [ 7:0] hist_rd_lhit,
-    output wire [ 7:0] hist_rd_ldir,
+    output wire [7:0] hist_rd_lhit,
+    output wire [7:0] hist_rd_ldir,
     output wire [47:0] hist_rd_lid
 );
 
@@ -165,22 +166,20 @@ module akb_hist_rec #(
     // ========================================================================
 
     for (lane = 0; lane < RD_LANES; lane = lane + 1) begin : g_lane
-      wire [IDX_W-1:0] hist_idx = hist_rd_idx[lane*IDX_W+:IDX_W];
+      wire [FTQ_DEPTH-1:0] hist_hot = hist_rd_hot[lane*FTQ_DEPTH+:FTQ_DEPTH];
 
       // The lanes read the records as they stand after this cycle's correction,
       // because akb_hist registers them for the next replay step. The commit
       // writes are left out of the read to keep the commit bus off this path.
       // A hart commits nothing from its accepting cycle to its last replay
       // step, and the other hart writes only its own half. AND-OR read, zero
-      // for an index past the last entry.
+      // when no select is set.
       reg [REC_W-1:0] hist_rec;
       integer rd_entry;
       always @(*) begin
         hist_rec = {REC_W{1'b0}};
         for (rd_entry = 0; rd_entry < FTQ_DEPTH; rd_entry = rd_entry + 1) begin
-          if ({{(32 - IDX_W) {1'b0}}, hist_idx} == rd_entry) begin
-            hist_rec = hist_rec | hist_rec_fixed[rd_entry*REC_W+:REC_W];
-          end
+          hist_rec = hist_rec | (hist_rec_fixed[rd_entry*REC_W+:REC_W] & {REC_W{hist_hot[rd_entry]}});
         end
       end
 

@@ -4,18 +4,21 @@
 // =============================================================================
 
 module akb_hist_replay #(
+    parameter integer FTQ_DEPTH     = 48,
     parameter integer RS_DEPTH      = 36,
     parameter integer SNAP_INTERVAL = 8
 ) (
     input wire clk,
     input wire rst_n,
 
-    // Redirect of this hart and its head after this cycle's retire,
-    // unwrapped
+    // Redirect of this hart, its head and this cycle's retire lanes of the
+    // hart with lane 1's index
     input wire       hist_rd_valid,
     input wire       hist_rd_all,
     input wire [5:0] hist_rd_idx,
-    input wire [6:0] hist_head_next,
+    input wire [5:0] hist_head,
+    input wire [1:0] hist_rt_own,
+    input wire [5:0] hist_rt_idx1,
 
     // Bases, the snapshot read by the redirect's group and the replica after
     // this cycle's retire
@@ -26,17 +29,17 @@ module akb_hist_replay #(
     input wire [16+32+RS_DEPTH*22-1:0] hist_final_in,
     input wire [            64*10-1:0] hist_final_cnt_in,
 
-    // Replay lanes, read one cycle ahead
-    output wire [11:0] hist_fetch_idx,
-    input  wire [ 3:0] hist_lane_reach,
-    input  wire [ 3:0] hist_lane_cond,
-    input  wire [ 3:0] hist_lane_taken,
-    input  wire [ 3:0] hist_lane_nb,
-    input  wire [47:0] hist_lane_tag,
-    input  wire [ 7:0] hist_lane_path,
-    input  wire [ 3:0] hist_lane_lhit,
-    input  wire [ 3:0] hist_lane_ldir,
-    input  wire [23:0] hist_lane_lid,
+    // Replay lanes, read one cycle ahead by one-hot entry selects
+    output wire [2*FTQ_DEPTH-1:0] hist_fetch_hot,
+    input wire [3:0] hist_lane_reach,
+    input wire [3:0] hist_lane_cond,
+    input wire [3:0] hist_lane_taken,
+    input wire [3:0] hist_lane_nb,
+    input wire [47:0] hist_lane_tag,
+    input wire [7:0] hist_lane_path,
+    input wire [3:0] hist_lane_lhit,
+    input wire [3:0] hist_lane_ldir,
+    input wire [23:0] hist_lane_lid,
 
     // Results
     output wire                         hist_flush,
@@ -86,10 +89,43 @@ module akb_hist_replay #(
   // The snapshot of the group is valid only while the group's first entry is
   // held. Once it has retired its index can be written again in the next lap,
   // so the replica is the base and replay starts at the head.
+  //
+  // The head after the retire is one of three values, and the rule is
+  // evaluated for each of them, because the retire lanes and the redirect
+  // index both arrive late. With two lanes the head follows lane 1's index,
+  // which has already wrapped within the half when lane 0 took the half's
+  // last entry.
   wire [IDX_W-1:0] hist_group = hist_rd_idx & GROUP_MASK;
-  wire hist_from_rep = ({1'b0, hist_group} < hist_head_next)
-      & (hist_head_next <= {1'b0, hist_rd_idx});
-  wire [IDX_W-1:0] hist_first = hist_from_rep ? hist_head_next[IDX_W-1:0] : hist_group;
+  wire [3*(IDX_W+1)-1:0] hist_head_cand = {
+    {1'b0, hist_rt_idx1} + 7'd1, {1'b0, hist_head} + 7'd1, {1'b0, hist_head}
+  };
+  wire [2:0] hist_head_sel = {hist_rt_own[1], hist_rt_own[0] & ~hist_rt_own[1], ~hist_rt_own[0]};
+
+  reg [IDX_W-1:0] hist_head_next;
+  reg hist_from_rep;
+  reg [FTQ_DEPTH-1:0] hist_head_hot;
+  integer cand;
+  integer hot_entry;
+
+  always @(*) begin
+    hist_head_next = {IDX_W{1'b0}};
+    hist_from_rep  = 1'b0;
+    hist_head_hot  = {FTQ_DEPTH{1'b0}};
+    for (cand = 0; cand < 3; cand = cand + 1) begin
+      if (hist_head_sel[cand]) begin
+        hist_head_next = hist_head_cand[cand*(IDX_W+1)+:IDX_W];
+      end
+      hist_from_rep = hist_from_rep | (hist_head_sel[cand]
+          & ({1'b0, hist_group} < hist_head_cand[cand*(IDX_W+1)+:IDX_W+1])
+          & (hist_head_cand[cand*(IDX_W+1)+:IDX_W+1] <= {1'b0, hist_rd_idx}));
+      for (hot_entry = 0; hot_entry < FTQ_DEPTH; hot_entry = hot_entry + 1) begin
+        hist_head_hot[hot_entry] = hist_head_hot[hot_entry] | (hist_head_sel[cand]
+            & ({{(31 - IDX_W) {1'b0}}, hist_head_cand[cand*(IDX_W+1)+:IDX_W+1]} == hot_entry));
+      end
+    end
+  end
+
+  wire [IDX_W-1:0] hist_first = hist_from_rep ? hist_head_next : hist_group;
 
   assign hist_base_we      = hist_rd_valid & ~hist_rd_all;
   assign hist_base_out     = hist_from_rep ? hist_rep_in : hist_snap_in;
@@ -104,10 +140,25 @@ module akb_hist_replay #(
   wire hist_done = ~(hist_next_up < hist_replay_last_q);
 
   // Lane pair of the next step
-  wire [IDX_W-1:0] hist_next_d = hist_rd_valid ? hist_first :
-      (hist_replay_busy_q ? hist_next_up + 1'b1 : hist_replay_next_q);
+  wire [IDX_W-1:0] hist_step_idx = hist_replay_busy_q ? hist_next_up + 1'b1 : hist_replay_next_q;
+  wire [IDX_W-1:0] hist_next_d = hist_rd_valid ? hist_first : hist_step_idx;
 
-  assign hist_fetch_idx = {hist_next_d + 1'b1, hist_next_d};
+  // The same index one-hot, decoded from its sources ahead of the late
+  // selects. Lane 1 reads the entry after lane 0, and nothing past the last.
+  reg [FTQ_DEPTH-1:0] hist_group_hot;
+  reg [FTQ_DEPTH-1:0] hist_step_hot;
+
+  always @(*) begin
+    for (hot_entry = 0; hot_entry < FTQ_DEPTH; hot_entry = hot_entry + 1) begin
+      hist_group_hot[hot_entry] = ({{(32 - IDX_W) {1'b0}}, hist_group} == hot_entry);
+      hist_step_hot[hot_entry]  = ({{(32 - IDX_W) {1'b0}}, hist_step_idx} == hot_entry);
+    end
+  end
+
+  wire [FTQ_DEPTH-1:0] hist_first_hot = hist_from_rep ? hist_head_hot : hist_group_hot;
+  wire [FTQ_DEPTH-1:0] hist_lane0_hot = hist_rd_valid ? hist_first_hot : hist_step_hot;
+
+  assign hist_fetch_hot = {hist_lane0_hot[FTQ_DEPTH-2:0], 1'b0, hist_lane0_hot};
 
   // A step follows the next one when more than two entries remain after it
   wire hist_wait_start = ~hist_rd_all & ({1'b0, hist_first} + 7'd2 <= {1'b0, hist_rd_idx});
