@@ -485,7 +485,9 @@ offset, compressed, a two-bit counter and a 47-bit target. Slot 1 holds
 type, offset, compressed, a two-bit counter and a 47-bit target. The L0 has
 two match ports: P0 looks up A on port 0 and B on port 1, each against all
 32 entries. Only valid lanes of a non-blank pair are looked up. The P1
-outputs give each lane's hit and slots.
+outputs give each lane's hit and slots. Each port compares the candidate
+pairs of both harts (``pipe_hart_pc_p0``), and the hart pick of P0 selects
+the matches, so the compare does not wait for the pick.
 
 The L0 next PC of a hit is the target of slot 0 when slot 0 is valid and its
 counter bit 1 is set, else the target of slot 1 when slot 1 is not NONE and

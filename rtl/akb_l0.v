@@ -11,7 +11,7 @@ module akb_l0 (
     input  wire         ctl_sweep,
     input  wire [  1:0] pipe_valid_p0,
     input  wire         pipe_hart_p0,
-    input  wire [ 93:0] pipe_pc_p0,
+    input  wire [187:0] pipe_hart_pc_p0,
     input  wire         pipe_blank_p0,
     input  wire [  1:0] pipe_cmt_valid,
     input  wire         pipe_cmt_hart,
@@ -282,10 +282,27 @@ module akb_l0 (
   reg  [  LANES*IDX_W-1:0] l0_hit_idx_p0;
   reg  [        LANES-1:0] l0_s1_hit_p0;
   wire [        LANES-1:0] l0_lookup_p0 = pipe_valid_p0 & {LANES{~pipe_blank_p0}};
-  wire [      ENTRIES-1:0] l0_ctx_p0 = pipe_hart_p0 ? l0_ctx1 : l0_ctx0;
 
-  // Each entry holds its next PC ready, so P0 is the compare and a one-hot mux
+  // Each entry holds its next PC ready, so P0 is the compare and a one-hot mux.
+  // Both harts' pairs are compared, and the hart pick selects the matches,
+  // because the pick waits for the redirect acceptance of the FTQ and a
+  // compare behind it missed the clock at the PC registers of akb_pipe.
+  reg  [LANES*ENTRIES-1:0] l0_match0_p0;
+  reg  [LANES*ENTRIES-1:0] l0_match1_p0;
+
   always @* begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        l0_match0_p0[l*ENTRIES+i] = l0_ctx0[i]
+            & (l0_entry_q[i][LE_PC_LSB+:PC_W] == pipe_hart_pc_p0[l*PC_W+:PC_W]);
+        l0_match1_p0[l*ENTRIES+i] = l0_ctx1[i]
+            & (l0_entry_q[i][LE_PC_LSB+:PC_W] == pipe_hart_pc_p0[(LANES+l)*PC_W+:PC_W]);
+      end
+    end
+  end
+
+  always @* begin
+    l0_match_p0 = pipe_hart_p0 ? l0_match1_p0 : l0_match0_p0;
     for (l = 0; l < LANES; l = l + 1) begin
       l0_next_mux_p0[l*PC_W+:PC_W]  = {PC_W{1'b0}};
       l0_an_mux_p0[l*PC_W+:PC_W]    = {PC_W{1'b0}};
@@ -294,8 +311,6 @@ module akb_l0 (
       l0_an_hit_p0[l]               = 1'b0;
       l0_s1_hit_p0[l]               = 1'b0;
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        l0_match_p0[l*ENTRIES+i] = l0_ctx_p0[i]
-                                 & (l0_entry_q[i][LE_PC_LSB+:PC_W] == pipe_pc_p0[l*PC_W+:PC_W]);
         l0_next_mux_p0[l*PC_W+:PC_W] = l0_next_mux_p0[l*PC_W+:PC_W]
             | (l0_entry_q[i][LE_NEXT_LSB+:PC_W] & {PC_W{l0_match_p0[l*ENTRIES+i]}});
         l0_an_mux_p0[l*PC_W+:PC_W] = l0_an_mux_p0[l*PC_W+:PC_W]

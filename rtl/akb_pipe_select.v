@@ -4,48 +4,49 @@
 // =============================================================================
 
 module akb_pipe_select (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        ctl_two_hart,
-    input  wire        ctl_sweep,
-    input  wire        ctl_drain,
-    input  wire        ctl_hart_hold,
-    input  wire [11:0] ftq_free_n,
-    input  wire [ 1:0] ftq_rd_valid_rd,
-    input  wire [93:0] ftq_rd_next_pc_rd,
-    input  wire [ 1:0] ftq_rd_exe_rd,
-    input  wire [ 1:0] hist_repairing,
-    input  wire        trn_level_high,
-    input  wire [ 1:0] l0_hit_p0,
-    input  wire [93:0] l0_next_pc_p0,
-    input  wire [ 1:0] l0_an_valid_p0,
-    input  wire [93:0] l0_an_pc_p0,
-    input  wire        pipe_hart_p1,
-    input  wire        pipe_hart_p2,
-    input  wire        pipe_hart_p3,
-    input  wire [ 1:0] pipe_valid_p1_d,
-    input  wire [ 1:0] pipe_valid_p2_d,
-    input  wire [ 1:0] pipe_valid_p3_d,
-    input  wire        pipe_p1_override,
-    input  wire [46:0] pipe_next_pc_p1,
-    input  wire        pipe_p3_override,
-    input  wire [46:0] pipe_next_pc_p3,
-    input  wire [ 1:0] pipe_park_valid,
-    input  wire [ 1:0] pipe_park_ready,
-    output wire [ 1:0] pipe_valid_p0,
-    output wire        pipe_hart_p0,
-    output wire [93:0] pipe_pc_p0,
-    output wire        pipe_blank_p0,
-    output wire [93:0] pipe_expect_p0,
-    output wire [85:0] pipe_seq_p0,
-    output wire [ 1:0] pipe_cause_p0,
-    output wire [ 1:0] pipe_pc_valid_p0,
-    output wire [ 1:0] pipe_first_p0,
-    output wire [ 1:0] pipe_eligible_p0,
-    output wire [ 1:0] pipe_credit2_p0,
-    output wire        pipe_older_p0,
-    output wire        pipe_train_take_p0,
-    output wire        pipe_train_lost_p0
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         ctl_two_hart,
+    input  wire         ctl_sweep,
+    input  wire         ctl_drain,
+    input  wire         ctl_hart_hold,
+    input  wire [ 11:0] ftq_free_n,
+    input  wire [  1:0] ftq_rd_valid_rd,
+    input  wire [ 93:0] ftq_rd_next_pc_rd,
+    input  wire [  1:0] ftq_rd_exe_rd,
+    input  wire [  1:0] hist_repairing,
+    input  wire         trn_level_high,
+    input  wire [  1:0] l0_hit_p0,
+    input  wire [ 93:0] l0_next_pc_p0,
+    input  wire [  1:0] l0_an_valid_p0,
+    input  wire [ 93:0] l0_an_pc_p0,
+    input  wire         pipe_hart_p1,
+    input  wire         pipe_hart_p2,
+    input  wire         pipe_hart_p3,
+    input  wire [  1:0] pipe_valid_p1_d,
+    input  wire [  1:0] pipe_valid_p2_d,
+    input  wire [  1:0] pipe_valid_p3_d,
+    input  wire         pipe_p1_override,
+    input  wire [ 46:0] pipe_next_pc_p1,
+    input  wire         pipe_p3_override,
+    input  wire [ 46:0] pipe_next_pc_p3,
+    input  wire [  1:0] pipe_park_valid,
+    input  wire [  1:0] pipe_park_ready,
+    output wire [  1:0] pipe_valid_p0,
+    output wire         pipe_hart_p0,
+    output wire [ 93:0] pipe_pc_p0,
+    output wire [187:0] pipe_hart_pc_p0,
+    output wire         pipe_blank_p0,
+    output wire [ 93:0] pipe_expect_p0,
+    output wire [ 85:0] pipe_seq_p0,
+    output wire [  1:0] pipe_cause_p0,
+    output wire [  1:0] pipe_pc_valid_p0,
+    output wire [  1:0] pipe_first_p0,
+    output wire [  1:0] pipe_eligible_p0,
+    output wire [  1:0] pipe_credit2_p0,
+    output wire         pipe_older_p0,
+    output wire         pipe_train_take_p0,
+    output wire         pipe_train_lost_p0
 );
 
   // The shared definitions hold far more than this module uses.
@@ -182,6 +183,15 @@ module akb_pipe_select (
     pipe_b_all_p0[pipe_pick_p0*PC_W+:PC_W], pipe_a_all_p0[pipe_pick_p0*PC_W+:PC_W]
   };
   assign pipe_blank_p0 = ctl_sweep | ctl_drain;
+
+  // Pair of each hart as P0 would issue it, hart h at bits h*94+93:h*94, for
+  // the L0 compares that run ahead of the pick
+  assign pipe_hart_pc_p0 = {
+    pipe_b_all_p0[PC_W+:PC_W],
+    pipe_a_all_p0[PC_W+:PC_W],
+    pipe_b_all_p0[0+:PC_W],
+    pipe_a_all_p0[0+:PC_W]
+  };
   assign pipe_seq_p0 = pipe_seq_all_p0[pipe_pick_p0*2*REGION_W+:2*REGION_W];
   assign pipe_cause_p0 = pipe_cause_all_p0[pipe_pick_p0*2+:2];
   assign pipe_older_p0 = pipe_older_q;

@@ -107,6 +107,7 @@ module akb_top #(
   wire [            1:0] pipe_valid_p0;
   wire                   pipe_hart_p0;
   wire [     2*PC_W-1:0] pipe_pc_p0;
+  wire [     4*PC_W-1:0] pipe_hart_pc_p0;
   wire                   pipe_blank_p0;
   wire [            1:0] pipe_valid_p1;
   wire                   pipe_hart_p1;
@@ -469,6 +470,7 @@ module akb_top #(
       .pipe_valid_p0     (pipe_valid_p0),
       .pipe_hart_p0      (pipe_hart_p0),
       .pipe_pc_p0        (pipe_pc_p0),
+      .pipe_hart_pc_p0   (pipe_hart_pc_p0),
       .pipe_blank_p0     (pipe_blank_p0),
       .pipe_valid_p1     (pipe_valid_p1),
       .pipe_hart_p1      (pipe_hart_p1),
@@ -514,7 +516,7 @@ module akb_top #(
       .ctl_sweep      (ctl_sweep),
       .pipe_valid_p0  (pipe_valid_p0),
       .pipe_hart_p0   (pipe_hart_p0),
-      .pipe_pc_p0     (pipe_pc_p0),
+      .pipe_hart_pc_p0(pipe_hart_pc_p0),
       .pipe_blank_p0  (pipe_blank_p0),
       .pipe_cmt_valid (pipe_cmt_valid),
       .pipe_cmt_hart  (pipe_cmt_hart),

@@ -149,6 +149,7 @@ dict set share akb_ctl   ctl_pmu_event          0.75
 dict set share akb_pipe  pipe_valid_p0          0.50
 dict set share akb_pipe  pipe_hart_p0           0.46
 dict set share akb_pipe  pipe_pc_p0             0.51
+dict set share akb_pipe  pipe_hart_pc_p0        0.36
 dict set share akb_pipe  pipe_blank_p0          0.40
 dict set share akb_pipe  pipe_valid_p1          0.35
 dict set share akb_pipe  pipe_hart_p1           0.22
