@@ -237,6 +237,7 @@ module akb_pipe_select (
   // Per-hart candidate pairs
   // --------------------------------------------------------------------------
   genvar h;
+  genvar over;
   generate
     for (h = 0; h < AKB_HARTS; h = h + 1) begin : g_hart
       localparam [AKB_HART_W-1:0] HART = h;
@@ -255,11 +256,10 @@ module akb_pipe_select (
       reg                 credit2_q;
       wire [  FREE_W-1:0] free_n;
       wire [         2:0] inflight_rest_n;
+      wire [         2:0] inflight_p2_hot;
       wire [         1:0] inflight_p1_n;
-      wire                over1_n;
-      wire                over2_n;
-      wire                over3_n;
-      wire                over4_n;
+      wire [         6:1] over_n;
+      wire [         3:0] over_p2_n;
       wire                credit_d;
       wire                credit2_d;
       wire                credit_ok;
@@ -293,19 +293,31 @@ module akb_pipe_select (
       //
       // The check is registered from the free count and the stage valids of
       // the next cycle, because the subtract and compare behind the FTQ count
-      // missed the clock at the hart pick. The blocks that P0 issues now
-      // arrive last, so they only select among the compares.
+      // missed the clock at the hart pick. Only the P3 blocks are added ahead
+      // of the compares. The blocks that move to P2 and P1 arrive last, behind
+      // the P1 checks, so their counts only select among the compares.
       assign free_n = ftq_free_n[h*FREE_W+:FREE_W];
-      assign inflight_rest_n = ({3{pipe_hart_p1 == HART}} & ({2'b00, pipe_valid_p2_d[0]} + {2'b00, pipe_valid_p2_d[1]}))
-                             + ({3{pipe_hart_p2 == HART}} & ({2'b00, pipe_valid_p3_d[0]} + {2'b00, pipe_valid_p3_d[1]}));
+      assign inflight_rest_n = {3{pipe_hart_p2 == HART}}
+                             & ({2'b00, pipe_valid_p3_d[0]} + {2'b00, pipe_valid_p3_d[1]});
+      assign inflight_p2_hot = (pipe_hart_p1 == HART) ? {
+        pipe_valid_p2_d[1], pipe_valid_p2_d[0] & ~pipe_valid_p2_d[1], ~pipe_valid_p2_d[0]
+      } : 3'b001;
       assign inflight_p1_n = {2{pipe_hart_p0 == HART}}
                            & {pipe_valid_p1_d[0] & pipe_valid_p1_d[1], pipe_valid_p1_d[0] ^ pipe_valid_p1_d[1]};
-      assign over1_n = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + {{(FREE_W - 3) {1'b0}}, 3'd1});
-      assign over2_n = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + {{(FREE_W - 3) {1'b0}}, 3'd2});
-      assign over3_n = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + {{(FREE_W - 3) {1'b0}}, 3'd3});
-      assign over4_n = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + {{(FREE_W - 3) {1'b0}}, 3'd4});
-      assign credit_d = inflight_p1_n[1] ? over3_n : inflight_p1_n[0] ? over2_n : over1_n;
-      assign credit2_d = inflight_p1_n[1] ? over4_n : inflight_p1_n[0] ? over3_n : over2_n;
+
+      for (over = 1; over <= 6; over = over + 1) begin : g_over
+        assign over_n[over] = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + over);
+      end
+
+      // Compares for each P1 count, picked by the P2 count first
+      for (over = 0; over < 4; over = over + 1) begin : g_by_p1
+        assign over_p2_n[over] = (inflight_p2_hot[0] & over_n[over+1])
+                               | (inflight_p2_hot[1] & over_n[over+2])
+                               | (inflight_p2_hot[2] & over_n[over+3]);
+      end
+
+      assign credit_d = inflight_p1_n[1] ? over_p2_n[2] : inflight_p1_n[0] ? over_p2_n[1] : over_p2_n[0];
+      assign credit2_d = inflight_p1_n[1] ? over_p2_n[3] : inflight_p1_n[0] ? over_p2_n[2] : over_p2_n[1];
 
       // Reset state, the whole queue free to hart 0 and nothing in flight
       always @(posedge clk or negedge rst_n) begin
