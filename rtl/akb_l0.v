@@ -135,27 +135,6 @@ module akb_l0 (
     end
   endfunction
 
-  // Source of an entry's next PC: slot 0, slot 1, fall-through or the next
-  // region, in the order of l0_next_of
-  function [1:0] l0_next_src;
-    input [LE_W-1:0] entry;
-    reg [TYPE_W-1:0] s1_type;
-    reg s1_present;
-    begin
-      s1_type    = entry[LE_S1TYP_LSB+:TYPE_W];
-      s1_present = (s1_type != AKB_BR_NONE);
-      if (entry[LE_S0V_BIT] && entry[LE_S0CTR_LSB+1]) begin
-        l0_next_src = 2'd0;
-      end else if (s1_present && ((s1_type != AKB_BR_COND) || entry[LE_S1CTR_LSB+1])) begin
-        l0_next_src = 2'd1;
-      end else if (s1_present && entry[LE_END_BIT]) begin
-        l0_next_src = 2'd2;
-      end else begin
-        l0_next_src = 2'd3;
-      end
-    end
-  endfunction
-
   function [AKB_CTR_W-1:0] l0_step;
     input [AKB_CTR_W-1:0] counter;
     input train;
@@ -551,17 +530,14 @@ module akb_l0 (
   // ===========================================================================
   // Lane 1 update
   // ===========================================================================
-  // Lane 1 searches the entries as lane 0 leaves them. Lane 0's written entry
-  // holds lane 0's tag, and both lanes belong to one hart, so a PC compare
-  // stands in for the tag compare there.
-  wire l0_same_pc_p4 = (l0_cmt_pc_p4[PC_W+:PC_W] == l0_cmt_pc_p4[0+:PC_W]);
-  wire l0_bypass1_p4 = l0_wr0_p4 & l0_same_pc_p4;
+  // Lane 1 searches the entries as lane 0 leaves them. The two blocks of a
+  // pair lie in different halves, so lane 1's PC never matches the entry that
+  // lane 0 writes, and lane 0's write can only take away the entry that lane 1
+  // would find. The checker asserts the halves.
   wire [PC_W-1:0] l0_next1_p4 = l0_cmt_next_p4[PC_W+:PC_W];
   wire [REGION_W-1:0] l0_region1_p4 = l0_cmt_pc_p4[PC_W+AKB_OFF_W+:REGION_W];
   reg [ENTRIES-1:0] l0_tag1_p4;
   reg [ENTRIES-1:0] l0_next_eq1_p4;
-  reg [ENTRIES-1:0] l0_s0_eq1_p4;
-  reg [ENTRIES-1:0] l0_s1_eq1_p4;
   reg [LE_W-1:0] l0_found1_p4;
   reg [IDX_W-1:0] l0_found_idx1_p4;
 
@@ -576,8 +552,6 @@ module akb_l0 (
       l0_tag1_p4[i] = l0_cmt_ctx_p4[i]
                     & (l0_entry_q[i][LE_PC_LSB+:PC_W] == l0_cmt_pc_p4[PC_W+:PC_W]);
       l0_next_eq1_p4[i] = (l0_entry_q[i][LE_NEXT_LSB+:PC_W] == l0_next1_p4);
-      l0_s0_eq1_p4[i] = (l0_entry_q[i][LE_S0TGT_LSB+:PC_W] == l0_next1_p4);
-      l0_s1_eq1_p4[i] = (l0_entry_q[i][LE_S1TGT_LSB+:PC_W] == l0_next1_p4);
       l0_found1_p4 = l0_found1_p4 | (l0_entry_q[i] & {LE_W{l0_tag1_p4[i]}});
       l0_found_idx1_p4 = l0_found_idx1_p4 | (i[IDX_W-1:0] & {IDX_W{l0_tag1_p4[i]}});
     end
@@ -593,59 +567,17 @@ module akb_l0 (
   wire [ENTRIES-1:0] l0_match1_p4 = l0_tag1_p4 & {ENTRIES{~l0_lost1_p4}};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire l0_hit1_p4 = l0_cmt_p4[1] & (l0_bypass1_p4 | l0_any1_p4);
-  wire [IDX_W-1:0] l0_idx1_p4 = l0_bypass1_p4 ? l0_wr_idx0_p4 : l0_found_idx1_p4;
+  wire l0_hit1_p4 = l0_cmt_p4[1] & l0_any1_p4;
+  wire [IDX_W-1:0] l0_idx1_p4 = l0_found_idx1_p4;
 
-  // Lane 1 is stepped from each entry it can find: the stepped or the built
-  // entry of lane 0 under the bypass, or its own match. Lane 0's compare then
-  // picks among finished results, because stepping behind it missed the clock.
-  wire [LE_W-1:0] l0_blk0_p4 = l0_blk_entry_p4[0+:LE_W];
   wire [LE_W-1:0] l0_blk1_p4 = l0_blk_entry_p4[LE_W+:LE_W];
-  wire [LE_W-1:0] l0_step1_s_p4 = l0_advance(l0_step0_p4, l0_train_p4[4+:4], l0_region1_p4);
-  wire [LE_W-1:0] l0_step1_b_p4 = l0_advance(l0_blk0_p4, l0_train_p4[4+:4], l0_region1_p4);
-  wire [LE_W-1:0] l0_step1_f_p4 = l0_advance(l0_found1_p4, l0_train_p4[4+:4], l0_region1_p4);
+  wire [LE_W-1:0] l0_step1_p4 = l0_advance(l0_found1_p4, l0_train_p4[4+:4], l0_region1_p4);
+  wire l0_eq1_p4 = |(l0_tag1_p4 & l0_next_eq1_p4);
+  wire l0_moved1_p4 = (l0_step1_p4[LE_NEXT_LSB+:PC_W] != l0_found1_p4[LE_NEXT_LSB+:PC_W]);
+  wire l0_same1_p4 = l0_eq1_p4 & l0_any1_p4;
 
-  // Lane 0's stepped entry is checked against lane 1's next PC by the source
-  // its next PC comes from, each source compared ahead, because the compare
-  // behind the step missed the clock. The found entry uses its own compare.
-  wire [REGION_W-1:0] l0_region0_p4 = l0_cmt_pc_p4[AKB_OFF_W+:REGION_W];
-  wire [REGION_W-1:0] l0_region0_inc_p4 = l0_region0_p4 + 1'b1;
-  wire l0_next1_in_p4 = (l0_next1_p4[PC_W-1:AKB_OFF_W] == l0_region0_p4);
-  wire l0_next1_after_p4 = (l0_next1_p4[PC_W-1:AKB_OFF_W] == l0_region0_inc_p4);
-  wire [AKB_OFF_W:0] l0_fall0_p4 = {1'b0, l0_old0_p4[LE_S1OFF_LSB+:AKB_OFF_W]}
-                                 + (l0_old0_p4[LE_S1CMP_BIT] ? 5'd1 : 5'd2);
-  reg l0_eq1_s_p4;
-
-  always @* begin
-    case (l0_next_src(l0_step0_p4))
-      2'd0: l0_eq1_s_p4 = |(l0_match0_p4 & l0_s0_eq1_p4);
-      2'd1: l0_eq1_s_p4 = |(l0_match0_p4 & l0_s1_eq1_p4);
-      2'd2: begin
-        l0_eq1_s_p4 = (l0_fall0_p4[AKB_OFF_W] ? l0_next1_after_p4 : l0_next1_in_p4)
-                    & (l0_fall0_p4[AKB_OFF_W-1:0] == l0_next1_p4[AKB_OFF_W-1:0]);
-      end
-      default: l0_eq1_s_p4 = l0_next1_after_p4 & (l0_next1_p4[AKB_OFF_W-1:0] == 0);
-    endcase
-  end
-
-  wire l0_eq1_b_p4 = (l0_blk0_p4[LE_NEXT_LSB+:PC_W] == l0_next1_p4);
-  wire l0_eq1_f_p4 = |(l0_tag1_p4 & l0_next_eq1_p4);
-
-  wire l0_moved1_s_p4 = (l0_step1_s_p4[LE_NEXT_LSB+:PC_W] != l0_step0_p4[LE_NEXT_LSB+:PC_W]);
-  wire l0_moved1_b_p4 = (l0_step1_b_p4[LE_NEXT_LSB+:PC_W] != l0_blk0_p4[LE_NEXT_LSB+:PC_W]);
-  wire l0_moved1_f_p4 = (l0_step1_f_p4[LE_NEXT_LSB+:PC_W] != l0_found1_p4[LE_NEXT_LSB+:PC_W]);
-
-  wire [LE_W-1:0] l0_new1_s_p4 = l0_eq1_s_p4 ? l0_step1_s_p4 : l0_blk1_p4;
-  wire [LE_W-1:0] l0_new1_b_p4 = l0_eq1_b_p4 ? l0_step1_b_p4 : l0_blk1_p4;
-  wire [LE_W-1:0] l0_new1_f_p4 = (l0_eq1_f_p4 & l0_any1_p4) ? l0_step1_f_p4 : l0_blk1_p4;
-
-  wire l0_keep1_s_p4 = l0_eq1_s_p4 & ~l0_moved1_s_p4;
-  wire l0_keep1_b_p4 = l0_eq1_b_p4 & ~l0_moved1_b_p4;
-  wire l0_keep1_f_p4 = l0_eq1_f_p4 & l0_any1_p4 & ~l0_moved1_f_p4;
-
-  wire [LE_W-1:0] l0_new1_p4 = ~l0_bypass1_p4 ? l0_new1_f_p4
-                             : l0_same0_p4 ? l0_new1_s_p4 : l0_new1_b_p4;
-  wire l0_keep1_p4 = ~l0_bypass1_p4 ? l0_keep1_f_p4 : l0_same0_p4 ? l0_keep1_s_p4 : l0_keep1_b_p4;
+  wire [LE_W-1:0] l0_new1_p4 = l0_same1_p4 ? l0_step1_p4 : l0_blk1_p4;
+  wire l0_keep1_p4 = l0_same1_p4 & ~l0_moved1_p4;
 
   wire l0_wr1_p4 = l0_cmt_p4[1] & (l0_hit1_p4 | l0_cmt_taken_p4[1]);
   wire [LRU_W-1:0] l0_lru0_p4 = l0_wr0_p4 ? l0_touch_of(l0_lru_q, l0_wr_idx0_p4) : l0_lru_q;
@@ -670,8 +602,7 @@ module akb_l0 (
                                        : l0_wr_idx0_p4[IDX_W-1] ? {{HALF{1'b0}}, l0_hot_lo_p4}
                                        : {l0_hot_hi_p4, {HALF{1'b0}}};
   wire [ENTRIES-1:0] l0_pick0_p4 = l0_hit0_p4 ? l0_match0_p4 : l0_victim_hot0_p4;
-  wire [ENTRIES-1:0] l0_pick1_p4 = ~l0_hit1_p4 ? l0_victim_hot1_p4
-                                 : l0_bypass1_p4 ? l0_pick0_p4 : l0_tag1_p4;
+  wire [ENTRIES-1:0] l0_pick1_p4 = l0_hit1_p4 ? l0_tag1_p4 : l0_victim_hot1_p4;
   wire [ENTRIES-1:0] l0_wr_hot0_p4 = {ENTRIES{l0_wr0_p4}} & l0_pick0_p4;
   wire [ENTRIES-1:0] l0_wr_hot1_p4 = {ENTRIES{l0_wr1_p4}} & l0_pick1_p4;
 

@@ -36,7 +36,7 @@ bind akb_l0 akb_l0_chk #(
     .l0_cmt_p4      (l0_cmt_p4),
     .l0_match0_p4   (l0_match0_p4),
     .l0_match1_p4   (l0_match1_p4),
-    .l0_bypass1_p4  (l0_bypass1_p4),
+    .l0_cmt_pc_p4   (l0_cmt_pc_p4),
     .l0_hit0_p4     (l0_hit0_p4),
     .l0_hit1_p4     (l0_hit1_p4),
     .l0_wr0_p4      (l0_wr0_p4),

@@ -36,7 +36,7 @@ module akb_l0_chk #(
     input logic [       1:0] l0_cmt_p4,
     input logic [      31:0] l0_match0_p4,
     input logic [      31:0] l0_match1_p4,
-    input logic              l0_bypass1_p4,
+    input logic [      93:0] l0_cmt_pc_p4,
     input logic              l0_hit0_p4,
     input logic              l0_hit1_p4,
     input logic              l0_wr0_p4,
@@ -139,8 +139,14 @@ module akb_l0_chk #(
   else $error("several L0 entries match the lane 0 commit tag: %b", l0_match0_p4);
 
   ap_one_match_cmt1 :
-  assert property ($onehot0(l0_match1_p4) && !(l0_bypass1_p4 && l0_match1_p4 != 32'd0))
+  assert property ($onehot0(l0_match1_p4))
   else $error("several L0 entries match the lane 1 commit tag: %b", l0_match1_p4);
+
+  // The lane 1 search relies on the halves of a pair: lane 0 never writes an
+  // entry with lane 1's PC
+  ap_pair_halves_cmt :
+  assert property (l0_cmt_p4[1] |-> l0_cmt_pc_p4[51] != l0_cmt_pc_p4[4])
+  else $error("L0 applies a pair whose two blocks lie in one half, PC %h", l0_cmt_pc_p4[46:0]);
 
   ap_write_on_commit :
   assert property ((!l0_wr0_p4 || l0_cmt_p4[0]) && (!l0_wr1_p4 || l0_cmt_p4[1])

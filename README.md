@@ -148,7 +148,6 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
 | An L0 record may write an after-next PC into an entry that the other hart has rewritten | It costs a wrong prediction only |
-| akb_l0 keeps a lane 1 bypass for two lanes with one PC, which a legal pair cannot have | The bypass serves only illegal pairs, against which the checkers assert |
 | A held FIRST part whose SECOND is discarded can wait without bound while a retire forms a job in every cycle | The part forms its job in the first cycle without a retire job, and the design does not bound that wait |
 | The L0 commit search takes the hart and key match registered in P3 | This holds only while no key changes with a non-blank block on the commit bus. The drain rule ensures that, because a key changes only after the pipeline, the park registers and the FTQ hold no non-blank block. The L0 checker asserts it (`ap_key_held_cmt`), and no run writes a key at the end of a drain on purpose beyond `drain_edge.2h` |
 | The FTQ reads the retire entries one cycle ahead into registers, which repeat the commit and correction writes of akb_ftq_store | A new write source of the entries that is not repeated there would leave the registered copy stale |
