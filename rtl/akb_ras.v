@@ -353,11 +353,15 @@ module akb_ras #(
       // B's push lands on one entry, and a discarded B leaves that entry as
       // it was. The entry's old value is read for the three places that A's
       // operation can leave it, so that the late discard only picks B's data
-      // once per hart instead of at every entry.
+      // once per hart instead of at every entry. Both words are kept nets,
+      // because synthesis otherwise moved the discard in front of the read
+      // and the entry selects, where it missed the clock by about 100 ps.
       wire [PC_W-1:0] ras_cur_top = ras_stack_q[hart*STACK_W+ras_ptr_cur*PC_W+:PC_W];
       wire [PC_W-1:0] ras_up1_top = ras_stack_q[hart*STACK_W+ras_ptr_up1*PC_W+:PC_W];
       wire [PC_W-1:0] ras_up2_top = ras_stack_q[hart*STACK_W+ras_ptr_up2*PC_W+:PC_W];
+      (* keep *)
       wire [PC_W-1:0] ras_b_old = ras_a_push ? ras_up2_top : ras_a_pop ? ras_cur_top : ras_up1_top;
+      (* keep *)
       wire [PC_W-1:0] ras_b_data = pipe_p1_disc_b ? ras_b_old : ras_link_b_p1;
 
       // Entries are storage and are not reset
