@@ -183,15 +183,6 @@ module akb_pipe_select (
     pipe_b_all_p0[pipe_pick_p0*PC_W+:PC_W], pipe_a_all_p0[pipe_pick_p0*PC_W+:PC_W]
   };
   assign pipe_blank_p0 = ctl_sweep | ctl_drain;
-
-  // Pair of each hart as P0 would issue it, hart h at bits h*94+93:h*94, for
-  // the L0 compares that run ahead of the pick
-  assign pipe_hart_pc_p0 = {
-    pipe_b_all_p0[PC_W+:PC_W],
-    pipe_a_all_p0[PC_W+:PC_W],
-    pipe_b_all_p0[0+:PC_W],
-    pipe_a_all_p0[0+:PC_W]
-  };
   assign pipe_seq_p0 = pipe_seq_all_p0[pipe_pick_p0*2*REGION_W+:2*REGION_W];
   assign pipe_cause_p0 = pipe_cause_all_p0[pipe_pick_p0*2+:2];
   assign pipe_older_p0 = pipe_older_q;
@@ -357,6 +348,12 @@ module akb_pipe_select (
       assign b_plus2 = region_inc(b_plus1);
 
       assign pipe_a_all_p0[h*PC_W+:PC_W] = a_q;
+
+      // Candidate pair of the hart for the L0 compares that run ahead of the
+      // pick, straight from the PC registers. A blank pair issues another B,
+      // but the L0 does not look up a blank pair, and the blank select here
+      // missed the port budget.
+      assign pipe_hart_pc_p0[h*2*PC_W+:2*PC_W] = {b_q, a_q};
       assign pipe_b_all_p0[h*PC_W+:PC_W] = pipe_blank_p0 ? {a_plus1, {OFF_W{1'b0}}} : b_q;
       assign pipe_seq_all_p0[h*2*REGION_W+:2*REGION_W] = {
         pipe_blank_p0 ? a_plus2 : b_plus1, a_plus1
