@@ -142,7 +142,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 
 | Item | Reason |
 |---|---|
-| `make synth` misses 2.604 ns by 87.1 ps (1,274 failing endpoints) | The failing endpoints fall into four groups: 988 loop table entries from the loop fields of the oldest training job (`trn_a_loop_q`, worst -87.1 ps, through the four-slot loop training rule), 253 return-stack entries from a BTB RAM (-55.9 ps), 23 P0 PC registers of akb_pipe from the redirect acceptance of akb_ftq (-37.9 ps) and 10 registers of akb_hist, nine from akb_ftq and one H_final bit from akb_bfn (-35.0 ps). Results move by tens of ps between runs for small text changes, and the layout estimate that synthesis prints gives the clock 5 ps to spare. The unit layouts are timed on their own (Unit layouts) |
+| `make synth` misses 2.604 ns by 130.7 ps (904 failing endpoints, `make synth` on 107b42d) | Every failing endpoint is a loop table entry written by a training job, on paths from `ctl_key0_q` through the loop training rule. The return stack, the P0 PC registers of akb_pipe and the history registers that failed on be55cbd meet the clock on 107b42d, with 18.4 ps, 153.2 ps and 0.5 ps of slack at their worst endpoints. The 0.5 ps lie on `hist_final_q`, which a repair loads with the replica updated by the retire of the same cycle, behind the retire entries of akb_ftq. The loop group moved from -87.1 ps to -130.7 ps with no change to akb_loop or akb_train, because results move by tens of ps between runs for small text changes. The cuts added some 17,600 cells (589,660 against 572,094). The layout estimate that synthesis prints gives the clock 1 ps to spare. The unit layouts are timed on their own (Unit layouts) |
 | `pair_indirect.BASE` and `park_wait.2h.h0` fail and are listed in `dv/tests/known_issues.txt` (`make test`) | Their stimulus does not reach the required case with pairs: a committed pair whose blocks both end in a taken indirect jump at level BASE, and a parked restart block of hart 0 that waits for a commit of hart 1. Neither run has a model mismatch. `pair_indirect.BASE.seed54518` and `park_wait.2h.h0.at6000` reach the same cases with another seed and a later retire hold |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
@@ -155,7 +155,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The runner selects the runs of `ONLY` by name and drops an unknown name without a message (`make -f dv/dv.mk test ONLY=...`) | A mistyped name runs nothing and reports nothing for it. `make test` runs the whole list and is not affected |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
-| The layouts of akb_hist, akb_loop and akb_pipe miss setup at WC by 19.1 ps, 38.5 ps and 4.9 ps (`make pnr`) | All three paths belong to the P3 loop prediction chain between the units, which the one-hot loop ids and trip compares made longer. The units beside them keep too little slack for a budget move, so an RTL change is needed |
+| The layouts of akb_hist and akb_loop miss setup at WC by 19.1 ps and 38.5 ps (`make pnr` on be55cbd) | Both paths belong to the P3 loop prediction chain between the units, which the one-hot loop ids and trip compares made longer. The units beside them keep too little slack for a budget move, so an RTL change is needed. On d35f702 the layout of akb_pipe passed with 3.0 ps at WC on the same chain (`bfn_dir_p3` to `pipe_cmt_entry`, -4.9 ps on be55cbd), which lies within the spread between layouts. The layout of akb_hist was not run to its end on d35f702 |
 | akb_bfn, akb_train and akb_ftq need 11,940, 25,802 and 10,719 hold buffers (`make pnr-report`) | The hold arrivals of the unit constraints are fast-corner figures, and a port delay applies at both corners, so at WC a reader pads for a driver that changes much later there. Release 1.0 needed some 22,000 in akb_bfn |
 | The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing (`make gate`) | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run reads SDF |
 | The gate-level top-level test compares at the ports only, on one test with one seed (`make gate-top`) | The netlist has no probes, so the model takes the internal events from a recorded RTL run of the same test |
