@@ -155,7 +155,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The runner selects the runs of `ONLY` by name and drops an unknown name without a message (`make -f dv/dv.mk test ONLY=...`) | A mistyped name runs nothing and reports nothing for it. `make test` runs the whole list and is not affected |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
-| The layouts of akb_hist and akb_loop miss setup at WC by 19.1 ps and 38.5 ps (`make pnr` on be55cbd) | Both paths belong to the P3 loop prediction chain between the units, which the one-hot loop ids and trip compares made longer. The units beside them keep too little slack for a budget move, so an RTL change is needed. On d35f702 the layout of akb_pipe passed with 3.0 ps at WC on the same chain (`bfn_dir_p3` to `pipe_cmt_entry`, -4.9 ps on be55cbd), which lies within the spread between layouts. The layout of akb_hist was not run to its end on d35f702 |
+| The layouts of akb_hist and akb_loop miss setup at WC by 19.1 ps and 38.5 ps (`make pnr` on be55cbd) | Both paths belong to the P3 loop prediction chain between the units, which the one-hot loop ids and trip compares made longer. The units beside them keep too little slack for a budget move, so an RTL change is needed. On d35f702 the layout of akb_pipe passed with 3.0 ps at WC on the same chain (`bfn_dir_p3` to `pipe_cmt_entry`, -4.9 ps on be55cbd), which lies within the spread between layouts. On d35f702 the layout of akb_hist misses setup at WC by 27.7 ps (total -500.5 ps) on the H_spec load of a P3 override, from a PC bit of `pipe_blk_p3` to `hist_spec_q`. The PC bits of `pipe_blk_p3` take the late budget of the whole port, and that budget was not moved |
 | akb_bfn, akb_train and akb_ftq need 11,940, 25,802 and 10,719 hold buffers (`make pnr-report`) | The hold arrivals of the unit constraints are fast-corner figures, and a port delay applies at both corners, so at WC a reader pads for a driver that changes much later there. Release 1.0 needed some 22,000 in akb_bfn |
 | The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing (`make gate`) | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run reads SDF |
 | The gate-level top-level test compares at the ports only, on one test with one seed (`make gate-top`) | The netlist has no probes, so the model takes the internal events from a recorded RTL run of the same test |
