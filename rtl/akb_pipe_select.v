@@ -4,48 +4,49 @@
 // =============================================================================
 
 module akb_pipe_select (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        ctl_two_hart,
-    input  wire        ctl_sweep,
-    input  wire        ctl_drain,
-    input  wire        ctl_hart_hold,
-    input  wire [11:0] ftq_free_n,
-    input  wire [ 1:0] ftq_rd_valid_rd,
-    input  wire [93:0] ftq_rd_next_pc_rd,
-    input  wire [ 1:0] ftq_rd_exe_rd,
-    input  wire [ 1:0] hist_repairing,
-    input  wire        trn_level_high,
-    input  wire [ 1:0] l0_hit_p0,
-    input  wire [93:0] l0_next_pc_p0,
-    input  wire [ 1:0] l0_an_valid_p0,
-    input  wire [93:0] l0_an_pc_p0,
-    input  wire        pipe_hart_p1,
-    input  wire        pipe_hart_p2,
-    input  wire        pipe_hart_p3,
-    input  wire [ 1:0] pipe_valid_p1_d,
-    input  wire [ 1:0] pipe_valid_p2_d,
-    input  wire [ 1:0] pipe_valid_p3_d,
-    input  wire        pipe_p1_override,
-    input  wire [46:0] pipe_next_pc_p1,
-    input  wire        pipe_p3_override,
-    input  wire [46:0] pipe_next_pc_p3,
-    input  wire [ 1:0] pipe_park_valid,
-    input  wire [ 1:0] pipe_park_ready,
-    output wire [ 1:0] pipe_valid_p0,
-    output wire        pipe_hart_p0,
-    output wire [93:0] pipe_pc_p0,
-    output wire        pipe_blank_p0,
-    output wire [93:0] pipe_expect_p0,
-    output wire [85:0] pipe_seq_p0,
-    output wire [ 1:0] pipe_cause_p0,
-    output wire [ 1:0] pipe_pc_valid_p0,
-    output wire [ 1:0] pipe_first_p0,
-    output wire [ 1:0] pipe_eligible_p0,
-    output wire [ 1:0] pipe_credit2_p0,
-    output wire        pipe_older_p0,
-    output wire        pipe_train_take_p0,
-    output wire        pipe_train_lost_p0
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         ctl_two_hart,
+    input  wire         ctl_sweep,
+    input  wire         ctl_drain,
+    input  wire         ctl_hart_hold,
+    input  wire [ 11:0] ftq_free_n,
+    input  wire [  1:0] ftq_rd_valid_rd,
+    input  wire [ 93:0] ftq_rd_next_pc_rd,
+    input  wire [  1:0] ftq_rd_exe_rd,
+    input  wire [  1:0] hist_repairing,
+    input  wire         trn_level_high,
+    input  wire [  1:0] l0_hit_p0,
+    input  wire [ 93:0] l0_next_pc_p0,
+    input  wire [  1:0] l0_an_valid_p0,
+    input  wire [ 93:0] l0_an_pc_p0,
+    input  wire         pipe_hart_p1,
+    input  wire         pipe_hart_p2,
+    input  wire         pipe_hart_p3,
+    input  wire [  1:0] pipe_valid_p1_d,
+    input  wire [  1:0] pipe_valid_p2_d,
+    input  wire [  1:0] pipe_valid_p3_d,
+    input  wire         pipe_p1_override,
+    input  wire [ 46:0] pipe_next_pc_p1,
+    input  wire         pipe_p3_override,
+    input  wire [ 46:0] pipe_next_pc_p3,
+    input  wire [  1:0] pipe_park_valid,
+    input  wire [  1:0] pipe_park_ready,
+    output wire [  1:0] pipe_valid_p0,
+    output wire         pipe_hart_p0,
+    output wire [ 93:0] pipe_pc_p0,
+    output wire [187:0] pipe_hart_pc_p0,
+    output wire         pipe_blank_p0,
+    output wire [ 93:0] pipe_expect_p0,
+    output wire [ 85:0] pipe_seq_p0,
+    output wire [  1:0] pipe_cause_p0,
+    output wire [  1:0] pipe_pc_valid_p0,
+    output wire [  1:0] pipe_first_p0,
+    output wire [  1:0] pipe_eligible_p0,
+    output wire [  1:0] pipe_credit2_p0,
+    output wire         pipe_older_p0,
+    output wire         pipe_train_take_p0,
+    output wire         pipe_train_lost_p0
 );
 
   // The shared definitions hold far more than this module uses.
@@ -227,6 +228,7 @@ module akb_pipe_select (
   // Per-hart candidate pairs
   // --------------------------------------------------------------------------
   genvar h;
+  genvar over;
   generate
     for (h = 0; h < AKB_HARTS; h = h + 1) begin : g_hart
       localparam [AKB_HART_W-1:0] HART = h;
@@ -245,11 +247,10 @@ module akb_pipe_select (
       reg                 credit2_q;
       wire [  FREE_W-1:0] free_n;
       wire [         2:0] inflight_rest_n;
+      wire [         2:0] inflight_p2_hot;
       wire [         1:0] inflight_p1_n;
-      wire                over1_n;
-      wire                over2_n;
-      wire                over3_n;
-      wire                over4_n;
+      wire [         6:1] over_n;
+      wire [         3:0] over_p2_n;
       wire                credit_d;
       wire                credit2_d;
       wire                credit_ok;
@@ -283,19 +284,31 @@ module akb_pipe_select (
       //
       // The check is registered from the free count and the stage valids of
       // the next cycle, because the subtract and compare behind the FTQ count
-      // missed the clock at the hart pick. The blocks that P0 issues now
-      // arrive last, so they only select among the compares.
+      // missed the clock at the hart pick. Only the P3 blocks are added ahead
+      // of the compares. The blocks that move to P2 and P1 arrive last, behind
+      // the P1 checks, so their counts only select among the compares.
       assign free_n = ftq_free_n[h*FREE_W+:FREE_W];
-      assign inflight_rest_n = ({3{pipe_hart_p1 == HART}} & ({2'b00, pipe_valid_p2_d[0]} + {2'b00, pipe_valid_p2_d[1]}))
-                             + ({3{pipe_hart_p2 == HART}} & ({2'b00, pipe_valid_p3_d[0]} + {2'b00, pipe_valid_p3_d[1]}));
+      assign inflight_rest_n = {3{pipe_hart_p2 == HART}}
+                             & ({2'b00, pipe_valid_p3_d[0]} + {2'b00, pipe_valid_p3_d[1]});
+      assign inflight_p2_hot = (pipe_hart_p1 == HART) ? {
+        pipe_valid_p2_d[1], pipe_valid_p2_d[0] & ~pipe_valid_p2_d[1], ~pipe_valid_p2_d[0]
+      } : 3'b001;
       assign inflight_p1_n = {2{pipe_hart_p0 == HART}}
                            & {pipe_valid_p1_d[0] & pipe_valid_p1_d[1], pipe_valid_p1_d[0] ^ pipe_valid_p1_d[1]};
-      assign over1_n = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + {{(FREE_W - 3) {1'b0}}, 3'd1});
-      assign over2_n = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + {{(FREE_W - 3) {1'b0}}, 3'd2});
-      assign over3_n = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + {{(FREE_W - 3) {1'b0}}, 3'd3});
-      assign over4_n = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + {{(FREE_W - 3) {1'b0}}, 3'd4});
-      assign credit_d = inflight_p1_n[1] ? over3_n : inflight_p1_n[0] ? over2_n : over1_n;
-      assign credit2_d = inflight_p1_n[1] ? over4_n : inflight_p1_n[0] ? over3_n : over2_n;
+
+      for (over = 1; over <= 6; over = over + 1) begin : g_over
+        assign over_n[over] = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + over);
+      end
+
+      // Compares for each P1 count, picked by the P2 count first
+      for (over = 0; over < 4; over = over + 1) begin : g_by_p1
+        assign over_p2_n[over] = (inflight_p2_hot[0] & over_n[over+1])
+                               | (inflight_p2_hot[1] & over_n[over+2])
+                               | (inflight_p2_hot[2] & over_n[over+3]);
+      end
+
+      assign credit_d = inflight_p1_n[1] ? over_p2_n[2] : inflight_p1_n[0] ? over_p2_n[1] : over_p2_n[0];
+      assign credit2_d = inflight_p1_n[1] ? over_p2_n[3] : inflight_p1_n[0] ? over_p2_n[2] : over_p2_n[1];
 
       // Reset state, the whole queue free to hart 0 and nothing in flight
       always @(posedge clk or negedge rst_n) begin
@@ -335,6 +348,12 @@ module akb_pipe_select (
       assign b_plus2 = region_inc(b_plus1);
 
       assign pipe_a_all_p0[h*PC_W+:PC_W] = a_q;
+
+      // Candidate pair of the hart for the L0 compares that run ahead of the
+      // pick, straight from the PC registers. A blank pair issues another B,
+      // but the L0 does not look up a blank pair, and the blank select here
+      // missed the port budget.
+      assign pipe_hart_pc_p0[h*2*PC_W+:2*PC_W] = {b_q, a_q};
       assign pipe_b_all_p0[h*PC_W+:PC_W] = pipe_blank_p0 ? {a_plus1, {OFF_W{1'b0}}} : b_q;
       assign pipe_seq_all_p0[h*2*REGION_W+:2*REGION_W] = {
         pipe_blank_p0 ? a_plus2 : b_plus1, a_plus1
