@@ -24,45 +24,141 @@ if {$unit in {akb_bfn akb_loop}} {
 # Hold arrivals
 # ----------------------------------------------------------------------------
 
-# Every unit keeps its outputs from changing until its own figure below has
-# passed after the port clock (set_output_delay -min), and every reader of a
-# net assumes the figure of the driver (set_input_delay -min).
+# A port delay applies at both corners, and the clock trees of the units
+# reach their registers some 1.7 times as late at WC as at BC. Hold budgets are therefore referred to
+# the clock tree of each unit in each corner: every min delay between units
+# counts from the clock arrival at one flip-flop of the unit's own tree (the
+# reference pin, the first flip-flop on the clk port in name order), and
+# the table below carries the difference between the units per corner.
 #
-# A figure is the earliest clock arrival at the registers of the unit at the
-# fast corner in its own layout (report_clock_latency), plus the 32 ps
-# clock-to-output of the fastest flip-flop there, less 15 to 25 ps for the
-# clock gate ahead of clk_tables and for the spread between layouts. The tree
-# of akb_bfn came some 25 ps earlier once its skew was limited, so akb_bfn
-# pads the few outputs that would change before its figure. The same
-# figure holds at the slow corner, where the drivers are later still, so
-# readers there pad for more than the chip needs. Inputs of akb_top take the
-# 50 ps of akb_top.sdc, and its outputs must keep them too.
+# clock_arrival holds, per unit and corner, the earliest clock arrival at its
+# registers and the arrival at its reference pin, from the final check step
+# of its own layout. A driver must keep an output from changing until its
+# earliest arrival plus the clock-to-output of the fastest flip-flop, less
+# the margin, after its reference pin (set_output_delay -min). Both that time
+# and the difference of the reference arrivals of driver and reader change
+# with the corner, so each side takes the smaller over the corners, which is
+# exact in one corner and safe in the other. The driver counts its
+# reference arrival as early and the reader counts its own as late by the
+# tolerance, and pnr-report fails a layout whose reference arrival leaves
+# its row by more, since the real holds between units would then be checked
+# short.
 #
-# rst_n comes from the reset synchronizer of akb_top, whose clock arrival is
-# not known here, so it keeps 20 ps, a register's clock-to-output alone.
-# unit_events takes the least figure of the four units whose events it ORs.
+# Inputs of akb_top keep the absolute 50 ps of akb_top.sdc at both corners,
+# and its outputs must keep them too. rst_n comes from the reset
+# synchronizer of akb_top, whose clock arrival is not known here, so it
+# keeps 20 ps, a register's clock-to-output alone.
 #
-# An entry for a net is taken before that of its driver. bfn_dir_p3 is also
-# driven from loop_pred_p3 through logic of some 65 ps at the fast corner, so
-# it changes after 50 + 65 ps at the earliest, and the figure of akb_bfn would
-# have akb_bfn pad a path that misses setup.
-set hold_arrival [dict create]
-dict set hold_arrival input     50
-dict set hold_arrival output    50
-dict set hold_arrival reset     20
-dict set hold_arrival events    90
-dict set hold_arrival akb_hist  150
-dict set hold_arrival akb_ftq   160
-dict set hold_arrival akb_train 160
-dict set hold_arrival akb_bfn   130
-dict set hold_arrival akb_l0    120
-dict set hold_arrival akb_ras   95
-dict set hold_arrival akb_loop  50
-dict set hold_arrival akb_pipe  90
-dict set hold_arrival akb_btb   60
-dict set hold_arrival akb_ctl   45
-dict set hold_arrival akb_ind   35
-dict set hold_arrival bfn_dir_p3 100
+# Some outputs are driven from inputs of the same unit through logic, and
+# change as early as those inputs allow. hold_through gives each such net
+# the least path after its inputs, and its driver keeps it only to the
+# earliest of those input budgets plus that path, so it does not pad a path
+# that misses setup (bfn_dir_p3 after loop_pred_p3, bfn_src_p3 after
+# ctl_level and loop_use_p3, ftq_free_n after pipe_cmt_valid). Its readers
+# take the same earlier figure.
+#
+# Outputs that come late after the clock, such as the read data of the
+# table macros, are given the earliest change seen in the driver's layout
+# (hold_after, after its reference pin, from 6_port_slack.rpt, less 15 ps).
+# The driver must keep them, and its readers count on them.
+#
+# unit_events is the OR of the events of four units, so a reader takes the
+# earliest of them.
+set clk_to_q     {WC 68 BC 32}
+set hold_margin  10
+set arrival_tol  10
+set hold_input   50
+set hold_output  50
+set hold_reset   20
+
+set clock_arrival [dict create]
+#                              corner  early  reference
+dict set clock_arrival akb_hist  {WC {290 320} BC {138 150}}
+dict set clock_arrival akb_ftq   {WC {230 245} BC {135 153}}
+dict set clock_arrival akb_train {WC {263 269} BC {150 158}}
+dict set clock_arrival akb_bfn   {WC {157 172} BC {93 102}}
+dict set clock_arrival akb_l0    {WC {230 250} BC {108 120}}
+dict set clock_arrival akb_ras   {WC {170 190} BC {83 95}}
+dict set clock_arrival akb_loop  {WC {72 76} BC {44 47}}
+dict set clock_arrival akb_pipe  {WC {129 132} BC {73 78}}
+dict set clock_arrival akb_btb   {WC {92 132} BC {58 79}}
+dict set clock_arrival akb_ctl   {WC {67 68} BC {36 37}}
+dict set clock_arrival akb_ind   {WC {50 70} BC {23 35}}
+
+# Nets driven through logic from inputs: least path, inputs
+set hold_through [dict create]
+dict set hold_through bfn_dir_p3 {50 loop_pred_p3}
+dict set hold_through bfn_src_p3 {0 ctl_level loop_use_p3}
+dict set hold_through ftq_free_n {0 pipe_cmt_valid}
+
+# Measured earliest changes after the driver's reference pin
+set hold_after [dict create]
+dict set hold_after bfn_bst_rdata_tr       145
+dict set hold_after bfn_rd0_grant          90
+dict set hold_after bfn_rd1_grant          120
+dict set hold_after bfn_sum_p3             90
+dict set hold_after bfn_w1d_rdata_tr       120
+dict set hold_after bfn_w2d_rdata_tr       140
+dict set hold_after trn_bfn_bst_row        80
+dict set hold_after trn_bfn_bst_rvalid     90
+dict set hold_after trn_bfn_bst_we         120
+dict set hold_after trn_bfn_bst_wmask      140
+dict set hold_after trn_bfn_bst_wrow       85
+dict set hold_after trn_bfn_rd0_valid      95
+dict set hold_after trn_bfn_rd1_valid      90
+dict set hold_after trn_bfn_theta_we       185
+dict set hold_after trn_bfn_w1d_we         90
+dict set hold_after trn_bfn_w1d_wmask      170
+dict set hold_after trn_bfn_w1d_word       70
+dict set hold_after trn_bfn_w1d_wword      75
+dict set hold_after trn_bfn_w2d_row        95
+dict set hold_after trn_bfn_w2d_rvalid     80
+dict set hold_after trn_bfn_w2d_we         170
+dict set hold_after trn_bfn_w2d_wrow       90
+dict set hold_after trn_btb_alloc          85
+dict set hold_after trn_btb_pc             65
+dict set hold_after trn_btb_s1_near        75
+dict set hold_after trn_btb_s1_new         70
+dict set hold_after trn_btb_set            75
+dict set hold_after trn_btb_valid          110
+dict set hold_after trn_btb_valid_ways     90
+dict set hold_after trn_btb_way            85
+dict set hold_after trn_drop               115
+dict set hold_after trn_empty              110
+dict set hold_after trn_events             140
+dict set hold_after trn_ind_idx            75
+dict set hold_after trn_ind_valid          105
+dict set hold_after trn_level_high         80
+dict set hold_after trn_loop_valid         55
+dict set hold_after ftq_bdisc_rd           105
+dict set hold_after ftq_empty              65
+dict set hold_after ftq_events             65
+dict set hold_after ftq_head_idx           85
+dict set hold_after ftq_nonblank           115
+dict set hold_after ftq_rd_all_rd          85
+dict set hold_after ftq_rd_ckpt_valid_rd   60
+dict set hold_after ftq_rd_exe_rd          90
+dict set hold_after ftq_rd_idx_rd          90
+dict set hold_after ftq_rd_off_rd          115
+dict set hold_after ftq_rd_ras_op_rd       110
+dict set hold_after ftq_rd_ras_ptr_rd      100
+dict set hold_after ftq_rd_ras_push_rd     80
+dict set hold_after ftq_rd_ras_top_rd      90
+dict set hold_after ftq_rd_taken_rd        105
+dict set hold_after ftq_rd_type_rd         115
+dict set hold_after ftq_rd_valid_rd        70
+dict set hold_after ftq_rt_disc_cmp        60
+dict set hold_after ftq_rt_disc_off        55
+dict set hold_after ftq_rt_disc_taken      60
+dict set hold_after ftq_rt_disc_type       55
+dict set hold_after ftq_rt_disc_valid      55
+dict set hold_after ftq_rt_hart            70
+dict set hold_after ftq_rt_role            90
+dict set hold_after ftq_rt_valid           75
+dict set hold_after ftq_tail_idx           75
+
+set hold_merged [dict create]
+dict set hold_merged unit_events {pipe_events hist_events ftq_events trn_events}
 
 # ----------------------------------------------------------------------------
 # Port budgets
@@ -374,6 +470,71 @@ dict for {source entries} $share {
   }
 }
 
+# Reference pin. Synthesis times ideal clocks, on which a reference pin adds
+# nothing, and reads these constraints before it has made the flip-flops, so
+# it is given none (AKB_IDEAL_CLOCKS) and the same figures count from the
+# port clock.
+set reference {}
+if {![info exists ::env(AKB_IDEAL_CLOCKS)]} {
+  foreach pin [get_pins -of_objects [get_nets clk] -filter "direction == input"] {
+    set cell [get_property [get_property $pin instance] ref_name]
+    if {[string match DFF* $cell]} {
+      lappend reference [get_full_name $pin]
+    }
+  }
+  if {$reference eq {}} {
+    error "akb_unit.sdc: $unit has no flip-flop on clk"
+  }
+  set reference [list -reference_pin [get_pins [lindex [lsort $reference] 0]]]
+}
+
+# Earliest change of an output after the reference pin of its driver
+proc akb_hold_out {name source} {
+  global clock_arrival clk_to_q hold_margin arrival_tol hold_output hold_through hold_after budget
+  if {[dict exists $hold_through $name]} {
+    set inputs [lassign [dict get $hold_through $name] path]
+    set hold {}
+    foreach input $inputs {
+      lappend hold [akb_hold_in $input [lindex [dict get $budget $input] 1] $source]
+    }
+    return [expr {[tcl::mathfunc::min {*}$hold] + $path}]
+  }
+  set hold {}
+  set top {}
+  dict for {corner row} [dict get $clock_arrival $source] {
+    lassign $row early ref
+    lappend hold [expr {$early + [dict get $clk_to_q $corner] - $hold_margin - $ref + $arrival_tol}]
+    lappend top [expr {$hold_output - $ref + $arrival_tol}]
+  }
+  set hold [tcl::mathfunc::min {*}$hold]
+  if {[string match *_o $name]} {
+    set hold [tcl::mathfunc::max $hold {*}$top]
+  }
+  if {[dict exists $hold_after $name]} {
+    set hold [expr {max($hold, [dict get $hold_after $name])}]
+  }
+  return $hold
+}
+
+# Earliest change of an input after the reference pin of its reader
+proc akb_hold_in {name source reader} {
+  global clock_arrival arrival_tol hold_merged budget
+  if {[dict exists $hold_merged $name]} {
+    set hold {}
+    foreach net [dict get $hold_merged $name] {
+      lappend hold [akb_hold_in $net [lindex [dict get $budget $net] 1] $reader]
+    }
+    return [tcl::mathfunc::min {*}$hold]
+  }
+  set hold {}
+  dict for {corner row} [dict get $clock_arrival $source] {
+    set ref_source [lindex $row 1]
+    set ref_reader [lindex [dict get $clock_arrival $reader $corner] 1]
+    lappend hold [expr {$ref_source - $ref_reader - 2 * $arrival_tol}]
+  }
+  return [expr {[akb_hold_out $name $source] + [tcl::mathfunc::min {*}$hold]}]
+}
+
 foreach direction {input output} {
   set groups [dict create]
   if {$direction eq "input"} {
@@ -396,21 +557,21 @@ foreach direction {input output} {
     if {($direction eq "output") != ($source eq $unit)} {
       error "akb_unit.sdc: $direction $name of $unit is not driven by $source"
     }
-    set late  [expr {$value * $clk_period}]
-    if {[dict exists $hold_arrival $name]} {
-      set early [dict get $hold_arrival $name]
-    } else {
-      set early [dict get $hold_arrival $source]
-    }
-    if {[string match *_o $name]} {
-      set early [expr {max($early, [dict get $hold_arrival output])}]
-    }
-    if {$direction eq "input"} {
-      set_input_delay -max $late -clock clk $ports
-      set_input_delay -min $early -clock clk $ports
-    } else {
+    set late [expr {$value * $clk_period}]
+    if {$direction eq "output"} {
       set_output_delay -max [expr {$clk_period - $late}] -clock clk $ports
-      set_output_delay -min [expr {-$early}] -clock clk $ports
+      set_output_delay -min [expr {-[akb_hold_out $name $source]}] -clock clk \
+        {*}$reference $ports
+    } elseif {$source eq "input"} {
+      set_input_delay -max $late -clock clk $ports
+      set_input_delay -min $hold_input -clock clk $ports
+    } elseif {$source eq "reset"} {
+      set_input_delay -max $late -clock clk $ports
+      set_input_delay -min $hold_reset -clock clk $ports
+    } else {
+      set_input_delay -max $late -clock clk $ports
+      set_input_delay -min [akb_hold_in $name $source $unit] -clock clk \
+        {*}$reference $ports
     }
   }
 }

@@ -33,6 +33,44 @@ foreach corner $::env(CORNERS) {
     $corner $setup_ws $setup_tns $hold_ws $hold_tns]
 }
 
+# Clock arrival of each corner at the registers and at the reference pin of
+# the hold budgets, against which the rows of the unit constraints are kept.
+# A line that cannot be made is left out, so the table fails the unit while
+# the layout files stay.
+set sdc [open $::env(RESULTS_DIR)/6_1_fill.sdc]
+set text [read $sdc]
+close $sdc
+set references [lsort -unique [regexp -all -inline -- {-reference_pin \[get_pins \{[^\}]*\}\]} $text]]
+if {[llength $references] != 1} {
+  puts "pnr_final_checks: [llength $references] reference pins in the constraints, not one"
+  set references {}
+}
+foreach entry $references {
+  regexp {\{([^\}]*)\}} $entry -> reference
+  puts $handle "reference $reference"
+}
+foreach corner $::env(CORNERS) {
+  with_output_to_variable latency { report_clock_latency -corner $corner -digits 2 }
+  set early {}
+  set late {}
+  foreach {-> low high} [regexp -all -inline -line {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency$} $latency] {
+    lappend early $low
+    lappend late $high
+  }
+  set path {}
+  if {$references ne {}} {
+    with_output_to_variable path {
+      report_checks -path_delay min -from [get_pins $reference] -corner $corner -digits 2
+    }
+  }
+  if {$early eq {} || ![regexp -line {^\s*([-0-9.]+)\s+[-0-9.]+\s+clock network delay} $path -> arrival]} {
+    puts "pnr_final_checks: no clock arrival at corner $corner"
+    continue
+  }
+  puts $handle [format "clock %s early %.2f late %.2f reference %.2f" $corner \
+    [tcl::mathfunc::min {*}$early] [tcl::mathfunc::max {*}$late] $arrival]
+}
+
 close $handle
 
 # Worst slack of each port bit, which the budgets are tuned on

@@ -15,9 +15,17 @@ CORNERS = ("WC", "BC")
 CHECK_LINE = re.compile(
     r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$"
 )
+CLOCK_LINE = re.compile(r"^clock (\S+) early (\S+) late (\S+) reference (\S+)$")
+REFERENCE_LINE = re.compile(r"^reference (\S+)$")
 COUNT_LINE = re.compile(r"^(nets|unrouted) (\d+)$")
 SHARE_LINE = re.compile(r"^dict set share (\S+)\s+\{?([^\s{}]+)\}?\s+(\S+)\s*$")
-HOLD_LINE = re.compile(r"^dict set hold_arrival (\S+)\s+(\S+)\s*$")
+ARRIVAL_LINE = re.compile(r"^dict set clock_arrival (\S+)\s+\{(.*)\}\s*$")
+ARRIVAL_CORNER = re.compile(r"(\w+)\s+\{\s*(\S+)\s+(\S+)\s*\}")
+THROUGH_LINE = re.compile(r"^dict set hold_through (\S+)\s+\{(\S+)\s+([^}]*)\}\s*$")
+AFTER_LINE = re.compile(r"^dict set hold_after (\S+)\s+(\S+)\s*$")
+MERGED_LINE = re.compile(r"^dict set hold_merged (\S+)\s+\{([^}]*)\}\s*$")
+CONSTANTS = ("clk_to_q", "hold_margin", "arrival_tol", "hold_input", "hold_output", "hold_reset")
+CONSTANT_LINE = re.compile(rf"^set ({'|'.join(CONSTANTS)})\s+(.+?)\s*$")
 HOLD_CELL = re.compile(r"^\s*\S+\s+hold\d+\s*\(")
 CELL_LINE = re.compile(r"^\s*\S+\s+\S+\s*\(\.")
 HOLD_LOG = re.compile(r"RSZ-0032\] Inserted (\d+) hold buffers")
@@ -25,6 +33,9 @@ PORT_LINE = re.compile(r"^\s*(?:input|output)\s+(?:\[[^]]*\]\s*)?\\?([A-Za-z_]\w
 PORT_BITS = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?\\?([A-Za-z_]\w*)\s*;")
 DELAY_LINE = re.compile(r"^set_(input|output)_delay\s")
 GET_PORTS = re.compile(r"get_ports\s+\{([^}]*)\}")
+
+# Sources of the share table that are no unit
+FIXED_SOURCES = ("input", "reset", "events")
 
 
 class ReportError(Exception):
@@ -51,49 +62,112 @@ def read_checks(path):
         raise ReportError(f"{path} is missing")
     counts = {}
     corners = {}
+    clocks = {}
+    references = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line:
             continue
         count = COUNT_LINE.match(line)
         check = CHECK_LINE.match(line)
-        if count:
-            counts[count.group(1)] = int(count.group(2))
-        elif check:
-            try:
+        clock = CLOCK_LINE.match(line)
+        reference = REFERENCE_LINE.match(line)
+        try:
+            if count:
+                counts[count.group(1)] = int(count.group(2))
+            elif check:
                 corners[check.group(1)] = [float(value) for value in check.groups()[1:]]
-            except ValueError as error:
-                raise ReportError(f"{path}:{number}: {error}") from error
-        else:
-            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+            elif clock:
+                clocks[clock.group(1)] = [float(value) for value in clock.groups()[1:]]
+            elif reference:
+                references.append(reference.group(1))
+            else:
+                raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        except ValueError as error:
+            raise ReportError(f"{path}:{number}: {error}") from error
     for name in ("nets", "unrouted"):
         if name not in counts:
             raise ReportError(f"{path} has no {name} line")
     for corner in CORNERS:
         if corner not in corners:
             raise ReportError(f"{path} has no corner {corner}")
-    return counts, corners
+        if corner not in clocks:
+            raise ReportError(f"{path} has no clock arrival of corner {corner}")
+    if len(references) != 1:
+        raise ReportError(f"{path} names {len(references)} reference pins, not one")
+    return counts, corners, clocks, references[0]
 
 
 def read_budgets(path):
-    """Share, driver and driver's hold arrival of every entry of the SDC."""
+    """Share table, clock arrival rows and hold settings of the SDC."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     shares = {}
-    holds = {}
-    for line in path.read_text().splitlines():
+    rows = {}
+    through = {}
+    merged = {}
+    measured = {}
+    constants = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         share = SHARE_LINE.match(line)
-        hold = HOLD_LINE.match(line)
+        arrival = ARRIVAL_LINE.match(line)
+        path_through = THROUGH_LINE.match(line)
+        merge = MERGED_LINE.match(line)
+        after = AFTER_LINE.match(line)
+        constant = CONSTANT_LINE.match(line)
         if share:
             shares[share.group(2)] = (share.group(1), share.group(3))
-        elif hold:
-            holds[hold.group(1)] = hold.group(2)
-    if not shares or not holds:
-        raise ReportError(f"{path} has no share or hold arrival table")
+        elif arrival:
+            row = {
+                corner: (float(early), float(reference))
+                for corner, early, reference in ARRIVAL_CORNER.findall(arrival.group(2))
+            }
+            if set(row) != set(CORNERS):
+                raise ReportError(f"{path}:{number}: the row of {arrival.group(1)} lacks a corner")
+            rows[arrival.group(1)] = row
+        elif path_through:
+            through[path_through.group(1)] = (path_through.group(2), tuple(path_through.group(3).split()))
+        elif merge:
+            merged[merge.group(1)] = tuple(merge.group(2).split())
+        elif after:
+            measured[after.group(1)] = after.group(2)
+        elif constant:
+            constants[constant.group(1)] = constant.group(2)
+    if not shares or not rows:
+        raise ReportError(f"{path} has no share or clock arrival table")
+    missing = set(CONSTANTS) - set(constants)
+    if missing:
+        raise ReportError(f"{path} does not set {', '.join(sorted(missing))}")
+    try:
+        constants["arrival_tol"] = float(constants["arrival_tol"])
+    except ValueError as error:
+        raise ReportError(f"{path}: arrival_tol: {error}") from error
     return {
-        name: (value, source, holds.get(name, holds.get(source)))
-        for name, (source, value) in shares.items()
+        "shares": shares,
+        "rows": rows,
+        "through": through,
+        "merged": merged,
+        "after": measured,
+        "constants": constants,
     }
+
+
+def hold_nets(budgets, name):
+    """Nets whose entries set the hold budget of a net."""
+    nets = {name}
+    for net in budgets["merged"].get(name, ()):
+        nets |= hold_nets(budgets, net)
+    for net in budgets["through"].get(name, (None, ()))[1]:
+        nets |= hold_nets(budgets, net)
+    return nets
+
+
+def hold_sources(budgets, name):
+    """Units whose rows set the hold budget of a net."""
+    shares = budgets["shares"]
+    return {
+        shares[net][0] for net in hold_nets(budgets, name) if net in shares
+    } - set(FIXED_SOURCES)
 
 
 def check_budgets(root, unit, sdc):
@@ -113,13 +187,27 @@ def check_budgets(root, unit, sdc):
         used = read_budgets(root / unit / f"{unit}.sdc")
     except ReportError as error:
         raise ReportError(f"laid out with other budgets: {error}") from error
+    if used["constants"] != now["constants"]:
+        raise ReportError("laid out with other hold settings")
     stale = set()
-    for name in set(used) | set(now):
+    units = {unit}
+    for name in set(used["shares"]) | set(now["shares"]):
         port = name.split("[")[0]
-        if port in ports and used.get(name) != now.get(name):
+        if port not in ports:
+            continue
+        if used["shares"].get(name) != now["shares"].get(name):
             stale.add(port)
+        for net in hold_nets(now, name) | hold_nets(used, name):
+            for table in ("through", "merged", "after"):
+                if used[table].get(net) != now[table].get(net):
+                    stale.add(port)
+        units |= hold_sources(now, name) | hold_sources(used, name)
+    for source in sorted(units):
+        if used["rows"].get(source) != now["rows"].get(source):
+            stale.add(f"the clock arrival row of {source}")
     if stale:
         raise ReportError(f"laid out with other budgets for {', '.join(sorted(stale))}")
+    return now
 
 
 def sdc_commands(path):
@@ -200,6 +288,9 @@ def count_hold_buffers(root, unit, logs):
                 holds += 1
     if not cells:
         raise ReportError(f"{netlist} holds no cells")
+    cts_log = logs / "4_1_cts.log"
+    if not cts_log.is_file():
+        raise ReportError(f"{cts_log} is missing")
     inserted = 0
     for log in sorted(logs.glob("*.log")):
         inserted += sum(int(count) for count in HOLD_LOG.findall(log.read_text()))
@@ -210,8 +301,24 @@ def count_hold_buffers(root, unit, logs):
     return holds
 
 
+def check_arrivals(budgets, unit, clocks, tolerance):
+    """Reference arrivals of the layout against the row of its unit."""
+    row = budgets["rows"].get(unit)
+    if row is None:
+        raise ReportError(f"the constraints have no clock arrival row for {unit}")
+    faults = []
+    for corner in CORNERS:
+        measured = clocks[corner][2]
+        expected = row[corner][1]
+        if abs(measured - expected) > tolerance:
+            faults.append(
+                f"reference arrival at {corner} is {measured:.1f} ps, the row gives {expected:.0f}"
+            )
+    return faults
+
+
 def read_unit(root, unit, sdc):
-    check_budgets(root, unit, sdc)
+    budgets = check_budgets(root, unit, sdc)
     base = f"asap7/{unit}/base"
     logs = root / unit / "logs" / base
     reports = root / unit / "reports" / base
@@ -225,9 +332,10 @@ def read_unit(root, unit, sdc):
             "finish__design__instance__utilization",
         ],
     )
-    counts, corners = read_checks(reports / "6_unit_checks.rpt")
+    counts, corners, clocks, reference = read_checks(reports / "6_unit_checks.rpt")
     holds = count_hold_buffers(root, unit, logs)
     ports = count_port_delays(root, unit)
+    faults = check_arrivals(budgets, unit, clocks, budgets["constants"]["arrival_tol"])
     return {
         "ports": ports,
         "nets": counts["nets"],
@@ -239,11 +347,15 @@ def read_unit(root, unit, sdc):
         "util": final["finish__design__instance__utilization"],
         "holds": holds,
         "corners": corners,
+        "clocks": clocks,
+        "reference": reference,
+        "row": budgets["rows"][unit],
+        "faults": faults,
     }
 
 
 def passes(row):
-    if row["unrouted"] or row["drc"]:
+    if row["unrouted"] or row["drc"] or row["faults"]:
         return False
     return all(
         values[0] >= 0 and values[2] >= 0 for values in row["corners"].values()
@@ -251,7 +363,7 @@ def passes(row):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Table of the unit layouts")
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--sdc", required=True, type=Path)
     parser.add_argument("units", nargs="+")
@@ -263,7 +375,8 @@ def main():
             f"{corner + ' setup':>9} {corner + ' tns':>9} {corner + ' hold':>8} {corner + ' htns':>8}"
             for corner in CORNERS
         )
-        + f" {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5} {'ports':>6} {'hold bufs':>9}  result"
+        + f" {'cells':>7} {'hold bufs':>9} {'macros':>6} {'area um2':>9} {'util':>5}"
+        + f" {'ports':>6}  result"
     )
     print("Unit layouts at 2604 ps, slacks in ps (make pnr)")
     print()
@@ -271,6 +384,7 @@ def main():
 
     errors = []
     failed = []
+    rows = {}
     for unit in args.units:
         try:
             row = read_unit(args.dir, unit, args.sdc)
@@ -278,6 +392,7 @@ def main():
             errors.append(f"{unit}: {error}")
             print(f"{unit:<10} no result")
             continue
+        rows[unit] = row
         timing = " ".join(
             f"{values[0]:>9.1f} {values[1]:>9.1f} {values[2]:>8.1f} {values[3]:>8.1f}"
             for values in (row["corners"][corner] for corner in CORNERS)
@@ -287,11 +402,34 @@ def main():
             failed.append(unit)
         print(
             f"{unit:<10} {row['nets']:>7} {row['unrouted']:>8} {row['drc']:>4} {timing} "
-            f"{row['cells']:>7} {row['macros']:>6} {row['area']:>9.1f} {row['util']:>5.2f} "
-            f"{row['ports']:>6} {row['holds']:>9}  {result}"
+            f"{row['cells']:>7} {row['holds']:>9} {row['macros']:>6} {row['area']:>9.1f} "
+            f"{row['util']:>5.2f} {row['ports']:>6}  {result}"
         )
 
+    if rows:
+        print()
+        print("Clock arrival at the registers and at the reference pin, ps (row of the constraints)")
+        print()
+        print(
+            f"{'unit':<10} "
+            + " ".join(
+                f"{corner + ' early':>9} {corner + ' late':>8} {corner + ' ref':>7} {'(row)':>7}"
+                for corner in CORNERS
+            )
+            + "  reference pin"
+        )
+        for unit, row in rows.items():
+            figures = " ".join(
+                f"{row['clocks'][corner][0]:>9.1f} {row['clocks'][corner][1]:>8.1f} "
+                f"{row['clocks'][corner][2]:>7.1f} {'(' + format(row['row'][corner][1], '.0f') + ')':>7}"
+                for corner in CORNERS
+            )
+            print(f"{unit:<10} {figures}  {row['reference']}")
+
     print()
+    for unit, row in rows.items():
+        for fault in row["faults"]:
+            print(f"fail: {unit}: {fault}")
     for error in errors:
         print(f"error: {error}")
     if failed:
