@@ -63,7 +63,7 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$* $(call pnr_results,$*) $(call pnr_logs,$*)
 	cp $(PNR_SDC) $(PNR_DIR)/$*/$*.sdc
-	DESIGN_NAME=$* TMPDIR=/tmp $(GATESYN) --top $* $(addprefix --lib ,$(SYNTH_LIBS)) \
+	DESIGN_NAME=$* AKB_IDEAL_CLOCKS=1 TMPDIR=/tmp $(GATESYN) --top $* $(addprefix --lib ,$(SYNTH_LIBS)) \
 	    --threads $(PNR_CORES) $(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
 	    --sdc $(PNR_SDC) --same-polarity --ignore-assertions --stages $(PNR_DIR)/$*/stages \
 	    -I rtl/include -D AKB_ASAP7_CELLS -o $(PNR_DIR)/$*/$*.synth.v \
