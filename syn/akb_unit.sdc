@@ -54,8 +54,9 @@ if {$unit in {akb_bfn akb_loop}} {
 # the least path after its inputs, and its driver keeps it only to the
 # earliest of those input budgets plus that path, so it does not pad a path
 # that misses setup (bfn_dir_p3 after loop_pred_p3, bfn_src_p3 after
-# ctl_level and loop_use_p3, ftq_free_n after pipe_cmt_valid). Its readers
-# take the same earlier figure.
+# ctl_level and loop_use_p3, ftq_free_n after pipe_cmt_valid,
+# hist_loop_cnt_p3 after loop_id_p3 and pipe_hart_p3). Its readers take the
+# same earlier figure.
 #
 # Outputs that come late after the clock, such as the read data of the
 # table macros, are given the earliest change seen in the driver's layout
@@ -73,7 +74,7 @@ set hold_reset   20
 
 set clock_arrival [dict create]
 #                              corner  early  reference
-dict set clock_arrival akb_hist  {WC {290 320} BC {138 150}}
+dict set clock_arrival akb_hist  {WC {322 334} BC {194 201}}
 dict set clock_arrival akb_ftq   {WC {230 245} BC {135 153}}
 dict set clock_arrival akb_train {WC {263 269} BC {150 158}}
 dict set clock_arrival akb_bfn   {WC {157 172} BC {93 102}}
@@ -90,6 +91,7 @@ set hold_through [dict create]
 dict set hold_through bfn_dir_p3 {50 loop_pred_p3}
 dict set hold_through bfn_src_p3 {0 ctl_level loop_use_p3}
 dict set hold_through ftq_free_n {0 pipe_cmt_valid}
+dict set hold_through hist_loop_cnt_p3 {0 loop_id_p3 pipe_hart_p3}
 
 # Measured earliest changes after the driver's reference pin
 set hold_after [dict create]
