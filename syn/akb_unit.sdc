@@ -24,47 +24,32 @@ if {$unit in {akb_bfn akb_loop}} {
 # Hold arrivals
 # ----------------------------------------------------------------------------
 
-# A port delay applies at both corners, and the clock trees of the units
-# reach their registers some 1.7 times as late at WC as at BC. Hold budgets are therefore referred to
-# the clock tree of each unit in each corner: every min delay between units
-# counts from the clock arrival at one flip-flop of the unit's own tree (the
-# reference pin, the first flip-flop on the clk port in name order), and
-# the table below carries the difference between the units per corner.
+# A port delay applies at both corners, while each unit's clock tree is
+# some 1.7 times as late at WC as at BC. The min delays between units are
+# therefore referred to one flip-flop of the unit's own tree (the reference
+# pin, the first on the clk port in name order), whose arrival the tree
+# sets in each corner. clock_arrival gives per unit and corner the earliest
+# register arrival and the reference arrival of its own layout.
 #
-# clock_arrival holds, per unit and corner, the earliest clock arrival at its
-# registers and the arrival at its reference pin, from the final check step
-# of its own layout. A driver must keep an output from changing until its
-# earliest arrival plus the clock-to-output of the fastest flip-flop, less
-# the margin, after its reference pin (set_output_delay -min). Both that time
-# and the difference of the reference arrivals of driver and reader change
-# with the corner, so each side takes the smaller over the corners, which is
-# exact in one corner and safe in the other. The driver counts its
-# reference arrival as early and the reader counts its own as late by the
-# tolerance, and pnr-report fails a layout whose reference arrival leaves
-# its row by more, since the real holds between units would then be checked
-# short.
+# A driver keeps each output until its earliest arrival plus the fastest
+# clock-to-output, less the margin, after its reference pin. A reader counts
+# on that figure shifted by the difference of the two reference arrivals.
+# Each figure is the smaller over the corners, so it is exact in one corner
+# and safe in the other. Each end allows the tolerance for its own reference
+# arrival, and pnr-report fails a layout whose reference arrival leaves its
+# row by more, since the holds between units would then be checked short.
 #
-# Inputs of akb_top keep the absolute 50 ps of akb_top.sdc at both corners,
-# and its outputs must keep them too. rst_n comes from the reset
-# synchronizer of akb_top, whose clock arrival is not known here, so it
-# keeps 20 ps, a register's clock-to-output alone.
+# Outputs that follow inputs through logic (hold_through) keep only the
+# earliest budget of those inputs plus the least path, so that their driver
+# does not pad a path that misses setup, and their readers take the same
+# figure. Late outputs such as macro read data keep the earliest change of
+# the driver's layout less 15 ps (hold_after, from 6_port_slack.rpt).
+# unit_events is the OR of four units' events, so it takes the earliest.
 #
-# Some outputs are driven from inputs of the same unit through logic, and
-# change as early as those inputs allow. hold_through gives each such net
-# the least path after its inputs, and its driver keeps it only to the
-# earliest of those input budgets plus that path, so it does not pad a path
-# that misses setup (bfn_dir_p3 after loop_pred_p3, bfn_src_p3 after
-# ctl_level and loop_use_p3, ftq_free_n after pipe_cmt_valid,
-# hist_loop_cnt_p3 after loop_id_p3 and pipe_hart_p3). Its readers take the
-# same earlier figure.
-#
-# Outputs that come late after the clock, such as the read data of the
-# table macros, are given the earliest change seen in the driver's layout
-# (hold_after, after its reference pin, from 6_port_slack.rpt, less 15 ps).
-# The driver must keep them, and its readers count on them.
-#
-# unit_events is the OR of the events of four units, so a reader takes the
-# earliest of them.
+# Inputs of akb_top keep the absolute 50 ps of akb_top.sdc, and its outputs
+# must keep them too. rst_n comes from the reset synchronizer of akb_top,
+# whose clock arrival is not known here, so it keeps 20 ps, a register's
+# clock-to-output alone.
 set clk_to_q     {WC 68 BC 32}
 set hold_margin  10
 set arrival_tol  10
@@ -72,8 +57,10 @@ set hold_input   50
 set hold_output  50
 set hold_reset   20
 
+# Early and reference arrival per corner. The rows of akb_l0, akb_ras and
+# akb_ind are estimates, since those units have not been laid out with
+# these budgets.
 set clock_arrival [dict create]
-#                              corner  early  reference
 dict set clock_arrival akb_hist  {WC {322 334} BC {194 201}}
 dict set clock_arrival akb_ftq   {WC {230 245} BC {135 153}}
 dict set clock_arrival akb_train {WC {263 269} BC {150 158}}
