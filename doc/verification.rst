@@ -675,6 +675,38 @@ constraints and that every port bit but the clock has a minimum and a
 maximum delay in the constraints that the flow wrote, and it counts the hold
 buffers of each unit.
 
+Hold budgets
+------------
+
+A port delay applies at both corners, while the clock tree of every unit
+reaches its registers some 1.6 to 1.8 times as late at WC as at BC. The
+minimum delays of the nets between units therefore count from the clock
+arrival at one flip-flop of the unit's own tree (the reference pin), which
+the tree sets in each corner. The constraints hold one row per unit with the
+earliest register arrival and the reference arrival in each corner, taken
+from the final check step of the unit's own layout. From the rows of its
+driver, every net between units gets one figure after the driver's reference
+pin, which the driver must keep and which its readers count on after their
+own reference pins, corrected by the difference of the two reference
+arrivals. Each figure is the smaller over the two corners and allows 10 ps
+for a reference arrival off its row at each end, so every hold between two
+units is checked at one end in both corners. Outputs that follow inputs of
+their unit through logic keep the earliest figure of those inputs, and
+outputs whose layout showed a later earliest change, such as the read data
+of the table macros, keep that change less 15 ps. Inputs of ``akb_top`` keep
+the 50 ps of its constraints and ``rst_n`` keeps 20 ps, from the port clock.
+
+``make pnr-report`` fails a unit whose reference arrival in either corner
+lies more than 10 ps from its row, because the figures of its neighbours
+would then no longer hold, and it prints the arrivals of every layout. The
+figures stay pessimistic where the driver's tree and the reader's tree
+differ more in one corner than in the other, and for outputs of
+flip-flops at WC, whose clock-to-output there is about twice that at BC.
+The clock gate ahead of ``clk_tables`` in ``akb_top`` is not modelled, so the
+registers of akb_bfn and akb_loop on that clock capture later at the top
+level than in their own layouts by the delay of that gate, which only the
+tolerances cover.
+
 Results
 -------
 
@@ -711,12 +743,53 @@ slack for a budget move, so closing it needs an RTL change. The first
 layout of akb_pipe missed by 7.3 ps on ``btb_s1_target_p1`` to
 ``pipe_p1_disc_b``, which its second layout closed.
 
-akb_bfn needs 11,940 hold buffers, against some 22,000 in release 1.0. The
-hold arrivals of the constraints are fast-corner figures, and a port delay
-applies at both corners, so at WC a reader pads for a driver that changes
-much later there. Most hold buffers of akb_bfn, akb_train and akb_ftq come
-from this. The run took 53 min 55 s of wall time on eight cores shared with
-other work.
+akb_bfn needed 11,940 hold buffers in that run, against some 22,000 in
+release 1.0. Its constraints gave fast-corner hold arrivals at both corners,
+so at WC a reader padded for a driver that changes much later there. The
+run took 53 min 55 s of wall time on eight cores shared with other work.
+
+Results with referred hold budgets
+----------------------------------
+
+The referred hold budgets were tried on the RTL of be55cbd, which the later
+commits leave unchanged. A first layout of akb_bfn, akb_train, akb_ftq,
+akb_hist, akb_pipe, akb_loop, akb_btb and akb_ctl gave each its row of clock
+arrivals, and akb_train, akb_ftq and akb_bfn were then laid out again with
+the rows measured so far. The table gives the figures of ``make pnr-report``
+for those second layouts, each unit run with ``make pnr-synth-<unit>
+pnr-layout-<unit> PNR_CORES=2``, three at a time, against the release run
+above, whose hold buffers the column Release run repeats. Slacks are in ps.
+
+=========  ========  =======  ========  =======  ======  ============  ============  ======
+Unit       WC setup  WC hold  BC setup  BC hold  Cells   Hold buffers  Release run   Result
+=========  ========  =======  ========  =======  ======  ============  ============  ======
+akb_train  78.9      15.3     397.1     4.1      147164  6536          25802         Pass
+akb_ftq    14.6      82.0     177.7     12.3     130209  10801         10719         Pass
+akb_bfn    19.6      18.9     128.8     3.8      54565   4011          11940         Pass
+=========  ========  =======  ========  =======  ======  ============  ============  ======
+
+Every net of the three is routed, the router left no fault, and each
+reference arrival lies within 1.1 ps of its row. The rows of akb_l0,
+akb_ras and akb_ind are estimates, because those units were not laid out, and
+akb_train was laid out with an estimated row of akb_hist that the layout of
+akb_hist then moved by 86 ps at WC and 56 ps at BC. That row made akb_train
+count on inputs from akb_hist changing earlier than they do, which is safe,
+but ``make pnr-report`` lists akb_train as laid out with other budgets until
+it is laid out again. In akb_ftq only 47 of its 835 input bits keep less
+than 20 ps of hold slack, so most of its hold buffers appear to serve paths
+between its own registers rather than its port budgets, which this change
+does not reach.
+
+The first layouts of the other units ran with estimated rows for every
+unit, their own included, and fail the arrival check for that reason. In
+them akb_hist needed 4,252 hold buffers (release 3,634) and missed setup at
+WC by 53.0 ps, and akb_pipe needed 3,337 (release 1,981) and missed by
+20.2 ps. In akb_hist the P3 loop path from ``loop_id_p3`` to
+``hist_loop_cnt_p3`` also failed hold by 68.6 ps at BC, because that output
+follows its inputs through logic and had no entry of its own, which the
+constraints now give it. akb_loop missed setup at WC by 36.6 ps, as in the
+release. None of these units, nor akb_l0, akb_ras and akb_ind, has been
+laid out with measured rows.
 
 Netlists
 ========

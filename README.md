@@ -89,10 +89,15 @@ it is too large for one layout run. Each of the eleven units under
 routed on ASAP7 by the stock OpenROAD-flow-scripts flow with the router, at
 2.604 ns and at both corners (WC and BC). All units share `syn/config.mk`
 and `syn/akb_unit.sdc`, which give every port a minimum and a maximum delay,
-so that the two ends of each net between units add up to one cycle.
-`make pnr-report` prints one table of nets, routing faults, slacks per
-corner, cells, area, utilization and hold buffers. `akb_top` itself is not
-laid out.
+so that the two ends of each net between units add up to one cycle. The
+minimum delays between units count from the clock arrival at one flip-flop
+of each unit's own tree, in each corner, and the constraints hold the clock
+arrivals of every unit's layout, so that hold between units is checked
+against both trees at WC and BC. `make pnr-report` prints one table of nets,
+routing faults, slacks per corner, cells and hold buffers, area and
+utilization, then the clock arrivals of each layout, and it fails a unit
+whose arrivals have moved from its row in the constraints. `akb_top` itself
+is not laid out.
 
 ## 5. Measured results
 
