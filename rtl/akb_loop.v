@@ -90,22 +90,140 @@ module akb_loop (
   // ===========================================================================
   // Table
   // ===========================================================================
+  // A job's writes reach the table flops one cycle after its commit, from the
+  // pending write register, to keep the last-writer decode of every entry off
+  // the training chain. Each reader of that cycle (the P2 compare and the
+  // next job's chain) lays the pending write over the entries it reads, so
+  // the table looks written at the commit. Which entries of the next readers
+  // the write holds is registered with it, so the overlay starts from
+  // registers beside the flop read.
 
-  wire [       ENTRIES-1:0] loop_valid;
-  wire [ ENTRIES*TAG_W-1:0] loop_tag;
-  wire [       ENTRIES-1:0] loop_dir;
-  wire [ ENTRIES*CNT_W-1:0] loop_trip;
-  wire [ENTRIES*CONF_W-1:0] loop_conf;
+  wire [         ENTRIES-1:0] loop_valid;
+  wire [   ENTRIES*TAG_W-1:0] loop_tag;
+  wire [         ENTRIES-1:0] loop_dir;
+  wire [   ENTRIES*CNT_W-1:0] loop_trip;
+  wire [  ENTRIES*CONF_W-1:0] loop_conf;
+
+  // Pending write of the last commit, one record per slot. A slot keeps its
+  // recorded id, its allocation set and way, and the source of its trip
+  // (Training), from which the written id and trip are formed.
+  reg  [           SLOTS-1:0] loop_pend_we_tr;
+  reg  [           SLOTS-1:0] loop_pend_new_tr;
+  reg  [      SLOTS*ID_W-1:0] loop_pend_rec_tr;
+  reg  [     SLOTS*SET_W-1:0] loop_pend_set_tr;
+  reg  [     SLOTS*WAY_W-1:0] loop_pend_wway_tr;
+  reg  [     SLOTS*TAG_W-1:0] loop_pend_tag_tr;
+  reg  [           SLOTS-1:0] loop_pend_dir_tr;
+  reg  [     SLOTS*SRC_W-1:0] loop_pend_src_tr;
+  reg  [     SLOTS*CNT_W-1:0] loop_pend_base_tr;
+  reg  [     SLOTS*CNT_W-1:0] loop_pend_cnt_tr;
+  reg  [    SLOTS*CONF_W-1:0] loop_pend_conf_tr;
+  reg  [     SLOTS*SLOTS-1:0] loop_pend_base_eq_tr;
+  reg  [     SLOTS*SLOTS-1:0] loop_pend_base_ge_tr;
+  reg  [     SLOTS*SLOTS-1:0] loop_pend_cnt_eq_tr;
+  reg  [     SLOTS*SLOTS-1:0] loop_pend_cnt_ge_tr;
+  wire [      SLOTS*ID_W-1:0] loop_pend_id_tr;
+  wire [     SLOTS*CNT_W-1:0] loop_pend_trip_tr;
+  wire [           SLOTS-1:0] loop_pend_sure_tr;
+  wire [           SLOTS-1:0] loop_pend_weak_tr;
+
+  // Pending slots that write the recorded entry and the allocation ways of
+  // each training slot, and the ways of each P2 set, pending slot s of
+  // reader slot k (and way w) at bit (k * WAYS + w) * SLOTS + s, and those
+  // of them that allocate
+  wire [     SLOTS*SLOTS-1:0] loop_pend_at_tr;
+  wire [     SLOTS*SLOTS-1:0] loop_pend_at_new_tr;
+  wire [SLOTS*WAYS*SLOTS-1:0] loop_pend_way_tr;
+  wire [SLOTS*WAYS*SLOTS-1:0] loop_pend_look_p2;
+  wire [SLOTS*WAYS*SLOTS-1:0] loop_pend_look_new_p2;
+
+  genvar pend;
+  genvar reader_slot;
+
+  generate
+    for (pend = 0; pend < SLOTS; pend = pend + 1) begin : g_pend_fields
+      wire [ SRC_W-1:0] src = loop_pend_src_tr[pend*SRC_W+:SRC_W];
+
+      // The source is one-hot, and zero for an allocation
+      wire [ CNT_W-1:0] trip_base = {CNT_W{src[SRC_BASE]}} & loop_pend_base_tr[pend*CNT_W+:CNT_W];
+      wire [ CNT_W-1:0] trip_count = loop_pick_cnt(src[SRC_CNT+:SLOTS], loop_pend_cnt_tr);
+      wire [ CNT_W-1:0] trip = trip_base | trip_count;
+      wire [CONF_W-1:0] conf = loop_pend_conf_tr[pend*CONF_W+:CONF_W];
+
+      assign loop_pend_id_tr[pend*ID_W+:ID_W] = loop_pend_new_tr[pend]
+          ? {loop_pend_set_tr[pend*SET_W+:SET_W], loop_pend_wway_tr[pend*WAY_W+:WAY_W]}
+          : loop_pend_rec_tr[pend*ID_W+:ID_W];
+      assign loop_pend_trip_tr[pend*CNT_W+:CNT_W] = trip;
+      assign loop_pend_sure_tr[pend] = (conf == CONF_MAX) & (|trip);
+      assign loop_pend_weak_tr[pend] = (conf == {CONF_W{1'b0}});
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Pending write selects
+  // ---------------------------------------------------------------------------
+
+  // Last slot of a set of pending writers, which wins as at the commit
+  function [SLOTS-1:0] loop_last;
+    input [SLOTS-1:0] loop_hits;
+    integer index;
+    reg     later;
+    begin
+      loop_last = {SLOTS{1'b0}};
+      later     = 1'b0;
+      for (index = SLOTS - 1; index >= 0; index = index - 1) begin
+        loop_last[index] = loop_hits[index] & ~later;
+        later            = later | loop_hits[index];
+      end
+    end
+  endfunction
+
+  function [TAG_W-1:0] loop_pick_tag;
+    input [SLOTS-1:0] loop_pick;
+    input [SLOTS*TAG_W-1:0] loop_values;
+    integer index;
+    begin
+      loop_pick_tag = {TAG_W{1'b0}};
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        loop_pick_tag = loop_pick_tag | ({TAG_W{loop_pick[index]}} & loop_values[index*TAG_W+:TAG_W]);
+      end
+    end
+  endfunction
+
+  function [CNT_W-1:0] loop_pick_cnt;
+    input [SLOTS-1:0] loop_pick;
+    input [SLOTS*CNT_W-1:0] loop_values;
+    integer index;
+    begin
+      loop_pick_cnt = {CNT_W{1'b0}};
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        loop_pick_cnt = loop_pick_cnt | ({CNT_W{loop_pick[index]}} & loop_values[index*CNT_W+:CNT_W]);
+      end
+    end
+  endfunction
+
+  function [CONF_W-1:0] loop_pick_conf;
+    input [SLOTS-1:0] loop_pick;
+    input [SLOTS*CONF_W-1:0] loop_values;
+    integer index;
+    begin
+      loop_pick_conf = {CONF_W{1'b0}};
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        loop_pick_conf = loop_pick_conf
+                       | ({CONF_W{loop_pick[index]}} & loop_values[index*CONF_W+:CONF_W]);
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // P1 set and tag of the usable conditional slots, A0, A1, B0, B1
   // ===========================================================================
 
-  wire [     AKB_KEY_W-1:0] loop_key_p1 = pipe_hart_p1 ? ctl_key1 : ctl_key0;
-  wire                      loop_level = (ctl_level == AKB_LVL_LOOP);
-  wire [         SLOTS-1:0] loop_look_p1;
-  wire [   SLOTS*SET_W-1:0] loop_set_p1;
-  wire [   SLOTS*TAG_W-1:0] loop_tag_p1;
+  wire [  AKB_KEY_W-1:0] loop_key_p1 = pipe_hart_p1 ? ctl_key1 : ctl_key0;
+  wire                   loop_level = (ctl_level == AKB_LVL_LOOP);
+  wire [      SLOTS-1:0] loop_look_p1;
+  wire [SLOTS*SET_W-1:0] loop_set_p1;
+  wire [SLOTS*TAG_W-1:0] loop_tag_p1;
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot_p1
@@ -147,11 +265,14 @@ module akb_loop (
     end
   end
 
+  // Sets of the next P2 cycle, for the pending write flags
+  wire [SLOTS*SET_W-1:0] loop_set_next_p1 = (|loop_look_p1) ? loop_set_p1 : loop_set_p2;
+
   // ===========================================================================
   // P2 tag compare
   // ===========================================================================
-  // The compare reads the table flops, so a P1 pair sees the training write
-  // of its own P1 cycle and nothing later.
+  // The compare reads the table flops under the pending write, so a P1 pair
+  // sees the training write of its own P1 cycle and nothing later.
 
   wire [      SLOTS-1:0] loop_match_p2;
   wire [ SLOTS*ID_W-1:0] loop_entry_p2;
@@ -171,19 +292,42 @@ module akb_loop (
       reg     [     CNT_W-1:0] loop_trip_sel;
       reg                      loop_sure_sel;
       integer                  index;
+      wire    [     SLOTS-1:0] loop_pend_same;
+
+      for (pend = 0; pend < SLOTS; pend = pend + 1) begin : g_pend_tag
+        assign loop_pend_same[pend] = (loop_pend_tag_tr[pend*TAG_W+:TAG_W] ==
+                                       loop_tag_p2[slot*TAG_W+:TAG_W]);
+      end
 
       // Ways of the set, read beside the tag compare
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
         localparam [WAY_W-1:0] WAY_ID = way;
         wire [ID_W-1:0] loop_entry = {loop_set, WAY_ID};
+        wire [SLOTS-1:0] loop_pend_hit = loop_pend_look_p2[(slot*WAYS+way)*SLOTS+:SLOTS];
 
-        assign loop_match[way] = loop_valid[loop_entry] &
+        // Pending write of the way, tag from its last allocation
+        wire [SLOTS-1:0] loop_pend_last = loop_last(loop_pend_hit);
+        wire [SLOTS-1:0] loop_pend_placed = loop_last(
+            loop_pend_look_new_p2[(slot*WAYS+way)*SLOTS+:SLOTS]
+        );
+        wire loop_written = |loop_pend_hit;
+        wire loop_placed = |loop_pend_placed;
+
+        wire loop_stored_match = (loop_written | loop_valid[loop_entry]) &
                                  (loop_tag[loop_entry*TAG_W+:TAG_W] ==
                                   loop_tag_p2[slot*TAG_W+:TAG_W]);
-        assign loop_way_dir[way] = loop_dir[loop_entry];
-        assign loop_way_trip[way*CNT_W+:CNT_W] = loop_trip[loop_entry*CNT_W+:CNT_W];
-        assign loop_way_sure[way] = (loop_conf[loop_entry*CONF_W+:CONF_W] == CONF_MAX) &
-                                    (|loop_trip[loop_entry*CNT_W+:CNT_W]);
+        wire loop_stored_sure = (loop_conf[loop_entry*CONF_W+:CONF_W] == CONF_MAX) &
+                                (|loop_trip[loop_entry*CNT_W+:CNT_W]);
+
+        assign loop_match[way] = loop_placed ? (|(loop_pend_placed & loop_pend_same))
+                                             : loop_stored_match;
+        assign loop_way_dir[way] = loop_written ? (|(loop_pend_last & loop_pend_dir_tr))
+                                                : loop_dir[loop_entry];
+        assign loop_way_trip[way*CNT_W+:CNT_W] = loop_written ? loop_pick_cnt(
+            loop_pend_last, loop_pend_trip_tr
+        ) : loop_trip[loop_entry*CNT_W+:CNT_W];
+        assign loop_way_sure[way] = loop_written ? (|(loop_pend_last & loop_pend_sure_tr))
+                                                 : loop_stored_sure;
       end
 
       // Lowest matching way, fields of a miss are zero
@@ -383,7 +527,9 @@ module akb_loop (
   // loads its register, and beside it everything that depends on the job
   // alone: the key-free parts of the set and tag hashes and the compares
   // between slots. The chain of slots then starts from registers, and the
-  // commit gates only the table write at its end. The hashes take the key of
+  // commit gates only the load of the pending write at its end. The table
+  // that the chain starts from is the flops under the pending write of the
+  // job before (Table). The hashes take the key of
   // the cycle before, which a commit always shares: a key changes only at the
   // end of a drain, after a cycle in which no job was held or built.
 
@@ -538,30 +684,66 @@ module akb_loop (
       wire [CNT_W-1:0] cnt = loop_cnt_tr[slot*CNT_W+:CNT_W];
       wire on = loop_sv_tr[slot];
 
-      // Table as it stands, read through the one-hot copy of the id
-      reg base_valid;
-      reg [TAG_W-1:0] base_tag;
-      reg base_dir;
-      reg [CNT_W-1:0] base_trip;
-      reg [CONF_W-1:0] base_conf;
+      // Table flops, read through the one-hot copy of the id
+      reg stored_valid;
+      reg [TAG_W-1:0] stored_tag;
+      reg stored_dir;
+      reg [CNT_W-1:0] stored_trip;
+      reg [CONF_W-1:0] stored_conf;
       integer index;
 
       always @(*) begin
-        base_valid = 1'b0;
-        base_tag   = {TAG_W{1'b0}};
-        base_dir   = 1'b0;
-        base_trip  = {CNT_W{1'b0}};
-        base_conf  = {CONF_W{1'b0}};
+        stored_valid = 1'b0;
+        stored_tag   = {TAG_W{1'b0}};
+        stored_dir   = 1'b0;
+        stored_trip  = {CNT_W{1'b0}};
+        stored_conf  = {CONF_W{1'b0}};
         for (index = 0; index < ENTRIES; index = index + 1) begin
-          base_valid = base_valid | (hot[index] & loop_valid[index]);
-          base_tag   = base_tag | ({TAG_W{hot[index]}} & loop_tag[index*TAG_W+:TAG_W]);
-          base_dir   = base_dir | (hot[index] & loop_dir[index]);
-          base_trip  = base_trip | ({CNT_W{hot[index]}} & loop_trip[index*CNT_W+:CNT_W]);
-          base_conf  = base_conf | ({CONF_W{hot[index]}} & loop_conf[index*CONF_W+:CONF_W]);
+          stored_valid = stored_valid | (hot[index] & loop_valid[index]);
+          stored_tag   = stored_tag | ({TAG_W{hot[index]}} & loop_tag[index*TAG_W+:TAG_W]);
+          stored_dir   = stored_dir | (hot[index] & loop_dir[index]);
+          stored_trip  = stored_trip | ({CNT_W{hot[index]}} & loop_trip[index*CNT_W+:CNT_W]);
+          stored_conf  = stored_conf | ({CONF_W{hot[index]}} & loop_conf[index*CONF_W+:CONF_W]);
         end
       end
 
-      wire base_same = (base_tag == tag);
+      // Pending write of the recorded entry, beside the flop read
+      wire [SLOTS-1:0] pend_hit = loop_pend_at_tr[slot*SLOTS+:SLOTS];
+      wire [SLOTS-1:0] pend_same;
+      wire [SLOTS-1:0] pend_eq;
+      wire [SLOTS-1:0] pend_ge;
+
+      // The trip compares of the pending write were made at its commit, one
+      // for each trip source, and its source picks one
+      for (pend = 0; pend < SLOTS; pend = pend + 1) begin : g_pend
+        localparam integer AT = slot * SLOTS + pend;
+        wire [SRC_W-1:0] src = loop_pend_src_tr[pend*SRC_W+:SRC_W];
+        wire [SLOTS-1:0] cnt_eq = loop_pend_cnt_eq_tr[slot*SLOTS+:SLOTS];
+        wire [SLOTS-1:0] cnt_ge = loop_pend_cnt_ge_tr[slot*SLOTS+:SLOTS];
+
+        assign pend_same[pend] = (loop_pend_tag_tr[pend*TAG_W+:TAG_W] == tag);
+        assign pend_eq[pend] = (src[SRC_BASE] & loop_pend_base_eq_tr[AT])
+                             | (src[SRC_ZERO] & loop_cnt_zero_tr[slot])
+                             | (|(src[SRC_CNT+:SLOTS] & cnt_eq));
+        assign pend_ge[pend] = (src[SRC_BASE] & loop_pend_base_ge_tr[AT]) | src[SRC_ZERO]
+                             | (|(src[SRC_CNT+:SLOTS] & cnt_ge));
+      end
+
+      wire [SLOTS-1:0] pend_last = loop_last(pend_hit);
+      wire [SLOTS-1:0] pend_placed = loop_last(loop_pend_at_new_tr[slot*SLOTS+:SLOTS]);
+      wire written = |pend_hit;
+      wire placed = |pend_placed;
+
+      // Table as it stands after the pending write
+      wire base_valid = written | stored_valid;
+      wire base_same = placed ? (|(pend_placed & pend_same)) : (stored_tag == tag);
+      wire base_dir = written ? (|(pend_last & loop_pend_dir_tr)) : stored_dir;
+      wire [CNT_W-1:0] base_trip = written ? loop_pick_cnt(
+          pend_last, loop_pend_trip_tr
+      ) : stored_trip;
+      wire [CONF_W-1:0] base_conf = written ? loop_pick_conf(
+          pend_last, loop_pend_conf_tr
+      ) : stored_conf;
       wire [WAYS-1:0] base_free;
       wire [WAYS-1:0] base_weak;
 
@@ -572,9 +754,9 @@ module akb_loop (
       wire [SRC_W-1:0] src_eq;
       wire [SRC_W-1:0] src_ge;
 
-      // Stored trip of the recorded entry
-      assign src_eq[SRC_BASE] = (cnt == base_trip);
-      assign src_ge[SRC_BASE] = (cnt >= base_trip);
+      // Trip of the recorded entry
+      assign src_eq[SRC_BASE] = written ? (|(pend_last & pend_eq)) : (cnt == stored_trip);
+      assign src_ge[SRC_BASE] = written ? (|(pend_last & pend_ge)) : (cnt >= stored_trip);
       assign src_eq[SRC_ZERO] = loop_cnt_zero_tr[slot];
       assign src_ge[SRC_ZERO] = 1'b1;
 
@@ -589,17 +771,22 @@ module akb_loop (
       end
 
       // Ways of the allocation set, read through the one-hot copy of the set
+      // and laid under the pending write
       for (way = 0; way < WAYS; way = way + 1) begin : g_way
-        wire [SETS-1:0] valid_ways;
-        wire [SETS-1:0] weak_ways;
+        wire [ SETS-1:0] valid_ways;
+        wire [ SETS-1:0] weak_ways;
+        wire [SLOTS-1:0] pend_way = loop_pend_way_tr[(slot*WAYS+way)*SLOTS+:SLOTS];
 
         for (entry = 0; entry < SETS; entry = entry + 1) begin : g_set
           assign valid_ways[entry] = loop_valid[entry*WAYS+way];
           assign weak_ways[entry]  = (loop_conf[(entry*WAYS+way)*CONF_W+:CONF_W] == {CONF_W{1'b0}});
         end
 
-        assign base_free[way] = ~|(set_hot & valid_ways);
-        assign base_weak[way] = |(set_hot & weak_ways);
+        wire [SLOTS-1:0] pend_way_last = loop_last(pend_way);
+
+        assign base_free[way] = ~(|pend_way) & ~|(set_hot & valid_ways);
+        assign base_weak[way] = (|pend_way) ? (|(pend_way_last & loop_pend_weak_tr))
+                                            : (|(set_hot & weak_ways));
       end
 
       // Writes of the earlier slots, oldest first. A way that an earlier
@@ -708,11 +895,8 @@ module akb_loop (
       wire at_trip = |(view_src & src_eq);
       wire reached_trip = |(view_src & src_ge);
       wire moved = (loop_taken_tr[slot] != view_dir) & ~at_trip;
-      // No slot reads the source of the last one
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [SRC_W-1:0] wsrc = (~we | fresh) ? ONE_ZERO
                             : moved ? ({{(SRC_W - 1) {1'b0}}, 1'b1} << (SRC_CNT + slot)) : view_src;
-      /* verilator lint_on UNUSEDSIGNAL */
 
       akb_loop_rule u_rule (
           .loop_on         (on),
@@ -742,9 +926,13 @@ module akb_loop (
     end
   endgenerate
 
-  // Write data of each slot
+  // Write data of each slot. The pending write forms the trip from its
+  // source and the id from the record, set and way, so the rule's trip and
+  // id go only to the bound checker, which holds the two forms equal.
   wire [       SLOTS-1:0] loop_wdir_tr;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ SLOTS*CNT_W-1:0] loop_wtrip_tr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOTS*CONF_W-1:0] loop_wconf_tr;
 
   generate
@@ -755,77 +943,241 @@ module akb_loop (
     end
   endgenerate
 
-  // Slot outcomes for the bound checker
+  // Slot outcomes at the commit
+  wire [      SLOTS-1:0] loop_we_tr;
+  wire [      SLOTS-1:0] loop_new_tr;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     SLOTS-1:0] loop_we_tr;
-  wire [     SLOTS-1:0] loop_new_tr;
-  wire [SLOTS*ID_W-1:0] loop_wid_tr;
+  wire [ SLOTS*ID_W-1:0] loop_wid_tr;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOTS*WAY_W-1:0] loop_wway_tr;
+  wire [SLOTS*SRC_W-1:0] loop_wsrc_tr;
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_outcome
       assign loop_we_tr[slot] = trn_loop_valid & g_train[slot].we;
       assign loop_new_tr[slot] = trn_loop_valid & g_train[slot].fresh;
       assign loop_wid_tr[slot*ID_W+:ID_W] = g_train[slot].wid;
+      assign loop_wway_tr[slot*WAY_W+:WAY_W] = g_train[slot].wway;
+      assign loop_wsrc_tr[slot*SRC_W+:SRC_W] = g_train[slot].wsrc;
+    end
+  endgenerate
+
+  // Views of the table that each slot starts from, for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       SLOTS-1:0] loop_base_valid_tr;
+  wire [       SLOTS-1:0] loop_base_same_tr;
+  wire [       SLOTS-1:0] loop_base_dir_tr;
+  wire [ SLOTS*CNT_W-1:0] loop_base_trip_tr;
+  wire [SLOTS*CONF_W-1:0] loop_base_conf_tr;
+  wire [       SLOTS-1:0] loop_base_eq_tr;
+  wire [       SLOTS-1:0] loop_base_ge_tr;
+  wire [  SLOTS*WAYS-1:0] loop_base_free_tr;
+  wire [  SLOTS*WAYS-1:0] loop_base_weak_tr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_base
+      assign loop_base_valid_tr[slot]               = g_train[slot].base_valid;
+      assign loop_base_same_tr[slot]                = g_train[slot].base_same;
+      assign loop_base_dir_tr[slot]                 = g_train[slot].base_dir;
+      assign loop_base_trip_tr[slot*CNT_W+:CNT_W]   = g_train[slot].base_trip;
+      assign loop_base_conf_tr[slot*CONF_W+:CONF_W] = g_train[slot].base_conf;
+      assign loop_base_eq_tr[slot]                  = g_train[slot].src_eq[SRC_BASE];
+      assign loop_base_ge_tr[slot]                  = g_train[slot].src_ge[SRC_BASE];
+      assign loop_base_free_tr[slot*WAYS+:WAYS]     = g_train[slot].base_free;
+      assign loop_base_weak_tr[slot*WAYS+:WAYS]     = g_train[slot].base_weak;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Pending write
+  // ===========================================================================
+  // The register runs on the table clock, and reset and the sweep drop it
+  // together with the table. The reader flags are worked out for the job and
+  // the P2 sets of the next cycle, which is always a table clock cycle: a
+  // commit holds a job in the buffer, so the drain that leaves LOOP level
+  // ends one cycle later at the earliest. The bound checker asserts this.
+
+  // Id compares of each slot with the readers of the next cycle, for the
+  // reader flags, split by hits and allocations. A hit writes its recorded
+  // id and an allocation its set and way, so the late way meets only two-bit
+  // compares in the next cycle. The split keeps the allocation flag of the
+  // pending write, which the table write reads, off the reader paths.
+  wire    [           SLOTS-1:0] loop_update_tr = loop_we_tr & ~loop_new_tr;
+  reg     [     SLOTS*SLOTS-1:0] loop_rec_at_nx;
+  reg     [     SLOTS*SLOTS-1:0] loop_set_at_nx;
+  reg     [     SLOTS*SLOTS-1:0] loop_set_way_nx;
+  reg     [SLOTS*WAYS*SLOTS-1:0] loop_rec_way_nx;
+  reg     [     SLOTS*SLOTS-1:0] loop_set_look_nx;
+  reg     [SLOTS*WAYS*SLOTS-1:0] loop_rec_look_nx;
+  integer                        writer;
+  integer                        reader;
+  integer                        reader_way;
+
+  always @(*) begin
+    loop_rec_way_nx  = {SLOTS * WAYS * SLOTS{1'b0}};
+    loop_rec_look_nx = {SLOTS * WAYS * SLOTS{1'b0}};
+    for (writer = 0; writer < SLOTS; writer = writer + 1) begin
+      for (reader = 0; reader < SLOTS; reader = reader + 1) begin
+        loop_rec_at_nx[reader*SLOTS+writer] = loop_update_tr[writer]
+            & (loop_id_tr[writer*ID_W+:ID_W] == loop_id_nx[reader*ID_W+:ID_W]);
+        loop_set_at_nx[reader*SLOTS+writer] = loop_new_tr[writer]
+            & (loop_pset_tr[writer*SET_W+:SET_W] == loop_id_nx[reader*ID_W+WAY_W+:SET_W]);
+        loop_set_way_nx[reader*SLOTS+writer] = loop_new_tr[writer]
+            & (loop_pset_tr[writer*SET_W+:SET_W] == loop_pset_nx[reader*SET_W+:SET_W]);
+        loop_set_look_nx[reader*SLOTS+writer] = loop_new_tr[writer]
+            & (loop_pset_tr[writer*SET_W+:SET_W] == loop_set_next_p1[reader*SET_W+:SET_W]);
+        for (reader_way = 0; reader_way < WAYS; reader_way = reader_way + 1) begin
+          loop_rec_way_nx[(reader*WAYS+reader_way)*SLOTS+writer] = loop_update_tr[writer]
+              & (loop_id_tr[writer*ID_W+:ID_W]
+                 == {loop_pset_nx[reader*SET_W+:SET_W], reader_way[WAY_W-1:0]});
+          loop_rec_look_nx[(reader*WAYS+reader_way)*SLOTS+writer] = loop_update_tr[writer]
+              & (loop_id_tr[writer*ID_W+:ID_W]
+                 == {loop_set_next_p1[reader*SET_W+:SET_W], reader_way[WAY_W-1:0]});
+        end
+      end
+    end
+  end
+
+  reg  [     SLOTS*SLOTS-1:0] loop_rec_at_tr;
+  reg  [     SLOTS*SLOTS-1:0] loop_set_at_tr;
+  reg  [     SLOTS*SLOTS-1:0] loop_set_way_tr;
+  reg  [SLOTS*WAYS*SLOTS-1:0] loop_rec_way_tr;
+  reg  [     SLOTS*SLOTS-1:0] loop_set_look_p2;
+  reg  [SLOTS*WAYS*SLOTS-1:0] loop_rec_look_p2;
+
+  // Base trip of each slot, the trip source SRC_BASE of its record
+  wire [     SLOTS*CNT_W-1:0] loop_base_trip_nx;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_base_trip
+      assign loop_base_trip_nx[slot*CNT_W+:CNT_W] = g_train[slot].base_trip;
+    end
+  endgenerate
+
+  // Counts of the next job against every trip source of this one, reader
+  // slot k and source slot j at bit k * SLOTS + j
+  reg [SLOTS*SLOTS-1:0] loop_trip_base_eq_nx;
+  reg [SLOTS*SLOTS-1:0] loop_trip_base_ge_nx;
+  reg [SLOTS*SLOTS-1:0] loop_trip_cnt_eq_nx;
+  reg [SLOTS*SLOTS-1:0] loop_trip_cnt_ge_nx;
+
+  integer count_slot;
+  integer source_slot;
+
+  always @(*) begin
+    for (count_slot = 0; count_slot < SLOTS; count_slot = count_slot + 1) begin
+      for (source_slot = 0; source_slot < SLOTS; source_slot = source_slot + 1) begin
+        loop_trip_base_eq_nx[count_slot*SLOTS+source_slot] =
+            (loop_cnt_nx[count_slot*CNT_W+:CNT_W] == loop_base_trip_nx[source_slot*CNT_W+:CNT_W]);
+        loop_trip_base_ge_nx[count_slot*SLOTS+source_slot] =
+            (loop_cnt_nx[count_slot*CNT_W+:CNT_W] >= loop_base_trip_nx[source_slot*CNT_W+:CNT_W]);
+        loop_trip_cnt_eq_nx[count_slot*SLOTS+source_slot] =
+            (loop_cnt_nx[count_slot*CNT_W+:CNT_W] == loop_cnt_tr[source_slot*CNT_W+:CNT_W]);
+        loop_trip_cnt_ge_nx[count_slot*SLOTS+source_slot] =
+            (loop_cnt_nx[count_slot*CNT_W+:CNT_W] >= loop_cnt_tr[source_slot*CNT_W+:CNT_W]);
+      end
+    end
+  end
+
+  always @(posedge clk_tables or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_pend_we_tr  <= {SLOTS{1'b0}};
+      loop_rec_at_tr   <= {SLOTS * SLOTS{1'b0}};
+      loop_set_at_tr   <= {SLOTS * SLOTS{1'b0}};
+      loop_set_way_tr  <= {SLOTS * SLOTS{1'b0}};
+      loop_rec_way_tr  <= {SLOTS * WAYS * SLOTS{1'b0}};
+      loop_set_look_p2 <= {SLOTS * SLOTS{1'b0}};
+      loop_rec_look_p2 <= {SLOTS * WAYS * SLOTS{1'b0}};
+    end else if (ctl_sweep) begin
+      loop_pend_we_tr  <= {SLOTS{1'b0}};
+      loop_rec_at_tr   <= {SLOTS * SLOTS{1'b0}};
+      loop_set_at_tr   <= {SLOTS * SLOTS{1'b0}};
+      loop_set_way_tr  <= {SLOTS * SLOTS{1'b0}};
+      loop_rec_way_tr  <= {SLOTS * WAYS * SLOTS{1'b0}};
+      loop_set_look_p2 <= {SLOTS * SLOTS{1'b0}};
+      loop_rec_look_p2 <= {SLOTS * WAYS * SLOTS{1'b0}};
+    end else begin
+      loop_pend_we_tr  <= loop_we_tr;
+      loop_rec_at_tr   <= loop_rec_at_nx;
+      loop_set_at_tr   <= loop_set_at_nx;
+      loop_set_way_tr  <= loop_set_way_nx;
+      loop_rec_way_tr  <= loop_rec_way_nx;
+      loop_set_look_p2 <= loop_set_look_nx;
+      loop_rec_look_p2 <= loop_rec_look_nx;
+    end
+  end
+
+  always @(posedge clk_tables) begin
+    if (trn_loop_valid) begin
+      loop_pend_new_tr <= loop_new_tr;
+      loop_pend_rec_tr <= loop_id_tr;
+      loop_pend_set_tr <= loop_pset_tr;
+      loop_pend_wway_tr <= loop_wway_tr;
+      loop_pend_tag_tr <= loop_ptag_tr;
+      loop_pend_dir_tr <= loop_wdir_tr;
+      loop_pend_src_tr <= loop_wsrc_tr;
+      loop_pend_base_tr <= loop_base_trip_nx;
+      loop_pend_cnt_tr <= loop_cnt_tr;
+      loop_pend_conf_tr <= loop_wconf_tr;
+      loop_pend_base_eq_tr <= loop_trip_base_eq_nx;
+      loop_pend_base_ge_tr <= loop_trip_base_ge_nx;
+      loop_pend_cnt_eq_tr <= loop_trip_cnt_eq_nx;
+      loop_pend_cnt_ge_tr <= loop_trip_cnt_ge_nx;
+    end
+  end
+
+  // Reader flags
+  generate
+    for (reader_slot = 0; reader_slot < SLOTS; reader_slot = reader_slot + 1) begin : g_reader
+      for (pend = 0; pend < SLOTS; pend = pend + 1) begin : g_writer
+        localparam integer AT = reader_slot * SLOTS + pend;
+        wire [WAY_W-1:0] pend_way = loop_pend_wway_tr[pend*WAY_W+:WAY_W];
+        wire at_new = loop_set_at_tr[AT] & (pend_way == loop_id_tr[reader_slot*ID_W+:WAY_W]);
+
+        assign loop_pend_at_new_tr[AT] = at_new;
+        assign loop_pend_at_tr[AT] = loop_rec_at_tr[AT] | at_new;
+
+        for (way = 0; way < WAYS; way = way + 1) begin : g_way
+          localparam [WAY_W-1:0] WAY_ID = way;
+          localparam integer BIT = (reader_slot * WAYS + way) * SLOTS + pend;
+          wire look_new = loop_set_look_p2[AT] & (pend_way == WAY_ID);
+
+          assign loop_pend_way_tr[BIT] = loop_rec_way_tr[BIT]
+                                       | (loop_set_way_tr[AT] & (pend_way == WAY_ID));
+          assign loop_pend_look_new_p2[BIT] = look_new;
+          assign loop_pend_look_p2[BIT] = loop_rec_look_p2[BIT] | look_new;
+        end
+      end
     end
   endgenerate
 
   // ===========================================================================
   // Table update
   // ===========================================================================
-  // The last slot of the job that writes an entry wins, because each slot
-  // was worked out on the result of the slots before it. Reset and the whole
-  // sweep clear every field, which leaves the same table as a clear at the
-  // start because no job runs during a sweep.
+  // The last pending slot that writes an entry wins, because each slot was
+  // worked out on the result of the slots before it. A hit finds the tag it
+  // would write, so only an allocation writes one. Reset and the whole sweep
+  // clear every field, which leaves the same table as a clear at the start
+  // because no job runs during a sweep.
 
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       localparam [ID_W-1:0] ENTRY_ID = entry;
 
-      // A hit writes its recorded id and an allocation its set and way, so
-      // the late way meets only a two-bit compare here.
       wire [SLOTS-1:0] sel;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_sel
-        wire hit_write = g_train[slot].we & ~g_train[slot].fresh;
-        assign sel[slot] = (hit_write & g_train[slot].hot[entry])
-            | (g_train[slot].fresh & g_train[slot].set_hot[entry/WAYS]
-               & (g_train[slot].wway == ENTRY_ID[WAY_W-1:0]));
+        assign sel[slot] = loop_pend_we_tr[slot] & (loop_pend_id_tr[slot*ID_W+:ID_W] == ENTRY_ID);
       end
 
-      // The last writer of the entry, one-hot. A hit finds the tag it would
-      // write, so only an allocation writes one.
-      wire [SLOTS-1:0] pick = sel & ~{1'b0, sel[3], |sel[3:2], |sel[3:1]};
-      wire [SLOTS-1:0] fresh_sel;
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_fresh
-        assign fresh_sel[slot] = g_train[slot].fresh & g_train[slot].set_hot[entry/WAYS]
-                               & (g_train[slot].wway == ENTRY_ID[WAY_W-1:0]);
-      end
+      wire [ SLOTS-1:0] pick = loop_last(sel);
+      wire [ SLOTS-1:0] tag_pick = loop_last(sel & loop_pend_new_tr);
 
-      wire [SLOTS-1:0] tag_pick = fresh_sel & ~{1'b0, fresh_sel[3], |fresh_sel[3:2], |fresh_sel[3:1]};
-
-      reg [TAG_W-1:0] new_tag;
-      reg new_dir;
-      reg [CNT_W-1:0] new_trip;
-      reg [CONF_W-1:0] new_conf;
-      integer writer;
-      always @(*) begin
-        new_tag  = {TAG_W{1'b0}};
-        new_dir  = 1'b0;
-        new_trip = {CNT_W{1'b0}};
-        new_conf = {CONF_W{1'b0}};
-        for (writer = 0; writer < SLOTS; writer = writer + 1) begin
-          new_tag  = new_tag | ({TAG_W{tag_pick[writer]}} & loop_ptag_tr[writer*TAG_W+:TAG_W]);
-          new_dir  = new_dir | (pick[writer] & loop_wdir_tr[writer]);
-          new_trip = new_trip | ({CNT_W{pick[writer]}} & loop_wtrip_tr[writer*CNT_W+:CNT_W]);
-          new_conf = new_conf | ({CONF_W{pick[writer]}} & loop_wconf_tr[writer*CONF_W+:CONF_W]);
-        end
-      end
-
-      reg              loop_valid_q;
-      reg [ TAG_W-1:0] loop_tag_q;
-      reg              loop_dir_q;
-      reg [ CNT_W-1:0] loop_trip_q;
-      reg [CONF_W-1:0] loop_conf_q;
+      reg               loop_valid_q;
+      reg  [ TAG_W-1:0] loop_tag_q;
+      reg               loop_dir_q;
+      reg  [ CNT_W-1:0] loop_trip_q;
+      reg  [CONF_W-1:0] loop_conf_q;
 
       always @(posedge clk_tables or negedge rst_n) begin
         if (!rst_n) begin
@@ -840,12 +1192,12 @@ module akb_loop (
           loop_dir_q   <= 1'b0;
           loop_trip_q  <= {CNT_W{1'b0}};
           loop_conf_q  <= {CONF_W{1'b0}};
-        end else if (trn_loop_valid && (|sel)) begin
+        end else if (|sel) begin
           loop_valid_q <= 1'b1;
-          if (|fresh_sel) loop_tag_q <= new_tag;
-          loop_dir_q  <= new_dir;
-          loop_trip_q <= new_trip;
-          loop_conf_q <= new_conf;
+          if (|tag_pick) loop_tag_q <= loop_pick_tag(tag_pick, loop_pend_tag_tr);
+          loop_dir_q  <= |(pick & loop_pend_dir_tr);
+          loop_trip_q <= loop_pick_cnt(pick, loop_pend_trip_tr);
+          loop_conf_q <= loop_pick_conf(pick, loop_pend_conf_tr);
         end
       end
 
