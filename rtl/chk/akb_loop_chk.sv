@@ -37,12 +37,41 @@ module akb_loop_chk (
     input logic [  3:0] loop_older_zero_p3,
     input logic [  1:0] pipe_cmt_valid,
     input logic [671:0] pipe_cmt_entry,
+    input logic [ 15:0] loop_set_p2,
+    input logic [ 39:0] loop_tag_p2,
+    input logic [  3:0] loop_dir_sel_p2,
+    input logic [ 39:0] loop_trip_sel_p2,
+    input logic [  3:0] loop_sure_sel_p2,
     input logic [ 63:0] loop_valid,
+    input logic [639:0] loop_tag,
+    input logic [ 63:0] loop_dir,
     input logic [639:0] loop_trip,
     input logic [127:0] loop_conf,
     input logic [  3:0] loop_we_tr,
     input logic [  3:0] loop_new_tr,
     input logic [ 23:0] loop_wid_tr,
+    input logic [  3:0] loop_wdir_tr,
+    input logic [ 39:0] loop_wtrip_tr,
+    input logic [  7:0] loop_wconf_tr,
+    input logic [  3:0] loop_pend_we_tr,
+    input logic [  3:0] loop_pend_new_tr,
+    input logic [ 23:0] loop_pend_id_tr,
+    input logic [ 39:0] loop_pend_tag_tr,
+    input logic [  3:0] loop_pend_dir_tr,
+    input logic [ 39:0] loop_pend_trip_tr,
+    input logic [  7:0] loop_pend_conf_tr,
+    input logic [ 15:0] loop_pend_at_tr,
+    input logic [ 63:0] loop_pend_way_tr,
+    input logic [ 63:0] loop_pend_look_p2,
+    input logic [  3:0] loop_base_valid_tr,
+    input logic [  3:0] loop_base_same_tr,
+    input logic [  3:0] loop_base_dir_tr,
+    input logic [ 39:0] loop_base_trip_tr,
+    input logic [  7:0] loop_base_conf_tr,
+    input logic [  3:0] loop_base_eq_tr,
+    input logic [  3:0] loop_base_ge_tr,
+    input logic [ 15:0] loop_base_free_tr,
+    input logic [ 15:0] loop_base_weak_tr,
     input logic [  3:0] loop_hit_p3,
     input logic [ 23:0] loop_id_p3,
     input logic [  3:0] loop_dir_p3,
@@ -178,6 +207,236 @@ module akb_loop_chk (
   ap_sweep_clear :
   assert property (@(posedge clk_tables) ctl_sweep |=> loop_valid == '0)
   else $error("sweep left a valid entry");
+
+  // ---------------------------------------------------------------------------
+  // Pending write
+  // ---------------------------------------------------------------------------
+
+  localparam int ENTRIES = AKB_LOOP_ENTRIES;
+  localparam int TAG_W = AKB_LOOP_TAG_W;
+  localparam int CNT_W = AKB_LOOP_CNT_W;
+  localparam int CONF_W = AKB_LOOP_CONF_W;
+  localparam int ID_W = AKB_LOOP_ID_W;
+  localparam int SET_W = AKB_LOOP_SET_W;
+  localparam int WAYS = AKB_LOOP_WAYS;
+  localparam int WAY_W = ID_W - SET_W;
+
+  // Shadow table written at the commit, as the table was before the write
+  // moved to the cycle after it
+  logic [       ENTRIES-1:0] chk_shadow_valid;
+  logic [ ENTRIES*TAG_W-1:0] chk_shadow_tag;
+  logic [       ENTRIES-1:0] chk_shadow_dir;
+  logic [ ENTRIES*CNT_W-1:0] chk_shadow_trip;
+  logic [ENTRIES*CONF_W-1:0] chk_shadow_conf;
+
+  always_ff @(posedge clk_tables or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_shadow_valid <= '0;
+      chk_shadow_tag   <= '0;
+      chk_shadow_dir   <= '0;
+      chk_shadow_trip  <= '0;
+      chk_shadow_conf  <= '0;
+    end else if (ctl_sweep) begin
+      chk_shadow_valid <= '0;
+      chk_shadow_tag   <= '0;
+      chk_shadow_dir   <= '0;
+      chk_shadow_trip  <= '0;
+      chk_shadow_conf  <= '0;
+    end else begin
+      for (int slot = 0; slot < 4; slot++) begin
+        if (loop_we_tr[slot]) begin
+          int id;
+          id = int'(loop_wid_tr[ID_W*slot+:ID_W]);
+          chk_shadow_valid[id] <= 1'b1;
+          if (loop_new_tr[slot]) chk_shadow_tag[id*TAG_W+:TAG_W] <= loop_tag_tr[TAG_W*slot+:TAG_W];
+          chk_shadow_dir[id] <= loop_wdir_tr[slot];
+          chk_shadow_trip[id*CNT_W+:CNT_W] <= loop_wtrip_tr[CNT_W*slot+:CNT_W];
+          chk_shadow_conf[id*CONF_W+:CONF_W] <= loop_wconf_tr[CONF_W*slot+:CONF_W];
+        end
+      end
+    end
+  end
+
+  // Table flops with the pending write applied in slot order
+  logic [       ENTRIES-1:0] chk_view_valid;
+  logic [ ENTRIES*TAG_W-1:0] chk_view_tag;
+  logic [       ENTRIES-1:0] chk_view_dir;
+  logic [ ENTRIES*CNT_W-1:0] chk_view_trip;
+  logic [ENTRIES*CONF_W-1:0] chk_view_conf;
+  int                        chk_view_diff;
+
+  always_comb begin
+    chk_view_valid = loop_valid;
+    chk_view_tag   = loop_tag;
+    chk_view_dir   = loop_dir;
+    chk_view_trip  = loop_trip;
+    chk_view_conf  = loop_conf;
+    for (int slot = 0; slot < 4; slot++) begin
+      if (loop_pend_we_tr[slot]) begin
+        int id;
+        id = int'(loop_pend_id_tr[ID_W*slot+:ID_W]);
+        chk_view_valid[id] = 1'b1;
+        if (loop_pend_new_tr[slot])
+          chk_view_tag[id*TAG_W+:TAG_W] = loop_pend_tag_tr[TAG_W*slot+:TAG_W];
+        chk_view_dir[id] = loop_pend_dir_tr[slot];
+        chk_view_trip[id*CNT_W+:CNT_W] = loop_pend_trip_tr[CNT_W*slot+:CNT_W];
+        chk_view_conf[id*CONF_W+:CONF_W] = loop_pend_conf_tr[CONF_W*slot+:CONF_W];
+      end
+    end
+    chk_view_diff = -1;
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+      if (chk_view_valid[entry] != chk_shadow_valid[entry]
+          || chk_view_tag[entry*TAG_W+:TAG_W] != chk_shadow_tag[entry*TAG_W+:TAG_W]
+          || chk_view_dir[entry] != chk_shadow_dir[entry]
+          || chk_view_trip[entry*CNT_W+:CNT_W] != chk_shadow_trip[entry*CNT_W+:CNT_W]
+          || chk_view_conf[entry*CONF_W+:CONF_W] != chk_shadow_conf[entry*CONF_W+:CONF_W]) begin
+        chk_view_diff = entry;
+      end
+    end
+  end
+
+  ap_view_table :
+  assert property (chk_view_diff < 0)
+  else
+    $error("entry %0d: table under the pending write differs from the shadow table", chk_view_diff);
+
+  ap_sweep_pend :
+  assert property (@(posedge clk_tables) ctl_sweep |=> loop_pend_we_tr == '0)
+  else $error("sweep left a pending write");
+
+  // The reader flags are worked out for a table clock cycle
+  ap_pend_clock :
+  assert property ((|loop_pend_we_tr) |-> ctl_level == AKB_LVL_LOOP || ctl_sweep)
+  else $error("pending loop write in a cycle without the table clock");
+
+  // Reader flags against the pending ids and the readers' own registers
+  for (genvar reader = 0; reader < 4; reader++) begin : g_flags
+    logic [ 3:0] chk_at;
+    logic [15:0] chk_way;
+    logic [15:0] chk_look;
+
+    always_comb begin
+      for (int slot = 0; slot < 4; slot++) begin
+        logic [ID_W-1:0] id;
+        id = loop_pend_id_tr[ID_W*slot+:ID_W];
+        chk_at[slot] = loop_pend_we_tr[slot] && id == loop_id_tr[ID_W*reader+:ID_W];
+        for (int way = 0; way < WAYS; way++) begin
+          chk_way[way*4+slot] = loop_pend_we_tr[slot]
+              && id == {loop_set_tr[SET_W*reader+:SET_W], WAY_W'(way)};
+          chk_look[way*4+slot] = loop_pend_we_tr[slot]
+              && id == {loop_set_p2[SET_W*reader+:SET_W], WAY_W'(way)};
+        end
+      end
+    end
+
+    ap_pend_train_flags :
+    assert property (trn_loop_valid |-> loop_pend_at_tr[4*reader+:4] == chk_at
+                     && loop_pend_way_tr[16*reader+:16] == chk_way)
+    else $error("slot %0d: pending write flags of the training job differ from its ids", reader);
+
+    ap_pend_look_flags :
+    assert property (!$isunknown(loop_set_p2[SET_W*reader+:SET_W])
+                     |-> loop_pend_look_p2[16*reader+:16] == chk_look)
+    else $error("slot %0d: pending write flags of the P2 set differ from its ids", reader);
+  end
+
+  // P2 lookup of each slot on the shadow table
+  logic [ 3:0] chk_look_hit;
+  logic [23:0] chk_look_entry;
+  logic [ 3:0] chk_look_dir;
+  logic [39:0] chk_look_trip;
+  logic [ 3:0] chk_look_sure;
+
+  always_comb begin
+    for (int slot = 0; slot < 4; slot++) begin
+      logic [SET_W-1:0] set;
+      set = loop_set_p2[SET_W*slot+:SET_W];
+      chk_look_hit[slot] = 1'b0;
+      chk_look_entry[ID_W*slot+:ID_W] = {set, {WAY_W{1'b0}}};
+      chk_look_dir[slot] = 1'b0;
+      chk_look_trip[CNT_W*slot+:CNT_W] = '0;
+      chk_look_sure[slot] = 1'b0;
+      for (int way = WAYS - 1; way >= 0; way--) begin
+        int id;
+        id = int'(set) * WAYS + way;
+        if (chk_shadow_valid[id]
+            && chk_shadow_tag[id*TAG_W+:TAG_W] == loop_tag_p2[TAG_W*slot+:TAG_W]) begin
+          chk_look_hit[slot] = 1'b1;
+          chk_look_entry[ID_W*slot+:ID_W] = ID_W'(id);
+          chk_look_dir[slot] = chk_shadow_dir[id];
+          chk_look_trip[CNT_W*slot+:CNT_W] = chk_shadow_trip[id*CNT_W+:CNT_W];
+          chk_look_sure[slot] = chk_shadow_conf[id*CONF_W+:CONF_W] == '1
+                              && chk_shadow_trip[id*CNT_W+:CNT_W] != '0;
+        end
+      end
+    end
+  end
+
+  // The set and tag registers load with the first lookup, without reset
+  for (genvar slot = 0; slot < 4; slot++) begin : g_look_view
+    ap_look_view :
+    assert property (!$isunknown({loop_set_p2[SET_W*slot+:SET_W], loop_tag_p2[TAG_W*slot+:TAG_W]})
+                     |-> loop_match_p2[slot] == (loop_look_p2[slot] && chk_look_hit[slot])
+                     && loop_entry_p2[ID_W*slot+:ID_W] == chk_look_entry[ID_W*slot+:ID_W]
+                     && loop_dir_sel_p2[slot] == chk_look_dir[slot]
+                     && loop_trip_sel_p2[CNT_W*slot+:CNT_W] == chk_look_trip[CNT_W*slot+:CNT_W]
+                     && loop_sure_sel_p2[slot] == chk_look_sure[slot])
+    else $error("slot %0d: P2 lookup differs from a lookup of the shadow table", slot);
+  end
+
+  // Entry and allocation ways that each training slot starts from
+  for (genvar slot = 0; slot < 4; slot++) begin : g_base_view
+    int               chk_id;
+    logic [CNT_W-1:0] chk_cnt;
+    logic [ WAYS-1:0] chk_free;
+    logic [ WAYS-1:0] chk_weak;
+
+    always_comb begin
+      chk_id  = int'(loop_id_tr[ID_W*slot+:ID_W]);
+      chk_cnt = loop_cnt_tr[CNT_W*slot+:CNT_W];
+      for (int way = 0; way < WAYS; way++) begin
+        int id;
+        id = int'(loop_set_tr[SET_W*slot+:SET_W]) * WAYS + way;
+        chk_free[way] = !chk_shadow_valid[id];
+        chk_weak[way] = chk_shadow_conf[id*CONF_W+:CONF_W] == '0;
+      end
+    end
+
+    ap_base_view :
+    assert property (trn_loop_valid |->
+        loop_base_valid_tr[slot] == chk_shadow_valid[chk_id]
+        && loop_base_same_tr[slot]
+           == (chk_shadow_tag[chk_id*TAG_W+:TAG_W] == loop_tag_tr[TAG_W*slot+:TAG_W])
+        && loop_base_dir_tr[slot] == chk_shadow_dir[chk_id]
+        && loop_base_trip_tr[CNT_W*slot+:CNT_W] == chk_shadow_trip[chk_id*CNT_W+:CNT_W]
+        && loop_base_conf_tr[CONF_W*slot+:CONF_W] == chk_shadow_conf[chk_id*CONF_W+:CONF_W]
+        && loop_base_eq_tr[slot] == (chk_cnt == chk_shadow_trip[chk_id*CNT_W+:CNT_W])
+        && loop_base_ge_tr[slot] == (chk_cnt >= chk_shadow_trip[chk_id*CNT_W+:CNT_W]))
+    else $error("slot %0d: training view of entry %0d differs from the shadow table", slot, chk_id);
+
+    ap_base_ways :
+    assert property (trn_loop_valid |->
+        loop_base_free_tr[WAYS*slot+:WAYS] == chk_free
+        && loop_base_weak_tr[WAYS*slot+:WAYS] == chk_weak)
+    else $error("slot %0d: free or weak ways of the allocation set differ from the shadow", slot);
+  end
+
+  // Reads of an entry that a pending write holds
+  function automatic logic chk_pending(logic [ID_W-1:0] id);
+    chk_pending = 1'b0;
+    for (int slot = 0; slot < 4; slot++) begin
+      if (loop_pend_we_tr[slot] && loop_pend_id_tr[ID_W*slot+:ID_W] == id) chk_pending = 1'b1;
+    end
+  endfunction
+
+  for (genvar slot = 0; slot < 4; slot++) begin : g_pend_cover
+    cp_pend_look :
+    cover property (loop_match_p2[slot] && chk_pending(loop_entry_p2[ID_W*slot+:ID_W]));
+    cp_pend_train :
+    cover property (trn_loop_valid && loop_sv_tr[slot] && chk_pending(loop_id_tr[ID_W*slot+:ID_W]));
+    cp_pend_alloc :
+    cover property (loop_new_tr[slot] && chk_pending(loop_wid_tr[ID_W*slot+:ID_W]));
+  end
 
   // ---------------------------------------------------------------------------
   // Prediction
