@@ -224,13 +224,13 @@ names and pass there (Outside), cover the case only in part (Partly), fail
        read and P3 overrides a correct L0 target
      - Medium
      - The indirect RAM is the block's half
-     - ``pair_indirect.BASE``, ``pair_indirect.LOOP`` and
-       ``pair_indirect.BASE.seed54518`` on ``interp_goto``, which require a
-       committed pair whose blocks both end in a taken indirect jump. The
-       LOOP run and the BASE run on seed 54518 reach the case and pass.
-       ``pair_indirect.BASE`` on its own seed never reaches it, fails and is
-       listed as a known issue. The P3 overrides on indirect slots whose L0
-       target was final are not counted
+     - ``pair_indirect.LOOP`` and ``pair_indirect.BASE.seed54518`` on
+       ``interp_goto``, and ``pair_indirect.BASE`` on the directed loop
+       ``dir_ind_pair``, whose two blocks lie in different halves and each end
+       in a taken indirect jump. Each run requires a committed pair whose
+       blocks both end in a taken indirect jump, and all three reach it and
+       pass. The P3 overrides on indirect slots whose L0 target was final are
+       not counted
      - Partly
    * - Two-block prediction. Redirects of both harts with eight entries to
        replay each wait in cycle 5, a training slot takes that cycle, and
