@@ -71,7 +71,7 @@ dict set clock_arrival akb_loop  {WC {72 76} BC {44 47}}
 dict set clock_arrival akb_pipe  {WC {129 132} BC {73 78}}
 dict set clock_arrival akb_btb   {WC {92 132} BC {58 79}}
 dict set clock_arrival akb_ctl   {WC {67 68} BC {36 37}}
-dict set clock_arrival akb_ind   {WC {50 70} BC {23 35}}
+dict set clock_arrival akb_ind   {WC {35 92} BC {22 47}}
 
 # Nets driven through logic from inputs: least path, inputs
 set hold_through [dict create]
