@@ -65,7 +65,7 @@ dict set clock_arrival akb_hist  {WC {322 334} BC {194 201}}
 dict set clock_arrival akb_ftq   {WC {230 245} BC {135 153}}
 dict set clock_arrival akb_train {WC {263 269} BC {150 158}}
 dict set clock_arrival akb_bfn   {WC {157 172} BC {93 102}}
-dict set clock_arrival akb_l0    {WC {230 250} BC {108 120}}
+dict set clock_arrival akb_l0    {WC {196 202} BC {115 120}}
 dict set clock_arrival akb_ras   {WC {170 190} BC {83 95}}
 dict set clock_arrival akb_loop  {WC {72 76} BC {44 47}}
 dict set clock_arrival akb_pipe  {WC {129 132} BC {73 78}}
