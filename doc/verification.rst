@@ -262,21 +262,18 @@ no procedural code and have no line or branch points.
 Results
 -------
 
-The table gives the figures of ``make coverage`` on the data of one
-``make test JOBS=4`` of the release commit be55cbd, with 159 data files from
-the wrapper testbench, the unit testbenches and the 130 top-level runs. The
-two known-issue runs failed on their required case and wrote their data.
+The table gives the figures of ``make coverage`` on the data of the
+``make test`` of one ``.ci/run`` on a clean clone of b5fc3cc, with 172 data
+files from the wrapper testbench, the unit testbenches and the 143 top-level
+runs, none of which failed.
 
 =========================  ========================  ========
 Figure                     Measured                  Target
 =========================  ========================  ========
-Lines                      2,454 of 2,455 (99.96%)   90%
-Branches                   983 of 992 (99.1%)        90%
-Cover properties hit       163 of 163                all
+Lines                      2,630 of 2,630            90%
+Branches                   1,046 of 1,046            90%
+Cover properties hit       171 of 171                all
 =========================  ========================  ========
-
-The line and eight of the nine branches that were not reached lie in
-akb_l0, and the ninth in akb_ras.
 
 Cover points
 ------------
@@ -716,86 +713,44 @@ tolerances cover.
 Results
 -------
 
-The table gives the figures of ``make pnr-report`` after one
-``make -j4 pnr PNR_CORES=2`` of the release commit be55cbd with the unit
-constraints of f8b7f55, which add the budget of the port ``ftq_free_n``.
-akb_pipe was laid out a second time with a higher price of speed in setup
-repair (f0dbb3c), and its row gives that layout. In every unit every net is
-routed, the router left no fault and every port bit has a minimum and a
-maximum delay. Slacks are in ps.
+The table gives the figures of ``make pnr-report`` on cf76fe2. Each unit was
+laid out with ``make pnr-synth-<unit> pnr-layout-<unit> PNR_CORES=2``, two
+or three at a time, akb_loop on b5fc3cc and the other units on bdcd41e,
+whose RTL they share with b5fc3cc. A unit whose arrival row moved was laid
+out again until it was laid out with the committed rows, which took two or
+three layouts for akb_hist, akb_train, akb_l0, akb_ras, akb_ind, akb_ctl
+and akb_loop. In every unit every net is routed, the router left no fault
+and every port bit has a minimum and a maximum delay. Slacks are in ps, and
+the last column gives the hold buffers of the release commit be55cbd.
 
-=========  ========  =======  ========  =======  ======  ============  ======
-Unit       WC setup  WC hold  BC setup  BC hold  Cells   Hold buffers  Result
-=========  ========  =======  ========  =======  ======  ============  ======
-akb_hist   -19.1     49.4     242.2     13.2     250746  3634          Fail
-akb_ftq    11.6      55.6     175.6     34.7     129983  10719         Pass
-akb_train  33.8      12.2     390.1     33.2     166588  25802         Pass
-akb_bfn    11.8      27.7     118.4     25.0     62491   11940         Pass
-akb_l0     16.9      56.9     199.5     28.7     72491   3207          Pass
-akb_ras    141.4     54.3     410.6     24.9     20958   22            Pass
-akb_loop   -38.5     61.4     112.5     34.3     28050   60            Fail
-akb_pipe   -4.9      16.1     144.7     11.6     19600   1981          Fail
-akb_btb    157.7     42.5     266.2     26.3     12901   260           Pass
-akb_ind    139.6     61.0     337.2     26.6     1700    28            Pass
-akb_ctl    158.5     5.4      278.2     22.0     1399    19            Pass
-=========  ========  =======  ========  =======  ======  ============  ======
+=========  ========  =======  ========  =======  ======  ============  =======  ======
+Unit       WC setup  WC hold  BC setup  BC hold  Cells   Hold buffers  Release  Result
+=========  ========  =======  ========  =======  ======  ============  =======  ======
+akb_hist   15.7      52.9     327.0     -3.6     259623  7854          3634     Fail
+akb_ftq    14.6      82.0     177.7     12.3     130209  10801         10719    Pass
+akb_train  81.8      22.9     388.9     2.3      152877  7822          25802    Pass
+akb_bfn    9.3       7.2      207.5     0.3      59910   9488          11940    Fail
+akb_l0     32.9      61.2     195.4     12.6     69932   3005          3207     Pass
+akb_ras    137.1     57.9     454.6     29.2     24839   18            22       Pass
+akb_loop   41.9      28.2     141.6     16.4     27178   146           60       Pass
+akb_pipe   10.7      15.0     147.9     0.2      18840   1245          1981     Pass
+akb_btb    147.4     20.2     266.7     9.4      12732   78            260      Pass
+akb_ind    142.0     27.6     341.0     15.0     1681    9             28       Pass
+akb_ctl    153.2     5.4      276.2     22.0     1400    19            19       Pass
+=========  ========  =======  ========  =======  ======  ============  =======  ======
 
-The three units that fail miss setup at WC on port-to-port paths of the P3
-loop prediction: ``pipe_hart_p3`` to ``hist_loop_cnt_p3`` in akb_hist,
-``hist_loop_cnt_p3`` to ``loop_pred_p3`` in akb_loop and ``bfn_dir_p3`` to
-``pipe_cmt_entry`` in akb_pipe. The one-hot loop ids and trip compares of
-the release made the chain longer, and the neighbours on it keep too little
-slack for a budget move, so closing it needs an RTL change. The first
-layout of akb_pipe missed by 7.3 ps on ``btb_s1_target_p1`` to
-``pipe_p1_disc_b``, which its second layout closed.
-
-akb_bfn needed 11,940 hold buffers in that run, against some 22,000 in
-release 1.0. Its constraints gave fast-corner hold arrivals at both corners,
-so at WC a reader padded for a driver that changes much later there. The
-run took 53 min 55 s of wall time on eight cores shared with other work.
-
-Results with referred hold budgets
-----------------------------------
-
-The referred hold budgets were tried on the RTL of be55cbd, which the later
-commits leave unchanged. A first layout of akb_bfn, akb_train, akb_ftq,
-akb_hist, akb_pipe, akb_loop, akb_btb and akb_ctl gave each its row of clock
-arrivals, and akb_train, akb_ftq and akb_bfn were then laid out again with
-the rows measured so far. The table gives the figures of ``make pnr-report``
-for those second layouts, each unit run with ``make pnr-synth-<unit>
-pnr-layout-<unit> PNR_CORES=2``, three at a time, against the release run
-above, whose hold buffers the column Release run repeats. Slacks are in ps.
-
-=========  ========  =======  ========  =======  ======  ============  ============  ======
-Unit       WC setup  WC hold  BC setup  BC hold  Cells   Hold buffers  Release run   Result
-=========  ========  =======  ========  =======  ======  ============  ============  ======
-akb_train  78.9      15.3     397.1     4.1      147164  6536          25802         Pass
-akb_ftq    14.6      82.0     177.7     12.3     130209  10801         10719         Pass
-akb_bfn    19.6      18.9     128.8     3.8      54565   4011          11940         Pass
-=========  ========  =======  ========  =======  ======  ============  ============  ======
-
-Every net of the three is routed, the router left no fault, and each
-reference arrival lies within 1.1 ps of its row. The rows of akb_l0,
-akb_ras and akb_ind are estimates, because those units were not laid out, and
-akb_train was laid out with an estimated row of akb_hist that the layout of
-akb_hist then moved by 86 ps at WC and 56 ps at BC. That row made akb_train
-count on inputs from akb_hist changing earlier than they do, which is safe,
-but ``make pnr-report`` lists akb_train as laid out with other budgets until
-it is laid out again. In akb_ftq only 47 of its 835 input bits keep less
-than 20 ps of hold slack, so most of its hold buffers appear to serve paths
-between its own registers rather than its port budgets, which this change
-does not reach.
-
-The first layouts of the other units ran with estimated rows for every
-unit, their own included, and fail the arrival check for that reason. In
-them akb_hist needed 4,252 hold buffers (release 3,634) and missed setup at
-WC by 53.0 ps, and akb_pipe needed 3,337 (release 1,981) and missed by
-20.2 ps. In akb_hist the P3 loop path from ``loop_id_p3`` to
-``hist_loop_cnt_p3`` also failed hold by 68.6 ps at BC, because that output
-follows its inputs through logic and had no entry of its own, which the
-constraints now give it. akb_loop missed setup at WC by 36.6 ps, as in the
-release. None of these units, nor akb_l0, akb_ras and akb_ind, has been
-laid out with measured rows.
+The P3 loop chain that failed in akb_hist, akb_loop and akb_pipe on the
+release commit now meets setup in all three. akb_hist fails hold at BC by
+3.6 ps on paths that run straight from ``ctl_key0`` and ``ctl_key1`` to the
+outputs ``hist_w1d_row_p1`` and ``hist_w1d_row_rt``. The input budget of the
+keys and the output budget of those rows are set apart, so the paths must
+carry some 266 ps at BC, and an entry of ``hold_through`` for the two
+outputs was not tried. akb_bfn meets every slack, but its reference arrival
+at WC is 161.9 ps against its row of 172 ps, 0.1 ps past the tolerance, and
+a new row would leave four neighbours laid out with other budgets. The
+arrival of akb_hist moves with its own row (334, 319.5 and 309.9 ps at WC in
+its layouts), so the rows do not settle in one pass. The layouts ran on
+eight cores at a load average of 11 to 26.
 
 Netlists
 ========
@@ -817,31 +772,30 @@ In akb_bfn and akb_loop, which also take the gated table clock, pulses and
 crossings between the two clocks are not checked. A proof holds only for the
 netlist that was read, which ``make eqcheck-report`` names by its hash.
 
-The table gives the result and wall time of each unit from ``make eqcheck``
-on the routed netlists of the ``make pnr`` run of Layout, on be55cbd, with
-the report of ``make eqcheck-report``. Every unit was proved within the
-default limit of 1,800 s. The units ran two or three at a time beside the
-layouts, at a load average of 15 to 30 on eight cores, so the times are
-only a guide. The proof of akb_pipe is that of its second layout.
+The table gives the result and wall time of each unit from
+``make eqcheck-<unit>`` on the routed netlists of Layout, with the report of
+``make eqcheck-report`` on cf76fe2. Every unit was proved within the default
+limit of 1,800 s. The units ran beside the layouts, at a load average of 11
+to 26 on eight cores, so the times are only a guide.
 
 =========  ======================
 Unit       Result, wall time
 =========  ======================
-akb_ctl    Proved, 5 s
-akb_pipe   Proved, 12 s
-akb_l0     Proved, 1,123 s
-akb_btb    Proved, 34 s
-akb_bfn    Proved, 17 s
-akb_loop   Proved, 96 s
-akb_ind    Proved, 3 s
-akb_ras    Proved, 76 s
-akb_hist   Proved, 458 s
-akb_ftq    Proved, 1,199 s
-akb_train  Proved, 607 s
+akb_ctl    Proved, 2 s
+akb_pipe   Proved, 8 s
+akb_l0     Proved, 469 s
+akb_btb    Proved, 28 s
+akb_bfn    Proved, 16 s
+akb_loop   Proved, 16 s
+akb_ind    Proved, 2 s
+akb_ras    Proved, 75 s
+akb_hist   Proved, 216 s
+akb_ftq    Proved, 1,586 s
+akb_train  Proved, 546 s
 =========  ======================
 
-akb_l0 and akb_ftq took about two thirds of the limit, so on a more loaded
-machine they may run out of it. A fault planted as a deliberate test bug in
+akb_ftq took 88% of the limit, so on a more loaded machine it may run out
+of it. A fault planted as a deliberate test bug in
 a copy of the synthesized akb_ftq netlist of 4559be7, with the lane 1 taken
 bits of ``fetch_slot_taken_o`` crossed at its output ports, failed the check
 on ``fetch_slot_taken_o[2]``.
@@ -857,12 +811,11 @@ every input of the netlist run against the RTL run of the same test. The
 test must issue, fetch and retire pairs. The model takes the unreset
 return-stack entries from the RTL run, so both runs power up alike.
 
-On the release commit be55cbd, ``make gate-top`` passed on ``nqueens.LOOP``
-with seed 9814 at level LOOP. The netlist run retired 305,589 instructions in
-277,995 cycles, with 1.905 blocks per issue cycle, 202,796 issued pairs with
-two blocks, 148,194 fetch takes of both lanes and 24,326 retire transfers of
-a pair. It took 463 s of wall time, and the whole target, with both builds
-and both runs, 17 min 35 s at a load average of about 20 on eight cores.
+On b5fc3cc, ``make gate-top`` passed on ``nqueens.LOOP`` with seed 9814 at
+level LOOP. The netlist run took 277,995 cycles, with 1.905 blocks per issue
+cycle, 202,796 issued pairs with two blocks, 148,194 fetch takes of both
+lanes and 24,326 retire transfers of a pair. It took 300 s of wall time, and
+the whole target 605 s, on eight cores shared with other work.
 
 Two faults were planted as deliberate test bugs, each in a copy of the
 synthesized netlist of an earlier commit of the pair design (4559be7). With
@@ -882,10 +835,8 @@ intake register ``u_ftq.u_retire.ftq_in_valid_q``, so that check is left
 out. Every other check of the testbench runs, the first fetch request at the
 flush-all target included.
 
-On the release commit be55cbd, ``make gate-reset`` passed in 752 cycles
-with 7,516 samples and no unknown control output. The first request came in
-cycle 15 on lane 0 at the flush-all target, with lane 1 invalid, and the
-first block on lane 1 was taken in cycle 18. All 728 fetched blocks retired.
+On b5fc3cc, ``make gate-reset`` passed with no unknown control output. The
+first request came in cycle 15 on lane 0 at the flush-all target.
 
 Checks not run
 ==============
@@ -956,23 +907,19 @@ The list gives every check that failed, was not run or leaves a point open.
   formed their job alone, and the run does not count whether a retire waited
   in the skid register. No restart reached the limit of 6 cycles, so the
   limit property is not shown to be non-vacuous there.
-* The proof depths and times of Proofs, the reach of the simulation of the
-  properties and the mutant rows by unit were measured before the timing
-  changes of the release. On the release commit 3e6eb8a the run of
+* The proof times of Proofs and the mutant rows by unit were measured
+  before the timing changes of this release. On b5fc3cc the run of
   ``.ci/run`` gave the same proof results and depths and killed every row.
 * Unit mutant rows run one seed at one size, and cut top-level rows stop
   close to their kill. The rows drawn before the pair design ran only at the
   subsets that their test column names. M16 and M24 were never run on the
   pair design, and no mcy run was made.
-* The figures of Layout predate the move of the loop trip compare to P2.
-  After it only akb_hist, akb_loop, akb_pipe and akb_bfn were laid out
-  again, one at a time, and they pass at WC and BC (Arkabutla-BPU, Known
-  issues). Their routed netlists were proved equal to the RTL again
-  (``make eqcheck-<unit>``) for all four.
-  ``make pnr`` and ``make eqcheck`` were not run as a whole. The hold arrivals of the unit
-  constraints were taken again from the final layouts only for akb_bfn and
-  akb_train. The hold figure of ``hist_loop_cnt_p2`` is taken over from
-  akb_loop, which drives ``loop_id_p2``, without a measurement.
+* The units were laid out one by one (``make pnr-synth-<unit>
+  pnr-layout-<unit>``) and proved one by one (``make eqcheck-<unit>``), and
+  ``make pnr`` and ``make eqcheck`` were not run as one command. akb_hist
+  and akb_bfn fail their layout checks (Layout). The hold figure of
+  ``hist_loop_cnt_p2`` is taken over from akb_loop, which drives
+  ``loop_id_p2``, without a measurement of its own.
 * The bound checkers have no cover of two slots of one block that hit one
   loop entry, because no top-level run reaches that case and
   ``make coverage`` requires every cover to be hit. The assertions of the

@@ -83,7 +83,7 @@ built with Debian's `gcc-riscv64-unknown-elf` and
 
 ## 4. Unit layouts
 
-`make pnr` lays the design out unit by unit, because at some 580,000 cells
+`make pnr` lays the design out unit by unit, because at some 590,000 cells
 it is too large for one layout run. Each of the eleven units under
 `akb_top` is synthesized on its own into a flat netlist and then placed and
 routed on ASAP7 by the stock OpenROAD-flow-scripts flow with the router, at
@@ -103,35 +103,36 @@ is not laid out.
 
 The table gives each measured figure, its target and the make target and
 commit that measured it. The suite is 16 programs in one-hart mode. The
-figures of `make test` come from one `make test JOBS=4` on be55cbd, and those
-of `make coverage` from the data of that run.
+figures of `make test`, `make coverage`, `make formal` and `make mutants`
+come from one `.ci/run` on a clean clone of b5fc3cc, whose RTL and tests the
+later commits leave as they are.
 
 | Figure | Measured | Target | Make target, commit |
 |---|---|---|---|
-| Suite MPKI, BASE level | 26.10 (release 1.0: 26.97) | | `make test`, be55cbd |
-| Suite MPKI, LOOP level | 17.49, 33.0% below BASE (release 1.0: 17.42) | at least 20% below BASE | `make test`, be55cbd |
-| Blocks per prediction cycle, suite, BASE and LOOP levels | 1.625 and 1.581 | | `make test`, be55cbd |
-| Share of pairs with two blocks, suite, BASE and LOOP levels | 62.5% and 58.1% | | `make test`, be55cbd |
-| Blocks per prediction cycle, straight-line code and two-block loop in two halves, every level | 1.988 to 1.995 | at least 1.9 in these runs | `make test`, be55cbd |
-| Worst repair, execute redirect to next prediction, one hart | 5 cycles | at most 6 | `make test`, be55cbd |
-| Worst repair, two harts, full FTQ half reached | 5 cycles | at most 6 | `make test`, be55cbd |
-| Port conflicts, LOOP level (lost slots plus dropped jobs) | 1.543% of cycles (1.460% lost slots, 0.083% dropped jobs) | at most 3% | `make test`, be55cbd |
-| Port conflicts over the two-hart runs | 1.612% of cycles | none | `make test`, be55cbd |
-| Top-level runs | 128 of 130 passed, the 2 failing runs listed as known issues. Every unit testbench, the reset testbench and the register check passed | all pass | `make test`, be55cbd |
-| Line and branch coverage of the shipped RTL, cover properties | 2,454 of 2,455 lines (99.96%), 983 of 992 branches (99.1%), 163 of 163 cover properties hit | at least 90% each, all hit | `make coverage`, be55cbd |
-| Mutants | 30 of 30 rows in the count killed, none waived | at most 2 waived | `make mutants`, 3e6eb8a |
-| Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 5 to 20), 2 covers; none fails; simulation of the properties passed | every proof passes | `make formal`, 3e6eb8a |
-| Table state | 367,229 bits (44.83 KiB) | at most 48 KiB | `make synth`, be55cbd |
-| Table state in akb_bfn and akb_loop | 206,452 bits (25.20 KiB) | at most 32 KiB | `make synth`, be55cbd |
-| Whole design, all flops and macros | 436,044 bits (53.23 KiB) | | `make synth`, be55cbd |
-| Cells, registers, area | 572,094, 82,764, 95,229 um2 | | `make synth`, be55cbd |
-| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -87.1 ps, 1,274 failing endpoints | 0 or more | `make synth`, be55cbd |
-| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC) | 8 of 11. Every net routed, no router fault and no negative hold slack in all 11 | all 11 | `make pnr`, be55cbd with the constraints of f8b7f55 |
-| Hold buffers of akb_bfn (release 1.0: some 22,000) | 11,940 | | `make pnr-report`, be55cbd with the constraints of f8b7f55 |
-| Routed unit netlists proved equal to their RTL | 11 of 11, each within 1,800 s | all 11 | `make eqcheck`, be55cbd |
-| Top-level test on the synthesized netlist | `nqueens.LOOP` passed, 277,995 cycles, 1.905 blocks per issue cycle | passes with pairs | `make gate-top`, be55cbd |
-| Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, be55cbd |
-| Wall time of `.ci/run` | 54 min 2 s on 8 cores; not measured on 2 cores | 120 minutes on 2 cores | `.ci/run`, 3e6eb8a |
+| Suite MPKI, BASE level | 26.10 (release 1.0: 26.97) | | `make test`, b5fc3cc |
+| Suite MPKI, LOOP level | 17.49, 33.0% below BASE (release 1.0: 17.42) | at least 20% below BASE | `make test`, b5fc3cc |
+| Blocks per prediction cycle, suite, BASE and LOOP levels | 1.625 and 1.581 | | `make test`, b5fc3cc |
+| Share of pairs with two blocks, suite, BASE and LOOP levels | 62.5% and 58.1% | | `make test`, b5fc3cc |
+| Blocks per prediction cycle, straight-line code and two-block loop in two halves, every level | 1.988 to 1.995 | at least 1.9 in these runs | `make test`, b5fc3cc |
+| Worst repair, execute redirect to next prediction, one hart | 5 cycles | at most 6 | `make test`, b5fc3cc |
+| Worst repair, two harts, full FTQ half reached | 5 cycles over 169,644 repairs, 24 of 24 entries reached | at most 6 | `make test`, b5fc3cc |
+| Port conflicts, LOOP level (lost slots plus dropped jobs) | 1.543% of cycles (1.460% lost slots, 0.083% dropped jobs) | at most 3% | `make test`, b5fc3cc |
+| Port conflicts over the two-hart runs | 1.642% of cycles (1.583% lost slots, 0.059% dropped jobs) | none | `make test`, b5fc3cc |
+| Top-level runs | 143 runs, all passed, none listed as a known issue. Every unit testbench, the model unit tests, the reset testbench and the register check passed | all pass | `make test`, b5fc3cc |
+| Line and branch coverage of the shipped RTL, cover properties | 2,630 of 2,630 lines, 1,046 of 1,046 branches (one exclusion with its reason), 171 of 171 cover properties hit | at least 90% each, all hit | `make coverage`, b5fc3cc |
+| Mutants | 30 of 30 rows in the count killed, none waived | at most 2 waived | `make mutants`, b5fc3cc |
+| Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 5 to 20), 2 covers; none fails; simulation of the properties passed | every proof passes | `make formal`, b5fc3cc |
+| Table state | 368,149 bits (44.94 KiB) | at most 48 KiB | `make synth`, b5fc3cc |
+| Table state in akb_bfn and akb_loop | 207,372 bits (25.31 KiB) | at most 32 KiB | `make synth`, b5fc3cc |
+| Whole design, all flops and macros | 437,702 bits (53.43 KiB) | | `make synth`, b5fc3cc |
+| Cells, registers, area | 593,633, 84,422, 97,150 um2 | | `make synth`, b5fc3cc |
+| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -20.6 ps, 9 failing endpoints, all in akb_l0 (release commit: -87.1 ps, 1,274) | 0 or more | `make synth`, b5fc3cc |
+| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 9 of 11. Every net routed and no router fault in all 11. akb_hist misses BC hold by 3.6 ps, and the WC clock arrival of akb_bfn lies 10.1 ps from its row | all 11 | `make pnr-report`, cf76fe2 (akb_loop laid out on b5fc3cc, the other units on bdcd41e, whose RTL they share) |
+| Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 7,822, 9,488 and 10,801 (release commit: 25,802, 11,940 and 10,719) | | `make pnr-report`, cf76fe2 |
+| Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
+| Top-level test on the synthesized netlist | `nqueens.LOOP` passed, 277,995 cycles, 1.905 blocks per issue cycle | passes with pairs | `make gate-top`, b5fc3cc |
+| Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, b5fc3cc |
+| Wall time of `.ci/run` | 56 min 47 s on 8 cores at a load average of 10 to 25 from other work, 207 min of user and system time; not measured on 2 cores | 120 minutes on 2 cores | `.ci/run`, b5fc3cc |
 
 The per-program and per-hart figures, and the counts of the second block
 left out by cause and discarded in P1 and P3, are printed by `make test`.
@@ -147,26 +148,35 @@ listed in Arkabutla-BPU Verification (Checks not run).
 
 | Item | Reason |
 |---|---|
-| `make synth` misses 2.604 ns by 235.7 ps (2,064 failing endpoints) on 8ef3679, against 87.1 ps (1,274) on the release commit | The failing endpoints fall into three groups: 1,436 loop table entries from the key registers of akb_ctl through the loop-table write of a training job (worst -235.7 ps), 578 H_final bits of akb_hist from the P3 sums of akb_bfn (-128.1 ps) and 50 return-stack entries from the same sums (-87.2 ps). No failing endpoint lies on the P2 loop count read or the P3 loop select, and the P0 PC and FTQ-fed history groups of the release pass. The training half of akb_loop, the sums of akb_bfn and the H_final update of akb_hist did not change, and results move by tens of ps or more between runs for small text changes. The layout estimate that synthesis prints gives the clock 10 ps to spare. The unit layouts are timed on their own (Unit layouts) |
-| `pair_indirect.BASE` and `park_wait.2h.h0` fail and are listed in `dv/tests/known_issues.txt` (`make test`) | Their stimulus does not reach the required case with pairs: a committed pair whose blocks both end in a taken indirect jump at level BASE, and a parked restart block of hart 0 that waits for a commit of hart 1. Neither run has a model mismatch. `pair_indirect.BASE.seed54518` and `park_wait.2h.h0.at6000` reach the same cases with another seed and a later retire hold |
+| `make synth` misses 2.604 ns by 20.6 ps (9 failing endpoints, -180.5 ps in all, on b5fc3cc) | All nine are after-next valid bits of akb_l0 (`l0_an_valid_q[21]` to `[31]`), on one path from the registered commit entry (`l0_cmt_entry_q`) through a chain of some 30 gates of about 40 ps each. That chain was not read further. No loop table, H_final or return-stack endpoint fails. The release commit missed by 87.1 ps with 1,274 endpoints. A first round of cuts (P2 loop compare, training copy of the loop fields, return stack, P0 PC, credit and history paths) gave -154.4 ps with every failing endpoint in the loop-table write of a training job, and the pending write of the loop table then gave -20.6 ps. These were the two attempts of this release at the figure. The layout estimate that synthesis prints gives the clock 21 ps to spare, and the akb_l0 unit layout meets the clock (Unit layouts) |
+| The layouts of akb_hist and akb_bfn fail (`make pnr-report` on cf76fe2, units laid out one by one) | akb_hist misses hold at BC by 3.6 ps (total -4.2 ps) on paths that run straight from the keys (`ctl_key0`, `ctl_key1`) to the outputs `hist_w1d_row_p1` and `hist_w1d_row_rt`. Their input and output hold budgets are set apart, so these paths must carry some 266 ps at BC. An entry of `hold_through` for the two outputs was not tried. The reference clock arrival of akb_bfn at WC lies 10.1 ps from its row, against a limit of 10 ps, with every slack positive, and a new row would make four neighbours stale. The row of akb_hist moves with its own clock tree from one layout to the next (334, 319.5, 309.9 and, in a trial, 290.7 ps at WC). Nine units pass, every net is routed with no router fault in all eleven, and all eleven routed netlists are proved equal to their RTL |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
 | An L0 record may write an after-next PC into an entry that the other hart has rewritten | It costs a wrong prediction only |
-| akb_l0 keeps a lane 1 bypass for two lanes with one PC, which a legal pair cannot have | The bypass serves only illegal pairs, against which the checkers assert |
-| A held FIRST part whose SECOND is discarded can wait without bound while a retire forms a job in every cycle | The part forms its job in the first cycle without a retire job, and the design does not bound that wait |
 | The L0 commit search takes the hart and key match registered in P3 | This holds only while no key changes with a non-blank block on the commit bus. The drain rule ensures that, because a key changes only after the pipeline, the park registers and the FTQ hold no non-blank block. The L0 checker asserts it (`ap_key_held_cmt`), and no run writes a key at the end of a drain on purpose beyond `drain_edge.2h` |
 | The FTQ reads the retire entries one cycle ahead into registers, which repeat the commit and correction writes of akb_ftq_store | A new write source of the entries that is not repeated there would leave the registered copy stale |
-| The loop fields of the oldest training job and their one-hot ids are held in registers without reset | Before the first job after reset they differ from the job store, while no loop training is valid. Their assertions check only training slots |
+| The loop fields of the oldest training job and their one-hot ids are held in registers without reset, in akb_train and in the copy of akb_loop beside its hashes and slot compares | Before the first job after reset they differ from the job store, while no loop training is valid. Their assertions check only training slots. The loop checker compares the copy of akb_loop with the fields of akb_train in every cycle (`ap_train_copy`) |
+| The skid register holds one retire, and a retire job that met a full skid register in a cycle in which a held part creates its job would be lost | That needs a hart to retire a job while its part is held, which the FTQ order rules out. The checker asserts it (`ap_skid_room`, `ap_skid_once`) and `akb_train.jobs` shows it to depth 18 with an FTQ of 4 entries, but no unbounded proof covers it |
+| The ghost queue of the training checker identifies a job by the block PCs of its lanes | Two jobs of one hart with the same PCs in swapped order would pass `ap_job_order` and `ap_job_pair` |
+| The loop sets and tags of akb_loop are hashed with the key of the cycle before the commit | They equal those of the commit only because a key changes at the end of a drain, after a cycle in which no job is held or built. The loop checker asserts that no key changes in a cycle with a loop commit (`ap_train_key`) |
+| The loop table is written one cycle after its training commit, from a pending write that the P2 compare and the next job read under the table | The flags that say which entries of the next readers the pending write holds are worked out at the commit, so they are exact only while the table clock runs in the cycle after a commit. It does, because the drain that leaves LOOP level ends only with the update buffer empty. The loop checker asserts it (`ap_pend_clock`) and compares the table under the pending write with a shadow table written at the commit in every cycle (`ap_view_table`, `ap_look_view`, `ap_base_view`) |
+| rtl/akb_loop.v has 1,212 lines, past the split of about 600 lines of logic that the house style asks for | It holds the table, the P1 to P3 lookup, the pending write and the four-slot training chain. The split into a lookup and a training file was left, because the file was laid out and proved as it stands |
+| The first-hit filter of a pair between two slots of one block is reached by no run | The loop set hashes the slot offset, so two slots of one block never share a set and only a slot of B can be filtered by one of A. `loop_alias.pair` and `loop_alias.2h.keyed` reach that case. The filter within one block is checked only by a model unit test on a block built by hand |
+| The harness bound on the wait of an A-alone job (`--orphan-bound`) can no longer fail | It counts the cycles in which the model's count of retire jobs moved into the skid register rises, which happens at most once per discard. The two-cycle bound is checked by the model, which fails a run with a later job, and by the training checker (`make test`, `held_part_busy_retire.2h`) |
+| A-alone jobs of both harts in one cycle are reached by no top-level run (`orphan_both`) | A flush-all is an execute redirect, and the execute port carries one per cycle, so both parts are never discarded in one cycle at the ports. The design handles the case (hart 0 in the discard cycle, hart 1 in the next), and only the training testbench and proof drive it |
+| The model and the design differ on a CTRL write that changes the hart mode and sets re-initialize at once | The design applies the new mode when the drain ends and then sweeps, as Arkabutla-BPU Interface (Registers) gives it. The model takes the sweep as part of the drain and expects no prediction until the sweep ends (seen on a two-hart run of `syn_region` and `syn_correlated`, seed 3541, with CTRL 0x10002 written at cycle 5,000, where the design issued hart 0 at cycle 5,023). No run of the suite makes this write, and the model was not changed |
+| `pair_indirect.BASE` runs on the directed loop `dir_ind_pair`, no longer on `interp_goto` | The run on `interp_goto` at BASE never reached its case with its seed. The case is reached by construction on the directed loop, and `pair_indirect.BASE.seed54518` keeps `interp_goto` at BASE with the seed that reaches it |
+| The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
+| `apb_counts` reaches a THRESHOLD read in the cycle of its change only once (`make test`) | The run reaches it on its fixed seed, with little margin, and a change of the training order could leave the count at zero, which fails the run |
+| The statistical corrector (later work of the requirements) is not built | The closure of the pair design came first, and the corrector was not started |
 | The runner selects the runs of `ONLY` by name and drops an unknown name without a message (`make -f dv/dv.mk test ONLY=...`) | A mistyped name runs nothing and reports nothing for it. `make test` runs the whole list and is not affected |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
-| The unit layout figures of Measured results predate the move of the loop trip compare to P2 | After it, akb_hist, akb_loop, akb_pipe and akb_bfn were laid out again one at a time (`make pnr-synth-<unit> pnr-layout-<unit>`, then `pnr_report.py` on the four, constraints of 277eed9) and pass at WC and BC: WC setup 29.5, 58.9, 23.3 and 4.6 ps, BC setup 359.0, 156.7, 153.1 and 160.2 ps, no negative hold slack. akb_bfn now needs 17,613 hold buffers. The routed netlists of the four were proved equal to their RTL again (`make eqcheck-<unit>`). The other seven units, `make pnr` and `make eqcheck` as a whole were not run again |
-| akb_bfn, akb_train and akb_ftq need 11,940, 25,802 and 10,719 hold buffers (`make pnr-report`) | The hold arrivals of the unit constraints are fast-corner figures, and a port delay applies at both corners, so at WC a reader pads for a driver that changes much later there. Release 1.0 needed some 22,000 in akb_bfn |
 | The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing (`make gate`) | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run reads SDF |
 | The gate-level top-level test compares at the ports only, on one test with one seed (`make gate-top`) | The netlist has no probes, so the model takes the internal events from a recorded RTL run of the same test |
 | The whole netlist is not proved equal to the RTL (`make eqcheck`) | The equivalence check runs unit by unit. The glue of akb_top (reset synchronizer, clock gates, wiring between the units) is covered only by the gate-level runs |
 | In akb_bfn and akb_loop the equivalence check does not judge pulses or crossings between `clk` and `clk_tables` (`make eqcheck`) | The checker needs its control rule off with two clock inputs |
 | No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
-| `.ci/run` is not expected to finish within 120 minutes on 2 cores (`.ci/run` on 3e6eb8a) | On 8 cores it took 54 min 2 s of wall time and 302 min of user and system time, most of it the top-level suite, the proofs (4,066 s of CPU) and the mutants (3,663 s). Two cores cannot run that in under about 150 minutes. No 2-core run was made, and the suite, proofs and mutant runs were not cut to fit |
+| `.ci/run` is not expected to finish within 120 minutes on 2 cores (`.ci/run` on b5fc3cc) | On 8 cores it took 56 min 47 s of wall time (lint 47 s, elab 2 s, test 2,231 s, coverage 5 s, formal 624 s, mutants 489 s) and 207 min of user and system time, while unit layouts, equivalence proofs and a second run of the proofs and mutants shared the machine (load average 10 to 25). That is near twice the half hour that the requirements aim at. Two cores cannot run 207 CPU minutes in under about 105 minutes, which leaves little margin under the limit. No 2-core run was made, and the suite, proofs and mutant runs were not cut to fit |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
