@@ -91,6 +91,7 @@ module akb_l0 (
   wire    [           PC_W-1:0] l0_an_pc_q     [0:ENTRIES-1];
   reg     [        ENTRIES-1:0] l0_valid_q;
   reg     [        ENTRIES-1:0] l0_an_valid_q;
+  wire    [        ENTRIES-1:0] l0_an_live;
   reg     [          LRU_W-1:0] l0_lru_q;
   reg     [      AKB_HARTS-1:0] l0_rec_valid_q;
   reg     [AKB_HARTS*IDX_W-1:0] l0_rec_idx_q;
@@ -294,7 +295,7 @@ module akb_l0 (
             | (l0_entry_q[i][LE_NEXT_LSB+:PC_W] & {PC_W{l0_match_p0[l*ENTRIES+i]}});
         l0_an_mux_p0[l*PC_W+:PC_W] = l0_an_mux_p0[l*PC_W+:PC_W]
             | (l0_an_pc_q[i] & {PC_W{l0_match_p0[l*ENTRIES+i]}});
-        l0_an_hit_p0[l] = l0_an_hit_p0[l] | (l0_an_valid_q[i] & l0_match_p0[l*ENTRIES+i]);
+        l0_an_hit_p0[l] = l0_an_hit_p0[l] | (l0_an_live[i] & l0_match_p0[l*ENTRIES+i]);
         l0_hit_entry_p0[l*LE_W+:LE_W] = l0_hit_entry_p0[l*LE_W+:LE_W]
             | (l0_entry_q[i] & {LE_W{l0_match_p0[l*ENTRIES+i] & l0_lookup_p0[l]}});
         l0_hit_idx_p0[l*IDX_W+:IDX_W] = l0_hit_idx_p0[l*IDX_W+:IDX_W]
@@ -523,9 +524,7 @@ module akb_l0 (
   wire [ENTRIES-1:0] l0_victim_hot0_p4 = l0_lru_q[0] ? {l0_hot_hi_p4, {HALF{1'b0}}}
                                                    : {{HALF{1'b0}}, l0_hot_lo_p4};
   wire [IDX_W-1:0] l0_wr_idx0_p4 = l0_hit0_p4 ? l0_idx0_p4 : l0_victim0_p4;
-  wire             l0_an_clear0_p4 = l0_wr0_p4
-                                   & (~l0_same0_p4
-                                      | (l0_step0_p4[LE_NEXT_LSB+:PC_W] != l0_old_next0_p4));
+  wire l0_keep0_p4 = l0_same0_p4 & (l0_step0_p4[LE_NEXT_LSB+:PC_W] == l0_old_next0_p4);
 
   // ===========================================================================
   // Lane 1 update
@@ -589,7 +588,6 @@ module akb_l0 (
                                  : l0_wr_idx0_p4[IDX_W-1] ? {1'b0, l0_victim_lo_p4}
                                  : {1'b1, l0_victim_hi_p4};
   wire [IDX_W-1:0] l0_wr_idx1_p4 = l0_hit1_p4 ? l0_idx1_p4 : l0_victim1_p4;
-  wire l0_an_clear1_p4 = l0_wr1_p4 & ~l0_keep1_p4;
   wire [LRU_W-1:0] l0_lru1_p4 = l0_wr1_p4 ? l0_touch_of(l0_lru0_p4, l0_wr_idx1_p4) : l0_lru0_p4;
 
   // ===========================================================================
@@ -653,24 +651,48 @@ module akb_l0 (
     end
   end
 
-  // The last of the four steps that names an entry sets its after-next valid
+  // ===========================================================================
+  // After-next valid
+  // ===========================================================================
+  // A lane's after-next clear waits on its counter step, whose next PC runs
+  // through the region increment and a 47-bit compare. The clears are
+  // therefore registered as the written entries and the keep flags and
+  // applied one cycle later. l0_an_live gives the P0 lookup and the next
+  // update the bits with those clears applied. The sets of a cycle go into
+  // l0_an_valid_q at once, and a lane 0 clear is masked where lane 1's
+  // record write sets the entry again, so the result equals the four steps
+  // in their order.
+  reg [ENTRIES-1:0] l0_an_clr0_q;
+  reg [ENTRIES-1:0] l0_an_clr1_q;
+  reg l0_an_keep0_q;
+  reg l0_an_keep1_q;
+
+  wire [ENTRIES-1:0] l0_an_drop = (l0_an_clr1_q & {ENTRIES{~l0_an_keep1_q}})
+                                | (l0_an_clr0_q & {ENTRIES{~l0_an_keep0_q}});
+  assign l0_an_live = l0_an_valid_q & ~l0_an_drop;
+
+  wire [ENTRIES-1:0] l0_an_hot_set0_p4 = l0_rec_hot_p4 & {ENTRIES{l0_an_set0_p4}};
+  wire [ENTRIES-1:0] l0_an_hot_set1_p4 = l0_rec_hot0_p4 & {ENTRIES{l0_an_set1_p4}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l0_an_valid_q <= {ENTRIES{1'b0}};
+      l0_an_clr0_q  <= {ENTRIES{1'b0}};
+      l0_an_clr1_q  <= {ENTRIES{1'b0}};
+      l0_an_keep0_q <= 1'b0;
+      l0_an_keep1_q <= 1'b0;
     end else if (ctl_sweep) begin
       l0_an_valid_q <= {ENTRIES{1'b0}};
+      l0_an_clr0_q  <= {ENTRIES{1'b0}};
+      l0_an_clr1_q  <= {ENTRIES{1'b0}};
+      l0_an_keep0_q <= 1'b0;
+      l0_an_keep1_q <= 1'b0;
     end else begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (l0_an_clear1_p4 && l0_wr_hot1_p4[i]) begin
-          l0_an_valid_q[i] <= 1'b0;
-        end else if (l0_an_set1_p4 && l0_rec_hot0_p4[i]) begin
-          l0_an_valid_q[i] <= 1'b1;
-        end else if (l0_an_clear0_p4 && l0_wr_hot0_p4[i]) begin
-          l0_an_valid_q[i] <= 1'b0;
-        end else if (l0_an_set0_p4 && l0_rec_hot_p4[i]) begin
-          l0_an_valid_q[i] <= 1'b1;
-        end
-      end
+      l0_an_valid_q <= l0_an_live | l0_an_hot_set0_p4 | l0_an_hot_set1_p4;
+      l0_an_clr0_q  <= l0_wr_hot0_p4 & ~l0_an_hot_set1_p4;
+      l0_an_clr1_q  <= l0_wr_hot1_p4;
+      l0_an_keep0_q <= l0_keep0_p4;
+      l0_an_keep1_q <= l0_keep1_p4;
     end
   end
 

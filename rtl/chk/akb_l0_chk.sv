@@ -47,6 +47,19 @@ module akb_l0_chk #(
     input logic [       4:0] l0_victim1_p4,
     input logic [      31:0] l0_valid_q,
     input logic [      31:0] l0_an_valid_q,
+    input logic [      31:0] l0_an_live,
+    input logic [      31:0] l0_an_clr0_q,
+    input logic [      31:0] l0_an_clr1_q,
+    input logic              l0_an_keep0_q,
+    input logic              l0_an_keep1_q,
+    input logic [      31:0] l0_wr_hot0_p4,
+    input logic [      31:0] l0_wr_hot1_p4,
+    input logic              l0_keep0_p4,
+    input logic              l0_keep1_p4,
+    input logic              l0_an_set0_p4,
+    input logic              l0_an_set1_p4,
+    input logic [      31:0] l0_rec_hot_p4,
+    input logic [      31:0] l0_rec_hot0_p4,
     input logic [      30:0] l0_lru_q,
     input logic [       1:0] l0_rec_valid_q
 );
@@ -183,8 +196,60 @@ module akb_l0_chk #(
 
   ap_sweep_clears :
   assert property (ctl_sweep |=> l0_valid_q == 32'd0 && l0_lru_q == 31'd0 && l0_an_valid_q == 32'd0
-                                 && l0_rec_valid_q == 2'b00)
+                                 && l0_rec_valid_q == 2'b00 && l0_an_clr0_q == 32'd0
+                                 && l0_an_clr1_q == 32'd0)
   else $error("sweep left L0 state");
+
+  // ---------------------------------------------------------------------------
+  // Pending after-next clears
+  // ---------------------------------------------------------------------------
+  // Reference after-next valid bits, written by the four steps of a commit in
+  // their order in the cycle of the commit
+  logic [31:0] chk_an_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_an_valid_q <= 32'd0;
+    end else if (ctl_sweep) begin
+      chk_an_valid_q <= 32'd0;
+    end else begin
+      for (int i = 0; i < 32; i++) begin
+        if (l0_wr_hot1_p4[i] && !l0_keep1_p4) begin
+          chk_an_valid_q[i] <= 1'b0;
+        end else if (l0_an_set1_p4 && l0_rec_hot0_p4[i]) begin
+          chk_an_valid_q[i] <= 1'b1;
+        end else if (l0_wr_hot0_p4[i] && !l0_keep0_p4) begin
+          chk_an_valid_q[i] <= 1'b0;
+        end else if (l0_an_set0_p4 && l0_rec_hot_p4[i]) begin
+          chk_an_valid_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  wire [31:0] chk_an_drop = (l0_an_clr0_q & {32{!l0_an_keep0_q}})
+                          | (l0_an_clr1_q & {32{!l0_an_keep1_q}});
+
+  ap_an_live :
+  assert property (l0_an_live == chk_an_valid_q)
+  else
+    $error("after-next valid bits %h differ from the ordered steps %h", l0_an_live, chk_an_valid_q);
+
+  ap_an_live_entry :
+  assert property ((l0_an_live & ~l0_valid_q) == 32'd0)
+  else $error("after-next PC live on an invalid entry");
+
+  ap_an_clr_one :
+  assert property ($onehot0(l0_an_clr0_q) && $onehot0(l0_an_clr1_q))
+  else $error("pending after-next clear of several entries in one lane");
+
+  ap_an_clr_written :
+  assert property (((l0_an_clr0_q | l0_an_clr1_q) & ~l0_valid_q) == 32'd0)
+  else $error("pending after-next clear of an entry that is not valid");
+
+  ap_an_clr_lanes :
+  assert property ((l0_an_clr0_q & l0_an_clr1_q) == 32'd0)
+  else $error("both lanes hold a pending after-next clear of one entry");
 
   for (genvar h = 0; h < 2; h++) begin : g_record
     ap_redirect_clears :
@@ -205,5 +270,11 @@ module akb_l0_chk #(
   cover property (&l0_valid_q);
   cp_alloc_full :
   cover property ((&l0_valid_q) && l0_wr0_p4 && !l0_hit0_p4);
+  cp_an_clr_kept :
+  cover property (|(l0_an_clr0_q | l0_an_clr1_q) && (l0_an_keep0_q || l0_an_keep1_q));
+  cp_an_clr_live :
+  cover property (|(l0_an_valid_q & chk_an_drop));
+  cp_an_clr_lookup :
+  cover property (|({chk_an_drop, chk_an_drop} & l0_match_p0) && l0_hit_p0 != 2'b00);
 
 endmodule
