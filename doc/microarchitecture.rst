@@ -544,6 +544,11 @@ wins. A record keeps its entry index even when the other hart rewrites that
 entry, so an after-next PC can land in an unrelated entry, which costs only
 a wrong prediction.
 
+An after-next clear waits for the counter step of its lane, so the L0
+writes the clears of an update one cycle after the rest of it. The P0
+lookup and the next update read the valid bits with those clears applied,
+so a lookup from the second cycle after the commit on sees the whole update.
+
 Branch status table
 -------------------
 
