@@ -722,6 +722,12 @@ three layouts for akb_hist, akb_train, akb_l0, akb_ras, akb_ind, akb_ctl
 and akb_loop. In every unit every net is routed, the router left no fault
 and every port bit has a minimum and a maximum delay. Slacks are in ps, and
 the last column gives the hold buffers of the release commit be55cbd.
+akb_l0 was laid out once more on 67b3f5a, which writes its after-next clears
+a cycle late, and its row gives that layout. Its reference pin is now
+``l0_an_clr0_q[0]``. The early and reference arrivals (188.0 and 193.3 ps at
+WC, 110.2 and 114.2 ps at BC) lie within the tolerance of its row (196 and
+202 ps, 115 and 120 ps). On cf76fe2 it had 32.9 ps of WC setup slack and
+12.6 ps of BC hold slack.
 
 =========  ========  =======  ========  =======  ======  ============  =======  ======
 Unit       WC setup  WC hold  BC setup  BC hold  Cells   Hold buffers  Release  Result
@@ -730,7 +736,7 @@ akb_hist   15.7      52.9     327.0     -3.6     259623  7854          3634     
 akb_ftq    14.6      82.0     177.7     12.3     130209  10801         10719    Pass
 akb_train  81.8      22.9     388.9     2.3      152877  7822          25802    Pass
 akb_bfn    9.3       7.2      207.5     0.3      59910   9488          11940    Fail
-akb_l0     32.9      61.2     195.4     12.6     69932   3005          3207     Pass
+akb_l0     43.8      61.6     201.4     16.3     71245   2995          3207     Pass
 akb_ras    137.1     57.9     454.6     29.2     24839   18            22       Pass
 akb_loop   41.9      28.2     141.6     16.4     27178   146           60       Pass
 akb_pipe   10.7      15.0     147.9     0.2      18840   1245          1981     Pass
@@ -776,14 +782,16 @@ The table gives the result and wall time of each unit from
 ``make eqcheck-<unit>`` on the routed netlists of Layout, with the report of
 ``make eqcheck-report`` on cf76fe2. Every unit was proved within the default
 limit of 1,800 s. The units ran beside the layouts, at a load average of 11
-to 26 on eight cores, so the times are only a guide.
+to 26 on eight cores, so the times are only a guide. The row of akb_l0 gives
+its proof of the layout of 67b3f5a (Layout), at a load average of about 31,
+and its proof on cf76fe2 took 469 s.
 
 =========  ======================
 Unit       Result, wall time
 =========  ======================
 akb_ctl    Proved, 2 s
 akb_pipe   Proved, 8 s
-akb_l0     Proved, 469 s
+akb_l0     Proved, 761 s
 akb_btb    Proved, 28 s
 akb_bfn    Proved, 16 s
 akb_loop   Proved, 16 s
