@@ -104,8 +104,10 @@ is not laid out.
 The table gives each measured figure, its target and the make target and
 commit that measured it. The suite is 16 programs in one-hart mode. The
 figures of `make test`, `make coverage`, `make formal` and `make mutants`
-come from one `.ci/run` on a clean clone of b5fc3cc, whose RTL and tests the
-later commits leave as they are.
+come from one `.ci/run` on a clean clone of b5fc3cc. The later commits
+leave its tests as they are and change its RTL only in the after-next clear
+of akb_l0 (67b3f5a). Those four targets were not run in full on that commit,
+and the rows of `make synth` come from it.
 
 | Figure | Measured | Target | Make target, commit |
 |---|---|---|---|
@@ -122,14 +124,14 @@ later commits leave as they are.
 | Line and branch coverage of the shipped RTL, cover properties | 2,630 of 2,630 lines, 1,046 of 1,046 branches (one exclusion with its reason), 171 of 171 cover properties hit | at least 90% each, all hit | `make coverage`, b5fc3cc |
 | Mutants | 30 of 30 rows in the count killed, none waived | at most 2 waived | `make mutants`, b5fc3cc |
 | Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 5 to 20), 2 covers; none fails; simulation of the properties passed | every proof passes | `make formal`, b5fc3cc |
-| Table state | 368,149 bits (44.94 KiB) | at most 48 KiB | `make synth`, b5fc3cc |
-| Table state in akb_bfn and akb_loop | 207,372 bits (25.31 KiB) | at most 32 KiB | `make synth`, b5fc3cc |
-| Whole design, all flops and macros | 437,702 bits (53.43 KiB) | | `make synth`, b5fc3cc |
-| Cells, registers, area | 593,633, 84,422, 97,150 um2 | | `make synth`, b5fc3cc |
-| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -20.6 ps, 9 failing endpoints, all in akb_l0 (release commit: -87.1 ps, 1,274) | 0 or more | `make synth`, b5fc3cc |
-| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 9 of 11. Every net routed and no router fault in all 11. akb_hist misses BC hold by 3.6 ps, and the WC clock arrival of akb_bfn lies 10.1 ps from its row | all 11 | `make pnr-report`, cf76fe2 (akb_loop laid out on b5fc3cc, the other units on bdcd41e, whose RTL they share) |
+| Table state | 368,215 bits (44.95 KiB) | at most 48 KiB | `make synth`, 67b3f5a |
+| Table state in akb_bfn and akb_loop | 207,372 bits (25.31 KiB) | at most 32 KiB | `make synth`, 67b3f5a |
+| Whole design, all flops and macros | 437,768 bits (53.44 KiB) | | `make synth`, 67b3f5a |
+| Cells, registers, area | 586,611, 84,488, 96,826 um2 | | `make synth`, 67b3f5a |
+| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -122.2 ps, 52 failing endpoints, all in akb_loop. The worst endpoint of akb_l0 has 117.6 ps to spare, timed on the same netlist (b5fc3cc: -20.6 ps, 9 endpoints, all in akb_l0. Release commit: -87.1 ps, 1,274) | 0 or more | `make synth`, 67b3f5a |
+| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 9 of 11. Every net routed and no router fault in all 11. akb_hist misses BC hold by 3.6 ps, and the WC clock arrival of akb_bfn lies 10.1 ps from its row | all 11 | `make pnr-report`, cf76fe2 (akb_l0 laid out again on 67b3f5a, where it passes, akb_loop on b5fc3cc, the other units on bdcd41e, whose RTL they share) |
 | Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 7,822, 9,488 and 10,801 (release commit: 25,802, 11,940 and 10,719) | | `make pnr-report`, cf76fe2 |
-| Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
+| Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2, and 67b3f5a for akb_l0 (761 s) |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` passed, 277,995 cycles, 1.905 blocks per issue cycle | passes with pairs | `make gate-top`, b5fc3cc |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, b5fc3cc |
 | Wall time of `.ci/run` | 56 min 47 s on 8 cores at a load average of 10 to 25 from other work, 207 min of user and system time; not measured on 2 cores | 120 minutes on 2 cores | `.ci/run`, b5fc3cc |
@@ -148,7 +150,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 
 | Item | Reason |
 |---|---|
-| `make synth` misses 2.604 ns by 20.6 ps (9 failing endpoints, -180.5 ps in all, on b5fc3cc) | All nine are after-next valid bits of akb_l0 (`l0_an_valid_q[21]` to `[31]`), on one path from the registered commit entry (`l0_cmt_entry_q`) through a chain of some 30 gates of about 40 ps each. That chain was not read further. No loop table, H_final or return-stack endpoint fails. The release commit missed by 87.1 ps with 1,274 endpoints. A first round of cuts (P2 loop compare, training copy of the loop fields, return stack, P0 PC, credit and history paths) gave -154.4 ps with every failing endpoint in the loop-table write of a training job, and the pending write of the loop table then gave -20.6 ps. These were the two attempts of this release at the figure. The layout estimate that synthesis prints gives the clock 21 ps to spare, and the akb_l0 unit layout meets the clock (Unit layouts) |
+| `make synth` misses 2.604 ns by 122.2 ps (52 failing endpoints, -4,300 ps in all, on 67b3f5a) | All 52 lie in the loop-table write of a training job in akb_loop (`loop_rec_way_tr`, `loop_rec_look_p2`, `loop_pend_src_tr`, `loop_set_way_tr`, `loop_set_at_tr`, `loop_set_look_p2`, `loop_pend_conf_tr`), on paths from `loop_pend_tag_tr`. The RTL of akb_loop is that of b5fc3cc, where its worst endpoint had 6.0 ps to spare. Synthesis trades for area all the time that its layout estimate leaves (that estimate gives the clock 7 ps to spare, 21 ps on b5fc3cc), and the change of akb_l0 drew the cells of the whole design anew (586,611 cells against 593,633), so the loop write lost some 128 ps with no change of its own. On b5fc3cc the nine failing endpoints were after-next valid bits of akb_l0. Their path ran through the 43-bit region increment of lane 1's commit PC, which synthesis built as a ripple chain, the next PC of the counter step and its compare with the stored next PC, and then the lane 1 clear. It did not pass through lane 0's search. The L0 now writes the after-next clears one cycle later (Arkabutla-BPU Microarchitecture, L0 update), and its worst endpoint, an after-next PC write, has 117.6 ps to spare on the netlist of 67b3f5a. The akb_l0 unit layout of 67b3f5a meets setup and hold at WC and BC (Unit layouts). The release commit missed by 87.1 ps with 1,274 endpoints. A first round of cuts (P2 loop compare, training copy of the loop fields, return stack, P0 PC, credit and history paths) gave -154.4 ps with every failing endpoint in the loop-table write of a training job, and the pending write of the loop table then gave -20.6 ps |
 | The layouts of akb_hist and akb_bfn fail (`make pnr-report` on cf76fe2, units laid out one by one) | akb_hist misses hold at BC by 3.6 ps (total -4.2 ps) on paths that run straight from the keys (`ctl_key0`, `ctl_key1`) to the outputs `hist_w1d_row_p1` and `hist_w1d_row_rt`. Their input and output hold budgets are set apart, so these paths must carry some 266 ps at BC. An entry of `hold_through` for the two outputs was not tried. The reference clock arrival of akb_bfn at WC lies 10.1 ps from its row, against a limit of 10 ps, with every slack positive, and a new row would make four neighbours stale. The row of akb_hist moves with its own clock tree from one layout to the next (334, 319.5, 309.9 and, in a trial, 290.7 ps at WC). Nine units pass, every net is routed with no router fault in all eleven, and all eleven routed netlists are proved equal to their RTL |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
@@ -161,6 +163,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The ghost queue of the training checker identifies a job by the block PCs of its lanes | Two jobs of one hart with the same PCs in swapped order would pass `ap_job_order` and `ap_job_pair` |
 | The loop sets and tags of akb_loop are hashed with the key of the cycle before the commit | They equal those of the commit only because a key changes at the end of a drain, after a cycle in which no job is held or built. The loop checker asserts that no key changes in a cycle with a loop commit (`ap_train_key`) |
 | The loop table is written one cycle after its training commit, from a pending write that the P2 compare and the next job read under the table | The flags that say which entries of the next readers the pending write holds are worked out at the commit, so they are exact only while the table clock runs in the cycle after a commit. It does, because the drain that leaves LOOP level ends only with the update buffer empty. The loop checker asserts it (`ap_pend_clock`) and compares the table under the pending write with a shadow table written at the commit in every cycle (`ap_view_table`, `ap_look_view`, `ap_base_view`) |
+| The after-next valid register of the L0 (`l0_an_valid_q`) lags the clears of the last update by one cycle | The P0 lookup and the next update read `l0_an_live`, which applies the pending clears (`l0_an_clr0_q`, `l0_an_clr1_q` and their keep flags). A new reader of `l0_an_valid_q` would see bits that an update has cleared. The L0 checker compares `l0_an_live` in every cycle with bits written by the four steps in their order (`ap_an_live`). That reference takes the keep flags and written entries from the design, so the keep decision itself is checked only by the model at the ports |
 | rtl/akb_loop.v has 1,212 lines, past the split of about 600 lines of logic that the house style asks for | It holds the table, the P1 to P3 lookup, the pending write and the four-slot training chain. The split into a lookup and a training file was left, because the file was laid out and proved as it stands |
 | The first-hit filter of a pair between two slots of one block is reached by no run | The loop set hashes the slot offset, so two slots of one block never share a set and only a slot of B can be filtered by one of A. `loop_alias.pair` and `loop_alias.2h.keyed` reach that case. The filter within one block is checked only by a model unit test on a block built by hand |
 | The harness bound on the wait of an A-alone job (`--orphan-bound`) can no longer fail | It counts the cycles in which the model's count of retire jobs moved into the skid register rises, which happens at most once per discard. The two-cycle bound is checked by the model, which fails a run with a later job, and by the training checker (`make test`, `held_part_busy_retire.2h`) |
