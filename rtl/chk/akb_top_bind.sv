@@ -16,7 +16,7 @@ bind akb_top akb_top_chk u_akb_top_chk (
     .hist_base_we    ({u_hist.g_hart[1].hist_base_we, u_hist.g_hart[0].hist_base_we}),
     .hist_final_we   ({u_hist.g_hart[1].hist_final_we, u_hist.g_hart[0].hist_final_we}),
     .hist_final_cnt_q(u_hist.hist_final_cnt_q),
-    .loop_trip_sel_p2(u_loop.loop_trip_sel_p2),
+    .loop_trip_sel_p2(u_loop.u_look.loop_trip_sel_p2),
     .loop_hit_p3     (loop_hit_p3),
     .loop_id_p3      (loop_id_p3),
     .loop_dir_p3     (loop_dir_p3),
