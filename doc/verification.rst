@@ -752,6 +752,31 @@ arrival of akb_hist moves with its own row (334, 319.5 and 309.9 ps at WC in
 its layouts), so the rows do not settle in one pass. The layouts ran on
 eight cores at a load average of 11 to 26.
 
+After akb_loop was split into its table, lookup and training files, its
+layout was made again on 7bde75d with ``make pnr-synth-akb_loop
+pnr-layout-akb_loop PNR_CORES=2`` and read with ``make pnr-report``. The
+table gives its figures. Synthesis gave the same cell, register and area
+counts as before the split. The reference pin is now
+``u_look.loop_dir_p3_q[0]``, and its arrival lies 6.9 ps (WC) and 3.2 ps
+(BC) from the row of the constraints, inside the tolerance, so the row was
+left as it is.
+
+=========  ========  =======  ========  =======  ======  ============  ======
+Unit       WC setup  WC hold  BC setup  BC hold  Cells   Hold buffers  Result
+=========  ========  =======  ========  =======  ======  ============  ======
+akb_loop   36.4      25.1     137.5     14.6     27109   88            Pass
+=========  ========  =======  ========  =======  ======  ============  ======
+
+The next table gives the clock arrivals of that layout in ps, beside the
+row of the constraints.
+
+======  =====  =========  =========  =========  =====
+Corner  Early  Early row  Reference  Ref. row   Late
+======  =====  =========  =========  =========  =====
+WC      81.7   92         86.1       93         153.3
+BC      53.4   58         55.8       59         95.3
+======  =====  =========  =========  =========  =====
+
 Netlists
 ========
 
@@ -793,6 +818,10 @@ akb_hist   Proved, 216 s
 akb_ftq    Proved, 1,586 s
 akb_train  Proved, 546 s
 =========  ======================
+
+The routed akb_loop netlist of the layout made after the split of akb_loop
+(Layout) was proved equal to the RTL of 7bde75d by ``make eqcheck-akb_loop``
+in 40 s.
 
 akb_ftq took 88% of the limit, so on a more loaded machine it may run out
 of it. A fault planted as a deliberate test bug in
