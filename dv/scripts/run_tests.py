@@ -496,6 +496,9 @@ def main():
         t.setdefault("seed", zlib.crc32(t["name"].encode()) & 0xffff)
     if args.only:
         wanted = set(args.only.split(","))
+        unknown = sorted(wanted - {t["name"] for t in tests})
+        if unknown:
+            sys.exit(f"run_tests.py: no run named {', '.join(map(repr, unknown))} in ONLY")
         tests = [t for t in tests if t["name"] in wanted]
 
     results = {}

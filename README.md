@@ -170,7 +170,6 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
 | `apb_counts` reaches a THRESHOLD read in the cycle of its change only once (`make test`) | The run reaches it on its fixed seed, with little margin, and a change of the training order could leave the count at zero, which fails the run |
 | The statistical corrector (later work of the requirements) is not built | The closure of the pair design came first, and the corrector was not started |
-| The runner selects the runs of `ONLY` by name and drops an unknown name without a message (`make -f dv/dv.mk test ONLY=...`) | A mistyped name runs nothing and reports nothing for it. `make test` runs the whole list and is not affected |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
 | The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing (`make gate`) | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run reads SDF |
