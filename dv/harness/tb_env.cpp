@@ -327,12 +327,17 @@ void Env::drive(PortIn& in, bool ready) {
     // Hart-mode change requested: CTRL write keeping the other fields
     if (mode_phase_ == 0 && mode_next_ < opt_.mode_changes.size() && cyc_ >= opt_.mode_changes[mode_next_] &&
         first_ready_seen_ && !hart_[0].start_pending && !hart_[1].start_pending) {
+        bool reinit = opt_.mode_reinit[mode_next_];
         mode_next_++;
         mode_target_ = !two_hart_now_;
         uint32_t ctrl = (uint32_t)opt_.level | (mode_target_ ? 0x10u : 0u);
         for (size_t i = 0; i < opt_.apb_writes.size(); i++)
             if (opt_.apb_writes[i].addr == 0x004 && opt_.apb_cycles[i] <= cyc_)
-                ctrl = (opt_.apb_writes[i].data & ~0x10u) | (mode_target_ ? 0x10u : 0u);
+                ctrl = (opt_.apb_writes[i].data & ~0x10010u) | (mode_target_ ? 0x10u : 0u);
+        if (reinit) {
+            ctrl |= 0x10000u;
+            res_.mode_reinits++;
+        }
         apb_queue_.push_back(ApbOp{true, 0x004, ctrl, 0xf, 1, false, "mode"});
         mode_phase_ = 1;
         mode_counted_ = true;

@@ -177,6 +177,7 @@ struct Options {
     bool        two_hart = false;       // start both harts in two-hart mode
     std::vector<uint64_t> interrupts[akb::HARTS];   // flush-all of a hart at these cycles
     std::vector<uint64_t> mode_changes;             // hart-mode toggles requested at these cycles
+    std::vector<bool> mode_reinit;                  // the toggle's CTRL write also sets re-initialize
     bool        drain_edge = false;     // APB access, redirect and retire in the first cycle after a drain
 
     // Directed cases
@@ -316,6 +317,7 @@ struct Results {
     uint64_t cross_repairs = 0;                     // redirect of a hart while the other repairs
     uint64_t interrupts = 0;
     uint64_t mode_changes = 0;
+    uint64_t mode_reinits = 0;                      // hart-mode writes that also set re-initialize
     uint64_t drain_edges = 0;
     bool     passed = false;
     std::string failure;

@@ -209,7 +209,7 @@ static void usage() {
                  "              [--hold-retire START:LENGTH] [--force-redirect N] [--force-apb ADDR:DATA]\n"
                  "              [--late-decode] [--repair-limit CYCLES] [--force-hart H] [--park-wait]\n"
                  "              [--two-hart] [--program1 STEM] [--resolve H:MIN:MAX] [--interrupt H:CYCLE]...\n"
-                 "              [--mode-change CYCLE]... [--drain-edge] [--pair-redirects] [--require COUNTER]...\n"
+                 "              [--mode-change CYCLE[:reinit]]... [--drain-edge] [--pair-redirects] [--require COUNTER]...\n"
                  "              [--idle-start CYCLES] [--first-apb ADDR:DATA]\n"
                  "              [--single PERCENT] [--split PERCENT] [--split-flush N] [--min-bpc BLOCKS]\n"
                  "              [--deep-redirect N] [--deep-jobs N] [--deep-both] [--watch-pair LABEL:LABEL]...\n"
@@ -314,7 +314,13 @@ int main(int argc, char** argv) {
         else if (a == "--two-hart") opt.two_hart = true;
         else if (a == "--program1") stem1 = next();
         else if (a == "--drain-edge") opt.drain_edge = true;
-        else if (a == "--mode-change") opt.mode_changes.push_back(std::stoull(next()));
+        else if (a == "--mode-change") {
+            std::string v = next();
+            size_t colon = v.find(':');
+            if (colon != std::string::npos && v.substr(colon + 1) != "reinit") usage();
+            opt.mode_changes.push_back(std::stoull(v.substr(0, colon)));
+            opt.mode_reinit.push_back(colon != std::string::npos);
+        }
         else if (a == "--interrupt" || a == "--resolve") {
             // H:CYCLE or H:MIN:MAX
             std::string v = next();
@@ -621,6 +627,7 @@ int main(int argc, char** argv) {
         {"theta_changes", rr.theta_changes},
         {"dropped_changes", rr.dropped_changes},
         {"restart_fetch_min", rr.restart_fetch_min},
+        {"mode_reinits", rr.mode_reinits},
     };
     std::string delays;
     for (int n = 0; n < 64; n++)

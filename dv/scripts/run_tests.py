@@ -131,6 +131,12 @@ def two_hart_tests(args, programs):
     add("mode.2to1to2", "interp_call", "bst", ["--two-hart"] + timing +
         ["--mode-change", "15000", "--mode-change", "35000"])
 
+    # Hart-mode changes whose CTRL write also sets re-initialize, so that
+    # the sweep follows the new mode
+    add("mode_reinit.2to1to2", "syn_region", "syn_correlated", ["--two-hart"] + timing +
+        ["--trace-lines", "40000", "--mode-change", "5000:reinit", "--mode-change", "15000:reinit",
+         "--require", "mode_reinits"], stem_dir=args.synthetic)
+
     # Keyed isolation, each hart's key changed on its own schedule, in
     # both hart modes
     keyed2 = ["--apb", f"0:0x00C:{KEY0}", "--apb", f"0:0x010:{KEY1}", "--apb", "0:0x004:0x112"]
