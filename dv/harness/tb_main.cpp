@@ -628,6 +628,7 @@ int main(int argc, char** argv) {
         {"dropped_changes", rr.dropped_changes},
         {"restart_fetch_min", rr.restart_fetch_min},
         {"mode_reinits", rr.mode_reinits},
+        {"mode_sweeps", ms.mode_sweeps},
     };
     std::string delays;
     for (int n = 0; n < 64; n++)
@@ -656,6 +657,9 @@ int main(int argc, char** argv) {
         if (failure.empty() && !c) failure = "unknown counter " + name + " in --require";
         if (failure.empty() && c && c->second == 0) failure = "corner case " + name + " never occurred";
     }
+    if (failure.empty() && ms.mode_sweeps < rr.mode_reinits)
+        failure = "only " + std::to_string(ms.mode_sweeps) + " of " + std::to_string(rr.mode_reinits) +
+                  " hart-mode writes with re-initialize swept after their drain";
 
     tb::Results& r = env.results();
     double mpki = r.instructions ? 1000.0 * (double)(r.exe_redirects + r.dec_redirects) / (double)r.instructions : 0.0;

@@ -2300,6 +2300,28 @@ void Model::apply_settings() {
     key_[1] = req_key_[1];
 }
 
+// A drain that meets a hart-mode hold issues no pair, so its end cannot be
+// read from the first non-blank issue. It ends at its condition, the new
+// settings apply and a re-initialize starts its sweep, and the hart mode
+// applies after it. The design may end the drain a few cycles later, which
+// no port shows before the flush-alls that restart the harts.
+void Model::end_drain_in_hold() {
+    if (!drain_ || !hart_change_pending_ || !drain_condition()) return;
+    apply_settings();
+    if (reinit_pending_) {
+        clear_tables_for_sweep();
+        l0_start_ = l0_;
+        stats_.ind_swept_zero_sweep.push_back(0);
+        stats_.mode_sweeps++;
+        sweep_ = true;
+        sweep_end_min_ = cyc_ + SWEEP_ROWS;
+        log("drain ended in the hart-mode hold, sweep started");
+    }
+    reinit_pending_ = false;
+    drain_ = false;
+    drain_end_cycle_ = cyc_;
+}
+
 // The hart mode changes once both FTQ halves, the pipeline and the park
 // registers are empty. The halves then start at their base entries.
 void Model::apply_hart_mode(bool p0_issue) {
@@ -2483,6 +2505,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         ready_ = true;
         ready_cycle_ = cyc_;
         sweep_ = true;
+        sweep_end_min_ = cyc_ + SWEEP_ROWS - 1;
         stats_.ind_swept_zero_sweep.push_back(0);
         if (!ras_seeded_) {
             for (int h = 0; h < HARTS; h++)
@@ -2764,6 +2787,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     }
 
     // Hart-mode change, once its conditions hold
+    end_drain_in_hold();
     apply_hart_mode(pr.p0_valid != 0);
 
     // P0 issue
@@ -2820,8 +2844,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         bool blank = pr.p0_blank;
         if (blank && !sweep_ && !drain_) fail("P0", "pipe_blank_p0", "0 (no sweep or drain)", "1");
         if (!blank && sweep_) {
-            if (cyc_ < ready_cycle_ + SWEEP_ROWS - 1)
-                fail("P0", "pipe_blank_p0", "1 (sweep runs 256 cycles)", "0");
+            if (cyc_ < sweep_end_min_) fail("P0", "pipe_blank_p0", "1 (sweep runs 256 cycles)", "0");
             sweep_ = false;
         }
         if (!blank && drain_ && cyc_ > drain_start_ + 2) {

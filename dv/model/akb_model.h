@@ -429,6 +429,7 @@ struct Stats {
     uint64_t rd1_grants = 0;
     uint64_t repairs = 0;
     uint64_t hart_apply_delays = 0;    // bit n set by a hart-mode change seen n cycles after its condition
+    uint64_t mode_sweeps = 0;          // sweeps of a re-initialize written with a hart-mode change
     uint64_t fetches = 0;
     uint64_t retires = 0;
     uint64_t checks = 0;
@@ -565,6 +566,7 @@ private:
     bool     ready_ = false;
     uint64_t ready_cycle_ = 0;
     bool     sweep_ = false;
+    uint64_t sweep_end_min_ = 0;       // earliest cycle of the first non-blank issue after the sweep
     bool     drain_ = false;
     uint64_t drain_start_ = 0;
     bool     reinit_pending_ = false;
@@ -804,6 +806,7 @@ private:
     bool     drain_condition() const;
     void     apply_settings();
     void     apply_hart_mode(bool p0_issue);
+    void     end_drain_in_hold();
     bool     eligible(int hart, bool ignore_train) const;
     int      held_inflight(int hart) const;
     bool     level_high() const;

@@ -135,7 +135,7 @@ def two_hart_tests(args, programs):
     # the sweep follows the new mode
     add("mode_reinit.2to1to2", "syn_region", "syn_correlated", ["--two-hart"] + timing +
         ["--trace-lines", "40000", "--mode-change", "5000:reinit", "--mode-change", "15000:reinit",
-         "--require", "mode_reinits"], stem_dir=args.synthetic)
+         "--require", "mode_reinits", "--require", "mode_sweeps"], stem_dir=args.synthetic)
 
     # Keyed isolation, each hart's key changed on its own schedule, in
     # both hart modes

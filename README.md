@@ -165,7 +165,6 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The first-hit filter of a pair between two slots of one block is reached by no run | The loop set hashes the slot offset, so two slots of one block never share a set and only a slot of B can be filtered by one of A. `loop_alias.pair` and `loop_alias.2h.keyed` reach that case. The filter within one block is checked only by a model unit test on a block built by hand |
 | The harness bound on the wait of an A-alone job (`--orphan-bound`) can no longer fail | It counts the cycles in which the model's count of retire jobs moved into the skid register rises, which happens at most once per discard. The two-cycle bound is checked by the model, which fails a run with a later job, and by the training checker (`make test`, `held_part_busy_retire.2h`) |
 | A-alone jobs of both harts in one cycle are reached by no top-level run (`orphan_both`) | A flush-all is an execute redirect, and the execute port carries one per cycle, so both parts are never discarded in one cycle at the ports. The design handles the case (hart 0 in the discard cycle, hart 1 in the next), and only the training testbench and proof drive it |
-| The model and the design differ on a CTRL write that changes the hart mode and sets re-initialize at once | The design applies the new mode when the drain ends and then sweeps, as Arkabutla-BPU Interface (Registers) gives it. The model takes the sweep as part of the drain and expects no prediction until the sweep ends (seen on a two-hart run of `syn_region` and `syn_correlated`, seed 3541, with CTRL 0x10002 written at cycle 5,000, where the design issued hart 0 at cycle 5,023). No run of the suite makes this write, and the model was not changed |
 | `pair_indirect.BASE` runs on the directed loop `dir_ind_pair`, no longer on `interp_goto` | The run on `interp_goto` at BASE never reached its case with its seed. The case is reached by construction on the directed loop, and `pair_indirect.BASE.seed54518` keeps `interp_goto` at BASE with the seed that reaches it |
 | The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
 | `apb_counts` reaches a THRESHOLD read in the cycle of its change only once (`make test`) | The run reaches it on its fixed seed, with little margin, and a change of the training order could leave the count at zero, which fails the run |
