@@ -184,6 +184,7 @@ void Env::restart() {
         hs.held_accept_cycle = 0;
     }
     busy_phase_ = 0;
+    orphan_timings_.clear();
     for (IssueRecord& r : issues_) r = IssueRecord{};
     last_in_ = PortIn{};
     last_take_[0] = last_take_[1] = false;
@@ -1793,20 +1794,58 @@ void Env::drive_held_flush(PortIn& in) {
     }
 }
 
+// Held part discarded by a flush-all: cycles from the discard to the
+// creation of its A-alone job. No probe shows either, so both come from the
+// port. The discard is the cycle after the flush-all, and JOB_CREATED pulses
+// three cycles after the creation (the job enters the buffer two cycles
+// after it, and the event follows one cycle later). The model names the
+// pulse of each A-alone job by its ordinal, so the job is told apart from
+// retire jobs created near it. A part without work creates no job, but it
+// still takes the builder for its cycle, so a retire job of that cycle is
+// created one cycle later from the skid register and times the part.
+void Env::time_orphans(const PortIn& in, const Probe& pr, const Model& model) {
+    for (const OrphanJob& o : model.orphan_jobs)
+        orphan_timings_.push_back(OrphanTiming{o.hart, flush_all_port_[o.hart] + 1, o.ordinal, o.behind});
+    if (pr.ready && ((pr.pmu >> EV_JOB_CREATED) & 1)) job_pulses_++;
+    if (in.exe_valid && in.exe_type == RD_FLUSH_ALL) flush_all_port_[in.exe_hart] = cyc_;
+    if (opt_.orphan_bound < 0) {
+        orphan_timings_.clear();
+        return;
+    }
+    uint64_t bound = (uint64_t)opt_.orphan_bound;
+    while (!orphan_timings_.empty()) {
+        const OrphanTiming& t = orphan_timings_.front();
+        std::string what = "A-alone job of hart " + std::to_string(t.hart) + " discarded in cycle " +
+                           std::to_string(t.discard);
+        uint64_t latest = t.discard + bound + 3 + t.behind;
+        if (t.behind) what += ", timed by the retire job behind it";
+        if (job_pulses_ < t.ordinal) {
+            if (cyc_ > latest)
+                fail(what + " not created within " + std::to_string(bound) + " cycles (no JOB_CREATED by cycle " +
+                     std::to_string(latest) + ")");
+            break;
+        }
+        if (job_pulses_ > t.ordinal || cyc_ < t.discard + 3 + t.behind) {
+            fail(what + ": JOB_CREATED " + std::to_string(t.ordinal) + " in cycle " + std::to_string(cyc_) +
+                 ", earlier than the discard allows or out of order");
+            break;
+        }
+        uint64_t wait = cyc_ - 3 - t.behind - t.discard;
+        res_.orphan_timed++;
+        res_.orphan_worst_wait = std::max(res_.orphan_worst_wait, wait);
+        if (wait > bound)
+            fail(what + " created " + std::to_string(wait) + " cycles after the discard, at most " +
+                 std::to_string(bound) + " allowed");
+        orphan_timings_.pop_front();
+    }
+}
+
 // Busy discard: hart 1 builds a backlog of ready blocks while hart 0 holds a
 // part, then retires in every cycle, and the flush-all of hart 0 goes out
 // after its first two retires. The retires of hart 1 in the port cycles from
 // one before the flush-all to three after it are checked once they are
-// known. The wait of each A-alone job is taken from the model, which the
-// design matches cycle by cycle.
+// known.
 void Env::watch_busy(const Model& model) {
-    uint64_t waited = model.stats().orphan_wait;
-    orphan_run_ = waited > orphan_wait_prev_ ? orphan_run_ + 1 : 0;
-    orphan_wait_prev_ = waited;
-    res_.orphan_worst_wait = std::max(res_.orphan_worst_wait, orphan_run_);
-    if (opt_.orphan_bound && orphan_run_ > opt_.orphan_bound)
-        fail("the A-alone job of a discarded SECOND waited " + std::to_string(orphan_run_) +
-             " cycles after the discard, at most " + std::to_string(opt_.orphan_bound) + " allowed");
     if (!opt_.busy_discards) return;
 
     HartState& held = hart_[0];
@@ -1890,6 +1929,8 @@ void Env::finish() {
     if (res_.mode_changes < opt_.mode_changes.size() + (forced_mode ? 1 : 0))
         fail("only " + std::to_string(res_.mode_changes) + " of " + std::to_string(opt_.mode_changes.size()) +
              " hart-mode changes completed");
+    if (opt_.orphan_bound >= 0 && res_.orphan_timed == 0)
+        fail("--orphan-bound given, but no A-alone job of a discarded part was timed");
     if (opt_.drain_edge && res_.drain_edges == 0)
         fail("no drain ended with an APB access, a redirect and a retire in the next cycle");
     if ((int)res_.split_flushes < opt_.split_flush)
@@ -2035,6 +2076,7 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
     if ((int)res_.fetch_redirects < opt_.fetch_redirects) arm_fetch_redirect(in, pr, model, 0);
     if ((int)res_.fetch_redirects1 < opt_.fetch_redirects1) arm_fetch_redirect(in, pr, model, 1);
     watch_busy(model);
+    time_orphans(in, pr, model);
     if (opt_.first_redirects) watch_first_redirects(model);
 
     // First request of a hart after its redirect

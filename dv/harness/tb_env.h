@@ -210,7 +210,7 @@ struct Options {
     bool        poll_counts = false;    // THRESHOLD and DROPPED read whenever the APB port is idle
     int         held_flush = 0;         // flush-alls of harts that hold a FIRST's part
     int         busy_discards = 0;      // held parts discarded while the other hart retires in every cycle
-    uint64_t    orphan_bound = 0;       // cycles a discarded SECOND's FIRST may wait for its job, 0 for no check
+    int64_t     orphan_bound = -1;      // cycles from a held part's discard to its job, -1 for no check
     int         first_redirects = 0;    // retires of a FIRST after a redirect at it, restart block written
     int         first_redirect_port = 1;    // port of those redirects: 0 decode, 1 execute
 
@@ -294,7 +294,8 @@ struct Results {
     uint64_t held_flush_next = 0;                   // flush-all one cycle after the FIRST's lone retire
     uint64_t held_flush_both = 0;                   // flush-alls of both harts one cycle apart, each part held
     uint64_t busy_discard = 0;                      // held part discarded, other hart retiring in every cycle
-    uint64_t orphan_worst_wait = 0;                 // most cycles an A-alone job waited after its discard
+    uint64_t orphan_worst_wait = 0;                 // most cycles from a held part's discard to its job
+    uint64_t orphan_timed = 0;                      // A-alone jobs timed at the port
     uint64_t first_rd_exe = 0;                      // FIRST retired after an execute redirect at it, restart written
     uint64_t first_rd_dec = 0;                      // the same after a decode redirect
     uint64_t first_rd_early = 0;                    // FIRST retired before its restart block was written
@@ -476,8 +477,15 @@ private:
     uint64_t busy_start_ = 0;
     uint64_t busy_retired_ = 0;           // other hart's retires, bit n for n cycles ago
     uint64_t busy_wait_start_ = 0;
-    uint64_t orphan_wait_prev_ = 0;
-    uint64_t orphan_run_ = 0;             // consecutive cycles in which an A-alone job waited
+    struct OrphanTiming {
+        int      hart;
+        uint64_t discard;                 // port cycle of the flush-all plus one
+        uint64_t ordinal;                 // JOB_CREATED pulse of the job
+        int      behind;                  // 1 for the retire job that the part moved into the skid register
+    };
+    std::deque<OrphanTiming> orphan_timings_;
+    uint64_t job_pulses_ = 0;             // JOB_CREATED pulses at the port
+    uint64_t flush_all_port_[2] = {0, 0}; // last port cycle with a flush-all of each hart
 
     // Directed cases
     uint64_t force_serial_ = 0;
@@ -526,6 +534,7 @@ private:
     bool     held_retire(akb::PortIn& in, int h, FetchedBlock& b, FetchedBlock* s);
     void     drive_held_flush(akb::PortIn& in);
     void     watch_busy(const akb::Model& model);
+    void     time_orphans(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model);
     void     watch_first_redirects(const akb::Model& model);
     int      rnd(int lo, int hi) { return lo + (int)(rng_() % (uint32_t)(hi - lo + 1)); }
     int      hrnd(int h, int lo, int hi) { return lo + (int)(hart_[h].rng() % (uint32_t)(hi - lo + 1)); }

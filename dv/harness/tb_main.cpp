@@ -257,7 +257,7 @@ int main(int argc, char** argv) {
         else if (a == "--poll-counts") opt.poll_counts = true;
         else if (a == "--held-flush") opt.held_flush = std::stoi(next());
         else if (a == "--busy-discard") opt.busy_discards = std::stoi(next());
-        else if (a == "--orphan-bound") opt.orphan_bound = std::stoull(next());
+        else if (a == "--orphan-bound") opt.orphan_bound = std::stoll(next());
         else if (a == "--trace-lines") opt.trace_lines = std::stoull(next());
         else if (a == "--first-redirect") {
             // exe:N or dec:N
@@ -621,6 +621,7 @@ int main(int argc, char** argv) {
         {"held_flush_both", rr.held_flush_both},
         {"busy_discard", rr.busy_discard},
         {"orphan_worst_wait", rr.orphan_worst_wait},
+        {"orphan_timed", rr.orphan_timed},
         {"first_rd_exe", rr.first_rd_exe},
         {"first_rd_dec", rr.first_rd_dec},
         {"first_rd_early", rr.first_rd_early},

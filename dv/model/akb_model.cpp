@@ -163,6 +163,7 @@ void Model::do_reset() {
     ras_ptr_.fill(0);
 
     skid_.reset();
+    skid_behind_part_ = -1;
     retire_job_.reset();
     for (int h = 0; h < HARTS; h++) {
         spec_[h] = final_[h] = rep_[h] = Hist{};
@@ -1407,13 +1408,16 @@ void Model::create_jobs() {
             fail("job creation", "skid register", "empty in a cycle in which a held part creates its job", "full");
         Job j = std::move(*orphan_[part]);
         orphan_[part].reset();
-        finish_job(j);
+        if (finish_job(j)) orphan_jobs.push_back(OrphanJob{part, stats_.jobs_created + arrivals_.size(), 0});
+        else if (retire_job_) skid_behind_part_ = part;
         if (retire_job_) stats_.orphan_wait++;
     } else if (skid_) {
         Job j = std::move(*skid_);
         skid_.reset();
         stats_.skid_jobs++;
-        finish_job(j);
+        if (finish_job(j) && skid_behind_part_ >= 0)
+            orphan_jobs.push_back(OrphanJob{skid_behind_part_, stats_.jobs_created + arrivals_.size(), 1});
+        skid_behind_part_ = -1;
     } else if (retire_job_) {
         finish_job(*retire_job_);
         retire_job_.reset();
@@ -2482,6 +2486,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     if (failed_) return false;
     cyc_++;
     redirect_events.clear();
+    orphan_jobs.clear();
 
     // Reset
     if (!in.rst_n) {
@@ -2681,6 +2686,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         for (HeldPart& part : held_part_) part = HeldPart{};
         for (auto& o : orphan_) o.reset();
         skid_.reset();
+        skid_behind_part_ = -1;
     }
     job_arrivals();
     if (pr.trn_drop != drop_expected_)

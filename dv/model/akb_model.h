@@ -412,6 +412,16 @@ struct RedirectEvent {
     std::vector<int> discarded;
 };
 
+// A job that times the builder cycle of a discarded part: the part's own job,
+// or when the part has no work, the retire job that it moved into the skid
+// register (behind 1). Ordinal counts every job that reaches the buffer since
+// the start of the run, as JOB_CREATED does at the port.
+struct OrphanJob {
+    int      hart = 0;
+    uint64_t ordinal = 0;
+    int      behind = 0;
+};
+
 struct Stats {
     uint64_t p1_overrides = 0;
     uint64_t p3_overrides = 0;
@@ -488,6 +498,7 @@ public:
 
     // Testbench queries
     std::vector<RedirectEvent> redirect_events;       // filled each cycle
+    std::vector<OrphanJob>     orphan_jobs;           // A-alone jobs of discarded parts created this cycle
     bool     ready() const { return ready_; }
     bool     entry_held(int hart, int idx) const;
     int      head(int hart) const { return head_[hart]; }
@@ -681,6 +692,7 @@ private:
     std::array<uint64_t, HARTS> orphan_cycle_{};
     std::optional<Job> retire_job_;
     std::optional<Job> skid_;
+    int      skid_behind_part_ = -1;   // hart of a part without work that moved the skid job
 
     // Table writes of the cycle, for the counts of same-row reads
     std::vector<uint32_t> wrote_bst_, wrote_w2d_;

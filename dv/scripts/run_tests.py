@@ -464,7 +464,7 @@ def main():
         ("flushall_held_first.2h", "syn_region", both + ["--held-flush", "10", "--require", "held_flush_both",
                                                          "--require", "orphan_held"]),
         ("held_part_busy_retire.2h", "syn_region", both + reinit(range(5000, 30000, 7000), True) +
-         ["--busy-discard", "3", "--orphan-bound", "2", "--require", "busy_discard"]),
+         ["--busy-discard", "3", "--orphan-bound", "0", "--require", "busy_discard"]),
         ("dr18_exe_at_first", "syn_correlated", ["--first-redirect", "exe:20", "--require", "first_rd_exe"]),
         ("dr18_dec_at_first", "syn_correlated", reinit(range(3000, 40000, 3000)) +
          ["--first-redirect", "dec:10", "--require", "first_rd_dec"]),
