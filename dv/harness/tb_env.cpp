@@ -350,13 +350,19 @@ void Env::drive(PortIn& in, bool ready) {
     if (opt_.drain_edge && in_drain_ && apb_phase_ == 0 && apb_queue_.empty())
         apb_queue_.push_back(ApbOp{false, 0x008, 0, 0xf, 1, false, "STATUS drain"});
 
-    // THRESHOLD and DROPPED in turn while the port is idle
+    // Count polls. A THRESHOLD read starts when the model expects the
+    // threshold to change two cycles on, so that its access meets the
+    // commit. DROPPED is read while the port is idle otherwise, unless one
+    // of the two oldest jobs will change the threshold and the port must
+    // stay free for it.
     if (opt_.poll_counts && first_ready_seen_ && !end_cycle_ && mode_phase_ == 0 && apb_phase_ == 0 &&
         apb_queue_.empty()) {
-        // A register is read in every access until one read meets its change
-        bool dropped = res_.meet_apb_threshold ? (res_.meet_apb_dropped ? poll_dropped_ : true) : false;
-        apb_queue_.push_back(ApbOp{false, dropped ? 0x018u : 0x014u, 0, 0xf, 1, false, "poll"});
-        poll_dropped_ = !poll_dropped_;
+        if (theta_in_two_) {
+            apb_queue_.push_back(ApbOp{false, 0x014u, 0, 0xf, 1, false, "placed"});
+            res_.theta_placed++;
+        } else if (!theta_queued_) {
+            apb_queue_.push_back(ApbOp{false, 0x018u, 0, 0xf, 1, false, "poll"});
+        }
     }
 
     // APB: setup, then access held until ready
@@ -1596,6 +1602,7 @@ void Env::count_meetings(const PortIn& in, const Probe& pr, const Model& model, 
     bool dropped_read = access && !in.pwrite && (in.paddr & 0xfff) == 0x018 && model.dropped() != dropped_prev_;
     if (theta_read || dropped_read) res_.meet_apb_count++;
     if (theta_read) res_.meet_apb_threshold++;
+    if (theta_read && apb_cur_.what == "placed") res_.theta_placed_met++;
     if (dropped_read) res_.meet_apb_dropped++;
     if (model.threshold() != theta_prev_) res_.theta_changes++;
     if (model.dropped() != dropped_prev_) res_.dropped_changes++;
@@ -1929,6 +1936,9 @@ void Env::finish() {
     if (res_.mode_changes < opt_.mode_changes.size() + (forced_mode ? 1 : 0))
         fail("only " + std::to_string(res_.mode_changes) + " of " + std::to_string(opt_.mode_changes.size()) +
              " hart-mode changes completed");
+    if (res_.theta_placed_met < res_.theta_placed)
+        fail(std::to_string(res_.theta_placed - res_.theta_placed_met) + " of " + std::to_string(res_.theta_placed) +
+             " THRESHOLD reads placed on an expected threshold change missed it");
     if (opt_.orphan_bound >= 0 && res_.orphan_timed == 0)
         fail("--orphan-bound given, but no A-alone job of a discarded part was timed");
     if (opt_.drain_edge && res_.drain_edges == 0)
@@ -2077,6 +2087,8 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
     if ((int)res_.fetch_redirects1 < opt_.fetch_redirects1) arm_fetch_redirect(in, pr, model, 1);
     watch_busy(model);
     time_orphans(in, pr, model);
+    theta_in_two_ = opt_.poll_counts && model.theta_commit_in_two();
+    theta_queued_ = opt_.poll_counts && model.theta_change_queued();
     if (opt_.first_redirects) watch_first_redirects(model);
 
     // First request of a hart after its redirect

@@ -300,6 +300,8 @@ struct Results {
     uint64_t first_rd_dec = 0;                      // the same after a decode redirect
     uint64_t first_rd_early = 0;                    // FIRST retired before its restart block was written
     uint64_t theta_changes = 0, dropped_changes = 0;
+    uint64_t theta_placed = 0;                      // THRESHOLD reads placed on an expected change
+    uint64_t theta_placed_met = 0;                  // ... whose access met the change
     uint64_t fa_pairs_sent = 0;
     uint64_t restart_fetch_min = 0;                 // fewest cycles from a redirect at the port to its restart request
     std::vector<uint64_t> watch_counts;
@@ -468,7 +470,8 @@ private:
     int      split_meets_ = 0;
 
     // Directed held parts and polls
-    bool     poll_dropped_ = false;
+    bool     theta_in_two_ = false;       // the model expects a threshold change two cycles on
+    bool     theta_queued_ = false;       // one of the two oldest jobs changes the threshold
     int      held_flushes_ = 0;           // directed flush-alls of held parts sent
     int      held_first_hart_ = 0;        // hart whose flush-all goes first in two-hart mode
     int      busy_phase_ = 0;             // 0 idle, 1 backlog, 2 other hart retiring, 3 window checked

@@ -209,7 +209,7 @@ static void usage() {
                  "              [--hold-retire START:LENGTH] [--force-redirect N] [--force-apb ADDR:DATA]\n"
                  "              [--late-decode] [--repair-limit CYCLES] [--force-hart H] [--park-wait]\n"
                  "              [--two-hart] [--program1 STEM] [--resolve H:MIN:MAX] [--interrupt H:CYCLE]...\n"
-                 "              [--mode-change CYCLE[:reinit]]... [--drain-edge] [--pair-redirects] [--require COUNTER]...\n"
+                 "              [--mode-change CYCLE[:reinit]]... [--drain-edge] [--pair-redirects] [--require COUNTER[:N]]...\n"
                  "              [--idle-start CYCLES] [--first-apb ADDR:DATA]\n"
                  "              [--single PERCENT] [--split PERCENT] [--split-flush N] [--min-bpc BLOCKS]\n"
                  "              [--deep-redirect N] [--deep-jobs N] [--deep-both] [--watch-pair LABEL:LABEL]...\n"
@@ -626,6 +626,8 @@ int main(int argc, char** argv) {
         {"first_rd_dec", rr.first_rd_dec},
         {"first_rd_early", rr.first_rd_early},
         {"theta_changes", rr.theta_changes},
+        {"theta_placed", rr.theta_placed},
+        {"theta_placed_met", rr.theta_placed_met},
         {"dropped_changes", rr.dropped_changes},
         {"restart_fetch_min", rr.restart_fetch_min},
         {"mode_reinits", rr.mode_reinits},
@@ -651,12 +653,19 @@ int main(int argc, char** argv) {
                               " rd1=" + std::to_string(ms.rd1_grants) +
                               " alias=" + std::to_string(env.results().alias_slots);
     for (const auto& c : corners) corner_text += std::string(" ") + c.first + "=" + std::to_string(c.second);
-    for (const std::string& name : required) {
+    // COUNTER or COUNTER:N, at least once or at least N times
+    for (const std::string& item : required) {
+        size_t colon = item.find(':');
+        std::string name = item.substr(0, colon);
+        uint64_t least = colon == std::string::npos ? 1 : std::stoull(item.substr(colon + 1));
         const std::pair<const char*, uint64_t>* c = nullptr;
         for (const auto& x : corners)
             if (name == x.first) c = &x;
         if (failure.empty() && !c) failure = "unknown counter " + name + " in --require";
         if (failure.empty() && c && c->second == 0) failure = "corner case " + name + " never occurred";
+        if (failure.empty() && c && c->second < least)
+            failure = "corner case " + name + " occurred " + std::to_string(c->second) + " times, at least " +
+                      std::to_string(least) + " required";
     }
     if (failure.empty() && ms.mode_sweeps < rr.mode_reinits)
         failure = "only " + std::to_string(ms.mode_sweeps) + " of " + std::to_string(rr.mode_reinits) +

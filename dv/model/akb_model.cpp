@@ -1767,6 +1767,59 @@ void Model::train_bfn(Job& j) {
     }
 }
 
+// Threshold steps of a job's commit from the given threshold and count, as
+// train_bfn takes them. True when the threshold changes.
+bool Model::theta_steps(const Job& j, uint32_t& theta, int& count) const {
+    if (!j.weight_work) return false;
+    Job copy = j;
+    std::vector<int> order;
+    job_order(copy, order);
+    uint32_t start = theta;
+    for (int slot_id : order) {
+        const JobLane& jl = j.lane[slot_id / 2];
+        bool t = jl.outcome[slot_id % 2] == OUT_TAKEN;
+        if ((jl.e.blk.slot[slot_id % 2].sum >= 0) != t) {
+            if (++count == 31) {
+                theta = std::min<uint32_t>(theta + 1, 255);
+                count = 0;
+            }
+        } else if (--count == -32) {
+            theta = theta > 0 ? theta - 1 : 0;
+            count = 0;
+        }
+    }
+    return theta != start;
+}
+
+// One of the two oldest uncommitted jobs changes the threshold at its commit
+bool Model::theta_change_queued() const {
+    uint32_t theta = theta_;
+    int count = tcount_, n = 0;
+    for (const Job& j : jobs_) {
+        if (j.committed) continue;
+        if (theta_steps(j, theta, count)) return true;
+        if (++n == 2) break;
+    }
+    return false;
+}
+
+// The oldest uncommitted job is granted its weight read in the next cycle,
+// holds every other read it needs and commits one cycle later with a
+// threshold change. The weight grant needs only a P1 pair that reads no
+// weights, which the pair now in P0 decides, and no arrival may drop the job
+// in between.
+bool Model::theta_commit_in_two() const {
+    auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
+    if (it == jobs_.end() || sweep_ || !it->weight_work || it->rd1_granted) return false;
+    if (it->status_work && !it->rd0_granted) return false;
+    if (p1_ && !p1_->killed && pair_weight_read(*p1_)) return false;
+    if (jobs_.size() >= (size_t)UPDATE_BUFFER && !arrivals_.empty() && arrivals_.front().first <= cyc_ + 1)
+        return false;
+    uint32_t theta = theta_;
+    int count = tcount_;
+    return theta_steps(*it, theta, count);
+}
+
 // A biased offset that turns NON_BIASED while instances predicted with the
 // old status are still held
 void Model::count_status_turns(uint32_t row, uint32_t before, uint32_t after) {

@@ -508,6 +508,8 @@ public:
     int      level() const { return level_; }
     bool     two_hart() const { return two_hart_; }
     uint32_t threshold() const { return theta_; }
+    bool     theta_change_queued() const;
+    bool     theta_commit_in_two() const;
     uint64_t dropped() const { return dropped_; }
     const Stats& stats() const { return stats_; }
     int      half_size() const { return two_hart_ ? FTQ_DEPTH / 2 : FTQ_DEPTH; }
@@ -763,6 +765,7 @@ public:
     bool     credit_a(int hart, bool restart) const;
     bool     credit_b(int hart) const;
     void     job_order(Job& j, std::vector<int>& slots) const;
+    bool     theta_steps(const Job& j, uint32_t& theta, int& count) const;
     int      far_pointer() const { return far_ptr_; }
 
     // Job builder, public for the unit tests

@@ -469,12 +469,13 @@ def main():
         ("dr18_dec_at_first", "syn_correlated", reinit(range(3000, 40000, 3000)) +
          ["--first-redirect", "dec:10", "--require", "first_rd_dec"]),
     ]
-    # The merge sort changes the threshold and drops jobs within its first
-    # 60,000 instructions
+    # The merge sort changes the threshold some 20 times and drops jobs
+    # within its first 150,000 instructions. THRESHOLD reads are placed on
+    # the changes that the model expects.
     if "mergesort" in programs:
         tests.append({"name": "apb_counts", "stem": os.path.join(args.programs, "mergesort"), "level": 2,
                       "program": "mergesort", "suite": False,
-                      "extra": ["--trace-lines", "60000", "--poll-counts", "--require", "meet_apb_threshold",
+                      "extra": ["--trace-lines", "150000", "--poll-counts", "--require", "meet_apb_threshold:10",
                                 "--require", "meet_apb_dropped"]})
     for tag, prog, extra in meet:
         if prog in synthetic:
