@@ -152,9 +152,9 @@ described in these places.
   ``repair_full``, ``repair_full_twice``, ``late_redirect``, ``drain_cross``
   and ``reset_first_cycle``.
 * Arkabutla-BPU Top-Level Verification (Two harts) lists ``pair.A+B``,
-  ``same_address.2h``, ``mode.*``, ``keyed.*``, ``drain_edge.2h``,
-  ``drain_full.*``, ``repair_full.2h.h*``, ``park_wait.2h.h*`` and
-  ``park_wait.2h.h0.at6000``.
+  ``same_address.2h``, ``mode.*``, ``mode_reinit.2to1to2``, ``keyed.*``,
+  ``drain_edge.2h``, ``drain_full.*``, ``repair_full.2h.h*``,
+  ``park_wait.2h.h*`` and ``park_wait.2h.h0.at6000``.
 * Arkabutla-BPU Top-Level Verification (Pair runs) lists ``pair_rate.*``,
   ``pair_half``, ``pair_redirect_ab``, ``pair_call_return``,
   ``pair_split_flush``, ``pair_split_flush.2h``, ``pair_same_target.*``,
@@ -173,7 +173,8 @@ Directed runs
 Some cases of the requirements are reached by the suite only by chance. The
 model counts them in every run, and ``make -f dv/dv.mk test`` prints the
 counts after the run table. A run with a required count fails when that
-count stays zero (``--require``). The table lists the directed runs that
+count stays zero, or below the number that the run names
+(``--require COUNTER:N``). The table lists the directed runs that
 Arkabutla-BPU Top-Level Verification does not, all at level LOOP in one-hart
 mode.
 
@@ -854,7 +855,13 @@ The list gives every check that failed, was not run or leaves a point open.
 * The model does not compare six PMU events cycle by cycle, does not time a
   repair accepted during a hart-mode change, and holds the cycle of that
   change only to a window (Arkabutla-BPU Top-Level Verification, What is
-  not checked).
+  not checked). A drain during a hart-mode hold is taken to end at its
+  condition, which no port shows.
+* No probe point gives the discard of a held part or the creation of a job,
+  so ``--orphan-bound`` times each part at the ports with the latencies of
+  the microarchitecture specification (Held parts, Training job). The parts
+  of ``held_part_busy_retire.2h`` form no job of their own and are timed
+  through the retire job behind them.
 * The corner-case counts of Directed runs and the hits of Checker covers
   were last read one by one on the single-block design of release 1.0. There
   ``make -f dv/dv.mk test`` counted 84 turns with held instances in

@@ -163,11 +163,12 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The loop table is written one cycle after its training commit, from a pending write that the P2 compare and the next job read under the table | The flags that say which entries of the next readers the pending write holds are worked out at the commit, so they are exact only while the table clock runs in the cycle after a commit. It does, because the drain that leaves LOOP level ends only with the update buffer empty. The loop checker asserts it (`ap_pend_clock`) and compares the table under the pending write with a shadow table written at the commit in every cycle (`ap_view_table`, `ap_look_view`, `ap_base_view`) |
 | rtl/akb_loop.v has 1,212 lines, past the split of about 600 lines of logic that the house style asks for | It holds the table, the P1 to P3 lookup, the pending write and the four-slot training chain. The split into a lookup and a training file was left, because the file was laid out and proved as it stands |
 | The first-hit filter of a pair between two slots of one block is reached by no run | The loop set hashes the slot offset, so two slots of one block never share a set and only a slot of B can be filtered by one of A. `loop_alias.pair` and `loop_alias.2h.keyed` reach that case. The filter within one block is checked only by a model unit test on a block built by hand |
-| The harness bound on the wait of an A-alone job (`--orphan-bound`) can no longer fail | It counts the cycles in which the model's count of retire jobs moved into the skid register rises, which happens at most once per discard. The two-cycle bound is checked by the model, which fails a run with a later job, and by the training checker (`make test`, `held_part_busy_retire.2h`) |
 | A-alone jobs of both harts in one cycle are reached by no top-level run (`orphan_both`) | A flush-all is an execute redirect, and the execute port carries one per cycle, so both parts are never discarded in one cycle at the ports. The design handles the case (hart 0 in the discard cycle, hart 1 in the next), and only the training testbench and proof drive it |
+| The bound from the discard of a held part to its job is timed at the ports (`--orphan-bound`, `held_part_busy_retire.2h`) | No probe point gives the discard or the creation of a job, so the harness takes the discard as the cycle after the flush-all and the creation as the JOB_CREATED pulse less three cycles, as the microarchitecture gives them. In this run, `flushall_held_first.*` and `pair_meet.flush` no held part formed a job of its own, because its block had trained already, so the three parts of the run are timed only through the retire job that each moved into the skid register |
+| The model ends a drain that meets a hart-mode hold in the first cycle of the drain condition (`mode_reinit.2to1to2`) | No port shows the end of that drain, because neither hart issues during the hold. The design may end it later, and the model bounds only the end of the sweep that follows from below and does not compare STATUS during the sweep |
+| `apb_counts` places THRESHOLD reads only on threshold changes whose job holds its status read, or needs none, before its weight grant | A change whose commit waits for a status read cannot be told two cycles ahead and is met only by chance. The run met 14 of 23 changes on its seed and requires 10 |
 | `pair_indirect.BASE` runs on the directed loop `dir_ind_pair`, no longer on `interp_goto` | The run on `interp_goto` at BASE never reached its case with its seed. The case is reached by construction on the directed loop, and `pair_indirect.BASE.seed54518` keeps `interp_goto` at BASE with the seed that reaches it |
 | The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
-| `apb_counts` reaches a THRESHOLD read in the cycle of its change only once (`make test`) | The run reaches it on its fixed seed, with little margin, and a change of the training order could leave the count at zero, which fails the run |
 | The statistical corrector (later work of the requirements) is not built | The closure of the pair design came first, and the corrector was not started |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
