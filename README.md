@@ -166,7 +166,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | A-alone jobs of both harts in one cycle are reached by no top-level run (`orphan_both`) | A flush-all is an execute redirect, and the execute port carries one per cycle, so both parts are never discarded in one cycle at the ports. The design handles the case (hart 0 in the discard cycle, hart 1 in the next), and only the training testbench and proof drive it |
 | The bound from the discard of a held part to its job is timed at the ports (`--orphan-bound`, `held_part_busy_retire.2h`) | No probe point gives the discard or the creation of a job, so the harness takes the discard as the cycle after the flush-all and the creation as the JOB_CREATED pulse less three cycles, as the microarchitecture gives them. In this run, `flushall_held_first.*` and `pair_meet.flush` no held part formed a job of its own, because its block had trained already, so the three parts of the run are timed only through the retire job that each moved into the skid register |
 | The model ends a drain that meets a hart-mode hold in the first cycle of the drain condition (`mode_reinit.2to1to2`) | No port shows the end of that drain, because neither hart issues during the hold. The design may end it later, and the model bounds only the end of the sweep that follows from below and does not compare STATUS during the sweep |
-| `apb_counts` places THRESHOLD reads only on threshold changes whose job holds its status read, or needs none, before its weight grant | A change whose commit waits for a status read cannot be told two cycles ahead and is met only by chance. The run met 14 of 23 changes on its seed and requires 10 |
+| `apb_counts` places THRESHOLD reads only on threshold changes whose job holds its status read, or needs none, before its weight grant | A change whose commit waits for a status read cannot be told two cycles ahead and is met only by chance. The run met 14 of 23 changes on its seed and requires 10 (`make -f dv/dv.mk test ONLY=apb_counts`, 717bd61) |
 | `pair_indirect.BASE` runs on the directed loop `dir_ind_pair`, no longer on `interp_goto` | The run on `interp_goto` at BASE never reached its case with its seed. The case is reached by construction on the directed loop, and `pair_indirect.BASE.seed54518` keeps `interp_goto` at BASE with the seed that reaches it |
 | The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
 | The statistical corrector (later work of the requirements) is not built | The closure of the pair design came first, and the corrector was not started |
