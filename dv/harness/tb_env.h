@@ -177,6 +177,7 @@ struct Options {
     bool        two_hart = false;       // start both harts in two-hart mode
     std::vector<uint64_t> interrupts[akb::HARTS];   // flush-all of a hart at these cycles
     std::vector<uint64_t> mode_changes;             // hart-mode toggles requested at these cycles
+    std::vector<bool> mode_reinit;                  // the toggle's CTRL write also sets re-initialize
     bool        drain_edge = false;     // APB access, redirect and retire in the first cycle after a drain
 
     // Directed cases
@@ -209,7 +210,7 @@ struct Options {
     bool        poll_counts = false;    // THRESHOLD and DROPPED read whenever the APB port is idle
     int         held_flush = 0;         // flush-alls of harts that hold a FIRST's part
     int         busy_discards = 0;      // held parts discarded while the other hart retires in every cycle
-    uint64_t    orphan_bound = 0;       // cycles a discarded SECOND's FIRST may wait for its job, 0 for no check
+    int64_t     orphan_bound = -1;      // cycles from a held part's discard to its job, -1 for no check
     int         first_redirects = 0;    // retires of a FIRST after a redirect at it, restart block written
     int         first_redirect_port = 1;    // port of those redirects: 0 decode, 1 execute
 
@@ -293,11 +294,14 @@ struct Results {
     uint64_t held_flush_next = 0;                   // flush-all one cycle after the FIRST's lone retire
     uint64_t held_flush_both = 0;                   // flush-alls of both harts one cycle apart, each part held
     uint64_t busy_discard = 0;                      // held part discarded, other hart retiring in every cycle
-    uint64_t orphan_worst_wait = 0;                 // most cycles an A-alone job waited after its discard
+    uint64_t orphan_worst_wait = 0;                 // most cycles from a held part's discard to its job
+    uint64_t orphan_timed = 0;                      // A-alone jobs timed at the port
     uint64_t first_rd_exe = 0;                      // FIRST retired after an execute redirect at it, restart written
     uint64_t first_rd_dec = 0;                      // the same after a decode redirect
     uint64_t first_rd_early = 0;                    // FIRST retired before its restart block was written
     uint64_t theta_changes = 0, dropped_changes = 0;
+    uint64_t theta_placed = 0;                      // THRESHOLD reads placed on an expected change
+    uint64_t theta_placed_met = 0;                  // ... whose access met the change
     uint64_t fa_pairs_sent = 0;
     uint64_t restart_fetch_min = 0;                 // fewest cycles from a redirect at the port to its restart request
     std::vector<uint64_t> watch_counts;
@@ -316,6 +320,7 @@ struct Results {
     uint64_t cross_repairs = 0;                     // redirect of a hart while the other repairs
     uint64_t interrupts = 0;
     uint64_t mode_changes = 0;
+    uint64_t mode_reinits = 0;                      // hart-mode writes that also set re-initialize
     uint64_t drain_edges = 0;
     bool     passed = false;
     std::string failure;
@@ -465,7 +470,8 @@ private:
     int      split_meets_ = 0;
 
     // Directed held parts and polls
-    bool     poll_dropped_ = false;
+    bool     theta_in_two_ = false;       // the model expects a threshold change two cycles on
+    bool     theta_queued_ = false;       // one of the two oldest jobs changes the threshold
     int      held_flushes_ = 0;           // directed flush-alls of held parts sent
     int      held_first_hart_ = 0;        // hart whose flush-all goes first in two-hart mode
     int      busy_phase_ = 0;             // 0 idle, 1 backlog, 2 other hart retiring, 3 window checked
@@ -474,8 +480,15 @@ private:
     uint64_t busy_start_ = 0;
     uint64_t busy_retired_ = 0;           // other hart's retires, bit n for n cycles ago
     uint64_t busy_wait_start_ = 0;
-    uint64_t orphan_wait_prev_ = 0;
-    uint64_t orphan_run_ = 0;             // consecutive cycles in which an A-alone job waited
+    struct OrphanTiming {
+        int      hart;
+        uint64_t discard;                 // port cycle of the flush-all plus one
+        uint64_t ordinal;                 // JOB_CREATED pulse of the job
+        int      behind;                  // 1 for the retire job that the part moved into the skid register
+    };
+    std::deque<OrphanTiming> orphan_timings_;
+    uint64_t job_pulses_ = 0;             // JOB_CREATED pulses at the port
+    uint64_t flush_all_port_[2] = {0, 0}; // last port cycle with a flush-all of each hart
 
     // Directed cases
     uint64_t force_serial_ = 0;
@@ -524,6 +537,7 @@ private:
     bool     held_retire(akb::PortIn& in, int h, FetchedBlock& b, FetchedBlock* s);
     void     drive_held_flush(akb::PortIn& in);
     void     watch_busy(const akb::Model& model);
+    void     time_orphans(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model);
     void     watch_first_redirects(const akb::Model& model);
     int      rnd(int lo, int hi) { return lo + (int)(rng_() % (uint32_t)(hi - lo + 1)); }
     int      hrnd(int h, int lo, int hi) { return lo + (int)(hart_[h].rng() % (uint32_t)(hi - lo + 1)); }

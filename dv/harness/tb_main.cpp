@@ -209,7 +209,7 @@ static void usage() {
                  "              [--hold-retire START:LENGTH] [--force-redirect N] [--force-apb ADDR:DATA]\n"
                  "              [--late-decode] [--repair-limit CYCLES] [--force-hart H] [--park-wait]\n"
                  "              [--two-hart] [--program1 STEM] [--resolve H:MIN:MAX] [--interrupt H:CYCLE]...\n"
-                 "              [--mode-change CYCLE]... [--drain-edge] [--pair-redirects] [--require COUNTER]...\n"
+                 "              [--mode-change CYCLE[:reinit]]... [--drain-edge] [--pair-redirects] [--require COUNTER[:N]]...\n"
                  "              [--idle-start CYCLES] [--first-apb ADDR:DATA]\n"
                  "              [--single PERCENT] [--split PERCENT] [--split-flush N] [--min-bpc BLOCKS]\n"
                  "              [--deep-redirect N] [--deep-jobs N] [--deep-both] [--watch-pair LABEL:LABEL]...\n"
@@ -257,7 +257,7 @@ int main(int argc, char** argv) {
         else if (a == "--poll-counts") opt.poll_counts = true;
         else if (a == "--held-flush") opt.held_flush = std::stoi(next());
         else if (a == "--busy-discard") opt.busy_discards = std::stoi(next());
-        else if (a == "--orphan-bound") opt.orphan_bound = std::stoull(next());
+        else if (a == "--orphan-bound") opt.orphan_bound = std::stoll(next());
         else if (a == "--trace-lines") opt.trace_lines = std::stoull(next());
         else if (a == "--first-redirect") {
             // exe:N or dec:N
@@ -314,7 +314,13 @@ int main(int argc, char** argv) {
         else if (a == "--two-hart") opt.two_hart = true;
         else if (a == "--program1") stem1 = next();
         else if (a == "--drain-edge") opt.drain_edge = true;
-        else if (a == "--mode-change") opt.mode_changes.push_back(std::stoull(next()));
+        else if (a == "--mode-change") {
+            std::string v = next();
+            size_t colon = v.find(':');
+            if (colon != std::string::npos && v.substr(colon + 1) != "reinit") usage();
+            opt.mode_changes.push_back(std::stoull(v.substr(0, colon)));
+            opt.mode_reinit.push_back(colon != std::string::npos);
+        }
         else if (a == "--interrupt" || a == "--resolve") {
             // H:CYCLE or H:MIN:MAX
             std::string v = next();
@@ -615,12 +621,17 @@ int main(int argc, char** argv) {
         {"held_flush_both", rr.held_flush_both},
         {"busy_discard", rr.busy_discard},
         {"orphan_worst_wait", rr.orphan_worst_wait},
+        {"orphan_timed", rr.orphan_timed},
         {"first_rd_exe", rr.first_rd_exe},
         {"first_rd_dec", rr.first_rd_dec},
         {"first_rd_early", rr.first_rd_early},
         {"theta_changes", rr.theta_changes},
+        {"theta_placed", rr.theta_placed},
+        {"theta_placed_met", rr.theta_placed_met},
         {"dropped_changes", rr.dropped_changes},
         {"restart_fetch_min", rr.restart_fetch_min},
+        {"mode_reinits", rr.mode_reinits},
+        {"mode_sweeps", ms.mode_sweeps},
     };
     std::string delays;
     for (int n = 0; n < 64; n++)
@@ -642,13 +653,23 @@ int main(int argc, char** argv) {
                               " rd1=" + std::to_string(ms.rd1_grants) +
                               " alias=" + std::to_string(env.results().alias_slots);
     for (const auto& c : corners) corner_text += std::string(" ") + c.first + "=" + std::to_string(c.second);
-    for (const std::string& name : required) {
+    // COUNTER or COUNTER:N, at least once or at least N times
+    for (const std::string& item : required) {
+        size_t colon = item.find(':');
+        std::string name = item.substr(0, colon);
+        uint64_t least = colon == std::string::npos ? 1 : std::stoull(item.substr(colon + 1));
         const std::pair<const char*, uint64_t>* c = nullptr;
         for (const auto& x : corners)
             if (name == x.first) c = &x;
         if (failure.empty() && !c) failure = "unknown counter " + name + " in --require";
         if (failure.empty() && c && c->second == 0) failure = "corner case " + name + " never occurred";
+        if (failure.empty() && c && c->second < least)
+            failure = "corner case " + name + " occurred " + std::to_string(c->second) + " times, at least " +
+                      std::to_string(least) + " required";
     }
+    if (failure.empty() && ms.mode_sweeps < rr.mode_reinits)
+        failure = "only " + std::to_string(ms.mode_sweeps) + " of " + std::to_string(rr.mode_reinits) +
+                  " hart-mode writes with re-initialize swept after their drain";
 
     tb::Results& r = env.results();
     double mpki = r.instructions ? 1000.0 * (double)(r.exe_redirects + r.dec_redirects) / (double)r.instructions : 0.0;

@@ -163,6 +163,7 @@ void Model::do_reset() {
     ras_ptr_.fill(0);
 
     skid_.reset();
+    skid_behind_part_ = -1;
     retire_job_.reset();
     for (int h = 0; h < HARTS; h++) {
         spec_[h] = final_[h] = rep_[h] = Hist{};
@@ -1407,13 +1408,16 @@ void Model::create_jobs() {
             fail("job creation", "skid register", "empty in a cycle in which a held part creates its job", "full");
         Job j = std::move(*orphan_[part]);
         orphan_[part].reset();
-        finish_job(j);
+        if (finish_job(j)) orphan_jobs.push_back(OrphanJob{part, stats_.jobs_created + arrivals_.size(), 0});
+        else if (retire_job_) skid_behind_part_ = part;
         if (retire_job_) stats_.orphan_wait++;
     } else if (skid_) {
         Job j = std::move(*skid_);
         skid_.reset();
         stats_.skid_jobs++;
-        finish_job(j);
+        if (finish_job(j) && skid_behind_part_ >= 0)
+            orphan_jobs.push_back(OrphanJob{skid_behind_part_, stats_.jobs_created + arrivals_.size(), 1});
+        skid_behind_part_ = -1;
     } else if (retire_job_) {
         finish_job(*retire_job_);
         retire_job_.reset();
@@ -1761,6 +1765,59 @@ void Model::train_bfn(Job& j) {
             }
         }
     }
+}
+
+// Threshold steps of a job's commit from the given threshold and count, as
+// train_bfn takes them. True when the threshold changes.
+bool Model::theta_steps(const Job& j, uint32_t& theta, int& count) const {
+    if (!j.weight_work) return false;
+    Job copy = j;
+    std::vector<int> order;
+    job_order(copy, order);
+    uint32_t start = theta;
+    for (int slot_id : order) {
+        const JobLane& jl = j.lane[slot_id / 2];
+        bool t = jl.outcome[slot_id % 2] == OUT_TAKEN;
+        if ((jl.e.blk.slot[slot_id % 2].sum >= 0) != t) {
+            if (++count == 31) {
+                theta = std::min<uint32_t>(theta + 1, 255);
+                count = 0;
+            }
+        } else if (--count == -32) {
+            theta = theta > 0 ? theta - 1 : 0;
+            count = 0;
+        }
+    }
+    return theta != start;
+}
+
+// One of the two oldest uncommitted jobs changes the threshold at its commit
+bool Model::theta_change_queued() const {
+    uint32_t theta = theta_;
+    int count = tcount_, n = 0;
+    for (const Job& j : jobs_) {
+        if (j.committed) continue;
+        if (theta_steps(j, theta, count)) return true;
+        if (++n == 2) break;
+    }
+    return false;
+}
+
+// The oldest uncommitted job is granted its weight read in the next cycle,
+// holds every other read it needs and commits one cycle later with a
+// threshold change. The weight grant needs only a P1 pair that reads no
+// weights, which the pair now in P0 decides, and no arrival may drop the job
+// in between.
+bool Model::theta_commit_in_two() const {
+    auto it = std::find_if(jobs_.begin(), jobs_.end(), [](const Job& x) { return !x.committed; });
+    if (it == jobs_.end() || sweep_ || !it->weight_work || it->rd1_granted) return false;
+    if (it->status_work && !it->rd0_granted) return false;
+    if (p1_ && !p1_->killed && pair_weight_read(*p1_)) return false;
+    if (jobs_.size() >= (size_t)UPDATE_BUFFER && !arrivals_.empty() && arrivals_.front().first <= cyc_ + 1)
+        return false;
+    uint32_t theta = theta_;
+    int count = tcount_;
+    return theta_steps(*it, theta, count);
 }
 
 // A biased offset that turns NON_BIASED while instances predicted with the
@@ -2300,6 +2357,28 @@ void Model::apply_settings() {
     key_[1] = req_key_[1];
 }
 
+// A drain that meets a hart-mode hold issues no pair, so its end cannot be
+// read from the first non-blank issue. It ends at its condition, the new
+// settings apply and a re-initialize starts its sweep, and the hart mode
+// applies after it. The design may end the drain a few cycles later, which
+// no port shows before the flush-alls that restart the harts.
+void Model::end_drain_in_hold() {
+    if (!drain_ || !hart_change_pending_ || !drain_condition()) return;
+    apply_settings();
+    if (reinit_pending_) {
+        clear_tables_for_sweep();
+        l0_start_ = l0_;
+        stats_.ind_swept_zero_sweep.push_back(0);
+        stats_.mode_sweeps++;
+        sweep_ = true;
+        sweep_end_min_ = cyc_ + SWEEP_ROWS;
+        log("drain ended in the hart-mode hold, sweep started");
+    }
+    reinit_pending_ = false;
+    drain_ = false;
+    drain_end_cycle_ = cyc_;
+}
+
 // The hart mode changes once both FTQ halves, the pipeline and the park
 // registers are empty. The halves then start at their base entries.
 void Model::apply_hart_mode(bool p0_issue) {
@@ -2460,6 +2539,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     if (failed_) return false;
     cyc_++;
     redirect_events.clear();
+    orphan_jobs.clear();
 
     // Reset
     if (!in.rst_n) {
@@ -2483,6 +2563,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         ready_ = true;
         ready_cycle_ = cyc_;
         sweep_ = true;
+        sweep_end_min_ = cyc_ + SWEEP_ROWS - 1;
         stats_.ind_swept_zero_sweep.push_back(0);
         if (!ras_seeded_) {
             for (int h = 0; h < HARTS; h++)
@@ -2658,6 +2739,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         for (HeldPart& part : held_part_) part = HeldPart{};
         for (auto& o : orphan_) o.reset();
         skid_.reset();
+        skid_behind_part_ = -1;
     }
     job_arrivals();
     if (pr.trn_drop != drop_expected_)
@@ -2764,6 +2846,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     }
 
     // Hart-mode change, once its conditions hold
+    end_drain_in_hold();
     apply_hart_mode(pr.p0_valid != 0);
 
     // P0 issue
@@ -2820,8 +2903,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         bool blank = pr.p0_blank;
         if (blank && !sweep_ && !drain_) fail("P0", "pipe_blank_p0", "0 (no sweep or drain)", "1");
         if (!blank && sweep_) {
-            if (cyc_ < ready_cycle_ + SWEEP_ROWS - 1)
-                fail("P0", "pipe_blank_p0", "1 (sweep runs 256 cycles)", "0");
+            if (cyc_ < sweep_end_min_) fail("P0", "pipe_blank_p0", "1 (sweep runs 256 cycles)", "0");
             sweep_ = false;
         }
         if (!blank && drain_ && cyc_ > drain_start_ + 2) {

@@ -412,6 +412,16 @@ struct RedirectEvent {
     std::vector<int> discarded;
 };
 
+// A job that times the builder cycle of a discarded part: the part's own job,
+// or when the part has no work, the retire job that it moved into the skid
+// register (behind 1). Ordinal counts every job that reaches the buffer since
+// the start of the run, as JOB_CREATED does at the port.
+struct OrphanJob {
+    int      hart = 0;
+    uint64_t ordinal = 0;
+    int      behind = 0;
+};
+
 struct Stats {
     uint64_t p1_overrides = 0;
     uint64_t p3_overrides = 0;
@@ -429,6 +439,7 @@ struct Stats {
     uint64_t rd1_grants = 0;
     uint64_t repairs = 0;
     uint64_t hart_apply_delays = 0;    // bit n set by a hart-mode change seen n cycles after its condition
+    uint64_t mode_sweeps = 0;          // sweeps of a re-initialize written with a hart-mode change
     uint64_t fetches = 0;
     uint64_t retires = 0;
     uint64_t checks = 0;
@@ -487,6 +498,7 @@ public:
 
     // Testbench queries
     std::vector<RedirectEvent> redirect_events;       // filled each cycle
+    std::vector<OrphanJob>     orphan_jobs;           // A-alone jobs of discarded parts created this cycle
     bool     ready() const { return ready_; }
     bool     entry_held(int hart, int idx) const;
     int      head(int hart) const { return head_[hart]; }
@@ -496,6 +508,8 @@ public:
     int      level() const { return level_; }
     bool     two_hart() const { return two_hart_; }
     uint32_t threshold() const { return theta_; }
+    bool     theta_change_queued() const;
+    bool     theta_commit_in_two() const;
     uint64_t dropped() const { return dropped_; }
     const Stats& stats() const { return stats_; }
     int      half_size() const { return two_hart_ ? FTQ_DEPTH / 2 : FTQ_DEPTH; }
@@ -565,6 +579,7 @@ private:
     bool     ready_ = false;
     uint64_t ready_cycle_ = 0;
     bool     sweep_ = false;
+    uint64_t sweep_end_min_ = 0;       // earliest cycle of the first non-blank issue after the sweep
     bool     drain_ = false;
     uint64_t drain_start_ = 0;
     bool     reinit_pending_ = false;
@@ -679,6 +694,7 @@ private:
     std::array<uint64_t, HARTS> orphan_cycle_{};
     std::optional<Job> retire_job_;
     std::optional<Job> skid_;
+    int      skid_behind_part_ = -1;   // hart of a part without work that moved the skid job
 
     // Table writes of the cycle, for the counts of same-row reads
     std::vector<uint32_t> wrote_bst_, wrote_w2d_;
@@ -749,6 +765,7 @@ public:
     bool     credit_a(int hart, bool restart) const;
     bool     credit_b(int hart) const;
     void     job_order(Job& j, std::vector<int>& slots) const;
+    bool     theta_steps(const Job& j, uint32_t& theta, int& count) const;
     int      far_pointer() const { return far_ptr_; }
 
     // Job builder, public for the unit tests
@@ -804,6 +821,7 @@ private:
     bool     drain_condition() const;
     void     apply_settings();
     void     apply_hart_mode(bool p0_issue);
+    void     end_drain_in_hold();
     bool     eligible(int hart, bool ignore_train) const;
     int      held_inflight(int hart) const;
     bool     level_high() const;

@@ -131,6 +131,12 @@ def two_hart_tests(args, programs):
     add("mode.2to1to2", "interp_call", "bst", ["--two-hart"] + timing +
         ["--mode-change", "15000", "--mode-change", "35000"])
 
+    # Hart-mode changes whose CTRL write also sets re-initialize, so that
+    # the sweep follows the new mode
+    add("mode_reinit.2to1to2", "syn_region", "syn_correlated", ["--two-hart"] + timing +
+        ["--trace-lines", "40000", "--mode-change", "5000:reinit", "--mode-change", "15000:reinit",
+         "--require", "mode_reinits", "--require", "mode_sweeps"], stem_dir=args.synthetic)
+
     # Keyed isolation, each hart's key changed on its own schedule, in
     # both hart modes
     keyed2 = ["--apb", f"0:0x00C:{KEY0}", "--apb", f"0:0x010:{KEY1}", "--apb", "0:0x004:0x112"]
@@ -458,17 +464,18 @@ def main():
         ("flushall_held_first.2h", "syn_region", both + ["--held-flush", "10", "--require", "held_flush_both",
                                                          "--require", "orphan_held"]),
         ("held_part_busy_retire.2h", "syn_region", both + reinit(range(5000, 30000, 7000), True) +
-         ["--busy-discard", "3", "--orphan-bound", "2", "--require", "busy_discard"]),
+         ["--busy-discard", "3", "--orphan-bound", "0", "--require", "busy_discard"]),
         ("dr18_exe_at_first", "syn_correlated", ["--first-redirect", "exe:20", "--require", "first_rd_exe"]),
         ("dr18_dec_at_first", "syn_correlated", reinit(range(3000, 40000, 3000)) +
          ["--first-redirect", "dec:10", "--require", "first_rd_dec"]),
     ]
-    # The merge sort changes the threshold and drops jobs within its first
-    # 60,000 instructions
+    # The merge sort changes the threshold some 20 times and drops jobs
+    # within its first 150,000 instructions. THRESHOLD reads are placed on
+    # the changes that the model expects.
     if "mergesort" in programs:
         tests.append({"name": "apb_counts", "stem": os.path.join(args.programs, "mergesort"), "level": 2,
                       "program": "mergesort", "suite": False,
-                      "extra": ["--trace-lines", "60000", "--poll-counts", "--require", "meet_apb_threshold",
+                      "extra": ["--trace-lines", "150000", "--poll-counts", "--require", "meet_apb_threshold:10",
                                 "--require", "meet_apb_dropped"]})
     for tag, prog, extra in meet:
         if prog in synthetic:
@@ -496,6 +503,9 @@ def main():
         t.setdefault("seed", zlib.crc32(t["name"].encode()) & 0xffff)
     if args.only:
         wanted = set(args.only.split(","))
+        unknown = sorted(wanted - {t["name"] for t in tests})
+        if unknown:
+            sys.exit(f"run_tests.py: no run named {', '.join(map(repr, unknown))} in ONLY")
         tests = [t for t in tests if t["name"] in wanted]
 
     results = {}

@@ -165,14 +165,13 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The loop table is written one cycle after its training commit, from a pending write that the P2 compare and the next job read under the table | The flags that say which entries of the next readers the pending write holds are worked out at the commit, so they are exact only while the table clock runs in the cycle after a commit. It does, because the drain that leaves LOOP level ends only with the update buffer empty. The loop checker asserts it (`ap_pend_clock`) and compares the table under the pending write with a shadow table written at the commit in every cycle (`ap_view_table`, `ap_look_view`, `ap_base_view`) |
 | The after-next valid register of the L0 (`l0_an_valid_q`) lags the clears of the last update by one cycle | The P0 lookup and the next update read `l0_an_live`, which applies the pending clears (`l0_an_clr0_q`, `l0_an_clr1_q` and their keep flags). A new reader of `l0_an_valid_q` would see bits that an update has cleared. The L0 checker compares `l0_an_live` in every cycle with bits written by the four steps in their order (`ap_an_live`). That reference takes the keep flags and written entries from the design, so the keep decision itself is checked only by the model at the ports |
 | The first-hit filter of a pair between two slots of one block is reached by no run | The loop set hashes the slot offset, so two slots of one block never share a set and only a slot of B can be filtered by one of A. `loop_alias.pair` and `loop_alias.2h.keyed` reach that case. The filter within one block is checked only by a model unit test on a block built by hand |
-| The harness bound on the wait of an A-alone job (`--orphan-bound`) can no longer fail | It counts the cycles in which the model's count of retire jobs moved into the skid register rises, which happens at most once per discard. The two-cycle bound is checked by the model, which fails a run with a later job, and by the training checker (`make test`, `held_part_busy_retire.2h`) |
 | A-alone jobs of both harts in one cycle are reached by no top-level run (`orphan_both`) | A flush-all is an execute redirect, and the execute port carries one per cycle, so both parts are never discarded in one cycle at the ports. The design handles the case (hart 0 in the discard cycle, hart 1 in the next), and only the training testbench and proof drive it |
-| The model and the design differ on a CTRL write that changes the hart mode and sets re-initialize at once | The design applies the new mode when the drain ends and then sweeps, as Arkabutla-BPU Interface (Registers) gives it. The model takes the sweep as part of the drain and expects no prediction until the sweep ends (seen on a two-hart run of `syn_region` and `syn_correlated`, seed 3541, with CTRL 0x10002 written at cycle 5,000, where the design issued hart 0 at cycle 5,023). No run of the suite makes this write, and the model was not changed |
+| The bound from the discard of a held part to its job is timed at the ports (`--orphan-bound`, `held_part_busy_retire.2h`) | No probe point gives the discard or the creation of a job, so the harness takes the discard as the cycle after the flush-all and the creation as the JOB_CREATED pulse less three cycles, as the microarchitecture gives them. In this run, `flushall_held_first.*` and `pair_meet.flush` no held part formed a job of its own, because its block had trained already, so the three parts of the run are timed only through the retire job that each moved into the skid register |
+| The model ends a drain that meets a hart-mode hold in the first cycle of the drain condition (`mode_reinit.2to1to2`) | No port shows the end of that drain, because neither hart issues during the hold. The design may end it later, and the model bounds only the end of the sweep that follows from below and does not compare STATUS during the sweep |
+| `apb_counts` places THRESHOLD reads only on threshold changes whose job holds its status read, or needs none, before its weight grant | A change whose commit waits for a status read cannot be told two cycles ahead and is met only by chance. The run met 14 of 23 changes on its seed and requires 10 (`make -f dv/dv.mk test ONLY=apb_counts`, 717bd61) |
 | `pair_indirect.BASE` runs on the directed loop `dir_ind_pair`, no longer on `interp_goto` | The run on `interp_goto` at BASE never reached its case with its seed. The case is reached by construction on the directed loop, and `pair_indirect.BASE.seed54518` keeps `interp_goto` at BASE with the seed that reaches it |
 | The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
-| `apb_counts` reaches a THRESHOLD read in the cycle of its change only once (`make test`) | The run reaches it on its fixed seed, with little margin, and a change of the training order could leave the count at zero, which fails the run |
 | The statistical corrector (later work of the requirements) is not built | The closure of the pair design came first, and the corrector was not started |
-| The runner selects the runs of `ONLY` by name and drops an unknown name without a message (`make -f dv/dv.mk test ONLY=...`) | A mistyped name runs nothing and reports nothing for it. `make test` runs the whole list and is not affected |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
 | The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing (`make gate`) | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run reads SDF |
