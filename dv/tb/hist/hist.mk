@@ -45,20 +45,39 @@ $(HIST_OUT)/%/Vakb_hist: $(HIST_SRC) $(HIST_RTL) $(HIST_CHK) rtl/include/akb_def
 # Run every seed from a random start state
 # -----------------------------------------------------------------------------
 
-.PHONY: test-hist
+# Each run is a target of its own, so that the runs share the job slots of
+# the calling make. A run of the full size takes minutes, and one after
+# another they held up the top-level tests.
+hist_run_target = hist-run-$(subst :,-,$(1))
+HIST_RUN_TARGETS := $(foreach run,$(HIST_RUNS),$(call hist_run_target,$(run)))
+
+.PHONY: test-hist $(HIST_RUN_TARGETS)
+
+$(HIST_RUN_TARGETS): hist-run-%:
+	@run=$*; size=$${run%%-*}; rest=$${run#*-}; seed=$${rest%%-*}; harts=$${rest#*-}; \
+	log=$(HIST_OUT)/$$size/seed$$seed.log; status=$(HIST_OUT)/$$size/seed$$seed.status; \
+	rm -f $$status; \
+	if $(HIST_OUT)/$$size/Vakb_hist +seed=$$seed +harts=$$harts +cycles=$(HIST_CYCLES) \
+	     +verilator+rand+reset+2 +verilator+seed+$$seed \
+	     $(call cov_arg,hist/$$size-seed$$seed) > $$log 2>&1 && \
+	   grep -q ': 1 passed, 0 failed' $$log; then \
+	  echo passed > $$status; \
+	else \
+	  echo failed > $$status; \
+	fi
+
 test-hist: $(foreach size,$(HIST_SIZES),$(HIST_OUT)/$(size)/Vakb_hist)
+	@rm -f $(HIST_OUT)/*/seed*.status
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(HIST_RUN_TARGETS)
 	@passed=0; failed=0; \
 	for run in $(HIST_RUNS); do \
 	  size=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; harts=$${rest#*:}; \
 	  log=$(HIST_OUT)/$$size/seed$$seed.log; \
-	  if $(HIST_OUT)/$$size/Vakb_hist +seed=$$seed +harts=$$harts +cycles=$(HIST_CYCLES) \
-	       +verilator+rand+reset+2 +verilator+seed+$$seed \
-	       $(call cov_arg,hist/$$size-seed$$seed) > $$log 2>&1 && \
-	     grep -q ': 1 passed, 0 failed' $$log; then \
+	  if [ "$$(cat $(HIST_OUT)/$$size/seed$$seed.status 2>/dev/null)" = passed ]; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); \
-	    echo "FAIL $$size seed $$seed harts $$harts"; tail -20 $$log; \
+	    echo "FAIL $$size seed $$seed harts $$harts"; tail -20 $$log 2>/dev/null || true; \
 	  fi; \
 	done; \
 	echo "test-hist: $$passed passed, $$failed failed"; \
