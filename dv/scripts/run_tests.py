@@ -518,8 +518,13 @@ def main():
     def cost(t):
         extra = t.get("extra", [])
         stems = [t["stem"]] + [v for k, v in zip(extra, extra[1:]) if k == "--program1"]
+        cut = [int(v) for k, v in zip(extra, extra[1:]) if k == "--trace-lines"]
+
+        def length(stem):
+            return min([insns(stem)] + cut)
+
         # Both harts run until each has finished its trace once
-        estimate = 2 * max(insns(s) for s in stems) if len(stems) > 1 else insns(t["stem"])
+        estimate = 2 * max(length(s) for s in stems) if len(stems) > 1 else length(t["stem"])
         for k, v in zip(extra, extra[1:]):
             if k == "--reset-at":
                 estimate += int(v)
