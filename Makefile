@@ -95,18 +95,19 @@ lint-chk:
 # ----------------------------------------------------------------------------
 
 # Unit testbenches of the units that have their own, the reset testbench and
-# the register map check
-UNIT_TESTS := test-bfn test-train test-hist test-ftq test-ctl test-reset test-regs
+# the register map check, longest first
+UNIT_TESTS := test-hist test-train test-bfn test-ftq test-ctl test-reset test-regs
 
 .PHONY: test-units test-dv-prep
 
-# Builds, traces and unit runs go in parallel first. The top-level runs
+# Builds, traces and unit runs go in parallel first, the top-level build and
+# the history testbench, which take longest, at the front. The top-level runs
 # follow alone, because each has a wall-clock limit. The stamp marks coverage
 # data from a finished run, passed or not.
 test:
 	@rm -f $(COV_STAMP)
 	@status=0; \
-	    $(MAKE) -j $(JOBS) --output-sync=target test-lib test-units test-dv-prep || status=$$?; \
+	    $(MAKE) -j $(JOBS) --output-sync=target test-dv-prep test-units test-lib || status=$$?; \
 	    $(MAKE) test-dv || status=$$?; \
 	    mkdir -p $(COV_DIR); touch $(COV_STAMP); exit $$status
 

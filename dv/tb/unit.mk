@@ -10,10 +10,13 @@ BUILD     ?= build
 VERILATOR ?= verilator
 
 # Compile jobs of one build. The unit builds run beside each other under the
-# parent make, so each takes a fixed two jobs rather than the job count. The
-# count also sets how many files Verilator groups the model into, so a fixed
-# value gives the same objects, and ccache hits, on every machine.
-UNIT_BUILD_JOBS ?= 2
+# parent make, so each takes two jobs rather than the job count, or one on a
+# single core. The count also sets how many files Verilator groups the model
+# into, so the same count gives the same objects, and ccache hits, on every
+# machine of two cores or more.
+ifndef UNIT_BUILD_JOBS
+UNIT_BUILD_JOBS := $(shell cores=$$(nproc); echo $$(( cores < 2 ? cores : 2 )))
+endif
 
 # Build flags, given the optimization level of the model code and, for a
 # large model, split. A split build compiles the construction and settle code
