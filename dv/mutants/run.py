@@ -655,15 +655,6 @@ def main():
     results = {}
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # Unmutated runs first, so a failing test can't count as a kill
-        futures = {pool.submit(run_baseline, test, 4 * 3600): test for test in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            outcome, seconds, detail, cpu = future.result()
-            baseline[test] = (outcome, seconds)
-            say('baseline %-10s %s in %d s, CPU %d s build %d s run %s'
-                % (test, outcome, seconds, cpu.get('build', 0), cpu.get('run', 0), detail))
-
         def job(row):
             if suite_of(row) not in baseline:
                 account.cpu = {}
@@ -684,7 +675,24 @@ def main():
                 shutil.rmtree(os.path.join(OUT, row['id'], 'build'), ignore_errors=True)
             return status, spent, note, dict(account.cpu)
 
-        futures = {pool.submit(job, row): row for row in to_run}
+        # Unmutated runs first, so a failing test can't count as a kill. The
+        # rows of a test start as soon as its own unmutated run is done, so
+        # that the unit rows fill the cores while the top-level copy builds.
+        futures = {}
+        for row in to_run:
+            if suite_of(row) not in tests:
+                futures[pool.submit(job, row)] = row
+        base_futures = {pool.submit(run_baseline, test, 4 * 3600): test for test in tests}
+        for future in concurrent.futures.as_completed(base_futures):
+            test = base_futures[future]
+            outcome, seconds, detail, cpu = future.result()
+            baseline[test] = (outcome, seconds)
+            say('baseline %-10s %s in %d s, CPU %d s build %d s run %s'
+                % (test, outcome, seconds, cpu.get('build', 0), cpu.get('run', 0), detail))
+            for row in to_run:
+                if suite_of(row) == test:
+                    futures[pool.submit(job, row)] = row
+
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
