@@ -285,14 +285,28 @@ names and pass there (Outside), cover the case only in part (Partly), fail
        outcome, but trained from the history before the pair, so the row
        that predicts it never learns
      - Medium
-     - B's unfiltered terms at training are the 11 global outcomes shifted by
-       A's resolved conditional slots, the history that predicted B. The
-       design has no statistical corrector, whose indices the finding also
-       names, so no other table is affected
+          - B's unfiltered terms at training are the 11 global outcomes shifted by
+       A's resolved conditional slots, the history that predicted B. B's
+       short and long SC rows at training hash the replica after A's
+       committed update, the history that gave B its SC rows in P1
      - The model unit test of pair jobs checks B's 2D terms, and every
-       top-level run compares each 2D write with the model. No run measures
-       the mispredictions of a branch in B that depends on A
-     - Partly
+       top-level run compares each 2D and SC write with the model.
+       ``sc_xor.pair`` measures the mispredictions of a branch in B whose
+       outcome is the exclusive OR of two outcomes in A
+     - Runs
+   * - Statistical corrector. Training every reached non-biased slot, as
+       the plan gives it, makes every such slot a job that reads the P1
+       port, including the many that the SC and the neural sum already
+       predict right with confidence, and fills the update buffer
+     - Medium
+     - A slot trains the SC only when its recorded SC sign bit was wrong or
+       its recorded confidence bit clear, decided at the job's creation from
+       the bits recorded at prediction, as the weight rule decides from the
+       recorded sum. The counters step from the rows read at training
+     - The model checks every SC write and the SC threshold in every
+       top-level run, and the port-conflict figure of ``make test`` counts
+       the SC's reads
+     - Runs
    * - Two-block prediction. Two slots of one pair hit loop entry E with trip
        count 6 and count 3. Slot 0 exits and slot 1 continues, so the younger
        pair reads a count that misses one of the two updates

@@ -88,7 +88,7 @@ pprot_i                 in     3     APB protection, bit 0 privileged
 prdata_o                out    32    APB read data
 pready_o                out    1     APB ready
 pslverr_o               out    1     APB error
-pmu_event_o             out    23    One pulse per event per cycle
+pmu_event_o             out    26    One pulse per event per cycle
 ======================  =====  ====  ==============================================
 
 Fetch request
@@ -349,22 +349,26 @@ table.
 Offset  Name        Type  Reset       Fields
 ======  ==========  ====  ==========  ==========================================================
 0x000   ID          RO    0x414B4201  31:0 identifier 0x414B4201
-0x004   CTRL        RW    0x00000002  1:0 level (0 BASE, 1 NEURAL, 2 LOOP, 3 reserved),
+0x004   CTRL        RW    0x00001002  1:0 level (0 BASE, 1 NEURAL, 2 LOOP, 3 reserved),
                                       4 two-hart mode, 8 keyed isolation,
+                                      12 statistical corrector enable,
                                       16 re-initialize (write 1, reads 0)
-0x008   STATUS      RO    0x0000000A  0 drain active, 1 sweep active, 3:2 applied level,
-                                      4 applied two-hart mode, 5 applied keyed, 8 ready
+0x008   STATUS      RO    0x0000004A  0 drain active, 1 sweep active, 3:2 applied level,
+                                      4 applied two-hart mode, 5 applied keyed,
+                                      6 applied corrector enable, 8 ready
 0x00C   KEY0        WO    0x00000000  31:0 domain key of hart 0, reads zero
 0x010   KEY1        WO    0x00000000  31:0 domain key of hart 1, reads zero
 0x014   THRESHOLD   RO    0x00000069  7:0 adaptive training threshold
 0x018   DROPPED     RO    0x00000000  31:0 dropped training jobs, saturating
+0x01C   SC_THRESH   RO    0x00000020  7:0 adaptive threshold of the statistical corrector
+
 ======  ==========  ====  ==========  ==========================================================
 
 An access can complete only once ``ready_o`` is high, so a STATUS read during
-the sweep after reset returns 0x0000010A. CTRL reads return the requested
+the sweep after reset returns 0x0000014A. CTRL reads return the requested
 settings, and STATUS gives the applied ones.
-A write that changes the level, the isolation mode or a key, or that sets
-re-initialize, starts a drain. A change is judged against the requested
+A write that changes the level, the isolation mode, the corrector enable or
+a key, or that sets re-initialize, starts a drain. A change is judged against the requested
 values that CTRL reads, so a key write in shared mode starts a drain as
 well. During the drain every predicted block is
 blank, and the drain ends when no block predicted under the old settings is
@@ -446,6 +450,13 @@ Bit   Event           Occurrence
                       second block
 22    B_DISC_P3       A P3 override at a pair's first block discarded its
                       second block
+23    SC_CHANGE       A committed slot took its direction from the
+                      statistical corrector against the neural sum
+24    SC_RIGHT        A retired slot whose direction the corrector changed
+                      had the changed direction as its outcome
+25    SC_WRONG        A retired slot whose direction the corrector changed
+                      had the neural direction as its outcome
+
 ====  ==============  ==========================================================
 
 Reset

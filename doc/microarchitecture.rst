@@ -48,6 +48,8 @@ akb_btb       2,048-entry 4-way BTB in two halves, far-region table, target
               decode
 akb_bfn       Branch status table, 2D and 1D weights, sums, threshold,
               direction selection
+akb_sc        Statistical corrector: bias, short and long counter tables,
+              SC sums, SC threshold
 akb_loop      64-entry 4-way loop predictor
 akb_ind       512-entry tagged indirect target predictor in two halves
 akb_ras       32-entry return stack per hart with checkpoint restore
@@ -302,6 +304,8 @@ BASE mode                                             BTB counter      0
 Status UNSEEN                                         BTB counter      0
 Status BIASED_NT or BIASED_T                          the bias         1
 NON_BIASED, LOOP mode, loop entry hit and confident   loop prediction  2
+NON_BIASED, SC enabled, \|sum\| at most the            SC sign bit of   3
+threshold, SC confidence bit of d set                 d
 NON_BIASED                                            sum >= 0         3
 ====================================================  ===============  ======
 
@@ -405,6 +409,11 @@ Branch status table     256 rows x 16 x 2 bits          2 masked 1R1W 64 x 64 RA
                                                         register files
 1D weights              36 banks x 256 rows x 14 bits   36 masked 1R1W 64 x 64 RAMs
 Threshold               8-bit threshold, 6-bit count    flops, reset
+SC bias                 256 rows x 24 bits              2 1R1W 128 x 24 RAMs, one per
+                                                        half, flops
+SC short, SC long       256 rows x 12 bits each         4 1R1W 128 x 12 RAMs, one per
+                                                        table and half, flops
+SC threshold            8-bit threshold, 6-bit count    flops, reset
 Loop                    16 sets x 4 ways                flops, reset
 Indirect                512 x 34 bits                   2 single-port 256 x 34 RAMs, one
                                                         per half
@@ -414,8 +423,8 @@ Return stacks           2 x 32 x 47 bits                flops
 Halves
 ------
 
-The BTB, the branch status table, the 2D weights and the indirect table are
-read once per half per cycle, by the block of the pair in that half, with
+The BTB, the branch status table, the 2D weights, the three SC tables and the
+indirect table are read once per half per cycle, by the block of the pair in that half, with
 that block's own PC. Every index of these tables keeps the half ``P[4]`` in
 bit 0 (Hashes). The two blocks of a pair, and the two rows of a training
 job's reads and writes, always lie in different halves, which the checker
@@ -620,6 +629,112 @@ A sum is a 13-bit signed value. akb_bfn forms the four sums of a pair, each
 as a carry-save tree of its 48 terms split across P2 and P3. The threshold
 starts at 105 and its training count at 0.
 
+Statistical corrector
+---------------------
+
+The statistical corrector (SC, akb_sc) learns, per branch and short context,
+where a neural direction of low confidence is wrong, and reverts it there.
+It holds three tables of 6-bit signed counters that saturate at -32 and +31.
+Each table is split into halves by ``P[4]`` like the 2D weights, and a row
+holds the counters of both slots of a block. Row r of a table is word
+``r[7:1]`` of the RAM of half ``r[0]``. The table gives the rows.
+
+=====  ================  ======  ====================================================
+Table  Row               Bits    Layout
+=====  ================  ======  ====================================================
+Bias   w2d_row           24      slot s, neural direction d at bits ``12s+6d+5:12s+6d``
+Short  sc_short_row      12      slot s at bits ``6s+5:6s``
+Long   sc_long_row       12      slot s at bits ``6s+5:6s``
+=====  ================  ======  ====================================================
+
+The rows of A hash the global history and path before the pair, the history
+of A's other indices. The short and long rows of B hash the global history
+and path after A's P1 update, that is shifted by A's reached slots with their
+P1 directions (Update function, steps 1 and 2), which is also the history of
+B's 2D terms. akb_hist forms both blocks' short and long rows in P1
+(``hist_sc_short_p1``, ``hist_sc_long_p1``), and akb_sc forms the bias rows
+from the block PCs. A pair reads its SC rows in P1 when it reads its weights
+(``bfn_wread_p1``), each block from the RAM of its own half, and the data
+arrives in P2. If P3 changes a direction of A, B is discarded by the P3
+check, so B's rows never outlive the history they came from.
+
+For slot s and neural direction d the SC sum is
+
+  S_d = (2 bias[s][d] + 1) + (2 short[s] + 1) + (2 long[s] + 1)
+
+a 9-bit signed value that is odd, so never zero. In P2 akb_sc forms, for
+each block, slot and d, the sign bit (S_d > 0) and the confidence bit
+(\|S_d\| at least the SC threshold held at the start of the P2 cycle), and
+registers these 16 bits of the pair into P3 (``sc_sign_p3``,
+``sc_conf_p3``, block l, slot s and direction d at bit ``4l+2s+d``). No part
+of the SC sum lies in P3. The bits of a block that did not read are not
+used.
+
+In P3 akb_bfn takes d as the sign of the neural sum (d = 1 when sum >= 0)
+and marks the sum as of low confidence when \|sum\| is at most the threshold
+held at the start of the P3 cycle, using adds beside the final add of the
+sum. The SC row of the P3 decision then applies to a NON_BIASED slot when
+the SC is enabled (CTRL, applied as ``ctl_sc_en``), the sum is of low
+confidence and the confidence bit of d is set: the slot takes the sign bit
+of d. The SC changes the direction when that sign differs from d. A
+confident loop entry decides ahead of the SC.
+
+Every valid conditional slot with a NON_BIASED status, in a non-blank block
+at NEURAL or LOOP level, records three bits in its FTQ entry: the sign and
+confidence bits of its d (``AKB_CS_SCS_BIT``, ``AKB_CS_SCC_BIT``), also when
+the SC is disabled or the loop decided, and whether the SC changed its
+direction (``AKB_CS_SCF_BIT``). The three bits are zero in every other slot.
+The SC threshold starts at 32 and its training count at 0. Training is given
+in SC rule.
+
+The table gives the signals between akb_sc and the other units. Per-block
+fields carry lane l at bits ``l*W+W-1:l*W``, and a row is 8 bits with the
+half in bit 0.
+
+=====================  ====  ============  ==============================================
+Signal                 Bits  From, to      Meaning
+=====================  ====  ============  ==============================================
+hist_sc_short_p1       16    hist, sc      Short rows of A and B in P1
+hist_sc_long_p1        16    hist, sc      Long rows of A and B in P1
+sc_sign_p3             8     sc, bfn       S_d > 0, bit ``4l+2s+d``
+sc_conf_p3             8     sc, bfn       \|S_d\| at least the SC threshold, bit
+                                           ``4l+2s+d``
+ctl_sc_en              1     ctl, bfn      Applied SC enable
+bfn_scs_p3             4     bfn, pipe     Recorded sign bit of d, bit ``2l+s``
+bfn_scc_p3             4     bfn, pipe     Recorded confidence bit of d, bit ``2l+s``
+bfn_scf_p3             4     bfn, pipe     The SC changed the direction, bit ``2l+s``
+hist_sc_short_rt       16    hist, train   Short rows of the retiring lanes
+hist_sc_long_rt        16    hist, train   Long rows of the retiring lanes
+trn_sc_rvalid          2     train, sc     Lanes of the training read, with
+                                           ``trn_bfn_rd1_valid`` and granted by
+                                           ``bfn_rd1_grant``
+trn_sc_bias_row        16    train, sc     Bias rows of the training read
+trn_sc_short_row       16    train, sc     Short rows of the training read
+trn_sc_long_row        16    train, sc     Long rows of the training read
+sc_bias_rdata_tr       48    sc, train     Bias rows read, the cycle after the grant
+sc_short_rdata_tr      24    sc, train     Short rows read
+sc_long_rdata_tr       24    sc, train     Long rows read
+trn_sc_we              2     train, sc     Lanes that write their SC rows at the commit
+trn_sc_wbias_row       16    train, sc     Bias rows written
+trn_sc_wshort_row      16    train, sc     Short rows written
+trn_sc_wlong_row       16    train, sc     Long rows written
+trn_sc_bias_wdata      48    train, sc     Bias row data
+trn_sc_short_wdata     24    train, sc     Short row data
+trn_sc_long_wdata      24    train, sc     Long row data
+trn_sc_theta_we        1     train, sc     SC threshold and count written
+trn_sc_theta           8     train, sc     New SC threshold
+trn_sc_tc              6     train, sc     New SC count
+sc_theta               8     sc, train     SC threshold
+sc_tc                  6     sc, train     SC count
+=====================  ====  ============  ==============================================
+
+akb_sc also takes the P1 pair (``pipe_valid_p1``, ``pipe_hart_p1``,
+``pipe_pc_p1``, ``pipe_blank_p1``), ``bfn_wread_p1``, ``bfn_rd1_grant``, the
+level, keys and sweep of akb_ctl, ``clk`` for its threshold and the gated
+neural table clock for its RAMs. The SC events leave akb_pipe (SC_CHANGE)
+and akb_train (SC_RIGHT, SC_WRONG) with their other events.
+
+
 Loop entry
 ----------
 
@@ -746,7 +861,12 @@ ind_idx         half9 of ``pc_fold9^path_fold9^key_fold9^{h,8'b0}``
 ind_tag         ``P[19:9]^P[30:20]^P[41:31]^P[46:42]^key_fold11^{h,10'b0}``, zero replaced by one
 loop_set        ``Q[3:0]^Q[7:4]^key_fold8[3:0]^{h,3'b0}`` of the slot PC Q
 loop_tag        ``Q[17:8]^Q[27:18]^key_fold8^{h,9'b0}``
+sc_mix (x)      ``{x[7:5], x[3:1], x[0]^x[4], 1'b0}`` of an 8-bit fold x
+sc_short_row    ``w2d_row^sc_mix({1'b0, G[3:0], 3'b0})`` of the global history G
+sc_long_row     ``w2d_row^sc_mix(G[7:0]^G[15:8]^{F[3:0], F[7:4]})`` with F the
+                path_fold8 of the path
 rs_tag          ``Q[11:0]^Q[23:12]`` of the slot PC Q
+
 path_bits       ``Q[1:0]^Q[3:2]``
 ==============  ==================================================================
 
@@ -1055,6 +1175,9 @@ least one of these kinds:
 * loop work, in LOOP level, for a resolved conditional slot with a
   NON_BIASED recorded status that has a recorded loop hit, or no hit and a
   wrong final direction,
+* SC work, when the level is not BASE and a resolved conditional slot with a
+  NON_BIASED recorded status trains by the SC rule below,
+
 * a BTB write, when the BTB entry built by the rules below differs from the
   recorded one,
 * an indirect write, when the indirect entry built by the rules below differs
@@ -1138,10 +1261,10 @@ is the oldest uncommitted job and the next uncommitted job. A job with status
 work reads its status rows on the P0 read port, granted (``bfn_rd0_grant``) in
 a cycle with no sweep in which no half that the job reads is read by a P0
 block of the pair (valid, not blank, at NEURAL or LOOP level). A P0 read of
-the other half does not hold the grant back. A job with weight work reads its
-2D rows and its 1D words on the P1 read port, granted (``bfn_rd1_grant``) in a
-cycle with no sweep in which the P1 pair reads no weights, because every
-weight read uses all 36 1D banks.
+the other half does not hold the grant back. A job with weight work or SC work
+reads its 2D rows, its 1D words and its SC rows on the P1 read port, granted
+(``bfn_rd1_grant``) in a cycle with no sweep in which the P1 pair reads no
+weights, because every weight read uses all 36 1D banks and the SC tables.
 
 Each port serves the oldest job when it still needs the port and the next
 job otherwise, so the two reads of one job can be granted in either order or
@@ -1153,15 +1276,18 @@ new data under the write mask and the old data elsewhere.
 
 A job commits in the first cycle in which it is the oldest uncommitted job
 and holds every read it needs: in that cycle it writes the status rows, the
-2D rows, the 1D words, its loop updates and the threshold. A job's read data
+2D rows, the 1D words, the SC rows, its loop updates, the threshold and the
+SC threshold. A job's read data
 reflects every earlier job's writes, including a commit of the oldest job
-after the next job's read. A job without status or weight work commits
-without reads. A job leaves the buffer when its last write is done.
+after the next job's read. A job without status, weight or SC work
+commits without reads. A job leaves the buffer when its last write is done.
 
 Each lane with status work writes its status row, with the mask set at the
 offsets of its status work. Each lane with a training slot writes its 2D
 row, and 1D bank j is written as given in Training job. The threshold and
-its count are written by every job in which a slot trains.
+its count are written by every job in which a slot trains. Each lane with a
+slot that trains the SC writes its three SC rows whole, and the SC threshold
+and its count are written by every job with SC work.
 
 The BTB and indirect writes of committed jobs follow in commit order, the
 first of them in the cycle after the commit at the earliest. The BTB port
@@ -1252,8 +1378,42 @@ one (at most 255) and the count clears. A right sign (so the slot trained for
 its small magnitude) subtracts one, and at -32 the threshold falls by one (at
 least 0) and the count clears.
 
+SC rule
+-------
+
+A resolved conditional slot with a NON_BIASED recorded status trains the SC
+when its recorded SC sign bit (``AKB_CS_SCS_BIT``) differs from its outcome
+(taken for TAKEN) or its recorded SC confidence bit (``AKB_CS_SCC_BIT``) is
+clear. This holds whichever row of the P3 decision gave its direction and
+whether or not the SC is enabled. The decision is made from the recorded bits
+when the job is created, as the weight rule is made from the recorded sum,
+so a slot that the SC predicted right and with confidence creates no work.
+
+Each lane with a slot that trains the SC reads its three SC rows: its bias
+row (its 2D row), and its short and long rows hashed from the replica as it
+stands before the block's own update. For A that is the replica before A.
+For B it is the replica after A's committed update, which is the history of
+B's 2D terms, whether A retired with B or alone before it. akb_hist gives
+these rows for the lanes of each retire (``hist_sc_short_rt``,
+``hist_sc_long_rt``), lane 1 from the replica after lane 0. The job reads
+its SC rows on the P1 read port together with its 2D rows and 1D words
+(Update buffer), so a job with SC work and no weight work also asks for that
+port.
+
+At the commit, for each slot that trains the SC in the slot order of the
+job, with d the recorded neural direction (recorded sum >= 0) and t = +1 for
+TAKEN and -1 for NOT_TAKEN, the counters bias[s][d], short[s] and long[s] of
+the lane's rows each add t and saturate at -32 and +31. Starting from the SC
+threshold and count of that cycle, a recorded sign bit that differs from the
+outcome adds one to the count, and at +31 the threshold rises by one (at
+most 255) and the count clears. A recorded sign bit equal to the outcome
+(the slot trained for its missing confidence) subtracts one, and at -32 the
+threshold falls by one (at least 0) and the count clears. The two blocks of
+a job lie in different halves, and no two slots of a job share a counter.
+
 Loop rule
 ---------
+
 
 In LOOP mode, for each slot with a NON_BIASED recorded status and a TAKEN or
 NOT_TAKEN outcome, with c the replica count of its recorded entry:
@@ -1331,9 +1491,9 @@ and counter 0 when its counter is 0, and otherwise its counter is lowered.
 Modes, drain and sweep
 ======================
 
-CTRL selects the level, the hart mode and the isolation mode. KEY0 and KEY1
-hold the domain keys. A write that changes the level, the isolation mode or a
-key starts a drain. During the drain P0 issues blank pairs, redirects and
+CTRL selects the level, the hart mode, the isolation mode and the SC enable.
+KEY0 and KEY1 hold the domain keys. A write that changes the level, the
+isolation mode, the SC enable or a key starts a drain. During the drain P0 issues blank pairs, redirects and
 retires are handled normally, and the drain ends when neither the FTQ, the
 pipeline nor the park registers hold a non-blank block and the update buffer
 is empty. The new settings are then applied. A hart-mode change also waits for
@@ -1345,13 +1505,14 @@ After reset and after a re-initialize command (which starts with a drain),
 akb_ctl sweeps the unreset tables, all in parallel, for 256 cycles with
 ``ctl_sweep_row`` counting 0 to 255. Every unit writes zero to its RAM rows
 at that row. Sweep row n clears row n of every BTB RAM and of both indirect
-RAMs, status word ``n[5:0]`` and 2D word ``n[6:0]`` of both halves, and 1D
-word ``n[5:0]`` of every bank. Flop tables that are reset (L0, loop,
-threshold) are cleared at the start of the sweep. No training job is created
+RAMs, status word ``n[5:0]``, 2D word ``n[6:0]`` and the SC words
+``n[6:0]`` of both halves, and 1D word ``n[5:0]`` of every bank. Flop tables
+that are reset (L0, loop, threshold, SC threshold) are cleared at the start
+of the sweep. No training job is created
 during the sweep.
 
-The 1D, 2D and status RAMs run on a clock gated on in NEURAL and LOOP modes
-and during the sweep. The loop table runs on a clock gated on in LOOP mode
+The 1D, 2D, SC and status RAMs run on a clock gated on in NEURAL and LOOP
+modes and during the sweep. The loop table runs on a clock gated on in LOOP mode
 and during the sweep. In BASE mode the status outputs read UNSEEN.
 
 PMU events
@@ -1391,6 +1552,16 @@ Bit    Event            Counted
                         a pair that survives its cycle
 22     B_DISC_P3        Once per P3 override at A that discards a valid B, of
                         a pair that survives its cycle
+23     SC_CHANGE        Once in a cycle in which either committed lane holds
+                        a valid conditional slot whose direction the SC
+                        changed (``AKB_CS_SCF_BIT``)
+24     SC_RIGHT         Once in a cycle in which a lane of the FTQ's retire
+                        outputs (``ftq_rt_valid``) holds a slot whose
+                        direction the SC changed and whose outcome equals
+                        its final direction
+25     SC_WRONG         As SC_RIGHT, with the outcome opposite to the final
+                        direction
+
 =====  ===============  =====================================================
 
 Exactly one of PAIR and the four B_OUT events pulses for every issued pair,
@@ -1424,6 +1595,9 @@ u_train.trn_bfn_*, trn_loop_*               Table writes of the commit
 u_train.trn_btb_valid with btb_wr_ready     BTB write in this cycle
 u_train.trn_ind_valid with ind_wr_ready     Indirect write in this cycle
 u_train.trn_drop                            A job is dropped
+u_train.trn_sc_*                            SC writes of the commit: rows,
+                                            data and the SC threshold
+
 ==========================================  ==================================
 
 From the accepting cycle of a redirect until the last replay step (or the

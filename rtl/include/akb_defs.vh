@@ -161,6 +161,23 @@ localparam integer AKB_THETA_INIT   = 105;
 localparam integer AKB_TC_W         = 6;     // threshold training counter, signed
 
 // -----------------------------------------------------------------------------
+// Statistical corrector
+// -----------------------------------------------------------------------------
+localparam integer AKB_SC_ROWS      = 256;   // per table, two halves of 128, half in row bit 0
+localparam integer AKB_SC_ROW_W     = 8;
+localparam integer AKB_SC_HALF_ROWS = 128;
+localparam integer AKB_SC_WORD_W    = 7;     // row bits 7:1 within a half
+localparam integer AKB_SC_CTR_W     = 6;     // signed counter, -32 to +31
+localparam integer AKB_SC_CTR_MAX   = 31;
+localparam integer AKB_SC_CTR_MIN   = -32;
+localparam integer AKB_SC_BIAS_BITS = 24;    // 2 slots x 2 neural directions x 6
+localparam integer AKB_SC_HIST_BITS = 12;    // short and long rows, 2 slots x 6
+localparam integer AKB_SC_SUM_W     = 9;     // signed, -189 to +189
+localparam integer AKB_SC_THETA_W   = 8;
+localparam integer AKB_SC_THETA_INIT = 32;
+localparam integer AKB_SC_TC_W      = 6;     // SC threshold training counter, signed
+
+// -----------------------------------------------------------------------------
 // Loop predictor
 // -----------------------------------------------------------------------------
 localparam integer AKB_LOOP_SETS    = 16;
@@ -209,7 +226,10 @@ localparam integer AKB_CS_SUM_LSB   = 15;    // 13 bits, signed neural sum
 localparam integer AKB_CS_LHIT_BIT  = 28;    // loop entry hit
 localparam integer AKB_CS_LDIR_BIT  = 29;    // loop entry direction
 localparam integer AKB_CS_LID_LSB   = 30;    // 6 bits
-localparam integer AKB_CS_W         = 36;
+localparam integer AKB_CS_SCS_BIT   = 36;    // SC sum of the neural direction is >= 0
+localparam integer AKB_CS_SCC_BIT   = 37;    // SC sum of the neural direction reaches the SC threshold
+localparam integer AKB_CS_SCF_BIT   = 38;    // the SC changed the final direction
+localparam integer AKB_CS_W         = 39;
 
 // Block fields
 localparam integer AKB_CE_BLANK_BIT = 0;
@@ -256,4 +276,7 @@ localparam integer AKB_EV_B_OUT_CREDIT  = 19;
 localparam integer AKB_EV_B_OUT_RESTART = 20;
 localparam integer AKB_EV_B_DISC_P1     = 21;
 localparam integer AKB_EV_B_DISC_P3     = 22;
-localparam integer AKB_EV_W             = 23;
+localparam integer AKB_EV_SC_CHANGE     = 23;
+localparam integer AKB_EV_SC_RIGHT      = 24;
+localparam integer AKB_EV_SC_WRONG      = 25;
+localparam integer AKB_EV_W             = 26;

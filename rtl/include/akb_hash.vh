@@ -192,3 +192,31 @@ function [1:0] akb_path_bits;
   input [46:0] hash_pc;
   akb_path_bits = hash_pc[1:0] ^ hash_pc[3:2];
 endfunction
+
+// -----------------------------------------------------------------------------
+// Statistical corrector rows
+// -----------------------------------------------------------------------------
+// hash_row is akb_w2d_row() of the same block, which is also the bias row.
+// The mix keeps the half in bit 0, so each block reads the half of its own PC.
+function [7:0] akb_sc_mix8;
+  input [7:0] hash_fold;
+  akb_sc_mix8 = {hash_fold[7:5], hash_fold[3:1], hash_fold[0] ^ hash_fold[4], 1'b0};
+endfunction
+
+function [7:0] akb_sc_short_row;
+  input [7:0]  hash_row;
+  input [15:0] hash_ghist;
+  akb_sc_short_row = hash_row ^ akb_sc_mix8({1'b0, hash_ghist[3:0], 3'd0});
+endfunction
+
+function [7:0] akb_sc_long_row;
+  input [7:0]  hash_row;
+  input [15:0] hash_ghist;
+  input [31:0] hash_path;
+  reg   [7:0]  hash_path_fold;
+  begin
+    hash_path_fold  = akb_path_fold8(hash_path);
+    akb_sc_long_row = hash_row ^ akb_sc_mix8(hash_ghist[7:0] ^ hash_ghist[15:8] ^
+                                             {hash_path_fold[3:0], hash_path_fold[7:4]});
+  end
+endfunction
