@@ -141,6 +141,12 @@ void Model::clear_tables_for_sweep() {
     for (auto& e : loop_) e = LoopEntry{};
     theta_ = THETA_INIT;
     tcount_ = 0;
+    for (auto& row : sc_bias_)
+        for (auto& slot : row) slot = {0, 0};
+    for (auto& row : sc_short_) row = {0, 0};
+    for (auto& row : sc_long_) row = {0, 0};
+    sc_theta_ = SC_THETA_INIT;
+    sc_tcount_ = 0;
 }
 
 void Model::do_reset() {
@@ -154,6 +160,7 @@ void Model::do_reset() {
     two_hart_ = req_two_hart_ = false;
     keyed_ = req_keyed_ = false;
     key_[0] = key_[1] = req_key_[0] = req_key_[1] = 0;
+    sc_en_ = req_sc_en_ = true;
     hart_change_pending_ = false;
 
     clear_tables_for_sweep();
@@ -261,7 +268,7 @@ bool Model::level_high() const {
 // Read data arrives in the cycle after the grant
 bool Model::holds_reads(const Job& j) const {
     bool rd0 = !j.status_work || (j.rd0_granted && j.rd0_cycle < cyc_);
-    bool rd1 = !j.weight_work || (j.rd1_granted && j.rd1_cycle < cyc_);
+    bool rd1 = !(j.weight_work || j.sc_work) || (j.rd1_granted && j.rd1_cycle < cyc_);
     return rd0 && rd1;
 }
 
@@ -400,6 +407,17 @@ void Model::read_p1(Pair& pair) {
                 stats_.meet_w2d_row++;
             b.w2d = w2d_[row];
             for (int d = 0; d < RS_DEPTH; d++) b.w1d[d] = w1d_[d][w1d_pair_row(word[d], b.pc)];
+
+            // B's SC rows take the history after A's P1 update
+            if (l == 0) {
+                read_sc(b, b.hist_before);
+            } else {
+                Hist after = b.hist_before;
+                std::array<UpdateSlot, SLOTS> u;
+                block_update_slots(pair.blk[0], false, u);
+                for (auto& x : u) hist_update(after, nullptr, x);
+                read_sc(b, after);
+            }
         }
         decide_p1(b);
 
@@ -417,6 +435,39 @@ void Model::read_p1(Pair& pair) {
     if (pair.valid[1] && !pair.blank && pair.blk[0].wread && pair.blk[1].wread &&
         w1d_lane(pair.blk[0].pc) == w1d_lane(pair.blk[1].pc))
         stats_.shared_w1d_rows++;
+}
+
+// SC rows of a block in P1, after this cycle's training writes
+void Model::read_sc(Block& b, const Hist& h) {
+    uint32_t row = w2d_row(b.pc, key(b.hart), b.hart);
+    b.sc_bias_row = row;
+    b.sc_short_row = sc_short_row(row, h.ghist);
+    b.sc_long_row = sc_long_row(row, h.ghist, h.path);
+    b.sc_bias = sc_bias_[b.sc_bias_row];
+    b.sc_short = sc_short_[b.sc_short_row];
+    b.sc_long = sc_long_[b.sc_long_row];
+    for (uint32_t t : {b.sc_bias_row, 256 + b.sc_short_row, 512 + b.sc_long_row})
+        if (std::find(wrote_sc_.begin(), wrote_sc_.end(), t) != wrote_sc_.end()) {
+            stats_.meet_sc_row++;
+            break;
+        }
+}
+
+// P2 sign and confidence bits of each slot and neural direction, with the
+// SC threshold at the start of the P2 cycle
+void Model::sc_p2(Pair& pair, uint32_t sc_theta) {
+    for (int l = 0; l < LANES; l++) {
+        if (!pair.valid[l]) continue;
+        Block& b = pair.blk[l];
+        b.sc_sign_bits = b.sc_conf_bits = 0;
+        if (pair.blank || !b.wread) continue;
+        for (int s = 0; s < SLOTS; s++)
+            for (int d = 0; d < 2; d++) {
+                int sum = (2 * b.sc_bias[s][d] + 1) + (2 * b.sc_short[s] + 1) + (2 * b.sc_long[s] + 1);
+                if (sum > 0) b.sc_sign_bits |= 1 << (2 * s + d);
+                if (std::abs(sum) >= (int)sc_theta) b.sc_conf_bits |= 1 << (2 * s + d);
+            }
+    }
 }
 
 // Global history as B's unfiltered terms see it
@@ -584,9 +635,10 @@ void Model::decide_p1(Block& b) {
     else b.p1_next = seq_next(p);
 }
 
-void Model::decide_p3(Block& b) {
+void Model::decide_p3(Block& b, int theta) {
     uint64_t p = b.pc;
     int h = b.hart;
+    if (theta < 0) theta = (int)theta_;
 
     // Neural sums, both slots on the history before the pair
     for (int s = 0; s < SLOTS; s++) {
@@ -603,6 +655,7 @@ void Model::decide_p3(Block& b) {
     // Directions
     for (int s = 0; s < SLOTS; s++) {
         SlotPred& sp = b.slot[s];
+        sp.sc_sign = sp.sc_conf = sp.sc_flip = sp.sc_used = false;
         if (!sp.valid) continue;
         if (sp.type != BR_COND) {
             sp.taken = true;
@@ -610,6 +663,11 @@ void Model::decide_p3(Block& b) {
             continue;
         }
         int st = sp.stat;
+        bool d = sp.sum >= 0;
+        if (st == ST_NON_BIASED && level_ != LVL_BASE) {
+            sp.sc_sign = (b.sc_sign_bits >> (2 * s + (int)d)) & 1;
+            sp.sc_conf = (b.sc_conf_bits >> (2 * s + (int)d)) & 1;
+        }
         if (level_ == LVL_BASE || st == ST_UNSEEN) {
             sp.taken = (sp.ctr >> 1) & 1;
             sp.src = SRC_COUNTER;
@@ -620,6 +678,11 @@ void Model::decide_p3(Block& b) {
             uint32_t c = final_cnt_[h][sp.lid];
             sp.taken = (c == sp.ltrip) ? !sp.ldir : sp.ldir;
             sp.src = SRC_LOOP;
+        } else if (sc_en_ && std::abs(sp.sum) <= theta && sp.sc_conf) {
+            sp.taken = sp.sc_sign;
+            sp.src = SRC_NEURAL;
+            sp.sc_used = true;
+            sp.sc_flip = sp.sc_sign != d;
         } else {
             sp.taken = sp.sum >= 0;
             sp.src = SRC_NEURAL;
@@ -744,7 +807,9 @@ void Model::check_commit_bus(const Block& b, int idx, int lane, int role, const 
                 sl += " s" + std::to_string(s) + "[off " + std::to_string(b.slot[s].off) + " typ " +
                       std::to_string(b.slot[s].type) + " r" + std::to_string(b.slot[s].reach) + " t" +
                       std::to_string(b.slot[s].taken) + " st " + std::to_string(b.slot[s].stat) + " src " +
-                      std::to_string(b.slot[s].src) + " sum " + std::to_string(b.slot[s].sum) + "]";
+                      std::to_string(b.slot[s].src) + " sum " + std::to_string(b.slot[s].sum) + " sc " +
+                      std::to_string(b.slot[s].sc_sign) + std::to_string(b.slot[s].sc_conf) +
+                      std::to_string(b.slot[s].sc_flip) + "]";
         log(ev + (b.blank ? " blank" : "") + " next " + hex64(b.next << 1) + " bhit " + std::to_string(b.bhit) +
             " l0hit " + std::to_string(b.l0hit) + sl);
     }
@@ -813,6 +878,10 @@ void Model::check_commit_bus(const Block& b, int idx, int lane, int role, const 
         add(pre + "lhit", base + CS_LHIT_BIT, 1, lh);
         add(pre + "ldir", base + CS_LDIR_BIT, 1, lh && sp.ldir);
         add(pre + "lid", base + CS_LID_LSB, 6, lh ? (uint64_t)sp.lid : 0);
+        bool nb = v && cond && sp.stat == ST_NON_BIASED;
+        add(pre + "scs", base + CS_SCS_BIT, 1, nb && sp.sc_sign);
+        add(pre + "scc", base + CS_SCC_BIT, 1, nb && sp.sc_conf);
+        add(pre + "scf", base + CS_SCF_BIT, 1, nb && sp.sc_flip);
         tgt[s] = v ? sp.target : 0;
     }
     for (const Field& x : f) {
@@ -929,6 +998,17 @@ void Model::commit_block(Block& b, int lane, int role, const Probe& pr) {
         for (int s = 0; s < SLOTS; s++)
             if (b.slot[s].valid && b.slot[s].reach && b.slot[s].src == SRC_LOOP && b.slot[s].type == BR_COND)
                 pmu_expect_ |= 1u << EV_LOOP_OVERRIDE;
+
+        // Unreached slots count too: the event names no reach
+        for (int s = 0; s < SLOTS; s++) {
+            const SlotPred& sp = b.slot[s];
+            if (!sp.valid || sp.type != BR_COND) continue;
+            if (sp.sc_used) stats_.sc_slots++;
+            if (sp.sc_flip) {
+                stats_.sc_changes++;
+                pmu_expect_ |= 1u << EV_SC_CHANGE;
+            }
+        }
     }
 
     l0_pending_.push_back(b);
@@ -1278,6 +1358,11 @@ void Model::retire_block(int h, int idx, int outcome) {
                      "UNREACHED or NOT_BRANCH", std::to_string(o));
                 continue;
             }
+            if (sp.type == BR_COND && sp.sc_flip) {
+                bool right = (o == OUT_TAKEN) != (sp.sum >= 0);
+                (right ? stats_.sc_right : stats_.sc_wrong)++;
+                pmu_expect_ |= 1u << (right ? EV_SC_RIGHT : EV_SC_WRONG);
+            }
             UpdateSlot u;
             u.reach = true;
             u.cond = sp.type == BR_COND;
@@ -1323,6 +1408,8 @@ void Model::build_job_lane(Job& j, int lane, const FtqEntry& e, int outcome, con
     jl.outcome[0] = outcome & 3;
     jl.outcome[1] = (outcome >> 2) & 3;
     jl.ghist = before.ghist & 0x7ff;
+    jl.sc_ghist = before.ghist;
+    jl.sc_path = before.path;
     jl.ind_index = ind_idx(b.pc, j.path, j.key, h);
     for (int s = 0; s < SLOTS; s++) jl.loop_count[s] = b.slot[s].lhit ? cnt[b.slot[s].lid] : 0;
 }
@@ -1338,7 +1425,7 @@ bool Model::job_work(Job& j) {
     }
     bool writes = false;
     for (int l = 0; l < j.lanes; l++) writes |= j.lane[l].btb_write || j.lane[l].ind_write;
-    return j.status_work || j.weight_work || j.loop_work || writes;
+    return j.status_work || j.weight_work || j.loop_work || j.sc_work || writes;
 }
 
 bool Model::finish_job(Job& j) {
@@ -1357,7 +1444,8 @@ bool Model::finish_job(Job& j) {
     if (verbose) {
         std::string text = "job " + std::to_string(j.serial) + " created, " + std::to_string(j.lanes) + " blocks: status " +
                            std::to_string(j.status_work) + " weight " + std::to_string(j.weight_work) + " loop " +
-                           std::to_string(j.loop_work) + " theta " + std::to_string(theta_);
+                           std::to_string(j.loop_work) + " sc " + std::to_string(j.sc_work) + " theta " +
+                           std::to_string(theta_);
         for (int l = 0; l < j.lanes; l++) {
             const JobLane& jl = j.lane[l];
             const Block& b = jl.e.blk;
@@ -1447,11 +1535,11 @@ void Model::job_arrivals() {
 
 void Model::decide_work(Job& j) const {
     bool neural = j.level != LVL_BASE;
-    j.status_work = j.weight_work = j.loop_work = false;
+    j.status_work = j.weight_work = j.loop_work = j.sc_work = false;
     for (int l = 0; l < j.lanes; l++) {
         JobLane& jl = j.lane[l];
         const Block& b = jl.e.blk;
-        jl.status_work = jl.weight_work = false;
+        jl.status_work = jl.weight_work = jl.sc_work = false;
         for (int s = 0; s < SLOTS; s++) {
             const SlotPred& sp = b.slot[s];
             int o = jl.outcome[s];
@@ -1462,6 +1550,8 @@ void Model::decide_work(Job& j) const {
                                 (sp.stat == ST_UNSEEN || (sp.stat == ST_BIASED_NT && t) || (sp.stat == ST_BIASED_T && !t));
             jl.train[s] = neural && resolved && sp.stat == ST_NON_BIASED && (wrong || std::abs(sp.sum) <= (int)theta_);
             jl.loop_slot[s] = j.level == LVL_LOOP && resolved && sp.stat == ST_NON_BIASED && (sp.lhit || wrong);
+            jl.sc_train[s] = neural && resolved && sp.stat == ST_NON_BIASED && (sp.sc_sign != t || !sp.sc_conf);
+            jl.sc_work |= jl.sc_train[s];
             jl.status_work |= jl.status_slot[s];
             jl.weight_work |= jl.train[s];
             j.loop_work |= jl.loop_slot[s];
@@ -1470,6 +1560,7 @@ void Model::decide_work(Job& j) const {
         jl.status_work |= jl.disc_status;
         j.status_work |= jl.status_work;
         j.weight_work |= jl.weight_work;
+        j.sc_work |= jl.sc_work;
     }
 }
 
@@ -1763,6 +1854,58 @@ void Model::train_bfn(Job& j) {
     }
 }
 
+// Rows of a job lane: the bias row is the 2D row, the short and long rows
+// hash the replica before the block
+void Model::sc_rows(const Job& j, int lane, uint32_t& bias, uint32_t& shrt, uint32_t& lng) const {
+    const JobLane& jl = j.lane[lane];
+    bias = w2d_row(jl.e.blk.pc, j.key, j.hart);
+    shrt = sc_short_row(bias, jl.sc_ghist);
+    lng = sc_long_row(bias, jl.sc_ghist, jl.sc_path);
+}
+
+static int sat_sc(int c, int t, uint64_t& saturate) {
+    int n = c + t;
+    if (n > SC_MAX || n < SC_MIN) saturate++;
+    return std::max(SC_MIN, std::min(SC_MAX, n));
+}
+
+// Counters of each training slot in job order, then the SC threshold from
+// its value in the cycle of the commit
+void Model::train_sc(Job& j) {
+    for (int l = 0; l < j.lanes; l++) {
+        JobLane& jl = j.lane[l];
+        const Block& b = jl.e.blk;
+        uint32_t bias, shrt, lng;
+        sc_rows(j, l, bias, shrt, lng);
+        for (int s = 0; s < SLOTS; s++) {
+            if (!jl.sc_train[s]) continue;
+            const SlotPred& sp = b.slot[s];
+            bool t = jl.outcome[s] == OUT_TAKEN;
+            int tv = t ? 1 : -1;
+            int d = sp.sum >= 0 ? 1 : 0;
+            sc_bias_[bias][s][d] = sat_sc(sc_bias_[bias][s][d], tv, stats_.sc_saturate);
+            sc_short_[shrt][s] = sat_sc(sc_short_[shrt][s], tv, stats_.sc_saturate);
+            sc_long_[lng][s] = sat_sc(sc_long_[lng][s], tv, stats_.sc_saturate);
+            stats_.sc_trained++;
+            if (sp.sc_sign != t) {
+                sc_tcount_++;
+                if (sc_tcount_ == 31) {
+                    if (sc_theta_ < 255) stats_.sc_theta_up++;
+                    sc_theta_ = std::min<uint32_t>(sc_theta_ + 1, 255);
+                    sc_tcount_ = 0;
+                }
+            } else {
+                sc_tcount_--;
+                if (sc_tcount_ == -32) {
+                    if (sc_theta_ > 0) stats_.sc_theta_down++;
+                    sc_theta_ = sc_theta_ > 0 ? sc_theta_ - 1 : 0;
+                    sc_tcount_ = 0;
+                }
+            }
+        }
+    }
+}
+
 // A biased offset that turns NON_BIASED while instances predicted with the
 // old status are still held
 void Model::count_status_turns(uint32_t row, uint32_t before, uint32_t after) {
@@ -1903,6 +2046,43 @@ void Model::apply_job_commit(const Probe& pr) {
         }
     }
     train_loop(j);
+    train_sc(j);
+
+    // SC rows written whole, and the SC threshold
+    if (pr.have_sc && !failed_) {
+        uint32_t sc_we = 0;
+        for (int l = 0; l < j.lanes; l++)
+            if (j.lane[l].sc_work) sc_we |= 1u << l;
+        cmp("trn_sc_we", sc_we, (uint64_t)pr.sc_we);
+        for (int l = 0; l < j.lanes; l++) {
+            if (!((sc_we >> l) & 1)) continue;
+            std::string ln = " lane " + std::to_string(l);
+            uint32_t bias, shrt, lng;
+            sc_rows(j, l, bias, shrt, lng);
+            cmp("trn_sc_wbias_row" + ln, bias, (pr.sc_wbias_row >> (8 * l)) & 0xff);
+            cmp("trn_sc_wshort_row" + ln, shrt, (pr.sc_wshort_row >> (8 * l)) & 0xff);
+            cmp("trn_sc_wlong_row" + ln, lng, (pr.sc_wlong_row >> (8 * l)) & 0xff);
+            for (int s = 0; s < SLOTS; s++) {
+                std::string sl = ln + " slot " + std::to_string(s);
+                for (int d = 0; d < 2; d++)
+                    cmp("trn_sc_bias_wdata" + sl + " dir " + std::to_string(d), (uint64_t)(sc_bias_[bias][s][d] & 0x3f),
+                        (pr.sc_bias_wdata >> (24 * l + 12 * s + 6 * d)) & 0x3f);
+                cmp("trn_sc_short_wdata" + sl, (uint64_t)(sc_short_[shrt][s] & 0x3f),
+                    (pr.sc_short_wdata >> (12 * l + 6 * s)) & 0x3f);
+                cmp("trn_sc_long_wdata" + sl, (uint64_t)(sc_long_[lng][s] & 0x3f),
+                    (pr.sc_long_wdata >> (12 * l + 6 * s)) & 0x3f);
+            }
+        }
+        cmp("trn_sc_theta_we", j.sc_work, pr.sc_theta_we);
+        if (j.sc_work) {
+            cmp("trn_sc_theta", sc_theta_, pr.sc_theta);
+            cmp("trn_sc_tc", (uint64_t)(sc_tcount_ & 0x3f), pr.sc_tc);
+        }
+    }
+    if (j.sc_work) {
+        stats_.sc_jobs++;
+        if (!j.status_work && !j.weight_work && !j.loop_work) stats_.sc_only_jobs++;
+    }
 
     if (pr.have_writes && !failed_) {
         uint32_t bst_we = 0, w2_we = 0;
@@ -1961,6 +2141,11 @@ void Model::apply_job_commit(const Probe& pr) {
     for (int l = 0; l < j.lanes; l++) {
         if (j.lane[l].status_work) wrote_bst_.push_back(bst_rows[l]);
         if (j.lane[l].weight_work) wrote_w2d_.push_back(w2_rows[l]);
+        if (j.lane[l].sc_work) {
+            uint32_t bias, shrt, lng;
+            sc_rows(j, l, bias, shrt, lng);
+            for (uint32_t t : {bias, 256 + shrt, 512 + lng}) wrote_sc_.push_back(t);
+        }
     }
     j.committed = true;
     j.commit_cycle = cyc_;
@@ -2132,7 +2317,7 @@ void Model::grant_reads(const Probe& pr) {
     for (Job* j : window) {
         if (!j) continue;
         if (!g0 && j->status_work && !j->rd0_granted) g0 = j;
-        if (!g1 && j->weight_work && !j->rd1_granted) g1 = j;
+        if (!g1 && (j->weight_work || j->sc_work) && !j->rd1_granted) g1 = j;
     }
 
     // A P0 read of the other half leaves the status read free
@@ -2162,6 +2347,28 @@ void Model::grant_reads(const Probe& pr) {
                         g1 ? "1 (weight rows of job " + std::to_string(g1->serial) + ")"
                            : "0 (" + busy(p1_reads, "P1 block reads its weights") + ")",
                         std::to_string(pr.rd1_grant));
+
+        // The SC rows go with the grant of the P1 read port
+        if (g1 && pr.have_sc) {
+            int lanes = 0;
+            for (int l = 0; l < g1->lanes; l++)
+                if (g1->lane[l].sc_work) lanes |= 1 << l;
+            std::string job = "training read of job " + std::to_string(g1->serial);
+            if (pr.sc_rvalid != lanes)
+                return fail(job, "trn_sc_rvalid", std::to_string(lanes), std::to_string(pr.sc_rvalid));
+            for (int l = 0; l < g1->lanes; l++) {
+                if (!((lanes >> l) & 1)) continue;
+                uint32_t bias, shrt, lng;
+                sc_rows(*g1, l, bias, shrt, lng);
+                std::string ln = " lane " + std::to_string(l);
+                if (((pr.sc_bias_row >> (8 * l)) & 0xff) != bias)
+                    return fail(job, "trn_sc_bias_row" + ln, hex64(bias), hex64((pr.sc_bias_row >> (8 * l)) & 0xff));
+                if (((pr.sc_short_row >> (8 * l)) & 0xff) != shrt)
+                    return fail(job, "trn_sc_short_row" + ln, hex64(shrt), hex64((pr.sc_short_row >> (8 * l)) & 0xff));
+                if (((pr.sc_long_row >> (8 * l)) & 0xff) != lng)
+                    return fail(job, "trn_sc_long_row" + ln, hex64(lng), hex64((pr.sc_long_row >> (8 * l)) & 0xff));
+            }
+        }
     }
     if (p1_reads) stats_.weight_reads++;
     if (g0) {
@@ -2293,7 +2500,11 @@ bool Model::drain_condition() const {
 }
 
 void Model::apply_settings() {
-    if (level_ != req_level_ || keyed_ != req_keyed_ || key_[0] != req_key_[0] || key_[1] != req_key_[1]) epoch_++;
+    if (level_ != req_level_ || keyed_ != req_keyed_ || key_[0] != req_key_[0] || key_[1] != req_key_[1] ||
+        sc_en_ != req_sc_en_)
+        epoch_++;
+    if (sc_en_ != req_sc_en_) stats_.sc_en_changes++;
+    sc_en_ = req_sc_en_;
     level_ = req_level_;
     keyed_ = req_keyed_;
     key_[0] = req_key_[0];
@@ -2341,14 +2552,16 @@ void Model::process_apb(const PortIn& in, const Probe& pr, uint32_t theta_start,
     if (!pr.pready) return fail(ev, "pready_o", "1", "0");
 
     uint32_t a = in.paddr & 0xfff;
-    bool mapped = a == 0x000 || a == 0x004 || a == 0x008 || a == 0x00C || a == 0x010 || a == 0x014 || a == 0x018;
+    bool mapped = a == 0x000 || a == 0x004 || a == 0x008 || a == 0x00C || a == 0x010 || a == 0x014 || a == 0x018 ||
+                  a == 0x01C;
     auto merge = [&](uint32_t old) {
         uint32_t v = old;
         for (int i = 0; i < 4; i++)
             if ((in.pstrb >> i) & 1) v = (v & ~(0xffu << (8 * i))) | (in.pwdata & (0xffu << (8 * i)));
         return v;
     };
-    uint32_t ctrl = (uint32_t)req_level_ | ((uint32_t)req_two_hart_ << 4) | ((uint32_t)req_keyed_ << 8);
+    uint32_t ctrl = (uint32_t)req_level_ | ((uint32_t)req_two_hart_ << 4) | ((uint32_t)req_keyed_ << 8) |
+                    ((uint32_t)req_sc_en_ << 12);
 
     if (!in.pwrite) {
         if (pr.pslverr != !mapped) return fail(ev, "pslverr_o", std::to_string(!mapped), std::to_string(pr.pslverr));
@@ -2359,7 +2572,8 @@ void Model::process_apb(const PortIn& in, const Probe& pr, uint32_t theta_start,
         case 0x000: exp = ID_VALUE; break;
         case 0x004: exp = ctrl; break;
         case 0x008: {
-            exp = ((uint32_t)level_ << 2) | ((uint32_t)two_hart_ << 4) | ((uint32_t)keyed_ << 5) | (1u << 8);
+            exp = ((uint32_t)level_ << 2) | ((uint32_t)two_hart_ << 4) | ((uint32_t)keyed_ << 5) |
+                  ((uint32_t)sc_en_ << 6) | (1u << 8);
             exp |= (drain_ ? 1u : 0u) | (sweep_ ? 2u : 0u);
             check = !drain_ && !sweep_ && cyc_ > drain_end_cycle_ + 4 && cyc_ > drain_start_ + 4 &&
                     !hart_change_pending_ && cyc_ > hart_apply_cycle_ + 4;
@@ -2369,13 +2583,14 @@ void Model::process_apb(const PortIn& in, const Probe& pr, uint32_t theta_start,
         case 0x010: exp = 0; break;
         case 0x014: exp = theta_start; break;
         case 0x018: exp = (uint32_t)std::min<uint64_t>(dropped_start, 0xffffffffu); break;
+        case 0x01C: exp = sc_theta_start_; break;
         }
         if (check && pr.prdata != exp) fail(ev, "prdata_o", hexw(exp, 8), hexw(pr.prdata, 8));
         return;
     }
 
     // Writes
-    bool err = !mapped || !(in.pprot & 1) || a == 0x000 || a == 0x008 || a == 0x014 || a == 0x018;
+    bool err = !mapped || !(in.pprot & 1) || a == 0x000 || a == 0x008 || a == 0x014 || a == 0x018 || a == 0x01C;
     uint32_t v = 0;
     if (!err && a == 0x004) {
         v = merge(ctrl);
@@ -2386,8 +2601,9 @@ void Model::process_apb(const PortIn& in, const Probe& pr, uint32_t theta_start,
     bool start_drain = false;
     if (a == 0x004) {
         int lvl = (int)(v & 3);
-        bool th = (v >> 4) & 1, kd = (v >> 8) & 1, reinit = (v >> 16) & 1;
-        if (lvl != req_level_ || kd != req_keyed_) start_drain = true;
+        bool th = (v >> 4) & 1, kd = (v >> 8) & 1, reinit = (v >> 16) & 1, sc = (v >> 12) & 1;
+        if (lvl != req_level_ || kd != req_keyed_ || sc != req_sc_en_) start_drain = true;
+        req_sc_en_ = sc;
         if (reinit) {
             start_drain = true;
             reinit_pending_ = true;
@@ -2414,7 +2630,7 @@ void Model::check_pmu(const Probe& pr) {
     uint32_t mask = pmu_checked_mask_;
     if (const char* m = std::getenv("AKB_PMU_MASK")) mask &= (uint32_t)std::strtoul(m, nullptr, 0);
     uint32_t seen = pr.pmu & mask, exp = pmu_prev_ & mask;
-    if (seen != exp) fail("PMU events", "pmu_event_o", hexw(exp, 4), hexw(seen, 4));
+    if (seen != exp) fail("PMU events", "pmu_event_o", hexw(exp, 7), hexw(seen, 7));
 }
 
 // =============================================================================
@@ -2524,6 +2740,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     pmu_expect_ = 0;
     drop_expected_ = false;
     uint32_t theta_start = theta_;
+    sc_theta_start_ = sc_theta_;
     uint64_t dropped_start = dropped_;
     for (int h = 0; h < HARTS; h++) {
         accepted_[h] = false;
@@ -2545,6 +2762,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     // Training writes of this cycle, seen by this cycle's reads
     wrote_bst_.clear();
     wrote_w2d_.clear();
+    wrote_sc_.clear();
     wrote_loop_.clear();
     wrote_btb_set_ = wrote_ind_idx_ = -1;
     grant_reads(pr);
@@ -2583,7 +2801,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
                 continue;
             }
             if (!b.loop_read) read_loop(b, l ? &pair.blk[0] : nullptr);
-            decide_p3(b);
+            decide_p3(b, (int)theta_start);
         }
         for (int l = 0; l < LANES && p3_at < 0; l++)
             if (pair.valid[l] && p3_fails(pair.blk[l])) p3_at = l;
@@ -2592,6 +2810,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
     if (p2_) {
         if (loop_read_stage == 2) read_loop(*p2_);
         read_p2(*p2_);
+        sc_p2(*p2_, sc_theta_start_);
 
         // An indirect write goes ahead only while no P2 lane reads its RAM
         if (wrote_ind_idx_ >= 0) {

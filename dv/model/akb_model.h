@@ -122,6 +122,10 @@ struct SlotPred {
     int      lid   = 0;
     bool     lconf = false;
     uint32_t ltrip = 0;
+    bool     sc_sign = false;   // recorded SC bits of the neural direction
+    bool     sc_conf = false;
+    bool     sc_flip = false;   // the SC changed the direction
+    bool     sc_used = false;   // the SC row of the P3 decision applied
     bool     reach = false;
     bool     taken = false;
     uint64_t target = 0;
@@ -164,6 +168,13 @@ struct Block {
     uint64_t ras_top = 0;
     uint64_t p1_next = 0;
     bool     loop_read = false;
+
+    // SC rows and counters read in P1, sign and confidence bits of P2
+    uint32_t sc_bias_row = 0, sc_short_row = 0, sc_long_row = 0;
+    std::array<std::array<int, 2>, SLOTS> sc_bias{};   // slot, neural direction
+    std::array<int, SLOTS> sc_short{}, sc_long{};
+    int      sc_sign_bits = 0;                         // bit 2s+d
+    int      sc_conf_bits = 0;
 
     std::array<SlotPred, SLOTS> slot{};
 
@@ -224,7 +235,11 @@ struct JobLane {
     bool     disc_status = false;
     bool     train[SLOTS] = {false, false};
     bool     loop_slot[SLOTS] = {false, false};
+    bool     sc_train[SLOTS] = {false, false};
+    bool     sc_work = false;
     uint32_t ghist = 0;                // 11 unfiltered outcomes of this block
+    uint32_t sc_ghist = 0;             // replica before this block, for its SC rows
+    uint32_t sc_path = 0;
     uint32_t ind_index = 0;
     uint32_t loop_count[SLOTS] = {0, 0};
     bool     btb_write = false;
@@ -268,11 +283,12 @@ struct Job {
     bool     status_work = false;
     bool     weight_work = false;
     bool     loop_work = false;
+    bool     sc_work = false;
     std::array<uint32_t, RS_DEPTH> rows{};     // single-block 1D rows of A, which give the word
     std::array<bool, RS_DEPTH> rs_valid{};
     std::array<bool, RS_DEPTH> rs_out{};
     bool     rd0_granted = false;      // status rows, P0 read port
-    bool     rd1_granted = false;      // 2D and 1D rows, P1 read port
+    bool     rd1_granted = false;      // 2D, 1D and SC rows, P1 read port
     uint64_t rd0_cycle = 0;
     uint64_t rd1_cycle = 0;
     bool     committed = false;
@@ -394,6 +410,17 @@ struct Probe {
     uint32_t loop_id = 0;                  // slot i (A0, A1, B0, B1) at bits 6i+5:6i
     uint64_t loop_cnt = 0;                 // slot i at bits 10i+9:10i
     Bits     loop_pc{4 * 47};
+
+    // SC read and write ports of the training unit
+    bool     have_sc = false;
+    int      sc_rvalid = 0;
+    uint32_t sc_bias_row = 0, sc_short_row = 0, sc_long_row = 0;      // lane j at bits 8j+7:8j
+    int      sc_we = 0;
+    uint32_t sc_wbias_row = 0, sc_wshort_row = 0, sc_wlong_row = 0;
+    uint64_t sc_bias_wdata = 0;                                        // lane j at bits 24j+23:24j
+    uint64_t sc_short_wdata = 0, sc_long_wdata = 0;                    // lane j at bits 12j+11:12j
+    bool     sc_theta_we = false;
+    uint32_t sc_theta = 0, sc_tc = 0;
 };
 
 // -----------------------------------------------------------------------------
@@ -468,6 +495,20 @@ struct Stats {
     uint64_t meet_loop_slot = 0;       // slot 1 hitting the loop entry that slot 0 of its block hit
     uint64_t meet_btb_half = 0;        // BTB write beside a P0 read of the other half
     uint64_t meet_ind_half = 0;        // indirect write beside a P2 read of the other RAM
+
+    // Statistical corrector, counted per slot
+    uint64_t sc_changes = 0;           // committed slots whose direction the SC changed
+    uint64_t sc_right = 0;             // retired changed slots whose outcome was the SC direction
+    uint64_t sc_wrong = 0;             // ... the neural direction
+    uint64_t sc_slots = 0;             // committed slots that took the SC row of the P3 decision
+    uint64_t sc_trained = 0;           // slots that trained the SC at a commit
+    uint64_t sc_jobs = 0;              // committed jobs with SC work
+    uint64_t sc_only_jobs = 0;         // ... with no status, weight or loop work
+    uint64_t sc_theta_up = 0;
+    uint64_t sc_theta_down = 0;
+    uint64_t sc_saturate = 0;          // counter at a limit trained past it
+    uint64_t meet_sc_row = 0;          // SC row written by a commit and read by P1 in one cycle
+    uint64_t sc_en_changes = 0;        // applied SC enable changes
 };
 
 // -----------------------------------------------------------------------------
@@ -496,6 +537,9 @@ public:
     int      level() const { return level_; }
     bool     two_hart() const { return two_hart_; }
     uint32_t threshold() const { return theta_; }
+    uint32_t sc_threshold() const { return sc_theta_; }
+    int      sc_count() const { return sc_tcount_; }
+    bool     sc_enabled() const { return sc_en_; }
     uint64_t dropped() const { return dropped_; }
     const Stats& stats() const { return stats_; }
     int      half_size() const { return two_hart_ ? FTQ_DEPTH / 2 : FTQ_DEPTH; }
@@ -523,6 +567,13 @@ public:
     const LoopEntry& loop(int i) const { return loop_[i]; }
     uint64_t ind(int i) const { return ind_[i]; }
     int      tcount() const { return tcount_; }
+    int      sc_bias(int row, int slot, int dir) const { return sc_bias_[row][slot][dir]; }
+    int      sc_short(int row, int slot) const { return sc_short_[row][slot]; }
+    int      sc_long(int row, int slot) const { return sc_long_[row][slot]; }
+    void     set_sc_bias(int row, int slot, int dir, int v) { sc_bias_[row][slot][dir] = v; }
+    void     set_sc_short(int row, int slot, int v) { sc_short_[row][slot] = v; }
+    void     set_sc_long(int row, int slot, int v) { sc_long_[row][slot] = v; }
+    void     set_sc_threshold(uint32_t t, int count) { sc_theta_ = t; sc_tcount_ = count; }
 
     // Pure rules, public for the unit tests
     static void     plru_touch(uint32_t& tree, int entry);
@@ -538,10 +589,13 @@ public:
     void            decide_work(Job& j) const;
     void            train_bfn(Job& j);
     void            train_loop(Job& j);
+    void            train_sc(Job& j);
+    void            sc_rows(const Job& j, int lane, uint32_t& bias, uint32_t& shrt, uint32_t& lng) const;
     void            count_status_turns(uint32_t row, uint32_t before, uint32_t after);
 
     // Settings for unit tests
     void force_settings(int level, bool two_hart, bool keyed, uint32_t key0, uint32_t key1);
+    void force_sc(bool enable) { sc_en_ = req_sc_en_ = enable; }
 
     // Options
     bool ras_fix_on_p3 = true;     // restore the RAS of a P3 override from its checkpoint
@@ -574,6 +628,8 @@ private:
     bool     two_hart_ = false;
     bool     keyed_ = false;
     uint32_t key_[HARTS] = {0, 0};
+    bool     sc_en_ = true;
+    bool     req_sc_en_ = true;
     int      req_level_ = LVL_LOOP;
     bool     req_two_hart_ = false;
     bool     req_keyed_ = false;
@@ -601,6 +657,11 @@ private:
     std::vector<std::array<std::array<int, SLOTS>, W1D_ROWS>> w1d_;
     uint32_t theta_ = THETA_INIT;
     int      tcount_ = 0;
+    std::array<std::array<std::array<int, 2>, SLOTS>, SC_ROWS> sc_bias_{};
+    std::array<std::array<int, SLOTS>, SC_ROWS> sc_short_{}, sc_long_{};
+    uint32_t sc_theta_ = SC_THETA_INIT;
+    int      sc_tcount_ = 0;
+    uint32_t sc_theta_start_ = SC_THETA_INIT;
     std::array<LoopEntry, LOOP_ENTRIES> loop_{};
     std::array<uint64_t, IND_ENTRIES> ind_{};
     std::array<std::array<uint64_t, RAS_DEPTH>, HARTS> ras_{};
@@ -682,6 +743,7 @@ private:
 
     // Table writes of the cycle, for the counts of same-row reads
     std::vector<uint32_t> wrote_bst_, wrote_w2d_;
+    std::vector<uint32_t> wrote_sc_;       // table t, row r as 256 t + r
     std::vector<int>      wrote_loop_;
     int      wrote_btb_set_ = -1, wrote_ind_idx_ = -1;
     bool     job_work(Job& j);
@@ -703,7 +765,8 @@ private:
                                  (1u << EV_RETIRE) | (1u << EV_JOB_CREATED) | (1u << EV_JOB_DROPPED) |
                                  (1u << EV_REPAIR_CYCLE) | (1u << EV_PAIR) | (1u << EV_B_OUT_HALF) |
                                  (1u << EV_B_OUT_L0) | (1u << EV_B_OUT_CREDIT) | (1u << EV_B_OUT_RESTART) |
-                                 (1u << EV_B_DISC_P1) | (1u << EV_B_DISC_P3);
+                                 (1u << EV_B_DISC_P1) | (1u << EV_B_DISC_P3) | (1u << EV_SC_CHANGE) |
+                                 (1u << EV_SC_RIGHT) | (1u << EV_SC_WRONG);
 
     // Per-cycle scratch
     std::array<bool, HARTS> accepted_{};
@@ -726,7 +789,9 @@ public:
     void     read_loop(Pair& pair);
     void     read_loop(Block& b, const Block* a = nullptr);
     void     decide_p1(Block& b);
-    void     decide_p3(Block& b);
+    void     decide_p3(Block& b, int theta = -1);
+    void     read_sc(Block& b, const Hist& h);
+    void     sc_p2(Pair& pair, uint32_t sc_theta);
     bool     weight_read(const Block& b) const;
     bool     pair_weight_read(const Pair& pair) const;
     static bool p3_fails(const Block& b);

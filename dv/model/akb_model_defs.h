@@ -37,6 +37,10 @@ constexpr int      W1D_ROWS        = 256;
 constexpr int      W_MAX           = 63;
 constexpr int      W_MIN           = -64;
 constexpr int      THETA_INIT      = 105;
+constexpr int      SC_ROWS         = 256;
+constexpr int      SC_MAX          = 31;
+constexpr int      SC_MIN          = -32;
+constexpr int      SC_THETA_INIT   = 32;
 constexpr int      LOOP_SETS       = 16;
 constexpr int      LOOP_WAYS       = 4;
 constexpr int      LOOP_ENTRIES    = 64;
@@ -120,7 +124,10 @@ constexpr int CS_SUM_LSB   = 15;
 constexpr int CS_LHIT_BIT  = 28;
 constexpr int CS_LDIR_BIT  = 29;
 constexpr int CS_LID_LSB   = 30;
-constexpr int CS_W         = 36;
+constexpr int CS_SCS_BIT   = 36;
+constexpr int CS_SCC_BIT   = 37;
+constexpr int CS_SCF_BIT   = 38;
+constexpr int CS_W         = 39;
 
 // Commit entry block fields
 constexpr int CE_BLANK_BIT = 0;
@@ -165,6 +172,9 @@ constexpr int EV_B_OUT_CREDIT  = 19;
 constexpr int EV_B_OUT_RESTART = 20;
 constexpr int EV_B_DISC_P1     = 21;
 constexpr int EV_B_DISC_P3     = 22;
+constexpr int EV_SC_CHANGE     = 23;
+constexpr int EV_SC_RIGHT      = 24;
+constexpr int EV_SC_WRONG      = 25;
 
 // -----------------------------------------------------------------------------
 // Bit helpers
@@ -296,6 +306,17 @@ inline uint32_t loop_set(uint64_t q, uint32_t k, int h) {
 }
 inline uint32_t loop_tag(uint64_t q, uint32_t k, int h) {
     return (uint32_t)(field(q, 8, 10) ^ field(q, 18, 10) ^ key_fold8(k) ^ ((uint32_t)h << 9)) & 0x3ff;
+}
+// Statistical corrector rows. The mix keeps bit 0 clear, so the short and
+// long rows of a block lie in the half of its bias row.
+inline uint32_t sc_mix8(uint32_t x) {
+    return ((x & 0xe0u) | (((x >> 1) & 7u) << 2) | (((x ^ (x >> 4)) & 1u) << 1)) & 0xffu;
+}
+inline uint32_t sc_short_row(uint32_t row, uint32_t ghist) { return (row ^ sc_mix8((ghist & 0xfu) << 3)) & 0xff; }
+inline uint32_t sc_long_row(uint32_t row, uint32_t ghist, uint32_t path) {
+    uint32_t f = path_fold8(path);
+    uint32_t swap = ((f & 0xfu) << 4) | ((f >> 4) & 0xfu);
+    return (row ^ sc_mix8((ghist ^ (ghist >> 8) ^ swap) & 0xffu)) & 0xff;
 }
 inline uint32_t rs_tag(uint64_t q) { return (uint32_t)(field(q, 0, 12) ^ field(q, 12, 12)); }
 inline uint32_t path_bits(uint64_t q) { return (uint32_t)(field(q, 0, 2) ^ field(q, 2, 2)); }

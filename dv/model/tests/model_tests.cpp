@@ -1382,6 +1382,222 @@ static void test_job_builder() {
     }
 }
 
+// -----------------------------------------------------------------------------
+// Statistical corrector
+// -----------------------------------------------------------------------------
+static void test_sc() {
+    current = "sc hashes";
+    CHECK_EQ(sc_mix8(0xff), 0xfc);
+    CHECK_EQ(sc_mix8(0x01), 0x02);
+    CHECK_EQ(sc_mix8(0x10), 0x02);
+    CHECK_EQ(sc_mix8(0x11), 0x00);
+    CHECK_EQ(sc_mix8(0x0e), 0x1c);
+    CHECK_EQ(sc_short_row(0x35, 0xfff5), 0x05);
+    // Path fold 0x04, swapped 0x40, global fold 0x26
+    CHECK_EQ(sc_long_row(0x35, 0x1234, 0x01020304u), 0x59);
+    for (uint32_t r = 0; r < 256; r += 37)
+        for (uint32_t g = 0; g < 0x10000; g += 4099) {
+            CHECK_EQ(sc_short_row(r, g) & 1, r & 1);
+            CHECK_EQ(sc_long_row(r, g, g * 2654435761u) & 1, r & 1);
+        }
+
+    current = "sc sums";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+    Pair pair;
+    pair.valid = {true, false};
+    Block& pb = pair.blk[0];
+    pb.wread = true;
+    pb.sc_bias[1][0] = 4;
+    pb.sc_short[1] = -1;
+    pb.sc_long[1] = 2;
+    pb.sc_bias[1][1] = -32;
+    m.sc_p2(pair, 13);
+    // S_0 = 9 - 1 + 5 = 13, S_1 = -63 - 1 + 5 = -59, slot 0 sums are 3
+    CHECK_EQ(pb.sc_sign_bits, 0x7);
+    CHECK_EQ(pb.sc_conf_bits, 0xc);
+    m.sc_p2(pair, 14);
+    CHECK_EQ(pb.sc_conf_bits, 0x8);
+    m.sc_p2(pair, 0);
+    CHECK_EQ(pb.sc_conf_bits, 0xf);
+    pb.wread = false;
+    m.sc_p2(pair, 0);
+    CHECK_EQ(pb.sc_sign_bits | pb.sc_conf_bits, 0);
+
+    current = "sc decision";
+    uint64_t pc = 0x40000012;
+    Block b;
+    b.pc = pc;
+    b.bhit = true;
+    b.bent = btb_entry(0, true, true, 3, 8, 2, BR_COND, 9, 0x40, false, 1);
+    b.bst = (ST_NON_BIASED << 6) | (ST_NON_BIASED << 18);
+    m.decide_p1(b);
+    b.wread = true;
+    b.w2d = {};
+    b.w2d[0][0] = 3;      // slot 0, d = 1
+    b.w2d[1][0] = -5;     // slot 1, d = 0
+    b.hist_before = Hist{};
+    b.sc_sign_bits = 1 << 2;            // slot 1, d = 0: taken
+    b.sc_conf_bits = (1 << 2) | (1 << 1);
+    m.decide_p3(b, 105);
+    // Slot 0: the confident SC turns the taken neural direction
+    CHECK(b.slot[0].sc_used && b.slot[0].sc_flip && !b.slot[0].sc_sign && b.slot[0].sc_conf);
+    CHECK(!b.slot[0].taken && b.slot[1].reach);
+    b.w2d[0][0] = -3;     // slot 0 not taken, slot 1 reached
+    m.decide_p3(b, 105);
+    CHECK(b.slot[1].reach && b.slot[1].taken && b.slot[1].sc_flip && b.slot[1].sc_used);
+    CHECK_EQ(b.slot[1].src, SRC_NEURAL);
+    CHECK(b.slot[1].sc_sign && b.slot[1].sc_conf);
+    // Slot 0 with d = 0 reads bit 0, which is clear
+    CHECK(!b.slot[0].sc_sign && !b.slot[0].sc_conf && !b.slot[0].sc_used);
+    // A confident neural sum keeps its direction, the bits are still recorded
+    m.decide_p3(b, 4);
+    CHECK(!b.slot[1].taken && !b.slot[1].sc_flip && !b.slot[1].sc_used);
+    CHECK(b.slot[1].sc_sign && b.slot[1].sc_conf);
+    // At the threshold the sum is of low confidence
+    m.decide_p3(b, 5);
+    CHECK(b.slot[1].taken && b.slot[1].sc_flip);
+    // SC disabled
+    m.force_sc(false);
+    m.decide_p3(b, 105);
+    CHECK(!b.slot[1].taken && !b.slot[1].sc_flip && b.slot[1].sc_sign);
+    m.force_sc(true);
+    // Confidence bit of d clear
+    b.sc_conf_bits = 0;
+    m.decide_p3(b, 105);
+    CHECK(!b.slot[1].taken && !b.slot[1].sc_conf && !b.slot[1].sc_used);
+    b.sc_conf_bits = 1 << 2;
+    // A confident loop entry decides ahead of the SC
+    b.slot[1].lhit = true;
+    b.slot[1].lconf = true;
+    b.slot[1].ldir = false;
+    b.slot[1].ltrip = 4;
+    b.slot[1].lid = 9;
+    m.set_final_count(0, 9, 1);
+    m.decide_p3(b, 105);
+    CHECK_EQ(b.slot[1].src, SRC_LOOP);
+    CHECK(!b.slot[1].taken && !b.slot[1].sc_flip && b.slot[1].sc_sign && b.slot[1].sc_conf);
+    b.slot[1].lhit = false;
+    // A biased status records nothing
+    b.bst = (ST_NON_BIASED << 6) | (ST_BIASED_NT << 18);
+    m.decide_p1(b);
+    m.decide_p3(b, 105);
+    CHECK(!b.slot[1].sc_sign && !b.slot[1].sc_conf && !b.slot[1].sc_flip && !b.slot[1].taken);
+
+    current = "sc work";
+    uint64_t jpc = 0x40000010;
+    uint64_t e = btb_entry(btb_tag(jpc, 0, 0), false, true, 2, 6, 1, BR_COND, 7, 8, false, 1);
+    Job j = make_job(m, jpc, e, true, OUT_TAKEN, OUT_NOT_TAKEN);
+    SlotPred& s0 = j.lane[0].e.blk.slot[0];
+    SlotPred& s1 = j.lane[0].e.blk.slot[1];
+    s0.stat = s1.stat = ST_NON_BIASED;
+    s0.sum = 200;
+    s1.sum = -200;
+    s0.sc_sign = true;
+    s0.sc_conf = true;
+    s1.sc_sign = false;
+    s1.sc_conf = true;
+    m.decide_work(j);
+    CHECK(!j.sc_work && !j.weight_work);
+    s1.sc_conf = false;
+    m.decide_work(j);
+    CHECK(j.sc_work && !j.lane[0].sc_train[0] && j.lane[0].sc_train[1]);
+    s1.sc_conf = true;
+    s0.sc_sign = false;
+    m.decide_work(j);
+    CHECK(j.sc_work && j.lane[0].sc_train[0] && !j.lane[0].sc_train[1]);
+    // Unresolved and biased slots never train the SC
+    j.lane[0].outcome[0] = OUT_NOT_BRANCH;
+    m.decide_work(j);
+    CHECK(!j.sc_work);
+    j.lane[0].outcome[0] = OUT_TAKEN;
+    s0.stat = ST_BIASED_T;
+    m.decide_work(j);
+    CHECK(!j.sc_work);
+    s0.stat = ST_NON_BIASED;
+    j.level = LVL_BASE;
+    m.decide_work(j);
+    CHECK(!j.sc_work);
+    j.level = LVL_NEURAL;
+    m.decide_work(j);
+    CHECK(j.sc_work);
+
+    current = "sc rule";
+    Model t;
+    t.force_settings(LVL_NEURAL, false, false, 0, 0);
+    j.lane[0].sc_ghist = 0xa5c3;
+    j.lane[0].sc_path = 0x12345678;
+    uint32_t bias, shrt, lng;
+    t.sc_rows(j, 0, bias, shrt, lng);
+    CHECK_EQ(bias, w2d_row(jpc, 0, 0));
+    CHECK_EQ(shrt, sc_short_row(bias, 0xa5c3));
+    CHECK_EQ(lng, sc_long_row(bias, 0xa5c3, 0x12345678));
+    // Slot 0: sign wrong (not taken against a taken outcome), d = 1
+    t.decide_work(j);
+    t.train_sc(j);
+    CHECK_EQ(t.sc_bias(bias, 0, 1), 1);
+    CHECK_EQ(t.sc_bias(bias, 0, 0), 0);
+    CHECK_EQ(t.sc_short(shrt, 0), 1);
+    CHECK_EQ(t.sc_long(lng, 0), 1);
+    CHECK_EQ(t.sc_short(shrt, 1), 0);
+    CHECK_EQ(t.sc_count(), 1);
+    CHECK_EQ(t.sc_threshold(), 32);
+    // Both slots in job order: slot 1 trains for its missing confidence
+    s1.sc_conf = false;
+    t.decide_work(j);
+    t.train_sc(j);
+    CHECK_EQ(t.sc_bias(bias, 0, 1), 2);
+    CHECK_EQ((int)t.sc_bias(bias, 1, 0), -1);
+    CHECK_EQ((int)t.sc_short(shrt, 1), -1);
+    CHECK_EQ((int)t.sc_long(lng, 1), -1);
+    CHECK_EQ(t.sc_count(), 1);
+    // Saturation at both ends
+    t.set_sc_bias(bias, 0, 1, 31);
+    t.set_sc_long(lng, 1, -32);
+    t.decide_work(j);
+    t.train_sc(j);
+    CHECK_EQ(t.sc_bias(bias, 0, 1), 31);
+    CHECK_EQ((int)t.sc_long(lng, 1), -32);
+    CHECK(t.stats().sc_saturate >= 2);
+    // The threshold rises at a count of +31 and falls at -32
+    s1.sc_conf = true;
+    t.decide_work(j);
+    t.set_sc_threshold(32, 30);
+    t.train_sc(j);
+    CHECK_EQ(t.sc_threshold(), 33);
+    CHECK_EQ(t.sc_count(), 0);
+    s0.sc_sign = true;
+    s0.sc_conf = false;
+    t.decide_work(j);
+    t.set_sc_threshold(33, -31);
+    t.train_sc(j);
+    CHECK_EQ(t.sc_threshold(), 32);
+    CHECK_EQ(t.sc_count(), 0);
+    t.set_sc_threshold(0, -31);
+    t.train_sc(j);
+    CHECK_EQ(t.sc_threshold(), 0);
+    CHECK_EQ(t.sc_count(), 0);
+    s0.sc_sign = false;
+    t.decide_work(j);
+    t.set_sc_threshold(255, 30);
+    t.train_sc(j);
+    CHECK_EQ(t.sc_threshold(), 255);
+    CHECK_EQ(t.sc_count(), 0);
+
+    // B's rows come from its own replica history, in the other half
+    current = "sc pair rows";
+    Job p = j;
+    p.lanes = 2;
+    p.lane[1] = j.lane[0];
+    p.lane[1].e.blk.pc = jpc + 0x10;
+    p.lane[1].sc_ghist = 0xa5c3 << 1;
+    uint32_t b1, s1r, l1;
+    t.sc_rows(p, 1, b1, s1r, l1);
+    CHECK_EQ(b1 & 1, 1u - (bias & 1));
+    CHECK_EQ(s1r, sc_short_row(b1, 0xa5c3 << 1));
+    CHECK_EQ(l1 & 1, b1 & 1);
+}
+
 int main() {
     test_hashes();
     test_update();
@@ -1402,6 +1618,7 @@ int main() {
     test_pair_checks();
     test_loop_order();
     test_job_builder();
+    test_sc();
     std::printf("model_tests: %d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
