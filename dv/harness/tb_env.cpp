@@ -147,6 +147,13 @@ Env::Env(const Program& prog0, const Program* prog1, const Options& opt) : opt_(
     hart_[0].prog = &prog0;
     hart_[1].prog = prog1;
     for (int h = 0; h < HARTS; h++) hart_[h].rng.seed(opt.seed * 2654435761u + 977u * (uint32_t)(h + 1));
+    for (const std::string& name : opt_.count_branches) {
+        uint64_t pc = 0;
+        if (!prog0.label(name, pc)) fail("label " + name + " not in " + prog0.name + ".labels");
+        res_.branch_pcs.push_back(pc);
+    }
+    res_.branch_execs.assign(res_.branch_pcs.size(), 0);
+    res_.branch_mispredicts.assign(res_.branch_pcs.size(), 0);
     restart();
 }
 
@@ -205,7 +212,7 @@ void Env::restart() {
     // first ready cycle. Two-hart runs start with the hart-mode write and
     // start the harts once STATUS shows the mode applied.
     if (opt_.first_apb) apb_queue_.push_back(opt_.first_apb_op);
-    uint32_t ctrl = (uint32_t)opt_.level | (opt_.two_hart ? 0x10u : 0u);
+    uint32_t ctrl = (uint32_t)opt_.level | (opt_.two_hart ? 0x10u : 0u) | (opt_.sc_off ? 0u : 0x1000u);
     mode_phase_ = 0;
     if (opt_.two_hart) {
         apb_queue_.push_back(ApbOp{true, 0x004, ctrl, 0xf, 1, false, "CTRL"});
@@ -213,8 +220,9 @@ void Env::restart() {
         mode_target_ = true;
     }
     apb_queue_.push_back(ApbOp{false, 0x000, 0, 0xf, 1, false, "ID"});
-    if (!opt_.two_hart && opt_.level != LVL_LOOP)
-        apb_queue_.push_back(ApbOp{true, 0x004, ctrl, 0x1, 1, false, "CTRL"});
+    // The SC enable sits in byte 1, so only a run with the SC off writes it
+    if (!opt_.two_hart && (opt_.level != LVL_LOOP || opt_.sc_off))
+        apb_queue_.push_back(ApbOp{true, 0x004, ctrl, opt_.sc_off ? 0x3u : 0x1u, 1, false, "CTRL"});
     apb_queue_.push_back(ApbOp{false, 0x004, 0, 0xf, 1, false, "CTRL"});
     apb_queue_.push_back(ApbOp{true, 0x000, 0, 0xf, 1, true, "ID write"});
     apb_queue_.push_back(ApbOp{true, 0x004, 0x3, 0x1, 1, true, "reserved level"});
@@ -329,7 +337,7 @@ void Env::drive(PortIn& in, bool ready) {
         first_ready_seen_ && !hart_[0].start_pending && !hart_[1].start_pending) {
         mode_next_++;
         mode_target_ = !two_hart_now_;
-        uint32_t ctrl = (uint32_t)opt_.level | (mode_target_ ? 0x10u : 0u);
+        uint32_t ctrl = (uint32_t)opt_.level | (mode_target_ ? 0x10u : 0u) | (opt_.sc_off ? 0u : 0x1000u);
         for (size_t i = 0; i < opt_.apb_writes.size(); i++)
             if (opt_.apb_writes[i].addr == 0x004 && opt_.apb_cycles[i] <= cyc_)
                 ctrl = (opt_.apb_writes[i].data & ~0x10u) | (mode_target_ ? 0x10u : 0u);
@@ -762,6 +770,10 @@ void Env::retire_block(PortIn& in, int h, int lane, FetchedBlock& b) {
     res_.instructions += (uint64_t)b.trace_insns;
     res_.hart_insns[h] += (uint64_t)b.trace_insns;
     res_.blocks++;
+    for (size_t i = 0; i < res_.branch_pcs.size(); i++)
+        for (const ExecInsn& x : b.exec)
+            if (x.type == BR_COND && ((b.pc & ~0x1full) | ((uint64_t)x.off << 1)) == res_.branch_pcs[i])
+                res_.branch_execs[i]++;
     hs.last_retire_cycle = cyc_;
     hs.retired_tpos = b.tpos_end;
     last_retire_hart_ = h;
@@ -1187,6 +1199,9 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
         if (ev.type >= BR_COND && ev.type <= BR_ICALL) {
             res_.exe_redirects++;
             if (!b->wrong_path) res_.hart_mispredicts[ev.hart]++;
+            uint64_t pc = (b->pc & ~0x1full) | ((uint64_t)ev.off << 1);
+            for (size_t i = 0; i < res_.branch_pcs.size(); i++)
+                if (ev.type == BR_COND && !b->wrong_path && pc == res_.branch_pcs[i]) res_.branch_mispredicts[i]++;
         }
         HartState& other = hart_[1 - ev.hart];
         if (model.two_hart() && other.repair_timing) res_.cross_repairs++;
@@ -1934,6 +1949,15 @@ void Env::finish() {
 // Observe one cycle
 // -----------------------------------------------------------------------------
 void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
+    // Figures over the first instructions of the run
+    if (opt_.mark_insns && !res_.marked && res_.instructions >= opt_.mark_insns) {
+        res_.marked = true;
+        res_.mark_instructions = res_.instructions;
+        res_.mark_mispredicts = res_.exe_redirects + res_.dec_redirects;
+        res_.mark_sc_changes = model.stats().sc_changes;
+        res_.mark_sc_right = model.stats().sc_right;
+        res_.mark_sc_wrong = model.stats().sc_wrong;
+    }
     bool take0 = pr.ready && (pr.fetch_valid & 1) && !(in.fetch_stall & 1);
     bool take1 = take0 && (pr.fetch_valid & 2) && !(in.fetch_stall & 2);
     count_meetings(in, pr, model, take0, take1);

@@ -172,6 +172,9 @@ struct Options {
     bool        late_wrong_path = true; // drive some stale decode redirects into the window
     std::vector<ApbOp> apb_writes;      // extra register writes, queued at apb_cycles
     std::vector<uint64_t> apb_cycles;
+    bool        sc_off = false;         // the configuration writes clear the SC enable
+    std::vector<std::string> count_branches;   // labels of branches whose mispredictions are counted
+    uint64_t    mark_insns = 0;         // figures also taken over the first instructions, 0 for none
 
     // Two harts
     bool        two_hart = false;       // start both harts in two-hart mode
@@ -301,6 +304,13 @@ struct Results {
     uint64_t fa_pairs_sent = 0;
     uint64_t restart_fetch_min = 0;                 // fewest cycles from a redirect at the port to its restart request
     std::vector<uint64_t> watch_counts;
+
+    // Watched branches and the figures at the instruction mark
+    std::vector<uint64_t> branch_pcs;
+    std::vector<uint64_t> branch_execs, branch_mispredicts;
+    bool     marked = false;
+    uint64_t mark_instructions = 0, mark_mispredicts = 0;
+    uint64_t mark_sc_changes = 0, mark_sc_right = 0, mark_sc_wrong = 0;
 
     // Per hart and per hart mode
     uint64_t hart_insns[akb::HARTS] = {0, 0};

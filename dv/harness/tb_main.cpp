@@ -164,6 +164,22 @@ static void read_probes(Vakb_top* top, Probe& pr) {
     pr.loop_id = SIG(u_train__DOT__trn_loop_id);
     pr.loop_cnt = part(SIG(u_train__DOT__trn_loop_cnt), 0, 40);
     load(pr.loop_pc, SIG(u_train__DOT__trn_loop_pc));
+
+    pr.have_sc = true;
+    pr.sc_rvalid = SIG(u_train__DOT__trn_sc_rvalid);
+    pr.sc_bias_row = SIG(u_train__DOT__trn_sc_bias_row);
+    pr.sc_short_row = SIG(u_train__DOT__trn_sc_short_row);
+    pr.sc_long_row = SIG(u_train__DOT__trn_sc_long_row);
+    pr.sc_we = SIG(u_train__DOT__trn_sc_we);
+    pr.sc_wbias_row = SIG(u_train__DOT__trn_sc_wbias_row);
+    pr.sc_wshort_row = SIG(u_train__DOT__trn_sc_wshort_row);
+    pr.sc_wlong_row = SIG(u_train__DOT__trn_sc_wlong_row);
+    pr.sc_bias_wdata = part(SIG(u_train__DOT__trn_sc_bias_wdata), 0, 48);
+    pr.sc_short_wdata = part(SIG(u_train__DOT__trn_sc_short_wdata), 0, 24);
+    pr.sc_long_wdata = part(SIG(u_train__DOT__trn_sc_long_wdata), 0, 24);
+    pr.sc_theta_we = SIG(u_train__DOT__trn_sc_theta_we);
+    pr.sc_theta = SIG(u_train__DOT__trn_sc_theta);
+    pr.sc_tc = SIG(u_train__DOT__trn_sc_tc);
 #endif
 }
 
@@ -216,7 +232,7 @@ static void usage() {
                  "              [--meet-retire] [--meet-ab] [--fetch-redirect N] [--split-meet]\n"
                  "              [--fetch-redirect-lane1 N] [--meet-tie] [--poll-counts] [--held-flush N]\n"
                  "              [--busy-discard N] [--orphan-bound CYCLES] [--first-redirect exe|dec:N]\n"
-                 "              [--trace-lines N]\n"
+                 "              [--trace-lines N] [--sc-off] [--count-branch LABEL]... [--mark-insns N]\n"
                  "              [--record-probes FILE [--ras-power-up FILE] | --replay-probes FILE]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
@@ -259,6 +275,9 @@ int main(int argc, char** argv) {
         else if (a == "--busy-discard") opt.busy_discards = std::stoi(next());
         else if (a == "--orphan-bound") opt.orphan_bound = std::stoull(next());
         else if (a == "--trace-lines") opt.trace_lines = std::stoull(next());
+        else if (a == "--sc-off") opt.sc_off = true;
+        else if (a == "--count-branch") opt.count_branches.push_back(next());
+        else if (a == "--mark-insns") opt.mark_insns = std::stoull(next());
         else if (a == "--first-redirect") {
             // exe:N or dec:N
             std::string v = next();
@@ -621,6 +640,18 @@ int main(int argc, char** argv) {
         {"theta_changes", rr.theta_changes},
         {"dropped_changes", rr.dropped_changes},
         {"restart_fetch_min", rr.restart_fetch_min},
+        {"sc_changes", ms.sc_changes},
+        {"sc_right", ms.sc_right},
+        {"sc_wrong", ms.sc_wrong},
+        {"sc_slots", ms.sc_slots},
+        {"sc_trained", ms.sc_trained},
+        {"sc_jobs", ms.sc_jobs},
+        {"sc_only_jobs", ms.sc_only_jobs},
+        {"sc_theta_up", ms.sc_theta_up},
+        {"sc_theta_down", ms.sc_theta_down},
+        {"sc_saturate", ms.sc_saturate},
+        {"meet_sc_row", ms.meet_sc_row},
+        {"sc_en_changes", ms.sc_en_changes},
     };
     std::string delays;
     for (int n = 0; n < 64; n++)
@@ -640,7 +671,16 @@ int main(int argc, char** argv) {
                               " ind_swept_zero_sweeps=" + (sweep_list.empty() ? std::string("-") : sweep_list) +
                               " wread=" + std::to_string(ms.weight_reads) + " rd0=" + std::to_string(ms.rd0_grants) +
                               " rd1=" + std::to_string(ms.rd1_grants) +
-                              " alias=" + std::to_string(env.results().alias_slots);
+                              " alias=" + std::to_string(env.results().alias_slots) +
+                              " sc_en=" + std::to_string(model.sc_enabled() ? 1 : 0);
+    for (size_t i = 0; i < rr.branch_pcs.size(); i++)
+        corner_text += " branch" + std::to_string(i) + "_execs=" + std::to_string(rr.branch_execs[i]) + " branch" +
+                       std::to_string(i) + "_mispredicts=" + std::to_string(rr.branch_mispredicts[i]);
+    if (rr.marked)
+        corner_text += " mark_insns=" + std::to_string(rr.mark_instructions) + " mark_mispredicts=" +
+                       std::to_string(rr.mark_mispredicts) + " mark_sc_changes=" + std::to_string(rr.mark_sc_changes) +
+                       " mark_sc_right=" + std::to_string(rr.mark_sc_right) + " mark_sc_wrong=" +
+                       std::to_string(rr.mark_sc_wrong);
     for (const auto& c : corners) corner_text += std::string(" ") + c.first + "=" + std::to_string(c.second);
     for (const std::string& name : required) {
         const std::pair<const char*, uint64_t>* c = nullptr;

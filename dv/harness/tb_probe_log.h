@@ -78,7 +78,7 @@ public:
     }
 
 private:
-    static constexpr const char* kMagic = "akb-probe-record 2";
+    static constexpr const char* kMagic = "akb-probe-record 3";
 
     gzFile               file_ = nullptr;
     bool                 write_ = false;
@@ -127,6 +127,9 @@ private:
                p.btb_pc, p.ind_idx, p.ind_entry);
         fields(p.loop_valid, p.loop_hart, p.loop_slot_valid, p.loop_hit, p.loop_alloc, p.loop_taken, p.loop_id,
                p.loop_cnt, p.loop_pc);
+        fields(p.have_sc, p.sc_rvalid, p.sc_bias_row, p.sc_short_row, p.sc_long_row, p.sc_we, p.sc_wbias_row,
+               p.sc_wshort_row, p.sc_wlong_row, p.sc_bias_wdata, p.sc_short_wdata, p.sc_long_wdata, p.sc_theta_we,
+               p.sc_theta, p.sc_tc);
     }
 };
 
