@@ -875,6 +875,86 @@ def loop_alias(inner, outer):
     return a
 
 
+def sc_xor(iterations, pair):
+    # Branch xor_z is taken when the newest outcomes of two random branches
+    # differ, which no weighted sum of outcomes predicts. In the older form
+    # X and Y each end a block of the pair before the one that holds Z, and
+    # a filler block keeps Y out of Z's pair. In the pair form Y and X are
+    # slots 0 and 1 of A and Z lies in B, so X runs only when Y falls
+    # through and Z takes X's newest outcome from a register.
+    a = Asm()
+    a.li("s0", 0x3B9F1C27)
+    a.li("s2", iterations)
+    a.label("top")
+    xorshift(a, "s0", "t0")
+    a("andi", "a0", "s0", 1)
+    a("srli", "a1", "s0", 9)
+    a("andi", "a1", "a1", 1)
+    a("jal", "zero", "xor_pre")
+
+    # Same half as the first block after it, so that block starts a pair
+    a.align(64)
+    a.label("xor_pre")
+    a("addi", "a6", "a6", 1)
+    a("jal", "zero", "xor_a")
+    a.align(64)
+    if not pair:
+        a.label("xor_a")
+        a("bne", "a0", "zero", "xor_y")
+        a("jal", "zero", "xor_y")
+        a.align(32)
+        a.label("xor_y")
+        a("bne", "a1", "zero", "xor_f")
+        a("jal", "zero", "xor_f")
+        a.align(64)
+        a.label("xor_f")
+        a("xor", "a2", "a0", "a1")
+        a("jal", "zero", "xor_b")
+    else:
+        a.label("xor_a")
+        a("bne", "a1", "zero", "xor_b")
+        a("addi", "s5", "a0", 0)
+        a("bne", "a0", "zero", "xor_b")
+        for _ in range(5):
+            a("addi", "zero", "zero", 0)
+    a.align(32)
+    a.label("xor_b")
+    if pair:
+        a("xor", "a2", "a1", "s5")
+    a.label("xor_z")
+    a("bne", "a2", "zero", "xor_zt")
+    a("addi", "a5", "a5", 1)
+    a.label("xor_zt")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    finish(a)
+    return a
+
+
+def sc_noise(iterations):
+    # Branch noise_br is taken with probability 205/256 whatever the history
+    a = Asm()
+    a.li("s0", 0x5E3A91D3)
+    a.li("s2", iterations)
+    a.li("s3", 205)
+    a.label("top")
+    xorshift(a, "s0", "t0")
+    a("srli", "a0", "s0", 5)
+    a("andi", "a0", "a0", 255)
+    a("jal", "zero", "noise_blk")
+    a.align(64)
+    a.label("noise_blk")
+    a("addi", "a6", "a6", 1)
+    a.label("noise_br")
+    a("bltu", "a0", "s3", "noise_t")
+    a("addi", "a5", "a5", 1)
+    a.label("noise_t")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    finish(a)
+    return a
+
+
 PROGRAMS = {
     "syn_positional": lambda: positional(300),
     "syn_region": lambda: region(6000),
@@ -891,6 +971,9 @@ PROGRAMS = {
     "syn_same_target": lambda: same_target(6000),
     "syn_correlated": lambda: correlated(6000),
     "syn_loop_alias": lambda: loop_alias(24, 150),
+    "syn_sc_xor_older": lambda: sc_xor(5000, False),
+    "syn_sc_xor_pair": lambda: sc_xor(5000, True),
+    "syn_sc_noise": lambda: sc_noise(8000),
 }
 
 
