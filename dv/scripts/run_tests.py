@@ -32,6 +32,18 @@ PAIR_RATE = 1.9
 # Pair events 16 to 22 at the port, in the order of the RESULT line
 PAIR_EVENTS = ("ev_pair", "ev_half", "ev_l0", "ev_credit", "ev_restart", "ev_disc_p1", "ev_disc_p3")
 
+# Statistical corrector: the mispredictions of a branch that the SC must at
+# least halve, and the most it may raise those of a branch of pure noise
+SC_XOR_GAIN = 0.5
+SC_NOISE_LOSS = 0.05
+
+# The SC settings of the suite are compared over the first instructions of
+# each program. The LOOP runs with the SC enabled give that figure as a mark
+# of their full run, and the other three settings run on a cut path.
+SC_MARK = 30000
+SC_CUT = SC_MARK + 2000
+SC_PROGRAMS = ("syn_sc_xor_older", "syn_sc_xor_pair", "syn_sc_noise")
+
 
 def read_known(path):
     known = {}
@@ -133,11 +145,11 @@ def two_hart_tests(args, programs):
 
     # Keyed isolation, each hart's key changed on its own schedule, in
     # both hart modes
-    keyed2 = ["--apb", f"0:0x00C:{KEY0}", "--apb", f"0:0x010:{KEY1}", "--apb", "0:0x004:0x112"]
+    keyed2 = ["--apb", f"0:0x00C:{KEY0}", "--apb", f"0:0x010:{KEY1}", "--apb", "0:0x004:0x1112"]
     add("keyed.2h", "hash_open", "interp_switch", ["--two-hart"] + timing + keyed2 +
         ["--apb", "14000:0x00C:0x0badf00d", "--apb", "21000:0x010:0x1234abcd",
          "--apb", "33000:0x00C:0x77aa5501", "--apb", "47000:0x010:0x0"])
-    keyed1 = ["--apb", f"0:0x00C:{KEY0}", "--apb", f"0:0x010:{KEY1}", "--apb", "0:0x004:0x102"]
+    keyed1 = ["--apb", f"0:0x00C:{KEY0}", "--apb", f"0:0x010:{KEY1}", "--apb", "0:0x004:0x1102"]
     add("keyed.modes", "hash_chain", "kmp", timing + keyed1 +
         ["--apb", "9000:0x00C:0x0badf00d", "--apb", "13000:0x010:0x1234abcd", "--mode-change", "18000",
          "--apb", "30000:0x010:0x99887766", "--apb", "38000:0x00C:0x13572468", "--mode-change", "50000",
@@ -157,13 +169,13 @@ def two_hart_tests(args, programs):
         ["--force-apb", "0x00C:0x0badf00d"], stem_dir=syn)
     # A hart redirected during a hart-mode change issues nothing until the
     # change applies, so those runs carry no repair limit
-    add("drain_full.1h.mode", "syn_cross", "syn_cross", hold + ["--force-apb", "0x004:0x12"], stem_dir=syn)
+    add("drain_full.1h.mode", "syn_cross", "syn_cross", hold + ["--force-apb", "0x004:0x1012"], stem_dir=syn)
     for h in (0, 1):
         pair = ("syn_cross", "syn_cross")
         add(f"drain_full.2h.h{h}.key", *pair, ["--two-hart"] + keyed2 + hold + limit +
             ["--force-hart", str(h), "--force-apb", f"0x0{'C' if h == 0 else '10'}:0x0badf00d"], stem_dir=syn)
         add(f"drain_full.2h.h{h}.mode", *pair, ["--two-hart"] + hold +
-            ["--force-hart", str(h), "--force-apb", "0x004:0x2"], stem_dir=syn)
+            ["--force-hart", str(h), "--force-apb", "0x004:0x1002"], stem_dir=syn)
         # Two redirects at the youngest entry of a full half
         add(f"repair_full.2h.h{h}", *pair, ["--two-hart", "--hold-retire", "3000:3000",
             "--force-redirect", "2", "--force-hart", str(h)] + limit, stem_dir=syn)
@@ -177,6 +189,177 @@ def two_hart_tests(args, programs):
     add("park_wait.2h.h0.at6000", "syn_cross", "syn_cross", ["--two-hart", "--hold-retire", "6000:3000",
         "--force-redirect", "2", "--force-hart", "0", "--park-wait", "--require", "park_wait"] + limit, stem_dir=syn)
     return tests
+
+
+# -----------------------------------------------------------------------------
+# Statistical corrector runs
+# -----------------------------------------------------------------------------
+def sc_tests(args, programs):
+    """The suite at the three other SC settings on a cut path, the synthetic
+    branches with the SC enabled and disabled, and the directed SC runs"""
+    tests = []
+    synthetic = args.synthetic_names.split()
+
+    def seed_of(name):
+        return zlib.crc32(name.encode()) & 0xffff
+
+    for name in programs:
+        seed = seed_of(f"{name}.LOOP")
+        for level, off in ((1, False), (1, True), (2, True)):
+            tests.append({"name": f"{name}.{LEVELS[level]}.first{SC_MARK // 1000}k" + (".sc_off" if off else ""),
+                          "stem": os.path.join(args.programs, name), "level": level, "program": name,
+                          "suite": False, "sc_cut": True, "seed": seed,
+                          "extra": ["--trace-lines", str(SC_CUT), "--mark-insns", str(SC_MARK)] +
+                                   (["--sc-off"] if off else [])})
+
+    # Each pair of runs shares its seed
+    def pair(tag, prog, level, extra):
+        if prog not in synthetic:
+            return
+        for off in (False, True):
+            tests.append({"name": tag + (".sc_off" if off else ""), "stem": os.path.join(args.synthetic, prog),
+                          "level": level, "program": prog, "suite": False, "seed": seed_of(tag),
+                          "extra": extra + (["--sc-off"] if off else [])})
+
+    pair("sc_xor.older.NEURAL", "syn_sc_xor_older", 1, ["--count-branch", "xor_z"])
+    pair("sc_xor.pair.NEURAL", "syn_sc_xor_pair", 1, ["--count-branch", "xor_z", "--require", "ev_pair"])
+    pair("sc_noise.NEURAL", "syn_sc_noise", 1, ["--count-branch", "noise_br"])
+
+    # Directed runs
+    syn = args.synthetic
+    limit = ["--repair-limit", str(REPAIR_LIMIT)]
+    hold = ["--hold-retire", "3000:3000", "--force-redirect", "1", "--require", "pairs_at_force",
+            "--require", "sc_en_changes"]
+    trained = ["--require", "sc_changes", "--require", "sc_jobs"]
+    keys = ["--apb", f"0:0x00C:{KEY0}", "--apb", f"0:0x010:{KEY1}"]
+    directed = [
+        ("sc_row_meet", "syn_sc_noise", ["--require", "meet_sc_row"]),
+        ("sc_drain_full.off", "syn_cross", hold + limit + ["--force-apb", "0x004:0x2"]),
+        ("sc_drain_full.on", "syn_cross", hold + limit + ["--sc-off", "--force-apb", "0x004:0x1002"]),
+        ("sc_key_change", "syn_sc_xor_older", keys + ["--apb", "0:0x004:0x1102",
+                                                      "--apb", "30000:0x00C:0x0badf00d"] + trained),
+        ("sc_mode_change", "syn_sc_xor_older", ["--program1", os.path.join(syn, "syn_sc_xor_pair"),
+                                                "--mode-change", "30000", "--mode-change", "60000"] + trained),
+        ("sc_reinit", "syn_sc_xor_older", ["--apb", "40000:0x004:0x11002"] + trained),
+        ("sc_reset", "syn_sc_xor_pair", ["--reset-at", "40000", "--require", "pairs_at_reset",
+                                         "--first-apb", "0x004:0x1002"] + trained),
+    ]
+    for tag, prog, extra in directed:
+        if prog in synthetic:
+            tests.append({"name": tag, "stem": os.path.join(syn, prog), "level": 2, "program": prog,
+                          "suite": False, "extra": extra, "two_hart": "--mode-change" in extra})
+    return tests
+
+
+def sc_figures(fl, mark):
+    """MPKI, SC changes and their accuracy of one run, over its mark or the
+    whole run"""
+    if not fl:
+        return None
+    p = "mark_" if mark else ""
+    if mark and "mark_insns" not in fl:
+        return None
+    insns = int(fl[p + "insns"])
+    mis = int(fl[p + "mispredicts"])
+    right, wrong = int(fl[p + "sc_right"]), int(fl[p + "sc_wrong"])
+    return {"insns": insns, "mis": mis, "mpki": 1000.0 * mis / insns if insns else None,
+            "changes": int(fl[p + "sc_changes"]), "right": right, "wrong": wrong,
+            "acc": right / (right + wrong) if right + wrong else None}
+
+
+def sc_summary(tests, results, programs):
+    """MPKI per SC setting over the first instructions of each program, SC
+    changes and accuracy, and the targets of the synthetic branches"""
+    names = {t["name"] for t in tests}
+    settings = (("NEURAL on", 1, False), ("NEURAL off", 1, True), ("LOOP on", 2, False), ("LOOP off", 2, True))
+
+    def run_of(name, level, off):
+        if level == 2 and not off:
+            return f"{name}.LOOP"
+        return f"{name}.{LEVELS[level]}.first{SC_MARK // 1000}k" + (".sc_off" if off else "")
+
+    print()
+    print(f"SC settings over the first {SC_MARK} retired instructions of each program: the LOOP runs with the SC "
+          f"enabled give the figure at that mark of their full run, the other settings run a path cut at "
+          f"{SC_CUT} instructions with the same seed. SC changes and accuracy (SC_RIGHT / (SC_RIGHT + SC_WRONG), "
+          f"per slot) are those of the same span.")
+    print(f"{'program':16s} " + " ".join(f"{s[0]:>11s}" for s in settings) +
+          f" {'changes N':>9s} {'acc N':>6s} {'changes L':>9s} {'acc L':>6s}  status")
+    total = {s[0]: [0, 0, 0] for s in settings}      # instructions, mispredictions, runs
+    changes = {1: [0, 0, 0], 2: [0, 0, 0]}            # changes, right, wrong
+    complete = True
+    for name in programs:
+        row, status = [], "PASS"
+        figs = {}
+        for label, level, off in settings:
+            rn = run_of(name, level, off)
+            r = results.get(rn, {})
+            f = sc_figures(r.get("fields"), True) if rn in names else None
+            if r.get("status") != "PASS":
+                status = "FAIL"
+            figs[label] = f
+            if f is None or r.get("status") != "PASS":
+                complete = False
+                row.append(f"{'-':>11s}")
+                continue
+            total[label][0] += f["insns"]
+            total[label][1] += f["mis"]
+            total[label][2] += 1
+            row.append(f"{f['mpki']:11.3f}")
+        extra = ""
+        for label, level in (("NEURAL on", 1), ("LOOP on", 2)):
+            f = figs[label]
+            if f:
+                changes[level][0] += f["changes"]
+                changes[level][1] += f["right"]
+                changes[level][2] += f["wrong"]
+            extra += f" {(str(f['changes']) if f else '-'):>9s} {fmt(f['acc'] if f else None, '.1%'):>6s}"
+        print(f"{name:16s} " + " ".join(row) + extra + f"  {status}")
+    suite = " ".join(f"{(1000.0 * t[1] / t[0]) if t[0] else 0.0:11.3f}" if t[0] else f"{'-':>11s}"
+                     for t in total.values())
+    acc = ""
+    for level in (1, 2):
+        c, rt, wr = changes[level]
+        acc += f" {c:>9d} {fmt(rt / (rt + wr) if rt + wr else None, '.1%'):>6s}"
+    note = "" if complete else "  (not a suite figure: a run failed or gave no figures)"
+    print(f"{'suite':16s} {suite}{acc}{note}")
+
+    # Whole LOOP runs with the SC enabled
+    c = rt = wr = 0
+    for name in programs:
+        f = sc_figures(results.get(f"{name}.LOOP", {}).get("fields"), False)
+        if f:
+            c, rt, wr = c + f["changes"], rt + f["right"], wr + f["wrong"]
+    print(f"suite LOOP, SC enabled, whole runs: {c} SC changes, accuracy "
+          f"{fmt(rt / (rt + wr) if rt + wr else None, '.1%')} ({rt} right, {wr} wrong)")
+
+    # Synthetic branches: SC enabled against SC disabled, same seed
+    print()
+    print(f"{'SC branch run':24s} {'executions':>10s} {'mispredictions on':>17s} {'off':>6s} {'ratio':>6s} "
+          f"{'limit':>6s}  status")
+    for tag, limit in (("sc_xor.older.NEURAL", SC_XOR_GAIN), ("sc_xor.pair.NEURAL", SC_XOR_GAIN),
+                       ("sc_noise.NEURAL", 1.0 + SC_NOISE_LOSS)):
+        if tag not in names:
+            continue
+        on, off = results[tag], results[tag + ".sc_off"]
+        fo, ff = on.get("fields", {}), off.get("fields", {})
+        if "branch0_mispredicts" not in fo or "branch0_mispredicts" not in ff:
+            if on["status"] == "PASS":
+                on["status"] = "FAIL"
+                on["detail"] = "not measured: a run of the pair gave no branch figures"
+            print(f"{tag:24s} {'-':>10s} {'-':>17s} {'-':>6s} {'-':>6s} {limit:6.2f}  {on['status']}")
+            continue
+        m_on, m_off = int(fo["branch0_mispredicts"]), int(ff["branch0_mispredicts"])
+        ratio = m_on / m_off if m_off else None
+        if on["status"] == "PASS" and off["status"] == "PASS" and (ratio is None or ratio > limit):
+            on["status"] = "FAIL"
+            on["detail"] = (f"condition not met: {m_on} mispredictions of the branch with the SC enabled, "
+                            f"{m_off} with it disabled, at most {limit:.2f} times allowed")
+        elif off["status"] != "PASS" and on["status"] == "PASS":
+            on["status"] = "FAIL"
+            on["detail"] = "not measured: the run with the SC disabled failed"
+        print(f"{tag:24s} {fo.get('branch0_execs', '-'):>10s} {m_on:>17d} {m_off:>6d} {fmt(ratio, '.3f'):>6s} "
+              f"{limit:6.2f}  {on['status']}")
 
 
 def two_hart_summary(tests, results):
@@ -315,8 +498,11 @@ def main():
     for name in programs:
         for level in (0, 2):
             tests.append({"name": f"{name}.{LEVELS[level]}", "stem": os.path.join(args.programs, name),
-                          "level": level, "program": name, "suite": True})
+                          "level": level, "program": name, "suite": True,
+                          "extra": ["--mark-insns", str(SC_MARK)] if level == 2 else []})
     for name in args.synthetic_names.split():
+        if name in SC_PROGRAMS:
+            continue
         for level in (0, 2):
             tests.append({"name": f"{name}.{LEVELS[level]}", "stem": os.path.join(args.synthetic, name),
                           "level": level, "program": name, "suite": False})
@@ -324,10 +510,10 @@ def main():
     # re-initialize, all under traffic, and the NEURAL level
     directed = [
         ("interp_switch", "reset_mid", 2, ["--reset-at", "30000", "--require", "pairs_at_reset"]),
-        ("quicksort", "level_change", 2, ["--apb", "20000:0x004:0x0", "--apb", "60000:0x004:0x2"]),
-        ("hash_open", "keyed", 2, ["--apb", "0:0x00C:0x5a17c3e9", "--apb", "0:0x004:0x102",
+        ("quicksort", "level_change", 2, ["--apb", "20000:0x004:0x1000", "--apb", "60000:0x004:0x1002"]),
+        ("hash_open", "keyed", 2, ["--apb", "0:0x00C:0x5a17c3e9", "--apb", "0:0x004:0x1102",
                                    "--apb", "40000:0x00C:0x0badf00d"]),
-        ("heapsort", "reinit", 2, ["--apb", "30000:0x004:0x10002"]),
+        ("heapsort", "reinit", 2, ["--apb", "30000:0x004:0x11002"]),
         ("bst", "NEURAL", 1, []),
         ("trie", "NEURAL", 1, []),
         ("interp_switch", "LOOP.seed2", 2, []),
@@ -343,7 +529,7 @@ def main():
             tests.append(test)
     # Design-review cases on the region-crossing program, named as the review
     # cites them
-    keyed = ["--apb", "0:0x00C:0x5a17c3e9", "--apb", "0:0x004:0x102"]
+    keyed = ["--apb", "0:0x00C:0x5a17c3e9", "--apb", "0:0x004:0x1102"]
     limit = ["--repair-limit", str(REPAIR_LIMIT)]
     review = [
         ("cross_branch", []),
@@ -359,6 +545,7 @@ def main():
             tests.append({"name": tag, "stem": os.path.join(args.synthetic, "syn_cross"), "level": 2,
                           "program": "syn_cross", "suite": False, "extra": extra})
     tests += two_hart_tests(args, programs)
+    tests += sc_tests(args, programs)
     # Corner cases forced by their own synthetic programs, each failing when
     # its count stays zero, and the reset cases
     corner = [
@@ -370,7 +557,7 @@ def main():
         ("btb_set_full.keyed", "syn_btb_ways", 2, keyed),
         ("ras_wrap", "syn_deep_call", 2, []),
         ("reset_idle", "syn_cross", 2, ["--idle-start", "700", "--reset-at", "150"]),
-        ("reset_first_apb", "syn_cross", 2, ["--first-apb", "0x004:0x1"]),
+        ("reset_first_apb", "syn_cross", 2, ["--first-apb", "0x004:0x1001"]),
         ("reset_power_up", "syn_cross", 2, []),
     ]
     # Pair cases. The rate runs resolve every branch within 6 cycles and
@@ -427,7 +614,7 @@ def main():
         ("loop_alias.pair", "syn_loop_alias", 2, ["--require", "meet_loop_ab"]),
         ("loop_alias.2h.keyed", "syn_loop_alias", 2, ["--two-hart", "--program1", alias, "--apb",
                                                       "0:0x00C:0x5a17c3e9", "--apb", "0:0x010:0x3c6ef372",
-                                                      "--apb", "0:0x004:0x112", "--require", "meet_loop_ab"]),
+                                                      "--apb", "0:0x004:0x1112", "--require", "meet_loop_ab"]),
     ]
     synthetic = args.synthetic_names.split()
     for tag, prog, level, extra in corner:
@@ -444,13 +631,13 @@ def main():
     # that the BTB has lost gets a decode redirect. The write keeps the hart
     # mode of the run.
     def reinit(cycles, two_hart=False):
-        return [x for c in cycles for x in ("--apb", f"{c}:0x004:{0x10012 if two_hart else 0x10002:#x}")]
+        return [x for c in cycles for x in ("--apb", f"{c}:0x004:{0x11012 if two_hart else 0x11002:#x}")]
 
     meet = [
         ("pair_meet.fetch_lane1", "syn_region", ["--fetch-redirect-lane1", "20", "--require", "meet_fetch_lane1"]),
         ("pair_meet.tie", "syn_region", ["--meet-tie", "--require", "meet_rd_tie"]),
-        ("reinit_busy", "syn_region", ["--apb", "0:0x004:0x10002", "--apb", "4000:0x00C:0x1234abcd",
-                                       "--apb", "4000:0x004:0x10002", "--require", "meet_reinit_sweep",
+        ("reinit_busy", "syn_region", ["--apb", "0:0x004:0x11002", "--apb", "4000:0x00C:0x1234abcd",
+                                       "--apb", "4000:0x004:0x11002", "--require", "meet_reinit_sweep",
                                        "--require", "meet_reinit_drain"]),
         ("flushall_held_first.1h", "syn_region", ["--held-flush", "20", "--require", "held_flush_same",
                                                   "--require", "held_flush_next", "--require", "orphan_same",
@@ -614,6 +801,7 @@ def main():
 
     two_hart_summary(tests, results)
     pair_summary(tests, results, programs)
+    sc_summary(tests, results, programs)
 
     # Repair limit per hart mode, over every run. Two-hart repairs must
     # include one at a full FTQ half.
