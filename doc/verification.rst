@@ -131,6 +131,12 @@ Result                    Figure                                         Target
 ``pair_rate.*``           Blocks per prediction cycle on straight-line   At least 1.9
                           code and on a two-block loop in two halves,
                           at each level
+``sc_xor.older.NEURAL``,  Mispredictions of a branch taken on the        At most 0.5
+``sc_xor.pair.NEURAL``    exclusive OR of two random branches, with the
+                          SC enabled over the same run with the SC
+                          disabled
+``sc_noise.NEURAL``       The same for a branch taken with probability   At most 1.05
+                          205/256 whatever the history
 ========================  =============================================  ============
 
 Repair latency runs from an execute redirect valid at the port to the first
@@ -165,6 +171,12 @@ described in these places.
   directed meeting runs ``pair_meet.fetch_lane1``, ``pair_meet.tie``,
   ``reinit_busy``, ``apb_counts``, ``flushall_held_first.*``,
   ``held_part_busy_retire.2h`` and ``dr18_*_at_first``.
+* Arkabutla-BPU Top-Level Verification (Statistical corrector) lists the
+  SC runs ``sc_xor.*``, ``sc_noise.*``, ``sc_row_meet``, ``sc_drain_full.*``,
+  ``sc_key_change``, ``sc_mode_change``, ``sc_reinit`` and ``sc_reset``, and
+  the runs ``NAME.NEURAL.first30k``, ``NAME.NEURAL.first30k.sc_off`` and
+  ``NAME.LOOP.first30k.sc_off`` of every program, which give the suite
+  figures of the SC settings over the first 30,000 instructions.
 * Directed runs, below, lists the corner-case, checker-cover and reset runs.
 
 Directed runs
@@ -217,7 +229,8 @@ Run                           Program, stimulus and condition
                               before cycle 700, and a second reset at cycle
                               150, during the sweep
 ``reset_first_apb``           ``syn_cross``, the access that waits through the
-                              reset is a CTRL write of level NEURAL
+                              reset is a CTRL write of level NEURAL with the
+                              SC enabled
 ``interp_switch.LOOP.seed2``  ``interp_switch`` with seed 2 for the harness
                               and the simulator, in which a discovered branch
                               moves a conditional slot 0 into slot 1 and later
@@ -317,8 +330,19 @@ the report gives the hits of each, summed over instances and harts.
        ``cp_event_blank``, ``cp_event_l0_hit``, ``cp_event_pair``,
        ``cp_event_b_out_half``, ``cp_event_b_out_l0``,
        ``cp_event_b_out_credit``, ``cp_event_b_out_restart``,
-       ``cp_event_b_disc_p1``, ``cp_event_b_disc_p3``
+       ``cp_event_b_disc_p1``, ``cp_event_b_disc_p3``,
+       ``cp_event_sc_change``, ``cp_event_sc_right``, ``cp_event_sc_wrong``
      - Each PMU event of Arkabutla-BPU Interface (PMU events)
+   * - ``cp_sc_en_change``
+     - Applied change of the SC enable
+   * - ``cp_sc_row_conflict``
+     - A training write and a P1 prediction read of one SC row in one cycle
+   * - ``cp_sc_theta_up``, ``cp_sc_theta_down``
+     - A training write that raises or lowers the SC threshold
+   * - ``cp_sc_only_job``
+     - A committed job with SC work and no status, weight or loop work
+   * - ``cp_sc_ctr_saturate``
+     - An SC counter at +31 trained taken or at -32 trained not taken
    * - ``cp_error_unmapped``, ``cp_error_reserved``, ``cp_error_read_only``,
        ``cp_error_unprivileged``
      - Error response to an unmapped address, to the reserved level in CTRL,
@@ -500,6 +524,16 @@ Model conventions).
        ``pipe_valid_p1`` does not include kills of the current cycle
    * - A job dropped after a grant
      - The grant is spent, and the next job is served from the next cycle
+   * - SC_CHANGE for a slot that is not reached, behind a taken slot 0
+     - Counted, as the event names a valid conditional slot with its SC bit
+       set and the bit is recorded for unreached slots too. LOOP_OVERRIDE,
+       worded alike, has always been counted for reached slots only
+   * - The final direction that SC_RIGHT and SC_WRONG compare with the
+       outcome
+     - The direction that P3 gave, the SC sign bit, which is the opposite of
+       the recorded neural direction. A redirect that rewrites the slot's
+       taken bit in the FTQ does not change it. Outcomes other than TAKEN and
+       NOT_TAKEN count for neither event
 
 Simulation of the properties
 ----------------------------
