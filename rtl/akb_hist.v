@@ -18,10 +18,7 @@ module akb_hist #(
     // P1 pair
     input wire [ 1:0] pipe_valid_p1,
     input wire        pipe_hart_p1,
-    // B's low PC bits are not hashed, as the rows are A's
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [93:0] pipe_pc_p1,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire        pipe_blank_p1,
     input wire [ 3:0] pipe_slot_valid_p1,
     input wire [15:0] pipe_slot_off_p1,
@@ -38,13 +35,13 @@ module akb_hist #(
     input wire         pipe_hart_p3,
     input wire         pipe_p3_override,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [671:0] pipe_blk_p3,
+    input wire [683:0] pipe_blk_p3,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  1:0] pipe_cmt_valid,
     input wire         pipe_cmt_hart,
     input wire [ 11:0] pipe_cmt_idx,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [671:0] pipe_cmt_entry,
+    input wire [683:0] pipe_cmt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // FTQ head and redirect
@@ -64,7 +61,7 @@ module akb_hist #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  7:0] ftq_rt_outcome,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [671:0] ftq_rt_entry,
+    input wire [683:0] ftq_rt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // P1 outputs, history before the pair
@@ -73,6 +70,8 @@ module akb_hist #(
     output wire [  RS_DEPTH-1:0] hist_rs_out_p1,
     output wire [          10:0] hist_ghist_p1,
     output wire [          31:0] hist_path_p1,
+    output wire [          15:0] hist_sc_short_p1,
+    output wire [          15:0] hist_sc_long_p1,
 
     // P2 and repair outputs
     output wire [39:0] hist_loop_cnt_p2,
@@ -85,8 +84,10 @@ module akb_hist #(
     output wire [          10:0] hist_ghist_rt,
     output wire [          31:0] hist_path_rt,
     output wire [          39:0] hist_loop_cnt_rt,
+    output wire [          15:0] hist_sc_short_rt,
+    output wire [          15:0] hist_sc_long_rt,
 
-    output wire [22:0] hist_events
+    output wire [25:0] hist_events
 );
 
   // Shared definitions, most of them unused here
@@ -203,6 +204,45 @@ module akb_hist #(
       .hist_rs_out  (hist_rs_out_p1),
       .hist_ghist   (hist_ghist_p1),
       .hist_path    (hist_path_p1)
+  );
+
+  // ==========================================================================
+  // Corrector rows
+  // ==========================================================================
+
+  // The corrector rows hash registered copies of the keys, so that no path
+  // runs from the key inputs to their outputs, as it does to the 1D rows,
+  // whose hold at BC fails. A key changes only at the end of a drain, so no
+  // non-blank block and no retire of one meets a stale copy, which the
+  // checker asserts.
+  reg [AKB_KEY_W-1:0] hist_key0_q;
+  reg [AKB_KEY_W-1:0] hist_key1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_key0_q <= {AKB_KEY_W{1'b0}};
+      hist_key1_q <= {AKB_KEY_W{1'b0}};
+    end else begin
+      hist_key0_q <= ctl_key0;
+      hist_key1_q <= ctl_key1;
+    end
+  end
+
+  wire [AKB_KEY_W-1:0] hist_sc_key_p1 = pipe_hart_p1 ? hist_key1_q : hist_key0_q;
+
+  // B's rows take the history after A's P1 update
+  akb_hist_sc u_sc_p1 (
+      .hist_ghist   (hist_spec_p1[AKB_HST_GHIST_LSB+:AKB_GHIST_W]),
+      .hist_path    (hist_spec_p1[AKB_HST_PATH_LSB+:AKB_PATH_W]),
+      .hist_a_reach (hist_reach_p1[0+:2]),
+      .hist_a_cond  (hist_cond_p1[0+:2]),
+      .hist_a_taken (pipe_taken_p1[0+:2]),
+      .hist_a_pbits (hist_pbits_p1[0+:4]),
+      .hist_pc      (pipe_pc_p1),
+      .hist_key     (hist_sc_key_p1),
+      .hist_hart    (pipe_hart_p1),
+      .hist_sc_short(hist_sc_short_p1),
+      .hist_sc_long (hist_sc_long_p1)
   );
 
   // ==========================================================================
@@ -357,6 +397,23 @@ module akb_hist #(
       .hist_rs_out  (hist_rs_out_rt),
       .hist_ghist   (hist_ghist_rt),
       .hist_path    (hist_path_rt)
+  );
+
+  // Lane 1 rows take the replica after lane 0's update
+  wire [AKB_KEY_W-1:0] hist_sc_key_rt = ftq_rt_hart ? hist_key1_q : hist_key0_q;
+
+  akb_hist_sc u_sc_rt (
+      .hist_ghist   (hist_rep_rt[AKB_HST_GHIST_LSB+:AKB_GHIST_W]),
+      .hist_path    (hist_rep_rt[AKB_HST_PATH_LSB+:AKB_PATH_W]),
+      .hist_a_reach (hist_reach_rt[0+:2]),
+      .hist_a_cond  (hist_ce_cond[SRC_RT*PAIR_SLOTS+:2]),
+      .hist_a_taken (hist_taken_rt[0+:2]),
+      .hist_a_pbits (hist_ce_pbits[SRC_RT*PAIR_SLOTS*2+:4]),
+      .hist_pc      ({ftq_rt_entry[CE_W+AKB_CE_PC_LSB+:PC_W], ftq_rt_entry[AKB_CE_PC_LSB+:PC_W]}),
+      .hist_key     (hist_sc_key_rt),
+      .hist_hart    (ftq_rt_hart),
+      .hist_sc_short(hist_sc_short_rt),
+      .hist_sc_long (hist_sc_long_rt)
   );
 
   generate

@@ -31,7 +31,7 @@ module akb_fv_repair_prop #(
     input logic [                      1:0] valid_p3,
     input logic                             hart_p3,
     input logic                             override_p3,
-    input logic [                    671:0] entry_p3,
+    input logic [                    683:0] entry_p3,
     input logic [                      1:0] cmt_valid,
     input logic [                     11:0] cmt_idx,
 
@@ -49,7 +49,7 @@ module akb_fv_repair_prop #(
     input logic [                      1:0] rt_valid,
     input logic                             rt_hart,
     input logic [                      7:0] rt_outcome,
-    input logic [                    671:0] rt_entry,
+    input logic [                    683:0] rt_entry,
 
     // Observed state
     input logic [                      1:0] hist_repairing,

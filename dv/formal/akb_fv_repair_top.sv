@@ -359,6 +359,8 @@ module akb_fv_repair_top #(
       .hist_rs_out_p1    (),
       .hist_ghist_p1     (),
       .hist_path_p1      (),
+      .hist_sc_short_p1  (),
+      .hist_sc_long_p1   (),
       .hist_loop_cnt_p2  (),
       .hist_repairing    (hist_repairing),
       .hist_w1d_row_rt   (),
@@ -367,6 +369,8 @@ module akb_fv_repair_top #(
       .hist_ghist_rt     (),
       .hist_path_rt      (),
       .hist_loop_cnt_rt  (),
+      .hist_sc_short_rt  (),
+      .hist_sc_long_rt   (),
       .hist_events       ()
   );
 

@@ -29,11 +29,11 @@ module akb_fv_rs_top #(
     input logic [ 23:0] loop_id_p2,
     input logic         pipe_hart_p3,
     input logic         pipe_p3_override,
-    input logic [671:0] pipe_blk_p3,
+    input logic [683:0] pipe_blk_p3,
     input logic [  1:0] pipe_cmt_valid,
     input logic         pipe_cmt_hart,
     input logic [ 11:0] pipe_cmt_idx,
-    input logic [671:0] pipe_cmt_entry,
+    input logic [683:0] pipe_cmt_entry,
     input logic [ 11:0] ftq_head_idx,
     input logic [  1:0] ftq_rd_valid_rd,
     input logic [  1:0] ftq_rd_all_rd,
@@ -45,7 +45,7 @@ module akb_fv_rs_top #(
     input logic         ftq_rt_hart,
     input logic [ 11:0] ftq_rt_idx,
     input logic [  7:0] ftq_rt_outcome,
-    input logic [671:0] ftq_rt_entry
+    input logic [683:0] ftq_rt_entry
 );
 
   logic [1:0] hist_repairing;
@@ -99,6 +99,8 @@ module akb_fv_rs_top #(
       .hist_rs_out_p1    (),
       .hist_ghist_p1     (),
       .hist_path_p1      (),
+      .hist_sc_short_p1  (),
+      .hist_sc_long_p1   (),
       .hist_loop_cnt_p2  (),
       .hist_repairing    (hist_repairing),
       .hist_w1d_row_rt   (),
@@ -107,6 +109,8 @@ module akb_fv_rs_top #(
       .hist_ghist_rt     (),
       .hist_path_rt      (),
       .hist_loop_cnt_rt  (),
+      .hist_sc_short_rt  (),
+      .hist_sc_long_rt   (),
       .hist_events       ()
   );
 

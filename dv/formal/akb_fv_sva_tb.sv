@@ -362,7 +362,7 @@ module akb_fv_train_stim #(
   logic [  7:0] ret_outcome_i;
   logic [  1:0] pipe_cmt_valid;
   logic         pipe_cmt_hart;
-  logic [671:0] pipe_cmt_entry;
+  logic [683:0] pipe_cmt_entry;
   logic         bfn_rd0_grant;
   logic         bfn_rd1_grant;
   logic         btb_wr_ready;

@@ -10,6 +10,8 @@ bind akb_hist akb_hist_chk #(
 ) u_akb_hist_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .ctl_key0        (ctl_key0),
+    .ctl_key1        (ctl_key1),
     .pipe_valid_p1   (pipe_valid_p1),
     .pipe_hart_p1    (pipe_hart_p1),
     .pipe_blank_p1   (pipe_blank_p1),
@@ -27,8 +29,11 @@ bind akb_hist akb_hist_chk #(
     .ftq_rt_valid    (ftq_rt_valid),
     .ftq_rt_hart     (ftq_rt_hart),
     .ftq_rt_idx      (ftq_rt_idx),
+    .ftq_rt_entry    (ftq_rt_entry),
     .hist_repairing  (hist_repairing),
     .hist_events     (hist_events),
+    .hist_key0_q     (hist_key0_q),
+    .hist_key1_q     (hist_key1_q),
     .hist_spec_q     (hist_spec_q),
     .hist_final_q    (hist_final_q),
     .hist_rep_q      (hist_rep_q)

@@ -10,6 +10,8 @@ module akb_hist_chk #(
 ) (
     input logic                          clk,
     input logic                          rst_n,
+    input logic [                  31:0] ctl_key0,
+    input logic [                  31:0] ctl_key1,
     input logic [                   1:0] pipe_valid_p1,
     input logic                          pipe_hart_p1,
     input logic                          pipe_blank_p1,
@@ -19,7 +21,7 @@ module akb_hist_chk #(
     input logic [                   1:0] pipe_cmt_valid,
     input logic                          pipe_cmt_hart,
     input logic [                  11:0] pipe_cmt_idx,
-    input logic [                 671:0] pipe_cmt_entry,
+    input logic [                 683:0] pipe_cmt_entry,
     input logic [                  11:0] ftq_head_idx,
     input logic [                   1:0] ftq_rd_valid_rd,
     input logic [                   1:0] ftq_rd_all_rd,
@@ -27,8 +29,11 @@ module akb_hist_chk #(
     input logic [                   1:0] ftq_rt_valid,
     input logic                          ftq_rt_hart,
     input logic [                  11:0] ftq_rt_idx,
+    input logic [                 683:0] ftq_rt_entry,
     input logic [                   1:0] hist_repairing,
-    input logic [                  22:0] hist_events,
+    input logic [                  25:0] hist_events,
+    input logic [                  31:0] hist_key0_q,
+    input logic [                  31:0] hist_key1_q,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_spec_q,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_final_q,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_rep_q
@@ -127,7 +132,7 @@ module akb_hist_chk #(
   // --------------------------------------------------------------------------
 
   ap_events :
-  assert property (hist_events == (23'(|hist_repairing) << AKB_EV_REPAIR_CYCLE))
+  assert property (hist_events == (26'(|hist_repairing) << AKB_EV_REPAIR_CYCLE))
   else $error("hist_events %h with repairing %b", hist_events, hist_repairing);
 
   ap_rt_head :
@@ -159,6 +164,18 @@ module akb_hist_chk #(
   ap_p1_lanes :
   assert property (pipe_valid_p1[1] |-> pipe_valid_p1[0])
   else $error("P1 lane 1 valid without lane 0");
+
+  // The corrector rows hash registered keys, which must equal the keys in
+  // force whenever a non-blank block or its retire is hashed
+  ap_sc_key_p1 :
+  assert property (pipe_valid_p1[0] && !pipe_blank_p1
+                   |-> (pipe_hart_p1 ? (hist_key1_q == ctl_key1) : (hist_key0_q == ctl_key0)))
+  else $error("P1 corrector rows of hart %0d hashed with a stale key", pipe_hart_p1);
+
+  ap_sc_key_rt :
+  assert property (ftq_rt_valid[0] && !ftq_rt_entry[AKB_CE_BLANK_BIT]
+                   |-> (ftq_rt_hart ? (hist_key1_q == ctl_key1) : (hist_key0_q == ctl_key0)))
+  else $error("retire corrector rows of hart %0d hashed with a stale key", ftq_rt_hart);
 
   cp_snap_lane1 :
   cover property (pipe_cmt_valid[1] && ((32'(pipe_cmt_idx[11:6]) % SNAP_INTERVAL) == 0));

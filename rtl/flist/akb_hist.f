@@ -6,3 +6,4 @@ rtl/akb_hist_loop.v
 rtl/akb_hist_hash.v
 rtl/akb_hist_rec.v
 rtl/akb_hist_replay.v
+rtl/akb_hist_sc.v

@@ -166,6 +166,22 @@ inline uint8_t w1d_row(uint8_t w2d, const Entry& entry, int depth, uint32_t path
                  fold_bytes(path, 32));
 }
 
+// Corrector rows: the 2D row with a mixed fold of the history
+inline uint8_t sc_mix(uint8_t x) {
+  const uint8_t top = uint8_t((x >> 5) & 7);
+  const uint8_t mid = uint8_t((x >> 1) & 7);
+  const uint8_t low = uint8_t((x ^ (x >> 4)) & 1);
+  return uint8_t((top << 5) | (mid << 2) | (low << 1));
+}
+
+inline uint8_t sc_short_row(uint8_t w2d, uint16_t ghist) { return uint8_t(w2d ^ sc_mix(uint8_t((ghist & 15) << 3))); }
+
+inline uint8_t sc_long_row(uint8_t w2d, uint16_t ghist, uint32_t path) {
+  const uint8_t fold = fold_bytes(path, 32);
+  const uint8_t swapped = uint8_t(((fold & 15) << 4) | (fold >> 4));
+  return uint8_t(w2d ^ sc_mix(uint8_t((ghist & 0xff) ^ (ghist >> 8) ^ swapped)));
+}
+
 }  // namespace hist_model
 
 #endif

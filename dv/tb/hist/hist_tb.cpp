@@ -48,11 +48,11 @@ constexpr int kHstW = kGhistBits + kPathBits + RS_DEPTH * kEntryBits;
 constexpr int kCntW = 10;
 constexpr int kPcW = 47;
 constexpr int kIdxW = 6;
-constexpr int kCeW = 336;
+constexpr int kCeW = 342;
 constexpr int kCeBlank = 0;
 constexpr int kCePc = 6;
 constexpr int kCeSlot = 264;
-constexpr int kCsW = 36;
+constexpr int kCsW = 39;
 constexpr int kCsValid = 0;
 constexpr int kCsReach = 1;
 constexpr int kCsTaken = 2;
@@ -221,6 +221,8 @@ struct Coverage {
   long both_redirect = 0;
   long both_repairing = 0;
   long resets = 0;
+  long sc_rows_b_p1 = 0;
+  long sc_rows_b_rt_shifted = 0;
   std::vector<long> pos_snapshot = std::vector<long>(size_t(SNAP_INTERVAL));
   std::vector<long> pos_replica = std::vector<long>(size_t(SNAP_INTERVAL));
 };
@@ -254,7 +256,7 @@ class HistTb {
   Pair make_pair(int hart, bool restart);
   void reset_model();
   void drive_idle();
-  void drive_ce(VlWide<21>& port, int lane, const Block& blk);
+  void drive_ce(VlWide<22>& port, int lane, const Block& blk);
   Redirect pick_redirect(HartCtx& hc, bool stalled);
   bool cycle(long now);
 
@@ -268,7 +270,7 @@ class HistTb {
   template <typename T>
   void check_counts(long now, const char* name, int hart, const T& dut, const State& model);
   void check_p1(long now, const Pair& pair);
-  void check_rt(long now, int hart, const Block blk[2], int lanes);
+  void check_rt(long now, int hart, const Block blk[2], const int outcome0[2], int lanes);
 
   std::mt19937_64 rng_;
   int harts_;
@@ -403,7 +405,7 @@ void HistTb::reset_model() {
   p3_.reset();
 }
 
-void HistTb::drive_ce(VlWide<21>& port, int lane, const Block& blk) {
+void HistTb::drive_ce(VlWide<22>& port, int lane, const Block& blk) {
   const int base = lane * kCeW;
   for (int bit = 0; bit < kCeW; bit += 32) set_bits(port, base + bit, std::min(32, kCeW - bit), rng_());
   set_bits(port, base + kCeBlank, 1, blk.blank);
@@ -561,10 +563,25 @@ void HistTb::check_p1(long now, const Pair& pair) {
     if (get_bits(d.hist_w1d_row_p1, depth * 8, 8) != w1d_row(w2d, entry, depth + 1, spec.path))
       fail(now, "hist_w1d_row_p1");
   }
+
+  // Corrector rows, B's after A's P1 update
+  if (get_bits(d.hist_sc_short_p1, 0, 8) != sc_short_row(w2d, spec.ghist)) fail(now, "hist_sc_short_p1 lane 0");
+  if (get_bits(d.hist_sc_long_p1, 0, 8) != sc_long_row(w2d, spec.ghist, spec.path))
+    fail(now, "hist_sc_long_p1 lane 0");
+  if (pair.has_b && !pair.blank) {
+    State after = spec;
+    update_block(after, pair.lane[0].p1_blk, false);
+    const uint8_t w2d_b = w2d_row(pair.lane[1].p1_blk.pc, key_[pair.hart], pair.hart);
+    if (get_bits(d.hist_sc_short_p1, 8, 8) != sc_short_row(w2d_b, after.ghist))
+      fail(now, "hist_sc_short_p1 lane 1");
+    if (get_bits(d.hist_sc_long_p1, 8, 8) != sc_long_row(w2d_b, after.ghist, after.path))
+      fail(now, "hist_sc_long_p1 lane 1");
+    cov_.sc_rows_b_p1++;
+  }
 }
 
 // The retire outputs give the replica before the lane 0 block
-void HistTb::check_rt(long now, int hart, const Block blk[2], int lanes) {
+void HistTb::check_rt(long now, int hart, const Block blk[2], const int outcome0[2], int lanes) {
   Vakb_hist& d = *top_;
   const State& rep = hc_[hart].rep;
   const uint8_t w2d = w2d_row(blk[0].pc, key_[hart], hart);
@@ -583,6 +600,19 @@ void HistTb::check_rt(long now, int hart, const Block blk[2], int lanes) {
       if (get_bits(d.hist_loop_cnt_rt, index * kCntW, kCntW) != rep.count[size_t(blk[lane].slot[slot].lid)])
         fail(now, "hist_loop_cnt_rt slot " + std::to_string(index));
     }
+  }
+
+  // Corrector rows, lane 1 after lane 0's retire update
+  if (get_bits(d.hist_sc_short_rt, 0, 8) != sc_short_row(w2d, rep.ghist)) fail(now, "hist_sc_short_rt lane 0");
+  if (get_bits(d.hist_sc_long_rt, 0, 8) != sc_long_row(w2d, rep.ghist, rep.path)) fail(now, "hist_sc_long_rt lane 0");
+  if (lanes == 2) {
+    State after = rep;
+    update_retired(after, blk[0], outcome0);
+    const uint8_t w2d_b = w2d_row(blk[1].pc, key_[hart], hart);
+    if (get_bits(d.hist_sc_short_rt, 8, 8) != sc_short_row(w2d_b, after.ghist)) fail(now, "hist_sc_short_rt lane 1");
+    if (get_bits(d.hist_sc_long_rt, 8, 8) != sc_long_row(w2d_b, after.ghist, after.path))
+      fail(now, "hist_sc_long_rt lane 1");
+    if (after.ghist != rep.ghist) cov_.sc_rows_b_rt_shifted++;
   }
 }
 
@@ -845,7 +875,7 @@ bool HistTb::cycle(long now) {
       (d.hist_events & ~(1u << kEvRepairCycle)) != 0)
     fail(now, "hist_events");
   if (p1_ && hc_[p1_->hart].spec_known) check_p1(now, *p1_);
-  if (rt_hart >= 0) check_rt(now, rt_hart, retired, rt_lanes);
+  if (rt_hart >= 0) check_rt(now, rt_hart, retired, outcome[0], rt_lanes);
   {
     const int hart = hart_p2_;
     if (hc_[hart].final_known) {
@@ -1194,6 +1224,8 @@ bool HistTb::run() {
       {"killed P1 pair", cov_.killed_p1},
       {"full recency stack", cov_.stack_full},
       {"evicted entry restored", cov_.evicted_restored},
+      {"corrector rows of B in P1", cov_.sc_rows_b_p1},
+      {"corrector rows of lane 1 after lane 0 shifted the history", cov_.sc_rows_b_rt_shifted},
   };
   // A two-lane retire moves the head past a group start with entry k still
   // held only when the hart owns more than one group
