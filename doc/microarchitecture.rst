@@ -1203,7 +1203,9 @@ whose magnitude was above the threshold, or whose recorded status was biased
 in the direction of its outcome, changes nothing and creates no work. This
 keeps the read ports free for the few jobs that change a row.
 
-The job captures the entries, the outcomes, the discovered branches, and
+The job captures the entries, the outcomes, the discovered branches, each
+lane's short and long SC rows as akb_hist gives them at that lane's own
+retire, and
 from the replica before A's update: the 36 1D rows, the stack valid and
 outcome bits, the 11 newest global outcomes, the indirect index and the loop
 counts of the recorded loop entries. B's stack bits, 1D word, path and every
@@ -1407,7 +1409,10 @@ these rows for the lanes of each retire (``hist_sc_short_rt``,
 ``hist_sc_long_rt``), lane 1 from the replica after lane 0. The job reads
 its SC rows on the P1 read port together with its 2D rows and 1D words
 (Update buffer), so a job with SC work and no weight work also asks for that
-port.
+port. Such a lane leaves its bit of ``trn_bfn_w2d_rvalid`` clear, so that
+only its SC rows and the 1D words are read. akb_train keeps the SC rows read beside the 2D rows of
+its two read data sets and forwards the SC writes of a commit into the next
+job's rows as it does the 2D writes.
 
 At the commit, for each slot that trains the SC in the slot order of the
 job, with d the recorded neural direction (recorded sum >= 0) and t = +1 for
@@ -1565,9 +1570,10 @@ Bit    Event            Counted
                         a valid conditional slot whose direction the SC
                         changed (``AKB_CS_SCF_BIT``)
 24     SC_RIGHT         Once in a cycle in which a lane of the FTQ's retire
-                        outputs (``ftq_rt_valid``) holds a slot whose
+                        outputs (``ftq_rt_valid``) holds a valid slot whose
                         direction the SC changed and whose outcome equals
-                        its final direction
+                        its final direction, the direction of its recorded
+                        SC sign bit (``AKB_CS_SCS_BIT``)
 25     SC_WRONG         As SC_RIGHT, with the outcome opposite to the final
                         direction
 

@@ -23,7 +23,7 @@ module akb_train #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  3:0] ftq_rt_role,
     input wire [  7:0] ftq_rt_outcome,
-    input wire [671:0] ftq_rt_entry,
+    input wire [683:0] ftq_rt_entry,
     input wire [ 93:0] ftq_rt_next_pc,
     input wire [  1:0] ftq_rt_disc_valid,
     input wire [  7:0] ftq_rt_disc_off,
@@ -42,6 +42,8 @@ module akb_train #(
     input wire [          10:0] hist_ghist_rt,
     input wire [          31:0] hist_path_rt,
     input wire [          39:0] hist_loop_cnt_rt,
+    input wire [          15:0] hist_sc_short_rt,
+    input wire [          15:0] hist_sc_long_rt,
 
     // Neural tables
     input wire [            7:0] bfn_theta,
@@ -51,6 +53,13 @@ module akb_train #(
     input wire                   bfn_rd1_grant,
     input wire [          335:0] bfn_w2d_rdata_tr,
     input wire [RS_DEPTH*56-1:0] bfn_w1d_rdata_tr,
+
+    // Corrector tables
+    input wire [ 7:0] sc_theta,
+    input wire [ 5:0] sc_tc,
+    input wire [47:0] sc_bias_rdata_tr,
+    input wire [23:0] sc_short_rdata_tr,
+    input wire [23:0] sc_long_rdata_tr,
 
     input wire btb_wr_ready,
     input wire ind_wr_ready,
@@ -83,6 +92,22 @@ module akb_train #(
     output wire [            7:0] trn_bfn_theta,
     output wire [            5:0] trn_bfn_tc,
 
+    // Corrector reads and writes
+    output wire [ 1:0] trn_sc_rvalid,
+    output wire [15:0] trn_sc_bias_row,
+    output wire [15:0] trn_sc_short_row,
+    output wire [15:0] trn_sc_long_row,
+    output wire [ 1:0] trn_sc_we,
+    output wire [15:0] trn_sc_wbias_row,
+    output wire [15:0] trn_sc_wshort_row,
+    output wire [15:0] trn_sc_wlong_row,
+    output wire [47:0] trn_sc_bias_wdata,
+    output wire [23:0] trn_sc_short_wdata,
+    output wire [23:0] trn_sc_long_wdata,
+    output wire        trn_sc_theta_we,
+    output wire [ 7:0] trn_sc_theta,
+    output wire [ 5:0] trn_sc_tc,
+
     // Loop table, A slot 0 to B slot 1
     output wire         trn_loop_valid,
     output wire         trn_loop_hart,
@@ -113,7 +138,7 @@ module akb_train #(
     output wire [ 8:0] trn_ind_idx,
     output wire [33:0] trn_ind_entry,
 
-    output wire [22:0] trn_events
+    output wire [25:0] trn_events
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -158,6 +183,8 @@ module akb_train #(
       .hist_ghist_rt    (hist_ghist_rt),
       .hist_path_rt     (hist_path_rt),
       .hist_loop_cnt_rt (hist_loop_cnt_rt),
+      .hist_sc_short_rt (hist_sc_short_rt),
+      .hist_sc_long_rt  (hist_sc_long_rt),
       .bfn_theta        (bfn_theta),
       .trn_bld_valid_b2 (trn_bld_valid_b2),
       .trn_bld_job_b2   (trn_bld_job_b2),
@@ -240,11 +267,16 @@ module akb_train #(
       .trn_a_wait         (trn_a_wait),
       .bfn_theta          (bfn_theta),
       .bfn_tc             (bfn_tc),
+      .sc_theta           (sc_theta),
+      .sc_tc              (sc_tc),
       .bfn_rd0_grant      (bfn_rd0_grant),
       .bfn_bst_rdata_tr   (bfn_bst_rdata_tr),
       .bfn_rd1_grant      (bfn_rd1_grant),
       .bfn_w2d_rdata_tr   (bfn_w2d_rdata_tr),
       .bfn_w1d_rdata_tr   (bfn_w1d_rdata_tr),
+      .sc_bias_rdata_tr   (sc_bias_rdata_tr),
+      .sc_short_rdata_tr  (sc_short_rdata_tr),
+      .sc_long_rdata_tr   (sc_long_rdata_tr),
       .trn_bfn_rd0_valid  (trn_bfn_rd0_valid),
       .trn_bfn_bst_rvalid (trn_bfn_bst_rvalid),
       .trn_bfn_bst_row    (trn_bfn_bst_row),
@@ -252,6 +284,10 @@ module akb_train #(
       .trn_bfn_w2d_rvalid (trn_bfn_w2d_rvalid),
       .trn_bfn_w2d_row    (trn_bfn_w2d_row),
       .trn_bfn_w1d_word   (trn_bfn_w1d_word),
+      .trn_sc_rvalid      (trn_sc_rvalid),
+      .trn_sc_bias_row    (trn_sc_bias_row),
+      .trn_sc_short_row   (trn_sc_short_row),
+      .trn_sc_long_row    (trn_sc_long_row),
       .trn_bfn_bst_we     (trn_bfn_bst_we),
       .trn_bfn_bst_wrow   (trn_bfn_bst_wrow),
       .trn_bfn_bst_wdata  (trn_bfn_bst_wdata),
@@ -266,6 +302,16 @@ module akb_train #(
       .trn_bfn_theta_we   (trn_bfn_theta_we),
       .trn_bfn_theta      (trn_bfn_theta),
       .trn_bfn_tc         (trn_bfn_tc),
+      .trn_sc_we          (trn_sc_we),
+      .trn_sc_wbias_row   (trn_sc_wbias_row),
+      .trn_sc_wshort_row  (trn_sc_wshort_row),
+      .trn_sc_wlong_row   (trn_sc_wlong_row),
+      .trn_sc_bias_wdata  (trn_sc_bias_wdata),
+      .trn_sc_short_wdata (trn_sc_short_wdata),
+      .trn_sc_long_wdata  (trn_sc_long_wdata),
+      .trn_sc_theta_we    (trn_sc_theta_we),
+      .trn_sc_theta       (trn_sc_theta),
+      .trn_sc_tc          (trn_sc_tc),
       .trn_loop_valid     (trn_loop_valid),
       .trn_loop_hart      (trn_loop_hart),
       .trn_loop_slot_valid(trn_loop_slot_valid),
@@ -314,12 +360,38 @@ module akb_train #(
   // ===========================================================================
   // Events
   // ===========================================================================
+  // A slot that the corrector turned was right when its outcome is the
+  // corrector's direction, the recorded sign bit
+  reg     [AKB_LANES*AKB_SLOTS-1:0] trn_sc_right_rt;
+  reg     [AKB_LANES*AKB_SLOTS-1:0] trn_sc_wrong_rt;
+  reg     [           AKB_CS_W-1:0] trn_cs_rt;
+  reg     [                    1:0] trn_out_rt;
+  integer                           ev_lane;
+  integer                           ev_slot;
+
+  always @* begin
+    for (ev_lane = 0; ev_lane < AKB_LANES; ev_lane = ev_lane + 1) begin
+      for (ev_slot = 0; ev_slot < AKB_SLOTS; ev_slot = ev_slot + 1) begin
+        trn_cs_rt = ftq_rt_entry[ev_lane*AKB_CE_W+AKB_CE_SLOT_LSB+ev_slot*AKB_CS_W+:AKB_CS_W];
+        trn_out_rt = ftq_rt_outcome[(ev_lane*AKB_SLOTS+ev_slot)*2+:2];
+        trn_sc_right_rt[ev_lane*AKB_SLOTS+ev_slot] = ftq_rt_valid[ev_lane]
+            & trn_cs_rt[AKB_CS_VALID_BIT] & trn_cs_rt[AKB_CS_SCF_BIT]
+            & (trn_out_rt == (trn_cs_rt[AKB_CS_SCS_BIT] ? AKB_OUT_TAKEN : AKB_OUT_NOT_TAKEN));
+        trn_sc_wrong_rt[ev_lane*AKB_SLOTS+ev_slot] = ftq_rt_valid[ev_lane]
+            & trn_cs_rt[AKB_CS_VALID_BIT] & trn_cs_rt[AKB_CS_SCF_BIT]
+            & (trn_out_rt == (trn_cs_rt[AKB_CS_SCS_BIT] ? AKB_OUT_NOT_TAKEN : AKB_OUT_TAKEN));
+      end
+    end
+  end
+
   reg [AKB_EV_W-1:0] trn_ev;
 
   always @* begin
     trn_ev                     = {AKB_EV_W{1'b0}};
     trn_ev[AKB_EV_JOB_CREATED] = trn_bld_valid_b2;
     trn_ev[AKB_EV_JOB_DROPPED] = trn_drop;
+    trn_ev[AKB_EV_SC_RIGHT]    = |trn_sc_right_rt;
+    trn_ev[AKB_EV_SC_WRONG]    = |trn_sc_wrong_rt;
   end
 
   assign trn_events = trn_ev;

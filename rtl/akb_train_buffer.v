@@ -12,18 +12,18 @@ module akb_train_buffer #(
 
     // New job
     input wire                      trn_bld_valid_b2,
-    input wire [8*RS_DEPTH+666-1:0] trn_bld_job_b2,
+    input wire [8*RS_DEPTH+710-1:0] trn_bld_job_b2,
     input wire                      trn_bld_busy,
 
     // Oldest uncommitted job and the one behind it
     output wire                      trn_a_valid,
     output wire [               1:0] trn_a_need,
-    output wire [8*RS_DEPTH+666-1:0] trn_a_job,
+    output wire [8*RS_DEPTH+710-1:0] trn_a_job,
     output wire [             182:0] trn_a_loop,
     output wire [             255:0] trn_a_loop_hot,
     output wire [             182:0] trn_a_loop_next,
     output wire                      trn_b_valid,
-    output wire [8*RS_DEPTH+666-1:0] trn_b_job,
+    output wire [8*RS_DEPTH+710-1:0] trn_b_job,
     input  wire                      trn_commit,
     input  wire                      trn_a_wait,
     output wire                      trn_a_pop,

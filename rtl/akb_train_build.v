@@ -24,7 +24,7 @@ module akb_train_build #(
     input wire [  7:0] ftq_rt_outcome,
     // Fetch, RAS and L0 fields of the entries play no part in training
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [671:0] ftq_rt_entry,
+    input wire [683:0] ftq_rt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [ 93:0] ftq_rt_next_pc,
     input wire [  1:0] ftq_rt_disc_valid,
@@ -40,13 +40,15 @@ module akb_train_build #(
     input wire [          10:0] hist_ghist_rt,
     input wire [          31:0] hist_path_rt,
     input wire [          39:0] hist_loop_cnt_rt,
+    input wire [          15:0] hist_sc_short_rt,
+    input wire [          15:0] hist_sc_long_rt,
 
     // Threshold after the commit of the cycle in which the job is created
     input wire [7:0] bfn_theta,
 
     // New job
     output wire                      trn_bld_valid_b2,
-    output wire [8*RS_DEPTH+666-1:0] trn_bld_job_b2,
+    output wire [8*RS_DEPTH+710-1:0] trn_bld_job_b2,
     output wire                      trn_bld_busy
 );
 
@@ -115,6 +117,11 @@ module akb_train_build #(
         trn_pack_rt[AKB_TR_DISC_CMP_BIT] = ftq_rt_disc_cmp[lane];
         // Loop counts come lane-major for the blocks of the transfer
         trn_pack_rt[AKB_TR_LOOP_CNT_LSB+:20] = hist_loop_cnt_rt[lane*20+:20];
+        trn_pack_rt[AKB_TR_SCS_LSB+:2] = {trn_s1_rt[AKB_CS_SCS_BIT], trn_s0_rt[AKB_CS_SCS_BIT]};
+        trn_pack_rt[AKB_TR_SCC_LSB+:2] = {trn_s1_rt[AKB_CS_SCC_BIT], trn_s0_rt[AKB_CS_SCC_BIT]};
+        // Corrector rows of the block, from the replica before its own update
+        trn_pack_rt[AKB_TR_SC_SHORT_LSB+:AKB_SC_ROW_W] = hist_sc_short_rt[lane*AKB_SC_ROW_W+:AKB_SC_ROW_W];
+        trn_pack_rt[AKB_TR_SC_LONG_LSB+:AKB_SC_ROW_W] = hist_sc_long_rt[lane*AKB_SC_ROW_W+:AKB_SC_ROW_W];
       end
 
       assign trn_rt_raw[lane] = trn_pack_rt;
@@ -389,7 +396,9 @@ module akb_train_build #(
     trn_job_b2[AKB_TJ_HART_BIT] = trn_hart_b2;
     trn_job_b2[AKB_TJ_BTB_SAME_BIT] = trn_btb_same_b2;
     trn_job_b2[AKB_TJ_NEED0_BIT] = trn_a_rec_b2[AKB_TL_NEED0_BIT] | trn_b_rec_b2[AKB_TL_NEED0_BIT];
-    trn_job_b2[AKB_TJ_NEED1_BIT] = trn_a_rec_b2[AKB_TL_NEED1_BIT] | trn_b_rec_b2[AKB_TL_NEED1_BIT];
+    // The corrector rows come with the weight read
+    trn_job_b2[AKB_TJ_NEED1_BIT] = trn_a_rec_b2[AKB_TL_NEED1_BIT] | trn_b_rec_b2[AKB_TL_NEED1_BIT]
+        | (|trn_a_rec_b2[AKB_TL_SC_TRAIN_LSB+:2]) | (|trn_b_rec_b2[AKB_TL_SC_TRAIN_LSB+:2]);
     trn_job_b2[AKB_TJ_RS_VALID_LSB+:RS_DEPTH] = trn_rs_valid_b2;
     trn_job_b2[AKB_TJ_RS_OUT_LSB+:RS_DEPTH] = trn_rs_out_b2;
     trn_job_b2[AKB_TJ_W1D_WORD_LSB+:RS_DEPTH*AKB_W1D_WORD_W] = trn_w1d_word_b2;

@@ -11,7 +11,7 @@ module akb_train_lane #(
 
     // Retired block, captured
     input wire         trn_valid_b1,
-    input wire [294:0] trn_raw_b1,
+    input wire [314:0] trn_raw_b1,
     input wire [ 10:0] trn_ghist_b1,
     input wire [ 31:0] trn_path_b1,
     input wire [ 31:0] trn_key_b1,
@@ -20,7 +20,7 @@ module akb_train_lane #(
     // Threshold after the commit of the cycle in which the job is created
     input wire [7:0] bfn_theta,
 
-    output wire [330:0] trn_lane_b2,
+    output wire [352:0] trn_lane_b2,
     output wire         trn_work_b2
 );
 
@@ -236,6 +236,14 @@ module akb_train_lane #(
   assign trn_small_b2[1] = (trn_mag1_b2 <= trn_limit_b2);
 
   wire [1:0] trn_train_b2 = trn_nb_b2 & (trn_wrong_b2 | trn_small_b2);
+
+  // Corrector work from the recorded sign and confidence bits of d
+  wire [1:0] trn_scs_b2 = trn_raw_b2[AKB_TR_SCS_LSB+:2];
+  wire [1:0] trn_scc_b2 = trn_raw_b2[AKB_TR_SCC_LSB+:2];
+  wire [1:0] trn_sc_wrong_b2 = trn_scs_b2 ^ trn_taken_b2;
+  wire [1:0] trn_sc_train_b2 = trn_nb_b2 & (trn_sc_wrong_b2 | ~trn_scc_b2);
+  wire [AKB_SC_ROW_W-1:0] trn_sc_short_b2 = trn_raw_b2[AKB_TR_SC_SHORT_LSB+:AKB_SC_ROW_W];
+  wire [AKB_SC_ROW_W-1:0] trn_sc_long_b2 = trn_raw_b2[AKB_TR_SC_LONG_LSB+:AKB_SC_ROW_W];
 
   // Loop work
   wire [1:0] trn_loop_sv_b2;
@@ -543,10 +551,15 @@ module akb_train_lane #(
         trn_n_new1_b2 ? trn_n_disp1_b2 : {AKB_BTB_S1_TGT_W{1'b0}};
     trn_lane_rec_b2[AKB_TL_IND_IDX_LSB+:AKB_IND_IDX_W] = trn_ind_idx_b2;
     trn_lane_rec_b2[AKB_TL_IND_ENTRY_LSB+:AKB_IND_ENTRY_W] = trn_ind_entry_b2;
+    trn_lane_rec_b2[AKB_TL_SC_TRAIN_LSB+:2] = {2{trn_valid_q}} & trn_sc_train_b2;
+    trn_lane_rec_b2[AKB_TL_SC_WRONG_LSB+:2] = trn_sc_wrong_b2;
+    trn_lane_rec_b2[AKB_TL_SC_DIR_LSB+:2] = ~trn_neg_b2;
+    trn_lane_rec_b2[AKB_TL_SC_SHORT_LSB+:AKB_SC_ROW_W] = trn_sc_short_b2;
+    trn_lane_rec_b2[AKB_TL_SC_LONG_LSB+:AKB_SC_ROW_W] = trn_sc_long_b2;
   end
 
   assign trn_lane_b2 = trn_lane_rec_b2;
-  assign trn_work_b2  = trn_valid_q & (trn_need0_b2 | trn_need1_b2 | (|trn_loop_sv_b2)
-                                       | trn_btb_we_b2 | trn_ind_we_b2);
+  assign trn_work_b2  = trn_valid_q & (trn_need0_b2 | trn_need1_b2 | (|trn_sc_train_b2)
+                                       | (|trn_loop_sv_b2) | trn_btb_we_b2 | trn_ind_we_b2);
 
 endmodule

@@ -14,13 +14,13 @@ module akb_train_rmw #(
     input  wire [               1:0] trn_a_need,
     // The loop fields and the hart come from the loop register
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [8*RS_DEPTH+666-1:0] trn_a_job,
+    input  wire [8*RS_DEPTH+710-1:0] trn_a_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             182:0] trn_a_loop,
     input  wire                      trn_b_valid,
     // Only the read rows and read needs of the second job are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [8*RS_DEPTH+666-1:0] trn_b_job,
+    input  wire [8*RS_DEPTH+710-1:0] trn_b_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                      trn_a_pop,
     input  wire                      trn_b_pop,
@@ -30,6 +30,8 @@ module akb_train_rmw #(
     // Threshold and count of the commit cycle
     input wire [7:0] bfn_theta,
     input wire [5:0] bfn_tc,
+    input wire [7:0] sc_theta,
+    input wire [5:0] sc_tc,
 
     // Read ports, data one cycle after the grant
     input  wire                   bfn_rd0_grant,
@@ -37,6 +39,9 @@ module akb_train_rmw #(
     input  wire                   bfn_rd1_grant,
     input  wire [          335:0] bfn_w2d_rdata_tr,
     input  wire [RS_DEPTH*56-1:0] bfn_w1d_rdata_tr,
+    input  wire [           47:0] sc_bias_rdata_tr,
+    input  wire [           23:0] sc_short_rdata_tr,
+    input  wire [           23:0] sc_long_rdata_tr,
     output wire                   trn_bfn_rd0_valid,
     output wire [            1:0] trn_bfn_bst_rvalid,
     output wire [           15:0] trn_bfn_bst_row,
@@ -44,6 +49,10 @@ module akb_train_rmw #(
     output wire [            1:0] trn_bfn_w2d_rvalid,
     output wire [           15:0] trn_bfn_w2d_row,
     output wire [ RS_DEPTH*6-1:0] trn_bfn_w1d_word,
+    output wire [            1:0] trn_sc_rvalid,
+    output wire [           15:0] trn_sc_bias_row,
+    output wire [           15:0] trn_sc_short_row,
+    output wire [           15:0] trn_sc_long_row,
 
     // Commit writes
     output wire [            1:0] trn_bfn_bst_we,
@@ -60,6 +69,16 @@ module akb_train_rmw #(
     output wire                   trn_bfn_theta_we,
     output wire [            7:0] trn_bfn_theta,
     output wire [            5:0] trn_bfn_tc,
+    output wire [            1:0] trn_sc_we,
+    output wire [           15:0] trn_sc_wbias_row,
+    output wire [           15:0] trn_sc_wshort_row,
+    output wire [           15:0] trn_sc_wlong_row,
+    output wire [           47:0] trn_sc_bias_wdata,
+    output wire [           23:0] trn_sc_short_wdata,
+    output wire [           23:0] trn_sc_long_wdata,
+    output wire                   trn_sc_theta_we,
+    output wire [            7:0] trn_sc_theta,
+    output wire [            5:0] trn_sc_tc,
     output wire                   trn_loop_valid,
     output wire                   trn_loop_hart,
     output wire [            3:0] trn_loop_slot_valid,
@@ -88,7 +107,14 @@ module akb_train_rmw #(
   localparam integer WIDX_W = AKB_W1D_WORD_W;
   localparam integer ROW0_W = 2 * BST_W;
   localparam integer W1D_W = RS_DEPTH * WORD_W;
-  localparam integer ROW1_W = 2 * W2D_W + W1D_W;
+  localparam integer SC_BIAS_W = 2 * AKB_SC_BIAS_BITS;
+  localparam integer SC_HIST_W = 2 * AKB_SC_HIST_BITS;
+  localparam integer SC_W = SC_BIAS_W + 2 * SC_HIST_W;
+  localparam integer SC_LSB = 2 * W2D_W + W1D_W;
+  localparam integer SC_SHORT_LSB = SC_LSB + SC_BIAS_W;
+  localparam integer SC_LONG_LSB = SC_SHORT_LSB + SC_HIST_W;
+  localparam integer ROW1_W = SC_LSB + SC_W;
+  localparam integer SC_ROW_W = AKB_SC_ROW_W;
   localparam integer SLOT2D_W = AKB_W2D_TERMS * W_W;
   localparam [W_W-1:0] W_MAX = 7'sd63;
   localparam [W_W-1:0] W_MIN = -7'sd64;
@@ -180,13 +206,32 @@ module akb_train_rmw #(
   wire [15:0] trn_b_w2d_row = {
     trn_b_lane[1][AKB_TL_W2D_ROW_LSB+:8], trn_b_lane[0][AKB_TL_W2D_ROW_LSB+:8]
   };
+  wire [15:0] trn_a_sc_short_row = {
+    trn_a_lane[1][AKB_TL_SC_SHORT_LSB+:SC_ROW_W], trn_a_lane[0][AKB_TL_SC_SHORT_LSB+:SC_ROW_W]
+  };
+  wire [15:0] trn_b_sc_short_row = {
+    trn_b_lane[1][AKB_TL_SC_SHORT_LSB+:SC_ROW_W], trn_b_lane[0][AKB_TL_SC_SHORT_LSB+:SC_ROW_W]
+  };
+  wire [15:0] trn_a_sc_long_row = {
+    trn_a_lane[1][AKB_TL_SC_LONG_LSB+:SC_ROW_W], trn_a_lane[0][AKB_TL_SC_LONG_LSB+:SC_ROW_W]
+  };
+  wire [15:0] trn_b_sc_long_row = {
+    trn_b_lane[1][AKB_TL_SC_LONG_LSB+:SC_ROW_W], trn_b_lane[0][AKB_TL_SC_LONG_LSB+:SC_ROW_W]
+  };
+  wire [1:0] trn_a_sc_lanes = {
+    |trn_a_lane[1][AKB_TL_SC_TRAIN_LSB+:2], |trn_a_lane[0][AKB_TL_SC_TRAIN_LSB+:2]
+  };
+  wire [1:0] trn_b_sc_lanes = {
+    |trn_b_lane[1][AKB_TL_SC_TRAIN_LSB+:2], |trn_b_lane[0][AKB_TL_SC_TRAIN_LSB+:2]
+  };
   wire [RS_DEPTH*WIDX_W-1:0] trn_a_w1d_word = trn_a_job[AKB_TJ_W1D_WORD_LSB+:RS_DEPTH*WIDX_W];
   wire [RS_DEPTH*WIDX_W-1:0] trn_b_w1d_word = trn_b_job[AKB_TJ_W1D_WORD_LSB+:RS_DEPTH*WIDX_W];
 
   // ===========================================================================
   // Read data sets
   // ===========================================================================
-  // Port 0 brings the status rows and port 1 the 2D rows above the 1D words.
+  // Port 0 brings the status rows and port 1 the corrector rows above the 2D
+  // rows above the 1D words.
   // Two register sets hold the read data of the window. trn_wsel_q names the
   // set of the oldest job; the sets swap roles when that job leaves.
   reg trn_wsel_q;
@@ -206,7 +251,9 @@ module akb_train_rmw #(
   wire [1:0] trn_arr1 = {trn_fly1_q & trn_fly1_set_q, trn_fly1_q & ~trn_fly1_set_q};
 
   wire [ROW0_W-1:0] trn_live0 = bfn_bst_rdata_tr;
-  wire [ROW1_W-1:0] trn_live1 = {bfn_w2d_rdata_tr, bfn_w1d_rdata_tr};
+  wire [ROW1_W-1:0] trn_live1 = {
+    sc_long_rdata_tr, sc_short_rdata_tr, sc_bias_rdata_tr, bfn_w2d_rdata_tr, bfn_w1d_rdata_tr
+  };
 
   wire trn_a_got0 = trn_has0_q[trn_set_a] | trn_arr0[trn_set_a];
   wire trn_a_got1 = trn_has1_q[trn_set_a] | trn_arr1[trn_set_a];
@@ -214,7 +261,8 @@ module akb_train_rmw #(
   wire trn_b_got1 = trn_has1_q[trn_set_b] | trn_arr1[trn_set_b];
 
   wire [ROW0_W-1:0] trn_a_row0 = trn_has0_q[trn_set_a] ? trn_row0_q[trn_set_a] : trn_live0;
-  wire [ROW1_W-1:0] trn_a_row1 = trn_has1_q[trn_set_a] ? trn_row1_q[trn_set_a] : trn_live1;
+  wire [SC_LSB-1:0] trn_a_row1 = trn_has1_q[trn_set_a] ? trn_row1_q[trn_set_a][0+:SC_LSB]
+                                                       : trn_live1[0+:SC_LSB];
 
   // ===========================================================================
   // Read requests
@@ -231,10 +279,14 @@ module akb_train_rmw #(
   assign trn_bfn_w2d_rvalid = trn_a_req1 ? trn_a_rvalid1 : (trn_b_req1 ? trn_b_rvalid1 : 2'b00);
   assign trn_bfn_w2d_row    = trn_a_req1 ? trn_a_w2d_row : trn_b_w2d_row;
   assign trn_bfn_w1d_word   = trn_a_req1 ? trn_a_w1d_word : trn_b_w1d_word;
+  assign trn_sc_rvalid      = trn_a_req1 ? trn_a_sc_lanes : (trn_b_req1 ? trn_b_sc_lanes : 2'b00);
+  assign trn_sc_bias_row    = trn_a_req1 ? trn_a_w2d_row : trn_b_w2d_row;
+  assign trn_sc_short_row   = trn_a_req1 ? trn_a_sc_short_row : trn_b_sc_short_row;
+  assign trn_sc_long_row    = trn_a_req1 ? trn_a_sc_long_row : trn_b_sc_long_row;
 
   // The oldest job still waits for a read that was not granted before this
   // cycle. Everything here is a register, for the training slot of P0.
-  assign trn_a_wait = trn_a_req0 | trn_a_req1;
+  assign trn_a_wait         = trn_a_req0 | trn_a_req1;
 
   wire trn_rd0_set = trn_a_req0 ? trn_set_a : trn_set_b;
   wire trn_rd1_set = trn_a_req1 ? trn_set_a : trn_set_b;
@@ -256,6 +308,9 @@ module akb_train_rmw #(
   reg [3:0] trn_wrong;
   reg [2*AKB_UNFILT_W-1:0] trn_ghist;
   reg [2*AKB_W1D_LANE_W-1:0] trn_w1d_lane;
+  reg [3:0] trn_sc_train;
+  reg [3:0] trn_sc_wrong;
+  reg [3:0] trn_sc_dir;
 
   always @* begin
     for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin
@@ -267,6 +322,9 @@ module akb_train_rmw #(
       trn_ghist[lane*AKB_UNFILT_W+:AKB_UNFILT_W] = trn_a_lane[lane][AKB_TL_GHIST_LSB+:AKB_UNFILT_W];
       trn_w1d_lane[lane*AKB_W1D_LANE_W+:AKB_W1D_LANE_W] =
           trn_a_lane[lane][AKB_TL_W1D_LANE_LSB+:AKB_W1D_LANE_W];
+      trn_sc_train[lane*2+:2] = trn_a_lane[lane][AKB_TL_SC_TRAIN_LSB+:2];
+      trn_sc_wrong[lane*2+:2] = trn_a_lane[lane][AKB_TL_SC_WRONG_LSB+:2];
+      trn_sc_dir[lane*2+:2] = trn_a_lane[lane][AKB_TL_SC_DIR_LSB+:2];
     end
   end
 
@@ -448,6 +506,39 @@ module akb_train_rmw #(
   assign trn_bfn_tc        = trn_tc_new;
 
   // ---------------------------------------------------------------------------
+  // Corrector rule
+  // ---------------------------------------------------------------------------
+  wire [SC_BIAS_W-1:0] trn_sc_bias_new;
+  wire [SC_HIST_W-1:0] trn_sc_short_new;
+  wire [SC_HIST_W-1:0] trn_sc_long_new;
+
+  akb_train_sc u_sc (
+      .trn_sc_train    (trn_sc_train),
+      .trn_sc_wrong    (trn_sc_wrong),
+      .trn_sc_dir      (trn_sc_dir),
+      .trn_sc_taken    ({trn_taken[4:3], trn_taken[1:0]}),
+      .trn_sc_held     (trn_has1_q[trn_set_a]),
+      .trn_sc_rows_q   (trn_row1_q[trn_set_a][SC_LSB+:SC_W]),
+      .trn_sc_rows_live(trn_live1[SC_LSB+:SC_W]),
+      .sc_theta        (sc_theta),
+      .sc_tc           (sc_tc),
+      .trn_sc_bias_new (trn_sc_bias_new),
+      .trn_sc_short_new(trn_sc_short_new),
+      .trn_sc_long_new (trn_sc_long_new),
+      .trn_sc_theta_new(trn_sc_theta),
+      .trn_sc_tc_new   (trn_sc_tc)
+  );
+
+  assign trn_sc_we          = {2{trn_commit}} & trn_a_sc_lanes;
+  assign trn_sc_wbias_row   = trn_a_w2d_row;
+  assign trn_sc_wshort_row  = trn_a_sc_short_row;
+  assign trn_sc_wlong_row   = trn_a_sc_long_row;
+  assign trn_sc_bias_wdata  = trn_sc_bias_new;
+  assign trn_sc_short_wdata = trn_sc_short_new;
+  assign trn_sc_long_wdata  = trn_sc_long_new;
+  assign trn_sc_theta_we    = trn_commit & (|trn_sc_train);
+
+  // ---------------------------------------------------------------------------
   // Loop updates, A slot 0 to B slot 1
   // ---------------------------------------------------------------------------
   reg [   4*PC_W-1:0] trn_loop_pc_all;
@@ -514,6 +605,23 @@ module akb_train_rmw #(
         if (trn_bfn_w2d_we[old_lane] && (trn_a_w2d_row[old_lane*8+:8] == trn_b_w2d_row[lane*8+:8])) begin
           trn_fwd_mask1[W1D_W+lane*W2D_W+:W2D_W] = {W2D_W{1'b1}};
           trn_fwd_data1[W1D_W+lane*W2D_W+:W2D_W] = trn_w2d_new[old_lane*W2D_W+:W2D_W];
+        end
+        if (trn_sc_we[old_lane] && (trn_a_w2d_row[old_lane*8+:8] == trn_b_w2d_row[lane*8+:8])) begin
+          trn_fwd_mask1[SC_LSB+lane*AKB_SC_BIAS_BITS+:AKB_SC_BIAS_BITS] = {AKB_SC_BIAS_BITS{1'b1}};
+          trn_fwd_data1[SC_LSB+lane*AKB_SC_BIAS_BITS+:AKB_SC_BIAS_BITS] =
+              trn_sc_bias_new[old_lane*AKB_SC_BIAS_BITS+:AKB_SC_BIAS_BITS];
+        end
+        if (trn_sc_we[old_lane]
+            && (trn_a_sc_short_row[old_lane*8+:8] == trn_b_sc_short_row[lane*8+:8])) begin
+          trn_fwd_mask1[SC_SHORT_LSB+lane*AKB_SC_HIST_BITS+:AKB_SC_HIST_BITS] = {AKB_SC_HIST_BITS{1'b1}};
+          trn_fwd_data1[SC_SHORT_LSB+lane*AKB_SC_HIST_BITS+:AKB_SC_HIST_BITS] =
+              trn_sc_short_new[old_lane*AKB_SC_HIST_BITS+:AKB_SC_HIST_BITS];
+        end
+        if (trn_sc_we[old_lane]
+            && (trn_a_sc_long_row[old_lane*8+:8] == trn_b_sc_long_row[lane*8+:8])) begin
+          trn_fwd_mask1[SC_LONG_LSB+lane*AKB_SC_HIST_BITS+:AKB_SC_HIST_BITS] = {AKB_SC_HIST_BITS{1'b1}};
+          trn_fwd_data1[SC_LONG_LSB+lane*AKB_SC_HIST_BITS+:AKB_SC_HIST_BITS] =
+              trn_sc_long_new[old_lane*AKB_SC_HIST_BITS+:AKB_SC_HIST_BITS];
         end
       end
     end

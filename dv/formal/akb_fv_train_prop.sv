@@ -30,7 +30,7 @@ module akb_fv_train_prop #(
     input logic [  1:0] pipe_cmt_valid,
     input logic         pipe_cmt_hart,
     input logic [  3:0] pipe_cmt_role,
-    input logic [671:0] pipe_cmt_entry,
+    input logic [683:0] pipe_cmt_entry,
 
     // FTQ
     input logic [ 11:0] ftq_free,
@@ -49,7 +49,7 @@ module akb_fv_train_prop #(
     input logic         ftq_rt_hart,
     input logic [ 11:0] ftq_rt_idx,
     input logic [  3:0] ftq_rt_role,
-    input logic [671:0] ftq_rt_entry,
+    input logic [683:0] ftq_rt_entry,
 
     // Training
     input logic         trn_commit_valid,

@@ -38,7 +38,7 @@ module akb_fv_train_top #(
 
     input logic [            1:0] pipe_cmt_valid,
     input logic                   pipe_cmt_hart,
-    input logic [          671:0] pipe_cmt_entry,
+    input logic [          683:0] pipe_cmt_entry,
 
     input logic [ RS_DEPTH*8-1:0] hist_w1d_row_rt,
     input logic [   RS_DEPTH-1:0] hist_rs_valid_rt,
@@ -46,6 +46,8 @@ module akb_fv_train_top #(
     input logic [           10:0] hist_ghist_rt,
     input logic [           31:0] hist_path_rt,
     input logic [           39:0] hist_loop_cnt_rt,
+    input logic [           15:0] hist_sc_short_rt,
+    input logic [           15:0] hist_sc_long_rt,
     input logic [            7:0] bfn_theta,
     input logic [            5:0] bfn_tc,
     input logic                   bfn_rd0_grant,
@@ -53,6 +55,11 @@ module akb_fv_train_top #(
     input logic [          335:0] bfn_w2d_rdata_tr,
     input logic                   bfn_rd1_grant,
     input logic [RS_DEPTH*56-1:0] bfn_w1d_rdata_tr,
+    input logic [            7:0] sc_theta,
+    input logic [            5:0] sc_tc,
+    input logic [           47:0] sc_bias_rdata_tr,
+    input logic [           23:0] sc_short_rdata_tr,
+    input logic [           23:0] sc_long_rdata_tr,
     input logic                   btb_wr_ready,
     input logic                   ind_wr_ready
 );
@@ -78,7 +85,7 @@ module akb_fv_train_top #(
   logic [ 11:0] ftq_rt_idx;
   logic [  3:0] ftq_rt_role;
   logic [  7:0] ftq_rt_outcome;
-  logic [671:0] ftq_rt_entry;
+  logic [683:0] ftq_rt_entry;
   logic [ 93:0] ftq_rt_next_pc;
   logic [  1:0] ftq_rt_disc_valid;
   logic [  7:0] ftq_rt_disc_off;
@@ -203,6 +210,8 @@ module akb_fv_train_top #(
       .hist_ghist_rt      (hist_ghist_rt),
       .hist_path_rt       (hist_path_rt),
       .hist_loop_cnt_rt   (hist_loop_cnt_rt),
+      .hist_sc_short_rt   (hist_sc_short_rt),
+      .hist_sc_long_rt    (hist_sc_long_rt),
       .bfn_theta          (bfn_theta),
       .bfn_tc             (bfn_tc),
       .bfn_rd0_grant      (bfn_rd0_grant),
@@ -210,6 +219,11 @@ module akb_fv_train_top #(
       .bfn_rd1_grant      (bfn_rd1_grant),
       .bfn_w2d_rdata_tr   (bfn_w2d_rdata_tr),
       .bfn_w1d_rdata_tr   (bfn_w1d_rdata_tr),
+      .sc_theta           (sc_theta),
+      .sc_tc              (sc_tc),
+      .sc_bias_rdata_tr   (sc_bias_rdata_tr),
+      .sc_short_rdata_tr  (sc_short_rdata_tr),
+      .sc_long_rdata_tr   (sc_long_rdata_tr),
       .btb_wr_ready       (btb_wr_ready),
       .ind_wr_ready       (ind_wr_ready),
       .trn_level_high     (),
@@ -236,6 +250,20 @@ module akb_fv_train_top #(
       .trn_bfn_theta_we   (),
       .trn_bfn_theta      (),
       .trn_bfn_tc         (),
+      .trn_sc_rvalid      (),
+      .trn_sc_bias_row    (),
+      .trn_sc_short_row   (),
+      .trn_sc_long_row    (),
+      .trn_sc_we          (),
+      .trn_sc_wbias_row   (),
+      .trn_sc_wshort_row  (),
+      .trn_sc_wlong_row   (),
+      .trn_sc_bias_wdata  (),
+      .trn_sc_short_wdata (),
+      .trn_sc_long_wdata  (),
+      .trn_sc_theta_we    (),
+      .trn_sc_theta       (),
+      .trn_sc_tc          (),
       .trn_loop_valid     (),
       .trn_loop_hart      (),
       .trn_loop_slot_valid(),

@@ -19,7 +19,7 @@ module akb_train_chk #(
     input logic [             3:0] ftq_rt_role,
     // Only the block PCs and blank bits of the entries are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [           671:0] ftq_rt_entry,
+    input logic [           683:0] ftq_rt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [             1:0] ftq_bdisc_rd,
     input logic                    bfn_rd0_grant,
@@ -62,7 +62,23 @@ module akb_train_chk #(
     input logic                    trn_ind_valid,
     input logic [             8:0] trn_ind_idx,
     input logic [            33:0] trn_ind_entry,
-    input logic [            22:0] trn_events,
+    input logic [            25:0] trn_events,
+    input logic [             7:0] sc_theta,
+    input logic [             1:0] trn_sc_rvalid,
+    input logic [            15:0] trn_sc_bias_row,
+    input logic [            15:0] trn_sc_short_row,
+    input logic [            15:0] trn_sc_long_row,
+    input logic [             1:0] trn_sc_we,
+    input logic [            15:0] trn_sc_wbias_row,
+    input logic [            15:0] trn_sc_wshort_row,
+    input logic [            15:0] trn_sc_wlong_row,
+    input logic                    trn_sc_theta_we,
+    input logic [             7:0] trn_sc_theta,
+    input logic [             3:0] trn_sc_train,
+    input logic [             3:0] trn_sc_taken,
+    input logic                    trn_sc_held,
+    input logic [            95:0] trn_sc_rows_q,
+    input logic [            95:0] trn_sc_rows_live,
     input logic                    trn_commit_valid,
     input logic                    trn_bld_valid_b2,
     input logic                    trn_a_valid,
@@ -80,8 +96,8 @@ module akb_train_chk #(
     input logic [             1:0] trn_orphan,
     // Only the block PCs of the captured lanes are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [           294:0] trn_lane0_b1,
-    input logic [           294:0] trn_lane1_b1,
+    input logic [           314:0] trn_lane0_b1,
+    input logic [           314:0] trn_lane1_b1,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                    trn_take_rt,
     input logic                    trn_form_rt,
@@ -98,7 +114,7 @@ module akb_train_chk #(
     input logic [           182:0] trn_a_loop,
     // Only the loop fields of the oldest job are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [8*RS_DEPTH+665:0] trn_a_wjob,
+    input logic [8*RS_DEPTH+709:0] trn_a_wjob,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [            15:0] trn_used,
     input logic                    trn_fly0,
@@ -208,7 +224,7 @@ module akb_train_chk #(
 
   ap_rvalid :
   assert property ((trn_bfn_rd0_valid == (trn_bfn_bst_rvalid != 2'b00))
-                   && (trn_bfn_rd1_valid == (trn_bfn_w2d_rvalid != 2'b00)))
+                   && (trn_bfn_rd1_valid == ((trn_bfn_w2d_rvalid | trn_sc_rvalid) != 2'b00)))
   else $error("read lanes do not match the read requests");
 
   ap_commit_rule :
@@ -265,9 +281,13 @@ module akb_train_chk #(
   ap_events :
   assert property ((trn_events[AKB_EV_JOB_CREATED] == trn_bld_valid_b2)
                    && (trn_events[AKB_EV_JOB_DROPPED] == trn_drop)
-                   && ((trn_events & ~(23'd1 << AKB_EV_JOB_CREATED)
-                        & ~(23'd1 << AKB_EV_JOB_DROPPED)) == 23'd0))
+                   && ((trn_events & ~(26'd1 << AKB_EV_JOB_CREATED) & ~(26'd1 << AKB_EV_JOB_DROPPED)
+                        & ~(26'd1 << AKB_EV_SC_RIGHT) & ~(26'd1 << AKB_EV_SC_WRONG)) == 26'd0))
   else $error("training events do not match creation and drop");
+
+  ap_sc_events :
+  assert property (trn_events[AKB_EV_SC_RIGHT] || trn_events[AKB_EV_SC_WRONG] |-> ftq_rt_valid[0])
+  else $error("corrector event without a retire");
 
   // Every job pushed leaves the pending queue once, by commit or drop
   logic        chk_drop_new;
@@ -315,6 +335,74 @@ module akb_train_chk #(
   ap_w2d_with_theta :
   assert property ((trn_bfn_w2d_we != 2'b00) == trn_bfn_theta_we)
   else $error("2D and threshold writes differ");
+
+  // --------------------------------------------------------------------------
+  // Corrector writes
+  // --------------------------------------------------------------------------
+
+  ap_sc_writes_commit :
+  assert property ((|trn_sc_we) || trn_sc_theta_we |-> trn_commit_valid)
+  else $error("corrector write outside a commit");
+
+  ap_sc_theta_with_rows :
+  assert property ((trn_sc_we != 2'b00) == trn_sc_theta_we)
+  else $error("corrector row and threshold writes differ");
+
+  ap_sc_theta_step :
+  assert property (trn_sc_theta_we |-> (trn_sc_theta == sc_theta)
+                   || ((sc_theta != 8'd255) && (trn_sc_theta == sc_theta + 8'd1))
+                   || ((sc_theta != 8'd0) && (trn_sc_theta == sc_theta - 8'd1)))
+  else $error("corrector threshold moved by more than one");
+
+  // Each lane writes the bias row of its 2D row and short and long rows in
+  // the same half
+  ap_sc_rows :
+  assert property ((trn_sc_wbias_row == trn_bfn_w2d_wrow)
+                   && (!trn_sc_we[0] || ((trn_sc_wshort_row[0] == trn_sc_wbias_row[0])
+                                         && (trn_sc_wlong_row[0] == trn_sc_wbias_row[0])))
+                   && (!trn_sc_we[1] || ((trn_sc_wshort_row[8] == trn_sc_wbias_row[8])
+                                         && (trn_sc_wlong_row[8] == trn_sc_wbias_row[8]))))
+  else $error("corrector rows of a lane outside its half");
+
+  ap_sc_write_halves :
+  assert property ((&trn_sc_we) |-> trn_sc_wbias_row[0] != trn_sc_wbias_row[8])
+  else $error("two corrector row writes of one commit in one half");
+
+  ap_sc_read :
+  assert property ((trn_sc_rvalid != 2'b00) |-> trn_bfn_rd1_valid
+                   && (trn_sc_bias_row == trn_bfn_w2d_row)
+                   && !$isunknown({trn_sc_short_row, trn_sc_long_row}))
+  else $error("corrector read outside the weight read of its job");
+
+  cp_sc_pair_write :
+  cover property (&trn_sc_we);
+
+  cp_sc_only_job :
+  cover property (trn_commit_valid && trn_sc_theta_we && (trn_bfn_bst_we == 2'b00)
+                  && !trn_bfn_theta_we && !trn_loop_valid);
+
+  // A short counter of a training slot already at the limit of its step
+  logic [95:0] chk_sc_rows;
+  logic        chk_sc_saturate;
+
+  assign chk_sc_rows = trn_sc_held ? trn_sc_rows_q : trn_sc_rows_live;
+
+  always_comb begin
+    chk_sc_saturate = 1'b0;
+    for (int slot = 0; slot < 4; slot++) begin
+      if (trn_sc_train[slot]
+          && ((trn_sc_taken[slot] && (chk_sc_rows[48+slot*6+:6] == 6'sd31))
+              || (!trn_sc_taken[slot] && (chk_sc_rows[48+slot*6+:6] == -6'sd32)))) begin
+        chk_sc_saturate = 1'b1;
+      end
+    end
+  end
+
+  cp_sc_ctr_saturate :
+  cover property (trn_commit_valid && chk_sc_saturate);
+
+  cp_sc_theta_move :
+  cover property (trn_sc_theta_we && (trn_sc_theta != sc_theta));
 
   ap_loop_slots :
   assert property (trn_loop_valid == (trn_loop_slot_valid != 4'b0000))

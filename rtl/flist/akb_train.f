@@ -4,3 +4,4 @@ rtl/akb_train_buffer.v
 rtl/akb_train_rmw.v
 rtl/akb_train_post.v
 rtl/akb_train.v
+rtl/akb_train_sc.v

@@ -28,7 +28,11 @@ localparam integer AKB_TR_DISC_OFF_LSB  = 267; // 4 bits
 localparam integer AKB_TR_DISC_TYPE_LSB = 271; // 3 bits
 localparam integer AKB_TR_DISC_CMP_BIT  = 274;
 localparam integer AKB_TR_LOOP_CNT_LSB  = 275; // 2 x 10 bits
-localparam integer AKB_TR_W             = 295;
+localparam integer AKB_TR_SCS_LSB       = 295; // 2 bits, SC sign bit of d per slot
+localparam integer AKB_TR_SCC_LSB       = 297; // 2 bits, SC confidence bit of d per slot
+localparam integer AKB_TR_SC_SHORT_LSB  = 299; // 8 bits, short row at the block's own retire
+localparam integer AKB_TR_SC_LONG_LSB   = 307; // 8 bits, long row at the block's own retire
+localparam integer AKB_TR_W             = 315;
 
 // Replica before the pair, taken at the retire of block A
 localparam integer AKB_TH_GHIST_LSB     = 0;   // 11 bits, bit 0 newest
@@ -87,7 +91,16 @@ localparam integer AKB_TL_BTB_S1DISP_LSB = 311; // 20 bits, near displacement of
 localparam integer AKB_TL_BTB_W          = AKB_TL_IND_IDX_LSB - AKB_TL_BTB_SET_LSB;
 localparam integer AKB_TL_WR_LSB         = AKB_TL_BTB_SET_LSB;
 localparam integer AKB_TL_WR_W           = AKB_TL_BTB_S1DISP_LSB + 20 - AKB_TL_BTB_SET_LSB;
-localparam integer AKB_TL_W              = 331;
+
+// -----------------------------------------------------------------------------
+// Job lane: corrector work
+// -----------------------------------------------------------------------------
+localparam integer AKB_TL_SC_TRAIN_LSB   = 331; // 2 bits, slot trains the SC
+localparam integer AKB_TL_SC_WRONG_LSB   = 333; // 2 bits, recorded SC sign bit was wrong
+localparam integer AKB_TL_SC_DIR_LSB     = 335; // 2 bits, recorded neural direction d
+localparam integer AKB_TL_SC_SHORT_LSB   = 337; // 8 bits
+localparam integer AKB_TL_SC_LONG_LSB    = 345; // 8 bits
+localparam integer AKB_TL_W              = 353;
 
 // -----------------------------------------------------------------------------
 // Job: lane l at l * AKB_TL_W, then the shared fields

@@ -42,6 +42,9 @@ static const int kTerms2d = 12;
 static const int kThetaInit = 105;
 static const int kEvJobCreated = 7;
 static const int kEvJobDropped = 8;
+static const int kEvScRight = 24;
+static const int kEvScWrong = 25;
+static const int kScThetaInit = 32;
 static const uint64_t kPcMask = (1ULL << 47) - 1;
 
 // Commit entry fields
@@ -55,7 +58,7 @@ static const int kCeBent = 107;
 static const int kCeIhit = 171;
 static const int kCeIent = 172;
 static const int kCeSlot = 264;
-static const int kCsW = 36;
+static const int kCsW = 39;
 static const int kCsValid = 0;
 static const int kCsReach = 1;
 static const int kCsTaken = 2;
@@ -68,6 +71,9 @@ static const int kCsSum = 15;
 static const int kCsLhit = 28;
 static const int kCsLdir = 29;
 static const int kCsLid = 30;
+static const int kCsScs = 36;
+static const int kCsScc = 37;
+static const int kCsScf = 38;
 
 // BTB entry fields
 static const int kBeTag = 52;
@@ -141,7 +147,9 @@ static void put(T& port, const Bits& value) {
   if constexpr (std::is_integral_v<T>) {
     port = static_cast<T>(value.get(0, value.width));
   } else {
+    // Bits above the port width must stay zero in the simulator's words
     for (size_t i = 0; i < value.word.size(); i++) port[i] = value.word[i];
+    if (value.width % 32) port[value.word.size() - 1] &= (1u << (value.width % 32)) - 1;
   }
 }
 
@@ -160,7 +168,7 @@ static Bits take(const T& port, int width) {
 // Hashes, written from the specification's hash and index tables
 // -----------------------------------------------------------------------------
 
-static const int kCeW = 336;
+static const int kCeW = 342;
 enum Role { kAlone = 0, kFirst = 1, kSecond = 2 };
 
 static uint64_t key_fold8(uint32_t k) {
@@ -243,6 +251,9 @@ struct SlotRec {
   bool lhit = false;
   bool ldir = false;
   int lid = 0;
+  bool scs = false;  // SC sign bit of the neural direction
+  bool scc = false;  // SC confidence bit of the neural direction
+  bool scf = false;  // the SC changed the direction
 };
 
 // Replica before a block, as akb_hist gives it for lane 0 of a transfer
@@ -275,6 +286,9 @@ struct Retire {
   bool disc_taken = false;
   int loop_cnt[2] = {0, 0};
   Hist hist;
+  // Corrector rows that akb_hist gives for this block at its own retire
+  int sc_short = 0;
+  int sc_long = 0;
 };
 
 struct BtbWrite {
@@ -320,6 +334,12 @@ struct Lane {
   IndWrite ind;
   bool btb_done = false;
   bool ind_done = false;
+  // Corrector work
+  bool sc_train[2] = {false, false};
+  bool sc_wrong[2] = {false, false};
+  bool need_sc = false;
+  int sc_short = 0;
+  int sc_long = 0;
 };
 
 struct Job {
@@ -475,7 +495,13 @@ static Lane build_lane(const Retire& r, const Settings& s, int ghist, uint32_t p
     j.loop_slot[i] = r.level == kLoop && j.nb[i] && (j.loop_hit[i] || j.wrong[i]);
     j.loop_id[i] = r.slot[i].lid;
     j.loop_cnt[i] = r.loop_cnt[i];
+    // SC rule: a wrong recorded sign bit of d or a clear confidence bit
+    j.sc_wrong[i] = r.slot[i].scs != j.taken[i];
+    j.sc_train[i] = j.nb[i] && (j.sc_wrong[i] || !r.slot[i].scc);
   }
+  j.need_sc = j.sc_train[0] || j.sc_train[1];
+  j.sc_short = r.sc_short;
+  j.sc_long = r.sc_long;
   j.src[2] = neural && r.disc_valid && r.disc_type == kCond;
   j.off[2] = r.disc_off;
   j.taken[2] = true;
@@ -654,8 +680,9 @@ static void decide(Created& c, int theta) {
     l.need_rd0 = l.src[0] || l.src[1] || l.src[2];
     l.need_rd1 = l.train[0] || l.train[1];
     j.need_rd0 |= l.need_rd0;
-    j.need_rd1 |= l.need_rd1;
-    c.create |= l.need_rd0 || l.need_rd1 || l.loop_slot[0] || l.loop_slot[1] || l.btb_we || l.ind_we;
+    // The corrector rows come with the weight read of the job
+    j.need_rd1 |= l.need_rd1 || l.need_sc;
+    c.create |= l.need_rd0 || l.need_rd1 || l.need_sc || l.loop_slot[0] || l.loop_slot[1] || l.btb_we || l.ind_we;
   }
   c.decided = true;
 }
@@ -670,6 +697,12 @@ struct Tables {
   uint16_t w1d[RS_DEPTH][kRows] = {};  // row {word, lane}
   int theta = kThetaInit;
   int tc = 0;
+  // Corrector tables, counters as signed values
+  int sc_bias[kRows][2][2] = {};  // row, slot, neural direction
+  int sc_short[kRows][2] = {};
+  int sc_long[kRows][2] = {};
+  int sc_theta = kScThetaInit;
+  int sc_tc = 0;
   Tables() {
     for (auto& row : w2d) row = Bits(168);
   }
@@ -687,7 +720,19 @@ struct Expected {
   bool theta_we = false;
   int theta = 0;
   int tc = 0;
+  bool sc_we[2] = {false, false};
+  int sc_bias[2][2][2] = {};
+  int sc_short[2][2] = {};
+  int sc_long[2][2] = {};
+  bool sc_theta_we = false;
+  int sc_theta = 0;
+  int sc_tc = 0;
 };
+
+static int sc_step(int c, bool up) {
+  if (up) return c == 31 ? 31 : c + 1;
+  return c == -32 ? -32 : c - 1;
+}
 
 static int weight_step(int w, bool up) {
   if (up) return w == 63 ? 63 : w + 1;
@@ -777,7 +822,60 @@ static Expected commit_rule(const Job& j, const Tables& t) {
   x.theta_we = any;
   x.theta = theta;
   x.tc = tc;
+
+  // Corrector rows and threshold. A lane writes its three rows whole, and
+  // each training slot steps its own counters.
+  int sc_theta = t.sc_theta;
+  int sc_tc = t.sc_tc;
+  bool sc_any = false;
+  for (int l = 0; l < 2; l++) {
+    const Lane& n = j.lane[l];
+    if (!n.valid) continue;
+    for (int s = 0; s < 2; s++) {
+      for (int d = 0; d < 2; d++) x.sc_bias[l][s][d] = t.sc_bias[n.w2d_row][s][d];
+      x.sc_short[l][s] = t.sc_short[n.sc_short][s];
+      x.sc_long[l][s] = t.sc_long[n.sc_long][s];
+    }
+    for (int s = 0; s < 2; s++) {
+      if (!n.sc_train[s]) continue;
+      const int d = n.sum[s] >= 0 ? 1 : 0;
+      x.sc_bias[l][s][d] = sc_step(x.sc_bias[l][s][d], n.taken[s]);
+      x.sc_short[l][s] = sc_step(x.sc_short[l][s], n.taken[s]);
+      x.sc_long[l][s] = sc_step(x.sc_long[l][s], n.taken[s]);
+      if (n.sc_wrong[s]) {
+        sc_tc++;
+        if (sc_tc >= 31) {
+          sc_theta = sc_theta == 255 ? 255 : sc_theta + 1;
+          sc_tc = 0;
+        }
+      } else {
+        sc_tc--;
+        if (sc_tc <= -32) {
+          sc_theta = sc_theta == 0 ? 0 : sc_theta - 1;
+          sc_tc = 0;
+        }
+      }
+    }
+    x.sc_we[l] = n.need_sc;
+    sc_any |= n.need_sc;
+  }
+  x.sc_theta_we = sc_any;
+  x.sc_theta = sc_theta;
+  x.sc_tc = sc_tc;
   return x;
+}
+
+// Row images of the corrector tables as the ports carry them
+static uint64_t sc_bias_image(const int c[2][2]) {
+  uint64_t v = 0;
+  for (int s = 0; s < 2; s++) {
+    for (int d = 0; d < 2; d++) v |= (static_cast<uint64_t>(c[s][d]) & 0x3f) << (12 * s + 6 * d);
+  }
+  return v;
+}
+
+static uint64_t sc_hist_image(const int c[2]) {
+  return (static_cast<uint64_t>(c[0]) & 0x3f) | ((static_cast<uint64_t>(c[1]) & 0x3f) << 6);
 }
 // -----------------------------------------------------------------------------
 // Testbench
@@ -848,6 +946,13 @@ struct Counts {
   uint64_t two_btb = 0;         // second BTB write of a job
   uint64_t two_ind = 0;         // second indirect write of a job
   uint64_t wait_level = 0;      // cycles with the level high for a write wait alone
+  uint64_t sc_trained = 0;      // lanes that write their corrector rows
+  uint64_t sc_only = 0;         // commits with corrector work and no weight work
+  uint64_t sc_theta_moves = 0;
+  uint64_t sc_saturated = 0;    // corrector counters held at a limit by a step
+  uint64_t sc_stale_fixed = 0;  // corrector reads older than the last commit to their row
+  uint64_t sc_right = 0;
+  uint64_t sc_wrong = 0;
 };
 
 class Bench {
@@ -893,6 +998,10 @@ class Bench {
     return open_[0] || open_[1] || part_valid_[0] || part_valid_[1] || skid_valid_;
   }
   void fill_tables();
+  int sc_fill() {
+    const int pick = static_cast<int>(rnd(8));
+    return pick == 0 ? 31 : (pick == 1 ? -32 : static_cast<int>(rnd(64)) - 32);
+  }
   int next_idx(int hart, int idx) const { return idx == 24 * hart + 23 ? 24 * hart : idx + 1; }
 
   std::mt19937_64 rng_;
@@ -936,6 +1045,12 @@ class Bench {
   uint64_t bst_next_ = 0;
   Bits w2d_next_ = Bits(336);
   Bits w1d_next_ = Bits(RS_DEPTH * 56);
+  uint64_t sc_bias_next_ = 0;
+  uint64_t sc_short_next_ = 0;
+  uint64_t sc_long_next_ = 0;
+  int last_sc_bias_row_[2] = {-1, -1};
+  int last_sc_short_row_[2] = {-1, -1};
+  int last_sc_long_row_[2] = {-1, -1};
 
   // Rows written by the last commit, for the coverage of forwarding
   uint64_t last_commit_cycle_ = 0;
@@ -979,6 +1094,11 @@ void Bench::fill_tables() {
         v = static_cast<uint16_t>(v | ((w & 0x7f) << (7 * s)));
       }
       tab_.w1d[d][r] = v;
+    }
+    for (int s = 0; s < 2; s++) {
+      for (int d = 0; d < 2; d++) tab_.sc_bias[r][s][d] = sc_fill();
+      tab_.sc_short[r][s] = sc_fill();
+      tab_.sc_long[r][s] = sc_fill();
     }
   }
 }
@@ -1050,6 +1170,9 @@ Retire Bench::make_retire(const Knobs& k, int hart, int half) {
     slot.lhit = pct(40);
     slot.ldir = pct(50);
     slot.lid = static_cast<int>(rnd(64));
+    slot.scs = pct(50);
+    slot.scc = pct(60);
+    slot.scf = pct(25);
   }
   for (int s = 0; s < 2; s++) {
     const int roll = static_cast<int>(rnd(100));
@@ -1090,6 +1213,8 @@ Retire Bench::make_retire(const Knobs& k, int hart, int half) {
       if (r.outcome[s] == kTaken || r.outcome[s] == kNotTaken) {
         r.outcome[s] = slot.sum >= 0 ? kTaken : kNotTaken;
       }
+      slot.scs = slot.sum >= 0;
+      slot.scc = true;
     }
     if (r.disc_type == kCond) r.disc_type = kJump;
   }
@@ -1110,6 +1235,11 @@ Retire Bench::make_retire(const Knobs& k, int hart, int half) {
   r.hist.path = static_cast<uint32_t>(rng_());
   r.loop_cnt[0] = static_cast<int>(rnd(1024));
   r.loop_cnt[1] = static_cast<int>(rnd(1024));
+  // Corrector rows keep the half of the block in bit 0, drawn from the small
+  // row pool so that jobs meet on them
+  const int half_bit = static_cast<int>(field(r.pc, 4, 1));
+  r.sc_short = (rows_[rnd(rows_.size())] & ~1) | half_bit;
+  r.sc_long = (rows_[rnd(rows_.size())] & ~1) | half_bit;
   return r;
 }
 
@@ -1195,6 +1325,9 @@ void Bench::drive_transfer(const Transfer& t) {
       entry.set(base + kCsLhit, 1, slot.lhit);
       entry.set(base + kCsLdir, 1, slot.ldir);
       entry.set(base + kCsLid, 6, slot.lid);
+      entry.set(base + kCsScs, 1, slot.scs);
+      entry.set(base + kCsScc, 1, slot.scc);
+      entry.set(base + kCsScf, 1, slot.scf);
     }
     next.set(47 * l, 47, r.next_pc);
     outcome = static_cast<uint8_t>((outcome & ~(0xF << (4 * l))) |
@@ -1249,6 +1382,15 @@ void Bench::drive_transfer(const Transfer& t) {
     counts = with_field(counts, 20 * l + 10, 10, t.r[l].loop_cnt[1]);
   }
   dut_->hist_loop_cnt_rt = counts;
+  uint16_t sc_short = static_cast<uint16_t>(rng_());
+  uint16_t sc_long = static_cast<uint16_t>(rng_());
+  for (int l = 0; l < 2; l++) {
+    if (!t.valid[l]) continue;
+    sc_short = static_cast<uint16_t>(with_field(sc_short, 8 * l, 8, t.r[l].sc_short));
+    sc_long = static_cast<uint16_t>(with_field(sc_long, 8 * l, 8, t.r[l].sc_long));
+  }
+  dut_->hist_sc_short_rt = sc_short;
+  dut_->hist_sc_long_rt = sc_long;
 }
 
 // Read data of last cycle's grants, or another reader's data
@@ -1262,6 +1404,11 @@ void Bench::drive_reads() {
   put(dut_->bfn_w1d_rdata_tr, rd1_next_ ? w1d_next_ : junk1);
   dut_->bfn_theta = static_cast<uint8_t>(tab_.theta);
   dut_->bfn_tc = static_cast<uint8_t>(tab_.tc & 0x3f);
+  dut_->sc_bias_rdata_tr = rd1_next_ ? sc_bias_next_ : (rng_() & ((1ULL << 48) - 1));
+  dut_->sc_short_rdata_tr = static_cast<uint32_t>(rd1_next_ ? sc_short_next_ : (rng_() & 0xffffff));
+  dut_->sc_long_rdata_tr = static_cast<uint32_t>(rd1_next_ ? sc_long_next_ : (rng_() & 0xffffff));
+  dut_->sc_theta = static_cast<uint8_t>(tab_.sc_theta);
+  dut_->sc_tc = static_cast<uint8_t>(tab_.sc_tc & 0x3f);
 }
 
 void Bench::reset(int cycles) {
@@ -1293,6 +1440,8 @@ void Bench::reset(int cycles) {
   rd0_next_ = rd1_next_ = false;
   tab_.theta = kThetaInit;
   tab_.tc = 0;
+  tab_.sc_theta = kScThetaInit;
+  tab_.sc_tc = 0;
   last_btb_valid_ = false;
   btb_wait_ = ind_wait_ = 0;
   // The FTQ starts empty, so no SECOND is open and no part is held
@@ -1369,6 +1518,24 @@ void Bench::step(const Knobs& k) {
     tab_.theta = dut_->trn_bfn_theta;
     tab_.tc = static_cast<int>(sext(dut_->trn_bfn_tc, 6));
   }
+  for (int l = 0; l < 2; l++) {
+    if (!((dut_->trn_sc_we >> l) & 1)) continue;
+    const int bias_row = static_cast<int>(field(dut_->trn_sc_wbias_row, 8 * l, 8));
+    const int short_row = static_cast<int>(field(dut_->trn_sc_wshort_row, 8 * l, 8));
+    const int long_row = static_cast<int>(field(dut_->trn_sc_wlong_row, 8 * l, 8));
+    for (int s = 0; s < 2; s++) {
+      for (int d = 0; d < 2; d++) {
+        tab_.sc_bias[bias_row][s][d] =
+            static_cast<int>(sext(field(dut_->trn_sc_bias_wdata, 24 * l + 12 * s + 6 * d, 6), 6));
+      }
+      tab_.sc_short[short_row][s] = static_cast<int>(sext(field(dut_->trn_sc_short_wdata, 12 * l + 6 * s, 6), 6));
+      tab_.sc_long[long_row][s] = static_cast<int>(sext(field(dut_->trn_sc_long_wdata, 12 * l + 6 * s, 6), 6));
+    }
+  }
+  if (dut_->trn_sc_theta_we) {
+    tab_.sc_theta = dut_->trn_sc_theta;
+    tab_.sc_tc = static_cast<int>(sext(dut_->trn_sc_tc, 6));
+  }
 
   rd0_next_ = grant0;
   rd1_next_ = grant1;
@@ -1399,6 +1566,18 @@ void Bench::step(const Knobs& k) {
     for (int d = 0; d < RS_DEPTH; d++) {
       const int word = static_cast<int>(words.get(6 * d, 6));
       for (int r = 0; r < 4; r++) w1d_next_.set(56 * d + 14 * r, 14, tab_.w1d[d][word * 4 + r]);
+    }
+    sc_bias_next_ = rng_() & ((1ULL << 48) - 1);
+    sc_short_next_ = rng_() & 0xffffff;
+    sc_long_next_ = rng_() & 0xffffff;
+    for (int l = 0; l < 2; l++) {
+      if (!((dut_->trn_sc_rvalid >> l) & 1)) continue;
+      const int bias_row = static_cast<int>(field(dut_->trn_sc_bias_row, 8 * l, 8));
+      const int short_row = static_cast<int>(field(dut_->trn_sc_short_row, 8 * l, 8));
+      const int long_row = static_cast<int>(field(dut_->trn_sc_long_row, 8 * l, 8));
+      sc_bias_next_ = with_field(sc_bias_next_, 24 * l, 24, sc_bias_image(tab_.sc_bias[bias_row]));
+      sc_short_next_ = with_field(sc_short_next_, 12 * l, 12, sc_hist_image(tab_.sc_short[short_row]));
+      sc_long_next_ = with_field(sc_long_next_, 12 * l, 12, sc_hist_image(tab_.sc_long[long_row]));
     }
   }
 
@@ -1489,6 +1668,17 @@ void Bench::check_cycle(const Knobs& k, const Transfer& t) {
     const Bits words = take(dut_->trn_bfn_w1d_word, RS_DEPTH * 6);
     for (int d = 0; d < RS_DEPTH; d++) same &= words.get(6 * d, 6) == uint64_t(reader1->w1d_word[d]);
     if (!same) fail("weight read rows", "job " + std::to_string(reader1->serial));
+    const int sc_lanes = (reader1->lane[1].need_sc << 1) | reader1->lane[0].need_sc;
+    bool sc_same = dut_->trn_sc_rvalid == sc_lanes;
+    for (int l = 0; l < 2; l++) {
+      if (!reader1->lane[l].need_sc) continue;
+      sc_same &= field(dut_->trn_sc_bias_row, 8 * l, 8) == uint64_t(reader1->lane[l].w2d_row);
+      sc_same &= field(dut_->trn_sc_short_row, 8 * l, 8) == uint64_t(reader1->lane[l].sc_short);
+      sc_same &= field(dut_->trn_sc_long_row, 8 * l, 8) == uint64_t(reader1->lane[l].sc_long);
+    }
+    if (!sc_same) fail("corrector read rows", "job " + std::to_string(reader1->serial));
+  } else if (dut_->trn_sc_rvalid) {
+    fail("corrector read lanes without a weight read");
   }
 
   // Job A commits in the first cycle in which it holds every read it needs,
@@ -1569,6 +1759,64 @@ void Bench::check_cycle(const Knobs& k, const Transfer& t) {
         if (x.theta != tab_.theta) cnt_.theta_moves++;
       }
 
+      // Corrector rows and threshold
+      for (int l = 0; l < 2; l++) {
+        const Lane& n = j.lane[l];
+        const std::string lane = name + " lane " + std::to_string(l);
+        if (static_cast<bool>((dut_->trn_sc_we >> l) & 1) != x.sc_we[l]) fail("corrector write enable", lane);
+        if (!x.sc_we[l]) continue;
+        cnt_.sc_trained++;
+        if (field(dut_->trn_sc_wbias_row, 8 * l, 8) != uint64_t(n.w2d_row) ||
+            field(dut_->trn_sc_wshort_row, 8 * l, 8) != uint64_t(n.sc_short) ||
+            field(dut_->trn_sc_wlong_row, 8 * l, 8) != uint64_t(n.sc_long)) {
+          fail("corrector rows", lane);
+        }
+        const uint64_t want_bias = sc_bias_image(x.sc_bias[l]);
+        const uint64_t want_short = sc_hist_image(x.sc_short[l]);
+        const uint64_t want_long = sc_hist_image(x.sc_long[l]);
+        const uint64_t got_bias = field(dut_->trn_sc_bias_wdata, 24 * l, 24);
+        const uint64_t got_short = field(dut_->trn_sc_short_wdata, 12 * l, 12);
+        const uint64_t got_long = field(dut_->trn_sc_long_wdata, 12 * l, 12);
+        if (got_bias != want_bias || got_short != want_short || got_long != want_long) {
+          snprintf(text, sizeof text, "%s got %06llx %03llx %03llx want %06llx %03llx %03llx", lane.c_str(),
+                   static_cast<unsigned long long>(got_bias), static_cast<unsigned long long>(got_short),
+                   static_cast<unsigned long long>(got_long), static_cast<unsigned long long>(want_bias),
+                   static_cast<unsigned long long>(want_short), static_cast<unsigned long long>(want_long));
+          fail("corrector data", text);
+        }
+        for (int s = 0; s < 2; s++) {
+          if (!n.sc_train[s]) continue;
+          const int d = n.sum[s] >= 0 ? 1 : 0;
+          const int before = tab_.sc_bias[n.w2d_row][s][d];
+          if (before == x.sc_bias[l][s][d]) cnt_.sc_saturated++;
+        }
+      }
+      if (static_cast<bool>(dut_->trn_sc_theta_we) != x.sc_theta_we) fail("corrector threshold write enable");
+      if (x.sc_theta_we) {
+        if (dut_->trn_sc_theta != x.sc_theta || sext(dut_->trn_sc_tc, 6) != x.sc_tc) {
+          snprintf(text, sizeof text, "got %d/%d want %d/%d from %d/%d", dut_->trn_sc_theta,
+                   static_cast<int>(sext(dut_->trn_sc_tc, 6)), x.sc_theta, x.sc_tc, tab_.sc_theta, tab_.sc_tc);
+          fail("corrector threshold", text);
+        }
+        if (x.sc_theta != tab_.sc_theta) cnt_.sc_theta_moves++;
+        if (!x.w2d_we[0] && !x.w2d_we[1]) cnt_.sc_only++;
+      }
+      bool sc_stale = false;
+      for (int l = 0; l < 2; l++) {
+        const Lane& n = j.lane[l];
+        if (!n.need_sc || j.read1_cycle >= last_commit_cycle_) continue;
+        for (int m = 0; m < 2; m++) {
+          sc_stale |= n.w2d_row == last_sc_bias_row_[m] || n.sc_short == last_sc_short_row_[m] ||
+                      n.sc_long == last_sc_long_row_[m];
+        }
+      }
+      if (sc_stale) cnt_.sc_stale_fixed++;
+      for (int l = 0; l < 2; l++) {
+        last_sc_bias_row_[l] = x.sc_we[l] ? j.lane[l].w2d_row : -1;
+        last_sc_short_row_[l] = x.sc_we[l] ? j.lane[l].sc_short : -1;
+        last_sc_long_row_[l] = x.sc_we[l] ? j.lane[l].sc_long : -1;
+      }
+
       // Loop updates, A slot 0 to B slot 1
       int loop_slots = 0;
       for (int l = 0; l < 2; l++) {
@@ -1607,7 +1855,7 @@ void Bench::check_cycle(const Knobs& k, const Transfer& t) {
       }
       if (j.lane[1].valid) {
         const Lane& a = j.lane[0];
-        const bool a_work = a.need_rd0 || a.need_rd1 || a.loop_slot[0] || a.loop_slot[1] || a.btb_we || a.ind_we;
+        const bool a_work = a.need_rd0 || a.need_rd1 || a.need_sc || a.loop_slot[0] || a.loop_slot[1] || a.btb_we || a.ind_we;
         if (!a_work) cnt_.b_only++;
       }
       cnt_.kinds[j.kind]++;
@@ -1677,7 +1925,7 @@ void Bench::check_cycle(const Knobs& k, const Transfer& t) {
       cnt_.committed++;
     }
   } else if (dut_->trn_bfn_bst_we || dut_->trn_bfn_w2d_we || any_w1d || dut_->trn_bfn_theta_we ||
-             dut_->trn_loop_valid) {
+             dut_->trn_loop_valid || dut_->trn_sc_we || dut_->trn_sc_theta_we) {
     fail("table write outside a commit");
   }
 
@@ -1783,7 +2031,27 @@ void Bench::check_cycle(const Knobs& k, const Transfer& t) {
   const bool created = (dut_->trn_events >> kEvJobCreated) & 1;
   const bool dropped = (dut_->trn_events >> kEvJobDropped) & 1;
   if (dropped != static_cast<bool>(dut_->trn_drop)) fail("drop event differs from trn_drop");
-  if (dut_->trn_events & ~((1u << kEvJobCreated) | (1u << kEvJobDropped))) fail("stray event");
+  if (dut_->trn_events & ~((1u << kEvJobCreated) | (1u << kEvJobDropped) | (1u << kEvScRight) | (1u << kEvScWrong)))
+    fail("stray event");
+
+  // A retired slot that the SC turned was right when its outcome is the SC's
+  // direction, its recorded sign bit
+  bool sc_right = false;
+  bool sc_wrong = false;
+  for (int l = 0; l < 2; l++) {
+    if (!t.valid[l]) continue;
+    for (int s = 0; s < 2; s++) {
+      const SlotRec& slot = t.r[l].slot[s];
+      if (!slot.valid || !slot.scf) continue;
+      const int out = t.r[l].outcome[s];
+      if (out == (slot.scs ? kTaken : kNotTaken)) sc_right = true;
+      if (out == (slot.scs ? kNotTaken : kTaken)) sc_wrong = true;
+    }
+  }
+  if (static_cast<bool>((dut_->trn_events >> kEvScRight) & 1) != sc_right) fail("SC_RIGHT event");
+  if (static_cast<bool>((dut_->trn_events >> kEvScWrong) & 1) != sc_wrong) fail("SC_WRONG event");
+  cnt_.sc_right += sc_right;
+  cnt_.sc_wrong += sc_wrong;
   if (latency_ > 0) {
     while (!retired_.empty() && retired_.front().cycle + latency_ < cycle_) {
       if (retired_.front().create) fail("job expected from a retire was not created");
@@ -2174,6 +2442,16 @@ int Bench::run() {
          static_cast<unsigned long long>(cnt_.high_no_read),
          static_cast<unsigned long long>(cnt_.quiet_high));
 
+  printf("  corrector row writes %llu, without weight work %llu, threshold moves %llu, counters at a "
+         "limit %llu, reads older than the last commit to their row %llu, SC_RIGHT %llu, SC_WRONG %llu\n",
+         static_cast<unsigned long long>(cnt_.sc_trained),
+         static_cast<unsigned long long>(cnt_.sc_only),
+         static_cast<unsigned long long>(cnt_.sc_theta_moves),
+         static_cast<unsigned long long>(cnt_.sc_saturated),
+         static_cast<unsigned long long>(cnt_.sc_stale_fixed),
+         static_cast<unsigned long long>(cnt_.sc_right),
+         static_cast<unsigned long long>(cnt_.sc_wrong));
+
   // The stimulus must have reached the cases it is for
   struct Goal {
     const char* name;
@@ -2214,7 +2492,14 @@ int Bench::run() {
                {"pairs with work in B only", cnt_.b_only},
                {"commits with both blocks training", cnt_.both_train},
                {"commits with both blocks on one 1D row", cnt_.shared_rows},
-               {"retires in the sweep", cnt_.sweep_retires}};
+               {"retires in the sweep", cnt_.sweep_retires},
+               {"corrector row writes", cnt_.sc_trained},
+               {"corrector work without weight work", cnt_.sc_only},
+               {"corrector threshold moves", cnt_.sc_theta_moves},
+               {"corrector counters held at a limit", cnt_.sc_saturated},
+               {"corrector reads older than the last commit to their row", cnt_.sc_stale_fixed},
+               {"SC_RIGHT events", cnt_.sc_right},
+               {"SC_WRONG events", cnt_.sc_wrong}};
   for (const auto& g : goals) {
     if (g.value == 0) {
       printf("  stimulus never reached: %s\n", g.name);
