@@ -285,7 +285,7 @@ names and pass there (Outside), cover the case only in part (Partly), fail
        outcome, but trained from the history before the pair, so the row
        that predicts it never learns
      - Medium
-          - B's unfiltered terms at training are the 11 global outcomes shifted by
+     - B's unfiltered terms at training are the 11 global outcomes shifted by
        A's resolved conditional slots, the history that predicted B. B's
        short and long SC rows at training hash the replica after A's
        committed update, the history that gave B its SC rows in P1
