@@ -55,7 +55,7 @@ module akb_ftq #(
     input wire [  1:0] pipe_cmt_valid,
     input wire         pipe_cmt_hart,
     input wire [  3:0] pipe_cmt_role,
-    input wire [671:0] pipe_cmt_entry,
+    input wire [683:0] pipe_cmt_entry,
 
     // Queue state
     output wire [11:0] ftq_free,
@@ -87,7 +87,7 @@ module akb_ftq #(
     output wire [ 11:0] ftq_rt_idx,
     output wire [  3:0] ftq_rt_role,
     output wire [  7:0] ftq_rt_outcome,
-    output wire [671:0] ftq_rt_entry,
+    output wire [683:0] ftq_rt_entry,
     output wire [ 93:0] ftq_rt_next_pc,
     output wire [  1:0] ftq_rt_disc_valid,
     output wire [  7:0] ftq_rt_disc_off,
@@ -96,7 +96,7 @@ module akb_ftq #(
     output wire [  1:0] ftq_rt_disc_taken,
 
     // PMU
-    output wire [22:0] ftq_events
+    output wire [25:0] ftq_events
 );
 
   // Shared definitions, most of them unused here

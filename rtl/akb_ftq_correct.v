@@ -4,7 +4,7 @@
 // =============================================================================
 
 module akb_ftq_correct (
-    input  wire [345:0] ftq_view,
+    input  wire [351:0] ftq_view,
     input  wire [  3:0] ftq_off,
     input  wire         ftq_branch,
     input  wire         ftq_taken,

@@ -33,12 +33,12 @@ module akb_ftq_fetch (
     input wire [  1:0] pipe_cmt_valid,
     input wire         pipe_cmt_hart,
     input wire [  3:0] pipe_cmt_role,
-    input wire [671:0] pipe_cmt_entry,
+    input wire [683:0] pipe_cmt_entry,
 
     // Entry reads: next and second unloaded entry of the picked hart, next
     // unloaded entry of the hart of the held request
     output wire [  17:0] ftq_fetch_rd_idx,
-    input  wire [1007:0] ftq_fetch_view,
+    input  wire [1025:0] ftq_fetch_view,
     input  wire [   5:0] ftq_fetch_role,
 
     // Pointer advance (entries loaded) and lane 0 acceptance, per hart

@@ -49,8 +49,8 @@ module akb_ftq_redirect (
     // Entry reads
     output wire [  5:0] ftq_dec_idx_q,
     output wire [  5:0] ftq_exe_idx_q,
-    input  wire [345:0] ftq_dec_view,
-    input  wire [345:0] ftq_exe_view,
+    input  wire [351:0] ftq_dec_view,
+    input  wire [351:0] ftq_exe_view,
 
     // Checkpoints of the execute hart's head and the two entries after it
     output wire [ 17:0] ftq_all_rd_idx,

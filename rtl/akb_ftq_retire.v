@@ -27,7 +27,7 @@ module akb_ftq_retire (
     // entries read one cycle ahead
     output wire [ 11:0] ftq_rt_rd_idx,
     output wire [ 11:0] ftq_rt_nx_idx,
-    input  wire [691:0] ftq_rt_view,
+    input  wire [703:0] ftq_rt_view,
     input  wire [  3:0] ftq_rt_view_role,
 
     // Retire outputs, lane l at field l
@@ -36,7 +36,7 @@ module akb_ftq_retire (
     output wire [ 11:0] ftq_rt_idx,
     output wire [  3:0] ftq_rt_role,
     output wire [  7:0] ftq_rt_outcome,
-    output wire [671:0] ftq_rt_entry,
+    output wire [683:0] ftq_rt_entry,
     output wire [ 93:0] ftq_rt_next_pc,
     output wire [  1:0] ftq_rt_disc_valid,
     output wire [  7:0] ftq_rt_disc_off,

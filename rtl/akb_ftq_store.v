@@ -16,7 +16,7 @@ module akb_ftq_store #(
     input wire [ 11:0] ftq_cmt_idx,
     // L0 fields are not kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [671:0] ftq_cmt_entry,
+    input wire [683:0] ftq_cmt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Correction writes, one per hart
@@ -29,11 +29,11 @@ module akb_ftq_store #(
 
     // Read ports, entry in the commit layout with the discovered branch on top
     input  wire [  RD_PORTS*6-1:0] ftq_rd_port_idx,
-    output wire [RD_PORTS*346-1:0] ftq_rd_port_view,
+    output wire [RD_PORTS*352-1:0] ftq_rd_port_view,
 
     // Registered read ports, given the index of the next cycle
     input  wire [  NX_PORTS*6-1:0] ftq_nx_port_idx,
-    output wire [NX_PORTS*346-1:0] ftq_nx_port_view,
+    output wire [NX_PORTS*352-1:0] ftq_nx_port_view,
 
     // Checkpoint read ports
     input  wire [ CK_PORTS*6-1:0] ftq_ck_port_idx,

@@ -38,13 +38,13 @@ module akb_hist #(
     input wire         pipe_hart_p3,
     input wire         pipe_p3_override,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [671:0] pipe_blk_p3,
+    input wire [683:0] pipe_blk_p3,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  1:0] pipe_cmt_valid,
     input wire         pipe_cmt_hart,
     input wire [ 11:0] pipe_cmt_idx,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [671:0] pipe_cmt_entry,
+    input wire [683:0] pipe_cmt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // FTQ head and redirect
@@ -64,7 +64,7 @@ module akb_hist #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  7:0] ftq_rt_outcome,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [671:0] ftq_rt_entry,
+    input wire [683:0] ftq_rt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // P1 outputs, history before the pair
@@ -86,7 +86,7 @@ module akb_hist #(
     output wire [          31:0] hist_path_rt,
     output wire [          39:0] hist_loop_cnt_rt,
 
-    output wire [22:0] hist_events
+    output wire [25:0] hist_events
 );
 
   // Shared definitions, most of them unused here

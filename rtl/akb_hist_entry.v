@@ -6,7 +6,7 @@
 module akb_hist_entry (
     // Only the blank bit, the PC region and the slot history fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [335:0] hist_entry,
+    input  wire [341:0] hist_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [  1:0] hist_valid,
     output wire [  1:0] hist_reach,

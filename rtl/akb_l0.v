@@ -17,7 +17,7 @@ module akb_l0 (
     input  wire         pipe_cmt_hart,
     /* verilator lint_off UNUSEDSIGNAL */
     // The L0 reads only the block, BTB and slot fields of the commit entry
-    input  wire [671:0] pipe_cmt_entry,
+    input  wire [683:0] pipe_cmt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [187:0] pipe_cmt_target,
     input  wire [  1:0] ftq_rd_valid_rd,

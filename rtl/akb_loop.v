@@ -25,7 +25,7 @@ module akb_loop (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  1:0] pipe_cmt_valid,
     input  wire         pipe_cmt_hart,
-    input  wire [671:0] pipe_cmt_entry,
+    input  wire [683:0] pipe_cmt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire         trn_loop_valid,
     // The training chain reads its own copy of the oldest job, which the

@@ -14,7 +14,7 @@ module akb_pipe_park #(
     input  wire [  1:0] ftq_rd_valid_rd,
     input  wire [  1:0] pipe_live_p3,
     input  wire         pipe_hart_p3,
-    input  wire [671:0] pipe_blk_p3,
+    input  wire [683:0] pipe_blk_p3,
     input  wire [187:0] pipe_target_p3,
     output wire [  1:0] pipe_park_valid,
     output wire [  1:0] pipe_park_ready,
@@ -26,7 +26,7 @@ module akb_pipe_park #(
     output wire         pipe_cmt_hart,
     output wire [ 11:0] pipe_cmt_idx,
     output wire [  3:0] pipe_cmt_role,
-    output wire [671:0] pipe_cmt_entry,
+    output wire [683:0] pipe_cmt_entry,
     output wire [187:0] pipe_cmt_target
 );
 

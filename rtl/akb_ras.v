@@ -34,7 +34,7 @@ module akb_ras #(
     input wire [  1:0] pipe_valid_p3,
     input wire         pipe_hart_p3,
     input wire         pipe_p3_override,
-    input wire [671:0] pipe_blk_p3,
+    input wire [683:0] pipe_blk_p3,
     input wire [  1:0] pipe_cmt_valid,
     /* verilator lint_on UNUSEDSIGNAL */
 

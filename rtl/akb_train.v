@@ -23,7 +23,7 @@ module akb_train #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  3:0] ftq_rt_role,
     input wire [  7:0] ftq_rt_outcome,
-    input wire [671:0] ftq_rt_entry,
+    input wire [683:0] ftq_rt_entry,
     input wire [ 93:0] ftq_rt_next_pc,
     input wire [  1:0] ftq_rt_disc_valid,
     input wire [  7:0] ftq_rt_disc_off,
@@ -113,7 +113,7 @@ module akb_train #(
     output wire [ 8:0] trn_ind_idx,
     output wire [33:0] trn_ind_entry,
 
-    output wire [22:0] trn_events
+    output wire [25:0] trn_events
 );
 
   /* verilator lint_off UNUSEDPARAM */

@@ -24,7 +24,7 @@ module akb_train_build #(
     input wire [  7:0] ftq_rt_outcome,
     // Fetch, RAS and L0 fields of the entries play no part in training
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [671:0] ftq_rt_entry,
+    input wire [683:0] ftq_rt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [ 93:0] ftq_rt_next_pc,
     input wire [  1:0] ftq_rt_disc_valid,

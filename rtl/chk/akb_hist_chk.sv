@@ -28,7 +28,7 @@ module akb_hist_chk #(
     input logic                          ftq_rt_hart,
     input logic [                  11:0] ftq_rt_idx,
     input logic [                   1:0] hist_repairing,
-    input logic [                  22:0] hist_events,
+    input logic [                  25:0] hist_events,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_spec_q,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_final_q,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_rep_q

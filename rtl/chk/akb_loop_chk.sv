@@ -36,7 +36,7 @@ module akb_loop_chk (
     input logic [  3:0] loop_older_inc_p3,
     input logic [  3:0] loop_older_zero_p3,
     input logic [  1:0] pipe_cmt_valid,
-    input logic [671:0] pipe_cmt_entry,
+    input logic [683:0] pipe_cmt_entry,
     input logic [ 15:0] loop_set_p2,
     input logic [ 39:0] loop_tag_p2,
     input logic [  3:0] loop_dir_sel_p2,

@@ -62,7 +62,7 @@ module akb_train_chk #(
     input logic                    trn_ind_valid,
     input logic [             8:0] trn_ind_idx,
     input logic [            33:0] trn_ind_entry,
-    input logic [            22:0] trn_events,
+    input logic [            25:0] trn_events,
     input logic                    trn_commit_valid,
     input logic                    trn_bld_valid_b2,
     input logic                    trn_a_valid,
@@ -266,7 +266,7 @@ module akb_train_chk #(
   assert property ((trn_events[AKB_EV_JOB_CREATED] == trn_bld_valid_b2)
                    && (trn_events[AKB_EV_JOB_DROPPED] == trn_drop)
                    && ((trn_events & ~(23'd1 << AKB_EV_JOB_CREATED)
-                        & ~(23'd1 << AKB_EV_JOB_DROPPED)) == 23'd0))
+                        & ~(23'd1 << AKB_EV_JOB_DROPPED)) == 26'd0))
   else $error("training events do not match creation and drop");
 
   // Every job pushed leaves the pending queue once, by commit or drop

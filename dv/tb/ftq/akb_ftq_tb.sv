@@ -87,7 +87,7 @@ module akb_ftq_tb #(
   logic [  1:0] pipe_cmt_valid;
   logic         pipe_cmt_hart;
   logic [  3:0] pipe_cmt_role;
-  logic [671:0] pipe_cmt_entry;
+  logic [683:0] pipe_cmt_entry;
   logic [ 11:0] ftq_free;
   logic [ 11:0] ftq_free_n;
   logic [ 11:0] ftq_tail_idx;
@@ -113,14 +113,14 @@ module akb_ftq_tb #(
   logic [ 11:0] ftq_rt_idx;
   logic [  3:0] ftq_rt_role;
   logic [  7:0] ftq_rt_outcome;
-  logic [671:0] ftq_rt_entry;
+  logic [683:0] ftq_rt_entry;
   logic [ 93:0] ftq_rt_next_pc;
   logic [  1:0] ftq_rt_disc_valid;
   logic [  7:0] ftq_rt_disc_off;
   logic [  5:0] ftq_rt_disc_type;
   logic [  1:0] ftq_rt_disc_cmp;
   logic [  1:0] ftq_rt_disc_taken;
-  logic [ 22:0] ftq_events;
+  logic [ 25:0] ftq_events;
 
   akb_ftq #(
       .FTQ_DEPTH(FTQ_DEPTH)
@@ -606,11 +606,11 @@ module akb_ftq_tb #(
       check_eq("ev_full", ftq_events[AKB_EV_FTQ_FULL], full);
     end
     check_eq("ev_other",
-             ftq_events & ~(23'd1 << AKB_EV_DEC_REDIRECT) &
-             ~(23'd1 << AKB_EV_EXE_REDIRECT) & ~(23'd1 << AKB_EV_FLUSH) &
-             ~(23'd1 << AKB_EV_FTQ_FULL) & ~(23'd1 << AKB_EV_FETCH) &
-             ~(23'd1 << AKB_EV_RETIRE),
-             23'd0);
+             ftq_events & ~(26'd1 << AKB_EV_DEC_REDIRECT) &
+             ~(26'd1 << AKB_EV_EXE_REDIRECT) & ~(26'd1 << AKB_EV_FLUSH) &
+             ~(26'd1 << AKB_EV_FTQ_FULL) & ~(26'd1 << AKB_EV_FETCH) &
+             ~(26'd1 << AKB_EV_RETIRE),
+             26'd0);
   endtask
 
   // ===========================================================================

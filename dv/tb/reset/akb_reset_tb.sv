@@ -62,7 +62,7 @@ module akb_reset_tb;
   logic [31:0] prdata_o;
   logic        pready_o;
   logic        pslverr_o;
-  logic [22:0] pmu_event_o;
+  logic [25:0] pmu_event_o;
 
   akb_top dut (
       .clk                (clk),
