@@ -31,7 +31,7 @@ BUILDS       := full proof
 PARAMS_full  :=
 PARAMS_proof := FTQ_DEPTH=4 RS_DEPTH=4 SNAP_INTERVAL=2
 
-UNITS := akb_ctl akb_pipe akb_l0 akb_btb akb_bfn akb_loop akb_ind akb_ras \
+UNITS := akb_ctl akb_pipe akb_l0 akb_btb akb_bfn akb_sc akb_loop akb_ind akb_ras \
          akb_hist akb_ftq akb_train
 
 LIB_TB_DIR     := $(BUILD)/infra/test-lib

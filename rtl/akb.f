@@ -10,6 +10,7 @@ rtl/lib/akb_rst_sync.v
 -f rtl/flist/akb_ind.f
 -f rtl/flist/akb_ras.f
 -f rtl/flist/akb_bfn.f
+-f rtl/flist/akb_sc.f
 -f rtl/flist/akb_loop.f
 -f rtl/flist/akb_hist.f
 -f rtl/flist/akb_ftq.f

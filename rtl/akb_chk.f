@@ -10,6 +10,8 @@ rtl/chk/akb_btb_chk.sv
 rtl/chk/akb_btb_bind.sv
 rtl/chk/akb_bfn_chk.sv
 rtl/chk/akb_bfn_bind.sv
+rtl/chk/akb_sc_chk.sv
+rtl/chk/akb_sc_bind.sv
 rtl/chk/akb_loop_chk.sv
 rtl/chk/akb_loop_bind.sv
 rtl/chk/akb_ind_chk.sv

@@ -1,0 +1,2 @@
+rtl/akb_sc_table.v
+rtl/akb_sc.v
