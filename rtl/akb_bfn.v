@@ -34,6 +34,9 @@ module akb_bfn #(
     input wire [3:0] pipe_btb_dir_p3,
     input wire [3:0] loop_use_p3,
     input wire [3:0] loop_pred_p3,
+    input wire [7:0] sc_sign_p3,
+    input wire [7:0] sc_conf_p3,
+    input wire ctl_sc_en,
     input wire trn_bfn_rd0_valid,
     input wire [1:0] trn_bfn_bst_rvalid,
     input wire [15:0] trn_bfn_bst_row,
@@ -60,6 +63,9 @@ module akb_bfn #(
     output wire [7:0] bfn_src_p3,
     output wire [7:0] bfn_status_p3,
     output wire [51:0] bfn_sum_p3,
+    output wire [3:0] bfn_scs_p3,
+    output wire [3:0] bfn_scc_p3,
+    output wire [3:0] bfn_scf_p3,
     output wire [7:0] bfn_theta,
     output wire [5:0] bfn_tc,
     output wire bfn_wread_p1,
@@ -350,6 +356,9 @@ module akb_bfn #(
   reg  [     AKB_LANES*P3_ONES-1:0] bfn_ones_p3;
   reg  [                2*SUMS-1:0] bfn_status_p3_q;
   wire [                  SUMS-1:0] bfn_negative_p3;
+  wire [                  SUMS-1:0] bfn_low_p3;
+  reg  [           AKB_THETA_W-1:0] bfn_theta_q;
+  reg  [              AKB_TC_W-1:0] bfn_tc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,6 +372,8 @@ module akb_bfn #(
 
   genvar slot;
   genvar term;
+
+  wire [AKB_SUM_W-1:0] bfn_theta_wide = {{(AKB_SUM_W - AKB_THETA_W) {1'b0}}, bfn_theta_q};
 
   generate
     for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin : g_lane
@@ -453,6 +464,37 @@ module akb_bfn #(
 
         assign bfn_sum_p3[SUM_ID*AKB_SUM_W+:AKB_SUM_W] = bfn_sum;
         assign bfn_negative_p3[SUM_ID] = bfn_sum[AKB_SUM_W-1];
+
+        // Low confidence, |sum| at most the threshold. Each bound adds the
+        // threshold to the carry-save pair with one more full-adder level, so
+        // the test runs beside the final add rather than after it. The sum
+        // never comes within the threshold of the 13-bit range, so the sign
+        // bits are exact.
+        wire [AKB_SUM_W-1:0] bfn_bound_hi = ~bfn_theta_wide;
+        wire [AKB_SUM_W-1:0] bfn_bound_lo = bfn_theta_wide;
+        wire [AKB_SUM_W-1:0] bfn_hi_save = bfn_pair_p3[AKB_SUM_W-1:0] ^
+                                           bfn_pair_p3[2*AKB_SUM_W-1:AKB_SUM_W] ^ bfn_bound_hi;
+        wire [AKB_SUM_W-1:0] bfn_hi_carry =
+            (bfn_pair_p3[AKB_SUM_W-1:0] & bfn_pair_p3[2*AKB_SUM_W-1:AKB_SUM_W]) |
+            (bfn_pair_p3[AKB_SUM_W-1:0] & bfn_bound_hi) |
+            (bfn_pair_p3[2*AKB_SUM_W-1:AKB_SUM_W] & bfn_bound_hi);
+        wire [AKB_SUM_W-1:0] bfn_lo_save = bfn_pair_p3[AKB_SUM_W-1:0] ^
+                                           bfn_pair_p3[2*AKB_SUM_W-1:AKB_SUM_W] ^ bfn_bound_lo;
+        wire [AKB_SUM_W-1:0] bfn_lo_carry =
+            (bfn_pair_p3[AKB_SUM_W-1:0] & bfn_pair_p3[2*AKB_SUM_W-1:AKB_SUM_W]) |
+            (bfn_pair_p3[AKB_SUM_W-1:0] & bfn_bound_lo) |
+            (bfn_pair_p3[2*AKB_SUM_W-1:AKB_SUM_W] & bfn_bound_lo);
+
+        // sum - threshold - 1 and sum + threshold
+        wire [AKB_SUM_W-1:0] bfn_above = bfn_hi_save + {bfn_hi_carry[AKB_SUM_W-2:0], 1'b0} +
+                                         {{(AKB_SUM_W - 1) {1'b0}}, bfn_lane_ones_p3[P3_ONES-1]};
+        wire [AKB_SUM_W-1:0] bfn_below = bfn_lo_save + {bfn_lo_carry[AKB_SUM_W-2:0], 1'b0} +
+                                         {{(AKB_SUM_W - 1) {1'b0}}, bfn_lane_ones_p3[P3_ONES-1]};
+
+        assign bfn_low_p3[SUM_ID] = bfn_above[AKB_SUM_W-1] & ~bfn_below[AKB_SUM_W-1];
+
+        // The top carries leave the 13-bit range
+        wire [1:0] bfn_unused_carry = {bfn_hi_carry[AKB_SUM_W-1], bfn_lo_carry[AKB_SUM_W-1]};
       end
     end
   endgenerate
@@ -463,13 +505,20 @@ module akb_bfn #(
 
   akb_bfn_select u_select (
       .ctl_level      (ctl_level),
+      .ctl_sc_en      (ctl_sc_en),
       .bfn_status_p3  (bfn_status_p3_q),
       .bfn_negative_p3(bfn_negative_p3),
+      .bfn_low_p3     (bfn_low_p3),
       .pipe_btb_dir_p3(pipe_btb_dir_p3),
       .loop_use_p3    (loop_use_p3),
       .loop_pred_p3   (loop_pred_p3),
+      .sc_sign_p3     (sc_sign_p3),
+      .sc_conf_p3     (sc_conf_p3),
       .bfn_dir_p3     (bfn_dir_p3),
-      .bfn_src_p3     (bfn_src_p3)
+      .bfn_src_p3     (bfn_src_p3),
+      .bfn_scs_p3     (bfn_scs_p3),
+      .bfn_scc_p3     (bfn_scc_p3),
+      .bfn_scf_p3     (bfn_scf_p3)
   );
 
   // ===========================================================================
@@ -477,9 +526,6 @@ module akb_bfn #(
   // ===========================================================================
   // Both are held at their reset values for the whole sweep, which leaves the
   // same state as a clear at its start because no job runs during a sweep.
-
-  reg [AKB_THETA_W-1:0] bfn_theta_q;
-  reg [   AKB_TC_W-1:0] bfn_tc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

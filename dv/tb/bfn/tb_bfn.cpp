@@ -167,6 +167,9 @@ struct Drive {
   int btb_dir_p3[kSlots] = {};
   int loop_use_p3[kSlots] = {};
   int loop_pred_p3[kSlots] = {};
+  bool sc_en = true;
+  int sc_sign_p3[2 * kSlots] = {};   // slot k, neural direction d at 2k+d
+  int sc_conf_p3[2 * kSlots] = {};
 
   bool rd0_valid = false;
   bool bst_rvalid[kLanes] = {};
@@ -334,6 +337,13 @@ class Bench {
   long long cycles_ = 0;
   long long neural_sums_ = 0;
   long long sources_[4] = {0, 0, 0, 0};
+  long long low_sums_ = 0;        // neural-row sums of low confidence
+  long long low_at_bound_ = 0;    // |sum| equal to the threshold
+  long long low_past_bound_ = 0;  // |sum| one above the threshold
+  long long sc_rows_ = 0;         // directions taken from the SC sign
+  long long sc_flips_ = 0;        // of those, against the neural sign
+  long long sc_off_kept_ = 0;     // SC disabled, would have changed the direction
+  long long loop_over_sc_ = 0;    // confident loop ahead of an SC change
   long long rd0_grants_ = 0;
   long long rd1_grants_ = 0;
   long long both_grants_ = 0;     // status and weight grants in one cycle
@@ -455,6 +465,11 @@ void Bench::apply(const Drive& drive) {
     put(dut.loop_use_p3, slot, 1, drive.loop_use_p3[slot]);
     put(dut.loop_pred_p3, slot, 1, drive.loop_pred_p3[slot]);
   }
+  dut.ctl_sc_en = drive.sc_en;
+  for (int bit = 0; bit < 2 * kSlots; bit++) {
+    put(dut.sc_sign_p3, bit, 1, drive.sc_sign_p3[bit]);
+    put(dut.sc_conf_p3, bit, 1, drive.sc_conf_p3[bit]);
+  }
   for (int bank = 0; bank < RS_DEPTH; bank++) {
     put(dut.hist_w1d_row_p1, 8 * bank, 8, drive.w1d_row_p1[bank]);
     put(dut.hist_rs_valid_p1, bank, 1, drive.rs_valid_p1[bank]);
@@ -562,9 +577,21 @@ void Bench::check(const Drive& drive) {
       const int sum = sext13(dut.bfn_sum_p3 >> (13 * slot));
       const int dir = (dut.bfn_dir_p3 >> slot) & 1;
       const int src = (dut.bfn_src_p3 >> (2 * slot)) & 3;
+      const int scs = (dut.bfn_scs_p3 >> slot) & 1;
+      const int scc = (dut.bfn_scc_p3 >> slot) & 1;
+      const int scf = (dut.bfn_scf_p3 >> slot) & 1;
+
+      // SC bits of the neural direction d, and the low-confidence test
+      // against the threshold of this cycle
+      const int d = expect.sum[slot] >= 0;
+      const bool low = std::abs(expect.sum[slot]) <= theta_;
+      const int sign_d = drive.sc_sign_p3[2 * slot + d];
+      const int conf_d = drive.sc_conf_p3[2 * slot + d];
+      const bool non_biased = drive.level != kBase && expect.status[slot] == kNonBiased;
 
       int want_dir;
       int want_src;
+      int want_scf = 0;
       if (drive.level == kBase || expect.status[slot] == kUnseen) {
         want_dir = drive.btb_dir_p3[slot];
         want_src = kCounter;
@@ -574,12 +601,28 @@ void Bench::check(const Drive& drive) {
       } else if (drive.level == kLoop && drive.loop_use_p3[slot]) {
         want_dir = drive.loop_pred_p3[slot];
         want_src = kLoopSrc;
+      } else if (drive.sc_en && low && conf_d) {
+        want_dir = sign_d;
+        want_src = kNeuralSrc;
+        want_scf = sign_d != d;
+        sc_rows_++;
       } else {
-        want_dir = expect.sum[slot] >= 0;
+        want_dir = d;
         want_src = kNeuralSrc;
       }
+      const int want_scs = non_biased ? sign_d : 0;
+      const int want_scc = non_biased ? conf_d : 0;
+      if (non_biased && std::abs(expect.sum[slot]) == theta_) low_at_bound_++;
+      if (non_biased && std::abs(expect.sum[slot]) == theta_ + 1) low_past_bound_++;
+      if (want_src == kNeuralSrc && low) low_sums_++;
+      if (want_src == kNeuralSrc && low && !drive.sc_en && conf_d && sign_d != d) sc_off_kept_++;
+      if (want_scf) sc_flips_++;
+      if (non_biased && want_src == kLoopSrc && low && drive.sc_en && conf_d && sign_d != d) loop_over_sc_++;
 
-      checks_ += 4;
+      checks_ += 7;
+      if (scs != want_scs) fail("bfn_scs_p3", want_scs, scs);
+      if (scc != want_scc) fail("bfn_scc_p3", want_scc, scc);
+      if (scf != want_scf) fail("bfn_scf_p3", want_scf, scf);
       if (status != expect.status[slot]) fail("bfn_status_p3", expect.status[slot], status);
       if (sum != expect.sum[slot]) fail("bfn_sum_p3", expect.sum[slot], sum);
       if (dir != want_dir) fail("bfn_dir_p3", want_dir, dir);
@@ -838,6 +881,11 @@ Drive Bench::idle(int level) {
     drive.btb_dir_p3[slot] = static_cast<int>(bits(1));
     drive.loop_use_p3[slot] = static_cast<int>(bits(1));
     drive.loop_pred_p3[slot] = static_cast<int>(bits(1));
+  }
+  drive.sc_en = chance(80);
+  for (int bit = 0; bit < 2 * kSlots; bit++) {
+    drive.sc_sign_p3[bit] = static_cast<int>(bits(1));
+    drive.sc_conf_p3[bit] = chance(60);
   }
 
   // P1 slots of both blocks: slot 1 is reached only past a not-taken slot 0
@@ -1265,6 +1313,13 @@ int Bench::run() {
       {"1D write beside its read", w1d_collisions_, 1000},
       {"1D write beside, other row", w1d_neighbours_, 1000},
       {"resets in mid-traffic", resets_ - 1, 3},
+      {"low-confidence neural sums", low_sums_, 1000},
+      {"|sum| at the threshold", low_at_bound_, 5},
+      {"|sum| one above the threshold", low_past_bound_, 5},
+      {"directions from the SC sign", sc_rows_, 1000},
+      {"SC changes of the direction", sc_flips_, 500},
+      {"SC changes left out, disabled", sc_off_kept_, 100},
+      {"confident loop ahead of the SC", loop_over_sc_, 100},
       {"sum at its minimum", sum_seen_min_ == kSumMin, 1},
       {"sum at its maximum", sum_seen_max_ == kSumMax, 1},
   };
