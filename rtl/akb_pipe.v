@@ -58,6 +58,9 @@ module akb_pipe #(
     input  wire [  7:0] bfn_src_p3,
     input  wire [  7:0] bfn_status_p3,
     input  wire [ 51:0] bfn_sum_p3,
+    input  wire [  3:0] bfn_scs_p3,
+    input  wire [  3:0] bfn_scc_p3,
+    input  wire [  3:0] bfn_scf_p3,
     input  wire [  3:0] loop_hit_p3,
     input  wire [ 23:0] loop_id_p3,
     input  wire [  3:0] loop_dir_p3,
@@ -91,15 +94,15 @@ module akb_pipe #(
     output wire         pipe_p1_disc_b,
     output wire [  3:0] pipe_btb_dir_p3,
     output wire         pipe_p3_override,
-    output wire [671:0] pipe_blk_p3,
+    output wire [683:0] pipe_blk_p3,
     output wire [  1:0] pipe_cmt_valid,
     output wire         pipe_cmt_hart,
     output wire [ 11:0] pipe_cmt_idx,
     output wire [  3:0] pipe_cmt_role,
-    output wire [671:0] pipe_cmt_entry,
+    output wire [683:0] pipe_cmt_entry,
     output wire [187:0] pipe_cmt_target,
     output wire         pipe_nonblank_busy,
-    output wire [ 22:0] pipe_events
+    output wire [ 25:0] pipe_events
 );
 
   // The shared definitions hold far more than this module uses.
@@ -433,6 +436,9 @@ module akb_pipe #(
           .bfn_src_p3            (bfn_src_p3[l*4+:4]),
           .bfn_status_p3         (bfn_status_p3[l*4+:4]),
           .bfn_sum_p3            (bfn_sum_p3[l*26+:26]),
+          .bfn_scs_p3            (bfn_scs_p3[l*2+:2]),
+          .bfn_scc_p3            (bfn_scc_p3[l*2+:2]),
+          .bfn_scf_p3            (bfn_scf_p3[l*2+:2]),
           .loop_hit_p3           (loop_hit_p3[l*2+:2]),
           .loop_id_p3            (loop_id_p3[l*12+:12]),
           .loop_dir_p3           (loop_dir_p3[l*2+:2]),
@@ -507,6 +513,7 @@ module akb_pipe #(
   reg     [AKB_EV_W-1:0] pipe_events_c;
   reg                    pipe_loop_any;
   reg                    pipe_ind_any;
+  reg                    pipe_sc_any;
   integer                s;
   integer                base;
 
@@ -518,6 +525,7 @@ module akb_pipe #(
   always @(*) begin
     pipe_loop_any = 1'b0;
     pipe_ind_any  = 1'b0;
+    pipe_sc_any   = 1'b0;
     for (s = 0; s < LANES * AKB_SLOTS; s = s + 1) begin
       base = (s / AKB_SLOTS) * CE_W + AKB_CE_SLOT_LSB + (s % AKB_SLOTS) * AKB_CS_W;
       pipe_loop_any = pipe_loop_any
@@ -525,6 +533,11 @@ module akb_pipe #(
                        & pipe_cmt_entry[base+AKB_CS_VALID_BIT]
                        & (pipe_cmt_entry[base+AKB_CS_TYPE_LSB+:3] == AKB_BR_COND)
                        & (pipe_cmt_entry[base+AKB_CS_SRC_LSB+:2] == AKB_SRC_LOOP));
+      pipe_sc_any = pipe_sc_any
+                  | (pipe_cmt_valid[s/AKB_SLOTS]
+                     & pipe_cmt_entry[base+AKB_CS_VALID_BIT]
+                     & (pipe_cmt_entry[base+AKB_CS_TYPE_LSB+:3] == AKB_BR_COND)
+                     & pipe_cmt_entry[base+AKB_CS_SCF_BIT]);
     end
     for (s = 0; s < LANES; s = s + 1) begin
       pipe_ind_any = pipe_ind_any | (pipe_cmt_valid[s] & pipe_cmt_entry[s*CE_W+AKB_CE_IHIT_BIT]);
@@ -551,6 +564,7 @@ module akb_pipe #(
     pipe_events_c[AKB_EV_B_OUT_RESTART] = pipe_alone_p0 & (pipe_cause_p0 == AKB_BOUT_RESTART);
     pipe_events_c[AKB_EV_B_DISC_P1] = pipe_p1_disc_b & ~pipe_kill_p1;
     pipe_events_c[AKB_EV_B_DISC_P3] = pipe_fail_a_p3 & pipe_valid_p3[1] & ~pipe_kill_p3;
+    pipe_events_c[AKB_EV_SC_CHANGE] = pipe_sc_any;
   end
 
   assign pipe_events = pipe_events_c;

@@ -30,6 +30,9 @@ module akb_pipe_p3 (
     input  wire [  3:0] bfn_src_p3,
     input  wire [  3:0] bfn_status_p3,
     input  wire [ 25:0] bfn_sum_p3,
+    input  wire [  1:0] bfn_scs_p3,
+    input  wire [  1:0] bfn_scc_p3,
+    input  wire [  1:0] bfn_scf_p3,
     input  wire [  1:0] loop_hit_p3,
     input  wire [ 11:0] loop_id_p3,
     input  wire [  1:0] loop_dir_p3,
@@ -42,7 +45,7 @@ module akb_pipe_p3 (
     input  wire [  4:0] l0_idx_p3,
     output wire         pipe_fail_p3,
     output wire [ 46:0] pipe_next_pc_p3,
-    output wire [335:0] pipe_blk_p3,
+    output wire [341:0] pipe_blk_p3,
     output wire [ 93:0] pipe_target_p3
 );
 
@@ -193,6 +196,9 @@ module akb_pipe_p3 (
           pipe_entry_p3[base+AKB_CS_LDIR_BIT] = loop_dir_p3[s];
           pipe_entry_p3[base+AKB_CS_LID_LSB+:AKB_LOOP_ID_W] =
               loop_id_p3[s*AKB_LOOP_ID_W+:AKB_LOOP_ID_W];
+          pipe_entry_p3[base+AKB_CS_SCS_BIT] = bfn_scs_p3[s];
+          pipe_entry_p3[base+AKB_CS_SCC_BIT] = bfn_scc_p3[s];
+          pipe_entry_p3[base+AKB_CS_SCF_BIT] = bfn_scf_p3[s];
         end else begin
           pipe_entry_p3[base+AKB_CS_SRC_LSB+:2] = AKB_SRC_COUNTER;
         end

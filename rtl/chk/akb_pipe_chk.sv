@@ -50,15 +50,15 @@ module akb_pipe_chk #(
     input logic         pipe_p1_disc_b,
     input logic [  1:0] pipe_fail_p3,
     input logic         pipe_p3_override,
-    input logic [671:0] pipe_blk_p3,
+    input logic [683:0] pipe_blk_p3,
     input logic [  1:0] pipe_cmt_valid,
     input logic         pipe_cmt_hart,
     input logic [ 11:0] pipe_cmt_idx,
     input logic [  3:0] pipe_cmt_role,
-    input logic [671:0] pipe_cmt_entry,
+    input logic [683:0] pipe_cmt_entry,
     input logic [187:0] pipe_cmt_target,
     input logic         pipe_nonblank_busy,
-    input logic [ 22:0] pipe_events,
+    input logic [ 25:0] pipe_events,
     input logic [  1:0] pipe_pc_valid_p0,
     input logic [  1:0] pipe_first_p0,
     input logic [  1:0] pipe_eligible_p0,
@@ -102,7 +102,7 @@ module akb_pipe_chk #(
   logic [ 5:0] chk_free          [2];
   logic [ 5:0] chk_tail          [2];
   logic [ 1:0] chk_stage_busy;
-  logic [22:0] chk_event_mask;
+  logic [25:0] chk_event_mask;
   logic [ 5:0] chk_idx1;
   logic [ 5:0] chk_last_idx;
   logic [46:0] chk_ras_top_p2_q;
@@ -182,6 +182,7 @@ module akb_pipe_chk #(
     chk_event_mask[AKB_EV_LOOP_OVERRIDE] = 1'b1;
     chk_event_mask[AKB_EV_IND_HIT] = 1'b1;
     chk_event_mask[AKB_EV_B_DISC_P3:AKB_EV_PAIR] = '1;
+    chk_event_mask[AKB_EV_SC_CHANGE] = 1'b1;
   end
 
   // --------------------------------------------------------------------------
@@ -641,7 +642,7 @@ module akb_pipe_chk #(
   else $error("non-blank block in flight without pipe_nonblank_busy");
 
   ap_events_unused :
-  assert property ((pipe_events & ~chk_event_mask) == 23'd0)
+  assert property ((pipe_events & ~chk_event_mask) == 26'd0)
   else $error("pipe_events drives a bit it does not own");
 
   ap_events_pair :
