@@ -361,7 +361,6 @@ Offset  Name        Type  Reset       Fields
 0x014   THRESHOLD   RO    0x00000069  7:0 adaptive training threshold
 0x018   DROPPED     RO    0x00000000  31:0 dropped training jobs, saturating
 0x01C   SC_THRESH   RO    0x00000020  7:0 adaptive threshold of the statistical corrector
-
 ======  ==========  ====  ==========  ==========================================================
 
 An access can complete only once ``ready_o`` is high, so a STATUS read during
@@ -456,7 +455,6 @@ Bit   Event           Occurrence
                       had the changed direction as its outcome
 25    SC_WRONG        A retired slot whose direction the corrector changed
                       had the neural direction as its outcome
-
 ====  ==============  ==========================================================
 
 Reset

@@ -26,12 +26,14 @@ module akb_ctl (
     input wire        trn_empty,
     input wire        trn_drop,
     input wire [ 7:0] bfn_theta,
-    input wire [22:0] unit_events,
+    input wire [ 7:0] sc_theta,
+    input wire [25:0] unit_events,
 
     // Settings and control
     output wire        ctl_ready,
     output wire [ 1:0] ctl_level,
     output wire        ctl_two_hart,
+    output wire        ctl_sc_en,
     output wire [31:0] ctl_key0,
     output wire [31:0] ctl_key1,
     output wire        ctl_sweep,
@@ -40,7 +42,7 @@ module akb_ctl (
     output wire        ctl_hart_hold,
     output wire        ctl_clk_en_neural,
     output wire        ctl_clk_en_loop,
-    output wire [22:0] ctl_pmu_event
+    output wire [25:0] ctl_pmu_event
 );
 
   // Shared definitions, most of them unused here
@@ -57,6 +59,7 @@ module akb_ctl (
   reg  [                1:0] ctl_level_q;
   reg                        ctl_two_hart_q;
   reg                        ctl_keyed_q;
+  reg                        ctl_sc_en_q;
   reg  [      AKB_KEY_W-1:0] ctl_key0_q;
   reg  [      AKB_KEY_W-1:0] ctl_key1_q;
   reg  [       AKB_EV_W-1:0] ctl_event_q;
@@ -64,6 +67,7 @@ module akb_ctl (
   wire [                1:0] ctl_req_level;
   wire                       ctl_req_two_hart;
   wire                       ctl_req_keyed;
+  wire                       ctl_req_sc_en;
   wire [      AKB_KEY_W-1:0] ctl_req_key0;
   wire [      AKB_KEY_W-1:0] ctl_req_key1;
   wire                       ctl_wr_change;
@@ -91,11 +95,14 @@ module akb_ctl (
       .ctl_level         (ctl_level_q),
       .ctl_two_hart      (ctl_two_hart_q),
       .ctl_keyed         (ctl_keyed_q),
+      .ctl_sc_en         (ctl_sc_en_q),
       .bfn_theta         (bfn_theta),
+      .sc_theta          (sc_theta),
       .trn_drop          (trn_drop),
       .ctl_req_level_q   (ctl_req_level),
       .ctl_req_two_hart_q(ctl_req_two_hart),
       .ctl_req_keyed_q   (ctl_req_keyed),
+      .ctl_req_sc_en_q   (ctl_req_sc_en),
       .ctl_req_key0_q    (ctl_req_key0),
       .ctl_req_key1_q    (ctl_req_key1),
       .ctl_wr_change     (ctl_wr_change),
@@ -132,6 +139,7 @@ module akb_ctl (
       ctl_level_q    <= AKB_LVL_LOOP;
       ctl_two_hart_q <= 1'b0;
       ctl_keyed_q    <= 1'b0;
+      ctl_sc_en_q    <= 1'b1;
       ctl_key0_q     <= AKB_KEY_RESET;
       ctl_key1_q     <= AKB_KEY_RESET;
     end else begin
@@ -141,6 +149,7 @@ module akb_ctl (
         ctl_level_q    <= ctl_req_level;
         ctl_two_hart_q <= ctl_req_two_hart;
         ctl_keyed_q    <= ctl_req_keyed;
+        ctl_sc_en_q    <= ctl_req_sc_en;
         ctl_key0_q     <= ctl_req_keyed ? ctl_req_key0 : {AKB_KEY_W{1'b0}};
         ctl_key1_q     <= ctl_req_keyed ? ctl_req_key1 : {AKB_KEY_W{1'b0}};
       end
@@ -184,6 +193,7 @@ module akb_ctl (
   assign ctl_ready = ctl_ready_q;
   assign ctl_level = ctl_level_q;
   assign ctl_two_hart = ctl_two_hart_q;
+  assign ctl_sc_en = ctl_sc_en_q;
   assign ctl_key0 = ctl_key0_q;
   assign ctl_key1 = ctl_key1_q;
   assign ctl_sweep = ctl_sweep_q;

@@ -29,13 +29,16 @@ module akb_ctl_apb (
     input wire [1:0] ctl_level,
     input wire       ctl_two_hart,
     input wire       ctl_keyed,
+    input wire       ctl_sc_en,
     input wire [7:0] bfn_theta,
+    input wire [7:0] sc_theta,
     input wire       trn_drop,
 
     // Requested settings
     output reg  [ 1:0] ctl_req_level_q,
     output reg         ctl_req_two_hart_q,
     output reg         ctl_req_keyed_q,
+    output reg         ctl_req_sc_en_q,
     output reg  [31:0] ctl_req_key0_q,
     output reg  [31:0] ctl_req_key1_q,
     output wire        ctl_wr_change,
@@ -91,10 +94,12 @@ module akb_ctl_apb (
   wire ctl_sel_key1 = (ctl_addr_q == AKB_REG_KEY1);
   wire ctl_sel_theta = (ctl_addr_q == AKB_REG_THRESHOLD);
   wire ctl_sel_drop = (ctl_addr_q == AKB_REG_DROPPED);
+  wire ctl_sel_sc_theta = (ctl_addr_q == AKB_REG_SC_THRESH);
 
   wire ctl_mapped     = ctl_sel_id | ctl_sel_ctrl | ctl_sel_status | ctl_sel_key0 |
-                        ctl_sel_key1 | ctl_sel_theta | ctl_sel_drop;
-  wire ctl_read_only = ctl_sel_id | ctl_sel_status | ctl_sel_theta | ctl_sel_drop;
+                        ctl_sel_key1 | ctl_sel_theta | ctl_sel_drop | ctl_sel_sc_theta;
+  wire ctl_read_only = ctl_sel_id | ctl_sel_status | ctl_sel_theta | ctl_sel_drop |
+                       ctl_sel_sc_theta;
 
   // Byte-lane merge
   function [31:0] merge_lanes;
@@ -111,12 +116,15 @@ module akb_ctl_apb (
   endfunction
 
   wire [31:0] ctl_ctrl_rd;
-  assign ctl_ctrl_rd = {23'd0, ctl_req_keyed_q, 3'd0, ctl_req_two_hart_q, 2'd0, ctl_req_level_q};
+  assign ctl_ctrl_rd = {
+    19'd0, ctl_req_sc_en_q, 3'd0, ctl_req_keyed_q, 3'd0, ctl_req_two_hart_q, 2'd0, ctl_req_level_q
+  };
 
   wire [31:0] ctl_ctrl_new = merge_lanes(ctl_ctrl_rd, ctl_wdata_q, ctl_strb_q);
   wire [1:0] ctl_new_level = ctl_ctrl_new[AKB_CTRL_LEVEL_LSB+:2];
   wire ctl_new_two_hart = ctl_ctrl_new[AKB_CTRL_TWO_HART_BIT];
   wire ctl_new_keyed = ctl_ctrl_new[AKB_CTRL_KEYED_BIT];
+  wire ctl_new_sc_en = ctl_ctrl_new[AKB_CTRL_SC_EN_BIT];
   wire ctl_new_reinit = ctl_ctrl_new[AKB_CTRL_REINIT_BIT];
   wire [31:0] ctl_key0_new = merge_lanes(ctl_req_key0_q, ctl_wdata_q, ctl_strb_q);
   wire [31:0] ctl_key1_new = merge_lanes(ctl_req_key1_q, ctl_wdata_q, ctl_strb_q);
@@ -142,6 +150,7 @@ module akb_ctl_apb (
       ctl_req_level_q    <= AKB_LVL_LOOP;
       ctl_req_two_hart_q <= 1'b0;
       ctl_req_keyed_q    <= 1'b0;
+      ctl_req_sc_en_q    <= 1'b1;
       ctl_req_key0_q     <= AKB_KEY_RESET;
       ctl_req_key1_q     <= AKB_KEY_RESET;
     end else begin
@@ -149,6 +158,7 @@ module akb_ctl_apb (
         ctl_req_level_q    <= ctl_new_level;
         ctl_req_two_hart_q <= ctl_new_two_hart;
         ctl_req_keyed_q    <= ctl_new_keyed;
+        ctl_req_sc_en_q    <= ctl_new_sc_en;
       end
       if (ctl_wr_key0) begin
         ctl_req_key0_q <= ctl_key0_new;
@@ -161,7 +171,8 @@ module akb_ctl_apb (
 
   assign ctl_wr_change = (ctl_wr_ctrl & ((ctl_new_level != ctl_req_level_q) |
                                          (ctl_new_two_hart != ctl_req_two_hart_q) |
-                                         (ctl_new_keyed != ctl_req_keyed_q))) |
+                                         (ctl_new_keyed != ctl_req_keyed_q) |
+                                         (ctl_new_sc_en != ctl_req_sc_en_q))) |
                          (ctl_wr_key0 & (ctl_key0_new != ctl_req_key0_q)) |
                          (ctl_wr_key1 & (ctl_key1_new != ctl_req_key1_q));
 
@@ -193,7 +204,7 @@ module akb_ctl_apb (
   // ===========================================================================
   wire [31:0] ctl_status_rd;
   assign ctl_status_rd = {
-    23'd0, ctl_ready, 2'd0, ctl_keyed, ctl_two_hart, ctl_level, ctl_sweep, ctl_drain
+    23'd0, ctl_ready, 1'b0, ctl_sc_en, ctl_keyed, ctl_two_hart, ctl_level, ctl_sweep, ctl_drain
   };
 
   reg [31:0] ctl_rdata;
@@ -205,6 +216,7 @@ module akb_ctl_apb (
     if (ctl_sel_status) ctl_rdata = ctl_status_rd;
     if (ctl_sel_theta) ctl_rdata = {24'd0, bfn_theta};
     if (ctl_sel_drop) ctl_rdata = ctl_dropped_now;
+    if (ctl_sel_sc_theta) ctl_rdata = {24'd0, sc_theta};
   end
 
   assign pready_o  = ctl_ready;

@@ -14,21 +14,24 @@ DOC_FIELDS = {
     ("CTRL", "level"): "LEVEL",
     ("CTRL", "two-hart mode"): "TWO_HART",
     ("CTRL", "keyed isolation"): "KEYED",
+    ("CTRL", "statistical corrector enable"): "SC_EN",
     ("CTRL", "re-initialize"): "REINIT",
     ("STATUS", "drain active"): "DRAIN",
     ("STATUS", "sweep active"): "SWEEP",
     ("STATUS", "applied level"): "LEVEL",
     ("STATUS", "applied two-hart mode"): "TWO_HART",
     ("STATUS", "applied keyed"): "KEYED",
+    ("STATUS", "applied corrector enable"): "SC_EN",
     ("STATUS", "ready"): "READY",
     ("KEY0", "domain key of hart 0"): "KEY",
     ("KEY1", "domain key of hart 1"): "KEY",
     ("THRESHOLD", "adaptive training threshold"): "THRESHOLD",
     ("DROPPED", "dropped training jobs"): "DROPPED",
+    ("SC_THRESH", "adaptive threshold of the statistical corrector"): "SC_THRESH",
 }
 
 # Registers whose header fields are given as one register mask
-WHOLE_REGISTERS = ("ID", "KEY0", "KEY1", "THRESHOLD", "DROPPED")
+WHOLE_REGISTERS = ("ID", "KEY0", "KEY1", "THRESHOLD", "DROPPED", "SC_THRESH")
 
 LEVELS = ("BASE", "NEURAL", "LOOP", "RESERVED")
 

@@ -23,6 +23,7 @@ bind akb_ctl akb_ctl_chk u_akb_ctl_chk (
     .ctl_ready         (ctl_ready),
     .ctl_level         (ctl_level),
     .ctl_two_hart      (ctl_two_hart),
+    .ctl_sc_en         (ctl_sc_en),
     .ctl_keyed_q       (ctl_keyed_q),
     .ctl_key0          (ctl_key0),
     .ctl_key1          (ctl_key1),

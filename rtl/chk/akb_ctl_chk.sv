@@ -29,6 +29,7 @@ module akb_ctl_chk (
     input logic        ctl_ready,
     input logic [ 1:0] ctl_level,
     input logic        ctl_two_hart,
+    input logic        ctl_sc_en,
     input logic        ctl_keyed_q,
     input logic [31:0] ctl_key0,
     input logic [31:0] ctl_key1,
@@ -40,7 +41,7 @@ module akb_ctl_chk (
     input logic        ctl_clk_en_loop,
 
     // PMU
-    input logic [22:0] ctl_pmu_event
+    input logic [25:0] ctl_pmu_event
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -51,13 +52,13 @@ module akb_ctl_chk (
   default clocking chk_cb @(posedge clk);
   endclocking
 
-  logic [66:0] chk_settings;
+  logic [67:0] chk_settings;
   logic        chk_sweep_d;
   logic [ 7:0] chk_row_d;
-  logic [66:0] chk_settings_d;
+  logic [67:0] chk_settings_d;
   logic        chk_drain_end_d;
 
-  assign chk_settings = {ctl_level, ctl_two_hart, ctl_key0, ctl_key1};
+  assign chk_settings = {ctl_sc_en, ctl_level, ctl_two_hart, ctl_key0, ctl_key1};
 
   // Previous-cycle state, cleared in reset because the sweep flag itself
   // resets high
@@ -65,7 +66,7 @@ module akb_ctl_chk (
     if (!rst_n) begin
       chk_sweep_d     <= 1'b0;
       chk_row_d       <= 8'd0;
-      chk_settings_d  <= {2'd2, 65'd0};
+      chk_settings_d  <= {1'b1, 2'd2, 65'd0};
       chk_drain_end_d <= 1'b0;
     end else begin
       chk_sweep_d     <= ctl_sweep;
@@ -287,6 +288,15 @@ module akb_ctl_chk (
 
   cp_event_loop_override :
   cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_LOOP_OVERRIDE]);
+
+  cp_event_sc_change :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_SC_CHANGE]);
+
+  cp_event_sc_right :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_SC_RIGHT]);
+
+  cp_event_sc_wrong :
+  cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_SC_WRONG]);
 
   cp_event_ind_hit :
   cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_IND_HIT]);

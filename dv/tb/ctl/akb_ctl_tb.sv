@@ -29,10 +29,12 @@ module akb_ctl_tb;
   logic        trn_empty;
   logic        trn_drop;
   logic [ 7:0] bfn_theta;
-  logic [22:0] unit_events;
+  logic [ 7:0] sc_theta;
+  logic [25:0] unit_events;
   logic        ctl_ready;
   logic [ 1:0] ctl_level;
   logic        ctl_two_hart;
+  logic        ctl_sc_en;
   logic [31:0] ctl_key0;
   logic [31:0] ctl_key1;
   logic        ctl_sweep;
@@ -41,7 +43,7 @@ module akb_ctl_tb;
   logic        ctl_hart_hold;
   logic        ctl_clk_en_neural;
   logic        ctl_clk_en_loop;
-  logic [22:0] ctl_pmu_event;
+  logic [25:0] ctl_pmu_event;
 
   akb_ctl dut (
       .clk               (clk),
@@ -62,10 +64,12 @@ module akb_ctl_tb;
       .trn_empty         (trn_empty),
       .trn_drop          (trn_drop),
       .bfn_theta         (bfn_theta),
+      .sc_theta          (sc_theta),
       .unit_events       (unit_events),
       .ctl_ready         (ctl_ready),
       .ctl_level         (ctl_level),
       .ctl_two_hart      (ctl_two_hart),
+      .ctl_sc_en         (ctl_sc_en),
       .ctl_key0          (ctl_key0),
       .ctl_key1          (ctl_key1),
       .ctl_sweep         (ctl_sweep),
@@ -153,9 +157,12 @@ module akb_ctl_tb;
   endtask
 
   function automatic logic [31:0] status_value(bit drain, bit sweep, logic [1:0] level, bit two,
-                                               bit keyed);
-    return {23'd0, 1'b1, 2'd0, keyed, two, level, sweep, drain};
+                                               bit keyed, bit sc = 1'b1);
+    return {23'd0, 1'b1, 1'b0, sc, keyed, two, level, sweep, drain};
   endfunction
+
+  // CTRL writes of the mode tests keep the corrector enabled
+  localparam logic [31:0] SC_ON = 32'(1) << AKB_CTRL_SC_EN_BIT;
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -185,7 +192,7 @@ module akb_ctl_tb;
   end
 
   // PMU events are the unit events one cycle later
-  logic [22:0] events_d;
+  logic [25:0] events_d;
   always @(posedge clk) begin
     if (rst_n && ctl_ready) check("pmu event", ctl_pmu_event, events_d);
     events_d <= unit_events;
@@ -235,6 +242,7 @@ module akb_ctl_tb;
     trn_empty = 1'b1;
     trn_drop = 1'b0;
     bfn_theta = 8'd105;
+    sc_theta = 8'd32;
     unit_events = '0;
 
     // Reset: ready low, an access started in reset waits for ready
@@ -266,7 +274,9 @@ module akb_ctl_tb;
     rd(AKB_REG_KEY1, 32'd0);
     rd(AKB_REG_THRESHOLD, 32'd105);
     rd(AKB_REG_DROPPED, 32'd0);
+    rd(AKB_REG_SC_THRESH, 32'd32);
     check("level at reset", ctl_level, AKB_LVL_LOOP);
+    check("corrector enable at reset", ctl_sc_en, 1'b1);
     check("two-hart at reset", ctl_two_hart, 1'b0);
     check("key0 at reset", ctl_key0, 32'd0);
     wait (!ctl_sweep);
@@ -275,13 +285,14 @@ module akb_ctl_tb;
     rd(AKB_REG_STATUS, status_value(1'b0, 1'b0, AKB_LVL_LOOP, 1'b0, 1'b0));
 
     // Errors, none of which changes a register
-    rd(12'h01C, 32'd0, 32'd0, 1'b1);
+    rd(12'h020, 32'd0, 32'd0, 1'b1);
     rd(12'hFFC, 32'd0, 32'd0, 1'b1);
     rd(12'h006, 32'd0, 32'd0, 1'b1);
     wr(AKB_REG_ID, 32'h0, 1'b1);
     wr(AKB_REG_STATUS, 32'h0, 1'b1);
     wr(AKB_REG_THRESHOLD, 32'h0, 1'b1);
     wr(AKB_REG_DROPPED, 32'h0, 1'b1);
+    wr(AKB_REG_SC_THRESH, 32'h0, 1'b1);
     wr(12'h020, 32'h0, 1'b1);
     wr(AKB_REG_CTRL, 32'h0000_0003, 1'b1);
     wr(AKB_REG_CTRL, 32'h0000_0110, 1'b1, 4'hF, 3'b000);
@@ -291,15 +302,15 @@ module akb_ctl_tb;
     rd(AKB_REG_THRESHOLD, 32'd105);
 
     // A reserved level in a lane whose strobe is low is no error
-    wr(AKB_REG_CTRL, 32'h0000_0003, 1'b0, 4'b1110);
+    wr(AKB_REG_CTRL, SC_ON | 32'h0000_0003, 1'b0, 4'b1110);
     check("no drain on an unchanged value", ctl_drain, 1'b0);
     rd(AKB_REG_CTRL, AKB_CTRL_RESET);
 
     // Level change waits for the drain
     ftq_nonblank = 1'b1;
-    wr(AKB_REG_CTRL, AKB_LVL_NEURAL);
+    wr(AKB_REG_CTRL, SC_ON | AKB_LVL_NEURAL);
     check("drain started", ctl_drain, 1'b1);
-    rd(AKB_REG_CTRL, AKB_LVL_NEURAL);
+    rd(AKB_REG_CTRL, SC_ON | AKB_LVL_NEURAL);
     rd(AKB_REG_STATUS, status_value(1'b1, 1'b0, AKB_LVL_LOOP, 1'b0, 1'b0));
     wait_cycles(10);
     check("level held during the drain", ctl_level, AKB_LVL_LOOP);
@@ -320,7 +331,7 @@ module akb_ctl_tb;
     check("level applied", ctl_level, AKB_LVL_NEURAL);
 
     // BASE level gates both table clocks
-    wr(AKB_REG_CTRL, AKB_LVL_BASE);
+    wr(AKB_REG_CTRL, SC_ON | AKB_LVL_BASE);
     wait_cycles(2);
     check("base level", ctl_level, AKB_LVL_BASE);
 
@@ -331,7 +342,7 @@ module akb_ctl_tb;
     wr(AKB_REG_KEY0, 32'hAABB_CCDD, 1'b0, 4'b0010);
     wr(AKB_REG_KEY1, 32'h5566_7788);
     rd(AKB_REG_KEY0, 32'd0);
-    wr(AKB_REG_CTRL, AKB_LVL_LOOP | (1 << AKB_CTRL_KEYED_BIT));
+    wr(AKB_REG_CTRL, SC_ON | AKB_LVL_LOOP | (1 << AKB_CTRL_KEYED_BIT));
     wait_cycles(2);
     check("keyed key0", ctl_key0, 32'h1122_CC44);
     check("keyed key1", ctl_key1, 32'h5566_7788);
@@ -340,7 +351,7 @@ module akb_ctl_tb;
     // Writes during a drain are applied together at its end
     trn_empty = 1'b0;
     wr(AKB_REG_KEY1, 32'h0BAD_F00D);
-    wr(AKB_REG_CTRL, AKB_LVL_NEURAL | (1 << AKB_CTRL_KEYED_BIT));
+    wr(AKB_REG_CTRL, SC_ON | AKB_LVL_NEURAL | (1 << AKB_CTRL_KEYED_BIT));
     wr(AKB_REG_KEY0, 32'h0000_0001);
     check("drain in progress", ctl_drain, 1'b1);
     check("key1 held during the drain", ctl_key1, 32'h5566_7788);
@@ -352,14 +363,14 @@ module akb_ctl_tb;
     check("level applied with keys", ctl_level, AKB_LVL_NEURAL);
 
     // Shared mode zeroes the effective keys
-    wr(AKB_REG_CTRL, AKB_LVL_LOOP);
+    wr(AKB_REG_CTRL, SC_ON | AKB_LVL_LOOP);
     wait_cycles(2);
     check("shared key0", ctl_key0, 32'd0);
     check("shared key1", ctl_key1, 32'd0);
 
     // Hart-mode change also waits for an empty FTQ
     ftq_empty = 1'b0;
-    wr(AKB_REG_CTRL, AKB_LVL_LOOP | (1 << AKB_CTRL_TWO_HART_BIT));
+    wr(AKB_REG_CTRL, SC_ON | AKB_LVL_LOOP | (1 << AKB_CTRL_TWO_HART_BIT));
     wait_cycles(4);
     check("hart change waits", ctl_two_hart, 1'b0);
     check("hart hold", ctl_hart_hold, 1'b1);
@@ -372,15 +383,15 @@ module akb_ctl_tb;
     // Re-initialize: drain, then a 256-cycle sweep; the bit reads zero
     t = sweeps;
     ftq_nonblank = 1'b1;
-    wr(AKB_REG_CTRL, AKB_LVL_LOOP | (1 << AKB_CTRL_TWO_HART_BIT) | (1 << AKB_CTRL_REINIT_BIT));
-    rd(AKB_REG_CTRL, AKB_LVL_LOOP | (1 << AKB_CTRL_TWO_HART_BIT));
+    wr(AKB_REG_CTRL, SC_ON | AKB_LVL_LOOP | (1 << AKB_CTRL_TWO_HART_BIT) | (1 << AKB_CTRL_REINIT_BIT));
+    rd(AKB_REG_CTRL, SC_ON | AKB_LVL_LOOP | (1 << AKB_CTRL_TWO_HART_BIT));
     check("no sweep during the drain", ctl_sweep, 1'b0);
     ftq_nonblank = 1'b0;
     wait_cycles(3);
     check("sweep after re-initialize", ctl_sweep, 1'b1);
 
     // A change requested during the sweep waits for its end
-    wr(AKB_REG_CTRL, AKB_LVL_BASE | (1 << AKB_CTRL_TWO_HART_BIT));
+    wr(AKB_REG_CTRL, SC_ON | AKB_LVL_BASE | (1 << AKB_CTRL_TWO_HART_BIT));
     check("drain during the sweep", ctl_drain, 1'b1);
     check("level kept during the sweep", ctl_level, AKB_LVL_LOOP);
     wait (!ctl_sweep);
@@ -400,6 +411,30 @@ module akb_ctl_tb;
     // Threshold follows the predictor
     bfn_theta = 8'd200;
     rd(AKB_REG_THRESHOLD, 32'd200);
+    sc_theta = 8'd77;
+    rd(AKB_REG_SC_THRESH, 32'd77);
+
+    // Corrector enable drains like a level change and applies at its end
+    trn_empty = 1'b0;
+    wr(AKB_REG_CTRL, AKB_LVL_BASE | (1 << AKB_CTRL_TWO_HART_BIT));
+    check("drain on a corrector change", ctl_drain, 1'b1);
+    rd(AKB_REG_CTRL, AKB_LVL_BASE | (1 << AKB_CTRL_TWO_HART_BIT));
+    wait_cycles(4);
+    check("corrector held during the drain", ctl_sc_en, 1'b1);
+    rd(AKB_REG_STATUS, status_value(1'b1, 1'b0, AKB_LVL_BASE, 1'b1, 1'b0, 1'b1));
+    trn_empty = 1'b1;
+    wait_cycles(2);
+    check("corrector drain done", ctl_drain, 1'b0);
+    check("corrector disabled", ctl_sc_en, 1'b0);
+    check("level kept with the corrector", ctl_level, AKB_LVL_BASE);
+    rd(AKB_REG_STATUS, status_value(1'b0, 1'b0, AKB_LVL_BASE, 1'b1, 1'b0, 1'b0));
+    wr(AKB_REG_CTRL, AKB_LVL_BASE | (1 << AKB_CTRL_TWO_HART_BIT), 1'b0, 4'b1101);
+    check("no drain, corrector lane not written", ctl_drain, 1'b0);
+    wr(AKB_REG_CTRL, SC_ON | AKB_LVL_BASE | (1 << AKB_CTRL_TWO_HART_BIT), 1'b0, 4'b0010);
+    check("drain on the corrector byte alone", ctl_drain, 1'b1);
+    wait_cycles(2);
+    check("corrector enabled", ctl_sc_en, 1'b1);
+    rd(AKB_REG_STATUS, status_value(1'b0, 1'b0, AKB_LVL_BASE, 1'b1, 1'b0, 1'b1));
 
     // Back-to-back transfers
     apb(1'b0, AKB_REG_ID, 32'd0, 4'd0, 3'b000, rdata, err, waits);
@@ -407,7 +442,7 @@ module akb_ctl_tb;
 
     // Reset in mid-operation, then an access in the first ready cycle
     ftq_nonblank = 1'b1;
-    wr(AKB_REG_CTRL, AKB_LVL_NEURAL);
+    wr(AKB_REG_CTRL, SC_ON | AKB_LVL_NEURAL);
     @(posedge clk);
     #1 rst_n = 1'b0;
     ftq_nonblank = 1'b0;
@@ -415,6 +450,7 @@ module akb_ctl_tb;
     #1;
     check("drain cleared by reset", ctl_drain, 1'b0);
     check("level reset", ctl_level, AKB_LVL_LOOP);
+    check("corrector enable reset", ctl_sc_en, 1'b1);
     rst_n = 1'b1;
     rd(AKB_REG_CTRL, AKB_CTRL_RESET);
     rd(AKB_REG_DROPPED, 32'd0);
