@@ -68,7 +68,7 @@ module akb_top #(
     output wire        pslverr_o,
 
     // PMU events
-    output wire [22:0] pmu_event_o
+    output wire [25:0] pmu_event_o
 );
 
   `include "akb_defs.vh"
@@ -92,6 +92,7 @@ module akb_top #(
   wire                   ctl_ready;
   wire [            1:0] ctl_level;
   wire                   ctl_two_hart;
+  wire                   ctl_sc_en;
   wire [           31:0] ctl_key0;
   wire [           31:0] ctl_key1;
   wire                   ctl_sweep;
@@ -203,10 +204,21 @@ module akb_top #(
   wire [      2*168-1:0] bfn_w2d_rdata_tr;
   wire                   bfn_rd1_grant;
   wire [RS_DEPTH*56-1:0] bfn_w1d_rdata_tr;
-  // Probe for the testbench, no unit reads it
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                   bfn_wread_p1;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [            3:0] bfn_scs_p3;
+  wire [            3:0] bfn_scc_p3;
+  wire [            3:0] bfn_scf_p3;
+
+  // ---------------------------------------------------------------------------
+  // akb_sc
+  // ---------------------------------------------------------------------------
+  wire [            7:0] sc_sign_p3;
+  wire [            7:0] sc_conf_p3;
+  wire [           47:0] sc_bias_rdata_tr;
+  wire [           23:0] sc_short_rdata_tr;
+  wire [           23:0] sc_long_rdata_tr;
+  wire [            7:0] sc_theta;
+  wire [            5:0] sc_tc;
 
   // ---------------------------------------------------------------------------
   // akb_loop
@@ -250,6 +262,10 @@ module akb_top #(
   wire [           10:0] hist_ghist_rt;
   wire [           31:0] hist_path_rt;
   wire [           39:0] hist_loop_cnt_rt;
+  wire [           15:0] hist_sc_short_p1;
+  wire [           15:0] hist_sc_long_p1;
+  wire [           15:0] hist_sc_short_rt;
+  wire [           15:0] hist_sc_long_rt;
   wire [       EV_W-1:0] hist_events;
 
   // ---------------------------------------------------------------------------
@@ -342,6 +358,20 @@ module akb_top #(
   wire [            8:0] trn_ind_idx;
   wire [           33:0] trn_ind_entry;
   wire [       EV_W-1:0] trn_events;
+  wire [            1:0] trn_sc_rvalid;
+  wire [           15:0] trn_sc_bias_row;
+  wire [           15:0] trn_sc_short_row;
+  wire [           15:0] trn_sc_long_row;
+  wire [            1:0] trn_sc_we;
+  wire [           15:0] trn_sc_wbias_row;
+  wire [           15:0] trn_sc_wshort_row;
+  wire [           15:0] trn_sc_wlong_row;
+  wire [           47:0] trn_sc_bias_wdata;
+  wire [           23:0] trn_sc_short_wdata;
+  wire [           23:0] trn_sc_long_wdata;
+  wire                   trn_sc_theta_we;
+  wire [            7:0] trn_sc_theta;
+  wire [            5:0] trn_sc_tc;
 
   // ===========================================================================
   // Reset synchronizer and clock gates
@@ -388,10 +418,12 @@ module akb_top #(
       .trn_empty         (trn_empty),
       .trn_drop          (trn_drop),
       .bfn_theta         (bfn_theta),
+      .sc_theta          (sc_theta),
       .unit_events       (pipe_events | hist_events | ftq_events | trn_events),
       .ctl_ready         (ctl_ready),
       .ctl_level         (ctl_level),
       .ctl_two_hart      (ctl_two_hart),
+      .ctl_sc_en         (ctl_sc_en),
       .ctl_key0          (ctl_key0),
       .ctl_key1          (ctl_key1),
       .ctl_sweep         (ctl_sweep),
@@ -463,6 +495,9 @@ module akb_top #(
       .bfn_src_p3        (bfn_src_p3),
       .bfn_status_p3     (bfn_status_p3),
       .bfn_sum_p3        (bfn_sum_p3),
+      .bfn_scs_p3        (bfn_scs_p3),
+      .bfn_scc_p3        (bfn_scc_p3),
+      .bfn_scf_p3        (bfn_scf_p3),
       .loop_hit_p3       (loop_hit_p3),
       .loop_id_p3        (loop_id_p3),
       .loop_dir_p3       (loop_dir_p3),
@@ -678,6 +713,9 @@ module akb_top #(
       .pipe_btb_dir_p3   (pipe_btb_dir_p3),
       .loop_use_p3       (loop_use_p3),
       .loop_pred_p3      (loop_pred_p3),
+      .sc_sign_p3        (sc_sign_p3),
+      .sc_conf_p3        (sc_conf_p3),
+      .ctl_sc_en         (ctl_sc_en),
       .trn_bfn_rd0_valid (trn_bfn_rd0_valid),
       .trn_bfn_bst_rvalid(trn_bfn_bst_rvalid),
       .trn_bfn_bst_row   (trn_bfn_bst_row),
@@ -704,6 +742,9 @@ module akb_top #(
       .bfn_src_p3        (bfn_src_p3),
       .bfn_status_p3     (bfn_status_p3),
       .bfn_sum_p3        (bfn_sum_p3),
+      .bfn_scs_p3        (bfn_scs_p3),
+      .bfn_scc_p3        (bfn_scc_p3),
+      .bfn_scf_p3        (bfn_scf_p3),
       .bfn_theta         (bfn_theta),
       .bfn_tc            (bfn_tc),
       .bfn_rd0_grant     (bfn_rd0_grant),
@@ -712,6 +753,46 @@ module akb_top #(
       .bfn_w2d_rdata_tr  (bfn_w2d_rdata_tr),
       .bfn_w1d_rdata_tr  (bfn_w1d_rdata_tr),
       .bfn_wread_p1      (bfn_wread_p1)
+  );
+
+  akb_sc u_sc (
+      .clk               (clk),
+      .clk_tables        (clk_neural),
+      .rst_n             (rst_sync_n),
+      .ctl_level         (ctl_level),
+      .ctl_key0          (ctl_key0),
+      .ctl_key1          (ctl_key1),
+      .ctl_sweep         (ctl_sweep),
+      .ctl_sweep_row     (ctl_sweep_row),
+      .pipe_valid_p1     (pipe_valid_p1),
+      .pipe_hart_p1      (pipe_hart_p1),
+      .pipe_pc_p1        (pipe_pc_p1),
+      .pipe_blank_p1     (pipe_blank_p1),
+      .bfn_wread_p1      (bfn_wread_p1),
+      .bfn_rd1_grant     (bfn_rd1_grant),
+      .hist_sc_short_p1  (hist_sc_short_p1),
+      .hist_sc_long_p1   (hist_sc_long_p1),
+      .trn_sc_rvalid     (trn_sc_rvalid),
+      .trn_sc_bias_row   (trn_sc_bias_row),
+      .trn_sc_short_row  (trn_sc_short_row),
+      .trn_sc_long_row   (trn_sc_long_row),
+      .trn_sc_we         (trn_sc_we),
+      .trn_sc_wbias_row  (trn_sc_wbias_row),
+      .trn_sc_wshort_row (trn_sc_wshort_row),
+      .trn_sc_wlong_row  (trn_sc_wlong_row),
+      .trn_sc_bias_wdata (trn_sc_bias_wdata),
+      .trn_sc_short_wdata(trn_sc_short_wdata),
+      .trn_sc_long_wdata (trn_sc_long_wdata),
+      .trn_sc_theta_we   (trn_sc_theta_we),
+      .trn_sc_theta      (trn_sc_theta),
+      .trn_sc_tc         (trn_sc_tc),
+      .sc_sign_p3        (sc_sign_p3),
+      .sc_conf_p3        (sc_conf_p3),
+      .sc_bias_rdata_tr  (sc_bias_rdata_tr),
+      .sc_short_rdata_tr (sc_short_rdata_tr),
+      .sc_long_rdata_tr  (sc_long_rdata_tr),
+      .sc_theta          (sc_theta),
+      .sc_tc             (sc_tc)
   );
 
   akb_loop u_loop (
@@ -984,5 +1065,28 @@ module akb_top #(
       .trn_ind_entry      (trn_ind_entry),
       .trn_events         (trn_events)
   );
+
+  // SC ports of akb_hist and akb_train, tied off until those units carry them
+  assign hist_sc_short_p1 = 16'd0;
+  assign hist_sc_long_p1 = 16'd0;
+  assign hist_sc_short_rt = 16'd0;
+  assign hist_sc_long_rt = 16'd0;
+  assign trn_sc_rvalid = 2'd0;
+  assign trn_sc_bias_row = 16'd0;
+  assign trn_sc_short_row = 16'd0;
+  assign trn_sc_long_row = 16'd0;
+  assign trn_sc_we = 2'd0;
+  assign trn_sc_wbias_row = 16'd0;
+  assign trn_sc_wshort_row = 16'd0;
+  assign trn_sc_wlong_row = 16'd0;
+  assign trn_sc_bias_wdata = 48'd0;
+  assign trn_sc_short_wdata = 24'd0;
+  assign trn_sc_long_wdata = 24'd0;
+  assign trn_sc_theta_we = 1'b0;
+  assign trn_sc_theta = 8'd0;
+  assign trn_sc_tc = 6'd0;
+
+  wire top_unused_sc = ^{hist_sc_short_rt, hist_sc_long_rt, sc_bias_rdata_tr, sc_short_rdata_tr,
+                         sc_long_rdata_tr, sc_theta, sc_tc};
 
 endmodule

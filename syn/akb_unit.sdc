@@ -12,9 +12,9 @@ set port_load    2.0
 # Clock
 # ----------------------------------------------------------------------------
 
-# The table clock of akb_bfn and akb_loop is clk behind a clock gate in
-# akb_top, so it is the same clock here.
-if {$unit in {akb_bfn akb_loop}} {
+# The table clock of akb_bfn, akb_sc and akb_loop is clk behind a clock gate
+# in akb_top, so it is the same clock here.
+if {$unit in {akb_bfn akb_sc akb_loop}} {
   create_clock -name clk -period $clk_period [get_ports {clk clk_tables}]
 } else {
   create_clock -name clk -period $clk_period [get_ports clk]
@@ -72,11 +72,15 @@ dict set clock_arrival akb_pipe  {WC {129 132} BC {73 78}}
 dict set clock_arrival akb_btb   {WC {92 132} BC {58 79}}
 dict set clock_arrival akb_ctl   {WC {67 68} BC {36 37}}
 dict set clock_arrival akb_ind   {WC {35 92} BC {22 47}}
+dict set clock_arrival akb_sc    {WC {92 93} BC {58 59}}
 
 # Nets driven through logic from inputs: least path, inputs
 set hold_through [dict create]
-dict set hold_through bfn_dir_p3 {50 loop_pred_p3}
+dict set hold_through bfn_dir_p3 {30 loop_pred_p3 sc_sign_p3 sc_conf_p3 ctl_sc_en}
 dict set hold_through bfn_src_p3 {0 ctl_level loop_use_p3}
+dict set hold_through bfn_scs_p3 {0 ctl_level sc_sign_p3}
+dict set hold_through bfn_scc_p3 {0 ctl_level sc_conf_p3}
+dict set hold_through bfn_scf_p3 {0 ctl_level ctl_sc_en loop_use_p3 sc_sign_p3 sc_conf_p3}
 dict set hold_through ftq_free_n {0 pipe_cmt_valid}
 dict set hold_through hist_loop_cnt_p2 {0 loop_id_p2}
 
@@ -164,12 +168,14 @@ dict set hold_merged unit_events {pipe_events hist_events ftq_events trn_events}
 # A share was first taken from the timing of the synthesized akb_top, as the
 # arrival at the driver's border plus half the slack of the worst path through
 # the net, and then moved net by net until the driver and its readers kept
-# about the same slack in their own layouts. Paths that cross several units
+# about the same slack in their own layouts. The SC ports took the shares of
+# the nets they run beside, and bfn_wread_p1, which akb_sc now reads, the
+# share of the grant that it gates. Paths that cross several units
 # were spread the same way, among them the P2 loop count read (loop_id_p2,
 # hist_loop_cnt_p2), the P3 direction (bfn_dir_p3, pipe_p3_override) and the
 # P1 slot decode (btb_*_p1, pipe_slot_*_p1). loop_pred_p3 comes from registers
 # through a few gates and takes an early share. Probes that no unit reads
-# (pipe_p1_override, pipe_blank_p2, pipe_blank_p3, bfn_wread_p1) get 0.95. B
+# (pipe_p1_override, pipe_blank_p2, pipe_blank_p3) get 0.95. B
 # commits only once A has passed its P3 check, so pipe_cmt_valid[1] and
 # pipe_cmt_role take the share of pipe_p3_override. The next free count of the
 # FTQ (ftq_free_n) comes late from the count logic, and akb_pipe only compares
@@ -221,6 +227,7 @@ dict set share akb_ctl   pslverr_o              0.75
 dict set share akb_ctl   ctl_ready              0.15
 dict set share akb_ctl   ctl_level              0.25
 dict set share akb_ctl   ctl_two_hart           0.19
+dict set share akb_ctl   ctl_sc_en              0.20
 dict set share akb_ctl   ctl_key0               0.18
 dict set share akb_ctl   ctl_key1               0.18
 dict set share akb_ctl   ctl_sweep              0.30
@@ -306,11 +313,14 @@ dict set share akb_btb   btb_wr_ready           0.65
 
 # Driven by akb_bfn
 dict set share akb_bfn   bfn_status_p1          0.56
-dict set share akb_bfn   bfn_wread_p1           0.95
+dict set share akb_bfn   bfn_wread_p1           0.64
 dict set share akb_bfn   bfn_dir_p3             0.51
 dict set share akb_bfn   bfn_src_p3             0.50
 dict set share akb_bfn   bfn_status_p3          0.35
 dict set share akb_bfn   bfn_sum_p3             0.52
+dict set share akb_bfn   bfn_scs_p3             0.54
+dict set share akb_bfn   bfn_scc_p3             0.54
+dict set share akb_bfn   bfn_scf_p3             0.56
 dict set share akb_bfn   bfn_theta              0.25
 dict set share akb_bfn   bfn_tc                 0.30
 dict set share akb_bfn   bfn_rd0_grant          0.68
@@ -318,6 +328,15 @@ dict set share akb_bfn   bfn_bst_rdata_tr       0.39
 dict set share akb_bfn   bfn_w2d_rdata_tr       0.40
 dict set share akb_bfn   bfn_rd1_grant          0.65
 dict set share akb_bfn   bfn_w1d_rdata_tr       0.40
+
+# Driven by akb_sc
+dict set share akb_sc    sc_sign_p3             0.15
+dict set share akb_sc    sc_conf_p3             0.15
+dict set share akb_sc    sc_bias_rdata_tr       0.25
+dict set share akb_sc    sc_short_rdata_tr      0.25
+dict set share akb_sc    sc_long_rdata_tr       0.25
+dict set share akb_sc    sc_theta               0.20
+dict set share akb_sc    sc_tc                  0.25
 
 # Driven by akb_loop
 dict set share akb_loop  loop_id_p2             0.30
@@ -346,6 +365,8 @@ dict set share akb_hist  hist_rs_out_p1         0.60
 dict set share akb_hist  hist_ghist_p1          0.60
 dict set share akb_hist  hist_path_p1           0.45
 dict set share akb_hist  hist_loop_cnt_p2       0.55
+dict set share akb_hist  hist_sc_short_p1       0.68
+dict set share akb_hist  hist_sc_long_p1        0.68
 dict set share akb_hist  hist_repairing         0.24
 dict set share akb_hist  hist_w1d_row_rt        0.75
 dict set share akb_hist  hist_rs_valid_rt       0.65
@@ -353,6 +374,8 @@ dict set share akb_hist  hist_rs_out_rt         0.65
 dict set share akb_hist  hist_ghist_rt          0.65
 dict set share akb_hist  hist_path_rt           0.65
 dict set share akb_hist  hist_loop_cnt_rt       0.79
+dict set share akb_hist  hist_sc_short_rt       0.75
+dict set share akb_hist  hist_sc_long_rt        0.75
 dict set share akb_hist  hist_events            0.50
 
 # Driven by akb_ftq (fetch_*_o leave akb_top)
@@ -426,6 +449,20 @@ dict set share akb_train trn_bfn_w1d_wdata      0.75
 dict set share akb_train trn_bfn_theta_we       0.50
 dict set share akb_train trn_bfn_theta          0.75
 dict set share akb_train trn_bfn_tc             0.70
+dict set share akb_train trn_sc_rvalid          0.52
+dict set share akb_train trn_sc_bias_row        0.55
+dict set share akb_train trn_sc_short_row       0.55
+dict set share akb_train trn_sc_long_row        0.55
+dict set share akb_train trn_sc_we              0.60
+dict set share akb_train trn_sc_wbias_row       0.50
+dict set share akb_train trn_sc_wshort_row      0.50
+dict set share akb_train trn_sc_wlong_row       0.50
+dict set share akb_train trn_sc_bias_wdata      0.78
+dict set share akb_train trn_sc_short_wdata     0.78
+dict set share akb_train trn_sc_long_wdata      0.78
+dict set share akb_train trn_sc_theta_we        0.50
+dict set share akb_train trn_sc_theta           0.75
+dict set share akb_train trn_sc_tc              0.70
 dict set share akb_train trn_loop_valid         0.45
 dict set share akb_train trn_loop_hart          0.30
 dict set share akb_train trn_loop_slot_valid    0.45
