@@ -17,7 +17,7 @@ EQ_LIB_SRCS := rtl/lib/akb_ram_sp.v rtl/lib/akb_ram_1r1w.v rtl/lib/akb_clkgate.v
 EQ_NETLIST ?= final
 
 # Units whose tables run on the gated clock
-EQ_TWO_CLOCKS  := akb_bfn akb_loop
+EQ_TWO_CLOCKS  := akb_bfn akb_sc akb_loop
 EQ_CLOCKS_ONE  := ['clk']
 EQ_CLOCKS_TWO  := ['clk', 'clk_tables']
 

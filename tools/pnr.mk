@@ -6,7 +6,7 @@
 LAYPNR       ?= $(shell command -v laypnr)
 PNR_DIR      := $(BUILD)/pnr
 # Largest first, so that make -j pnr ends soonest
-PNR_UNITS    := akb_hist akb_ftq akb_train akb_bfn akb_l0 akb_ras akb_loop \
+PNR_UNITS    := akb_hist akb_ftq akb_train akb_bfn akb_l0 akb_ras akb_sc akb_loop \
                 akb_pipe akb_btb akb_ind akb_ctl
 PNR_CORES    ?= 1
 PNR_CONFIG   := syn/config.mk

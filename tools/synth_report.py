@@ -16,7 +16,7 @@ from collections import defaultdict
 KIB = 8192
 TABLE_LIMIT = 48 * KIB
 NEURAL_LIMIT = 32 * KIB
-NEURAL_UNITS = ("akb_bfn", "akb_loop")
+NEURAL_UNITS = ("akb_bfn", "akb_sc", "akb_loop")
 
 MACRO_BITS = {
     "fakeram_256x64": 256 * 64,
@@ -26,7 +26,7 @@ MACRO_BITS = {
 }
 
 # RAM wrappers in these units hold table state
-WRAPPER_TABLE_UNITS = ("akb_btb", "akb_bfn", "akb_loop", "akb_ind", "akb_ras")
+WRAPPER_TABLE_UNITS = ("akb_btb", "akb_bfn", "akb_sc", "akb_loop", "akb_ind", "akb_ras")
 
 # These units keep flop tables outside the wrappers. Hierarchy does not
 # separate those tables from the units' other flops, so every flop of the
@@ -247,7 +247,7 @@ def main():
     checks = [
         ("worst setup slack", slack >= 0.0),
         ("table state", table_total <= TABLE_LIMIT),
-        ("akb_bfn and akb_loop", neural_total <= NEURAL_LIMIT),
+        ("akb_bfn, akb_sc and akb_loop", neural_total <= NEURAL_LIMIT),
     ]
 
     print(f"Synthesis of {args.top} at the ASAP7 slow corner (make synth)")
@@ -265,7 +265,7 @@ def main():
     for unit, what, count in table_rows:
         print(f"  {unit:<12} {what:<40} {count:>9} bits")
     print(f"  {'Table total':<53} {table_total:>9} bits {kib(table_total)}  limit 48 KiB")
-    print(f"  {'akb_bfn and akb_loop':<53} {neural_total:>9} bits {kib(neural_total)}  limit 32 KiB")
+    print(f"  {'akb_bfn, akb_sc and akb_loop':<53} {neural_total:>9} bits {kib(neural_total)}  limit 32 KiB")
     print()
     print("Other storage")
     print()
