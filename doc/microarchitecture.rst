@@ -31,9 +31,10 @@ hart.
 Every table is shared by the harts. The hart and, in keyed mode, the hart's
 domain key are folded into every index and tag. Histories, return stacks, PC
 registers and FTQ halves are per hart. The BTB, the branch status table, the
-2D weights and the indirect table are split by the half of the block PC
-(Conventions). The two blocks of a pair always lie in different halves, so
-each half of these tables serves at most one block of a pair.
+2D weights, the three SC tables and the indirect table are split by the half
+of the block PC (Conventions). The two blocks of a pair always lie in
+different halves, so each half of these tables serves at most one block of a
+pair.
 
 The table lists the units.
 
@@ -359,7 +360,7 @@ Signal                 Bits   Content
 ``pipe_cmt_idx``       12     FTQ entry of each lane, lane 0 at the tail and
                               lane 1 at the tail plus one
 ``pipe_cmt_role``      4      Role of each lane
-``pipe_cmt_entry``     672    Commit entry of each lane
+``pipe_cmt_entry``     684    Commit entry of each lane
 ``pipe_cmt_target``    188    Final target of each slot of each lane
 =====================  =====  ================================================
 
@@ -734,6 +735,21 @@ level, keys and sweep of akb_ctl, ``clk`` for its threshold and the gated
 neural table clock for its RAMs. The SC events leave akb_pipe (SC_CHANGE)
 and akb_train (SC_RIGHT, SC_WRONG) with their other events.
 
+Each SC half is an akb_ram_1r1w of 128 words that maps to flops, with the
+read data registered and a write of the read row bypassed into it. In P1
+akb_sc hashes the bias rows from ``pipe_pc_p1`` and picks, for each half, the
+rows of the block in that half. ``bfn_wread_p1`` arrives late in P1, so it
+only steers the read address between the prediction rows and the training
+rows and gates the read enable. A training read takes the half of each lane
+from bit 0 of that lane's rows, and its data is valid in the cycle after the
+grant only, because the next prediction read reloads the data register.
+
+The low-confidence test of akb_bfn adds the threshold, and its complement,
+to the carry-save pair of the sum with one more full-adder level, so the two
+sign bits of sum + threshold and sum - threshold - 1 come with the sign of
+the sum. Every row of the decision but the neural rows is settled from
+early inputs, as are the SC changes for either sign. The sign and the
+low-confidence bit then pass one select into ``bfn_dir_p3``.
 
 Loop entry
 ----------
@@ -866,7 +882,6 @@ sc_short_row    ``w2d_row^sc_mix({1'b0, G[3:0], 3'b0})`` of the global history G
 sc_long_row     ``w2d_row^sc_mix(G[7:0]^G[15:8]^{F[3:0], F[7:4]})`` with F the
                 path_fold8 of the path
 rs_tag          ``Q[11:0]^Q[23:12]`` of the slot PC Q
-
 path_bits       ``Q[1:0]^Q[3:2]``
 ==============  ==================================================================
 
@@ -1177,7 +1192,6 @@ least one of these kinds:
   wrong final direction,
 * SC work, when the level is not BASE and a resolved conditional slot with a
   NON_BIASED recorded status trains by the SC rule below,
-
 * a BTB write, when the BTB entry built by the rules below differs from the
   recorded one,
 * an indirect write, when the indirect entry built by the rules below differs
@@ -1414,7 +1428,6 @@ a job lie in different halves, and no two slots of a job share a counter.
 Loop rule
 ---------
 
-
 In LOOP mode, for each slot with a NON_BIASED recorded status and a TAKEN or
 NOT_TAKEN outcome, with c the replica count of its recorded entry:
 
@@ -1561,7 +1574,6 @@ Bit    Event            Counted
                         its final direction
 25     SC_WRONG         As SC_RIGHT, with the outcome opposite to the final
                         direction
-
 =====  ===============  =====================================================
 
 Exactly one of PAIR and the four B_OUT events pulses for every issued pair,
@@ -1597,7 +1609,6 @@ u_train.trn_ind_valid with ind_wr_ready     Indirect write in this cycle
 u_train.trn_drop                            A job is dropped
 u_train.trn_sc_*                            SC writes of the commit: rows,
                                             data and the SC threshold
-
 ==========================================  ==================================
 
 From the accepting cycle of a redirect until the last replay step (or the

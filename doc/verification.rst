@@ -48,7 +48,10 @@ Target            Checks
 ================  ==============================================================
 ``test-lib``      RAM, clock-gate and reset wrappers against a reference, in the
                   two-state and the four-state simulator
-``test-bfn``      Neural sum, direction, weight reads and read grants of akb_bfn
+``test-bfn``      Neural sum, direction with the SC row and the low-confidence
+                  test, recorded SC bits, weight reads and read grants of akb_bfn
+``test-sc``       SC sign and confidence bits, prediction and training reads
+                  beside same-row writes, sweep and SC threshold of akb_sc
 ``test-train``    Job creation, read window, commits and writes of akb_train
 ``test-hist``     Histories, snapshots, replica and repair of akb_hist
 ``test-ftq``      Queue, redirects, retire and fetch requests of akb_ftq

@@ -17,10 +17,11 @@ every missed target and open point.
                  |      |     |           |   (32)    (512x4)   (status,     |
                  |      |     +-- repair ->  akb_hist  akb_ras   weights,    |
                  |      |                    (H_spec,  (2x32)    sums)       |
-                 |      +---- retire ---->   H_final,  akb_ind   akb_loop    |
-                 |                           snapshots, (512)    (16x4)      |
-                 |  akb_train <------------  replica)                        |
-                 |  (16 jobs) -- writes --> btb, bfn, loop, ind              |
+                 |      +---- retire ---->   H_final,  akb_ind   akb_sc      |
+                 |                           snapshots, (512)    (SC tables, |
+                 |  akb_train <------------  replica)            SC sums)    |
+                 |  (16 jobs) -- writes --> btb, bfn, sc,        akb_loop    |
+                 |                          loop, ind            (16x4)      |
  APB4      <---->|  akb_ctl: registers, modes, drain, sweep, gating, PMU     |
                  +-----------------------------------------------------------+
 ```
@@ -37,6 +38,10 @@ every missed target and open point.
   2D weights for the 11 newest outcomes, 36 one-dimensional banks indexed by
   recency-stack depth with positional and folded path history, 7-bit weights,
   adaptive threshold, 48-term carry-save sum over two stages.
+- Statistical corrector beside the neural sum: bias, short-history and
+  long-history tables of 6-bit counters (12,288 bits in two halves), SC sums
+  formed in P2, and its own adaptive threshold. It reverts a neural direction
+  of low confidence where it is confident, and can be turned off in CTRL.
 - 2,048-entry 4-way BTB with far-region table, 32-entry L0, 64-entry loop
   predictor, 512-entry indirect predictor, 32-entry return stack per hart.
 - 48-entry FTQ, split 24 and 24 for two harts, with snapshot repair and a
@@ -84,7 +89,7 @@ built with Debian's `gcc-riscv64-unknown-elf` and
 ## 4. Unit layouts
 
 `make pnr` lays the design out unit by unit, because at some 590,000 cells
-it is too large for one layout run. Each of the eleven units under
+it is too large for one layout run. Each of the twelve units under
 `akb_top` is synthesized on its own into a flat netlist and then placed and
 routed on ASAP7 by the stock OpenROAD-flow-scripts flow with the router, at
 2.604 ns and at both corners (WC and BC). All units share `syn/config.mk`
