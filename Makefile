@@ -58,6 +58,7 @@ include dv/tb/train/train.mk
 include dv/tb/hist/hist.mk
 include dv/tb/ftq/ftq.mk
 include dv/tb/ctl/ctl.mk
+include dv/tb/sc/sc.mk
 
 .PHONY: all ci lint test test-dv test-lib test-lib-2state $(addprefix lint-,$(BUILDS)) lint-chk \
         coverage formal mutants
@@ -96,7 +97,7 @@ lint-chk:
 
 # Unit testbenches of the units that have their own, the reset testbench and
 # the register map check
-UNIT_TESTS := test-bfn test-train test-hist test-ftq test-ctl test-reset test-regs
+UNIT_TESTS := test-bfn test-sc test-train test-hist test-ftq test-ctl test-reset test-regs
 
 .PHONY: test-units test-dv-prep
 
@@ -115,7 +116,7 @@ test-units: $(UNIT_TESTS)
 $(UNIT_TESTS) test-lib-2state: | $(COV_DATA)/units
 
 $(COV_DATA)/units:
-	mkdir -p $(addprefix $(COV_DATA)/,lib bfn train hist ftq ctl) $@
+	mkdir -p $(addprefix $(COV_DATA)/,lib bfn sc train hist ftq ctl) $@
 
 test-dv-prep:
 	@test -f dv/dv.mk || { echo "test: dv/dv.mk is missing"; exit 1; }
@@ -154,7 +155,7 @@ coverage:
 	then echo "coverage: data of the last make test"; \
 	else $(MAKE) test || echo "coverage: make test failed, the figures cover what ran"; fi
 	python3 dv/coverage/coverage.py --data $(COV_DATA) --exclusions dv/coverage/exclusions.txt \
-	    --plan doc/verification.rst --out $(COV_DIR) --expect "lib dv bfn train hist ftq ctl"
+	    --plan doc/verification.rst --out $(COV_DIR) --expect "lib dv bfn sc train hist ftq ctl"
 
 # ----------------------------------------------------------------------------
 # Proofs and mutants

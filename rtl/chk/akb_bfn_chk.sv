@@ -28,6 +28,9 @@ module akb_bfn_chk #(
     input logic [           3:0] pipe_btb_dir_p3,
     input logic [           3:0] loop_use_p3,
     input logic [           3:0] loop_pred_p3,
+    input logic [           7:0] sc_sign_p3,
+    input logic [           7:0] sc_conf_p3,
+    input logic                  ctl_sc_en,
     input logic                  trn_bfn_rd0_valid,
     input logic [           1:0] trn_bfn_bst_rvalid,
     input logic [          15:0] trn_bfn_bst_row,
@@ -49,6 +52,9 @@ module akb_bfn_chk #(
     input logic [           7:0] bfn_src_p3,
     input logic [           7:0] bfn_status_p3,
     input logic [          51:0] bfn_sum_p3,
+    input logic [           3:0] bfn_scs_p3,
+    input logic [           3:0] bfn_scc_p3,
+    input logic [           3:0] bfn_scf_p3,
     input logic [           7:0] bfn_theta,
     input logic [           5:0] bfn_tc,
     input logic                  bfn_rd0_grant,
@@ -289,6 +295,15 @@ module akb_bfn_chk #(
     assign chk_src    = bfn_src_p3[2*slot+:2];
     assign chk_sum    = int'($signed(bfn_sum_p3[13*slot+:13]));
 
+    // Neural direction d, its SC bits and the low-confidence test
+    logic chk_d;
+    logic chk_low;
+    logic chk_non_biased;
+
+    assign chk_d = (chk_sum >= 0);
+    assign chk_low = (chk_sum <= int'(bfn_theta)) && (chk_sum >= -int'(bfn_theta));
+    assign chk_non_biased = ctl_level != AKB_LVL_BASE && chk_status == AKB_ST_NON_BIASED;
+
     ap_sum_range :
     assert property (chk_sum >= SUM_MIN && chk_sum <= SUM_MAX)
     else $error("slot %0d: sum outside the range of its terms", slot);
@@ -311,8 +326,23 @@ module akb_bfn_chk #(
 
     ap_neural :
     assert property (chk_src == AKB_SRC_NEURAL |->
-        chk_status == AKB_ST_NON_BIASED && bfn_dir_p3[slot] == !bfn_sum_p3[13*slot+12])
+        chk_status == AKB_ST_NON_BIASED && bfn_dir_p3[slot] == (chk_d ^ bfn_scf_p3[slot]))
     else $error("slot %0d: neural rule broken", slot);
+
+    ap_sc_row :
+    assert property (chk_src == AKB_SRC_NEURAL && ctl_sc_en && chk_low && sc_conf_p3[2*slot+chk_d] |->
+        bfn_dir_p3[slot] == sc_sign_p3[2*slot+chk_d])
+    else $error("slot %0d: SC row broken", slot);
+
+    ap_sc_change :
+    assert property (bfn_scf_p3[slot] |-> chk_src == AKB_SRC_NEURAL && ctl_sc_en && chk_low &&
+        bfn_scc_p3[slot] && bfn_scs_p3[slot] != chk_d)
+    else $error("slot %0d: SC change without its rule", slot);
+
+    ap_sc_bits :
+    assert property (bfn_scs_p3[slot] == (chk_non_biased && sc_sign_p3[2*slot+chk_d]) &&
+        bfn_scc_p3[slot] == (chk_non_biased && sc_conf_p3[2*slot+chk_d]))
+    else $error("slot %0d: recorded SC bits are not those of the neural direction", slot);
 
     ap_loop_wins :
     assert property (ctl_level == AKB_LVL_LOOP && chk_status == AKB_ST_NON_BIASED &&
@@ -395,5 +425,11 @@ module akb_bfn_chk #(
   cp_weight_read_unused :
   cover property (bfn_neural_p1[0] && bfn_status_p1[1:0] != AKB_ST_NON_BIASED &&
       bfn_status_p1[3:2] != AKB_ST_NON_BIASED);
+
+  cp_sc_change :
+  cover property (bfn_scf_p3 != 4'b0000);
+
+  cp_sc_kept :
+  cover property (ctl_sc_en && bfn_scc_p3 != 4'b0000 && bfn_scf_p3 == 4'b0000);
 
 endmodule

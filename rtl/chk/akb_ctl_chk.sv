@@ -289,6 +289,9 @@ module akb_ctl_chk (
   cp_event_loop_override :
   cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_LOOP_OVERRIDE]);
 
+  cp_sc_en_change :
+  cover property (disable iff (!rst_n) !$stable(ctl_sc_en));
+
   cp_event_sc_change :
   cover property (disable iff (!rst_n) ctl_pmu_event[AKB_EV_SC_CHANGE]);
 

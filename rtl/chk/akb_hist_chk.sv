@@ -19,7 +19,7 @@ module akb_hist_chk #(
     input logic [                   1:0] pipe_cmt_valid,
     input logic                          pipe_cmt_hart,
     input logic [                  11:0] pipe_cmt_idx,
-    input logic [                 671:0] pipe_cmt_entry,
+    input logic [                 683:0] pipe_cmt_entry,
     input logic [                  11:0] ftq_head_idx,
     input logic [                   1:0] ftq_rd_valid_rd,
     input logic [                   1:0] ftq_rd_all_rd,

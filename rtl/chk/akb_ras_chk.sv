@@ -24,7 +24,7 @@ module akb_ras_chk #(
     input logic [               1:0] pipe_valid_p3,
     input logic                      pipe_hart_p3,
     input logic                      pipe_p3_override,
-    input logic [             671:0] pipe_blk_p3,
+    input logic [             683:0] pipe_blk_p3,
     input logic [               1:0] pipe_cmt_valid,
     input logic [               1:0] ftq_rd_valid_rd,
     input logic [               1:0] ftq_rd_all_rd,

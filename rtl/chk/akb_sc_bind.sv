@@ -32,6 +32,7 @@ bind akb_sc akb_sc_chk u_akb_sc_chk (
     .trn_sc_short_wdata (trn_sc_short_wdata),
     .trn_sc_long_wdata  (trn_sc_long_wdata),
     .trn_sc_theta_we    (trn_sc_theta_we),
+    .trn_sc_theta       (trn_sc_theta),
     .sc_sign_p3         (sc_sign_p3),
     .sc_conf_p3         (sc_conf_p3),
     .sc_bias_rdata_tr   (sc_bias_rdata_tr),

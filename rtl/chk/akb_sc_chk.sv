@@ -32,6 +32,7 @@ module akb_sc_chk (
     input logic [23:0] trn_sc_short_wdata,
     input logic [23:0] trn_sc_long_wdata,
     input logic        trn_sc_theta_we,
+    input logic [ 7:0] trn_sc_theta,
     input logic [ 7:0] sc_sign_p3,
     input logic [ 7:0] sc_conf_p3,
     input logic [47:0] sc_bias_rdata_tr,
@@ -59,10 +60,16 @@ module akb_sc_chk (
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  function automatic logic same_half(input logic [15:0] a, input logic [15:0] b,
-                                     input logic [15:0] c, input int lane);
-    return a[8*lane] == b[8*lane] && a[8*lane] == c[8*lane];
-  endfunction
+  // Lanes whose three rows lie in one half
+  logic [1:0] chk_job_one_half;
+  logic [1:0] chk_write_one_half;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_one_half
+    assign chk_job_one_half[lane] = trn_sc_bias_row[8*lane] == trn_sc_short_row[8*lane] &&
+        trn_sc_bias_row[8*lane] == trn_sc_long_row[8*lane];
+    assign chk_write_one_half[lane] = trn_sc_wbias_row[8*lane] == trn_sc_wshort_row[8*lane] &&
+        trn_sc_wbias_row[8*lane] == trn_sc_wlong_row[8*lane];
+  end
 
   // ---------------------------------------------------------------------------
   // Read port
@@ -93,9 +100,7 @@ module akb_sc_chk (
   else $error("both SC rows of a training read in one half");
 
   ap_job_row_half :
-  assert property (bfn_rd1_grant |->
-      (trn_sc_rvalid[0] |-> same_half(trn_sc_bias_row, trn_sc_short_row, trn_sc_long_row, 0)) and
-      (trn_sc_rvalid[1] |-> same_half(trn_sc_bias_row, trn_sc_short_row, trn_sc_long_row, 1)))
+  assert property (bfn_rd1_grant |-> (trn_sc_rvalid & ~chk_job_one_half) == 2'b00)
   else $error("SC rows of one training lane in different halves");
 
   // ---------------------------------------------------------------------------
@@ -107,9 +112,7 @@ module akb_sc_chk (
   else $error("both SC writes in one half");
 
   ap_write_row_half :
-  assert property (
-      (trn_sc_we[0] |-> same_half(trn_sc_wbias_row, trn_sc_wshort_row, trn_sc_wlong_row, 0)) and
-      (trn_sc_we[1] |-> same_half(trn_sc_wbias_row, trn_sc_wshort_row, trn_sc_wlong_row, 1)))
+  assert property ((trn_sc_we & ~chk_write_one_half) == 2'b00)
   else $error("SC writes of one lane in different halves");
 
   ap_write_sweep :
@@ -246,10 +249,32 @@ module akb_sc_chk (
   // Covers
   // ---------------------------------------------------------------------------
 
+  // A training write and a prediction read of one row in one cycle
+  logic chk_row_conflict;
+
+  always_comb begin
+    chk_row_conflict = 1'b0;
+    for (int read = 0; read < 2; read++) begin
+      for (int write = 0; write < 2; write++) begin
+        if (bfn_wread_p1 && sc_read_p1[read] && trn_sc_we[write] &&
+            (sc_bias_row_p1[8*read+:8] == trn_sc_wbias_row[8*write+:8] ||
+             hist_sc_short_p1[8*read+:8] == trn_sc_wshort_row[8*write+:8] ||
+             hist_sc_long_p1[8*read+:8] == trn_sc_wlong_row[8*write+:8]))
+          chk_row_conflict = 1'b1;
+      end
+    end
+  end
+
   cp_pred_pair :
   cover property (bfn_wread_p1 && sc_read_p1 == 2'b11);
 
-  cp_job_pair :
-  cover property (bfn_rd1_grant && trn_sc_rvalid == 2'b11);
+  cp_sc_row_conflict :
+  cover property (!ctl_sweep && chk_row_conflict);
+
+  cp_sc_theta_up :
+  cover property (trn_sc_theta_we && trn_sc_theta > sc_theta);
+
+  cp_sc_theta_down :
+  cover property (trn_sc_theta_we && trn_sc_theta < sc_theta);
 
 endmodule

@@ -19,7 +19,7 @@ module akb_train_chk #(
     input logic [             3:0] ftq_rt_role,
     // Only the block PCs and blank bits of the entries are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [           671:0] ftq_rt_entry,
+    input logic [           683:0] ftq_rt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [             1:0] ftq_bdisc_rd,
     input logic                    bfn_rd0_grant,
