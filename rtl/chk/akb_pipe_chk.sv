@@ -597,6 +597,29 @@ module akb_pipe_chk #(
     else $error("blank commit on lane %0d carries slots or a short end", l);
   end
 
+  // SC bits only in conditional NON_BIASED slots, and a change only where the
+  // SC was confident and took the slot's neural source
+  for (genvar k = 0; k < 4; k++) begin : g_sc_bits
+    localparam int BASE = (k / 2) * CE_W + AKB_CE_SLOT_LSB + (k % 2) * AKB_CS_W;
+
+    logic chk_sc_slot;
+
+    assign chk_sc_slot = pipe_cmt_entry[BASE+AKB_CS_VALID_BIT]
+                       && (pipe_cmt_entry[BASE+AKB_CS_TYPE_LSB+:3] == AKB_BR_COND)
+                       && (pipe_cmt_entry[BASE+AKB_CS_STAT_LSB+:2] == AKB_ST_NON_BIASED);
+
+    ap_commit_sc_bits :
+    assert property (pipe_cmt_valid[k/2] && !chk_sc_slot
+                     |-> pipe_cmt_entry[BASE+AKB_CS_SCS_BIT+:3] == 3'b000)
+    else $error("slot %0d commits SC bits without a NON_BIASED conditional slot", k);
+
+    ap_commit_sc_change :
+    assert property (pipe_cmt_valid[k/2] && pipe_cmt_entry[BASE+AKB_CS_SCF_BIT]
+                     |-> pipe_cmt_entry[BASE+AKB_CS_SCC_BIT]
+                         && (pipe_cmt_entry[BASE+AKB_CS_SRC_LSB+:2] == AKB_SRC_NEURAL))
+    else $error("slot %0d commits an SC change without its confidence or neural source", k);
+  end
+
   ap_free_range :
   assert property ((32'(chk_free[0]) <= FTQ_DEPTH) && (32'(chk_free[1]) <= FTQ_DEPTH))
   else $error("ftq_free above the FTQ depth");
