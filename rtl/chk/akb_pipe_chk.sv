@@ -50,15 +50,15 @@ module akb_pipe_chk #(
     input logic         pipe_p1_disc_b,
     input logic [  1:0] pipe_fail_p3,
     input logic         pipe_p3_override,
-    input logic [671:0] pipe_blk_p3,
+    input logic [683:0] pipe_blk_p3,
     input logic [  1:0] pipe_cmt_valid,
     input logic         pipe_cmt_hart,
     input logic [ 11:0] pipe_cmt_idx,
     input logic [  3:0] pipe_cmt_role,
-    input logic [671:0] pipe_cmt_entry,
+    input logic [683:0] pipe_cmt_entry,
     input logic [187:0] pipe_cmt_target,
     input logic         pipe_nonblank_busy,
-    input logic [ 22:0] pipe_events,
+    input logic [ 25:0] pipe_events,
     input logic [  1:0] pipe_pc_valid_p0,
     input logic [  1:0] pipe_first_p0,
     input logic [  1:0] pipe_eligible_p0,
@@ -102,7 +102,7 @@ module akb_pipe_chk #(
   logic [ 5:0] chk_free          [2];
   logic [ 5:0] chk_tail          [2];
   logic [ 1:0] chk_stage_busy;
-  logic [22:0] chk_event_mask;
+  logic [25:0] chk_event_mask;
   logic [ 5:0] chk_idx1;
   logic [ 5:0] chk_last_idx;
   logic [46:0] chk_ras_top_p2_q;
@@ -182,6 +182,7 @@ module akb_pipe_chk #(
     chk_event_mask[AKB_EV_LOOP_OVERRIDE] = 1'b1;
     chk_event_mask[AKB_EV_IND_HIT] = 1'b1;
     chk_event_mask[AKB_EV_B_DISC_P3:AKB_EV_PAIR] = '1;
+    chk_event_mask[AKB_EV_SC_CHANGE] = 1'b1;
   end
 
   // --------------------------------------------------------------------------
@@ -596,6 +597,29 @@ module akb_pipe_chk #(
     else $error("blank commit on lane %0d carries slots or a short end", l);
   end
 
+  // SC bits only in conditional NON_BIASED slots, and a change only where the
+  // SC was confident and took the slot's neural source
+  for (genvar k = 0; k < 4; k++) begin : g_sc_bits
+    localparam int BASE = (k / 2) * CE_W + AKB_CE_SLOT_LSB + (k % 2) * AKB_CS_W;
+
+    logic chk_sc_slot;
+
+    assign chk_sc_slot = pipe_cmt_entry[BASE+AKB_CS_VALID_BIT]
+                       && (pipe_cmt_entry[BASE+AKB_CS_TYPE_LSB+:3] == AKB_BR_COND)
+                       && (pipe_cmt_entry[BASE+AKB_CS_STAT_LSB+:2] == AKB_ST_NON_BIASED);
+
+    ap_commit_sc_bits :
+    assert property (pipe_cmt_valid[k/2] && !chk_sc_slot
+                     |-> pipe_cmt_entry[BASE+AKB_CS_SCS_BIT+:3] == 3'b000)
+    else $error("slot %0d commits SC bits without a NON_BIASED conditional slot", k);
+
+    ap_commit_sc_change :
+    assert property (pipe_cmt_valid[k/2] && pipe_cmt_entry[BASE+AKB_CS_SCF_BIT]
+                     |-> pipe_cmt_entry[BASE+AKB_CS_SCC_BIT]
+                         && (pipe_cmt_entry[BASE+AKB_CS_SRC_LSB+:2] == AKB_SRC_NEURAL))
+    else $error("slot %0d commits an SC change without its confidence or neural source", k);
+  end
+
   ap_free_range :
   assert property ((32'(chk_free[0]) <= FTQ_DEPTH) && (32'(chk_free[1]) <= FTQ_DEPTH))
   else $error("ftq_free above the FTQ depth");
@@ -641,7 +665,7 @@ module akb_pipe_chk #(
   else $error("non-blank block in flight without pipe_nonblank_busy");
 
   ap_events_unused :
-  assert property ((pipe_events & ~chk_event_mask) == 23'd0)
+  assert property ((pipe_events & ~chk_event_mask) == 26'd0)
   else $error("pipe_events drives a bit it does not own");
 
   ap_events_pair :
