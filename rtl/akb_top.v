@@ -882,6 +882,8 @@ module akb_top #(
       .hist_rs_out_p1    (hist_rs_out_p1),
       .hist_ghist_p1     (hist_ghist_p1),
       .hist_path_p1      (hist_path_p1),
+      .hist_sc_short_p1  (hist_sc_short_p1),
+      .hist_sc_long_p1   (hist_sc_long_p1),
       .hist_loop_cnt_p2  (hist_loop_cnt_p2),
       .hist_repairing    (hist_repairing),
       .hist_w1d_row_rt   (hist_w1d_row_rt),
@@ -890,6 +892,8 @@ module akb_top #(
       .hist_ghist_rt     (hist_ghist_rt),
       .hist_path_rt      (hist_path_rt),
       .hist_loop_cnt_rt  (hist_loop_cnt_rt),
+      .hist_sc_short_rt  (hist_sc_short_rt),
+      .hist_sc_long_rt   (hist_sc_long_rt),
       .hist_events       (hist_events)
   );
 
@@ -1005,6 +1009,8 @@ module akb_top #(
       .hist_ghist_rt      (hist_ghist_rt),
       .hist_path_rt       (hist_path_rt),
       .hist_loop_cnt_rt   (hist_loop_cnt_rt),
+      .hist_sc_short_rt   (hist_sc_short_rt),
+      .hist_sc_long_rt    (hist_sc_long_rt),
       .bfn_theta          (bfn_theta),
       .bfn_tc             (bfn_tc),
       .bfn_rd0_grant      (bfn_rd0_grant),
@@ -1012,6 +1018,11 @@ module akb_top #(
       .bfn_rd1_grant      (bfn_rd1_grant),
       .bfn_w2d_rdata_tr   (bfn_w2d_rdata_tr),
       .bfn_w1d_rdata_tr   (bfn_w1d_rdata_tr),
+      .sc_theta           (sc_theta),
+      .sc_tc              (sc_tc),
+      .sc_bias_rdata_tr   (sc_bias_rdata_tr),
+      .sc_short_rdata_tr  (sc_short_rdata_tr),
+      .sc_long_rdata_tr   (sc_long_rdata_tr),
       .btb_wr_ready       (btb_wr_ready),
       .ind_wr_ready       (ind_wr_ready),
       .trn_level_high     (trn_level_high),
@@ -1038,6 +1049,20 @@ module akb_top #(
       .trn_bfn_theta_we   (trn_bfn_theta_we),
       .trn_bfn_theta      (trn_bfn_theta),
       .trn_bfn_tc         (trn_bfn_tc),
+      .trn_sc_rvalid      (trn_sc_rvalid),
+      .trn_sc_bias_row    (trn_sc_bias_row),
+      .trn_sc_short_row   (trn_sc_short_row),
+      .trn_sc_long_row    (trn_sc_long_row),
+      .trn_sc_we          (trn_sc_we),
+      .trn_sc_wbias_row   (trn_sc_wbias_row),
+      .trn_sc_wshort_row  (trn_sc_wshort_row),
+      .trn_sc_wlong_row   (trn_sc_wlong_row),
+      .trn_sc_bias_wdata  (trn_sc_bias_wdata),
+      .trn_sc_short_wdata (trn_sc_short_wdata),
+      .trn_sc_long_wdata  (trn_sc_long_wdata),
+      .trn_sc_theta_we    (trn_sc_theta_we),
+      .trn_sc_theta       (trn_sc_theta),
+      .trn_sc_tc          (trn_sc_tc),
       .trn_loop_valid     (trn_loop_valid),
       .trn_loop_hart      (trn_loop_hart),
       .trn_loop_slot_valid(trn_loop_slot_valid),
@@ -1065,28 +1090,5 @@ module akb_top #(
       .trn_ind_entry      (trn_ind_entry),
       .trn_events         (trn_events)
   );
-
-  // SC ports of akb_hist and akb_train, tied off until those units carry them
-  assign hist_sc_short_p1 = 16'd0;
-  assign hist_sc_long_p1 = 16'd0;
-  assign hist_sc_short_rt = 16'd0;
-  assign hist_sc_long_rt = 16'd0;
-  assign trn_sc_rvalid = 2'd0;
-  assign trn_sc_bias_row = 16'd0;
-  assign trn_sc_short_row = 16'd0;
-  assign trn_sc_long_row = 16'd0;
-  assign trn_sc_we = 2'd0;
-  assign trn_sc_wbias_row = 16'd0;
-  assign trn_sc_wshort_row = 16'd0;
-  assign trn_sc_wlong_row = 16'd0;
-  assign trn_sc_bias_wdata = 48'd0;
-  assign trn_sc_short_wdata = 24'd0;
-  assign trn_sc_long_wdata = 24'd0;
-  assign trn_sc_theta_we = 1'b0;
-  assign trn_sc_theta = 8'd0;
-  assign trn_sc_tc = 6'd0;
-
-  wire top_unused_sc = ^{hist_sc_short_rt, hist_sc_long_rt, sc_bias_rdata_tr, sc_short_rdata_tr,
-                         sc_long_rdata_tr, sc_theta, sc_tc};
 
 endmodule
