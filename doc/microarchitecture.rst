@@ -1622,6 +1622,13 @@ u_train.trn_bfn_*, trn_loop_*               Table writes of the commit
 u_train.trn_btb_valid with btb_wr_ready     BTB write in this cycle
 u_train.trn_ind_valid with ind_wr_ready     Indirect write in this cycle
 u_train.trn_drop                            A job is dropped
+u_train.ftq_bdisc_rd                        A held part's SECOND is discarded,
+                                            per hart, as akb_train sees it
+u_train.u_build.trn_valid_rt, trn_hart_rt   Creation cycle of a job and its
+                                            hart: a retire, the skid register
+                                            or a held part enters the job
+                                            build, and the job exists when a
+                                            lane has work
 u_train.trn_sc_*                            SC writes of the commit: rows,
                                             data and the SC threshold
 ==========================================  ==================================
