@@ -31,9 +31,10 @@ hart.
 Every table is shared by the harts. The hart and, in keyed mode, the hart's
 domain key are folded into every index and tag. Histories, return stacks, PC
 registers and FTQ halves are per hart. The BTB, the branch status table, the
-2D weights and the indirect table are split by the half of the block PC
-(Conventions). The two blocks of a pair always lie in different halves, so
-each half of these tables serves at most one block of a pair.
+2D weights, the three SC tables and the indirect table are split by the half
+of the block PC (Conventions). The two blocks of a pair always lie in
+different halves, so each half of these tables serves at most one block of a
+pair.
 
 The table lists the units.
 
@@ -359,7 +360,7 @@ Signal                 Bits   Content
 ``pipe_cmt_idx``       12     FTQ entry of each lane, lane 0 at the tail and
                               lane 1 at the tail plus one
 ``pipe_cmt_role``      4      Role of each lane
-``pipe_cmt_entry``     672    Commit entry of each lane
+``pipe_cmt_entry``     684    Commit entry of each lane
 ``pipe_cmt_target``    188    Final target of each slot of each lane
 =====================  =====  ================================================
 
@@ -658,6 +659,15 @@ from the block PCs. A pair reads its SC rows in P1 when it reads its weights
 arrives in P2. If P3 changes a direction of A, B is discarded by the P3
 check, so B's rows never outlive the history they came from.
 
+Because A's P1 directions arrive late, akb_hist forms B's rows for each of
+the four reach patterns of A's slots with zero directions shifted in, picks
+one by the reach bits and then adds the directions, which enter at most the
+two newest history bits. This holds because the rows are linear in the
+history. The SC rows, in P1 and at retire, hash registered copies of KEY0
+and KEY1. The copies equal the keys for every non-blank block and every
+retire of one, because a key changes only at the end of a drain, and the
+checker of akb_hist asserts it.
+
 For slot s and neural direction d the SC sum is
 
   S_d = (2 bias[s][d] + 1) + (2 short[s] + 1) + (2 long[s] + 1)
@@ -734,6 +744,21 @@ level, keys and sweep of akb_ctl, ``clk`` for its threshold and the gated
 neural table clock for its RAMs. The SC events leave akb_pipe (SC_CHANGE)
 and akb_train (SC_RIGHT, SC_WRONG) with their other events.
 
+Each SC half is an akb_ram_1r1w of 128 words that maps to flops, with the
+read data registered and a write of the read row bypassed into it. In P1
+akb_sc hashes the bias rows from ``pipe_pc_p1`` and picks, for each half, the
+rows of the block in that half. ``bfn_wread_p1`` arrives late in P1, so it
+only steers the read address between the prediction rows and the training
+rows and gates the read enable. A training read takes the half of each lane
+from bit 0 of that lane's rows, and its data is valid in the cycle after the
+grant only, because the next prediction read reloads the data register.
+
+The low-confidence test of akb_bfn adds the threshold, and its complement,
+to the carry-save pair of the sum with one more full-adder level, so the two
+sign bits of sum + threshold and sum - threshold - 1 come with the sign of
+the sum. Every row of the decision but the neural rows is settled from
+early inputs, as are the SC changes for either sign. The sign and the
+low-confidence bit then pass one select into ``bfn_dir_p3``.
 
 Loop entry
 ----------
@@ -866,7 +891,6 @@ sc_short_row    ``w2d_row^sc_mix({1'b0, G[3:0], 3'b0})`` of the global history G
 sc_long_row     ``w2d_row^sc_mix(G[7:0]^G[15:8]^{F[3:0], F[7:4]})`` with F the
                 path_fold8 of the path
 rs_tag          ``Q[11:0]^Q[23:12]`` of the slot PC Q
-
 path_bits       ``Q[1:0]^Q[3:2]``
 ==============  ==================================================================
 
@@ -1177,7 +1201,6 @@ least one of these kinds:
   wrong final direction,
 * SC work, when the level is not BASE and a resolved conditional slot with a
   NON_BIASED recorded status trains by the SC rule below,
-
 * a BTB write, when the BTB entry built by the rules below differs from the
   recorded one,
 * an indirect write, when the indirect entry built by the rules below differs
@@ -1194,7 +1217,9 @@ whose magnitude was above the threshold, or whose recorded status was biased
 in the direction of its outcome, changes nothing and creates no work. This
 keeps the read ports free for the few jobs that change a row.
 
-The job captures the entries, the outcomes, the discovered branches, and
+The job captures the entries, the outcomes, the discovered branches, each
+lane's short and long SC rows as akb_hist gives them at that lane's own
+retire, and
 from the replica before A's update: the 36 1D rows, the stack valid and
 outcome bits, the 11 newest global outcomes, the indirect index and the loop
 counts of the recorded loop entries. B's stack bits, 1D word, path and every
@@ -1398,7 +1423,10 @@ these rows for the lanes of each retire (``hist_sc_short_rt``,
 ``hist_sc_long_rt``), lane 1 from the replica after lane 0. The job reads
 its SC rows on the P1 read port together with its 2D rows and 1D words
 (Update buffer), so a job with SC work and no weight work also asks for that
-port.
+port. Such a lane leaves its bit of ``trn_bfn_w2d_rvalid`` clear, so that
+only its SC rows and the 1D words are read. akb_train keeps the SC rows read beside the 2D rows of
+its two read data sets and forwards the SC writes of a commit into the next
+job's rows as it does the 2D writes.
 
 At the commit, for each slot that trains the SC in the slot order of the
 job, with d the recorded neural direction (recorded sum >= 0) and t = +1 for
@@ -1413,7 +1441,6 @@ a job lie in different halves, and no two slots of a job share a counter.
 
 Loop rule
 ---------
-
 
 In LOOP mode, for each slot with a NON_BIASED recorded status and a TAKEN or
 NOT_TAKEN outcome, with c the replica count of its recorded entry:
@@ -1556,12 +1583,12 @@ Bit    Event            Counted
                         a valid conditional slot whose direction the SC
                         changed (``AKB_CS_SCF_BIT``)
 24     SC_RIGHT         Once in a cycle in which a lane of the FTQ's retire
-                        outputs (``ftq_rt_valid``) holds a slot whose
+                        outputs (``ftq_rt_valid``) holds a valid slot whose
                         direction the SC changed and whose outcome equals
-                        its final direction
+                        its final direction, the direction of its recorded
+                        SC sign bit (``AKB_CS_SCS_BIT``)
 25     SC_WRONG         As SC_RIGHT, with the outcome opposite to the final
                         direction
-
 =====  ===============  =====================================================
 
 Exactly one of PAIR and the four B_OUT events pulses for every issued pair,
@@ -1595,9 +1622,15 @@ u_train.trn_bfn_*, trn_loop_*               Table writes of the commit
 u_train.trn_btb_valid with btb_wr_ready     BTB write in this cycle
 u_train.trn_ind_valid with ind_wr_ready     Indirect write in this cycle
 u_train.trn_drop                            A job is dropped
+u_train.ftq_bdisc_rd                        A held part's SECOND is discarded,
+                                            per hart, as akb_train sees it
+u_train.u_build.trn_valid_rt, trn_hart_rt   Creation cycle of a job and its
+                                            hart: a retire, the skid register
+                                            or a held part enters the job
+                                            build, and the job exists when a
+                                            lane has work
 u_train.trn_sc_*                            SC writes of the commit: rows,
                                             data and the SC threshold
-
 ==========================================  ==================================
 
 From the accepting cycle of a redirect until the last replay step (or the
