@@ -27,7 +27,7 @@ DV_SYN_NAMES  := syn_positional syn_region syn_dispatch syn_cross \
                  syn_status_turn syn_wrong_path syn_swept_ind syn_btb_ways \
                  syn_deep_call syn_straight syn_pair_loop syn_half_loop \
                  syn_same_target syn_correlated syn_loop_alias syn_sc_xor_older \
-                 syn_sc_xor_pair syn_sc_noise
+                 syn_sc_xor_pair syn_sc_xor_flat syn_sc_noise
 DV_SYN_TRACES := $(DV_SYN_NAMES:%=$(DV_SYN_DIR)/%.trace)
 DV_DIR_DIR    := $(BUILD)/directed
 DV_DIR_GEN    := dv/tests/cases/directed/gen_directed.py

@@ -42,7 +42,7 @@ SC_NOISE_LOSS = 0.05
 # of their full run, and the other three settings run on a cut path.
 SC_MARK = 30000
 SC_CUT = SC_MARK + 2000
-SC_PROGRAMS = ("syn_sc_xor_older", "syn_sc_xor_pair", "syn_sc_noise")
+SC_PROGRAMS = ("syn_sc_xor_older", "syn_sc_xor_pair", "syn_sc_xor_flat", "syn_sc_noise")
 
 
 def read_known(path):
@@ -223,6 +223,7 @@ def sc_tests(args, programs):
 
     pair("sc_xor.older.NEURAL", "syn_sc_xor_older", 1, ["--count-branch", "xor_z"])
     pair("sc_xor.pair.NEURAL", "syn_sc_xor_pair", 1, ["--count-branch", "xor_z", "--require", "ev_pair"])
+    pair("sc_xor.flat.NEURAL", "syn_sc_xor_flat", 1, ["--count-branch", "xor_z"])
     pair("sc_noise.NEURAL", "syn_sc_noise", 1, ["--count-branch", "noise_br"])
 
     # Directed runs
@@ -338,8 +339,8 @@ def sc_summary(tests, results, programs):
     print(f"{'SC branch run':24s} {'executions':>10s} {'mispredictions on':>17s} {'off':>6s} {'ratio':>6s} "
           f"{'limit':>6s}  status")
     for tag, limit in (("sc_xor.older.NEURAL", SC_XOR_GAIN), ("sc_xor.pair.NEURAL", SC_XOR_GAIN),
-                       ("sc_noise.NEURAL", 1.0 + SC_NOISE_LOSS)):
-        if tag not in names:
+                       ("sc_xor.flat.NEURAL", SC_XOR_GAIN), ("sc_noise.NEURAL", 1.0 + SC_NOISE_LOSS)):
+        if tag not in names or tag + ".sc_off" not in names:
             continue
         on, off = results[tag], results[tag + ".sc_off"]
         fo, ff = on.get("fields", {}), off.get("fields", {})

@@ -875,6 +875,47 @@ def loop_alias(inner, outer):
     return a
 
 
+def sc_xor_flat(iterations):
+    # As the older form of sc_xor, with X and Y the last instructions of
+    # their regions and taken to the next region, so that both directions
+    # reach the same slots and the path history never shows them
+    a = Asm()
+    a.li("s0", 0x3B9F1C27)
+    a.li("s2", iterations)
+    a.label("top")
+    xorshift(a, "s0", "t0")
+    a("andi", "a0", "s0", 1)
+    a("srli", "a1", "s0", 9)
+    a("andi", "a1", "a1", 1)
+    a("jal", "zero", "xor_pre")
+    a.align(64)
+    a.label("xor_pre")
+    a("addi", "a6", "a6", 1)
+    a("jal", "zero", "xor_a")
+    a.align(64)
+    a.label("xor_a")
+    for _ in range(7):
+        a("addi", "zero", "zero", 0)
+    a("bne", "a0", "zero", "xor_y")
+    a.label("xor_y")
+    for _ in range(7):
+        a("addi", "zero", "zero", 0)
+    a("bne", "a1", "zero", "xor_f")
+    a.label("xor_f")
+    a("xor", "a2", "a0", "a1")
+    a("jal", "zero", "xor_b")
+    a.align(32)
+    a.label("xor_b")
+    a.label("xor_z")
+    a("bne", "a2", "zero", "xor_zt")
+    a("addi", "a5", "a5", 1)
+    a.label("xor_zt")
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "top")
+    finish(a)
+    return a
+
+
 def sc_xor(iterations, pair):
     # Branch xor_z is taken when the newest outcomes of two random branches
     # differ, which no weighted sum of outcomes predicts. In the older form
@@ -973,6 +1014,7 @@ PROGRAMS = {
     "syn_loop_alias": lambda: loop_alias(24, 150),
     "syn_sc_xor_older": lambda: sc_xor(5000, False),
     "syn_sc_xor_pair": lambda: sc_xor(5000, True),
+    "syn_sc_xor_flat": lambda: sc_xor_flat(5000),
     "syn_sc_noise": lambda: sc_noise(8000),
 }
 
