@@ -135,8 +135,8 @@ Result                    Figure                                         Target
                           code and on a two-block loop in two halves,
                           at each level
 ``sc_xor.older.NEURAL``,  Mispredictions of a branch taken on the        At most 0.5
-``sc_xor.pair.NEURAL``    exclusive OR of two random branches, with the
-                          SC enabled over the same run with the SC
+``sc_xor.pair.NEURAL``,   exclusive OR of two random branches, with the
+``sc_xor.flat.NEURAL``    SC enabled over the same run with the SC
                           disabled
 ``sc_noise.NEURAL``       The same for a branch taken with probability   At most 1.05
                           205/256 whatever the history
