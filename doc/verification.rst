@@ -106,7 +106,7 @@ Test list
 =========
 
 ``make test`` runs the wrapper and unit testbenches, the register check and
-the reset testbench in parallel, then the 139 runs of the top-level suite.
+the reset testbench in parallel, then the 206 runs of the top-level suite.
 Each top-level run has a wall-clock limit of 900 s and a cycle watchdog that
 fails the run when no block retires for 10,000 cycles. A run listed in
 ``dv/tests/known_issues.txt`` with its reason is shown as failed-known and
