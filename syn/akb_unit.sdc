@@ -59,7 +59,9 @@ set hold_reset   20
 
 # Early and reference arrival per corner. The reference arrival of akb_ras
 # moved with its own row between two layouts (WC 134 and 149 ps, BC 81 and
-# 92 ps), so its row lies between the two and holds for either.
+# 92 ps), so its row lies between the two and holds for either. The row of
+# akb_sc lies between its first two layouts in the same way (WC 61.8 and
+# 72.5 ps, BC 35.3 and 43.0 ps).
 set clock_arrival [dict create]
 dict set clock_arrival akb_hist  {WC {313 319} BC {177 183}}
 dict set clock_arrival akb_ftq   {WC {230 245} BC {135 153}}
@@ -72,7 +74,7 @@ dict set clock_arrival akb_pipe  {WC {129 132} BC {73 78}}
 dict set clock_arrival akb_btb   {WC {92 132} BC {58 79}}
 dict set clock_arrival akb_ctl   {WC {67 68} BC {36 37}}
 dict set clock_arrival akb_ind   {WC {35 92} BC {22 47}}
-dict set clock_arrival akb_sc    {WC {92 93} BC {58 59}}
+dict set clock_arrival akb_sc    {WC {66 67} BC {39 39}}
 
 # Nets driven through logic from inputs: least path, inputs
 set hold_through [dict create]
@@ -330,11 +332,11 @@ dict set share akb_bfn   bfn_rd1_grant          0.65
 dict set share akb_bfn   bfn_w1d_rdata_tr       0.40
 
 # Driven by akb_sc
-dict set share akb_sc    sc_sign_p3             0.15
-dict set share akb_sc    sc_conf_p3             0.15
-dict set share akb_sc    sc_bias_rdata_tr       0.25
-dict set share akb_sc    sc_short_rdata_tr      0.25
-dict set share akb_sc    sc_long_rdata_tr       0.25
+dict set share akb_sc    sc_sign_p3             0.20
+dict set share akb_sc    sc_conf_p3             0.20
+dict set share akb_sc    sc_bias_rdata_tr       0.30
+dict set share akb_sc    sc_short_rdata_tr      0.30
+dict set share akb_sc    sc_long_rdata_tr       0.30
 dict set share akb_sc    sc_theta               0.20
 dict set share akb_sc    sc_tc                  0.25
 
