@@ -36,7 +36,7 @@ module akb_bfn_select (
   reg           bfn_early_dir;
   reg           bfn_sc_flip0;
   reg           bfn_sc_flip1;
-  reg           bfn_flip;
+  reg     [3:0] bfn_dir_by_sum;
   integer       slot;
 
   // ---------------------------------------------------------------------------
@@ -44,7 +44,9 @@ module akb_bfn_select (
   // ---------------------------------------------------------------------------
   // Everything but the sign and the low-confidence bit of the sum is known
   // early in P3, so the rules ahead of the neural rows and the SC changes for
-  // either sign are settled first. The late bits then pass one select.
+  // either sign are settled first. The direction is formed for each of the
+  // four values of the low-confidence bit and the sign, which then select it,
+  // so the two late bits of the sum pass one 4-to-1 select.
 
   always @(*) begin
     for (slot = 0; slot < SUMS; slot = slot + 1) begin
@@ -70,16 +72,20 @@ module akb_bfn_select (
       bfn_sc_flip0 = ctl_sc_en & sc_conf_p3[2*slot] & sc_sign_p3[2*slot];
       bfn_sc_flip1 = ctl_sc_en & sc_conf_p3[2*slot+1] & ~sc_sign_p3[2*slot+1];
 
-      bfn_flip = bfn_low_p3[slot] & (bfn_negative_p3[slot] ? bfn_sc_flip0 : bfn_sc_flip1);
-
-      bfn_dir_p3[slot] = bfn_use_neural ? (~bfn_negative_p3[slot] ^ bfn_flip) : bfn_early_dir;
+      // Index {low confidence, negative}
+      bfn_dir_by_sum[0] = bfn_use_neural | bfn_early_dir;
+      bfn_dir_by_sum[1] = ~bfn_use_neural & bfn_early_dir;
+      bfn_dir_by_sum[2] = bfn_use_neural ? ~bfn_sc_flip1 : bfn_early_dir;
+      bfn_dir_by_sum[3] = bfn_use_neural ? bfn_sc_flip0 : bfn_early_dir;
+      bfn_dir_p3[slot] = bfn_dir_by_sum[{bfn_low_p3[slot], bfn_negative_p3[slot]}];
 
       // Recorded SC bits of d
       bfn_scs_p3[slot] = bfn_non_biased &
           (bfn_negative_p3[slot] ? sc_sign_p3[2*slot] : sc_sign_p3[2*slot+1]);
       bfn_scc_p3[slot] = bfn_non_biased &
           (bfn_negative_p3[slot] ? sc_conf_p3[2*slot] : sc_conf_p3[2*slot+1]);
-      bfn_scf_p3[slot] = bfn_use_neural & bfn_flip;
+      bfn_scf_p3[slot] = bfn_use_neural & bfn_low_p3[slot] &
+          (bfn_negative_p3[slot] ? bfn_sc_flip0 : bfn_sc_flip1);
     end
   end
 
