@@ -755,10 +755,11 @@ grant only, because the next prediction read reloads the data register.
 
 The low-confidence test of akb_bfn adds the threshold, and its complement,
 to the carry-save pair of the sum with one more full-adder level, so the two
-sign bits of sum + threshold and sum - threshold - 1 come with the sign of
-the sum. Every row of the decision but the neural rows is settled from
-early inputs, as are the SC changes for either sign. The sign and the
-low-confidence bit then pass one select into ``bfn_dir_p3``.
+sign bits of sum + threshold and sum - threshold - 1 come one full-adder
+level after the sign of the sum. Every row of the decision but the neural
+rows is settled from early inputs, as are the SC changes for either sign, and
+the direction is formed for each of the four values of the sign and the
+low-confidence bit. These two bits then select it (``bfn_dir_p3``).
 
 Loop entry
 ----------
