@@ -94,9 +94,9 @@ module akb_ras_chk #(
       logic [1:0] go;
       logic slot;
       logic [CE_W-1:0] blk;
-      logic [35:0] s0;
-      logic [35:0] s1;
-      logic [35:0] pick;
+      logic [AKB_CS_W-1:0] s0;
+      logic [AKB_CS_W-1:0] s1;
+      logic [AKB_CS_W-1:0] pick;
 
       go = pipe_slot_valid_p1[2*lane+:2] & pipe_reach_p1[2*lane+:2] & pipe_taken_p1[2*lane+:2];
       slot = !go[0];
@@ -108,8 +108,8 @@ module akb_ras_chk #(
           + (pipe_slot_cmp_p1[2*lane+slot] ? 47'd1 : 47'd2);
 
       blk = pipe_blk_p3[lane*CE_W+:CE_W];
-      s0 = blk[AKB_CE_SLOT_LSB+:36];
-      s1 = blk[AKB_CE_SLOT_LSB+36+:36];
+      s0 = blk[AKB_CE_SLOT_LSB+:AKB_CS_W];
+      s1 = blk[AKB_CE_SLOT_LSB+AKB_CS_W+:AKB_CS_W];
       go = {s1[0] && s1[1] && s1[2], s0[0] && s0[1] && s0[2]};
       pick = go[0] ? s0 : s1;
       chk_p3_op[2*lane+:2] = chk_op(go != 2'b00, pick[AKB_CS_TYPE_LSB+:3]);
