@@ -1424,9 +1424,12 @@ these rows for the lanes of each retire (``hist_sc_short_rt``,
 its SC rows on the P1 read port together with its 2D rows and 1D words
 (Update buffer), so a job with SC work and no weight work also asks for that
 port. Such a lane leaves its bit of ``trn_bfn_w2d_rvalid`` clear, so that
-only its SC rows and the 1D words are read. akb_train keeps the SC rows read beside the 2D rows of
-its two read data sets and forwards the SC writes of a commit into the next
-job's rows as it does the 2D writes.
+only its SC rows and the 1D words are read. akb_train keeps the SC rows read
+beside the 2D rows of its two read data sets and forwards the SC writes of a
+commit into the next job's rows as it does the 2D writes. The counter steps
+are formed both on the rows a job holds in its set and on the rows arriving
+in the commit cycle, and the one the job uses is picked last. No step waits
+for the commit, which only enables the writes.
 
 At the commit, for each slot that trains the SC in the slot order of the
 job, with d the recorded neural direction (recorded sum >= 0) and t = +1 for

@@ -185,3 +185,6 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
 | `.ci/run` is not expected to finish within 120 minutes on 2 cores (`.ci/run` on b5fc3cc) | On 8 cores it took 56 min 47 s of wall time (lint 47 s, elab 2 s, test 2,231 s, coverage 5 s, formal 624 s, mutants 489 s) and 207 min of user and system time, while unit layouts, equivalence proofs and a second run of the proofs and mutants shared the machine (load average 10 to 25). That is near twice the half hour that the requirements aim at. Two cores cannot run 207 CPU minutes in under about 105 minutes, which leaves little margin under the limit. No 2-core run was made, and the suite, proofs and mutant runs were not cut to fit |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
+| The SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies keep the new outputs off the straight paths from the keys whose BC hold fails for `hist_w1d_row_p1` and `hist_w1d_row_rt`. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`) |
+| SC_RIGHT and SC_WRONG leave akb_train through logic from the retire inputs (`ftq_rt_valid`, `ftq_rt_outcome`, `ftq_rt_entry`) to `trn_events` | The PMU table counts them in the retire cycle. The hold budget of `trn_events` (`hold_after` in the unit constraints) was measured before these paths existed, so the router must pad them |
+| rtl/akb_hist.v has 793 lines, 617 of them logic and ports, past the split of about 600 lines that the house style asks for | The SC rows were put in their own file (akb_hist_sc.v), but its two instances, the key copies and the wider ports grew the file from 736 lines. It was not split further |
