@@ -1341,6 +1341,7 @@ void Env::try_force(const Probe& pr, const Model& model) {
         // A hart-mode write goes on through the change sequence
         if (opt_.force_apb_op.addr == 0x004 && (((opt_.force_apb_op.data >> 4) & 1) != (uint32_t)two_hart_now_)) {
             apb_queue_.back().what = "mode";
+            forced_mode_ = true;
             mode_target_ = !two_hart_now_;
             mode_phase_ = 1;
             mode_counted_ = true;
@@ -1896,7 +1897,8 @@ void Env::finish() {
     if (opt_.late_decode && res_.late_sent == 0) fail("no stale decode redirect reached the port");
     if (res_.interrupts < opt_.interrupts[0].size() + opt_.interrupts[1].size())
         fail("only " + std::to_string(res_.interrupts) + " interrupts were sent");
-    bool forced_mode = opt_.force_apb && opt_.force_apb_op.addr == 0x004 && opt_.force_redirects;
+    // A forced CTRL write counts as a hart-mode change only when it changes bit 4
+    bool forced_mode = forced_mode_;
     if (res_.mode_changes < opt_.mode_changes.size() + (forced_mode ? 1 : 0))
         fail("only " + std::to_string(res_.mode_changes) + " of " + std::to_string(opt_.mode_changes.size()) +
              " hart-mode changes completed");

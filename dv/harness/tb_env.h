@@ -490,6 +490,7 @@ private:
     // Directed cases
     uint64_t force_serial_ = 0;
     bool     force_inflight_ = false;
+    bool     forced_mode_ = false;     // the forced CTRL write changed the hart mode
     bool     step_retire_ = false;
     bool     parked_step_ = false;   // the one retire given to a parked restart block
     bool     park_step_now_ = false; // that retire must go out in the coming cycle
