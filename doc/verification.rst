@@ -880,6 +880,20 @@ Checks not run
 
 The list gives every check that failed, was not run or leaves a point open.
 
+* ``sc_xor.older.NEURAL`` and ``sc_xor.pair.NEURAL`` miss their limit of
+  0.5 and are known issues. The directions of their random branches change
+  the path history and the position counts that the 1D rows hash, so the
+  neural sum alone predicts much of the exclusive OR there.
+  ``sc_xor.flat.NEURAL`` keeps the branches out of the path.
+* The SC figures of the suite at NEURAL, and at LOOP with the SC disabled,
+  cover the first 30,000 instructions of each program only (Arkabutla-BPU
+  Top-Level Verification, Statistical corrector).
+* The hits of the SC cover points were not read, because ``make coverage``
+  was not run on the design with the SC.
+* The model reads SC_CHANGE as counted also for a slot that is not reached,
+  as the event's rule names no reach, while LOOP_OVERRIDE, worded alike, is
+  counted for reached slots only. The design agrees with the model, and the
+  specification does not settle it.
 * ``pair_indirect.LOOP`` and ``pair_indirect.BASE.seed54518`` reach their
   case on the threaded interpreter only with the seed they keep.
   ``pair_indirect.BASE`` reaches it on a directed loop of two indirect jumps.
