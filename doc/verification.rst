@@ -882,8 +882,9 @@ The list gives every check that failed, was not run or leaves a point open.
 
 * ``sc_xor.older.NEURAL`` and ``sc_xor.pair.NEURAL`` miss their limit of
   0.5 and are known issues. The directions of their random branches change
-  the path history and the position counts that the 1D rows hash, so the
-  neural sum alone predicts much of the exclusive OR there.
+  the path history that the 1D rows hash, and in the pair form also the
+  position count of X's stack entry, so the neural sum alone predicts much
+  of the exclusive OR there.
   ``sc_xor.flat.NEURAL`` keeps the branches out of the path.
 * The SC figures of the suite at NEURAL, and at LOOP with the SC disabled,
   cover the first 30,000 instructions of each program only (Arkabutla-BPU
