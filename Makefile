@@ -31,7 +31,7 @@ BUILDS       := full proof
 PARAMS_full  :=
 PARAMS_proof := FTQ_DEPTH=4 RS_DEPTH=4 SNAP_INTERVAL=2
 
-UNITS := akb_ctl akb_pipe akb_l0 akb_btb akb_bfn akb_loop akb_ind akb_ras \
+UNITS := akb_ctl akb_pipe akb_l0 akb_btb akb_bfn akb_sc akb_loop akb_ind akb_ras \
          akb_hist akb_ftq akb_train
 
 LIB_TB_DIR     := $(BUILD)/infra/test-lib
@@ -58,6 +58,7 @@ include dv/tb/train/train.mk
 include dv/tb/hist/hist.mk
 include dv/tb/ftq/ftq.mk
 include dv/tb/ctl/ctl.mk
+include dv/tb/sc/sc.mk
 
 .PHONY: all ci lint test test-dv test-lib test-lib-2state $(addprefix lint-,$(BUILDS)) lint-chk \
         coverage formal mutants
@@ -96,7 +97,7 @@ lint-chk:
 
 # Unit testbenches of the units that have their own, the reset testbench and
 # the register map check, longest first
-UNIT_TESTS := test-hist test-train test-bfn test-ftq test-ctl test-reset test-regs
+UNIT_TESTS := test-hist test-train test-bfn test-sc test-ftq test-ctl test-reset test-regs
 
 .PHONY: test-units test-dv-prep
 
@@ -116,7 +117,7 @@ test-units: $(UNIT_TESTS)
 $(UNIT_TESTS) test-lib-2state: | $(COV_DATA)/units
 
 $(COV_DATA)/units:
-	mkdir -p $(addprefix $(COV_DATA)/,lib bfn train hist ftq ctl) $@
+	mkdir -p $(addprefix $(COV_DATA)/,lib bfn sc train hist ftq ctl) $@
 
 test-dv-prep:
 	@test -f dv/dv.mk || { echo "test: dv/dv.mk is missing"; exit 1; }
@@ -155,7 +156,7 @@ coverage:
 	then echo "coverage: data of the last make test"; \
 	else $(MAKE) test || echo "coverage: make test failed, the figures cover what ran"; fi
 	python3 dv/coverage/coverage.py --data $(COV_DATA) --exclusions dv/coverage/exclusions.txt \
-	    --plan doc/verification.rst --out $(COV_DIR) --expect "lib dv bfn train hist ftq ctl"
+	    --plan doc/verification.rst --out $(COV_DIR) --expect "lib dv bfn sc train hist ftq ctl"
 
 # ----------------------------------------------------------------------------
 # Proofs and mutants

@@ -22,7 +22,7 @@ module akb_loop (
     input  wire [ 39:0] hist_loop_cnt_p2,
     input  wire [  1:0] pipe_cmt_valid,
     input  wire         pipe_cmt_hart,
-    input  wire [671:0] pipe_cmt_entry,
+    input  wire [683:0] pipe_cmt_entry,
     input  wire         trn_loop_valid,
     // The training chain reads its own copy of the oldest job, which the
     // bound checker compares with these

@@ -17,10 +17,11 @@ every missed target and open point.
                  |      |     |           |   (32)    (512x4)   (status,     |
                  |      |     +-- repair ->  akb_hist  akb_ras   weights,    |
                  |      |                    (H_spec,  (2x32)    sums)       |
-                 |      +---- retire ---->   H_final,  akb_ind   akb_loop    |
-                 |                           snapshots, (512)    (16x4)      |
-                 |  akb_train <------------  replica)                        |
-                 |  (16 jobs) -- writes --> btb, bfn, loop, ind              |
+                 |      +---- retire ---->   H_final,  akb_ind   akb_sc      |
+                 |                           snapshots, (512)    (SC tables, |
+                 |  akb_train <------------  replica)            SC sums)    |
+                 |  (16 jobs) -- writes --> btb, bfn, sc,        akb_loop    |
+                 |                          loop, ind            (16x4)      |
  APB4      <---->|  akb_ctl: registers, modes, drain, sweep, gating, PMU     |
                  +-----------------------------------------------------------+
 ```
@@ -37,6 +38,10 @@ every missed target and open point.
   2D weights for the 11 newest outcomes, 36 one-dimensional banks indexed by
   recency-stack depth with positional and folded path history, 7-bit weights,
   adaptive threshold, 48-term carry-save sum over two stages.
+- Statistical corrector beside the neural sum: bias, short-history and
+  long-history tables of 6-bit counters (12,288 bits in two halves), SC sums
+  formed in P2, and its own adaptive threshold. It reverts a neural direction
+  of low confidence where it is confident, and can be turned off in CTRL.
 - 2,048-entry 4-way BTB with far-region table, 32-entry L0, 64-entry loop
   predictor, 512-entry indirect predictor, 32-entry return stack per hart.
 - 48-entry FTQ, split 24 and 24 for two harts, with snapshot repair and a
@@ -84,7 +89,7 @@ built with Debian's `gcc-riscv64-unknown-elf` and
 ## 4. Unit layouts
 
 `make pnr` lays the design out unit by unit, because at some 590,000 cells
-it is too large for one layout run. Each of the eleven units under
+it is too large for one layout run. Each of the twelve units under
 `akb_top` is synthesized on its own into a flat netlist and then placed and
 routed on ASAP7 by the stock OpenROAD-flow-scripts flow with the router, at
 2.604 ns and at both corners (WC and BC). All units share `syn/config.mk`
@@ -181,3 +186,6 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
 | `.ci/run` is not expected to finish within 120 minutes on 2 cores (`.ci/run` on b5fc3cc) | On 8 cores it took 56 min 47 s of wall time (lint 47 s, elab 2 s, test 2,231 s, coverage 5 s, formal 624 s, mutants 489 s) and 207 min of user and system time, while unit layouts, equivalence proofs and a second run of the proofs and mutants shared the machine (load average 10 to 25). That is near twice the half hour that the requirements aim at. Two cores cannot run 207 CPU minutes in under about 105 minutes, which leaves little margin under the limit. No 2-core run was made, and the suite, proofs and mutant runs were not cut to fit |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
+| The SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies keep the new outputs off the straight paths from the keys whose BC hold fails for `hist_w1d_row_p1` and `hist_w1d_row_rt`. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`) |
+| SC_RIGHT and SC_WRONG leave akb_train through logic from the retire inputs (`ftq_rt_valid`, `ftq_rt_outcome`, `ftq_rt_entry`) to `trn_events` | The PMU table counts them in the retire cycle. The hold budget of `trn_events` (`hold_after` in the unit constraints) was measured before these paths existed, so the router must pad them |
+| rtl/akb_hist.v has 793 lines, 617 of them logic and ports, past the split of about 600 lines that the house style asks for | The SC rows were put in their own file (akb_hist_sc.v), but its two instances, the key copies and the wider ports grew the file from 736 lines. It was not split further |
