@@ -23,7 +23,7 @@ module akb_loop_look (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  1:0] pipe_cmt_valid,
     input  wire         pipe_cmt_hart,
-    input  wire [671:0] pipe_cmt_entry,
+    input  wire [683:0] pipe_cmt_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     // Table flops and the pending write over them
     input  wire [ 63:0] loop_valid,
