@@ -661,6 +661,12 @@ On the release commit, ``make mutants`` in the run of ``.ci/run`` killed
 all 30 rows in the count, with none waived, in 770 s of wall time on eight
 cores.
 
+The split of akb_loop into its table, lookup and training files moved M41
+to line 354 of ``akb_loop_table.v``, with its old and new text as drawn.
+On 9f2dc2c, ``dv/mutants/run.py --ids M41`` passed the unmutated cut run
+and killed M41 by an assertion after cycle 7 of ``quicksort.LOOP``, as
+before the split.
+
 Layout
 ======
 

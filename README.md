@@ -161,6 +161,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The ghost queue of the training checker identifies a job by the block PCs of its lanes | Two jobs of one hart with the same PCs in swapped order would pass `ap_job_order` and `ap_job_pair` |
 | The loop sets and tags of akb_loop are hashed with the key of the cycle before the commit | They equal those of the commit only because a key changes at the end of a drain, after a cycle in which no job is held or built. The loop checker asserts that no key changes in a cycle with a loop commit (`ap_train_key`) |
 | The loop table is written one cycle after its training commit, from a pending write that the P2 compare and the next job read under the table | The flags that say which entries of the next readers the pending write holds are worked out at the commit, so they are exact only while the table clock runs in the cycle after a commit. It does, because the drain that leaves LOOP level ends only with the update buffer empty. The loop checker asserts it (`ap_pend_clock`) and compares the table under the pending write with a shadow table written at the commit in every cycle (`ap_view_table`, `ap_look_view`, `ap_base_view`) |
+| The ports of akb_loop and of its table, lookup and training modules give their widths as numbers, as the other unit ports do | A change of a loop size in the shared include file must be repeated in these port lists by hand |
 | The first-hit filter of a pair between two slots of one block is reached by no run | The loop set hashes the slot offset, so two slots of one block never share a set and only a slot of B can be filtered by one of A. `loop_alias.pair` and `loop_alias.2h.keyed` reach that case. The filter within one block is checked only by a model unit test on a block built by hand |
 | The harness bound on the wait of an A-alone job (`--orphan-bound`) can no longer fail | It counts the cycles in which the model's count of retire jobs moved into the skid register rises, which happens at most once per discard. The two-cycle bound is checked by the model, which fails a run with a later job, and by the training checker (`make test`, `held_part_busy_retire.2h`) |
 | A-alone jobs of both harts in one cycle are reached by no top-level run (`orphan_both`) | A flush-all is an execute redirect, and the execute port carries one per cycle, so both parts are never discarded in one cycle at the ports. The design handles the case (hart 0 in the discard cycle, hart 1 in the next), and only the training testbench and proof drive it |
