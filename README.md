@@ -169,6 +169,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The loop sets and tags of akb_loop are hashed with the key of the cycle before the commit | They equal those of the commit only because a key changes at the end of a drain, after a cycle in which no job is held or built. The loop checker asserts that no key changes in a cycle with a loop commit (`ap_train_key`) |
 | The loop table is written one cycle after its training commit, from a pending write that the P2 compare and the next job read under the table | The flags that say which entries of the next readers the pending write holds are worked out at the commit, so they are exact only while the table clock runs in the cycle after a commit. It does, because the drain that leaves LOOP level ends only with the update buffer empty. The loop checker asserts it (`ap_pend_clock`) and compares the table under the pending write with a shadow table written at the commit in every cycle (`ap_view_table`, `ap_look_view`, `ap_base_view`) |
 | The after-next valid register of the L0 (`l0_an_valid_q`) lags the clears of the last update by one cycle | The P0 lookup and the next update read `l0_an_live`, which applies the pending clears (`l0_an_clr0_q`, `l0_an_clr1_q` and their keep flags). A new reader of `l0_an_valid_q` would see bits that an update has cleared. The L0 checker compares `l0_an_live` in every cycle with bits written by the four steps in their order (`ap_an_live`). That reference takes the keep flags and written entries from the design, so the keep decision itself is checked only by the model at the ports |
+| The ports of akb_loop and of its table, lookup and training modules give their widths as numbers, as the other unit ports do | A change of a loop size in the shared include file must be repeated in these port lists by hand |
 | The first-hit filter of a pair between two slots of one block is reached by no run | The loop set hashes the slot offset, so two slots of one block never share a set and only a slot of B can be filtered by one of A. `loop_alias.pair` and `loop_alias.2h.keyed` reach that case. The filter within one block is checked only by a model unit test on a block built by hand |
 | A-alone jobs of both harts in one cycle are reached by no top-level run (`orphan_both`) | A flush-all is an execute redirect, and the execute port carries one per cycle, so both parts are never discarded in one cycle at the ports. The design handles the case (hart 0 in the discard cycle, hart 1 in the next), and only the training testbench and proof drive it |
 | The bound from the discard of a held part to its job is timed at the ports (`--orphan-bound`, `held_part_busy_retire.2h`) | No probe point gives the discard or the creation of a job, so the harness takes the discard as the cycle after the flush-all and the creation as the JOB_CREATED pulse less three cycles, as the microarchitecture gives them. In this run, `flushall_held_first.*` and `pair_meet.flush` no held part formed a job of its own, because its block had trained already, so the three parts of the run are timed only through the retire job that each moved into the skid register |
