@@ -659,11 +659,13 @@ from the block PCs. A pair reads its SC rows in P1 when it reads its weights
 arrives in P2. If P3 changes a direction of A, B is discarded by the P3
 check, so B's rows never outlive the history they came from.
 
-Because A's P1 directions arrive late, akb_hist forms B's rows for each of
-the four reach patterns of A's slots with zero directions shifted in, picks
-one by the reach bits and then adds the directions, which enter at most the
-two newest history bits. This holds because the rows are linear in the
-history. The SC rows, in P1 and at retire, hash registered copies of KEY0
+Because A's reach bits, slot types, offsets and P1 directions arrive late,
+akb_hist forms B's rows as the XOR of B's 2D row, a global part, a path part
+and the bits that A shifts in. The global part is formed from the registered
+history for each pattern of A's slots that shift an outcome and the path part
+for each pattern of A's reached slots, with zeros shifted in, and the late
+bits only pick the parts and give the at most two new outcomes and two new
+path bit pairs. This holds because the rows are linear in the history. The SC rows, in P1 and at retire, hash registered copies of KEY0
 and KEY1. The copies equal the keys for every non-blank block and every
 retire of one, because a key changes only at the end of a drain, and the
 checker of akb_hist asserts it.

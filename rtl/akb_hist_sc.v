@@ -36,7 +36,7 @@ module akb_hist_sc (
   localparam integer ROW_W = AKB_SC_ROW_W;
   localparam integer GH_W = AKB_GHIST_W;
   localparam integer PATH_W = AKB_PATH_W;
-  localparam integer REACH_N = 4;
+  localparam integer PATTERN_N = 4;
 
   // ==========================================================================
   // Rows of A
@@ -49,62 +49,63 @@ module akb_hist_sc (
   wire [ROW_W-1:0] hist_long_a = akb_sc_long_row(hist_row_a, hist_ghist, hist_path);
 
   // ==========================================================================
-  // Rows of B per reach pattern of A
+  // Parts of B's rows per shift pattern of A
   // ==========================================================================
 
-  // Each pattern shifts zeros in for the directions of A's conditional
-  // slots. The directions arrive last, so they are added to the picked row
-  // afterwards, which the rows allow because they are linear in the history.
-  wire [REACH_N*ROW_W-1:0] hist_short_base;
-  wire [REACH_N*ROW_W-1:0] hist_long_base;
+  // The rows are linear in the history, so B's rows are the XOR of a global
+  // part picked by the slots of A that shift an outcome, a path part picked
+  // by the slots of A that are reached, and the bits that A shifts in. Reach,
+  // types, offsets and directions all come late in P1, so every part is
+  // formed from the registered history ahead of them, and only the picks and
+  // the XOR of the new bits follow them.
+  wire [PATTERN_N*ROW_W-1:0] hist_short_part;
+  wire [PATTERN_N*ROW_W-1:0] hist_ghist_part;
+  wire [PATTERN_N*ROW_W-1:0] hist_path_part;
 
-  genvar reach;
+  genvar pattern;
   generate
-    for (reach = 0; reach < REACH_N; reach = reach + 1) begin : g_reach
-      localparam [1:0] PATTERN = reach;
+    for (pattern = 0; pattern < PATTERN_N; pattern = pattern + 1) begin : g_pattern
+      // Slots that shift, one bit each
+      localparam integer SHIFT_N = (pattern % 2) + (pattern / 2);
 
-      reg     [  GH_W-1:0] hist_ghist_b;
-      reg     [PATH_W-1:0] hist_path_b;
-      integer              slot;
+      wire [  GH_W-1:0] hist_ghist_b = hist_ghist << SHIFT_N;
+      wire [PATH_W-1:0] hist_path_b = hist_path << (2 * SHIFT_N);
 
-      always @* begin
-        hist_ghist_b = hist_ghist;
-        hist_path_b  = hist_path;
-        for (slot = 0; slot < AKB_SLOTS; slot = slot + 1) begin
-          if (PATTERN[slot]) begin
-            if (hist_a_cond[slot]) begin
-              hist_ghist_b = {hist_ghist_b[GH_W-2:0], 1'b0};
-            end
-            hist_path_b = {hist_path_b[PATH_W-3:0], hist_a_pbits[slot*2+:2]};
-          end
-        end
-      end
-
-      assign hist_short_base[reach*ROW_W+:ROW_W] = akb_sc_short_row(hist_row_b, hist_ghist_b);
-      assign hist_long_base[reach*ROW_W+:ROW_W] = akb_sc_long_row(
-          hist_row_b, hist_ghist_b, hist_path_b
+      assign hist_short_part[pattern*ROW_W+:ROW_W] = akb_sc_short_row({ROW_W{1'b0}}, hist_ghist_b);
+      assign hist_ghist_part[pattern*ROW_W+:ROW_W] = akb_sc_long_row(
+          {ROW_W{1'b0}}, hist_ghist_b, {PATH_W{1'b0}}
+      );
+      assign hist_path_part[pattern*ROW_W+:ROW_W] = akb_sc_long_row(
+          {ROW_W{1'b0}}, {GH_W{1'b0}}, hist_path_b
       );
     end
   endgenerate
 
   // ==========================================================================
-  // Late directions
+  // Late bits of A
   // ==========================================================================
 
   wire [1:0] hist_shift = hist_a_reach & hist_a_cond;
 
-  // Newest outcome in bit 0
+  // Newest outcome and newest path bits at the bottom
   wire [1:0] hist_new_bits = {
     hist_shift[0] & hist_shift[1] & hist_a_taken[0],
     hist_shift[1] ? hist_a_taken[1] : (hist_shift[0] & hist_a_taken[0])
   };
+  wire [3:0] hist_new_pbits = {
+    {2{hist_a_reach[0] & hist_a_reach[1]}} & hist_a_pbits[1:0],
+    hist_a_reach[1] ? hist_a_pbits[3:2] : ({2{hist_a_reach[0]}} & hist_a_pbits[1:0])
+  };
   wire [GH_W-1:0] hist_new_ghist = {{(GH_W - 2) {1'b0}}, hist_new_bits};
+  wire [PATH_W-1:0] hist_new_path = {{(PATH_W - 4) {1'b0}}, hist_new_pbits};
 
   wire [ROW_W-1:0] hist_short_new = akb_sc_short_row({ROW_W{1'b0}}, hist_new_ghist);
-  wire [ROW_W-1:0] hist_long_new = akb_sc_long_row({ROW_W{1'b0}}, hist_new_ghist, {PATH_W{1'b0}});
+  wire [ROW_W-1:0] hist_long_new = akb_sc_long_row({ROW_W{1'b0}}, hist_new_ghist, hist_new_path);
 
-  wire [ROW_W-1:0] hist_short_b = hist_short_base[hist_a_reach*ROW_W+:ROW_W] ^ hist_short_new;
-  wire [ROW_W-1:0] hist_long_b = hist_long_base[hist_a_reach*ROW_W+:ROW_W] ^ hist_long_new;
+  wire [ROW_W-1:0] hist_short_b = hist_row_b ^ hist_short_part[hist_shift*ROW_W+:ROW_W]
+      ^ hist_short_new;
+  wire [ROW_W-1:0] hist_long_b = hist_row_b ^ hist_ghist_part[hist_shift*ROW_W+:ROW_W]
+      ^ hist_path_part[hist_a_reach*ROW_W+:ROW_W] ^ hist_long_new;
 
   assign hist_sc_short = {hist_short_b, hist_short_a};
   assign hist_sc_long  = {hist_long_b, hist_long_a};
