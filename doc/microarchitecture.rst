@@ -665,10 +665,11 @@ and the bits that A shifts in. The global part is formed from the registered
 history for each pattern of A's slots that shift an outcome and the path part
 for each pattern of A's reached slots, with zeros shifted in, and the late
 bits only pick the parts and give the at most two new outcomes and two new
-path bit pairs. This holds because the rows are linear in the history. The SC rows, in P1 and at retire, hash registered copies of KEY0
-and KEY1. The copies equal the keys for every non-blank block and every
-retire of one, because a key changes only at the end of a drain, and the
-checker of akb_hist asserts it.
+path bit pairs. This holds because the rows are linear in the history. Every row that akb_hist hashes, the 1D rows and the SC rows in P1
+and at retire, takes registered copies of KEY0 and KEY1, so that no path
+runs from a key input to an output. The copies equal the keys for every
+non-blank block and every retire of one, because a key changes only at the
+end of a drain, and the checker of akb_hist asserts it.
 
 For slot s and neural direction d the SC sum is
 

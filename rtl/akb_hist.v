@@ -129,11 +129,32 @@ module akb_hist #(
   reg [AKB_HARTS*CNT_ALL-1:0] hist_rep_cnt_q;
 
   // ==========================================================================
+  // Key copies
+  // ==========================================================================
+
+  // Every row hashes registered copies of the keys, so that no path runs
+  // from the key inputs to an output, whose hold at BC failed. A key changes
+  // only at the end of a drain, so no non-blank block and no retire of one
+  // meets a stale copy, which the checker asserts.
+  reg [AKB_KEY_W-1:0] hist_key0_q;
+  reg [AKB_KEY_W-1:0] hist_key1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_key0_q <= {AKB_KEY_W{1'b0}};
+      hist_key1_q <= {AKB_KEY_W{1'b0}};
+    end else begin
+      hist_key0_q <= ctl_key0;
+      hist_key1_q <= ctl_key1;
+    end
+  end
+
+  // ==========================================================================
   // P1 update and hashes
   // ==========================================================================
 
   wire [HST_W-1:0] hist_spec_p1 = pipe_hart_p1 ? hist_spec_q[HST_W+:HST_W] : hist_spec_q[0+:HST_W];
-  wire [31:0] hist_key_p1 = pipe_hart_p1 ? ctl_key1 : ctl_key0;
+  wire [31:0] hist_key_p1 = pipe_hart_p1 ? hist_key1_q : hist_key0_q;
 
   wire [PAIR_SLOTS-1:0] hist_reach_p1 = pipe_slot_valid_p1 & pipe_reach_p1
       & {{2{pipe_valid_p1[1]}}, {2{pipe_valid_p1[0]}}};
@@ -210,26 +231,6 @@ module akb_hist #(
   // Corrector rows
   // ==========================================================================
 
-  // The corrector rows hash registered copies of the keys, so that no path
-  // runs from the key inputs to their outputs, as it does to the 1D rows,
-  // whose hold at BC fails. A key changes only at the end of a drain, so no
-  // non-blank block and no retire of one meets a stale copy, which the
-  // checker asserts.
-  reg [AKB_KEY_W-1:0] hist_key0_q;
-  reg [AKB_KEY_W-1:0] hist_key1_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hist_key0_q <= {AKB_KEY_W{1'b0}};
-      hist_key1_q <= {AKB_KEY_W{1'b0}};
-    end else begin
-      hist_key0_q <= ctl_key0;
-      hist_key1_q <= ctl_key1;
-    end
-  end
-
-  wire [AKB_KEY_W-1:0] hist_sc_key_p1 = pipe_hart_p1 ? hist_key1_q : hist_key0_q;
-
   // B's rows take the history after A's P1 update
   akb_hist_sc u_sc_p1 (
       .hist_ghist   (hist_spec_p1[AKB_HST_GHIST_LSB+:AKB_GHIST_W]),
@@ -239,7 +240,7 @@ module akb_hist #(
       .hist_a_taken (pipe_taken_p1[0+:2]),
       .hist_a_pbits (hist_pbits_p1[0+:4]),
       .hist_pc      (pipe_pc_p1),
-      .hist_key     (hist_sc_key_p1),
+      .hist_key     (hist_key_p1),
       .hist_hart    (pipe_hart_p1),
       .hist_sc_short(hist_sc_short_p1),
       .hist_sc_long (hist_sc_long_p1)
@@ -371,7 +372,7 @@ module akb_hist #(
   wire [HST_W-1:0] hist_rep_rt = ftq_rt_hart ? hist_rep_q[HST_W+:HST_W] : hist_rep_q[0+:HST_W];
   wire [CNT_ALL-1:0] hist_rep_cnt_rt = ftq_rt_hart ?
       hist_rep_cnt_q[CNT_ALL+:CNT_ALL] : hist_rep_cnt_q[0+:CNT_ALL];
-  wire [31:0] hist_key_rt = ftq_rt_hart ? ctl_key1 : ctl_key0;
+  wire [31:0] hist_key_rt = ftq_rt_hart ? hist_key1_q : hist_key0_q;
 
   // Retire outcomes are the directions, and only resolved branches take part
   wire [PAIR_SLOTS-1:0] hist_reach_rt;
@@ -400,8 +401,6 @@ module akb_hist #(
   );
 
   // Lane 1 rows take the replica after lane 0's update
-  wire [AKB_KEY_W-1:0] hist_sc_key_rt = ftq_rt_hart ? hist_key1_q : hist_key0_q;
-
   akb_hist_sc u_sc_rt (
       .hist_ghist   (hist_rep_rt[AKB_HST_GHIST_LSB+:AKB_GHIST_W]),
       .hist_path    (hist_rep_rt[AKB_HST_PATH_LSB+:AKB_PATH_W]),
@@ -410,7 +409,7 @@ module akb_hist #(
       .hist_a_taken (hist_taken_rt[0+:2]),
       .hist_a_pbits (hist_ce_pbits[SRC_RT*PAIR_SLOTS*2+:4]),
       .hist_pc      ({ftq_rt_entry[CE_W+AKB_CE_PC_LSB+:PC_W], ftq_rt_entry[AKB_CE_PC_LSB+:PC_W]}),
-      .hist_key     (hist_sc_key_rt),
+      .hist_key     (hist_key_rt),
       .hist_hart    (ftq_rt_hart),
       .hist_sc_short(hist_sc_short_rt),
       .hist_sc_long (hist_sc_long_rt)

@@ -165,7 +165,7 @@ module akb_hist_chk #(
   assert property (pipe_valid_p1[1] |-> pipe_valid_p1[0])
   else $error("P1 lane 1 valid without lane 0");
 
-  // The corrector rows hash registered keys, which must equal the keys in
+  // The 1D and SC rows hash registered keys, which must equal the keys in
   // force whenever a non-blank block or its retire is hashed
   ap_sc_key_p1 :
   assert property (pipe_valid_p1[0] && !pipe_blank_p1

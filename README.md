@@ -185,7 +185,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
 | `.ci/run` is not expected to finish within 120 minutes on 2 cores (`.ci/run` on b5fc3cc) | On 8 cores it took 56 min 47 s of wall time (lint 47 s, elab 2 s, test 2,231 s, coverage 5 s, formal 624 s, mutants 489 s) and 207 min of user and system time, while unit layouts, equivalence proofs and a second run of the proofs and mutants shared the machine (load average 10 to 25). That is near twice the half hour that the requirements aim at. Two cores cannot run 207 CPU minutes in under about 105 minutes, which leaves little margin under the limit. No 2-core run was made, and the suite, proofs and mutant runs were not cut to fit |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
-| The SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies keep the new outputs off the straight paths from the keys whose BC hold fails for `hist_w1d_row_p1` and `hist_w1d_row_rt`. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`) |
+| The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). No layout of akb_hist has been made with them |
 | SC_RIGHT and SC_WRONG leave akb_train through logic from the retire inputs (`ftq_rt_valid`, `ftq_rt_outcome`, `ftq_rt_entry`) to `trn_events` | The PMU table counts them in the retire cycle. The hold budget of `trn_events` (`hold_after` in the unit constraints) was measured before these paths existed, so the router must pad them |
 | The unit synthesis of akb_hist misses 2.604 ns by 114 ps by its layout estimate, on `pipe_slot_type_p1` to `hist_sc_long_p1` (`make pnr-synth-akb_hist`) | B's SC rows depend on A's P1 slot types, offsets, reach bits and directions, which arrive at 0.55 to 0.60 of the cycle, and must leave akb_hist at 0.68. Parts of the registered history are picked by those bits and XORed with the new bits. A first form that picked whole rows by the reach bits missed by 91 ps. A larger share of the cycle for `hist_sc_*_p1` was asked of akb_sc and not made |
 | `make synth` has failing paths that start in akb_train: `trn_pend_rd_q` to the SC read registers of akb_sc (-87.6 ps) and the BTB rule of a new job to the loop compares of akb_loop (-49.9 ps) | akb_train alone meets its budgets (`make pnr-synth-akb_train`, 1 ps to spare by the layout estimate), so the SC read misses in the part of akb_sc, which reads its flop tables in the grant cycle. The loop path existed before the SC, which adds one input from registers to the OR of a new job's work on it. The worst path of the run (-132.7 ps) lies in akb_ras |
