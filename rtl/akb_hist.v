@@ -37,6 +37,8 @@ module akb_hist #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [683:0] pipe_blk_p3,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  1:0] pipe_park_valid,
+    input wire [  1:0] pipe_park_load,
     input wire [  1:0] pipe_cmt_valid,
     input wire         pipe_cmt_hart,
     input wire [ 11:0] pipe_cmt_idx,
@@ -515,33 +517,77 @@ module akb_hist #(
   // Commit bus and snapshots
   // ==========================================================================
 
-  // The commit bus zeroes lane 1 unless it commits, so the pair's result
-  // needs no late pick by the lane 1 commit valid
-  wire [PAIR_SLOTS-1:0] hist_reach_cmt = hist_ce_valid[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]
-      & hist_ce_reach[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS];
-
-  // The lane 1 commit valid comes from the P3 check of A, late in the cycle.
-  // The pair's H_final update therefore takes lane 1 from the P3 block, which
-  // is lane 1 whenever lane 1 commits, and the commit valid picks between
-  // that result and lane 0's alone.
+  // Lane 0 of a commit comes from P3 or from a park register, and which one
+  // is known only late, from the FTQ room and the redirects. Each hart's
+  // updates therefore take lane 0 from a source picked by its registered park
+  // valid. A full park register holds the only block of its hart in flight,
+  // so the hart commits from it while it is full and from P3 otherwise.
+  // Lane 1 commits only from P3, and the late lane 1 commit valid picks
+  // between the pair's result and lane 0's alone.
   localparam integer LANE1 = AKB_SLOTS;
-  wire [PAIR_SLOTS-1:0] hist_reach_pair_cmt = {hist_reach_p3[LANE1+:2], hist_reach_cmt[0+:2]};
-  wire [PAIR_SLOTS-1:0] hist_cond_cmt = {
-    hist_ce_cond[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_ce_cond[SRC_CMT*PAIR_SLOTS+:2]
-  };
-  wire [PAIR_SLOTS-1:0] hist_taken_cmt = {
-    hist_ce_taken[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_ce_taken[SRC_CMT*PAIR_SLOTS+:2]
-  };
-  wire [PAIR_SLOTS-1:0] hist_nb_cmt = {
-    hist_ce_nb[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_ce_nb[SRC_CMT*PAIR_SLOTS+:2]
-  };
-  wire [PAIR_SLOTS*TAG_W-1:0] hist_tag_cmt = {
-    hist_ce_tag[(SRC_P3*PAIR_SLOTS+LANE1)*TAG_W+:2*TAG_W],
-    hist_ce_tag[SRC_CMT*PAIR_SLOTS*TAG_W+:2*TAG_W]
-  };
-  wire [PAIR_SLOTS*2-1:0] hist_pbits_cmt = {
-    hist_ce_pbits[(SRC_P3*PAIR_SLOTS+LANE1)*2+:4], hist_ce_pbits[SRC_CMT*PAIR_SLOTS*2+:4]
-  };
+
+  reg [AKB_HARTS*AKB_SLOTS-1:0] hist_park_reach_q;
+  reg [AKB_HARTS*AKB_SLOTS-1:0] hist_park_cond_q;
+  reg [AKB_HARTS*AKB_SLOTS-1:0] hist_park_taken_q;
+  reg [AKB_HARTS*AKB_SLOTS-1:0] hist_park_nb_q;
+  reg [AKB_HARTS*AKB_SLOTS*TAG_W-1:0] hist_park_tag_q;
+  reg [AKB_HARTS*AKB_SLOTS*2-1:0] hist_park_pbits_q;
+  reg [AKB_HARTS*AKB_SLOTS-1:0] hist_park_lhit_q;
+  reg [AKB_HARTS*AKB_SLOTS-1:0] hist_park_ldir_q;
+  reg [AKB_HARTS*AKB_SLOTS*ID_W-1:0] hist_park_lid_q;
+
+  wire [AKB_HARTS*AKB_SLOTS-1:0] hist_own_reach;
+  wire [AKB_HARTS*AKB_SLOTS-1:0] hist_own_cond;
+  wire [AKB_HARTS*AKB_SLOTS-1:0] hist_own_taken;
+  wire [AKB_HARTS*AKB_SLOTS-1:0] hist_own_nb;
+  wire [AKB_HARTS*AKB_SLOTS*TAG_W-1:0] hist_own_tag;
+  wire [AKB_HARTS*AKB_SLOTS*2-1:0] hist_own_pbits;
+  wire [AKB_HARTS*AKB_SLOTS-1:0] hist_own_lhit;
+  wire [AKB_HARTS*AKB_SLOTS-1:0] hist_own_ldir;
+  wire [AKB_HARTS*AKB_SLOTS*ID_W-1:0] hist_own_lid;
+
+  genvar park;
+  generate
+    for (park = 0; park < AKB_HARTS; park = park + 1) begin : g_park
+
+      // Park copy of the P3 lane 0 fields
+      always @(posedge clk) begin
+        if (pipe_park_load[park]) begin
+          hist_park_reach_q[park*2+:2]           <= hist_reach_p3[0+:2];
+          hist_park_cond_q[park*2+:2]            <= hist_ce_cond[SRC_P3*PAIR_SLOTS+:2];
+          hist_park_taken_q[park*2+:2]           <= hist_ce_taken[SRC_P3*PAIR_SLOTS+:2];
+          hist_park_nb_q[park*2+:2]              <= hist_ce_nb[SRC_P3*PAIR_SLOTS+:2];
+          hist_park_tag_q[park*2*TAG_W+:2*TAG_W] <= hist_ce_tag[SRC_P3*PAIR_SLOTS*TAG_W+:2*TAG_W];
+          hist_park_pbits_q[park*4+:4]           <= hist_ce_pbits[SRC_P3*PAIR_SLOTS*2+:4];
+          hist_park_lhit_q[park*2+:2]            <= hist_ce_lhit[SRC_P3*PAIR_SLOTS+:2];
+          hist_park_ldir_q[park*2+:2]            <= hist_ce_ldir[SRC_P3*PAIR_SLOTS+:2];
+          hist_park_lid_q[park*2*ID_W+:2*ID_W]   <= hist_ce_lid[SRC_P3*PAIR_SLOTS*ID_W+:2*ID_W];
+        end
+      end
+
+      // Lane 0 source of the hart
+      wire hist_from_park = pipe_park_valid[park];
+
+      assign hist_own_reach[park*2+:2] = hist_from_park ?
+          hist_park_reach_q[park*2+:2] : hist_reach_p3[0+:2];
+      assign hist_own_cond[park*2+:2] = hist_from_park ?
+          hist_park_cond_q[park*2+:2] : hist_ce_cond[SRC_P3*PAIR_SLOTS+:2];
+      assign hist_own_taken[park*2+:2] = hist_from_park ?
+          hist_park_taken_q[park*2+:2] : hist_ce_taken[SRC_P3*PAIR_SLOTS+:2];
+      assign hist_own_nb[park*2+:2] = hist_from_park ?
+          hist_park_nb_q[park*2+:2] : hist_ce_nb[SRC_P3*PAIR_SLOTS+:2];
+      assign hist_own_tag[park*2*TAG_W+:2*TAG_W] = hist_from_park ?
+          hist_park_tag_q[park*2*TAG_W+:2*TAG_W] : hist_ce_tag[SRC_P3*PAIR_SLOTS*TAG_W+:2*TAG_W];
+      assign hist_own_pbits[park*4+:4] = hist_from_park ?
+          hist_park_pbits_q[park*4+:4] : hist_ce_pbits[SRC_P3*PAIR_SLOTS*2+:4];
+      assign hist_own_lhit[park*2+:2] = hist_from_park ?
+          hist_park_lhit_q[park*2+:2] : hist_ce_lhit[SRC_P3*PAIR_SLOTS+:2];
+      assign hist_own_ldir[park*2+:2] = hist_from_park ?
+          hist_park_ldir_q[park*2+:2] : hist_ce_ldir[SRC_P3*PAIR_SLOTS+:2];
+      assign hist_own_lid[park*2*ID_W+:2*ID_W] = hist_from_park ?
+          hist_park_lid_q[park*2*ID_W+:2*ID_W] : hist_ce_lid[SRC_P3*PAIR_SLOTS*ID_W+:2*ID_W];
+    end
+  endgenerate
 
   wire [HST_W-1:0] hist_final_cmt = pipe_cmt_hart ?
       hist_final_q[HST_W+:HST_W] : hist_final_q[0+:HST_W];
@@ -599,17 +645,30 @@ module akb_hist #(
       wire [HST_W-1:0] hist_rep_upd_rt;
       wire [CNT_ALL-1:0] hist_rep_cnt_upd_rt;
 
+      wire [AKB_SLOTS-1:0] hist_a_reach = hist_own_reach[hart*2+:2];
+      wire [AKB_SLOTS-1:0] hist_a_cond = hist_own_cond[hart*2+:2];
+      wire [AKB_SLOTS-1:0] hist_a_taken = hist_own_taken[hart*2+:2];
+      wire [AKB_SLOTS-1:0] hist_a_nb = hist_own_nb[hart*2+:2];
+      wire [AKB_SLOTS*TAG_W-1:0] hist_a_tag = hist_own_tag[hart*2*TAG_W+:2*TAG_W];
+      wire [AKB_SLOTS*2-1:0] hist_a_pbits = hist_own_pbits[hart*4+:4];
+      wire [AKB_SLOTS-1:0] hist_a_lhit = hist_own_lhit[hart*2+:2];
+      wire [AKB_SLOTS-1:0] hist_a_ldir = hist_own_ldir[hart*2+:2];
+      wire [AKB_SLOTS*ID_W-1:0] hist_a_lid = hist_own_lid[hart*2*ID_W+:2*ID_W];
+
+      wire [AKB_SLOTS-1:0] hist_b_reach = hist_reach_p3[LANE1+:2];
+      wire [AKB_SLOTS-1:0] hist_b_taken = hist_ce_taken[SRC_P3*PAIR_SLOTS+LANE1+:2];
+
       akb_hist_update #(
           .RS_DEPTH(RS_DEPTH),
           .SLOTS   (PAIR_SLOTS)
       ) u_update_cmt (
           .hist_in        (hist_final_cur),
-          .hist_slot_reach(hist_reach_pair_cmt),
-          .hist_slot_cond (hist_cond_cmt),
-          .hist_slot_taken(hist_taken_cmt),
-          .hist_slot_nb   (hist_nb_cmt),
-          .hist_slot_tag  (hist_tag_cmt),
-          .hist_slot_path (hist_pbits_cmt),
+          .hist_slot_reach({hist_b_reach, hist_a_reach}),
+          .hist_slot_cond ({hist_ce_cond[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_a_cond}),
+          .hist_slot_taken({hist_b_taken, hist_a_taken}),
+          .hist_slot_nb   ({hist_ce_nb[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_a_nb}),
+          .hist_slot_tag  ({hist_ce_tag[(SRC_P3*PAIR_SLOTS+LANE1)*TAG_W+:2*TAG_W], hist_a_tag}),
+          .hist_slot_path ({hist_ce_pbits[(SRC_P3*PAIR_SLOTS+LANE1)*2+:4], hist_a_pbits}),
           .hist_out       (hist_final_pair_cmt)
       );
 
@@ -617,10 +676,12 @@ module akb_hist #(
           .SLOTS(PAIR_SLOTS)
       ) u_loop_cmt (
           .hist_cnt_in(hist_final_cnt_cur),
-          .hist_slot_hit(hist_reach_cmt & hist_ce_lhit[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]),
-          .hist_slot_id(hist_ce_lid[SRC_CMT*PAIR_SLOTS*ID_W+:PAIR_SLOTS*ID_W]),
-          .hist_slot_cont(~(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS]
-              ^ hist_ce_ldir[SRC_CMT*PAIR_SLOTS+:PAIR_SLOTS])),
+          .hist_slot_hit({
+            hist_b_reach & hist_ce_lhit[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_a_reach & hist_a_lhit
+          }),
+          .hist_slot_id({hist_ce_lid[(SRC_P3*PAIR_SLOTS+LANE1)*ID_W+:2*ID_W], hist_a_lid}),
+          .hist_slot_cont(~({hist_b_taken, hist_a_taken}
+              ^ {hist_ce_ldir[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_a_ldir})),
           .hist_cnt_out(hist_final_cnt_pair_cmt)
       );
 
@@ -629,12 +690,12 @@ module akb_hist #(
           .SLOTS   (AKB_SLOTS)
       ) u_update_a_cmt (
           .hist_in        (hist_final_cur),
-          .hist_slot_reach(hist_reach_cmt[0+:2]),
-          .hist_slot_cond (hist_ce_cond[SRC_CMT*PAIR_SLOTS+:2]),
-          .hist_slot_taken(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:2]),
-          .hist_slot_nb   (hist_ce_nb[SRC_CMT*PAIR_SLOTS+:2]),
-          .hist_slot_tag  (hist_ce_tag[SRC_CMT*PAIR_SLOTS*TAG_W+:2*TAG_W]),
-          .hist_slot_path (hist_ce_pbits[SRC_CMT*PAIR_SLOTS*2+:4]),
+          .hist_slot_reach(hist_a_reach),
+          .hist_slot_cond (hist_a_cond),
+          .hist_slot_taken(hist_a_taken),
+          .hist_slot_nb   (hist_a_nb),
+          .hist_slot_tag  (hist_a_tag),
+          .hist_slot_path (hist_a_pbits),
           .hist_out       (hist_final_a_upd[hart*HST_W+:HST_W])
       );
 
@@ -642,9 +703,9 @@ module akb_hist #(
           .SLOTS(AKB_SLOTS)
       ) u_loop_a_cmt (
           .hist_cnt_in(hist_final_cnt_cur),
-          .hist_slot_hit(hist_reach_cmt[0+:2] & hist_ce_lhit[SRC_CMT*PAIR_SLOTS+:2]),
-          .hist_slot_id(hist_ce_lid[SRC_CMT*PAIR_SLOTS*ID_W+:2*ID_W]),
-          .hist_slot_cont(~(hist_ce_taken[SRC_CMT*PAIR_SLOTS+:2] ^ hist_ce_ldir[SRC_CMT*PAIR_SLOTS+:2])),
+          .hist_slot_hit(hist_a_reach & hist_a_lhit),
+          .hist_slot_id(hist_a_lid),
+          .hist_slot_cont(~(hist_a_taken ^ hist_a_ldir)),
           .hist_cnt_out(hist_final_cnt_a_upd[hart*CNT_ALL+:CNT_ALL])
       );
 
@@ -753,7 +814,8 @@ module akb_hist #(
           if (hist_cmt_own) begin
             hist_final_q[hart*HST_W+:HST_W]         <= pipe_cmt_valid[1] ?
                 hist_final_pair_cmt : hist_final_a_upd[hart*HST_W+:HST_W];
-            hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_final_cnt_pair_cmt;
+            hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= pipe_cmt_valid[1] ?
+                hist_final_cnt_pair_cmt : hist_final_cnt_a_upd[hart*CNT_ALL+:CNT_ALL];
           end else if (hist_flush) begin
             hist_final_q[hart*HST_W+:HST_W]         <= hist_rep_cur;
             hist_final_cnt_q[hart*CNT_ALL+:CNT_ALL] <= hist_rep_cnt_cur;

@@ -95,6 +95,8 @@ module akb_pipe #(
     output wire [  3:0] pipe_btb_dir_p3,
     output wire         pipe_p3_override,
     output wire [683:0] pipe_blk_p3,
+    output wire [  1:0] pipe_park_valid,
+    output wire [  1:0] pipe_park_load,
     output wire [  1:0] pipe_cmt_valid,
     output wire         pipe_cmt_hart,
     output wire [ 11:0] pipe_cmt_idx,
@@ -156,12 +158,10 @@ module akb_pipe #(
   wire [         LANES-1:0] pipe_live_p3;
   wire                      pipe_fail_a_p3;
 
-  wire [     AKB_HARTS-1:0] pipe_park_valid;
   wire [     AKB_HARTS-1:0] pipe_park_ready;
   wire [     AKB_HARTS-1:0] pipe_park_nonblank;
   // Read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  wire [     AKB_HARTS-1:0] pipe_park_load;
   wire [     AKB_HARTS-1:0] pipe_park_commit;
   wire                      pipe_p3_commit;
   // verilator lint_on UNUSEDSIGNAL

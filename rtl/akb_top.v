@@ -142,6 +142,8 @@ module akb_top #(
   wire [            3:0] pipe_btb_dir_p3;
   wire                   pipe_p3_override;
   wire [     2*CE_W-1:0] pipe_blk_p3;
+  wire [            1:0] pipe_park_valid;
+  wire [            1:0] pipe_park_load;
   wire [            1:0] pipe_cmt_valid;
   wire                   pipe_cmt_hart;
   wire [2*FTQ_IDX_W-1:0] pipe_cmt_idx;
@@ -532,6 +534,8 @@ module akb_top #(
       .pipe_btb_dir_p3   (pipe_btb_dir_p3),
       .pipe_p3_override  (pipe_p3_override),
       .pipe_blk_p3       (pipe_blk_p3),
+      .pipe_park_valid   (pipe_park_valid),
+      .pipe_park_load    (pipe_park_load),
       .pipe_cmt_valid    (pipe_cmt_valid),
       .pipe_cmt_hart     (pipe_cmt_hart),
       .pipe_cmt_idx      (pipe_cmt_idx),
@@ -861,6 +865,8 @@ module akb_top #(
       .pipe_hart_p3      (pipe_hart_p3),
       .pipe_p3_override  (pipe_p3_override),
       .pipe_blk_p3       (pipe_blk_p3),
+      .pipe_park_valid   (pipe_park_valid),
+      .pipe_park_load    (pipe_park_load),
       .pipe_cmt_valid    (pipe_cmt_valid),
       .pipe_cmt_hart     (pipe_cmt_hart),
       .pipe_cmt_idx      (pipe_cmt_idx),

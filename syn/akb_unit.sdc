@@ -269,6 +269,8 @@ dict set share akb_pipe  pipe_p1_override       0.95
 dict set share akb_pipe  pipe_btb_dir_p3        0.30
 dict set share akb_pipe  pipe_p3_override       0.67
 dict set share akb_pipe  pipe_blk_p3            0.655
+dict set share akb_pipe  pipe_park_valid        0.20
+dict set share akb_pipe  pipe_park_load         0.50
 dict set share akb_pipe  pipe_cmt_valid         0.46
 dict set share akb_pipe  {pipe_cmt_valid[1]}    0.67
 dict set share akb_pipe  pipe_cmt_hart          0.44
