@@ -36,7 +36,27 @@ module akb_hist_chk #(
     input logic [                  31:0] hist_key1_q,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_spec_q,
     input logic [2*(48+RS_DEPTH*22)-1:0] hist_final_q,
-    input logic [2*(48+RS_DEPTH*22)-1:0] hist_rep_q
+    input logic [2*(48+RS_DEPTH*22)-1:0] hist_rep_q,
+    input logic [                   1:0] pipe_park_valid,
+    input logic [                  11:0] hist_ce_valid,
+    input logic [                  11:0] hist_ce_reach,
+    input logic [                  11:0] hist_ce_cond,
+    input logic [                  11:0] hist_ce_taken,
+    input logic [                  11:0] hist_ce_nb,
+    input logic [                 143:0] hist_ce_tag,
+    input logic [                  23:0] hist_ce_pbits,
+    input logic [                  11:0] hist_ce_lhit,
+    input logic [                  11:0] hist_ce_ldir,
+    input logic [                  71:0] hist_ce_lid,
+    input logic [                   3:0] hist_own_reach,
+    input logic [                   3:0] hist_own_cond,
+    input logic [                   3:0] hist_own_taken,
+    input logic [                   3:0] hist_own_nb,
+    input logic [                  47:0] hist_own_tag,
+    input logic [                   7:0] hist_own_pbits,
+    input logic [                   3:0] hist_own_lhit,
+    input logic [                   3:0] hist_own_ldir,
+    input logic [                  23:0] hist_own_lid
 );
 
   `include "akb_defs.vh"
@@ -156,7 +176,7 @@ module akb_hist_chk #(
   else
     $error("commit lane 1 at entry %0d after lane 0 at %0d", pipe_cmt_idx[11:6], pipe_cmt_idx[5:0]);
 
-  // The commit update of H_final relies on this in place of the lane 1 valid
+  // Lane 1 of the bus is zero unless it commits
   ap_cmt_lane1_zero :
   assert property (!pipe_cmt_valid[1] |-> (pipe_cmt_entry[2*AKB_CE_W-1:AKB_CE_W] == '0))
   else $error("commit lane 1 carries an entry without its valid");
@@ -272,6 +292,48 @@ module akb_hist_chk #(
     ap_no_cmt_accept :
     assert property (pipe_cmt_valid[0] && (pipe_cmt_hart == hart) |-> !ftq_rd_valid_rd[hart])
     else $error("hart %0d commit in the cycle of its redirect", hart);
+
+    // Lane 0 of the commit update, taken from P3 or the park copy by the
+    // registered park valid, must be the lane 0 of the commit bus. Only
+    // reached slots are compared, because the update reads no other field.
+    logic [1:0] cmt_reach;
+    logic [1:0] own_reach;
+    assign cmt_reach = hist_ce_valid[4+:2] & hist_ce_reach[4+:2];
+    assign own_reach = hist_own_reach[hart*2+:2];
+
+    ap_own_reach :
+    assert property (pipe_cmt_valid[0] && (pipe_cmt_hart == hart) |-> own_reach == cmt_reach)
+    else
+      $error(
+          "hart %0d commit update reach %b, commit bus %b (park %b)",
+          hart,
+          own_reach,
+          cmt_reach,
+          pipe_park_valid[hart]
+      );
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_own_slot
+      ap_own_slot :
+      assert property (pipe_cmt_valid[0] && (pipe_cmt_hart == hart) && cmt_reach[slot]
+                       |-> (hist_own_cond[hart*2+slot] == hist_ce_cond[4+slot])
+                           && (hist_own_taken[hart*2+slot] == hist_ce_taken[4+slot])
+                           && (hist_own_nb[hart*2+slot] == hist_ce_nb[4+slot])
+                           && (hist_own_tag[(hart*2+slot)*12+:12] == hist_ce_tag[(4+slot)*12+:12])
+                           && (hist_own_pbits[(hart*2+slot)*2+:2] == hist_ce_pbits[(4+slot)*2+:2])
+                           && (hist_own_lhit[hart*2+slot] == hist_ce_lhit[4+slot])
+                           && (hist_own_ldir[hart*2+slot] == hist_ce_ldir[4+slot])
+                           && (hist_own_lid[(hart*2+slot)*6+:6] == hist_ce_lid[(4+slot)*6+:6]))
+      else
+        $error(
+            "hart %0d commit update slot %0d differs from the commit bus (park %b)",
+            hart,
+            slot,
+            pipe_park_valid[hart]
+        );
+    end
+
+    cp_own_park :
+    cover property (pipe_cmt_valid[0] && (pipe_cmt_hart == hart) && pipe_park_valid[hart]);
 
     ap_no_p1_repair :
     assert property (pipe_valid_p1[0] && !pipe_blank_p1 && (pipe_hart_p1 == hart)
