@@ -672,13 +672,15 @@ module akb_hist #(
           .hist_out       (hist_final_pair_cmt)
       );
 
+      // The first-hit filter of a pair lets no two slots of a commit hit one
+      // loop entry, which the loop checker asserts (ap_cmt_one_hit_per_entry)
       akb_hist_loop #(
-          .SLOTS(PAIR_SLOTS)
+          .SLOTS  (PAIR_SLOTS),
+          .ONE_HIT(1)
       ) u_loop_cmt (
           .hist_cnt_in(hist_final_cnt_cur),
-          .hist_slot_hit({
-            hist_b_reach & hist_ce_lhit[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_a_reach & hist_a_lhit
-          }),
+          .hist_slot_hit({hist_ce_lhit[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_a_lhit}),
+          .hist_slot_reach({hist_b_reach, hist_a_reach}),
           .hist_slot_id({hist_ce_lid[(SRC_P3*PAIR_SLOTS+LANE1)*ID_W+:2*ID_W], hist_a_lid}),
           .hist_slot_cont(~({hist_b_taken, hist_a_taken}
               ^ {hist_ce_ldir[SRC_P3*PAIR_SLOTS+LANE1+:2], hist_a_ldir})),
@@ -700,10 +702,12 @@ module akb_hist #(
       );
 
       akb_hist_loop #(
-          .SLOTS(AKB_SLOTS)
+          .SLOTS  (AKB_SLOTS),
+          .ONE_HIT(1)
       ) u_loop_a_cmt (
           .hist_cnt_in(hist_final_cnt_cur),
-          .hist_slot_hit(hist_a_reach & hist_a_lhit),
+          .hist_slot_hit(hist_a_lhit),
+          .hist_slot_reach(hist_a_reach),
           .hist_slot_id(hist_a_lid),
           .hist_slot_cont(~(hist_a_taken ^ hist_a_ldir)),
           .hist_cnt_out(hist_final_cnt_a_upd[hart*CNT_ALL+:CNT_ALL])
@@ -727,7 +731,8 @@ module akb_hist #(
           .SLOTS(PAIR_SLOTS)
       ) u_loop_rt (
           .hist_cnt_in   (hist_rep_cnt_cur),
-          .hist_slot_hit (hist_reach_rt & hist_ce_lhit[SRC_RT*PAIR_SLOTS+:PAIR_SLOTS]),
+          .hist_slot_hit  (hist_ce_lhit[SRC_RT*PAIR_SLOTS+:PAIR_SLOTS]),
+          .hist_slot_reach(hist_reach_rt),
           .hist_slot_id  (hist_ce_lid[SRC_RT*PAIR_SLOTS*ID_W+:PAIR_SLOTS*ID_W]),
           .hist_slot_cont(~(hist_taken_rt ^ hist_ce_ldir[SRC_RT*PAIR_SLOTS+:PAIR_SLOTS])),
           .hist_cnt_out  (hist_rep_cnt_upd_rt)

@@ -188,7 +188,8 @@ module akb_hist_replay #(
       .SLOTS(4)
   ) u_loop (
       .hist_cnt_in   (hist_final_cnt_in),
-      .hist_slot_hit (hist_reach & hist_lane_lhit),
+      .hist_slot_hit  (hist_lane_lhit),
+      .hist_slot_reach(hist_reach),
       .hist_slot_id  (hist_lane_lid),
       .hist_slot_cont(~(hist_lane_taken ^ hist_lane_ldir)),
       .hist_cnt_out  (hist_final_cnt_out)
