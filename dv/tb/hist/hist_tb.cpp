@@ -324,6 +324,10 @@ void HistTb::make_regions() {
       s.lid = pick(0, 15);
       region.bias[slot] = chance(50) ? pick(0, 100) : 50;
     }
+    // Slot 1 ignores a loop entry that slot 0 hit, as the P2 lookup does
+    if (region.slot[0].lhit && region.slot[1].lhit && region.slot[0].lid == region.slot[1].lid) {
+      region.slot[1].lhit = false;
+    }
     regions_.push_back(region);
   }
 }
@@ -447,6 +451,8 @@ void HistTb::drive_idle() {
   randomize(d.pipe_blk_p3, rng_);
   randomize(d.pipe_cmt_entry, rng_);
   randomize(d.ftq_rt_entry, rng_);
+  d.pipe_park_valid = 0;
+  d.pipe_park_load = 0;
   d.pipe_cmt_valid = 0;
   d.pipe_cmt_hart = uint8_t(rng_() & 1);
   d.pipe_cmt_idx = uint16_t(rng_() & 0xfff);
@@ -725,6 +731,8 @@ bool HistTb::cycle(long now) {
   int h3 = -1;
   bool a_fails = false;
   bool b_fails = false;
+  // Park registers as they stand at the start of the cycle
+  d.pipe_park_valid = uint8_t((hc_[0].park ? 1 : 0) | (hc_[1].park ? 2 : 0));
   if (p3_) {
     h3 = p3_->hart;
     HartCtx& hc = hc_[h3];
@@ -757,6 +765,7 @@ bool HistTb::cycle(long now) {
         cmt_blk[1] = p3_->lane[1].final_blk;
       } else if (p3_->restart && lanes == 1) {
         hc.park = p3_;
+        d.pipe_park_load = uint8_t(1 << h3);
         cov_.parks++;
         if (overrides) cov_.park_overrides++;
       } else {
