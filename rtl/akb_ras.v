@@ -246,7 +246,12 @@ module akb_ras #(
       // Source selection, repair first
       wire ras_rd_hit = ftq_rd_valid_rd[hart];
       wire ras_p3_hit = pipe_p3_override & (pipe_hart_p3 == hart);
-      wire ras_p1_hit = (pipe_hart_p1 == hart) & ~ras_rd_hit & ~ras_p3_hit;
+      wire ras_p3_only = ras_p3_hit & ~ras_rd_hit;
+
+      // The P3 override arrives last, so the stack is updated once as if it
+      // were absent (redirect or P1 pair) and once by the P3 restore, and the
+      // override picks between them at every entry.
+      wire ras_p1_hit = (pipe_hart_p1 == hart) & ~ras_rd_hit;
 
       // Flush-all without an FTQ checkpoint takes A of the oldest pair in P3
       // or P2. A pair in P1 checkpoints the current stack, so nothing is
@@ -256,7 +261,7 @@ module akb_ras #(
       wire ras_rd_stage = ftq_rd_all_rd[hart] & ~ftq_rd_ckpt_valid_rd[hart] & (ras_own_p3 | ras_own_p2);
       wire [PTR_W-1:0] ras_stage_ptr = ras_own_p3 ? ras_ckpt_ptr_p3[0+:PTR_W] : ras_ckpt_ptr_p2[0+:PTR_W];
 
-      // Restore and its one operation
+      // Redirect restore and its one operation
       reg ras_restore;
       reg [PTR_W-1:0] ras_base_ptr;
       reg [PC_W-1:0] ras_base_top;
@@ -266,9 +271,9 @@ module akb_ras #(
       always @(*) begin
         ras_restore  = 1'b0;
         ras_base_ptr = ras_ptr_cur;
-        ras_base_top = ras_top_last_p3;
+        ras_base_top = ftq_rd_ras_top_rd[hart*PC_W+:PC_W];
         ras_op       = OP_NONE;
-        ras_link     = ras_link_last_p3;
+        ras_link     = ftq_rd_ras_push_rd[hart*PC_W+:PC_W];
         if (ras_rd_hit) begin
           ras_op   = ftq_rd_ras_op_rd[hart*2+:2];
           ras_link = ftq_rd_ras_push_rd[hart*PC_W+:PC_W];
@@ -281,21 +286,26 @@ module akb_ras #(
             ras_base_ptr = ras_stage_ptr;
             ras_base_top = ras_own_p3 ? ras_ckpt_top_p3[0+:PC_W] : ras_ckpt_top_p2[0+:PC_W];
           end
-        end else if (ras_p3_hit) begin
-          ras_restore  = 1'b1;
-          ras_base_ptr = ras_ptr_last_p3;
-          ras_base_top = ras_top_last_p3;
-          ras_op       = ras_op_last_p3;
         end
       end
 
       wire ras_push = (ras_op == OP_PUSH);
       wire ras_pop = (ras_op == OP_POP);
-      wire [PTR_W-1:0] ras_ptr_one = ras_push ? ptr_up(
+      wire [PTR_W-1:0] ras_ptr_rd = ras_push ? ptr_up(
           ras_base_ptr
       ) : ras_pop ? ptr_down(
           ras_base_ptr
       ) : ras_base_ptr;
+
+      wire ras_push_p3 = (ras_op_last_p3 == OP_PUSH);
+      wire ras_pop_p3 = (ras_op_last_p3 == OP_POP);
+      wire [PTR_W-1:0] ras_ptr_p3 = ras_push_p3 ? ptr_up(
+          ras_ptr_last_p3
+      ) : ras_pop_p3 ? ptr_down(
+          ras_ptr_last_p3
+      ) : ras_ptr_last_p3;
+
+      wire [PTR_W-1:0] ras_ptr_one = ras_p3_only ? ras_ptr_p3 : ras_ptr_rd;
 
       // P1 pair on the current pointer. A push of A lands above the current
       // top and a push of B above A's result, so both entry selects decode
@@ -340,13 +350,14 @@ module akb_ras #(
       wire [RAS_DEPTH-1:0] ras_cur_hot;
 
       for (entry = 0; entry < RAS_DEPTH; entry = entry + 1) begin : g_hot
-        assign ras_rd_hot[entry]    = (ftq_rd_ras_ptr_rd[hart*PTR_W+:PTR_W] == entry);
+        assign ras_rd_hot[entry] = (ftq_rd_ras_ptr_rd[hart*PTR_W+:PTR_W] == entry);
         assign ras_stage_hot[entry] = (ras_stage_ptr == entry);
-        assign ras_last_hot[entry]  = (ras_ptr_last_p3 == entry);
-        assign ras_cur_hot[entry]   = (ras_ptr_cur == entry);
+        assign ras_last_hot[entry]  = ras_lane_p3 ? (ras_ckpt_ptr_p3[PTR_W+:PTR_W] == entry)
+                                                  : (ras_ckpt_ptr_p3[0+:PTR_W] == entry);
+        assign ras_cur_hot[entry] = (ras_ptr_cur == entry);
       end
 
-      wire [RAS_DEPTH-1:0] ras_base_hot = ~ras_rd_hit ? (ras_p3_hit ? ras_last_hot : ras_cur_hot)
+      wire [RAS_DEPTH-1:0] ras_base_hot = ~ras_rd_hit ? ras_cur_hot
                                         : ftq_rd_ckpt_valid_rd[hart] ? ras_rd_hot
                                         : ras_rd_stage ? ras_stage_hot : ras_cur_hot;
 
@@ -377,8 +388,11 @@ module akb_ras #(
         wire [PC_W-1:0] cur = ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W];
         wire [PC_W-1:0] without_b = push_here ? ras_link : restore_here ? ras_base_top
                                : a_here ? ras_link_a_p1 : cur;
+        wire [PC_W-1:0] other = b_here ? ras_b_data : without_b;
+        wire [PC_W-1:0] from_p3 = (ras_push_p3 & ras_last_hot[BELOW]) ? ras_link_last_p3
+                                : ras_last_hot[entry] ? ras_top_last_p3 : cur;
         always @(posedge clk) begin
-          ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= b_here ? ras_b_data : without_b;
+          ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_p3_only ? from_p3 : other;
         end
       end
 
