@@ -959,7 +959,16 @@ Copies
 H_spec is read in P1 and updated in P1 with the P1 directions and the
 statuses read in P1 (UNSEEN in BASE mode), A's slots then B's, up to four
 branch updates per cycle. H_final is updated by the commit bus with the final
-directions, lane 0 then lane 1. A P3 override loads H_spec with H_final
+directions, lane 0 then lane 1. Which source drives lane 0 of the bus is known
+late in the cycle, from the FTQ room and the redirects, so akb_hist does not
+read the history fields of the bus for this update. It takes lane 1 from the
+P3 block, and lane 0 from the P3 block or from its own copy of the hart's
+parked block, loaded with ``pipe_park_load``. The registered park valid of the
+hart (``pipe_park_valid``) picks the copy, because a full park register holds
+the only block of its hart in flight. The lane 1 commit valid then picks the
+result of the pair or of lane 0 alone. In the loop counts of this update no
+two slots hit one entry (first-hit filter of P2), so each entry only adds one,
+clears or keeps its count. A P3 override loads H_spec with H_final
 updated by the blocks that the override commits or parks, in the same cycle
 (P3 checks). The replica is updated at retire, one retired block after the
 other in lane order, so it equals the history before the hart's oldest held
