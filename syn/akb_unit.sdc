@@ -64,7 +64,7 @@ set clock_arrival [dict create]
 dict set clock_arrival akb_hist  {WC {313 319} BC {177 183}}
 dict set clock_arrival akb_ftq   {WC {230 245} BC {135 153}}
 dict set clock_arrival akb_train {WC {263 269} BC {150 158}}
-dict set clock_arrival akb_bfn   {WC {157 172} BC {93 102}}
+dict set clock_arrival akb_bfn   {WC {158 162} BC {99 105}}
 dict set clock_arrival akb_l0    {WC {196 202} BC {115 120}}
 dict set clock_arrival akb_ras   {WC {140 142} BC {83 87}}
 dict set clock_arrival akb_loop  {WC {92 93} BC {58 59}}
