@@ -63,6 +63,11 @@ export PLACE_DENSITY      = 0.60
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
 
+# Seeds of global placement and detailed routing, given at their defaults so
+# that the clock arrival rows of the unit constraints hold from run to run
+export GLOBAL_PLACEMENT_ARGS = -random_seed 1
+export OR_SEED               = 0
+
 # ----------------------------------------------------------------------------
 # Units
 # ----------------------------------------------------------------------------
