@@ -9,6 +9,11 @@ PNR_DIR      := $(BUILD)/pnr
 PNR_UNITS    := akb_hist akb_ftq akb_train akb_bfn akb_l0 akb_ras akb_loop \
                 akb_pipe akb_btb akb_ind akb_ctl
 PNR_CORES    ?= 1
+# gatesyn gives the same netlist at any thread count. laypnr gives the same
+# layout for the same inputs at two threads, with which the clock arrival
+# rows of the unit constraints were measured, and no other count was
+# compared, so every layout runs with two whatever PNR_CORES says.
+PNR_THREADS  := 2
 PNR_CONFIG   := syn/config.mk
 PNR_SDC      := syn/akb_unit.sdc
 PNR_REPORT   := syn/pnr_report.py
@@ -90,7 +95,7 @@ $(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
 	@test -s $(PNR_DIR)/$*/$*.synth.v || { echo "pnr: $(PNR_DIR)/$*/$*.synth.v is missing"; exit 1; }
 	$(MAKE) -j1 -S -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
-	    WORK_HOME=$(abspath $(PNR_DIR)/$*) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	    WORK_HOME=$(abspath $(PNR_DIR)/$*) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) \
 	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/$*.synth.v) \
 	    $(if $(PNR_CTS_ARGS_$*),'CTS_ARGS=$(PNR_CTS_ARGS_$*)') \
 	    $(if $(PNR_PRE_CTS_$*),PRE_CTS_TCL=$(PNR_PRE_CTS_$*)) \
