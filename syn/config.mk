@@ -79,6 +79,10 @@ export SYNTH_HIERARCHICAL     = 0
 export PRE_CTS_TCL            = $(SYN_HOME)/pnr_time_resets.tcl
 export POST_FINAL_REPORT_TCL  = $(SYN_HOME)/pnr_final_checks.tcl
 export TNS_END_PERCENT        = 100
+# Hold repair aims 5 ps past zero. Aimed at zero after global routing, it
+# left ends that the detailed routes then put under zero by up to 3.7 ps at
+# BC (an input of akb_train by 0.18 ps, one of akb_bfn by 3.66 ps).
+export HOLD_SLACK_MARGIN      = 5
 endif
 
 # akb_bfn holds 43 register-file macros, whose pins could not be reached
