@@ -61,7 +61,7 @@ set hold_reset   20
 # moved with its own row between two layouts (WC 134 and 149 ps, BC 81 and
 # 92 ps), so its row lies between the two and holds for either.
 set clock_arrival [dict create]
-dict set clock_arrival akb_hist  {WC {313 319} BC {177 183}}
+dict set clock_arrival akb_hist  {WC {300 306} BC {171 177}}
 dict set clock_arrival akb_ftq   {WC {230 245} BC {135 153}}
 dict set clock_arrival akb_train {WC {263 269} BC {150 158}}
 dict set clock_arrival akb_bfn   {WC {158 162} BC {99 105}}
