@@ -699,6 +699,19 @@ outputs whose layout showed a later earliest change, such as the read data
 of the table macros, keep that change less 15 ps. Inputs of ``akb_top`` keep
 the 50 ps of its constraints and ``rst_n`` keeps 20 ps, from the port clock.
 
+One hold exception is made. In akb_hist the paths from the keys
+(``ctl_key0``, ``ctl_key1``) to the 1D rows (``hist_w1d_row_p1``,
+``hist_w1d_row_rt``) are not checked for hold (``hold_drain`` in the
+constraints). The keys change only at the end of a drain, when the FTQ, the
+pipeline and the update buffer hold no block, so in that cycle the rows feed
+neither a live P1 read of akb_bfn nor a retire job of akb_train. The budgets
+of the keys and of the rows are set apart by the clock trees of akb_ctl and
+akb_hist, and would ask some 266 ps of these paths at BC, which the hold
+repair of cf76fe2 missed by 3.6 ps. The keys keep their hold checks to every
+register that reads them. An entry of ``hold_through`` for the two rows was
+not taken, because it would move the same early change onto the inputs of
+akb_bfn and akb_train.
+
 ``make pnr-report`` fails a unit whose reference arrival in either corner
 lies more than 10 ps from its row, because the figures of its neighbours
 would then no longer hold, and it prints the arrivals of every layout. The
@@ -710,47 +723,93 @@ registers of akb_bfn and akb_loop on that clock capture later at the top
 level than in their own layouts by the delay of that gate, which only the
 tolerances cover.
 
+Repeatability
+-------------
+
+Synthesis and layout give the same result for the same sources, constraints,
+settings and thread count. Synthesis does not time hold, so the arrival rows
+and hold figures of the constraints do not change the unit netlists, and two
+runs gave the same netlists byte for byte. The seeds of global placement and
+detailed routing are set in ``syn/config.mk`` at the values that the router
+takes by default, and ``make pnr`` runs every layout with two threads. The
+layouts of akb_train, akb_ftq, akb_bfn and akb_l0 in ``make pnr`` on
+7756312 gave the slacks and clock arrivals of their earlier layouts on
+bdcd41e to the tenth of a picosecond that their earlier table gave, and
+akb_ftq and akb_l0, whose constraints the next run left unchanged, gave the
+same routed netlists byte for byte in both runs.
+
+A clock arrival therefore moves only when the constraints or the netlist of
+its unit move. The hold budgets of a unit depend on its own arrival row and
+on those of its neighbours, and they set the hold repair, which moves the
+cells and wires around the clock tree. The arrival of akb_hist at WC moved
+from 334 to 319.5, 309.9 and 290.7 ps over layouts in which its own row or
+those of its neighbours had changed. A row taken from a layout is therefore
+checked by a further layout that uses it, and a change of any row or hold
+figure calls for a new ``make pnr``.
+
 Results
 -------
 
-The table gives the figures of ``make pnr-report`` on cf76fe2. Each unit was
-laid out with ``make pnr-synth-<unit> pnr-layout-<unit> PNR_CORES=2``, two
-or three at a time, akb_loop on b5fc3cc and the other units on bdcd41e,
-whose RTL they share with b5fc3cc. A unit whose arrival row moved was laid
-out again until it was laid out with the committed rows, which took two or
-three layouts for akb_hist, akb_train, akb_l0, akb_ras, akb_ind, akb_ctl
-and akb_loop. In every unit every net is routed, the router left no fault
-and every port bit has a minimum and a maximum delay. Slacks are in ps, and
-the last column gives the hold buffers of the release commit be55cbd.
+The table gives the figures of ``make pnr`` on 0f577fe, run as one command
+(``make -j3 pnr PNR_CORES=2``), with three units laid out at a time on eight
+cores at a load average of 21 to 34 from other work. It took 81 min of wall
+time. In every unit every net is routed, the router left no fault and every
+port bit has a minimum and a maximum delay. Slacks are in ps.
 
-=========  ========  =======  ========  =======  ======  ============  =======  ======
-Unit       WC setup  WC hold  BC setup  BC hold  Cells   Hold buffers  Release  Result
-=========  ========  =======  ========  =======  ======  ============  =======  ======
-akb_hist   15.7      52.9     327.0     -3.6     259623  7854          3634     Fail
-akb_ftq    14.6      82.0     177.7     12.3     130209  10801         10719    Pass
-akb_train  81.8      22.9     388.9     2.3      152877  7822          25802    Pass
-akb_bfn    9.3       7.2      207.5     0.3      59910   9488          11940    Fail
-akb_l0     32.9      61.2     195.4     12.6     69932   3005          3207     Pass
-akb_ras    137.1     57.9     454.6     29.2     24839   18            22       Pass
-akb_loop   41.9      28.2     141.6     16.4     27178   146           60       Pass
-akb_pipe   10.7      15.0     147.9     0.2      18840   1245          1981     Pass
-akb_btb    147.4     20.2     266.7     9.4      12732   78            260      Pass
-akb_ind    142.0     27.6     341.0     15.0     1681    9             28       Pass
-akb_ctl    153.2     5.4      276.2     22.0     1400    19            19       Pass
-=========  ========  =======  ========  =======  ======  ============  =======  ======
+=========  ========  =======  ========  =======  ======  ============  ======
+Unit       WC setup  WC hold  BC setup  BC hold  Cells   Hold buffers  Result
+=========  ========  =======  ========  =======  ======  ============  ======
+akb_hist   -5.9      44.9     327.7     0.1      258287  7912          Fail
+akb_ftq    14.6      82.0     177.7     12.3     130209  10801         Pass
+akb_train  40.6      12.8     391.0     -0.2     154620  9797          Fail
+akb_bfn    38.2      -1.3     215.5     -3.7     60271   9981          Fail
+akb_l0     32.9      61.2     195.4     12.6     69932   3005          Pass
+akb_ras    137.1     57.9     454.6     29.2     24839   18            Pass
+akb_loop   41.9      28.2     141.6     16.4     27178   146           Pass
+akb_pipe   16.0      19.9     149.8     3.8      18956   1229          Pass
+akb_btb    147.4     20.2     266.7     9.4      12732   78            Pass
+akb_ind    142.0     27.6     341.0     15.0     1681    9             Pass
+akb_ctl    153.2     5.4      276.2     22.0     1400    19            Pass
+=========  ========  =======  ========  =======  ======  ============  ======
 
-The P3 loop chain that failed in akb_hist, akb_loop and akb_pipe on the
-release commit now meets setup in all three. akb_hist fails hold at BC by
-3.6 ps on paths that run straight from ``ctl_key0`` and ``ctl_key1`` to the
-outputs ``hist_w1d_row_p1`` and ``hist_w1d_row_rt``. The input budget of the
-keys and the output budget of those rows are set apart, so the paths must
-carry some 266 ps at BC, and an entry of ``hold_through`` for the two
-outputs was not tried. akb_bfn meets every slack, but its reference arrival
-at WC is 161.9 ps against its row of 172 ps, 0.1 ps past the tolerance, and
-a new row would leave four neighbours laid out with other budgets. The
-arrival of akb_hist moves with its own row (334, 319.5 and 309.9 ps at WC in
-its layouts), so the rows do not settle in one pass. The layouts ran on
-eight cores at a load average of 11 to 26.
+akb_hist now meets hold at BC, but it misses setup at WC by 5.9 ps on one
+path from ``pipe_cmt_entry[12]`` to the snapshot register
+``hist_snap_q[1533]``, and its reference arrival at WC is 305.7 ps against
+its row of 319 ps. akb_bfn misses hold at one input in each corner
+(``trn_bfn_w1d_wdata[341]`` by 1.3 ps at WC, ``pipe_taken_p1[1]`` by 3.7 ps
+at BC). akb_train misses hold by 0.18 ps at BC at ``bfn_w1d_rdata_tr[1892]``,
+whose budget the new row of akb_bfn lowered by 10 ps. The hold repair had
+met these ends after global routing, and the detailed routes put them below
+zero. ae99e56 therefore aims the hold repair 5 ps past zero and takes the
+row of akb_hist from this run.
+
+The table gives the reference arrivals of the same run in ps, with the row
+of each unit in the constraints. Every arrival but that of akb_hist at WC
+lies within 10 ps of its row.
+
+=========  ======  ======  ======  ======
+Unit       WC      Row     BC      Row
+=========  ======  ======  ======  ======
+akb_hist   305.7   319     176.6   183
+akb_ftq    244.0   245     152.6   153
+akb_train  264.6   269     166.5   158
+akb_bfn    159.7   162     103.5   105
+akb_l0     201.8   202     119.5   120
+akb_ras    149.4   142     92.2    87
+akb_loop   83.9    93      52.9    59
+akb_pipe   125.7   132     71.4    78
+akb_btb    132.0   132     79.3    79
+akb_ind    91.7    92      46.7    47
+akb_ctl    67.9    68      37.2    37
+=========  ======  ======  ======  ======
+
+An earlier ``make pnr`` of 7756312 with the same settings was stopped after
+akb_train, akb_ftq, akb_bfn and akb_l0 had been laid out, to make room for
+the run above. Their figures equal those of their layouts on bdcd41e
+(Repeatability). In the run above akb_ftq, akb_l0, akb_ras, akb_loop,
+akb_btb, akb_ind and akb_ctl, whose constraints the new rows and the key
+exception left unchanged, gave the figures of cf76fe2 again, and akb_ftq and
+akb_l0 the same routed netlists byte for byte.
 
 Netlists
 ========
@@ -914,10 +973,11 @@ The list gives every check that failed, was not run or leaves a point open.
   close to their kill. The rows drawn before the pair design ran only at the
   subsets that their test column names. M16 and M24 were never run on the
   pair design, and no mcy run was made.
-* The units were laid out one by one (``make pnr-synth-<unit>
-  pnr-layout-<unit>``) and proved one by one (``make eqcheck-<unit>``), and
-  ``make pnr`` and ``make eqcheck`` were not run as one command. akb_hist
-  and akb_bfn fail their layout checks (Layout). The hold figure of
+* ``make pnr`` ran as one command on 0f577fe, where akb_hist, akb_train and
+  akb_bfn fail their layout checks (Layout). The units were proved one by
+  one (``make eqcheck-<unit>``) on the netlists of cf76fe2, and no proof was
+  run on the netlists of 0f577fe. The hold paths from the keys to the 1D rows
+  of akb_hist are not checked (Hold budgets). The hold figure of
   ``hist_loop_cnt_p2`` is taken over from akb_loop, which drives
   ``loop_id_p2``, without a measurement of its own.
 * The bound checkers have no cover of two slots of one block that hit one

@@ -96,8 +96,10 @@ arrivals of every unit's layout, so that hold between units is checked
 against both trees at WC and BC. `make pnr-report` prints one table of nets,
 routing faults, slacks per corner, cells and hold buffers, area and
 utilization, then the clock arrivals of each layout, and it fails a unit
-whose arrivals have moved from its row in the constraints. `akb_top` itself
-is not laid out.
+whose arrivals have moved from its row in the constraints. The same commit
+gives the same layouts and clock arrivals, because synthesis and layout are
+deterministic with the seeds of `syn/config.mk` and two threads per layout.
+`akb_top` itself is not laid out.
 
 ## 5. Measured results
 
@@ -127,8 +129,8 @@ later commits leave as they are.
 | Whole design, all flops and macros | 437,702 bits (53.43 KiB) | | `make synth`, b5fc3cc |
 | Cells, registers, area | 593,633, 84,422, 97,150 um2 | | `make synth`, b5fc3cc |
 | Worst setup slack at 2.604 ns, slow corner, ideal clocks | -20.6 ps, 9 failing endpoints, all in akb_l0 (release commit: -87.1 ps, 1,274) | 0 or more | `make synth`, b5fc3cc |
-| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 9 of 11. Every net routed and no router fault in all 11. akb_hist misses BC hold by 3.6 ps, and the WC clock arrival of akb_bfn lies 10.1 ps from its row | all 11 | `make pnr-report`, cf76fe2 (akb_loop laid out on b5fc3cc, the other units on bdcd41e, whose RTL they share) |
-| Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 7,822, 9,488 and 10,801 (release commit: 25,802, 11,940 and 10,719) | | `make pnr-report`, cf76fe2 |
+| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 8 of 11. Every net routed and no router fault in all 11. akb_hist misses WC setup by 5.9 ps and its WC clock arrival lies 13.3 ps from its row, akb_bfn misses hold by 3.7 ps at BC and 1.3 ps at WC, and akb_train misses BC hold by 0.18 ps | all 11 | `make pnr` (one command, `-j3 PNR_CORES=2`), 0f577fe |
+| Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 9,797, 9,981 and 10,801 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0f577fe |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` passed, 277,995 cycles, 1.905 blocks per issue cycle | passes with pairs | `make gate-top`, b5fc3cc |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, b5fc3cc |
@@ -149,7 +151,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | Item | Reason |
 |---|---|
 | `make synth` misses 2.604 ns by 20.6 ps (9 failing endpoints, -180.5 ps in all, on b5fc3cc) | All nine are after-next valid bits of akb_l0 (`l0_an_valid_q[21]` to `[31]`), on one path from the registered commit entry (`l0_cmt_entry_q`) through a chain of some 30 gates of about 40 ps each. That chain was not read further. No loop table, H_final or return-stack endpoint fails. The release commit missed by 87.1 ps with 1,274 endpoints. A first round of cuts (P2 loop compare, training copy of the loop fields, return stack, P0 PC, credit and history paths) gave -154.4 ps with every failing endpoint in the loop-table write of a training job, and the pending write of the loop table then gave -20.6 ps. These were the two attempts of this release at the figure. The layout estimate that synthesis prints gives the clock 21 ps to spare, and the akb_l0 unit layout meets the clock (Unit layouts) |
-| The layouts of akb_hist and akb_bfn fail (`make pnr-report` on cf76fe2, units laid out one by one) | akb_hist misses hold at BC by 3.6 ps (total -4.2 ps) on paths that run straight from the keys (`ctl_key0`, `ctl_key1`) to the outputs `hist_w1d_row_p1` and `hist_w1d_row_rt`. Their input and output hold budgets are set apart, so these paths must carry some 266 ps at BC. An entry of `hold_through` for the two outputs was not tried. The reference clock arrival of akb_bfn at WC lies 10.1 ps from its row, against a limit of 10 ps, with every slack positive, and a new row would make four neighbours stale. The row of akb_hist moves with its own clock tree from one layout to the next (334, 319.5, 309.9 and, in a trial, 290.7 ps at WC). Nine units pass, every net is routed with no router fault in all eleven, and all eleven routed netlists are proved equal to their RTL |
+| The layouts of akb_hist, akb_train and akb_bfn fail (`make pnr` on 0f577fe) | akb_hist misses setup at WC by 5.9 ps on one path from `pipe_cmt_entry[12]` to its snapshot register, and its reference clock arrival at WC is 305.7 ps against its row of 319 ps, since the cut of the key hold paths (`hold_drain`) took hold buffers out of it. akb_bfn misses hold by 3.7 ps at BC and 1.3 ps at WC, and akb_train by 0.18 ps at BC, each at one input that hold repair had met before the detailed routes. The hold repair now aims 5 ps past zero and the row of akb_hist is taken from that run (ae99e56), which no complete `make pnr` has checked yet. Eight units pass and every net is routed with no router fault in all eleven. The layouts are deterministic for the same netlist, constraints and settings, so a passing commit passes again, but any change of a row or budget moves the layouts of the units that it touches |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
