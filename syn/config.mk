@@ -63,6 +63,11 @@ export PLACE_DENSITY      = 0.60
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
 
+# Seeds of global placement and detailed routing, given at their defaults so
+# that the clock arrival rows of the unit constraints hold from run to run
+export GLOBAL_PLACEMENT_ARGS = -random_seed 1
+export OR_SEED               = 0
+
 # ----------------------------------------------------------------------------
 # Units
 # ----------------------------------------------------------------------------
@@ -74,6 +79,10 @@ export SYNTH_HIERARCHICAL     = 0
 export PRE_CTS_TCL            = $(SYN_HOME)/pnr_time_resets.tcl
 export POST_FINAL_REPORT_TCL  = $(SYN_HOME)/pnr_final_checks.tcl
 export TNS_END_PERCENT        = 100
+# Hold repair aims 5 ps past zero. Aimed at zero after global routing, it
+# left ends that the detailed routes then put under zero by up to 3.7 ps at
+# BC (an input of akb_train by 0.18 ps, one of akb_bfn by 3.66 ps).
+export HOLD_SLACK_MARGIN      = 5
 endif
 
 # akb_bfn holds 43 register-file macros, whose pins could not be reached
