@@ -33,8 +33,8 @@ update: timeout 900
 prefix: abc pdr
 order_rep: abc dc2; pdr
 order_final_spec: abc bmc3
-unique_rep: abc bmc3
-unique_final: abc bmc3
+unique_rep: abc scorr; dc2; bmc3
+unique_final: abc scorr; dc2; bmc3
 unique_spec: abc bmc3
 update: abc pdr
 
