@@ -1583,8 +1583,8 @@ Bit    Event            Counted
 9      TRAIN_SLOT       In a cycle in which the training slot holds P0 back
                         while a hart was eligible otherwise (Training slot)
 10     LOOP_OVERRIDE    Once in a cycle in which either committed lane holds
-                        a valid conditional slot with direction source 2
-                        (P3 decision)
+                        a valid, reached conditional slot with direction
+                        source 2 (P3 decision)
 11     IND_HIT          Once in a cycle in which either committed lane hit in
                         the indirect predictor
 14     BLANK            Once per issued blank pair
@@ -1601,8 +1601,8 @@ Bit    Event            Counted
 22     B_DISC_P3        Once per P3 override at A that discards a valid B, of
                         a pair that survives its cycle
 23     SC_CHANGE        Once in a cycle in which either committed lane holds
-                        a valid conditional slot whose direction the SC
-                        changed (``AKB_CS_SCF_BIT``)
+                        a valid conditional slot, reached or not, whose
+                        direction the SC changed (``AKB_CS_SCF_BIT``)
 24     SC_RIGHT         Once in a cycle in which a lane of the FTQ's retire
                         outputs (``ftq_rt_valid``) holds a valid slot whose
                         direction the SC changed and whose outcome equals
