@@ -28,6 +28,7 @@ UNIT_TESTS = {
     'hist': 'test-hist',
     'ctl': 'test-ctl',
     'ftq': 'test-ftq',
+    'sc': 'test-sc',
 }
 
 # Units without a testbench of their own run a cut top-level test
@@ -852,6 +853,26 @@ def candidates_of(path):
 # Draw
 # =============================================================================
 
+def changed_lines(commit):
+    # New side of every hunk of the RTL against the commit, as file:line keys
+    result = subprocess.run(['git', 'diff', '-U0', '--no-color', commit, '--', 'rtl'],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit('draw.py: git diff against %s failed: %s' % (commit, result.stderr.strip()))
+    keys = set()
+    path = None
+    for text in result.stdout.split('\n'):
+        if text.startswith('+++ '):
+            path = text[len('+++ b/'):] if text.startswith('+++ b/') else None
+            continue
+        match = re.match(r'^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@', text)
+        if match and path:
+            first = int(match.group(1))
+            count = int(match.group(2)) if match.group(2) is not None else 1
+            keys.update('%s:%d' % (path, line) for line in range(first, first + count))
+    return keys
+
+
 def random_source(directory):
     # SHA-256 in counter mode gives shuf the same bytes on every machine
     path = os.path.join(directory, 'random-source')
@@ -931,6 +952,8 @@ def main():
                         help='print every candidate line and its fault, and write nothing')
     parser.add_argument('--add', action='append', default=[], metavar='UNIT:CLASS:COUNT',
                         help='append rows to an existing table')
+    parser.add_argument('--since', metavar='COMMIT',
+                        help='draw only lines added or changed since this commit')
     args = parser.parse_args()
 
     os.chdir(ROOT)
@@ -942,6 +965,10 @@ def main():
             unit_lines[unit_of(path)] = unit_lines.get(unit_of(path), 0) + \
                 handle.read().count('\n')
         candidates.extend(candidates_of(path))
+    if args.since:
+        changed = changed_lines(args.since)
+        candidates = [found for found in candidates
+                      if '%s:%d' % (found['file'], found['line']) in changed]
 
     if args.list:
         for found in candidates:
@@ -955,6 +982,8 @@ def main():
         return 0
     if args.add and not exists:
         sys.exit('draw.py: --add needs an existing table')
+    if args.since and not args.add:
+        sys.exit('draw.py: --since draws only with --add')
 
     rows = read_table(TABLE) if exists else []
     taken = {(row['file'], row['old']) for row in rows}
