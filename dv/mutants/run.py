@@ -29,7 +29,7 @@ MAX_WAIVERS = 2
 OUT_OF_COUNT = ('gone', 'no-build')
 
 # Hist runs last, because its RTL changes most often
-TEST_ORDER = ['test-lib', 'test-bfn', 'test-train', 'test-ctl', 'test-ftq', 'test-hist']
+TEST_ORDER = ['test-lib', 'test-bfn', 'test-sc', 'test-train', 'test-ctl', 'test-ftq', 'test-hist']
 
 # What each copy holds besides the RTL. The top-level rows also need the
 # harness, the reference model and the test runner.
