@@ -11,6 +11,7 @@ BUILD         ?= build
 JOBS          ?= $(shell nproc)
 MUTANT_JOBS   ?= $(JOBS)
 MUTANT_UNITS  ?=
+MUTANT_IDS    ?=
 MUTANT_COMMIT ?=
 
 .PHONY: mutants mutants-inputs mutants-record
@@ -19,7 +20,8 @@ MUTANT_COMMIT ?=
 # the model unit tests of the work tree, so these are built first
 mutants: mutants-inputs
 	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS) \
-	    $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_COMMIT),--commit $(MUTANT_COMMIT))
+	    $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) \
+	    $(if $(MUTANT_COMMIT),--commit $(MUTANT_COMMIT))
 
 mutants-inputs:
 	$(MAKE) --no-print-directory -f dv/dv.mk BUILD=$(BUILD) JOBS=$(JOBS) \
