@@ -595,7 +595,7 @@ the simulation of the properties. Its proofs took 4,066 s of CPU time.
 Mutants
 =======
 
-Thirty one-line faults are planted in the unit RTL, each in its own copy
+Thirty-eight one-line faults are planted in the unit RTL, each in its own copy
 under the build folder, and each copy runs the test that should catch it.
 The faults are deliberate test bugs and are never applied to the design. The
 rows, their tests and their status are held in ``dv/mutants/mutants.tsv``,
@@ -619,6 +619,15 @@ XOR chain dropped, a constant moved by one, an ``if`` condition inverted, and
 the first signal stuck at zeros (data) or ones (control). Widths never
 change. A row leaves the count only when its copy does not build or its line
 is gone, and a new row of the same unit and class is then drawn.
+
+Rows on new work are drawn with ``--since COMMIT``, which keeps only the
+candidate lines that ``git diff`` gives as added or changed since that
+commit, and ``--add UNIT:CLASS:COUNT`` for each unit and class. Rows M47 to
+M54 were drawn this way on the statistical corrector, since 7756312. Its 281
+candidate lines (akb_sc 65, akb_train 126, akb_hist 27, akb_bfn 38, akb_ctl
+15, akb_pipe 10) share the eight rows by largest remainder, half of them
+control, which gives akb_train four rows, akb_sc two, and akb_bfn and
+akb_hist one each. akb_ctl and akb_pipe drew no row.
 
 
 Running
@@ -665,15 +674,17 @@ killed, none waived, none failed to build and none timed out. The 19 unit
 rows are killed by their unit testbenches and the 11 top-level rows by their
 cut runs. The table gives the rows by unit and class, measured by
 ``make -f dv/mutants/mutants.mk mutants JOBS=4 MUTANT_COMMIT=HEAD`` and, for
-the top-level rows, by ``dv/mutants/run.py --units btb ind l0 loop pipe ras``.
+the top-level rows, by ``dv/mutants/run.py --units btb ind l0 loop pipe ras``,
+and adds the eight rows of the statistical corrector (below).
 
 =======  =======  ====  ======  ========
 Unit     Control  Data  Killed  Survived
 =======  =======  ====  ======  ========
 lib      1        0     1       0
-bfn      1        1     2       0
-train    3        3     6       0
-hist     2        2     4       0
+bfn      2        1     3       0
+sc       1        1     2       0
+train    5        5     10      0
+hist     2        3     5       0
 ctl      1        0     1       0
 ftq      2        3     5       0
 pipe     2        2     4       0
@@ -682,8 +693,18 @@ btb      1        1     2       0
 ind      1        0     1       0
 ras      0        1     1       0
 loop     1        1     2       0
-Total    15       15    30      0
+Total    19       19    38      0
 =======  =======  ====  ======  ========
+
+The table counts M47 to M54 with the rows above. All eight were killed by
+the first seed at the smallest size of their unit testbenches, in
+``make -f dv/mutants/mutants.mk mutants JOBS=1 MUTANT_JOBS=1
+MUTANT_IDS="M47 M48 M49 M50 M51 M52 M53 M54"`` on d38969a, whose four
+unmutated runs passed. M47 fails the SC-bit assertion of the akb_bfn
+checker, M49 and M50 fail the compare of the SC confidence and sign bits of
+the SC testbench, M51 to M54 fail the training testbench, and M48 fails the
+two-hart run of the history testbench. The other 30 rows were not run again
+on the design with the corrector.
 
 Sixteen rows are gone (M02, M04, M06, M07, M09, M10, M14, M15, M16, M18,
 M24, M25, M26, M28, M29 and M34) and were replaced by new draws. M22 names
