@@ -25,3 +25,6 @@ public_flat_rd -module "akb_bfn"   -var "bfn_rd1_grant"
 public_flat_rd -module "akb_train" -var "trn_*"
 public_flat_rd -module "akb_train" -var "btb_wr_ready"
 public_flat_rd -module "akb_train" -var "ind_wr_ready"
+public_flat_rd -module "akb_train" -var "ftq_bdisc_rd"
+public_flat_rd -module "akb_train_build" -var "trn_valid_rt"
+public_flat_rd -module "akb_train_build" -var "trn_hart_rt"

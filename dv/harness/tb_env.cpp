@@ -1817,48 +1817,42 @@ void Env::drive_held_flush(PortIn& in) {
     }
 }
 
-// Held part discarded by a flush-all: cycles from the discard to the
-// creation of its A-alone job. No probe shows either, so both come from the
-// port. The discard is the cycle after the flush-all, and JOB_CREATED pulses
-// three cycles after the creation (the job enters the buffer two cycles
-// after it, and the event follows one cycle later). The model names the
-// pulse of each A-alone job by its ordinal, so the job is told apart from
-// retire jobs created near it. A part without work creates no job, but it
-// still takes the builder for its cycle, so a retire job of that cycle is
-// created one cycle later from the skid register and times the part.
-void Env::time_orphans(const PortIn& in, const Probe& pr, const Model& model) {
-    for (const OrphanJob& o : model.orphan_jobs)
-        orphan_timings_.push_back(OrphanTiming{o.hart, flush_all_port_[o.hart] + 1, o.ordinal, o.behind});
-    if (pr.ready && ((pr.pmu >> EV_JOB_CREATED) & 1)) job_pulses_++;
-    if (in.exe_valid && in.exe_type == RD_FLUSH_ALL) flush_all_port_[in.exe_hart] = cyc_;
-    if (opt_.orphan_bound < 0) {
-        orphan_timings_.clear();
-        return;
-    }
-    uint64_t bound = (uint64_t)opt_.orphan_bound;
-    while (!orphan_timings_.empty()) {
+// Held part discarded by a flush-all: cycles from the discard as akb_train
+// sees it (ftq_bdisc_rd) to the cycle in which the part enters the job build
+// (trn_valid_rt with its hart). A part enters the build with or without
+// work, so every discard is timed, also one that creates no job. When both
+// harts discard in one cycle, hart 1 goes one cycle behind hart 0. The first
+// candidate of the hart after the discard is taken as the part's, because
+// the harness sends no retire of a hart between its flush-all and the cycle
+// in which the flush-all is taken.
+void Env::time_orphans(const Probe& pr) {
+    for (int h = 0; h < HARTS; h++)
+        if ((pr.trn_bdisc >> h) & 1)
+            orphan_timings_.push_back(OrphanTiming{h, cyc_, (uint64_t)(h == 1 && (pr.trn_bdisc & 1))});
+    if (pr.trn_build_valid)
+        for (auto it = orphan_timings_.begin(); it != orphan_timings_.end(); ++it) {
+            if (it->hart != pr.trn_build_hart) continue;
+            uint64_t wait = cyc_ - it->discard - it->behind;
+            if (cyc_ < it->discard + it->behind) wait = 0;
+            res_.orphan_timed++;
+            res_.orphan_worst_wait = std::max(res_.orphan_worst_wait, wait);
+            if (opt_.orphan_bound >= 0 && wait > (uint64_t)opt_.orphan_bound)
+                fail("held part of hart " + std::to_string(it->hart) + " discarded in cycle " +
+                     std::to_string(it->discard) + " entered the job build " + std::to_string(wait) +
+                     " cycles after the discard, at most " + std::to_string(opt_.orphan_bound) + " allowed");
+            orphan_timings_.erase(it);
+            break;
+        }
+
+    // A discard that no candidate of its hart follows
+    uint64_t bound = opt_.orphan_bound >= 0 ? (uint64_t)opt_.orphan_bound : 16;
+    while (!orphan_timings_.empty() && cyc_ > orphan_timings_.front().discard + orphan_timings_.front().behind + bound) {
         const OrphanTiming& t = orphan_timings_.front();
-        std::string what = "A-alone job of hart " + std::to_string(t.hart) + " discarded in cycle " +
-                           std::to_string(t.discard);
-        uint64_t latest = t.discard + bound + 3 + t.behind;
-        if (t.behind) what += ", timed by the retire job behind it";
-        if (job_pulses_ < t.ordinal) {
-            if (cyc_ > latest)
-                fail(what + " not created within " + std::to_string(bound) + " cycles (no JOB_CREATED by cycle " +
-                     std::to_string(latest) + ")");
-            break;
-        }
-        if (job_pulses_ > t.ordinal || cyc_ < t.discard + 3 + t.behind) {
-            fail(what + ": JOB_CREATED " + std::to_string(t.ordinal) + " in cycle " + std::to_string(cyc_) +
-                 ", earlier than the discard allows or out of order");
-            break;
-        }
-        uint64_t wait = cyc_ - 3 - t.behind - t.discard;
-        res_.orphan_timed++;
-        res_.orphan_worst_wait = std::max(res_.orphan_worst_wait, wait);
-        if (wait > bound)
-            fail(what + " created " + std::to_string(wait) + " cycles after the discard, at most " +
-                 std::to_string(bound) + " allowed");
+        if (opt_.orphan_bound >= 0)
+            fail("held part of hart " + std::to_string(t.hart) + " discarded in cycle " + std::to_string(t.discard) +
+                 " entered no job build within " + std::to_string(bound) + " cycles");
+        else
+            res_.orphan_unbuilt++;
         orphan_timings_.pop_front();
     }
 }
@@ -1957,7 +1951,7 @@ void Env::finish() {
         fail(std::to_string(res_.theta_placed - res_.theta_placed_met) + " of " + std::to_string(res_.theta_placed) +
              " THRESHOLD reads placed on an expected threshold change missed it");
     if (opt_.orphan_bound >= 0 && res_.orphan_timed == 0)
-        fail("--orphan-bound given, but no A-alone job of a discarded part was timed");
+        fail("--orphan-bound given, but no discarded part was timed");
     if (opt_.drain_edge && res_.drain_edges == 0)
         fail("no drain ended with an APB access, a redirect and a retire in the next cycle");
     if ((int)res_.split_flushes < opt_.split_flush)
@@ -2112,7 +2106,7 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
     if ((int)res_.fetch_redirects < opt_.fetch_redirects) arm_fetch_redirect(in, pr, model, 0);
     if ((int)res_.fetch_redirects1 < opt_.fetch_redirects1) arm_fetch_redirect(in, pr, model, 1);
     watch_busy(model);
-    time_orphans(in, pr, model);
+    time_orphans(pr);
     theta_in_two_ = opt_.poll_counts && model.theta_commit_in_two();
     theta_queued_ = opt_.poll_counts && model.theta_change_queued();
     if (opt_.first_redirects) watch_first_redirects(model);

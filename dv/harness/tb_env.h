@@ -298,7 +298,8 @@ struct Results {
     uint64_t held_flush_both = 0;                   // flush-alls of both harts one cycle apart, each part held
     uint64_t busy_discard = 0;                      // held part discarded, other hart retiring in every cycle
     uint64_t orphan_worst_wait = 0;                 // most cycles from a held part's discard to its job
-    uint64_t orphan_timed = 0;                      // A-alone jobs timed at the port
+    uint64_t orphan_timed = 0;                      // discarded parts timed at the probes
+    uint64_t orphan_unbuilt = 0;                    // discards that no job build of their hart followed
     uint64_t first_rd_exe = 0;                      // FIRST retired after an execute redirect at it, restart written
     uint64_t first_rd_dec = 0;                      // the same after a decode redirect
     uint64_t first_rd_early = 0;                    // FIRST retired before its restart block was written
@@ -492,13 +493,10 @@ private:
     uint64_t busy_wait_start_ = 0;
     struct OrphanTiming {
         int      hart;
-        uint64_t discard;                 // port cycle of the flush-all plus one
-        uint64_t ordinal;                 // JOB_CREATED pulse of the job
-        int      behind;                  // 1 for the retire job that the part moved into the skid register
+        uint64_t discard;                 // cycle of ftq_bdisc_rd at akb_train
+        uint64_t behind;                  // 1 for hart 1 discarded with hart 0, which goes first
     };
     std::deque<OrphanTiming> orphan_timings_;
-    uint64_t job_pulses_ = 0;             // JOB_CREATED pulses at the port
-    uint64_t flush_all_port_[2] = {0, 0}; // last port cycle with a flush-all of each hart
 
     // Directed cases
     uint64_t force_serial_ = 0;
@@ -548,7 +546,7 @@ private:
     bool     held_retire(akb::PortIn& in, int h, FetchedBlock& b, FetchedBlock* s);
     void     drive_held_flush(akb::PortIn& in);
     void     watch_busy(const akb::Model& model);
-    void     time_orphans(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model);
+    void     time_orphans(const akb::Probe& pr);
     void     watch_first_redirects(const akb::Model& model);
     int      rnd(int lo, int hi) { return lo + (int)(rng_() % (uint32_t)(hi - lo + 1)); }
     int      hrnd(int h, int lo, int hi) { return lo + (int)(hart_[h].rng() % (uint32_t)(hi - lo + 1)); }

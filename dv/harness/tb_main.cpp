@@ -125,6 +125,9 @@ static void read_probes(Vakb_top* top, Probe& pr) {
     pr.trn_btb_write = SIG(u_train__DOT__trn_btb_valid) && SIG(u_train__DOT__btb_wr_ready);
     pr.trn_ind_write = SIG(u_train__DOT__trn_ind_valid) && SIG(u_train__DOT__ind_wr_ready);
     pr.trn_drop = SIG(u_train__DOT__trn_drop);
+    pr.trn_bdisc = SIG(u_train__DOT__ftq_bdisc_rd);
+    pr.trn_build_valid = SIG(u_train__DOT__u_build__DOT__trn_valid_rt);
+    pr.trn_build_hart = SIG(u_train__DOT__u_build__DOT__trn_hart_rt);
     pr.have_grants = true;
     pr.wread_p1 = SIG(u_bfn__DOT__bfn_wread_p1);
     pr.rd0_grant = SIG(u_bfn__DOT__bfn_rd0_grant);
@@ -641,6 +644,7 @@ int main(int argc, char** argv) {
         {"busy_discard", rr.busy_discard},
         {"orphan_worst_wait", rr.orphan_worst_wait},
         {"orphan_timed", rr.orphan_timed},
+        {"orphan_unbuilt", rr.orphan_unbuilt},
         {"first_rd_exe", rr.first_rd_exe},
         {"first_rd_dec", rr.first_rd_dec},
         {"first_rd_early", rr.first_rd_early},

@@ -78,7 +78,7 @@ public:
     }
 
 private:
-    static constexpr const char* kMagic = "akb-probe-record 3";
+    static constexpr const char* kMagic = "akb-probe-record 4";
 
     gzFile               file_ = nullptr;
     bool                 write_ = false;
@@ -120,6 +120,7 @@ private:
         fields(p.cmt_valid, p.cmt_hart, p.cmt_idx, p.cmt_role, p.cmt_entry, p.cmt_target);
         fields(p.hist_spec, p.hist_final, p.hist_rep, p.final_cnt, p.rep_cnt, p.ras_ptr, p.ras_stack);
         fields(p.trn_commit, p.trn_btb_write, p.trn_ind_write, p.trn_drop, p.have_writes);
+        fields(p.trn_bdisc, p.trn_build_valid, p.trn_build_hart);
         fields(p.have_grants, p.wread_p1, p.rd0_grant, p.rd1_grant);
         fields(p.bst_we, p.bst_wrow, p.bst_wdata, p.bst_wmask, p.w2d_we, p.w2d_wrow, p.w2d_wdata);
         fields(p.w1d_we, p.w1d_wword, p.w1d_wdata, p.w1d_wmask, p.theta_we, p.theta, p.tc);

@@ -379,6 +379,9 @@ struct Probe {
     bool     trn_btb_write = false;
     bool     trn_ind_write = false;
     bool     trn_drop = false;
+    int      trn_bdisc = 0;                // held part's SECOND discarded, bit h for hart h
+    bool     trn_build_valid = false;      // a job candidate enters the build
+    int      trn_build_hart = 0;
 
     // Weight read of the P1 pair and training read grants
     bool     have_grants = false;
