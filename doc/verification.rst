@@ -967,11 +967,14 @@ The list gives every check that failed, was not run or leaves a point open.
   change only to a window (Arkabutla-BPU Top-Level Verification, What is
   not checked). A drain during a hart-mode hold is taken to end at its
   condition, which no port shows.
-* No probe point gives the discard of a held part or the creation of a job,
-  so ``--orphan-bound`` times each part at the ports with the latencies of
-  the microarchitecture specification (Held parts, Training job). The parts
-  of ``held_part_busy_retire.2h`` form no job of their own and are timed
-  through the retire job behind them.
+* ``--orphan-bound`` times each held part from ``u_train.ftq_bdisc_rd`` to
+  the first job candidate of its hart (``u_train.u_build.trn_valid_rt``,
+  ``trn_hart_rt``). The creation probe does not say whether the part, the
+  skid register or a retire entered the build, so a late part would pass
+  behind a candidate of the same hart in its place. Two discards each in
+  ``flushall_held_first.1h`` and ``pair_meet.flush`` were followed by no
+  candidate of their hart within 16 cycles (``orphan_unbuilt``) and were not
+  traced, so only ``held_part_busy_retire.2h`` takes the option.
 * The corner-case counts of Directed runs and the hits of Checker covers
   were last read one by one on the single-block design of release 1.0. There
   ``make -f dv/dv.mk test`` counted 84 turns with held instances in

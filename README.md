@@ -171,7 +171,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The after-next valid register of the L0 (`l0_an_valid_q`) lags the clears of the last update by one cycle | The P0 lookup and the next update read `l0_an_live`, which applies the pending clears (`l0_an_clr0_q`, `l0_an_clr1_q` and their keep flags). A new reader of `l0_an_valid_q` would see bits that an update has cleared. The L0 checker compares `l0_an_live` in every cycle with bits written by the four steps in their order (`ap_an_live`). That reference takes the keep flags and written entries from the design, so the keep decision itself is checked only by the model at the ports |
 | The first-hit filter of a pair between two slots of one block is reached by no run | The loop set hashes the slot offset, so two slots of one block never share a set and only a slot of B can be filtered by one of A. `loop_alias.pair` and `loop_alias.2h.keyed` reach that case. The filter within one block is checked only by a model unit test on a block built by hand |
 | A-alone jobs of both harts in one cycle are reached by no top-level run (`orphan_both`) | A flush-all is an execute redirect, and the execute port carries one per cycle, so both parts are never discarded in one cycle at the ports. The design handles the case (hart 0 in the discard cycle, hart 1 in the next), and only the training testbench and proof drive it |
-| The bound from the discard of a held part to its job is timed at the ports (`--orphan-bound`, `held_part_busy_retire.2h`) | No probe point gives the discard or the creation of a job, so the harness takes the discard as the cycle after the flush-all and the creation as the JOB_CREATED pulse less three cycles, as the microarchitecture gives them. In this run, `flushall_held_first.*` and `pair_meet.flush` no held part formed a job of its own, because its block had trained already, so the three parts of the run are timed only through the retire job that each moved into the skid register |
+| `--orphan-bound` takes the first job candidate of the hart after a held part's discard as the part (`held_part_busy_retire.2h`) | The probe of the job build (`trn_valid_rt`, `trn_hart_rt`) gives the hart but not the source, so a part created late behind a candidate of the same hart would pass. The harness sends no retire of a hart between its flush-all and the discard, and the checker of akb_train asserts an empty skid register when a part creates its job. Two discards each in `flushall_held_first.1h` and `pair_meet.flush` were followed by no candidate of their hart within 16 cycles (`orphan_unbuilt`, `make -f dv/dv.mk test ONLY=flushall_held_first.1h,pair_meet.flush`) and were not traced, so these runs do not take the option |
 | The model ends a drain that meets a hart-mode hold in the first cycle of the drain condition (`mode_reinit.2to1to2`) | No port shows the end of that drain, because neither hart issues during the hold. The design may end it later, and the model bounds only the end of the sweep that follows from below and does not compare STATUS during the sweep |
 | `apb_counts` places THRESHOLD reads only on threshold changes whose job holds its status read, or needs none, before its weight grant | A change whose commit waits for a status read cannot be told two cycles ahead and is met only by chance. The run met 14 of 23 changes on its seed and requires 10 (`make -f dv/dv.mk test ONLY=apb_counts`, 717bd61) |
 | `pair_indirect.BASE` runs on the directed loop `dir_ind_pair`, no longer on `interp_goto` | The run on `interp_goto` at BASE never reached its case with its seed. The case is reached by construction on the directed loop, and `pair_indirect.BASE.seed54518` keeps `interp_goto` at BASE with the seed that reaches it |
