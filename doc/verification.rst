@@ -658,6 +658,8 @@ waived       A survivor accepted with its reason, at most two in the table
 The target fails on a survivor that is not waived, on a time-out and on a row
 or test that could not run, and ends with ``N passed, M failed``. A row
 already marked gone or no-build is listed and not run again.
+``MUTANT_IDS`` and ``MUTANT_UNITS`` choose the rows of a run by id or by
+unit.
 
 Each copy compiles with one job and without coverage, through a compiler
 cache that all copies share when ccache is installed. The simulator keeps
