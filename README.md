@@ -1,9 +1,10 @@
 # Arkabutla-BPU
 
 Arkabutla-BPU is the branch prediction unit of a wide out-of-order RV64GC
-core. This is release 1.1, which predicts up to two 32-byte fetch blocks per
-cycle (a pair), each with up to two branch slots, for one or two harts.
-Release 1.0 predicted one block per cycle. The design is Verilog-2005 for one
+core. This is release 1.2, which predicts up to two 32-byte fetch blocks per
+cycle (a pair), each with up to two branch slots, for one or two harts, and
+corrects the neural direction with a statistical corrector. Release 1.0
+predicted one block per cycle, and release 1.1 added the pairs. The design is Verilog-2005 for one
 384 MHz clock (2.604 ns) on ASAP7. Measured results gives every figure with
 the make target and the commit that measured it, and Known issues lists
 every missed target and open point.
@@ -179,7 +180,6 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | `apb_counts` places THRESHOLD reads only on threshold changes whose job holds its status read, or needs none, before its weight grant | A change whose commit waits for a status read cannot be told two cycles ahead and is met only by chance. The run met 14 of 23 changes on its seed and requires 10 (`make -f dv/dv.mk test ONLY=apb_counts`, 717bd61) |
 | `pair_indirect.BASE` runs on the directed loop `dir_ind_pair`, no longer on `interp_goto` | The run on `interp_goto` at BASE never reached its case with its seed. The case is reached by construction on the directed loop, and `pair_indirect.BASE.seed54518` keeps `interp_goto` at BASE with the seed that reaches it |
 | The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
-| The statistical corrector (later work of the requirements) is not built | The closure of the pair design came first, and the corrector was not started |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
 | The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing (`make gate`) | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run reads SDF |
