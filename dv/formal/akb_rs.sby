@@ -32,7 +32,7 @@ update: timeout 900
 [engines]
 prefix: abc pdr
 order_rep: abc dc2; pdr
-order_final_spec: abc bmc3
+order_final_spec: abc scorr; dc2; bmc3
 unique_rep: abc scorr; dc2; bmc3
 unique_final: abc scorr; dc2; bmc3
 unique_spec: abc bmc3
