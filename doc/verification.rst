@@ -554,6 +554,27 @@ the wall time is met. On the release commit, ``make formal`` in the run of
 ``.ci/run`` gave every proof the result and depth of the table and passed
 the simulation of the properties. Its proofs took 4,066 s of CPU time.
 
+In the run of ``.ci/run`` on two cores of 4137faf (Arkabutla-BPU Top-Level
+Verification, Continuous integration), ``make formal`` took 27 min 24 s of wall
+time and its proofs 3,137 s of CPU time. The longest were
+``akb_rs.order_rep`` (630 s), ``akb_train.retire`` (589 s) and
+``akb_rs.order_final_spec`` (412 s).
+
+Since that run, ``akb_rs.order_final_spec``, ``akb_rs.unique_rep`` and
+``akb_rs.unique_final`` reduce the circuit by signal correspondence
+(``abc scorr; dc2; bmc3``) before the bounded check, at the same depths. Run
+side by side with plain ``bmc3`` on the shared cores, this took their CPU
+time from 382 s to 328 s, from 64 s to 49 s and from 237 s to 163 s. The
+same step gave ``akb_rs.unique_spec`` 41 s against 33 s, so it keeps plain
+``bmc3``. The step was not run on the other bounded proofs. Other engines
+did not finish sooner on the shared cores: smtbmc with yices had not
+finished step 6 of ``akb_rs.unique_final`` after 15 minutes, nor the
+induction step of ``akb_rs.update`` after 5 minutes, nor step 9 of
+``akb_train.cover`` after 6 minutes, and btormc had not finished step 5 of
+``akb_rs.unique_final`` after 10 minutes. ``abc scorr; dc2; pdr`` on
+``akb_train.retire`` and ``akb_rs.order_rep`` reached no result within
+40 minutes of wall time on the shared cores and was not judged.
+
 Mutants
 =======
 
@@ -617,7 +638,10 @@ cache that all copies share when ccache is installed. The simulator keeps
 every split file as a compile unit of its own and runs without its DFG
 optimization, so a mutant recompiles only the few files that its line
 changes. The top-level copies compile without optimization, because a cold
-optimized build costs more than the cut runs that it would shorten.
+optimized build costs more than the cut runs that it would shorten. The
+mutants run as many at once as there are cores, and the rows of a test start
+as soon as its unmutated run is done, so that the unit rows fill the cores
+while the unmutated top-level copy builds.
 
 Results
 -------

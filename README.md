@@ -132,7 +132,7 @@ later commits leave as they are.
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` passed, 277,995 cycles, 1.905 blocks per issue cycle | passes with pairs | `make gate-top`, b5fc3cc |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, b5fc3cc |
-| Wall time of `.ci/run` | 56 min 47 s on 8 cores at a load average of 10 to 25 from other work, 207 min of user and system time; not measured on 2 cores | 120 minutes on 2 cores | `.ci/run`, b5fc3cc |
+| Wall time of `.ci/run` | 107 min 34 s on 2 cores (`taskset -c 0,1`, clean clone, empty HOME, other cores at a load average of about 25): lint 25 s, elab 1 s, test 62 min 45 s, coverage 6 s, formal 27 min 24 s, mutants 16 min 49 s; 12,576 s of user and system time. On 8 cores b5fc3cc took 56 min 47 s under load | 120 minutes on 2 cores | `.ci/run`, 4137faf |
 
 The per-program and per-hart figures, and the counts of the second block
 left out by cause and discarded in P1 and P3, are printed by `make test`.
@@ -178,5 +178,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The whole netlist is not proved equal to the RTL (`make eqcheck`) | The equivalence check runs unit by unit. The glue of akb_top (reset synchronizer, clock gates, wiring between the units) is covered only by the gate-level runs |
 | In akb_bfn and akb_loop the equivalence check does not judge pulses or crossings between `clk` and `clk_tables` (`make eqcheck`) | The checker needs its control rule off with two clock inputs |
 | No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
-| `.ci/run` is not expected to finish within 120 minutes on 2 cores (`.ci/run` on b5fc3cc) | On 8 cores it took 56 min 47 s of wall time (lint 47 s, elab 2 s, test 2,231 s, coverage 5 s, formal 624 s, mutants 489 s) and 207 min of user and system time, while unit layouts, equivalence proofs and a second run of the proofs and mutants shared the machine (load average 10 to 25). That is near twice the half hour that the requirements aim at. Two cores cannot run 207 CPU minutes in under about 105 minutes, which leaves little margin under the limit. No 2-core run was made, and the suite, proofs and mutant runs were not cut to fit |
+| `.ci/run` takes 107 min 34 s on 2 cores, above the 75 minutes that would leave about 15% of the limit for the tests of the statistical corrector (`.ci/run` on 4137faf) | The top-level suite took 6,336 s of CPU time over its 143 runs and the proofs 3,137 s, and both kept the two cores busy. The runs were packed better (parallel history runs, top-level build first, cut runs last, parallel lint, mutant rows after their own unmutated run), which shortens idle time but not that work. No test, run length or proof depth was cut. The run was made while the other six cores were loaded, and the engine change of three recency stack proofs came after it |
+| Each top-level mutant of akb_pipe (M20 to M23) rebuilds its whole copy, 185 to 188 s of CPU time against 35 to 43 s for the other top-level rows (`make mutants` in `.ci/run` on 4137faf) | Their faults let the simulator remove a register, which changes the model header that every split file includes, so the compiler cache misses on every file. No fix was tried, such as keeping the signals of the copies public |
+| The top-level runs are ordered by the instructions of their traces, which predict the run time only roughly (`make test`) | Runs of about the same length took 43 s (`interp_goto.BASE`) to 115 s (`huffman.BASE`) of CPU time on 2 cores. The last runs to start are short, so the tail of the suite is at most about one run |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
