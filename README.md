@@ -132,11 +132,11 @@ and the rows of `make synth` come from it.
 | Line and branch coverage of the shipped RTL, cover properties | 2,630 of 2,630 lines, 1,046 of 1,046 branches (one exclusion with its reason), 171 of 171 cover properties hit | at least 90% each, all hit | `make coverage`, b5fc3cc |
 | Mutants | 30 of 30 rows in the count killed, none waived | at most 2 waived | `make mutants`, b5fc3cc |
 | Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 5 to 20), 2 covers; none fails; simulation of the properties passed | every proof passes | `make formal`, b5fc3cc |
-| Table state | 368,215 bits (44.95 KiB) | at most 48 KiB | `make synth`, 67b3f5a |
-| Table state in akb_bfn and akb_loop | 207,372 bits (25.31 KiB) | at most 32 KiB | `make synth`, 67b3f5a |
-| Whole design, all flops and macros | 437,768 bits (53.44 KiB) | | `make synth`, 67b3f5a |
-| Cells, registers, area | 586,611, 84,488, 96,826 um2 | | `make synth`, 67b3f5a |
-| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -122.2 ps, 52 failing endpoints, all in akb_loop. The worst endpoint of akb_l0 has 117.6 ps to spare, timed on the same netlist (b5fc3cc: -20.6 ps, 9 endpoints, all in akb_l0. Release commit: -87.1 ps, 1,274) | 0 or more | `make synth`, 67b3f5a |
+| Table state | 380,503 bits (46.45 KiB) | at most 48 KiB | `make synth`, ad690f1 |
+| Table state in akb_bfn, akb_sc and akb_loop | 219,660 bits (26.81 KiB), of which the corrector holds 12,288 | at most 32 KiB | `make synth`, ad690f1 |
+| Whole design, all flops and macros | 451,774 bits (55.15 KiB) | | `make synth`, ad690f1 |
+| Cells, registers, area | 637,314, 98,494, 104,371 um2 | | `make synth`, ad690f1 |
+| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -18.9 ps, 5 failing endpoints: one FTQ pending bit (`ftq_pend_q[6]` from `ftq_head_q`, -18.9 ps) and four return-stack entries from the row select of a BTB RAM (-3.2 ps at worst). Release 1.1: -20.6 ps, 9 endpoints | 0 or more | `make synth`, ad690f1 |
 | Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 8 of 11. Every net routed and no router fault in all 11. akb_hist misses WC setup by 5.9 ps and its WC clock arrival lies 13.3 ps from its row, akb_bfn misses hold by 3.7 ps at BC and 1.3 ps at WC, and akb_train misses BC hold by 0.18 ps | all 11 | `make pnr` (one command, `-j3 PNR_CORES=2`), 0f577fe |
 | Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 9,797, 9,981 and 10,801 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0f577fe |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
@@ -158,7 +158,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 
 | Item | Reason |
 |---|---|
-| `make synth` misses 2.604 ns by 122.2 ps (52 failing endpoints, -4,300 ps in all, on 67b3f5a) | All 52 lie in the loop-table write of a training job in akb_loop (`loop_rec_way_tr`, `loop_rec_look_p2`, `loop_pend_src_tr`, `loop_set_way_tr`, `loop_set_at_tr`, `loop_set_look_p2`, `loop_pend_conf_tr`), on paths from `loop_pend_tag_tr`. The RTL of akb_loop is that of b5fc3cc, where its worst endpoint had 6.0 ps to spare. Synthesis trades for area all the time that its layout estimate leaves (that estimate gives the clock 7 ps to spare, 21 ps on b5fc3cc), and the change of akb_l0 drew the cells of the whole design anew (586,611 cells against 593,633), so the loop write lost some 128 ps with no change of its own. On b5fc3cc the nine failing endpoints were after-next valid bits of akb_l0. Their path ran through the 43-bit region increment of lane 1's commit PC, which synthesis built as a ripple chain, the next PC of the counter step and its compare with the stored next PC, and then the lane 1 clear. It did not pass through lane 0's search. The L0 now writes the after-next clears one cycle later (Arkabutla-BPU Microarchitecture, L0 update), and its worst endpoint, an after-next PC write, has 117.6 ps to spare on the netlist of 67b3f5a. The akb_l0 unit layout of 67b3f5a meets setup and hold at WC and BC (Unit layouts). The release commit missed by 87.1 ps with 1,274 endpoints. A first round of cuts (P2 loop compare, training copy of the loop fields, return stack, P0 PC, credit and history paths) gave -154.4 ps with every failing endpoint in the loop-table write of a training job, and the pending write of the loop table then gave -20.6 ps |
+| `make synth` misses 2.604 ns by 18.9 ps (5 failing endpoints, on ad690f1) | One path runs from the FTQ head to a pending bit of the fetch request (`ftq_pend_q[6]`, -18.9 ps) and four from the row select register of a BTB RAM into the return stack (-3.2 ps). Synthesis draws the whole netlist anew on every change and gives its spare estimated time to area, so the failing group moved from run to run: akb_l0 at -20.6 ps on b5fc3cc, the loop-table training write at -122.2 ps after the L0 fix (67b3f5a), and -145.7 ps and -243.3 ps on the first trees with the corrector, mostly the P3 sum through the commit bus into H_final and the FTQ redirect accept into the snapshots. Two rounds of cuts followed: lane 0 of the H_final commit update taken from P3 or a copy of the park register, then one loop-count decision per entry and the P3 restore of the return stack picked last (-172.2 ps, then -48.7 ps on a08dd0e). The L0 after-next clears move a cycle late (67b3f5a). These were the two attempts at the figure. Paths from the training job to the SC read port and to the loop pending flags failed at -48.7 and -46.9 ps on a08dd0e and pass on ad690f1 with no change of their own, so they keep little margin |
 | The layouts of akb_hist, akb_train and akb_bfn fail (`make pnr` on 0f577fe) | akb_hist misses setup at WC by 5.9 ps on one path from `pipe_cmt_entry[12]` to its snapshot register, and its reference clock arrival at WC is 305.7 ps against its row of 319 ps, since the cut of the key hold paths (`hold_drain`) took hold buffers out of it. akb_bfn misses hold by 3.7 ps at BC and 1.3 ps at WC, and akb_train by 0.18 ps at BC, each at one input that hold repair had met before the detailed routes. The hold repair now aims 5 ps past zero and the row of akb_hist is taken from that run (ae99e56), which no complete `make pnr` has checked yet. Eight units pass and every net is routed with no router fault in all eleven. The layouts are deterministic for the same netlist, constraints and settings, so a passing commit passes again, but any change of a row or budget moves the layouts of the units that it touches |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
@@ -194,5 +194,4 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). No layout of akb_hist has been made with them |
 | SC_RIGHT and SC_WRONG leave akb_train through logic from the retire inputs (`ftq_rt_valid`, `ftq_rt_outcome`, `ftq_rt_entry`) to `trn_events` | The PMU table counts them in the retire cycle. The hold budget of `trn_events` (`hold_after` in the unit constraints) was measured before these paths existed, so the router must pad them |
 | The unit synthesis of akb_hist misses 2.604 ns by 114 ps by its layout estimate, on `pipe_slot_type_p1` to `hist_sc_long_p1` (`make pnr-synth-akb_hist`) | B's SC rows depend on A's P1 slot types, offsets, reach bits and directions, which arrive at 0.55 to 0.60 of the cycle, and must leave akb_hist at 0.68. Parts of the registered history are picked by those bits and XORed with the new bits. A first form that picked whole rows by the reach bits missed by 91 ps. A larger share of the cycle for `hist_sc_*_p1` was asked of akb_sc and not made |
-| `make synth` has failing paths that start in akb_train: `trn_pend_rd_q` to the SC read registers of akb_sc (-87.6 ps) and the BTB rule of a new job to the loop compares of akb_loop (-49.9 ps) | akb_train alone meets its budgets (`make pnr-synth-akb_train`, 1 ps to spare by the layout estimate), so the SC read misses in the part of akb_sc, which reads its flop tables in the grant cycle. The loop path existed before the SC, which adds one input from registers to the OR of a new job's work on it. The worst path of the run (-132.7 ps) lies in akb_ras |
 | rtl/akb_hist.v has 793 lines, 617 of them logic and ports, past the split of about 600 lines that the house style asks for | The SC rows were put in their own file (akb_hist_sc.v), but its two instances, the key copies and the wider ports grew the file from 736 lines. It was not split further |
