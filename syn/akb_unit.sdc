@@ -155,11 +155,6 @@ dict set hold_after ftq_tail_idx           75
 set hold_merged [dict create]
 dict set hold_merged unit_events {pipe_events hist_events ftq_events trn_events}
 
-# Outputs whose hold from the listed inputs is not checked (see Exceptions)
-set hold_drain [dict create]
-dict set hold_drain hist_w1d_row_p1 {ctl_key0 ctl_key1}
-dict set hold_drain hist_w1d_row_rt {ctl_key0 ctl_key1}
-
 # ----------------------------------------------------------------------------
 # Port budgets
 # ----------------------------------------------------------------------------
@@ -574,7 +569,6 @@ proc akb_hold_in {name source reader} {
   return [expr {[akb_hold_out $name $source] + [tcl::mathfunc::min {*}$hold]}]
 }
 
-set port_groups [dict create]
 foreach direction {input output} {
   set groups [dict create]
   if {$direction eq "input"} {
@@ -593,7 +587,6 @@ foreach direction {input output} {
     if {![dict exists $budget $name]} {
       error "akb_unit.sdc: port $name of $unit has no budget"
     }
-    dict set port_groups $name $ports
     lassign [dict get $budget $name] value source
     if {($direction eq "output") != ($source eq $unit)} {
       error "akb_unit.sdc: $direction $name of $unit is not driven by $source"
@@ -629,23 +622,3 @@ set_load $port_load [all_outputs]
 # has buffered its fan-out, so it is cut here, and pnr_time_resets.tcl takes
 # the cut back at the start of clock tree synthesis.
 set_false_path -from [get_ports rst_n]
-
-# The keys change only at the end of a drain, when no block is left in the
-# FTQ, the pipeline or the update buffer, so the 1D rows that akb_hist hashes
-# from them feed no live block at that edge. Hold from the keys to those rows
-# is not checked. The budgets of the keys and of the rows are set apart by the
-# clock trees of akb_ctl and akb_hist, and would ask some 266 ps of these
-# paths at BC.
-dict for {name inputs} $hold_drain {
-  if {[lindex [dict get $budget $name] 1] ne $unit} {
-    continue
-  }
-  set from {}
-  foreach input $inputs {
-    if {![dict exists $port_groups $input]} {
-      error "akb_unit.sdc: $unit drives $name but has no input $input"
-    }
-    lappend from {*}[dict get $port_groups $input]
-  }
-  set_false_path -hold -from $from -to [dict get $port_groups $name]
-}

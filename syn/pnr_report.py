@@ -24,7 +24,6 @@ ARRIVAL_CORNER = re.compile(r"(\w+)\s+\{\s*(\S+)\s+(\S+)\s*\}")
 THROUGH_LINE = re.compile(r"^dict set hold_through (\S+)\s+\{(\S+)\s+([^}]*)\}\s*$")
 AFTER_LINE = re.compile(r"^dict set hold_after (\S+)\s+(\S+)\s*$")
 MERGED_LINE = re.compile(r"^dict set hold_merged (\S+)\s+\{([^}]*)\}\s*$")
-DRAIN_LINE = re.compile(r"^dict set hold_drain (\S+)\s+\{([^}]*)\}\s*$")
 CONSTANTS = ("clk_to_q", "hold_margin", "arrival_tol", "hold_input", "hold_output", "hold_reset")
 CONSTANT_LINE = re.compile(rf"^set ({'|'.join(CONSTANTS)})\s+(.+?)\s*$")
 HOLD_CELL = re.compile(r"^\s*\S+\s+hold\d+\s*\(")
@@ -107,7 +106,6 @@ def read_budgets(path):
     rows = {}
     through = {}
     merged = {}
-    drained = {}
     measured = {}
     constants = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -115,7 +113,6 @@ def read_budgets(path):
         arrival = ARRIVAL_LINE.match(line)
         path_through = THROUGH_LINE.match(line)
         merge = MERGED_LINE.match(line)
-        drain = DRAIN_LINE.match(line)
         after = AFTER_LINE.match(line)
         constant = CONSTANT_LINE.match(line)
         if share:
@@ -132,8 +129,6 @@ def read_budgets(path):
             through[path_through.group(1)] = (path_through.group(2), tuple(path_through.group(3).split()))
         elif merge:
             merged[merge.group(1)] = tuple(merge.group(2).split())
-        elif drain:
-            drained[drain.group(1)] = tuple(drain.group(2).split())
         elif after:
             measured[after.group(1)] = after.group(2)
         elif constant:
@@ -152,7 +147,6 @@ def read_budgets(path):
         "rows": rows,
         "through": through,
         "merged": merged,
-        "drain": drained,
         "after": measured,
         "constants": constants,
     }
@@ -204,7 +198,7 @@ def check_budgets(root, unit, sdc):
         if used["shares"].get(name) != now["shares"].get(name):
             stale.add(port)
         for net in hold_nets(now, name) | hold_nets(used, name):
-            for table in ("through", "merged", "drain", "after"):
+            for table in ("through", "merged", "after"):
                 if used[table].get(net) != now[table].get(net):
                     stale.add(port)
         units |= hold_sources(now, name) | hold_sources(used, name)
