@@ -63,10 +63,10 @@ set hold_reset   20
 # akb_sc lies between its first two layouts in the same way (WC 61.8 and
 # 72.5 ps, BC 35.3 and 43.0 ps).
 set clock_arrival [dict create]
-dict set clock_arrival akb_hist  {WC {300 306} BC {171 177}}
-dict set clock_arrival akb_ftq   {WC {230 245} BC {135 153}}
-dict set clock_arrival akb_train {WC {263 269} BC {150 158}}
-dict set clock_arrival akb_bfn   {WC {158 162} BC {99 105}}
+dict set clock_arrival akb_hist  {WC {273 279} BC {165 171}}
+dict set clock_arrival akb_ftq   {WC {223 228} BC {132 136}}
+dict set clock_arrival akb_train {WC {273 277} BC {168 171}}
+dict set clock_arrival akb_bfn   {WC {161 176} BC {96 112}}
 dict set clock_arrival akb_l0    {WC {196 202} BC {115 120}}
 dict set clock_arrival akb_ras   {WC {140 142} BC {83 87}}
 dict set clock_arrival akb_loop  {WC {92 93} BC {58 59}}
@@ -84,6 +84,8 @@ dict set hold_through bfn_scs_p3 {0 ctl_level sc_sign_p3}
 dict set hold_through bfn_scc_p3 {0 ctl_level sc_conf_p3}
 dict set hold_through bfn_scf_p3 {0 ctl_level ctl_sc_en loop_use_p3 sc_sign_p3 sc_conf_p3}
 dict set hold_through ftq_free_n {0 pipe_cmt_valid}
+dict set hold_through hist_sc_short_p1 {0 pipe_slot_valid_p1 pipe_slot_off_p1 pipe_slot_type_p1 pipe_reach_p1 pipe_taken_p1}
+dict set hold_through hist_sc_long_p1 {0 pipe_slot_valid_p1 pipe_slot_off_p1 pipe_slot_type_p1 pipe_reach_p1 pipe_taken_p1}
 dict set hold_through hist_loop_cnt_p2 {0 loop_id_p2}
 
 # Measured earliest changes after the driver's reference pin
@@ -181,7 +183,9 @@ dict set hold_merged unit_events {pipe_events hist_events ftq_events trn_events}
 # commits only once A has passed its P3 check, so pipe_cmt_valid[1] and
 # pipe_cmt_role take the share of pipe_p3_override. The next free count of the
 # FTQ (ftq_free_n) comes late from the count logic, and akb_pipe only compares
-# it and registers the result, so it takes a late share.
+# it and registers the result, so it takes a late share. The SC rows of B
+# (hist_sc_*_p1) are formed from A's P1 slot bits in akb_hist, and akb_sc
+# kept over 300 ps of them in layout, so they take a late share too.
 #
 # Before placement the reset input is cut (see Exceptions).
 #
@@ -369,8 +373,8 @@ dict set share akb_hist  hist_rs_out_p1         0.60
 dict set share akb_hist  hist_ghist_p1          0.60
 dict set share akb_hist  hist_path_p1           0.45
 dict set share akb_hist  hist_loop_cnt_p2       0.55
-dict set share akb_hist  hist_sc_short_p1       0.68
-dict set share akb_hist  hist_sc_long_p1        0.68
+dict set share akb_hist  hist_sc_short_p1       0.775
+dict set share akb_hist  hist_sc_long_p1        0.775
 dict set share akb_hist  hist_repairing         0.24
 dict set share akb_hist  hist_w1d_row_rt        0.75
 dict set share akb_hist  hist_rs_valid_rt       0.65
@@ -395,7 +399,7 @@ dict set share akb_ftq   fetch_role_o           0.75
 dict set share akb_ftq   fetch_slot_taken_o     0.75
 dict set share akb_ftq   fetch_next_pc_o        0.75
 dict set share akb_ftq   ftq_free               0.25
-dict set share akb_ftq   ftq_free_n             0.80
+dict set share akb_ftq   ftq_free_n             0.82
 dict set share akb_ftq   ftq_tail_idx           0.35
 dict set share akb_ftq   ftq_head_idx           0.30
 dict set share akb_ftq   ftq_nonblank           0.45
