@@ -69,7 +69,7 @@ dict set clock_arrival akb_train {WC {273 277} BC {168 171}}
 dict set clock_arrival akb_bfn   {WC {161 176} BC {96 112}}
 dict set clock_arrival akb_l0    {WC {196 202} BC {115 120}}
 dict set clock_arrival akb_ras   {WC {140 142} BC {83 87}}
-dict set clock_arrival akb_loop  {WC {92 93} BC {58 59}}
+dict set clock_arrival akb_loop  {WC {75 77} BC {45 48}}
 dict set clock_arrival akb_pipe  {WC {129 132} BC {73 78}}
 dict set clock_arrival akb_btb   {WC {92 132} BC {58 79}}
 dict set clock_arrival akb_ctl   {WC {67 68} BC {36 37}}
