@@ -708,7 +708,7 @@ before the split.
 Layout
 ======
 
-``make pnr`` lays out each of the eleven units under ``akb_top`` on its own
+``make pnr`` lays out each of the twelve units under ``akb_top`` on its own
 (README, Unit layouts), from a flat netlist of its own synthesis, on ASAP7 at
 2.604 ns. A unit passes when every net is routed, the router leaves no
 design-rule fault, and neither setup nor hold slack is negative at the WC or
@@ -743,18 +743,14 @@ outputs whose layout showed a later earliest change, such as the read data
 of the table macros, keep that change less 15 ps. Inputs of ``akb_top`` keep
 the 50 ps of its constraints and ``rst_n`` keeps 20 ps, from the port clock.
 
-One hold exception is made. In akb_hist the paths from the keys
-(``ctl_key0``, ``ctl_key1``) to the 1D rows (``hist_w1d_row_p1``,
-``hist_w1d_row_rt``) are not checked for hold (``hold_drain`` in the
-constraints). The keys change only at the end of a drain, when the FTQ, the
-pipeline and the update buffer hold no block, so in that cycle the rows feed
-neither a live P1 read of akb_bfn nor a retire job of akb_train. The budgets
-of the keys and of the rows are set apart by the clock trees of akb_ctl and
-akb_hist, and would ask some 266 ps of these paths at BC, which the hold
-repair of cf76fe2 missed by 3.6 ps. The keys keep their hold checks to every
-register that reads them. An entry of ``hold_through`` for the two rows was
-not taken, because it would move the same early change onto the inputs of
-akb_bfn and akb_train.
+The paths from the keys (``ctl_key0``, ``ctl_key1``) straight to the 1D
+rows of akb_hist (``hist_w1d_row_p1``, ``hist_w1d_row_rt``) failed hold at
+BC by 3.6 ps on cf76fe2, because the budgets of the keys and of the rows,
+set apart by the clock trees of akb_ctl and akb_hist, asked some 266 ps of
+them. On 0f577fe their hold was left unchecked, since a key changes only at
+the end of a drain. akb_hist now hashes these rows from registered copies of
+the keys, so no path runs from a key input to an output, and the constraints
+hold no timing exception but the cut of ``rst_n`` before the clock tree.
 
 ``make pnr-report`` fails a unit whose reference arrival in either corner
 lies more than 10 ps from its row, because the figures of its neighbours
@@ -794,8 +790,56 @@ figure calls for a new ``make pnr``.
 Results
 -------
 
-The table gives the figures of ``make pnr`` on 0f577fe, run as one command
-(``make -j3 pnr PNR_CORES=2``), with three units laid out at a time on eight
+The table gives the figures of ``make pnr`` on 0e74aba, the merged tree with
+the statistical corrector, run as one command (``make -j3 pnr PNR_CORES=2``)
+with three units laid out at a time on eight cores at a load average of
+about 25 from other work. It took 32 min of wall time. In all twelve units
+every net is routed, the router left no fault and every port bit has a
+minimum and a maximum delay. Slacks are in ps, and each arrival is the WC and
+BC reference arrival in ps, with the row of the constraints in parentheses.
+
+=========  ========  =======  ========  =======  =============  ===========  ======
+Unit       WC setup  WC hold  BC setup  BC hold  WC arrival     BC arrival   Result
+=========  ========  =======  ========  =======  =============  ===========  ======
+akb_hist   -213.1    28.7     11.4      -85.4    279.4 (306)    171.3 (177)  Fail
+akb_ftq    -14.7     84.7     163.3     18.5     228.4 (245)    136.0 (153)  Fail
+akb_train  15.2      24.6     356.7     5.5      276.6 (269)    170.7 (158)  Fail
+akb_bfn    84.2      15.2     215.3     5.9      175.9 (162)    111.9 (105)  Fail
+akb_l0     39.3      61.0     197.0     16.4     192.8 (202)    114.6 (120)  Pass
+akb_ras    174.1     56.8     448.0     22.4     148.2 (142)    90.4 (87)    Pass
+akb_sc     252.6     63.1     390.4     25.9     72.5 (67)      42.8 (39)    Pass
+akb_loop   46.3      29.1     146.4     13.3     76.8 (93)      47.8 (59)    Fail
+akb_pipe   1.7       23.2     113.7     -37.8    129.4 (132)    75.3 (78)    Fail
+akb_btb    146.6     27.8     266.8     12.2     132.0 (132)    79.4 (79)    Pass
+akb_ind    142.0     27.6     341.0     15.0     91.7 (92)      46.7 (47)    Pass
+akb_ctl    140.1     17.9     269.9     20.4     66.9 (68)      37.0 (37)    Pass
+=========  ========  =======  ========  =======  =============  ===========  ======
+
+Six units pass. akb_hist misses setup at WC by 213 ps and hold at BC by
+85 ps on the paths from the P1 slot inputs of akb_pipe (``pipe_slot_*_p1``,
+``pipe_reach_p1``, ``pipe_taken_p1``) to the SC rows ``hist_sc_short_p1``
+and ``hist_sc_long_p1``, which synthesis had already missed by 129 ps.
+akb_ftq misses setup at WC by 14.7 ps from ``pipe_cmt_valid[1]`` to
+``ftq_free_n``. akb_pipe misses hold at BC by 37.8 ps from ``bfn_scf_p3``,
+whose figure follows the early corrector inputs of akb_bfn, to
+``pipe_blk_p3`` and ``pipe_cmt_entry``, on paths with 10 to 16 ps of setup
+slack at WC. akb_train, akb_bfn and akb_loop meet every slack, but their
+arrivals lie 11 to 17 ps from their rows, as do those of akb_hist and
+akb_ftq. With the hold repair aimed 5 ps past zero, akb_train and akb_bfn
+met hold, which they had missed by 0.2 and 3.7 ps on 0f577fe.
+
+76b3afb takes the rows of those five units from this run, and gives the SC
+rows of akb_hist a share of 0.775 in place of 0.68 with a ``hold_through``
+entry over the P1 slot inputs, and ``ftq_free_n`` a share of 0.82 in place of
+0.80. akb_sc kept over 300 ps of setup slack and 170 ps of hold slack on the
+SC rows, and akb_pipe over 200 ps of setup slack on ``ftq_free_n``. No
+complete ``make pnr`` of 76b3afb was made, and the hold of akb_pipe on
+``bfn_scf_p3`` is left open. Because a row feeds the hold budgets of its own
+unit and its neighbours, the new rows must be checked by a further run, and
+no two runs of one commit were made after the merge.
+
+The next table gives the figures of ``make pnr`` on 0f577fe, before the
+merge, run as one command (``make -j3 pnr PNR_CORES=2``), with three units laid out at a time on eight
 cores at a load average of 21 to 34 from other work. It took 81 min of wall
 time. In every unit every net is routed, the router left no fault and every
 port bit has a minimum and a maximum delay. Slacks are in ps.
@@ -1069,11 +1113,12 @@ The list gives every check that failed, was not run or leaves a point open.
   close to their kill. The rows drawn before the pair design ran only at the
   subsets that their test column names. M16 and M24 were never run on the
   pair design, and no mcy run was made.
-* ``make pnr`` ran as one command on 0f577fe, where akb_hist, akb_train and
-  akb_bfn fail their layout checks (Layout). The units were proved one by
-  one (``make eqcheck-<unit>``) on the netlists of cf76fe2, and no proof was
-  run on the netlists of 0f577fe. The hold paths from the keys to the 1D rows
-  of akb_hist are not checked (Hold budgets). The hold figure of
+* ``make pnr`` ran once as one command on 0e74aba, the merged tree, where
+  akb_hist, akb_ftq, akb_train, akb_bfn, akb_loop and akb_pipe fail their
+  layout checks, and no complete run was made of 76b3afb, whose rows and
+  shares follow from it (Layout). The units were proved one by one
+  (``make eqcheck-<unit>``) on the netlists of cf76fe2, and ``make eqcheck``
+  was not run on the netlists of the merged tree. The hold figure of
   ``hist_loop_cnt_p2`` is taken over from akb_loop, which drives
   ``loop_id_p2``, without a measurement of its own.
 * The bound checkers have no cover of two slots of one block that hit one

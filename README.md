@@ -136,8 +136,8 @@ and the rows of `make synth` come from it.
 | Whole design, all flops and macros | 437,768 bits (53.44 KiB) | | `make synth`, 67b3f5a |
 | Cells, registers, area | 586,611, 84,488, 96,826 um2 | | `make synth`, 67b3f5a |
 | Worst setup slack at 2.604 ns, slow corner, ideal clocks | -122.2 ps, 52 failing endpoints, all in akb_loop. The worst endpoint of akb_l0 has 117.6 ps to spare, timed on the same netlist (b5fc3cc: -20.6 ps, 9 endpoints, all in akb_l0. Release commit: -87.1 ps, 1,274) | 0 or more | `make synth`, 67b3f5a |
-| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 8 of 11. Every net routed and no router fault in all 11. akb_hist misses WC setup by 5.9 ps and its WC clock arrival lies 13.3 ps from its row, akb_bfn misses hold by 3.7 ps at BC and 1.3 ps at WC, and akb_train misses BC hold by 0.18 ps | all 11 | `make pnr` (one command, `-j3 PNR_CORES=2`), 0f577fe |
-| Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 9,797, 9,981 and 10,801 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0f577fe |
+| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 6 of 12. Every net routed and no router fault in all 12. akb_hist misses WC setup by 213 ps and BC hold by 85 ps on its SC rows, akb_ftq WC setup by 14.7 ps, akb_pipe BC hold by 37.8 ps, and the arrivals of akb_hist, akb_ftq, akb_train, akb_bfn and akb_loop lie 11 to 27 ps from their rows | all 12 | `make pnr` (one command, `-j3 PNR_CORES=2`), 0e74aba |
+| Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 13,045, 5,792 and 13,100 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0e74aba |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` passed, 277,995 cycles, 1.905 blocks per issue cycle | passes with pairs | `make gate-top`, b5fc3cc |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, b5fc3cc |
@@ -158,7 +158,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | Item | Reason |
 |---|---|
 | `make synth` misses 2.604 ns by 122.2 ps (52 failing endpoints, -4,300 ps in all, on 67b3f5a) | All 52 lie in the loop-table write of a training job in akb_loop (`loop_rec_way_tr`, `loop_rec_look_p2`, `loop_pend_src_tr`, `loop_set_way_tr`, `loop_set_at_tr`, `loop_set_look_p2`, `loop_pend_conf_tr`), on paths from `loop_pend_tag_tr`. The RTL of akb_loop is that of b5fc3cc, where its worst endpoint had 6.0 ps to spare. Synthesis trades for area all the time that its layout estimate leaves (that estimate gives the clock 7 ps to spare, 21 ps on b5fc3cc), and the change of akb_l0 drew the cells of the whole design anew (586,611 cells against 593,633), so the loop write lost some 128 ps with no change of its own. On b5fc3cc the nine failing endpoints were after-next valid bits of akb_l0. Their path ran through the 43-bit region increment of lane 1's commit PC, which synthesis built as a ripple chain, the next PC of the counter step and its compare with the stored next PC, and then the lane 1 clear. It did not pass through lane 0's search. The L0 now writes the after-next clears one cycle later (Arkabutla-BPU Microarchitecture, L0 update), and its worst endpoint, an after-next PC write, has 117.6 ps to spare on the netlist of 67b3f5a. The akb_l0 unit layout of 67b3f5a meets setup and hold at WC and BC (Unit layouts). The release commit missed by 87.1 ps with 1,274 endpoints. A first round of cuts (P2 loop compare, training copy of the loop fields, return stack, P0 PC, credit and history paths) gave -154.4 ps with every failing endpoint in the loop-table write of a training job, and the pending write of the loop table then gave -20.6 ps |
-| The layouts of akb_hist, akb_train and akb_bfn fail (`make pnr` on 0f577fe) | akb_hist misses setup at WC by 5.9 ps on one path from `pipe_cmt_entry[12]` to its snapshot register, and its reference clock arrival at WC is 305.7 ps against its row of 319 ps, since the cut of the key hold paths (`hold_drain`) took hold buffers out of it. akb_bfn misses hold by 3.7 ps at BC and 1.3 ps at WC, and akb_train by 0.18 ps at BC, each at one input that hold repair had met before the detailed routes. The hold repair now aims 5 ps past zero and the row of akb_hist is taken from that run (ae99e56), which no complete `make pnr` has checked yet. Eight units pass and every net is routed with no router fault in all eleven. The layouts are deterministic for the same netlist, constraints and settings, so a passing commit passes again, but any change of a row or budget moves the layouts of the units that it touches |
+| Six unit layouts fail (`make pnr` on 0e74aba, the merged tree) | akb_hist misses setup at WC by 213 ps and hold at BC by 85 ps on the paths from the P1 slot inputs to its SC rows (`hist_sc_short_p1`, `hist_sc_long_p1`). akb_ftq misses setup at WC by 14.7 ps from `pipe_cmt_valid[1]` to `ftq_free_n`. akb_pipe misses hold at BC by 37.8 ps from `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`, on paths with 10 to 16 ps of setup slack at WC, and nothing was changed for it. The arrivals of akb_hist, akb_ftq, akb_train, akb_bfn and akb_loop lie 11 to 27 ps from their rows. 76b3afb takes those rows from the run and gives the SC rows (0.775 with a `hold_through` entry) and `ftq_free_n` (0.82) later shares, where akb_sc and akb_pipe kept over 200 ps, but no complete `make pnr` of it was made, and no two runs of one commit after the merge. The layouts are deterministic for the same netlist, constraints and settings (0f577fe and 7756312 repeated earlier figures exactly), but any change of a row or budget moves the layouts of the units that it touches |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
@@ -189,7 +189,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
 | `.ci/run` is not expected to finish within 120 minutes on 2 cores (`.ci/run` on b5fc3cc) | On 8 cores it took 56 min 47 s of wall time (lint 47 s, elab 2 s, test 2,231 s, coverage 5 s, formal 624 s, mutants 489 s) and 207 min of user and system time, while unit layouts, equivalence proofs and a second run of the proofs and mutants shared the machine (load average 10 to 25). That is near twice the half hour that the requirements aim at. Two cores cannot run 207 CPU minutes in under about 105 minutes, which leaves little margin under the limit. No 2-core run was made, and the suite, proofs and mutant runs were not cut to fit |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
-| The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). No layout of akb_hist has been made with them |
+| The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). akb_hist was laid out with them on 0e74aba (Unit layouts) |
 | SC_RIGHT and SC_WRONG leave akb_train through logic from the retire inputs (`ftq_rt_valid`, `ftq_rt_outcome`, `ftq_rt_entry`) to `trn_events` | The PMU table counts them in the retire cycle. The hold budget of `trn_events` (`hold_after` in the unit constraints) was measured before these paths existed, so the router must pad them |
 | The unit synthesis of akb_hist misses 2.604 ns by 114 ps by its layout estimate, on `pipe_slot_type_p1` to `hist_sc_long_p1` (`make pnr-synth-akb_hist`) | B's SC rows depend on A's P1 slot types, offsets, reach bits and directions, which arrive at 0.55 to 0.60 of the cycle, and must leave akb_hist at 0.68. Parts of the registered history are picked by those bits and XORed with the new bits. A first form that picked whole rows by the reach bits missed by 91 ps. A larger share of the cycle for `hist_sc_*_p1` was asked of akb_sc and not made |
 | `make synth` has failing paths that start in akb_train: `trn_pend_rd_q` to the SC read registers of akb_sc (-87.6 ps) and the BTB rule of a new job to the loop compares of akb_loop (-49.9 ps) | akb_train alone meets its budgets (`make pnr-synth-akb_train`, 1 ps to spare by the layout estimate), so the SC read misses in the part of akb_sc, which reads its flop tables in the grant cycle. The loop path existed before the SC, which adds one input from registers to the OR of a new job's work on it. The worst path of the run (-132.7 ps) lies in akb_ras |
