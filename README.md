@@ -139,6 +139,7 @@ and the rows of `make synth` come from it.
 | Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 6 of 12. Every net routed and no router fault in all 12. akb_hist misses WC setup by 213 ps and BC hold by 85 ps on its SC rows, akb_ftq WC setup by 14.7 ps, akb_pipe BC hold by 37.8 ps, and the arrivals of akb_hist, akb_ftq, akb_train, akb_bfn and akb_loop lie 11 to 27 ps from their rows | all 12 | `make pnr` (one command, `-j3 PNR_CORES=2`), 0e74aba |
 | Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 13,045, 5,792 and 13,100 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0e74aba |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
+| Routed unit netlists of the merged tree proved equal to their RTL | 5 of 12 (akb_ctl, akb_pipe, akb_bfn, akb_loop, akb_sc, each within 52 s). akb_hist, akb_l0, akb_train, akb_ftq, akb_ras and akb_btb, which the merge changed, are not proved, and akb_ind was not run | all 12 | `make eqcheck`, 0e74aba |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` passed, 277,995 cycles, 1.905 blocks per issue cycle | passes with pairs | `make gate-top`, b5fc3cc |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, b5fc3cc |
 | Wall time of `.ci/run` | 56 min 47 s on 8 cores at a load average of 10 to 25 from other work, 207 min of user and system time; not measured on 2 cores | 120 minutes on 2 cores | `.ci/run`, b5fc3cc |
