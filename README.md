@@ -137,9 +137,10 @@ and the rows of `make synth` come from it.
 | Whole design, all flops and macros | 451,774 bits (55.15 KiB) | | `make synth`, ad690f1 |
 | Cells, registers, area | 637,314, 98,494, 104,371 um2 | | `make synth`, ad690f1 |
 | Worst setup slack at 2.604 ns, slow corner, ideal clocks | -18.9 ps, 5 failing endpoints: one FTQ pending bit (`ftq_pend_q[6]` from `ftq_head_q`, -18.9 ps) and four return-stack entries from the row select of a BTB RAM (-3.2 ps at worst). Release 1.1: -20.6 ps, 9 endpoints | 0 or more | `make synth`, ad690f1 |
-| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 8 of 11. Every net routed and no router fault in all 11. akb_hist misses WC setup by 5.9 ps and its WC clock arrival lies 13.3 ps from its row, akb_bfn misses hold by 3.7 ps at BC and 1.3 ps at WC, and akb_train misses BC hold by 0.18 ps | all 11 | `make pnr` (one command, `-j3 PNR_CORES=2`), 0f577fe |
-| Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 9,797, 9,981 and 10,801 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0f577fe |
+| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 6 of 12. Every net routed and no router fault in all 12. akb_hist misses WC setup by 213 ps and BC hold by 85 ps on its SC rows, akb_ftq WC setup by 14.7 ps, akb_pipe BC hold by 37.8 ps, and the arrivals of akb_hist, akb_ftq, akb_train, akb_bfn and akb_loop lie 11 to 27 ps from their rows | all 12 | `make pnr` (one command, `-j3 PNR_CORES=2`), 0e74aba |
+| Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 13,045, 5,792 and 13,100 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0e74aba |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
+| Routed unit netlists of the merged tree proved equal to their RTL | 6 of 12 (akb_ctl, akb_pipe, akb_bfn, akb_loop and akb_sc, each within 52 s, akb_l0 in 420 s). akb_hist, akb_train, akb_ftq, akb_ras and akb_btb, which the merge changed, are not proved, and akb_ind was not run | all 12 | `make eqcheck` and `make eqcheck-akb_l0`, 0e74aba |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` passed, 277,995 cycles, 1.905 blocks per issue cycle | passes with pairs | `make gate-top`, b5fc3cc |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, b5fc3cc |
 | Wall time of `.ci/run` | 107 min 34 s on 2 cores (`taskset -c 0,1`, clean clone, empty HOME, other cores at a load average of about 25): lint 25 s, elab 1 s, test 62 min 45 s, coverage 6 s, formal 27 min 24 s, mutants 16 min 49 s; 12,576 s of user and system time. On 8 cores b5fc3cc took 56 min 47 s under load | 120 minutes on 2 cores | `.ci/run`, 4137faf |
@@ -159,7 +160,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | Item | Reason |
 |---|---|
 | `make synth` misses 2.604 ns by 18.9 ps (5 failing endpoints, on ad690f1) | One path runs from the FTQ head to a pending bit of the fetch request (`ftq_pend_q[6]`, -18.9 ps) and four from the row select register of a BTB RAM into the return stack (-3.2 ps). Synthesis draws the whole netlist anew on every change and gives its spare estimated time to area, so the failing group moved from run to run: akb_l0 at -20.6 ps on b5fc3cc, the loop-table training write at -122.2 ps after the L0 fix (67b3f5a), and -145.7 ps and -243.3 ps on the first trees with the corrector, mostly the P3 sum through the commit bus into H_final and the FTQ redirect accept into the snapshots. Two rounds of cuts followed: lane 0 of the H_final commit update taken from P3 or a copy of the park register, then one loop-count decision per entry and the P3 restore of the return stack picked last (-172.2 ps, then -48.7 ps on a08dd0e). The L0 after-next clears move a cycle late (67b3f5a). These were the two attempts at the figure. Paths from the training job to the SC read port and to the loop pending flags failed at -48.7 and -46.9 ps on a08dd0e and pass on ad690f1 with no change of their own, so they keep little margin |
-| The layouts of akb_hist, akb_train and akb_bfn fail (`make pnr` on 0f577fe) | akb_hist misses setup at WC by 5.9 ps on one path from `pipe_cmt_entry[12]` to its snapshot register, and its reference clock arrival at WC is 305.7 ps against its row of 319 ps, since the cut of the key hold paths (`hold_drain`) took hold buffers out of it. akb_bfn misses hold by 3.7 ps at BC and 1.3 ps at WC, and akb_train by 0.18 ps at BC, each at one input that hold repair had met before the detailed routes. The hold repair now aims 5 ps past zero and the row of akb_hist is taken from that run (ae99e56), which no complete `make pnr` has checked yet. Eight units pass and every net is routed with no router fault in all eleven. The layouts are deterministic for the same netlist, constraints and settings, so a passing commit passes again, but any change of a row or budget moves the layouts of the units that it touches |
+| Six unit layouts fail (`make pnr` on 0e74aba, the merged tree) | akb_hist misses setup at WC by 213 ps and hold at BC by 85 ps on the paths from the P1 slot inputs to its SC rows (`hist_sc_short_p1`, `hist_sc_long_p1`). akb_ftq misses setup at WC by 14.7 ps from `pipe_cmt_valid[1]` to `ftq_free_n`. akb_pipe misses hold at BC by 37.8 ps from `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`, on paths with 10 to 16 ps of setup slack at WC, and nothing was changed for it. The arrivals of akb_hist, akb_ftq, akb_train, akb_bfn and akb_loop lie 11 to 27 ps from their rows. 76b3afb takes those rows from the run and gives the SC rows (0.775 with a `hold_through` entry) and `ftq_free_n` (0.82) later shares, where akb_sc and akb_pipe kept over 200 ps, but no complete `make pnr` of it was made, and no two runs of one commit after the merge. The layouts are deterministic for the same netlist, constraints and settings (0f577fe and 7756312 repeated earlier figures exactly), but any change of a row or budget moves the layouts of the units that it touches |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
@@ -191,7 +192,8 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | Each top-level mutant of akb_pipe (M20 to M23) rebuilds its whole copy, 185 to 188 s of CPU time against 35 to 43 s for the other top-level rows (`make mutants` in `.ci/run` on 4137faf) | Their faults let the simulator remove a register, which changes the model header that every split file includes, so the compiler cache misses on every file. No fix was tried, such as keeping the signals of the copies public |
 | The top-level runs are ordered by the instructions of their traces, which predict the run time only roughly (`make test`) | Runs of about the same length took 43 s (`interp_goto.BASE`) to 115 s (`huffman.BASE`) of CPU time on 2 cores. The last runs to start are short, so the tail of the suite is at most about one run |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
-| The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). No layout of akb_hist has been made with them |
+| Six routed unit netlists of the merged tree are not proved equal to their RTL (`make eqcheck` on 0e74aba) | The session ended before the proofs of akb_hist and akb_train finished, and those of akb_ftq, akb_ras, akb_btb and akb_ind were not started. akb_ftq took 1,586 s of the 1,800 s limit on cf76fe2 |
+| The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). akb_hist was laid out with them on 0e74aba (Unit layouts) |
 | SC_RIGHT and SC_WRONG leave akb_train through logic from the retire inputs (`ftq_rt_valid`, `ftq_rt_outcome`, `ftq_rt_entry`) to `trn_events` | The PMU table counts them in the retire cycle. The hold budget of `trn_events` (`hold_after` in the unit constraints) was measured before these paths existed, so the router must pad them |
 | The unit synthesis of akb_hist misses 2.604 ns by 114 ps by its layout estimate, on `pipe_slot_type_p1` to `hist_sc_long_p1` (`make pnr-synth-akb_hist`) | B's SC rows depend on A's P1 slot types, offsets, reach bits and directions, which arrive at 0.55 to 0.60 of the cycle, and must leave akb_hist at 0.68. Parts of the registered history are picked by those bits and XORed with the new bits. A first form that picked whole rows by the reach bits missed by 91 ps. A larger share of the cycle for `hist_sc_*_p1` was asked of akb_sc and not made |
 | rtl/akb_hist.v has 793 lines, 617 of them logic and ports, past the split of about 600 lines that the house style asks for | The SC rows were put in their own file (akb_hist_sc.v), but its two instances, the key copies and the wider ports grew the file from 736 lines. It was not split further |
