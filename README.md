@@ -130,7 +130,7 @@ and the rows of `make synth` come from it.
 | Port conflicts over the two-hart runs | 1.642% of cycles (1.583% lost slots, 0.059% dropped jobs) | none | `make test`, b5fc3cc |
 | Top-level runs | 143 runs, all passed, none listed as a known issue. Every unit testbench, the model unit tests, the reset testbench and the register check passed | all pass | `make test`, b5fc3cc |
 | Line and branch coverage of the shipped RTL, cover properties | 2,630 of 2,630 lines, 1,046 of 1,046 branches (one exclusion with its reason), 171 of 171 cover properties hit | at least 90% each, all hit | `make coverage`, b5fc3cc |
-| Mutants | 30 of 30 rows in the count killed, none waived | at most 2 waived | `make mutants`, b5fc3cc |
+| Mutants | 37 of 37 rows in the count killed, none waived: the 30 earlier rows and 7 of the 8 rows drawn on the statistical corrector (M48 is gone, its line changed after the draw). 874 s of wall time with 3 rows at once on 6 cores | at most 2 waived | `make mutants`, ad690f1 |
 | Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 5 to 20), 2 covers; none fails; simulation of the properties passed | every proof passes | `make formal`, b5fc3cc |
 | Table state | 380,503 bits (46.45 KiB) | at most 48 KiB | `make synth`, ad690f1 |
 | Table state in akb_bfn, akb_sc and akb_loop | 219,660 bits (26.81 KiB), of which the corrector holds 12,288 | at most 32 KiB | `make synth`, ad690f1 |
