@@ -729,8 +729,11 @@ MUTANT_IDS="M47 M48 M49 M50 M51 M52 M53 M54"`` on d38969a, whose four
 unmutated runs passed. M47 fails the SC-bit assertion of the akb_bfn
 checker, M49 and M50 fail the compare of the SC confidence and sign bits of
 the SC testbench, M51 to M54 fail the training testbench, and M48 fails the
-two-hart run of the history testbench. The other 30 rows were not run again
-on the design with the corrector.
+two-hart run of the history testbench. The timing cut of the H_final commit
+update then moved M11 and M12, and the shared key pick of the retire rows of
+akb_hist removed the line of M48, which is gone. ``make mutants JOBS=3`` on
+ad690f1 ran the 37 rows of the count and killed all of them, none waived, in
+874 s of wall time with three rows at once on six cores.
 
 Sixteen rows are gone (M02, M04, M06, M07, M09, M10, M14, M15, M16, M18,
 M24, M25, M26, M28, M29 and M34) and were replaced by new draws. M22 names
