@@ -710,7 +710,7 @@ lib      1        0     1       0
 bfn      2        1     3       0
 sc       1        1     2       0
 train    5        5     10      0
-hist     2        3     5       0
+hist     2        2     4       0
 ctl      1        0     1       0
 ftq      2        3     5       0
 pipe     2        2     4       0
@@ -719,7 +719,7 @@ btb      1        1     2       0
 ind      1        0     1       0
 ras      0        1     1       0
 loop     1        1     2       0
-Total    19       19    38      0
+Total    19       18    37      0
 =======  =======  ====  ======  ========
 
 The table counts M47 to M54 with the rows above. All eight were killed by
