@@ -975,11 +975,11 @@ in 40 s.
 On the routed netlists of ``make pnr`` on 0e74aba, the merged tree,
 ``make eqcheck EQ_UNITS="akb_ctl akb_pipe akb_bfn akb_loop akb_sc"`` proved
 akb_ctl in 5 s, akb_pipe in 20 s, akb_bfn in 52 s, akb_loop in 44 s and
-akb_sc in 37 s, and ``make eqcheck-akb_l0`` proved akb_l0 in 420 s. The
-proofs of akb_hist and akb_train (``make eqcheck-<unit>``) had not ended when
-the session stopped, and those of akb_ftq, akb_ras and akb_btb, whose RTL or
-netlists the merge also changed, were not started, so these five are not
-proved on the merged tree.
+akb_sc in 37 s, and ``make eqcheck-<unit>`` proved akb_l0 in 420 s and
+akb_hist in 546 s. The proof of akb_train had not ended when the session
+stopped, and those of akb_ftq, akb_ras and akb_btb, whose RTL or netlists the
+merge also changed, were not started, so these four are not proved on the
+merged tree.
 
 akb_ftq took 88% of the limit, so on a more loaded machine it may run out
 of it. A fault planted as a deliberate test bug in

@@ -139,7 +139,7 @@ and the rows of `make synth` come from it.
 | Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 6 of 12. Every net routed and no router fault in all 12. akb_hist misses WC setup by 213 ps and BC hold by 85 ps on its SC rows, akb_ftq WC setup by 14.7 ps, akb_pipe BC hold by 37.8 ps, and the arrivals of akb_hist, akb_ftq, akb_train, akb_bfn and akb_loop lie 11 to 27 ps from their rows | all 12 | `make pnr` (one command, `-j3 PNR_CORES=2`), 0e74aba |
 | Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 13,045, 5,792 and 13,100 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0e74aba |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
-| Routed unit netlists of the merged tree proved equal to their RTL | 6 of 12 (akb_ctl, akb_pipe, akb_bfn, akb_loop and akb_sc, each within 52 s, akb_l0 in 420 s). akb_hist, akb_train, akb_ftq, akb_ras and akb_btb, which the merge changed, are not proved, and akb_ind was not run | all 12 | `make eqcheck` and `make eqcheck-akb_l0`, 0e74aba |
+| Routed unit netlists of the merged tree proved equal to their RTL | 7 of 12 (akb_ctl, akb_pipe, akb_bfn, akb_loop and akb_sc, each within 52 s, akb_l0 in 420 s, akb_hist in 546 s). akb_train, akb_ftq, akb_ras and akb_btb, which the merge changed, are not proved, and akb_ind was not run | all 12 | `make eqcheck` and `make eqcheck-<unit>`, 0e74aba |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` passed, 277,995 cycles, 1.905 blocks per issue cycle | passes with pairs | `make gate-top`, b5fc3cc |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, b5fc3cc |
 | Wall time of `.ci/run` | 56 min 47 s on 8 cores at a load average of 10 to 25 from other work, 207 min of user and system time; not measured on 2 cores | 120 minutes on 2 cores | `.ci/run`, b5fc3cc |
@@ -190,7 +190,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
 | `.ci/run` is not expected to finish within 120 minutes on 2 cores (`.ci/run` on b5fc3cc) | On 8 cores it took 56 min 47 s of wall time (lint 47 s, elab 2 s, test 2,231 s, coverage 5 s, formal 624 s, mutants 489 s) and 207 min of user and system time, while unit layouts, equivalence proofs and a second run of the proofs and mutants shared the machine (load average 10 to 25). That is near twice the half hour that the requirements aim at. Two cores cannot run 207 CPU minutes in under about 105 minutes, which leaves little margin under the limit. No 2-core run was made, and the suite, proofs and mutant runs were not cut to fit |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
-| Six routed unit netlists of the merged tree are not proved equal to their RTL (`make eqcheck` on 0e74aba) | The session ended before the proofs of akb_hist and akb_train finished, and those of akb_ftq, akb_ras, akb_btb and akb_ind were not started. akb_ftq took 1,586 s of the 1,800 s limit on cf76fe2 |
+| Five routed unit netlists of the merged tree are not proved equal to their RTL (`make eqcheck` on 0e74aba) | The session ended before the proof of akb_train finished, and those of akb_ftq, akb_ras, akb_btb and akb_ind were not started. akb_ftq took 1,586 s of the 1,800 s limit on cf76fe2 |
 | The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). akb_hist was laid out with them on 0e74aba (Unit layouts) |
 | SC_RIGHT and SC_WRONG leave akb_train through logic from the retire inputs (`ftq_rt_valid`, `ftq_rt_outcome`, `ftq_rt_entry`) to `trn_events` | The PMU table counts them in the retire cycle. The hold budget of `trn_events` (`hold_after` in the unit constraints) was measured before these paths existed, so the router must pad them |
 | The unit synthesis of akb_hist misses 2.604 ns by 114 ps by its layout estimate, on `pipe_slot_type_p1` to `hist_sc_long_p1` (`make pnr-synth-akb_hist`) | B's SC rows depend on A's P1 slot types, offsets, reach bits and directions, which arrive at 0.55 to 0.60 of the cycle, and must leave akb_hist at 0.68. Parts of the registered history are picked by those bits and XORed with the new bits. A first form that picked whole rows by the reach bits missed by 91 ps. A larger share of the cycle for `hist_sc_*_p1` was asked of akb_sc and not made |
