@@ -119,16 +119,19 @@ and the rows of `make synth` come from it.
 
 | Figure | Measured | Target | Make target, commit |
 |---|---|---|---|
-| Suite MPKI, BASE level | 26.10 (release 1.0: 26.97) | | `make test`, b5fc3cc |
-| Suite MPKI, LOOP level | 17.49, 33.0% below BASE (release 1.0: 17.42) | at least 20% below BASE | `make test`, b5fc3cc |
-| Blocks per prediction cycle, suite, BASE and LOOP levels | 1.625 and 1.581 | | `make test`, b5fc3cc |
-| Share of pairs with two blocks, suite, BASE and LOOP levels | 62.5% and 58.1% | | `make test`, b5fc3cc |
-| Blocks per prediction cycle, straight-line code and two-block loop in two halves, every level | 1.988 to 1.995 | at least 1.9 in these runs | `make test`, b5fc3cc |
-| Worst repair, execute redirect to next prediction, one hart | 5 cycles | at most 6 | `make test`, b5fc3cc |
-| Worst repair, two harts, full FTQ half reached | 5 cycles over 169,644 repairs, 24 of 24 entries reached | at most 6 | `make test`, b5fc3cc |
-| Port conflicts, LOOP level (lost slots plus dropped jobs) | 1.543% of cycles (1.460% lost slots, 0.083% dropped jobs) | at most 3% | `make test`, b5fc3cc |
-| Port conflicts over the two-hart runs | 1.642% of cycles (1.583% lost slots, 0.059% dropped jobs) | none | `make test`, b5fc3cc |
-| Top-level runs | 143 runs, all passed, none listed as a known issue. Every unit testbench, the model unit tests, the reset testbench and the register check passed | all pass | `make test`, b5fc3cc |
+| Suite MPKI, BASE level | 26.10 (release 1.0: 26.97) | | `make test`, 05cdbbf |
+| Suite MPKI, LOOP level, SC enabled | 17.43, 33.2% below BASE (release 1.1: 17.49) | at least 20% below BASE | `make test`, 05cdbbf |
+| Suite MPKI over the first 30,000 instructions of each program, NEURAL and LOOP levels, SC enabled and disabled | NEURAL 17.321 and 17.315, LOOP 17.123 and 17.109. The SC changed 393 slots at NEURAL (49.7% right) and 339 at LOOP (47.6% right) there, and 9,234 over the whole LOOP runs (56.3% of the 2,513 retired changes right) | | `make test`, 05cdbbf |
+| Mispredictions of the exclusive-OR branch at NEURAL level, SC enabled against disabled | inputs in older blocks 250 against 473 (0.529), inputs in A and the branch in B 79 against 82 (0.963), inputs that leave the path alone 2,489 against 2,473 (1.006) | at most half | `make test`, 05cdbbf |
+| Mispredictions of a branch taken with probability 0.8, SC enabled against disabled | 1,646 against 1,646 (1.000) | at most 1.05 times | `make test`, 05cdbbf |
+| Blocks per prediction cycle, suite, BASE and LOOP levels | 1.625 and 1.580 | | `make test`, 05cdbbf |
+| Share of pairs with two blocks, suite, BASE and LOOP levels | 62.5% and 58.0% | | `make test`, 05cdbbf |
+| Blocks per prediction cycle, straight-line code and two-block loop in two halves, every level | 1.988 to 1.995 | at least 1.9 in these runs | `make test`, 05cdbbf |
+| Worst repair, execute redirect to next prediction, one hart | 5 cycles | at most 6 | `make test`, 05cdbbf |
+| Worst repair, two harts, full FTQ half reached | 5 cycles over 175,018 repairs, 24 of 24 entries reached | at most 6 | `make test`, 05cdbbf |
+| Port conflicts, LOOP level (lost slots plus dropped jobs) | 1.604% of cycles (1.485% lost slots, 0.120% dropped jobs) | at most 3% | `make test`, 05cdbbf |
+| Port conflicts over the two-hart runs | 1.695% of cycles (1.633% lost slots, 0.063% dropped jobs) | none | `make test`, 05cdbbf |
+| Top-level runs | 210 runs: 206 passed, 2 fail as known issues (`sc_xor.older.NEURAL`, `sc_xor.pair.NEURAL`) and 2 failed in that run and are known issues since (`sc_xor.flat.NEURAL`, `park_wait.2h.h0`). Every unit testbench, the model unit tests (46,753 checks), the reset testbench and the register check passed | all pass | `make test`, 05cdbbf |
 | Line and branch coverage of the shipped RTL, cover properties | 2,630 of 2,630 lines, 1,046 of 1,046 branches (one exclusion with its reason), 171 of 171 cover properties hit | at least 90% each, all hit | `make coverage`, b5fc3cc |
 | Mutants | 37 of 37 rows in the count killed, none waived: the 30 earlier rows and 7 of the 8 rows drawn on the statistical corrector (M48 is gone, its line changed after the draw). 874 s of wall time with 3 rows at once on 6 cores | at most 2 waived | `make mutants`, ad690f1 |
 | Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 5 to 20), 2 covers; none fails; simulation of the properties passed | every proof passes | `make formal`, b5fc3cc |
