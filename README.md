@@ -132,7 +132,7 @@ and the rows of `make synth` come from it.
 | Port conflicts, LOOP level (lost slots plus dropped jobs) | 1.604% of cycles (1.485% lost slots, 0.120% dropped jobs) | at most 3% | `make test`, 05cdbbf |
 | Port conflicts over the two-hart runs | 1.695% of cycles (1.633% lost slots, 0.063% dropped jobs) | none | `make test`, 05cdbbf |
 | Top-level runs | 207 runs, every one in lockstep with the model. `park_wait.2h.h0` missed its corner case, and three exclusive-OR conditions on pairs of runs missed their limit (`sc_xor.older.NEURAL` and `sc_xor.pair.NEURAL`, listed as known issues before the run, and `sc_xor.flat.NEURAL`). The last and the park run are known issues since. Every unit testbench, the model unit tests (46,753 checks), the reset testbench and the register check passed | all pass | `make test`, 05cdbbf |
-| Line and branch coverage of the shipped RTL, cover properties | 2,630 of 2,630 lines, 1,046 of 1,046 branches (one exclusion with its reason), 171 of 171 cover properties hit | at least 90% each, all hit | `make coverage`, b5fc3cc |
+| Line and branch coverage of the shipped RTL, cover properties | 2,807 of 2,807 lines, 1,154 of 1,154 branches (one exclusion with its reason), 189 of 189 cover properties hit | at least 90% each, all hit | `make coverage`, 05cdbbf |
 | Mutants | 37 of 37 rows in the count killed, none waived: the 30 earlier rows and 7 of the 8 rows drawn on the statistical corrector (M48 is gone, its line changed after the draw). 874 s of wall time with 3 rows at once on 6 cores | at most 2 waived | `make mutants`, ad690f1 |
 | Proofs at FTQ 4, stack 4 | 16 proofs: 6 unbounded, 8 bounded (depth 5 to 20), 2 covers; none fails; simulation of the properties passed | every proof passes | `make formal`, b5fc3cc |
 | Table state | 380,503 bits (46.45 KiB) | at most 48 KiB | `make synth`, ad690f1 |
