@@ -111,11 +111,11 @@ deterministic with the seeds of `syn/config.mk` and two threads per layout.
 
 The table gives each measured figure, its target and the make target and
 commit that measured it. The suite is 16 programs in one-hart mode. The
-figures of `make test`, `make coverage`, `make formal` and `make mutants`
-come from one `.ci/run` on a clean clone of b5fc3cc. The later commits
-leave its tests as they are and change its RTL only in the after-next clear
-of akb_l0 (67b3f5a). Those four targets were not run in full on that commit,
-and the rows of `make synth` come from it.
+figures of `make test` and `make coverage` come from one `.ci/run` on a clean
+clone of 05cdbbf, and those of `make mutants` and `make synth` from ad690f1,
+whose RTL is that of 05cdbbf. The later commits change the harness's timing
+of a held part (now read at the probes), the mutant table, one proof engine
+and documents, and the runs that they touch passed on ad690f1.
 
 | Figure | Measured | Target | Make target, commit |
 |---|---|---|---|
@@ -194,6 +194,12 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | `.ci/run` takes 107 min 34 s on 2 cores, above the 75 minutes that would leave about 15% of the limit for the tests of the statistical corrector (`.ci/run` on 4137faf) | The top-level suite took 6,336 s of CPU time over its 143 runs and the proofs 3,137 s, and both kept the two cores busy. The runs were packed better (parallel history runs, top-level build first, cut runs last, parallel lint, mutant rows after their own unmutated run), which shortens idle time but not that work. No test, run length or proof depth was cut. The run was made while the other six cores were loaded, and the engine change of three recency stack proofs came after it |
 | Each top-level mutant of akb_pipe (M20 to M23) rebuilds its whole copy, 185 to 188 s of CPU time against 35 to 43 s for the other top-level rows (`make mutants` in `.ci/run` on 4137faf) | Their faults let the simulator remove a register, which changes the model header that every split file includes, so the compiler cache misses on every file. No fix was tried, such as keeping the signals of the copies public |
 | The top-level runs are ordered by the instructions of their traces, which predict the run time only roughly (`make test`) | Runs of about the same length took 43 s (`interp_goto.BASE`) to 115 s (`huffman.BASE`) of CPU time on 2 cores. The last runs to start are short, so the tail of the suite is at most about one run |
+| The statistical corrector gives no gain as built (`make test`, 05cdbbf) | Over the first 30,000 instructions of each program the suite MPKI is 17.321 with the SC and 17.315 without at NEURAL, and 17.123 and 17.109 at LOOP. Its changes are right in 49.7% and 47.6% of cases there, and in 56.3% over the whole LOOP runs. It does not learn the exclusive OR whose inputs leave the path alone (`sc_xor.flat.NEURAL`, 2,489 against 2,473 mispredictions), where its short row, which hashes the four newest outcomes, should separate the four cases. The cause was not traced. The design and the model agree in every cycle, so it lies in the specification of the SC or in the traces, not in the RTL alone |
+| The exclusive-OR runs miss their limit of half the mispredictions without the SC (`make test`, 05cdbbf) | `sc_xor.older.NEURAL` 0.529, `sc_xor.pair.NEURAL` 0.963 and `sc_xor.flat.NEURAL` 1.006. In the first two the neural sum alone already predicts much of the branch, through the path history and the position counts that the 1D rows hash. `sc_noise.NEURAL` meets its limit (1.000 against 1.05) |
+| `park_wait.2h.h0` no longer reaches its corner case (`make test`, 05cdbbf) | The corrector changed the timing of the run, whose stimulus reaches the case only by timing. `park_wait.2h.h0.at6000` and `park_wait.2h.h1` still reach it, and the model agreed with the design in every cycle |
+| The SC figures at NEURAL level and with the SC disabled come from runs cut at 32,000 instructions (`make test`) | Full runs at three more settings would have added about 48 runs of 60 to 100 s of CPU time each to a CI that already takes 107 minutes on two cores |
+| SC_CHANGE counts a changed slot that is not reached | The design and the model both count every valid conditional slot with the change bit, as Arkabutla-BPU Microarchitecture (PMU events) now states. LOOP_OVERRIDE counts reached slots only |
+| The threshold steps of akb_train_sc repeat those of akb_train_rmw line for line | The two count rules are the same with other names and inputs. One module could serve both, which was not done before the tree was frozen for its runs |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
 | Five routed unit netlists of the merged tree are not proved equal to their RTL (`make eqcheck` on 0e74aba) | The session ended before the proof of akb_train finished, and those of akb_ftq, akb_ras, akb_btb and akb_ind were not started. akb_ftq took 1,586 s of the 1,800 s limit on cf76fe2 |
 | The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). akb_hist was laid out with them on 0e74aba (Unit layouts) |
