@@ -144,8 +144,8 @@ and documents, and the runs that they touch passed on ad690f1.
 | Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 13,045, 5,792 and 13,100 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0e74aba |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
 | Routed unit netlists of the merged tree proved equal to their RTL | 7 of 12 (akb_ctl, akb_pipe, akb_bfn, akb_loop and akb_sc, each within 52 s, akb_l0 in 420 s, akb_hist in 546 s). akb_train, akb_ftq, akb_ras and akb_btb, which the merge changed, are not proved, and akb_ind was not run | all 12 | `make eqcheck` and `make eqcheck-<unit>`, 0e74aba |
-| Top-level test on the synthesized netlist | `nqueens.LOOP` passed, 277,995 cycles, 1.905 blocks per issue cycle | passes with pairs | `make gate-top`, b5fc3cc |
-| Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, b5fc3cc |
+| Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 279,740 cycles, 697 s for the netlist run | passes with pairs | `make gate-top`, netlist of ad690f1 |
+| Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of ad690f1 |
 | Wall time of `.ci/run` | 107 min 34 s on 2 cores (`taskset -c 0,1`, clean clone, empty HOME, other cores at a load average of about 25): lint 25 s, elab 1 s, test 62 min 45 s, coverage 6 s, formal 27 min 24 s, mutants 16 min 49 s; 12,576 s of user and system time. On 8 cores b5fc3cc took 56 min 47 s under load | 120 minutes on 2 cores | `.ci/run`, 4137faf |
 
 The per-program and per-hart figures, and the counts of the second block
