@@ -289,7 +289,7 @@ names and pass there (Outside), cover the case only in part (Partly), fail
        A's resolved conditional slots, the history that predicted B. B's
        short and long SC rows at training hash the replica after A's
        committed update, the history that gave B its SC rows in P1
-          - The model unit test of pair jobs checks B's 2D terms, and every
+     - The model unit test of pair jobs checks B's 2D terms, and every
        top-level run compares each 2D and SC write with the model.
        ``sc_xor.pair.NEURAL`` measures the mispredictions of a branch in B
        whose outcome is the exclusive OR of two outcomes in A, and misses its
