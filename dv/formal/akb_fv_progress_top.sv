@@ -128,6 +128,8 @@ module akb_fv_progress_top #(
       .pipe_hart_p3      (1'b0),
       .pipe_p3_override  (1'b0),
       .pipe_blk_p3       ('0),
+      .pipe_park_valid   (2'b00),
+      .pipe_park_load    (2'b00),
       .pipe_cmt_valid    ('0),
       .pipe_cmt_hart     (1'b0),
       .pipe_cmt_idx      ('0),

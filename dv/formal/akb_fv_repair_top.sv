@@ -338,6 +338,8 @@ module akb_fv_repair_top #(
       .pipe_hart_p3      (hart_p3_q),
       .pipe_p3_override  (override_p3),
       .pipe_blk_p3       (blk_p3),
+      .pipe_park_valid   (2'b00),
+      .pipe_park_load    (2'b00),
       .pipe_cmt_valid    (cmt_valid),
       .pipe_cmt_hart     (hart_p3_q),
       .pipe_cmt_idx      (cmt_idx),
@@ -477,6 +479,24 @@ module akb_fv_repair_top #(
               : (in_rd_type[hart*3+:3] == AKB_BR_COND) || in_rd_taken[hart]);
           asm_rd_off : assume (in_rd_off[hart*4+:4] <= lim_q[rd_entry]);
         end
+      end
+    end
+  end
+
+  // A pair records at most one hit per loop entry, as the first-hit filter
+  // of the loop unit gives it
+  for (genvar first = 0; first < 4; first++) begin : g_one_hit
+    for (genvar second = first + 1; second < 4; second++) begin : g_later
+      logic [CS_W-1:0] slot_first;
+      logic [CS_W-1:0] slot_second;
+
+      assign slot_first  = blk_entry_p3[first/2][AKB_CE_SLOT_LSB+(first%2)*CS_W+:CS_W];
+      assign slot_second = blk_entry_p3[second/2][AKB_CE_SLOT_LSB+(second%2)*CS_W+:CS_W];
+
+      always @(posedge clk) begin
+        if (rst_n)
+          asm_one_hit : assume (!(slot_first[AKB_CS_LHIT_BIT] && slot_second[AKB_CS_LHIT_BIT]
+                                  && slot_first[AKB_CS_LID_LSB+:6] == slot_second[AKB_CS_LID_LSB+:6]));
       end
     end
   end

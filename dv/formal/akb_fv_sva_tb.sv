@@ -256,6 +256,13 @@ module akb_fv_repair_stim #(
     in_p3_ldir  = 4'($urandom);
     for (int index = 0; index < 4; index++)
       in_p3_lid[index*6+:6] = 6'($urandom_range(1) ? WATCH : $urandom_range(63));
+
+    // First hit per loop entry, as the loop unit filters a pair
+    for (int later = 1; later < 4; later++)
+      for (int earlier = 0; earlier < later; earlier++)
+        if (in_p3_lhit[earlier] && in_p3_lhit[later]
+            && in_p3_lid[earlier*6+:6] == in_p3_lid[later*6+:6])
+          in_p3_lhit[later] = 1'b0;
   endtask
 
   always @(negedge clk) begin

@@ -200,6 +200,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The SC figures at NEURAL level and with the SC disabled come from runs cut at 32,000 instructions (`make test`) | Full runs at three more settings would have added about 48 runs of 60 to 100 s of CPU time each to a CI that already takes 107 minutes on two cores |
 | SC_CHANGE counts a changed slot that is not reached | The design and the model both count every valid conditional slot with the change bit, as Arkabutla-BPU Microarchitecture (PMU events) now states. LOOP_OVERRIDE counts reached slots only |
 | The threshold steps of akb_train_sc repeat those of akb_train_rmw line for line | The two count rules are the same with other names and inputs. One module could serve both, which was not done before the tree was frozen for its runs |
+| The environments of the repair and progress proofs commit from P3 and have no park register, so they tie the park inputs of akb_hist low, and the repair environment now assumes the first-hit filter of the loop unit (`asm_one_hit`) | The H_final commit update takes lane 0 from a copy of the park register when a block is parked, and takes one loop-count decision per entry. The park path is covered by the recency stack proofs, whose park inputs are free, and in simulation by the history checker (`ap_own_reach`, `ap_own_slot`), but not by the repair proofs. The one-hit rule rests on the loop unit, whose checker asserts it (`ap_cmt_one_hit_per_entry`). Without these two changes the repair proof of the histories failed in the `.ci/run` of 05cdbbf |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
 | Five routed unit netlists of the merged tree are not proved equal to their RTL (`make eqcheck` on 0e74aba) | The session ended before the proof of akb_train finished, and those of akb_ftq, akb_ras, akb_btb and akb_ind were not started. akb_ftq took 1,586 s of the 1,800 s limit on cf76fe2 |
 | The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). akb_hist was laid out with them on 0e74aba (Unit layouts) |
