@@ -146,7 +146,7 @@ and documents, and the runs that they touch passed on ad690f1.
 | Routed unit netlists of the merged tree proved equal to their RTL | 7 of 12 (akb_ctl, akb_pipe, akb_bfn, akb_loop and akb_sc, each within 52 s, akb_l0 in 420 s, akb_hist in 546 s). akb_train, akb_ftq, akb_ras and akb_btb, which the merge changed, are not proved, and akb_ind was not run | all 12 | `make eqcheck` and `make eqcheck-<unit>`, 0e74aba |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 279,740 cycles, 697 s for the netlist run | passes with pairs | `make gate-top`, netlist of ad690f1 |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of ad690f1 |
-| Wall time of `.ci/run` | 107 min 34 s on 2 cores (`taskset -c 0,1`, clean clone, empty HOME, other cores at a load average of about 25): lint 25 s, elab 1 s, test 62 min 45 s, coverage 6 s, formal 27 min 24 s, mutants 16 min 49 s; 12,576 s of user and system time. On 8 cores b5fc3cc took 56 min 47 s under load | 120 minutes on 2 cores | `.ci/run`, 4137faf |
+| Wall time of `.ci/run` | 107 min 34 s on 2 cores for 4137faf, before the corrector (`taskset -c 0,1`, clean clone, empty HOME, other cores at a load average of about 25): lint 25 s, elab 1 s, test 62 min 45 s, coverage 6 s, formal 27 min 24 s, mutants 16 min 49 s; 12,576 s of user and system time. 76 min on six to eight cores for 05cdbbf with the corrector, under a load average of 8 to 30 from layouts and other runs (test 3,390 s, formal 520 s, mutants 552 s; 12,874 s of CPU time). Not measured on 2 cores with the corrector | 120 minutes on 2 cores | `.ci/run`, 4137faf and 05cdbbf |
 
 The per-program and per-hart figures, and the counts of the second block
 left out by cause and discarded in P1 and P3, are printed by `make test`.
