@@ -383,8 +383,8 @@ A CTRL write that changes bit 4 starts the hart-mode hold. From the cycle
 after the write until the new mode applies, neither hart issues a block,
 blank or not. Blocks that were in the pipeline at the write still commit,
 entries already held are still offered for fetch, and redirects, retires and
-APB accesses are handled as usual. A redirect taken during the hold loads
-the PC of its hart, and the hart still issues nothing. The back end ends the
+APB accesses are handled as usual. A redirect taken during the hold is
+repaired as usual, and its hart still issues nothing. The back end ends the
 hold by retiring or flushing every block of both harts. The hold needs no
 drain of its own. When the same write also changes the level or the
 isolation mode, the drain runs first and the mode applies after it.
@@ -392,9 +392,12 @@ isolation mode, the drain runs first and the mode applies after it.
 The new mode applies once both FTQ halves, the pipeline and the park
 registers hold no block, the update buffer is empty and no drain is active.
 The FTQ halves then restart at their base entries (0, and 24 for hart 1 in
-two-hart mode), and STATUS bit 4 gives the new mode. Software starts every
-active hart of the new mode with a flush-all, as after reset, because the
-hold leaves no block to continue from. The table gives the cycles of a
+two-hart mode), and STATUS bit 4 gives the new mode. Both harts are left
+without a restart address when the mode applies, whatever redirects were
+taken during the hold, so neither issues a block or offers a request until
+its flush-all. Software starts every active hart of the new mode with a
+flush-all, as after reset. A redirect taken in the cycle in which the mode
+applies still counts as that hart's restart. The table gives the cycles of a
 change with the write completing in cycle w.
 
 =============  ================================================================
@@ -445,8 +448,8 @@ Bit   Event           Occurrence
                       hart left room for one block
 20    B_OUT_RESTART   P0 issued a block alone because it follows a
                       redirect or an override
-21    B_DISC_P1       A P1 override at a pair's first block discarded its
-                      second block
+21    B_DISC_P1       P1 discarded a pair's second block because the
+                      first block's next PC differs from it
 22    B_DISC_P3       A P3 override at a pair's first block discarded its
                       second block
 23    SC_CHANGE       A committed slot took its direction from the

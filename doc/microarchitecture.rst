@@ -123,8 +123,10 @@ Hart select and P0
 akb_pipe holds a PC register and a PC-valid bit per hart. Both are reset to
 invalid. A hart becomes valid only through a redirect (normally a flush-all
 from the back end after ``ready_o`` rises), which loads its PC register.
-PC-valid bits are never cleared, so software starts every active hart with a
-flush-all after a hart-mode change.
+In the cycle in which a new hart mode applies (Modes, drain and sweep) both
+PC-valid bits are cleared, unless a redirect of the hart is taken in that
+cycle. A redirect taken during the hold is therefore lost, and every active
+hart of the new mode waits for its flush-all.
 
 A hart is eligible in a cycle when all of these hold:
 
@@ -181,17 +183,26 @@ written in priority order:
    A, with no B and cause RESTART.
 3. A P1 override of a block of the hart loads that block's P1 next PC as A,
    with no B and cause RESTART.
-4. A pair of the hart issued in P0 loads the L0 pair when its key block hits
-   in the L0.
-5. A pair of the hart issued in P0 loads the sequential pair otherwise.
+4. A pair of the hart issued in P0 with B loads the L0 pair of A when A hits
+   in the L0 and A's L0 next PC differs from B's PC. B is then off the
+   predicted path, and P1 discards it (P1 checks).
+5. Otherwise a pair of the hart issued in P0 loads the L0 pair of its key
+   block when the key block hits in the L0.
+6. Otherwise a pair of the hart issued in P0 loads the sequential pair.
 
-The key block is B when the pair issued B, otherwise A. The L0 pair is C,
-the L0 next PC of the key block's entry, and D, the entry's after-next PC
-(L0 entry). B is D when the after-next PC is valid and ``D[5]`` differs from
-``C[5]``. Without a valid after-next PC there is no B, cause L0. With one in
-C's half there is no B, cause HALF. The sequential pair is the sequential
-successor S of the key block and the successor of S, which always lie in
-different halves.
+The key block is B when the pair issued B, otherwise A. The L0 pair of a
+block is C, the L0 next PC of the block's entry, and D, the entry's
+after-next PC (L0 entry). B is D when the after-next PC is valid and
+``D[5]`` differs from ``C[5]``. Without a valid after-next PC there is no B,
+cause L0. With one in C's half there is no B, cause HALF. The sequential
+pair is the sequential successor S of the key block and the successor of S,
+which always lie in different halves.
+
+Rule 4 lets a taken branch in A that the L0 holds cost no bubble when the
+candidate had guessed B as A's sequential successor or as an after-next PC.
+Without it a loop whose first block falls through into a block that jumps
+back issued its pairs on the sequential path and was overridden in P1 on
+every turn.
 
 A is issued as the candidate holds it. B is issued with A when the candidate
 has a B, A is not the first block after a redirect, and the hart passes the
@@ -278,14 +289,15 @@ P1 checks
 Each valid, non-blank block of a pair is checked in P1. Two checks follow,
 in this order:
 
-1. When B is valid and A's P1 next PC differs from B's PC, P1 overrides at A.
-   B is discarded (``pipe_p1_disc_b``), and the hart restarts at A's P1 next
-   PC.
-2. Otherwise, when the P1 next PC of the pair's last valid block differs
-   from the A PC of the candidate that P0 computed after issuing this pair
-   (also when a higher-priority write of the same cycle replaced it in the
-   PC register), P1 overrides at that block, and the hart restarts at its
-   P1 next PC.
+1. When B is valid and A's P1 next PC differs from B's PC, B is discarded
+   (``pipe_p1_disc_b``), and A becomes the pair's last valid block.
+2. When the P1 next PC of the pair's last valid block differs from the A PC
+   of the candidate that P0 computed after issuing this pair (also when a
+   higher-priority write of the same cycle replaced it in the PC register),
+   P1 overrides at that block, and the hart restarts at its P1 next PC.
+
+A discard of B by check 1 therefore needs no override when P0 already took
+A's L0 pair by rule 4 of Candidate pairs and A's P1 next PC equals it.
 
 A block with an L0 hit and a BTB miss is checked like any other.
 ``pipe_p1_override`` is set for either check. A P1 override kills P0 of the
@@ -1400,7 +1412,7 @@ Status rule
 -----------
 
 For each slot with status work, and for a conditional discovered branch
-(taken), the status at its offset changes:
+with its recorded direction, the status at its offset changes:
 UNSEEN becomes BIASED_T or BIASED_NT by the outcome, a biased status with the
 opposite outcome becomes NON_BIASED, and NON_BIASED stays. This uses the
 status read at training, not the recorded one.
@@ -1493,7 +1505,9 @@ Then:
 
 1. The counter of each reached conditional slot moves one step toward its
    outcome.
-2. A taken IJUMP or ICALL in slot 1 stores the entry's next PC as its target.
+2. A taken COND in either slot, and a taken IJUMP or ICALL in slot 1,
+   stores the entry's next PC as its target. A slot 0 target that does not
+   fit the 12-bit offset is left as it was.
 3. A slot with outcome NOT_BRANCH is removed. Removing slot 1 clears the end
    flag.
 4. A discovered branch is inserted. The valid slots and the discovered branch
@@ -1501,7 +1515,10 @@ Then:
    offset). When the first is conditional it goes to slot 0 and the second,
    if any, to slot 1, and the end flag is set when a third exists. When the
    first is not conditional it goes to slot 1, slot 0 is emptied and the end
-   flag cleared. A new slot's counter is 2. A slot 0 target must fit the
+   flag cleared. The target of the new slot is the entry's next PC, which
+   is the fall-through for a discovered COND that was not taken, so its
+   counter is 1 and rule 2 sets its target when it is first taken. The
+   counter of every other new slot is 2. A slot 0 target must fit the
    12-bit offset, otherwise the discovered branch is not inserted.
 
 A discovered branch of type 0 or 7 is not inserted. A slot 1 that moves
@@ -1515,7 +1532,7 @@ The BTB and indirect writes of one job are independent and may happen in
 either order. The BTB write port carries the new entry and, when
 ``trn_btb_s1_new`` is set, slot 1's full target for the BTB to encode, with
 the entry's slot 1 target field empty. ``trn_btb_s1_new`` is set when slot 1
-holds a discovered branch or a retargeted IJUMP or ICALL. A slot 0 branch
+holds a discovered branch or a retargeted COND, IJUMP or ICALL. A slot 0 branch
 that moves into slot 1 keeps its displacement, sign-extended into the near
 target field, and leaves ``trn_btb_s1_new`` clear. ``trn_loop_alloc`` marks a
 slot whose final direction was wrong, and the loop unit allocates only when
@@ -1596,8 +1613,9 @@ Bit    Event            Counted
 19     B_OUT_CREDIT     Once per issued pair that holds A alone, cause CREDIT
 20     B_OUT_RESTART    Once per issued pair that holds A alone, cause
                         RESTART
-21     B_DISC_P1        Once per P1 override at A that discards a valid B, of
-                        a pair that survives its cycle
+21     B_DISC_P1        Once per discard of a valid B by check 1 of P1
+                        checks, with or without an override, of a pair that
+                        survives its cycle
 22     B_DISC_P3        Once per P3 override at A that discards a valid B, of
                         a pair that survives its cycle
 23     SC_CHANGE        Once in a cycle in which either committed lane holds
