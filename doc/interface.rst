@@ -306,9 +306,11 @@ is formed, with the flush-all valid in cycle f.
 Flush-all valid in cycle f  Job
 ==========================  ==================================================
 f = n, with the FIRST       FIRST alone, formed in cycle n+1
-n < f < m                   FIRST alone, formed in the first cycle from f+1
-                            on in which no retire transfer forms a job. The
-                            job of hart 0 goes first when both wait
+n < f < m                   FIRST alone, formed in the cycle in which the
+                            flush-all is taken, ahead of a retire of that
+                            cycle, which then waits one cycle in the skid
+                            register. The job of hart 0 goes first when
+                            both wait
 f = m, with the SECOND      Both blocks, formed in cycle m+1. The flush-all
                             then discards the other entries
 ==========================  ==================================================
@@ -573,6 +575,11 @@ A and B are the FIRST and the SECOND of one pair.
 Case                                     Outcome
 =======================================  ===========================================
 Fetch take of both lanes and a redirect  The take stands. The redirect is taken in
+at the entry of lane 0, one hart         the next cycle, corrects lane 0's entry
+                                         and discards lane 1's, so the back end
+                                         drops the block it took on lane 1. When
+                                         lane 0 holds A and lane 1 its B, A
+                                         becomes ALONE and B is discarded
 Fetch take of both lanes and a redirect  The take stands. The redirect corrects lane
 at the entry of lane 1, one hart         1's entry and discards the entries after
                                          it. A SECOND stays SECOND, and a FIRST
@@ -581,11 +588,6 @@ Fetch take and a flush-all of its hart   The take stands. The back end drops eve
                                          block that it took in that cycle, because
                                          the flush-all discards every entry of the
                                          hart
-at the entry of lane 0, one hart         the next cycle, corrects lane 0's entry
-                                         and discards lane 1's, so the back end
-                                         drops the block it took on lane 1. When
-                                         lane 0 holds A and lane 1 its B, A
-                                         becomes ALONE and B is discarded
 Fetch request of entries that a          The request is withdrawn in the cycle in
 redirect of its hart discards, in the    which the redirect is taken, and the next
 cycle after the redirect                 request of the hart is that of the
@@ -643,10 +645,11 @@ Flush-all and the retire of A alone      A retires first. The flush-all discards
                                          B, and the job of A alone is formed in
                                          the same cycle
 Flush-all while A's part of the job is   The flush-all discards B. The job of A
-held (A retired, B not)                  alone is formed in the first cycle, from
-                                         the one in which the flush-all is taken,
-                                         in which no retire forms a job. The job
-                                         of hart 0 goes first when both wait
+held (A retired, B not)                  alone is formed in the cycle in which the
+                                         flush-all is taken, ahead of a retire of
+                                         that cycle, which then waits one cycle in
+                                         the skid register. The job of hart 0 goes
+                                         first when both wait
 Flush-all and the retire of B after A    B retires first, and the job of both
 retired alone                            blocks is formed. The flush-all then
                                          discards the other entries

@@ -1108,7 +1108,9 @@ rules, in the FTQ and in the replay record alike:
 
 A branch at offset o with no slot (execute redirect of a branch type, or a
 decode JUMP) is stored as the entry's discovered branch (offset, type,
-compressed, taken) for training. It enters no history.
+compressed, taken) for training. It enters no history. An entry holds at
+most one discovered branch. A correction at offset o removes one at o or
+above, and a branch at o with no slot replaces it.
 
 Repair
 ------
@@ -1279,7 +1281,10 @@ retired with no held part is ignored, and the checker of akb_train fires.
 When the SECOND is discarded by an accepted flush-all, the FTQ raises
 ``ftq_bdisc_rd`` for the hart and the held part forms a job of A alone.
 Cycles are counted from the discard, cycle 0 being the cycle in which
-``ftq_bdisc_rd`` is raised. The part creates its job in cycle 0. When the
+``ftq_bdisc_rd`` is raised. The part creates its job in cycle 0. A part
+enters the job build in cycle 0, and a retire that forms a job by its role
+enters the build or the skid register, in both cases with or without work.
+The job exists only when a lane has work. When the
 parts of both harts are discarded in the same cycle, the part of hart 0
 creates its job in cycle 0 and the part of hart 1 in cycle 1. A part's job
 goes ahead of the skid register and of the retire of the same cycle, so it
@@ -1546,8 +1551,9 @@ allocation rule of the BTB entry.
 Indirect rule
 -------------
 
-The rule applies to a taken IJUMP or ICALL in slot 1 with target T (the
-entry's next PC) when ``T[47:22]`` equals bits 47:22 of the block PC. On a
+The rule applies to a taken IJUMP or ICALL in slot 1 of the recorded entry
+with target T (the entry's next PC) when ``T[47:22]`` equals bits 47:22 of
+the block PC. A discovered branch does not train the indirect table. On a
 recorded hit, a matching target raises the counter (at most 3), and a
 different target replaces the target when the counter is 0 and otherwise
 lowers the counter. On a recorded miss, the entry is replaced with the tag, T
