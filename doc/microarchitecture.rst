@@ -247,8 +247,8 @@ bit per lane. They do not include kills of the current cycle. A unit that
 changes state in a stage must give priority to the events that kill that
 stage. A repair of the hart kills P0 to P3 and the park register, a P3
 override kills P0 to P2 of the same hart, and a P1 override kills P0 of the
-same hart. A P1 override at A also discards B of its pair (P1 checks). The
-commit bus (Commit bus and park register) already excludes killed blocks.
+same hart. A discard of B in P1 (P1 checks) removes B alone and kills
+nothing in P0. The commit bus (Commit bus and park register) already excludes killed blocks.
 
 P1 decision
 -----------
@@ -300,8 +300,8 @@ A discard of B by check 1 therefore needs no override when P0 already took
 A's L0 pair by rule 4 of Candidate pairs and A's P1 next PC equals it.
 
 A block with an L0 hit and a BTB miss is checked like any other.
-``pipe_p1_override`` is set for either check. A P1 override kills P0 of the
-hart. Only surviving blocks update H_spec and the return stack in P1, A
+``pipe_p1_override`` is set by check 2 only and ``pipe_p1_disc_b`` by check 1,
+with or without check 2. A P1 override kills P0 of the hart. Only surviving blocks update H_spec and the return stack in P1, A
 before B.
 
 P3 decision
@@ -1568,9 +1568,10 @@ isolation mode, the SC enable or a key starts a drain. During the drain P0 issue
 retires are handled normally, and the drain ends when neither the FTQ, the
 pipeline nor the park registers hold a non-blank block and the update buffer
 is empty. The new settings are then applied. A hart-mode change also waits for
-both FTQ halves to empty. While it is pending (``ctl_hart_hold``), a hart that
-receives a redirect loads its PC but issues nothing until the change is
-applied. Software ends the change with a flush-all of each active hart.
+both FTQ halves to empty. While it is pending (``ctl_hart_hold``) no hart
+issues, and a redirect is repaired as usual. The PC-valid bits are cleared
+when the new mode applies (Hart select and P0), so software starts each
+active hart with a flush-all once STATUS bit 4 reads the new mode.
 
 After reset and after a re-initialize command (which starts with a drain),
 akb_ctl sweeps the unreset tables, all in parallel, for 256 cycles with
@@ -1651,8 +1652,8 @@ Signal                                      Meaning
 ==========================================  ==================================
 u_pipe.pipe_valid_p0, _hart_p0, _pc_p0,     P0 issue of a pair and its table
 _blank_p0                                   reads, both lanes
-u_pipe.pipe_p1_override, pipe_p1_disc_b,    Overrides in this cycle, and a P1
-pipe_p3_override                            override at A that discards B
+u_pipe.pipe_p1_override, pipe_p1_disc_b,    Overrides in this cycle, and a
+pipe_p3_override                            discard of B in P1
 u_pipe.pipe_cmt_valid, _hart, _idx, _role,  Commit bus, both lanes
 _entry, _target
 u_hist.hist_spec_q, hist_final_q,           History state vectors of both
