@@ -222,7 +222,8 @@ in the cycle of the hart's first fetch take after the cycle in which the
 accepted redirect was taken, and a redirect judged in that cycle or later is
 outside it. The restart block is predicted at
 most 6 cycles after an execute redirect is valid at the port, at any FTQ
-occupancy and in either hart mode. The value measured by ``make test`` is in
+occupancy and in either hart mode. A redirect taken during a hart-mode hold is the
+exception, because its restart address is dropped when the new mode applies. The value measured by ``make test`` is in
 the README (Measured results).
 
 Retire

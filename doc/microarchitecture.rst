@@ -130,7 +130,9 @@ hart of the new mode waits for its flush-all.
 
 A hart is eligible in a cycle when all of these hold:
 
-* its PC is valid and the hart-mode hold (Modes, drain and sweep) is not active,
+* it is active in the hart mode, its PC is valid, the hart-mode hold (Modes,
+  drain and sweep) is not active and a new hart mode does not apply in this
+  cycle,
 * it has no redirect accepted in this cycle and is not repairing
   (``hist_repairing``),
 * its park register is empty, and the other hart's park register is not full
@@ -1530,14 +1532,15 @@ A discovered branch of type 0 or 7 is not inserted. A slot 1 that moves
 into slot 0 must fit the 12-bit offset, otherwise the discovered branch is not
 inserted. After an insertion the end flag is set exactly when a third branch
 exists. Empty slots are written as zeros. A recorded far target of a taken
-IJUMP or ICALL counts as changed, because training cannot read the far-region
-table.
+COND, IJUMP or ICALL in slot 1 counts as changed, because training cannot
+read the far-region table.
 
 The BTB and indirect writes of one job are independent and may happen in
 either order. The BTB write port carries the new entry and, when
 ``trn_btb_s1_new`` is set, slot 1's full target for the BTB to encode, with
 the entry's slot 1 target field empty. ``trn_btb_s1_new`` is set when slot 1
-holds a discovered branch or a retargeted COND, IJUMP or ICALL. A slot 0 branch
+holds a discovered branch or a retargeted COND, IJUMP or ICALL, one whose
+new target differs from its recorded one. A slot 0 branch
 that moves into slot 1 keeps its displacement, sign-extended into the near
 target field, and leaves ``trn_btb_s1_new`` clear. ``trn_loop_alloc`` marks a
 slot whose final direction was wrong, and the loop unit allocates only when
