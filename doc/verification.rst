@@ -108,9 +108,11 @@ Test list
 ``make test`` runs the wrapper and unit testbenches, the register check and
 the reset testbench in parallel, then the 206 runs of the top-level suite.
 Each top-level run has a wall-clock limit of 900 s and a cycle watchdog that
-fails the run when no block retires for 10,000 cycles. A run listed in
-``dv/tests/known_issues.txt`` with its reason is shown as failed-known and
-does not fail the target. The results of the release are given in the README
+fails the run when no block retires for 10,000 cycles. Each entry of
+``dv/tests/known_issues.txt`` gives a run, text that its failure detail must
+contain and the reason. A failure of that run whose detail contains the text
+is shown as failed-known and does not fail the target. Any other failure of
+the run fails the target, and a pass of it is reported as a pass. The results of the release are given in the README
 (Measured results), and the runs that fail are listed in Checks not run.
 
 Targets

@@ -46,16 +46,39 @@ SC_PROGRAMS = ("syn_sc_xor_older", "syn_sc_xor_pair", "syn_sc_xor_flat", "syn_sc
 
 
 def read_known(path):
+    """Entries of the known-failure file by run name, each with the text that
+    the run's failure detail must hold and the reason"""
     known = {}
-    if not os.path.exists(path):
-        return known
+    entry = field = None
     with open(path) as f:
-        for line in f:
-            line = line.strip()
-            if not line or line.startswith("#"):
+        for number, line in enumerate(f, 1):
+            text = line.rstrip("\n")
+            if not text.strip() or text.lstrip().startswith("#"):
                 continue
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip()
+            if not text[0].isspace():
+                if text.strip() in known:
+                    sys.exit(f"{path}:{number}: second entry for {text.strip()}")
+                entry = known[text.strip()] = {"expect": "", "reason": ""}
+                field = None
+                continue
+            if entry is None:
+                sys.exit(f"{path}:{number}: indented line before the first run name")
+            key, colon, value = text.strip().partition(":")
+            if colon and key in ("expect", "reason"):
+                if entry[key]:
+                    sys.exit(f"{path}:{number}: second '{key}:' line of the entry")
+                field = key
+                entry[key] = value.strip()
+            elif field:
+                entry[field] += " " + text.strip()
+            else:
+                sys.exit(f"{path}:{number}: 'expect:' or 'reason:' must follow the run name")
+    for name, entry in known.items():
+        for key in ("expect", "reason"):
+            entry[key] = entry[key].strip()
+            if not entry[key]:
+                sys.exit(f"{path}: entry for {name} has no {key}")
+        entry["pattern"] = re.compile(".*".join(re.escape(part) for part in entry["expect"].split("*")))
     return known
 
 
@@ -689,6 +712,7 @@ def main():
             tests.append(test)
     for t in tests:
         t.setdefault("seed", zlib.crc32(t["name"].encode()) & 0xffff)
+    every_run = {t["name"] for t in tests}
     if args.only:
         wanted = set(args.only.split(","))
         unknown = sorted(wanted - {t["name"] for t in tests})
@@ -837,25 +861,44 @@ def main():
             "detail": f"worst repair one-hart {w1} cycles, two-hart {w2} cycles over {n2} repairs, "
                       f"largest two-hart occupancy {occ} of 24 (target {REPAIR_LIMIT})"}
 
-    # Summary
+    # Summary. A known run counts as failed-known only when its failure
+    # detail holds the text of its entry. Any other failure of it is new.
     print()
     npass = nfail = nknown = 0
+    known_passed = []
     for name, r in results.items():
         status = r["status"]
+        entry = known.get(name)
+        expected = bool(entry) and status != "PASS" and entry["pattern"].search(r.get("detail", "")) is not None
         if status == "PASS":
             npass += 1
             label = "passed"
-        elif name in known:
+            if entry:
+                known_passed.append(name)
+        elif expected:
             nknown += 1
             nfail += 1
             label = "failed-known"
         else:
             nfail += 1
             label = "FAILED"
-        if status != "PASS" or name.startswith("target_") or name == "model_tests":
-            print(f"{label:12s} {name}: {r.get('detail', '')}".rstrip())
-            if name in known and status != "PASS":
-                print(f"{'':12s} known issue: {known[name]}")
+        if status != "PASS" or entry or name.startswith("target_") or name == "model_tests":
+            detail = r.get("detail", "")
+            print(f"{label:12s} {name}" + (f": {detail}" if detail else ""))
+        if entry and expected:
+            print(f"{'':12s} known issue: {entry['reason']}")
+        elif entry and status == "PASS":
+            print(f"{'':12s} listed as a known issue, but passed")
+        elif entry:
+            print(f"{'':12s} known issue expects '{entry['expect']}', which this failure does not give")
+    stale = sorted(set(known) - every_run - set(results))
+    for name in stale:
+        nfail += 1
+        print(f"{'FAILED':12s} {args.known}: the entry {name} names no run")
+    if known:
+        print(f"known issues: {nknown} failed as expected, {len(known_passed)} passed"
+              + (f" ({', '.join(known_passed)})" if known_passed else "")
+              + f", {sum(1 for n in known if n in results) - nknown - len(known_passed)} failed otherwise")
     worst = [int(r["fields"]["worst_repair"]) for r in results.values() if "fields" in r]
     print(f"worst repair latency: {max(worst) if worst else '-'} cycles")
     sim = [results[t["name"]] for t in tests]
