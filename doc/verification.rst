@@ -618,11 +618,12 @@ induction step of ``akb_rs.update`` after 5 minutes, nor step 9 of
 Mutants
 =======
 
-Thirty-eight one-line faults are planted in the unit RTL, each in its own copy
-under the build folder, and each copy runs the test that should catch it.
-The faults are deliberate test bugs and are never applied to the design. The
-rows, their tests and their status are held in ``dv/mutants/mutants.tsv``,
-whose header gives the reason of every change of a row.
+One-line faults are planted in the unit RTL, each in its own copy under the
+build folder, and each copy runs the test that should catch it. The faults
+are deliberate test bugs and are never applied to the design. The rows,
+their tests and their status are held in ``dv/mutants/mutants.tsv``, whose
+header notes give the choice of tests, the rows placed by hand and the rows
+that are gone.
 
 Drawing
 -------
@@ -658,13 +659,17 @@ Running
 
 ``make mutants`` runs each catching test on an unmutated copy first, because
 a test that fails there cannot tell a kill. For every row it copies the RTL,
-the testbenches and the make files, checks that the old text is on its line,
-writes the new text and runs the test. A unit row names its unit testbench
-with the make variables of its first seed and smallest size. A row of a unit
-without a testbench names one or two top-level runs, cut to the first
-instructions of the trace as the number after ``@`` gives (40,000 when
-none). The row is judged only when every run it names passed unmutated at
-the same length. Each row ends in one of the outcomes of the table.
+the testbenches and the make files, finds the old text on the row's line,
+writes the new text and runs the test. Runs of blanks are compared
+collapsed, so a realigned line stays in place. When the row's line no
+longer holds the text, the row follows it only to the one line of the file
+that holds it. Text found on several other lines leaves the row not run,
+which fails the target until the table gives its line. A unit row names its
+unit testbench with the make variables of its first seed and smallest size.
+A row of a unit without a testbench names one or two top-level runs, cut to
+the first instructions of the trace as the number after ``@`` gives (40,000
+when none). The row is judged only when every run it names passed unmutated
+at the same length. Each row ends in one of the outcomes of the table.
 
 ===========  ==================================================================
 Status       Meaning
@@ -672,7 +677,8 @@ Status       Meaning
 killed       The test failed, the testbench cycle watchdog included
 survived     The test passed
 no-build     The copy did not build, and the row leaves the count
-gone         The old text is no longer in the file, and the row leaves the count
+gone         The old text stands on no line of the file, and the row leaves
+             the count
 timeout      No result within four times the unmutated run and at least 20
              minutes. A time-out is no kill
 waived       A survivor accepted with its reason, at most two in the table
@@ -680,9 +686,10 @@ waived       A survivor accepted with its reason, at most two in the table
 
 The target fails on a survivor that is not waived, on a time-out and on a row
 or test that could not run, and ends with ``N passed, M failed``. A row
-already marked gone or no-build is listed and not run again.
-``MUTANT_IDS`` and ``MUTANT_UNITS`` choose the rows of a run by id or by
-unit.
+marked no-build is listed and not run again. A row marked gone is run again
+when its old text stands in its file, because it leaves the count only while
+its line is gone. ``MUTANT_IDS`` and ``MUTANT_UNITS`` choose the rows of a
+run by id or by unit.
 
 Each copy compiles with one job and without coverage, through a compiler
 cache that all copies share when ccache is installed. The simulator keeps
@@ -697,17 +704,15 @@ while the unmutated top-level copy builds.
 Results
 -------
 
-At the landing of two-block prediction all 30 rows of the count were
-killed, none waived, none failed to build and none timed out. The 19 unit
-rows are killed by their unit testbenches and the 11 top-level rows by their
-cut runs. The table gives the rows by unit and class, measured by
-``make -f dv/mutants/mutants.mk mutants JOBS=4 MUTANT_COMMIT=HEAD`` and, for
-the top-level rows, by ``dv/mutants/run.py --units btb ind l0 loop pipe ras``,
-and adds the eight rows of the statistical corrector (below).
+The table holds 54 rows. Forty are in the count, and fourteen are gone
+(M02, M04, M06, M07, M09, M10, M14, M15, M25, M26, M28, M29, M34 and M48)
+because their lines stand nowhere in their files. No row fails to build or
+times out. Thirty-nine rows are killed, and M16 survives and is waived. The
+table gives the rows of the count by unit and class.
 
-=======  =======  ====  ======  ========
-Unit     Control  Data  Killed  Survived
-=======  =======  ====  ======  ========
+=======  =======  ====  ======  ======
+Unit     Control  Data  Killed  Waived
+=======  =======  ====  ======  ======
 lib      1        0     1       0
 bfn      2        1     3       0
 sc       1        1     2       0
@@ -716,46 +721,28 @@ hist     2        2     4       0
 ctl      1        0     1       0
 ftq      2        3     5       0
 pipe     2        2     4       0
-l0       0        1     1       0
+l0       0        2     1       1
 btb      1        1     2       0
 ind      1        0     1       0
-ras      0        1     1       0
-loop     1        1     2       0
-Total    19       18    37      0
-=======  =======  ====  ======  ========
+ras      0        2     2       0
+loop     2        1     3       0
+Total    20       20    39      1
+=======  =======  ====  ======  ======
 
-The table counts M47 to M54 with the rows above. All eight were killed by
-the first seed at the smallest size of their unit testbenches, in
-``make -f dv/mutants/mutants.mk mutants JOBS=1 MUTANT_JOBS=1
-MUTANT_IDS="M47 M48 M49 M50 M51 M52 M53 M54"`` on d38969a, whose four
-unmutated runs passed. M47 fails the SC-bit assertion of the akb_bfn
-checker, M49 and M50 fail the compare of the SC confidence and sign bits of
-the SC testbench, M51 to M54 fail the training testbench, and M48 fails the
-two-hart run of the history testbench. The timing cut of the H_final commit
-update then moved M11 and M12, and the shared key pick of the retire rows of
-akb_hist removed the line of M48, which is gone. ``make mutants JOBS=3`` on
-ad690f1 ran the 37 rows of the count and killed all of them, none waived, in
-874 s of wall time with three rows at once on six cores.
+M16 resets the L0 replacement state to ones instead of zeros. The
+initialization sweep starts with every reset and has priority over L0
+writes, so it clears that state before its first use, and no test can see
+the fault. It is the only waived row, within the limit of two. No proof of
+its equivalence was made.
 
-Sixteen rows are gone (M02, M04, M06, M07, M09, M10, M14, M15, M16, M18,
-M24, M25, M26, M28, M29 and M34) and were replaced by new draws. M22 names
-``repair_full_twice@10000`` and is killed at cycle 3,189, M40 names
-``repair_full.2h.h1@10000`` and is killed at cycle 356, and M41 is killed by
-``quicksort.LOOP`` by an assertion after cycle 7. The last whole run of the
-target before the timing changes, ``make -f dv/mutants/mutants.mk mutants
-JOBS=3 MUTANT_JOBS=3``, killed all 30 rows in 781 s of wall time. It failed
-only on M16 and M24, which are gone, because the runner still counted such
-rows then. The runner now leaves them out.
-
-On the release commit, ``make mutants`` in the run of ``.ci/run`` killed
-all 30 rows in the count, with none waived, in 770 s of wall time on eight
-cores.
-
-The split of akb_loop into its table, lookup and training files moved M41
-to line 354 of ``akb_loop_table.v``, with its old and new text as drawn.
-On 9f2dc2c, ``dv/mutants/run.py --ids M41`` passed the unmutated cut run
-and killed M41 by an assertion after cycle 7 of ``quicksort.LOOP``, as
-before the split.
+``make mutants JOBS=3`` on ad690f1 killed the 37 rows of the count other
+than M16, M18 and M24, in 874 s of wall time with three rows at once on six
+cores. The three rows were run by ``make -f dv/mutants/mutants.mk mutants
+JOBS=3 MUTANT_IDS="M16 M18 M24"`` on a tree with the RTL of ad690f1, after
+their unmutated runs passed. ``bst.LOOP`` kills M24 at cycle 1,133 on a
+return stack entry, and ``quicksort.LOOP`` kills M18 at cycle 5,988 on the
+loop hit of a committed slot. M16 passes ``quicksort.LOOP`` and
+``interp_call.LOOP``, each cut at 40,000 instructions.
 
 Layout
 ======
@@ -1170,13 +1157,13 @@ The list gives every check that failed, was not run or leaves a point open.
   formed their job alone, and the run does not count whether a retire waited
   in the skid register. No restart reached the limit of 6 cycles, so the
   limit property is not shown to be non-vacuous there.
-* The proof times of Proofs and the mutant rows by unit were measured
-  before the timing changes of this release. On b5fc3cc the run of
-  ``.ci/run`` gave the same proof results and depths and killed every row.
+* The proof times of Proofs were measured before the timing changes of this
+  release. On b5fc3cc the run of ``.ci/run`` gave the same proof results and
+  depths.
 * Unit mutant rows run one seed at one size, and cut top-level rows stop
   close to their kill. The rows drawn before the pair design ran only at the
-  subsets that their test column names. M16 and M24 were never run on the
-  pair design, and no mcy run was made.
+  subsets that their test column names. M16 survives and is waived without
+  a proof of equivalence (Mutants, Results), and no mcy run was made.
 * ``make pnr`` ran once as one command on 0e74aba, the merged tree, where
   akb_hist, akb_ftq, akb_train, akb_bfn, akb_loop and akb_pipe fail their
   layout checks, and no complete run was made of 76b3afb, whose rows and

@@ -23,10 +23,12 @@ def main():
     path, number, old, new = rows[0][2], int(rows[0][3]), rows[0][6], rows[0][7]
 
     # The line must still hold the old text, or the copy would test nothing
+    # Runs of blanks are compared collapsed, as run.py compares them
     text = open(path).read().split('\n')
-    if text[number - 1].strip() != old:
+    line = text[number - 1] if 1 <= number <= len(text) else ''
+    if ' '.join(line.split()) != ' '.join(old.split()):
         sys.exit('%s line %d no longer holds the old text of %s' % (path, number, args.id))
-    text[number - 1] = text[number - 1].replace(old, new)
+    text[number - 1] = line[:len(line) - len(line.lstrip())] + new
     with open(args.out, 'w') as out:
         out.write('\n'.join(text))
 

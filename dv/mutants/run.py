@@ -441,6 +441,12 @@ def first_failure(log):
 # One mutant
 # =============================================================================
 
+def spaced(text):
+    # Lines are compared with their runs of blanks collapsed, because a
+    # formatter that realigns a declaration leaves its line standing
+    return ' '.join(text.split())
+
+
 def apply_mutant(row, folder):
     """Edits the copy; returns the line used and the lines that hold the old text."""
     path = os.path.join(folder, row['file'])
@@ -449,9 +455,10 @@ def apply_mutant(row, folder):
     with open(path) as handle:
         lines = handle.read().split('\n')
     number = int(row['line'])
-    if not (1 <= number <= len(lines) and lines[number - 1].strip() == row['old']):
+    old = spaced(row['old'])
+    if not (1 <= number <= len(lines) and spaced(lines[number - 1]) == old):
         # A moved line is followed only where its text is unique in the file
-        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row['old']]
+        matches = [index + 1 for index, text in enumerate(lines) if spaced(text) == old]
         if len(matches) != 1:
             return None, matches
         number = matches[0]
@@ -498,7 +505,8 @@ def old_text_present(row):
             text = handle.read()
     else:
         text = ''
-    return any(line.strip() == row['old'] for line in text.split('\n'))
+    old = spaced(row['old'])
+    return any(spaced(line) == old for line in text.split('\n'))
 
 
 def baseline_name(test):
@@ -605,10 +613,16 @@ def main():
     chosen = [row for row in rows
               if (not args.units or row['unit'] in args.units)
               and (not args.ids or row['id'] in args.ids)]
-    # A row that left the count stays in the table but is not run again,
-    # since a later tree may hold its old text on several lines
-    left = [row for row in chosen if row['status'] in OUT_OF_COUNT]
-    chosen = [row for row in chosen if row['status'] not in OUT_OF_COUNT]
+    # A row stays out of the count only while its line is gone or its copy
+    # does not build. A gone row whose old text stands again is run, and one
+    # whose text stands on several lines other than its own fails as not run
+    # until the table gives its line.
+    back = [row for row in chosen if row['status'] == 'gone' and old_text_present(row)]
+    left = [row for row in chosen if row['status'] in OUT_OF_COUNT and row not in back]
+    chosen = [row for row in chosen if row not in left]
+    for row in back:
+        say('%s %-5s %s:%s marked gone, but its old text stands, run again' % (
+            row['id'], row['unit'], row['file'], row['line']))
     for row in left:
         say('%s %-5s %s:%s %s, out of the count, not run' % (row['id'], row['unit'], row['file'],
                                                             row['line'], row['status']))
