@@ -9,7 +9,7 @@ module akb_fv_repair_prop #(
     parameter int SNAP_INTERVAL = 2,
     parameter int RAS_DEPTH     = 4,
     parameter int WATCH_LOOP    = 37,
-    parameter bit [2:0] CHECK_MASK = 3'b111
+    parameter bit [3:0] CHECK_MASK = 4'b1111
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -457,6 +457,8 @@ module akb_fv_repair_prop #(
         if (CHECK_MASK[0]) begin
           ast_spec : assert property (!done || spec == exp_hist_q[hart]);
           ast_final : assert property (!done || final_h == exp_hist_q[hart]);
+        end
+        if (CHECK_MASK[3]) begin
           ast_final_count : assert property (!done || final_cnt == exp_cnt_q[hart]);
         end
         if (CHECK_MASK[1]) begin

@@ -9,7 +9,7 @@ module akb_fv_repair_top #(
     parameter int SNAP_INTERVAL = 2,
     parameter int RAS_DEPTH     = 4,
     parameter int WATCH_LOOP    = 37,
-    parameter bit [2:0] CHECK_MASK = 3'b111
+    parameter bit [3:0] CHECK_MASK = 4'b1111
 ) (
     input logic        clk,
     input logic        rst_n,

@@ -5,6 +5,7 @@
 
 [tasks]
 hist
+hist_count
 ras
 replica
 cover
@@ -12,6 +13,7 @@ cover
 [options]
 ~cover: mode bmc
 hist: depth 10
+hist_count: depth 10
 ras: depth 12
 replica: depth 12
 cover: mode cover
@@ -25,6 +27,7 @@ cover: btor btormc
 hist: read_slang -G CHECK_MASK=1 -f rtl/flist/akb_hist.f -f rtl/flist/akb_ras.f -f dv/formal/repair.f
 ras: read_slang -G CHECK_MASK=2 -f rtl/flist/akb_hist.f -f rtl/flist/akb_ras.f -f dv/formal/repair.f
 replica: read_slang -G CHECK_MASK=4 -f rtl/flist/akb_hist.f -f rtl/flist/akb_ras.f -f dv/formal/repair.f
+hist_count: read_slang -G CHECK_MASK=8 -f rtl/flist/akb_hist.f -f rtl/flist/akb_ras.f -f dv/formal/repair.f
 cover: read_slang -f rtl/flist/akb_hist.f -f rtl/flist/akb_ras.f -f dv/formal/repair.f
 prep -flatten -top akb_fv_repair_top
 peepopt
