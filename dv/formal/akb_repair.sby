@@ -13,7 +13,7 @@ cover
 [options]
 ~cover: mode bmc
 hist: depth 10
-hist_count: depth 10
+hist_count: depth 14
 ras: depth 12
 replica: depth 12
 cover: mode cover

@@ -42,7 +42,7 @@ FORMAL_ORDER  := $(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 
 # Checks that fail on the design today. Each is a known issue: a failure is
 # reported and does not fail the target, any other result does.
-FORMAL_KNOWN  := akb_repair.hist_count
+FORMAL_KNOWN  :=
 
 FORMAL_DEPS   := $(wildcard $(FORMAL_SRC)/*.sv $(FORMAL_SRC)/*.svh $(FORMAL_SRC)/*.sby $(FORMAL_SRC)/*.f) \
                  $(wildcard rtl/*.v rtl/include/*.vh rtl/flist/*.f)
