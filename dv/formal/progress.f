@@ -2,6 +2,8 @@
 -I dv/formal
 -G RS_DEPTH=4
 -G SNAP_INTERVAL=8
+-Werror=port-width-trunc
+-Werror=port-width-expand
 --top akb_fv_progress_top
 rtl/akb_pipe_select.v
 -f rtl/flist/akb_hist.f

@@ -4,6 +4,8 @@
 -G RS_DEPTH=4
 -G SNAP_INTERVAL=2
 -G RAS_DEPTH=4
+-Werror=port-width-trunc
+-Werror=port-width-expand
 --top akb_fv_repair_top
 dv/formal/akb_fv_hist_env.sv
 dv/formal/akb_fv_repair_prop.sv
