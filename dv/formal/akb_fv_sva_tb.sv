@@ -325,6 +325,126 @@ module akb_fv_repair_stim #(
 endmodule
 
 // ============================================================================
+// Repair top, directed case
+// ============================================================================
+
+module akb_fv_repair_case #(
+    parameter string CASE = "dv/tests/cases/formal/repair_loop_id.txt"
+) (
+    input  logic clk,
+    output logic finished
+);
+
+  logic        rst_n;
+  logic        two_hart;
+  logic [ 1:0] in_p1_valid;
+  logic [ 3:0] in_p1_slot_valid;
+  logic [ 5:0] in_p1_s1_type;
+  logic [15:0] in_p1_slot_off;
+  logic [ 3:0] in_p3_dir;
+  logic [ 3:0] in_p3_lhit;
+  logic [23:0] in_p3_lid;
+  logic [ 1:0] in_rd_valid;
+  logic [ 1:0] in_rd_all;
+  logic [11:0] in_rd_idx;
+  logic [ 7:0] in_rd_off;
+  logic [ 1:0] in_rd_taken;
+  logic [ 5:0] in_rd_type;
+  logic [ 1:0] in_rt_valid;
+  logic        in_rt_hart;
+  logic [ 7:0] in_rt_outcome;
+
+  // Fields the case leaves at zero: PCs, hart, blank, discard, compressed
+  // bits, P1 directions, status, P3 extra and loop directions
+  akb_fv_repair_top u_top (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_two_hart    (two_hart),
+      .in_p1_valid     (in_p1_valid),
+      .in_p1_hart      (1'b0),
+      .in_p1_pc        (94'd0),
+      .in_p1_blank     (1'b0),
+      .in_p1_slot_valid(in_p1_slot_valid),
+      .in_p1_slot_off  (in_p1_slot_off),
+      .in_p1_s1_type   (in_p1_s1_type),
+      .in_p1_cmp       (4'd0),
+      .in_p1_dir       (4'd0),
+      .in_p1_status    (8'd0),
+      .in_p1_disc_b    (1'b0),
+      .in_p3_dir       (in_p3_dir),
+      .in_p3_extra     (2'd0),
+      .in_p3_lhit      (in_p3_lhit),
+      .in_p3_ldir      (4'd0),
+      .in_p3_lid       (in_p3_lid),
+      .in_rd_valid     (in_rd_valid),
+      .in_rd_all       (in_rd_all),
+      .in_rd_idx       (in_rd_idx),
+      .in_rd_off       (in_rd_off),
+      .in_rd_taken     (in_rd_taken),
+      .in_rd_type      (in_rd_type),
+      .in_rd_cmp       (2'd0),
+      .in_rt_valid     (in_rt_valid),
+      .in_rt_hart      (in_rt_hart),
+      .in_rt_outcome   (in_rt_outcome)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stimulus, one line of the case per cycle
+  // --------------------------------------------------------------------------
+
+  int n_checked;
+
+  task automatic idle();
+    {in_p1_valid, in_p1_slot_valid, in_p1_s1_type, in_p1_slot_off} = '0;
+    {in_p3_dir, in_p3_lhit, in_p3_lid}                              = '0;
+    {in_rd_valid, in_rd_all, in_rd_idx, in_rd_off, in_rd_taken, in_rd_type} = '0;
+    {in_rt_valid, in_rt_hart, in_rt_outcome}                        = '0;
+  endtask
+
+  initial begin
+    int    file;
+    int    fields;
+    int    lines;
+    int    cycle;
+    string line;
+
+    finished = 1'b0;
+    rst_n    = 1'b0;
+    two_hart = 1'b1;
+    idle();
+
+    file = $fopen(CASE, "r");
+    if (file == 0) $fatal(1, "%m: cannot open %s", CASE);
+    lines = 0;
+    while ($fgets(line, file) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      @(negedge clk);
+      fields = $sscanf(line, "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", cycle, rst_n,
+                       two_hart, in_p1_valid, in_p1_slot_valid, in_p1_s1_type, in_p1_slot_off, in_p3_dir,
+                       in_p3_lhit, in_p3_lid, in_rd_valid, in_rd_all, in_rd_idx, in_rd_off, in_rd_taken,
+                       in_rd_type, in_rt_valid, in_rt_hart, in_rt_outcome);
+      if (fields != 19) $fatal(1, "%m: cannot parse line %0d of %s: %s", lines + 1, CASE, line);
+      lines++;
+    end
+    $fclose(file);
+
+    @(negedge clk);
+    idle();
+    repeat (2) @(negedge clk);
+    $display("%m: %s, cycles %0d, repairs checked %0d", CASE, lines, n_checked);
+    if (n_checked == 0) $error("%m: no repair of the case reached its check");
+    finished = 1'b1;
+  end
+
+  initial n_checked = 0;
+
+  always @(posedge clk)
+    for (int hart = 0; hart < 2; hart++)
+      if (rst_n && u_top.u_prop.pend_q[hart] && u_top.u_prop.last_q[hart]) n_checked++;
+
+endmodule
+
+// ============================================================================
 // Train top driver
 // ============================================================================
 
@@ -848,7 +968,7 @@ endmodule
 module akb_fv_sva_tb;
 
   logic       clk;
-  logic [5:0] finished;
+  logic [6:0] finished;
 
   initial begin
     clk = 1'b0;
@@ -857,6 +977,7 @@ module akb_fv_sva_tb;
 
   akb_fv_repair_stim #(.TWO_HART(1'b0)) u_repair_one (.clk(clk), .finished(finished[0]));
   akb_fv_repair_stim #(.TWO_HART(1'b1)) u_repair_two (.clk(clk), .finished(finished[1]));
+  akb_fv_repair_case u_repair_case (.clk(clk), .finished(finished[6]));
   akb_fv_train_stim #(.TWO_HART(1'b0), .LEVEL(2'd1)) u_train_one (.clk(clk), .finished(finished[2]));
   akb_fv_train_stim #(.TWO_HART(1'b1), .LEVEL(2'd2)) u_train_two (.clk(clk), .finished(finished[3]));
 
