@@ -391,7 +391,9 @@ checks, P3 checks, Commit bus and park register, Held parts).
 depth of a bounded proof, the wall time and the CPU time of each, and then
 runs the simulation of the properties. It fails on a failed, undecided or
 timed-out proof, on a missing result and on a failed simulation. No proof is
-listed as a known failure.
+listed as a known failure. A port connection that truncates or widens its
+signal is an elaboration error in every proof, so that a port left at an old
+entry width cannot drop fields unseen.
 
 Proofs
 ------
@@ -402,42 +404,42 @@ The ``akb_repair`` proofs hold invariant 1 (repair to the committed path) on
 akb_hist and akb_ras with pipeline and FTQ stand-ins. The ``akb_train``
 proofs hold invariant 2 (train once and in order, or discard) on akb_ftq and
 akb_train, and the ``akb_progress`` proofs the repair limit on the P0 select
-and akb_hist. The results and CPU times come from one ``make formal JOBS=6``
-at the landing of two-block prediction, before the timing changes of the
-release.
+and akb_hist. The results and CPU times come from one ``make formal JOBS=3``
+on b9aacad.
 
 ============================  ============================================  ==========
 Proof                         States                                        Result,
                                                                             CPU time
 ============================  ============================================  ==========
 ``akb_rs.prefix``             Valid entries of H_spec, H_final and the      Unbounded,
-                              replica fill the stack from depth 1           135 s
+                              replica fill the stack from depth 1           54 s
 ``akb_rs.order_rep``          Positions of valid replica entries grow with  Unbounded,
-                              depth, equal only when both saturate at 255   859 s
+                              depth, equal only when both saturate at 255   172 s
 ``akb_rs.order_final_spec``   The same order in H_final and H_spec          Depth 10,
-                                                                            711 s
+                                                                            350 s
 ``akb_rs.unique_rep``         No tag twice among valid replica entries      Depth 20,
-                                                                            103 s
+                                                                            31 s
 ``akb_rs.unique_final``       No tag twice in H_final                       Depth 7,
-                                                                            380 s
+                                                                            100 s
 ``akb_rs.unique_spec``        No tag twice in H_spec                        Depth 5,
-                                                                            47 s
+                                                                            25 s
 ``akb_rs.update``             The four-slot update function (A0, A1, B0,    Unbounded,
-                              B1) equals the specification's for any input  142 s
+                              B1) equals the specification's for any input  71 s
                               and keeps prefix, unique tags and order
 ``akb_repair.hist``           When a repair ends, H_spec and H_final equal  Depth 10,
-                              the history of the committed path, and the    315 s
-                              count of watched loop entry 37 its committed
-                              value
+                              the history of the committed path             72 s
+``akb_repair.hist_count``     When a repair ends, the count of watched      Depth 14,
+                              loop entry 37 in H_final equals its           192 s
+                              committed value
 ``akb_repair.ras``            When a repair ends, the return stack and its  Depth 12,
-                              pointer equal the committed ones              537 s
+                              pointer equal the committed ones              245 s
 ``akb_repair.replica``        The replica equals the retired path in every  Depth 12,
-                              cycle                                         182 s
+                              cycle                                         107 s
 ``akb_repair.cover``          A repair of each hart reaches the check, and  Covered at
                               each hart commits a pair                      depth 10,
-                                                                            64 s
+                                                                            27 s
 ``akb_train.retire``          A retire reaches training once, in the cycle  Unbounded,
-                              after the port, lane 0 at the head and lane   900 s
+                              after the port, lane 0 at the head and lane   613 s
                               1 at the next entry, with the entry's own
                               PC, blank bit and role. Head, tail,
                               occupancy and free count of each hart follow
@@ -446,7 +448,7 @@ Proof                         States                                        Resu
                               exactly when a flush-all discards a SECOND
                               whose FIRST has retired
 ``akb_train.jobs``            One job per pair, committed once and in       Depth 18,
-                              creation order or dropped, writing the        551 s
+                              creation order or dropped, writing the        452 s
                               status row of each block. A FIRST retired
                               alone waits for its SECOND, or forms a job
                               alone once its SECOND is discarded, and a
@@ -456,14 +458,14 @@ Proof                         States                                        Resu
                               committed nor dropped
 ``akb_train.cover``           A job and a pair job commit, a SECOND joins   Covered at
                               its held FIRST, a retire follows a redirect   depth 14,
-                              of its entry and meets a flush-all of its     232 s
+                              of its entry and meets a flush-all of its     159 s
                               hart
 ``akb_progress.one_hart``     After an accepted redirect the restart block  Unbounded,
-                              issues in P0 within 6 cycles of the port,     15 s
+                              issues in P0 within 6 cycles of the port,     12 s
                               unless a newer redirect of the hart is
                               accepted
 ``akb_progress.two_hart``     The same in two-hart mode, and of two         Unbounded,
-                              eligible restart blocks the older redirect    16 s
+                              eligible restart blocks the older redirect    10 s
                               issues first (the execute one in a tie, else
                               hart 0)
 ============================  ============================================  ==========
@@ -477,11 +479,13 @@ reaches a finished repair of each hart in step 4 and a pair commit in step
 bounded proofs hold at least three and four cycles beyond them. The drop of
 a full update buffer needs 16 waiting jobs and is not reached.
 
-Three depths are set by the run time of the target. In single runs of the
+Four depths are set by the run time of the target. In single runs of the
 same proofs at a greater depth, bmc3 took 9 s for steps 0 to 4 of
 ``akb_rs.unique_spec`` and had not finished step 5 after 15 minutes, 42 s
-for steps 0 to 9 of ``akb_repair.hist`` and 2,363 s for step 10 alone, and
-370 s for steps 0 to 16 of ``akb_train.jobs`` and 753 s for step 17 alone.
+for steps 0 to 9 of ``akb_repair.hist`` and 2,363 s for step 10 alone (with
+the loop count check still in that task), 32 s for steps 0 to 12 of
+``akb_repair.hist_count`` and 112 s for step 13 alone, and 370 s for steps
+0 to 16 of ``akb_train.jobs`` and 753 s for step 17 alone.
 
 The restart-limit proofs run at the real ``SNAP_INTERVAL`` of 8 and FTQ of 48
 entries, because the replay length depends on the snapshot interval. They
@@ -549,7 +553,8 @@ the proof size runs each stand-in for 4,000 cycles with a reset halfway, in
 each hart mode, and the progress stand-in at the real snapshot interval. The
 stimulus issues, commits and retires pairs and single blocks and retires
 FIRST blocks alone. Only seed 1 was run on the pair design. The table gives
-what it reached at the landing of two-block prediction.
+what it reached, the same at the landing of two-block prediction and on
+b9aacad.
 
 .. list-table::
    :header-rows: 1
@@ -579,18 +584,30 @@ what it reached at the landing of two-block prediction.
      - 1,000 accepted redirects, 135 restarts while both harts waited, no
        restart at the limit of 6 cycles
 
+A directed case replays a repair of hart 0 at a block whose slot 1 hits
+watched loop entry 37, one line of ``dv/tests/cases/formal/repair_loop_id.txt``
+per cycle. It fails when a line cannot be parsed or no repair of the case
+reaches its check. Seed 1 of the random stimulus also passed with the repair
+proof's ports truncated to 336 bits, on which the directed case fails. That
+stimulus gives slot 1 a conditional branch, the only type with a loop hit,
+in one block of six.
+
 Run time
 --------
 
-The ``make formal JOBS=6`` run of Proofs took 32 min 11 s of wall time on
-eight cores shared at a load of about 19, and its proofs 5,189 s of CPU
-time. The simulation of the properties passed in the same run. The target is
-given about 12 minutes of wall time on eight cores and about 90 CPU minutes.
-``akb_train.retire`` and ``akb_rs.order_rep`` each took about 15 minutes of
-CPU time, more than that wall time, and the loaded run does not show whether
-the wall time is met. On the release commit, ``make formal`` in the run of
-``.ci/run`` gave every proof the result and depth of the table and passed
-the simulation of the properties. Its proofs took 4,066 s of CPU time.
+The ``make formal JOBS=3`` run of Proofs took 21 min 3 s of wall time on
+eight cores shared at a load average of 9 to 14, and its proofs 2,692 s of
+CPU time. The simulation of the properties passed in the same run. The
+target is given about 12 minutes of wall time on eight cores and about 90
+CPU minutes. The run used three jobs, so it does not show whether the wall
+time is met on eight cores. The longest proofs were ``akb_train.retire``
+(613 s), ``akb_train.jobs`` (452 s) and ``akb_rs.order_final_spec`` (350 s).
+On the release commit, ``make formal`` in the run of ``.ci/run`` passed the
+simulation of the properties, and its proofs took 4,066 s of CPU time.
+``akb_repair.hist`` failed there on the loop count check, which then shared
+its task with the history checks. On 01f98ae the same failure was traced to
+three ports of the proof that kept the 336-bit commit entry and dropped the
+upper bits of slot 1's loop entry id.
 
 In the run of ``.ci/run`` on two cores of 4137faf (Arkabutla-BPU Top-Level
 Verification, Continuous integration), ``make formal`` took 27 min 24 s of wall
