@@ -2592,7 +2592,7 @@ void Model::end_drain_in_hold() {
 
 // The hart mode changes once both FTQ halves, the pipeline and the park
 // registers are empty. The halves then start at their base entries.
-void Model::apply_hart_mode(bool p0_issue) {
+void Model::apply_hart_mode(bool p0_issue, bool status_new) {
     if (!hart_change_pending_ || drain_) return;
     for (int h = 0; h < HARTS; h++)
         if (count_[h] || park_[h]) {
@@ -2607,9 +2607,13 @@ void Model::apply_hart_mode(bool p0_issue) {
     }
     if (!hart_cond_cycle_) hart_cond_cycle_ = cyc_;
     // The design applies the change two or three cycles after the condition.
-    // The first P0 issue inside the window marks it, else the window's end.
+    // The first P0 issue or STATUS read of the new mode inside the window
+    // marks it, else the window's end. No hart issues after the change
+    // before its flush-all, so the STATUS polls that software makes before
+    // that flush-all place the change ahead of it.
     uint64_t waited = cyc_ - hart_cond_cycle_;
-    if (waited < (uint64_t)hart_apply_min || (waited < (uint64_t)hart_apply_max && !p0_issue)) return;
+    bool seen = p0_issue || status_new;
+    if (waited < (uint64_t)hart_apply_min || (waited < (uint64_t)hart_apply_max && !seen)) return;
     log("hart mode change " + std::to_string(waited) + " cycles after its condition");
     if (p0_issue) stats_.hart_apply_delays |= 1ull << std::min<uint64_t>(waited, 63);
     if (req_two_hart_ != two_hart_) epoch_++;
@@ -2618,6 +2622,10 @@ void Model::apply_hart_mode(bool p0_issue) {
     hart_apply_cycle_ = cyc_;
     hart_cond_cycle_ = 0;
     for (int h = 0; h < HARTS; h++) head_[h] = tail_[h] = half_base(h);
+
+    // Only a redirect taken in this cycle keeps its hart's PC
+    for (int h = 0; h < HARTS; h++)
+        if (!accepted_[h]) pc_valid_[h] = false;
     log(std::string("hart mode applied: ") + (two_hart_ ? "two harts" : "one hart"));
 }
 
@@ -2728,24 +2736,45 @@ bool Model::eligible(int h, bool ignore_train) const {
     return true;
 }
 
-// The key block is B when the pair has one. Its L0 entry gives C and, with a
-// valid after-next PC in the other half, D.
-Candidate Model::next_candidate(const Pair& pair) const {
-    const Block& key = pair.blk[pair.last()];
-    if (!pair.blank && key.l0hit) {
-        Candidate n{key.p0_next, 0, false, BOUT_L0};
-        if (key.l0e.an_valid) {
-            if (half_of(key.l0e.an_pc) != half_of(n.a)) {
-                n.b = key.l0e.an_pc;
-                n.b_valid = true;
-            } else {
-                n.cause = BOUT_HALF;
-            }
+// L0 pair of a block: C is its L0 next PC and, with a valid after-next PC in
+// the other half, D
+static Candidate l0_pair(const Block& b) {
+    Candidate n{b.p0_next, 0, false, BOUT_L0};
+    if (b.l0e.an_valid) {
+        if (half_of(b.l0e.an_pc) != half_of(n.a)) {
+            n.b = b.l0e.an_pc;
+            n.b_valid = true;
+        } else {
+            n.cause = BOUT_HALF;
         }
-        return n;
     }
+    return n;
+}
+
+// A that leaves B's path takes its own L0 pair. Otherwise the key block, B
+// when the pair has one, gives the L0 pair or the sequential pair.
+Candidate Model::next_candidate(const Pair& pair) const {
+    const Block& a = pair.blk[0];
+    const Block& key = pair.blk[pair.last()];
+    if (!pair.blank && pair.valid[1] && a.l0hit && a.p0_next != pair.blk[1].pc) return l0_pair(a);
+    if (!pair.blank && key.l0hit) return l0_pair(key);
     uint64_t s = seq_next(key.pc);
     return Candidate{s, seq_next(s), true, BOUT_CREDIT};
+}
+
+// Check 1 discards B when A leaves it, so A becomes the last valid block.
+// Check 2 overrides at the last valid block when its P1 next PC is not the A
+// that P0 loaded after the pair.
+void Model::p1_checks(const Pair& pair, bool& disc_b, int& at) {
+    disc_b = false;
+    at = -1;
+    if (pair.blank) return;
+    int last = pair.last();
+    if (pair.valid[1] && pair.blk[0].p1_next != pair.blk[1].pc) {
+        disc_b = true;
+        last = 0;
+    }
+    if (pair.blk[last].p1_next != pair.loaded_a) at = last;
 }
 
 // =============================================================================
@@ -2913,12 +2942,7 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
         read_p1(pair);
         if (!pair.blank) {
             if (loop_read_stage == 1) read_loop(pair);
-            if (pair.valid[1] && pair.blk[0].p1_next != pair.blk[1].pc) {
-                disc_p1 = true;
-                p1_at = 0;
-            } else if (pair.blk[pair.last()].p1_next != pair.loaded_a) {
-                p1_at = pair.last();
-            }
+            p1_checks(pair, disc_p1, p1_at);
             raw_p1 = p1_at >= 0;
         }
     }
@@ -3066,7 +3090,9 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
 
     // Hart-mode change, once its conditions hold
     end_drain_in_hold();
-    apply_hart_mode(pr.p0_valid != 0);
+    bool status_new = in.psel && in.penable && !in.pwrite && (in.paddr & 0xfff) == 0x008 && pr.pready &&
+                      (((pr.prdata >> 4) & 1) != 0) == req_two_hart_;
+    apply_hart_mode(pr.p0_valid != 0, status_new);
 
     // P0 issue
     train_blocked_ = false;

@@ -814,6 +814,7 @@ public:
     bool     weight_read(const Block& b) const;
     bool     pair_weight_read(const Pair& pair) const;
     static bool p3_fails(const Block& b);
+    static void p1_checks(const Pair& pair, bool& disc_b, int& at);
     static uint32_t shift_p1_outcomes(uint32_t ghist, const Block& a);
     Candidate next_candidate(const Pair& pair) const;
     void     set_l0(int i, const L0Entry& e) { l0_[i] = e; }
@@ -830,6 +831,11 @@ public:
     void     l0_redirect(int hart) { l0_record_[hart] = L0Record{}; }
     bool     l0_record(int hart, int& entry) const { entry = l0_record_[hart].entry; return l0_record_[hart].valid; }
     void     set_credit_state(int hart, int held, int inflight) { count_start_[hart] = held; inflight_start_[hart] = inflight; }
+    void     set_pc(int hart, uint64_t pc) { pcreg_[hart] = Candidate{pc, 0, false, BOUT_RESTART}; pc_valid_[hart] = true; }
+    void     request_hart_mode(bool two_hart) { req_two_hart_ = two_hart; hart_change_pending_ = true; }
+    void     set_accepted(int hart, bool v) { accepted_[hart] = v; }
+    void     apply_hart_mode(bool p0_issue, bool status_new = false);
+    bool     eligible(int hart, bool ignore_train) const;
     bool     credit_a(int hart, bool restart) const;
     bool     credit_b(int hart) const;
     void     job_order(Job& j, std::vector<int>& slots) const;
@@ -888,9 +894,7 @@ private:
     void     check_pmu(const Probe& pr);
     bool     drain_condition() const;
     void     apply_settings();
-    void     apply_hart_mode(bool p0_issue);
     void     end_drain_in_hold();
-    bool     eligible(int hart, bool ignore_train) const;
     int      held_inflight(int hart) const;
     bool     level_high() const;
     bool     holds_reads(const Job& j) const;

@@ -1598,6 +1598,186 @@ static void test_sc() {
     CHECK_EQ(l1 & 1, b1 & 1);
 }
 
+// -----------------------------------------------------------------------------
+// Candidate pairs and P1 checks
+// -----------------------------------------------------------------------------
+static Block l0_block(uint64_t pc, uint64_t next, bool an_valid, uint64_t an_pc) {
+    Block b;
+    b.pc = pc;
+    b.l0hit = true;
+    b.p0_next = next;
+    b.l0e.valid = true;
+    b.l0e.pc = pc;
+    b.l0e.an_valid = an_valid;
+    b.l0e.an_pc = an_pc;
+    return b;
+}
+
+static Pair pair_of(const Block& a, const Block* b) {
+    Pair p;
+    p.valid = {true, b != nullptr};
+    p.blk[0] = a;
+    if (b) p.blk[1] = *b;
+    return p;
+}
+
+static void test_pair_candidate() {
+    current = "candidate pairs";
+    Model m;
+    m.force_settings(LVL_LOOP, false, false, 0, 0);
+
+    // Loop A (falls through) and B (jumps back to A), issued on the
+    // sequential path as A and S: A's L0 pair replaces B's path
+    uint64_t a_pc = 0x20000800, b_pc = 0x20000810, s_pc = 0x20000820;
+    Block a = l0_block(a_pc, b_pc, true, a_pc);
+    Block s;
+    s.pc = s_pc;
+    Pair p = pair_of(a, &s);
+    Candidate c = m.next_candidate(p);
+    CHECK_EQ(c.a, b_pc);
+    CHECK(c.b_valid);
+    CHECK_EQ(c.b, a_pc);
+
+    // A hits with no after-next PC: A alone follows, cause L0
+    p.blk[0] = l0_block(a_pc, b_pc, false, 0);
+    c = m.next_candidate(p);
+    CHECK_EQ(c.a, b_pc);
+    CHECK(!c.b_valid);
+    CHECK_EQ(c.cause, BOUT_L0);
+
+    // A's L0 next PC is B: the key block B gives the pair
+    Block b = l0_block(b_pc, a_pc, true, b_pc);
+    p = pair_of(l0_block(a_pc, b_pc, true, a_pc), &b);
+    c = m.next_candidate(p);
+    CHECK_EQ(c.a, a_pc);
+    CHECK(c.b_valid);
+    CHECK_EQ(c.b, b_pc);
+
+    // The same with B missing in the L0: the sequential pair of B
+    Block b_miss;
+    b_miss.pc = b_pc;
+    p = pair_of(l0_block(a_pc, b_pc, true, a_pc), &b_miss);
+    c = m.next_candidate(p);
+    CHECK_EQ(c.a, seq_next(b_pc));
+    CHECK_EQ(c.b, seq_next(seq_next(b_pc)));
+    CHECK(c.b_valid);
+
+    // A misses in the L0: the key block B decides, even when A leaves B
+    Block a_miss;
+    a_miss.pc = a_pc;
+    p = pair_of(a_miss, &b);
+    c = m.next_candidate(p);
+    CHECK_EQ(c.a, a_pc);
+
+    // A alone is its own key block
+    p = pair_of(l0_block(a_pc, 0x20001000, false, 0), nullptr);
+    c = m.next_candidate(p);
+    CHECK_EQ(c.a, 0x20001000);
+
+    // A blank pair always takes the sequential pair
+    p = pair_of(l0_block(a_pc, b_pc, true, a_pc), &s);
+    p.blank = true;
+    c = m.next_candidate(p);
+    CHECK_EQ(c.a, seq_next(s_pc));
+
+    current = "p1 checks";
+    bool disc = false;
+    int at = -1;
+
+    // B off A's path with P0 already on A's L0 pair: discard, no override
+    Pair q = pair_of(a, &s);
+    q.blk[0].p1_next = b_pc;
+    q.blk[1].p1_next = seq_next(s_pc);
+    q.loaded_a = b_pc;
+    Model::p1_checks(q, disc, at);
+    CHECK(disc);
+    CHECK_EQ(at, -1);
+
+    // The same when P0 followed B: discard and override at A
+    q.loaded_a = seq_next(s_pc);
+    Model::p1_checks(q, disc, at);
+    CHECK(disc);
+    CHECK_EQ(at, 0);
+
+    // B on A's path, B's next PC differs from the loaded A: override at B
+    q.blk[1].pc = b_pc;
+    q.blk[1].p1_next = a_pc;
+    q.loaded_a = b_pc;
+    Model::p1_checks(q, disc, at);
+    CHECK(!disc);
+    CHECK_EQ(at, 1);
+    q.loaded_a = a_pc;
+    Model::p1_checks(q, disc, at);
+    CHECK(!disc);
+    CHECK_EQ(at, -1);
+
+    // A alone
+    Pair r = pair_of(a, nullptr);
+    r.blk[0].p1_next = b_pc;
+    r.loaded_a = s_pc;
+    Model::p1_checks(r, disc, at);
+    CHECK(!disc);
+    CHECK_EQ(at, 0);
+    r.blank = true;
+    Model::p1_checks(r, disc, at);
+    CHECK_EQ(at, -1);
+}
+
+// -----------------------------------------------------------------------------
+// Hart-mode change and PC-valid bits
+// -----------------------------------------------------------------------------
+static void test_hart_mode_pc() {
+    current = "hart mode pc";
+
+    // Both PCs are dropped when the mode applies at the window's end
+    Model m;
+    m.force_settings(LVL_LOOP, true, false, 0, 0);
+    m.set_pc(0, 0x20000000);
+    m.set_pc(1, 0x20001000);
+    m.request_hart_mode(false);
+    int cycles = 0;
+    while (m.hart_change_pending() && cycles < 8) {
+        m.next_cycle();
+        m.apply_hart_mode(false);
+        cycles++;
+    }
+    CHECK(!m.hart_change_pending());
+    CHECK(!m.two_hart());
+    CHECK(!m.pc_valid(0));
+    CHECK(!m.pc_valid(1));
+    CHECK(!m.eligible(0, true));
+
+    // A redirect taken in the cycle of the change keeps its hart's PC
+    Model n;
+    n.force_settings(LVL_LOOP, false, false, 0, 0);
+    n.set_pc(0, 0x20000000);
+    n.set_pc(1, 0x20001000);
+    n.request_hart_mode(true);
+    cycles = 0;
+    while (n.hart_change_pending() && cycles < 8) {
+        n.next_cycle();
+        n.set_accepted(1, true);
+        n.apply_hart_mode(false);
+        cycles++;
+    }
+    CHECK(n.two_hart());
+    CHECK(!n.pc_valid(0));
+    CHECK(n.pc_valid(1));
+
+    // A STATUS read of the new mode inside the window places the change
+    Model k;
+    k.force_settings(LVL_LOOP, true, false, 0, 0);
+    k.set_pc(0, 0x20000000);
+    k.request_hart_mode(false);
+    k.next_cycle();
+    k.apply_hart_mode(false, true);
+    CHECK(k.hart_change_pending());
+    k.next_cycle();
+    k.apply_hart_mode(false, true);
+    CHECK(!k.hart_change_pending());
+    CHECK(!k.pc_valid(0));
+}
+
 int main() {
     test_hashes();
     test_update();
@@ -1616,6 +1796,8 @@ int main() {
     test_pair_credit();
     test_pair_job();
     test_pair_checks();
+    test_pair_candidate();
+    test_hart_mode_pc();
     test_loop_order();
     test_job_builder();
     test_sc();
