@@ -1618,10 +1618,15 @@ void Model::build_btb(Job& job, int lane) {
         c = o == OUT_TAKEN ? std::min(c + 1, 3) : std::max(c - 1, 0);
     }
 
-    // 2. Indirect target
+    // 2. Targets of taken COND slots and of indirect jumps in slot 1
+    if (b.slot[0].valid && b.slot[0].type == BR_COND && j.outcome[0] == OUT_TAKEN && j.s0target != j.e.next) {
+        int64_t diff = sext((j.e.next - slot_pc(p, j.s0off)) & PC_MASK, 47);
+        if (diff >= -2048 && diff <= 2047) j.s0target = j.e.next;
+    }
     bool s1_retarget = false;
-    if (b.slot[1].valid && (b.slot[1].type == BR_IJUMP || b.slot[1].type == BR_ICALL) && j.outcome[1] == OUT_TAKEN &&
-        (j.s1.far || j.s1.target != j.e.next)) {
+    bool s1_indirect = b.slot[1].type == BR_IJUMP || b.slot[1].type == BR_ICALL;
+    if (b.slot[1].valid && (s1_indirect || b.slot[1].type == BR_COND) && j.outcome[1] == OUT_TAKEN &&
+        ((s1_indirect && j.s1.far) || j.s1.target != j.e.next)) {
         j.s1.target = j.e.next;
         j.s1.keep_raw = false;
         s1_retarget = true;
@@ -1648,7 +1653,8 @@ void Model::build_btb(Job& job, int lane) {
         if (j.s0v && j.s0off != d.off) items.push_back({j.s0off, BR_COND, j.s0cmp, j.s0ctr, j.s0target, 0});
         if (j.s1.typ != BR_NONE && j.s1.off != d.off)
             items.push_back({j.s1.off, j.s1.typ, j.s1.cmp, j.s1.ctr, j.s1.target, 1});
-        items.push_back({d.off, d.type, d.cmp, 2, j.e.next, 2});
+        // A COND found not taken holds its fall-through as target
+        items.push_back({d.off, d.type, d.cmp, d.type == BR_COND && !d.taken ? 1 : 2, j.e.next, 2});
         std::sort(items.begin(), items.end(), [](const Item& a, const Item& c) { return a.off < c.off; });
         const Item& f = items[0];
         bool ok = true;
@@ -1812,7 +1818,7 @@ void Model::train_bfn(Job& j) {
         };
         for (int s = 0; s < SLOTS; s++)
             if (jl.status_slot[s]) transition(b.slot[s].off, jl.outcome[s] == OUT_TAKEN);
-        if (jl.disc_status) transition(jl.e.disc.off, true);
+        if (jl.disc_status) transition(jl.e.disc.off, jl.e.disc.taken);
         count_status_turns(row, bst_[row], st);
         bst_[row] = st;
     }

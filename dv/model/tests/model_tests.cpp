@@ -442,7 +442,12 @@ static Job make_job(Model& m, uint64_t pc, uint64_t bent, bool bhit, int out0, i
     j.lane[0].e.blk.bvld = bhit ? 1 : 0;
     j.lane[0].e.blk.l0hit = false;
     m.decide_p1(j.lane[0].e.blk);
+
+    // The next PC of a taken slot is its target
+    const Block& b = j.lane[0].e.blk;
     j.lane[0].e.next = seq_next(pc);
+    if (out0 == OUT_TAKEN && b.slot[0].valid) j.lane[0].e.next = b.slot[0].target;
+    else if (out1 == OUT_TAKEN && b.slot[1].valid) j.lane[0].e.next = b.slot[1].target;
     j.hart = 0;
     j.key = 0;
     j.level = LVL_LOOP;
@@ -569,6 +574,65 @@ static void test_btb_rule() {
     m.build_btb(j);
     CHECK(j.lane[0].btb_write);
     CHECK_EQ(field(m.encode_btb(j.lane[0]), BE_S1TGT_LSB, 20), 64);
+
+    current = "btb rule, conditional targets";
+
+    // A COND found not taken goes in with counter 1 and its fall-through
+    e = btb_entry(tag, false, false, 0, 0, 0, BR_NONE, 0, 0, false, 0);
+    j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_UNREACHED);
+    j.lane[0].e.disc = Discovered{true, 2, BR_COND, false, false};
+    j.lane[0].e.next = slot_pc(pc, 2) + 2;
+    m.build_btb(j);
+    r = m.encode_btb(j.lane[0]);
+    CHECK(j.lane[0].btb_write);
+    CHECK_EQ(field(r, BE_S0V_BIT, 1), 1);
+    CHECK_EQ(field(r, BE_S0OFF_LSB, 4), 2);
+    CHECK_EQ(field(r, BE_S0CTR_LSB, 2), 1);
+    CHECK_EQ(field(r, BE_S0TGT_LSB, 12), 2);
+
+    // Found taken, it keeps counter 2
+    j.lane[0].e.disc.taken = true;
+    j.lane[0].e.next = slot_pc(pc, 2) + 14;
+    m.build_btb(j);
+    r = m.encode_btb(j.lane[0]);
+    CHECK_EQ(field(r, BE_S0CTR_LSB, 2), 2);
+    CHECK_EQ(field(r, BE_S0TGT_LSB, 12), 14);
+
+    // Its first taken instance moves the slot 0 target to the next PC
+    e = btb_entry(tag, false, true, 2, 2, 1, BR_NONE, 0, 0, false, 0);
+    j = make_job(m, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
+    j.lane[0].e.next = slot_pc(pc, 2) + 14;
+    m.build_btb(j);
+    r = m.encode_btb(j.lane[0]);
+    CHECK(j.lane[0].btb_write);
+    CHECK_EQ(field(r, BE_S0CTR_LSB, 2), 2);
+    CHECK_EQ(field(r, BE_S0TGT_LSB, 12), 14);
+
+    // A taken slot 0 whose next PC is out of the 12-bit range keeps its target
+    e = btb_entry(tag, false, true, 2, 2, 3, BR_NONE, 0, 0, false, 0);
+    j = make_job(m, pc, e, true, OUT_TAKEN, OUT_UNREACHED);
+    j.lane[0].e.next = slot_pc(pc, 2) + 4096;
+    m.build_btb(j);
+    CHECK(!j.lane[0].btb_write);
+
+    // A taken slot 1 COND is retargeted with trn_btb_s1_new
+    e = btb_entry(tag, false, true, 1, 6, 0, BR_COND, 7, 1, false, 1);
+    j = make_job(m, pc, e, true, OUT_NOT_TAKEN, OUT_TAKEN);
+    j.lane[0].e.next = slot_pc(pc, 7) + 40;
+    m.build_btb(j);
+    CHECK(j.lane[0].btb_write);
+    CHECK(!j.lane[0].s1.keep_raw);
+    r = m.encode_btb(j.lane[0]);
+    CHECK_EQ(field(r, BE_S1TGT_LSB, 20), 40);
+    CHECK_EQ(field(r, BE_S1CTR_LSB, 2), 2);
+
+    // The same slot taken to its own target changes only its counter
+    e = btb_entry(tag, false, true, 1, 6, 0, BR_COND, 7, 40, false, 1);
+    j = make_job(m, pc, e, true, OUT_NOT_TAKEN, OUT_TAKEN);
+    j.lane[0].e.next = slot_pc(pc, 7) + 40;
+    m.build_btb(j);
+    CHECK(j.lane[0].btb_write);
+    CHECK(j.lane[0].s1.keep_raw);
 }
 
 static void test_btb_repeat() {
@@ -661,6 +725,20 @@ static void test_bfn_rules() {
     CHECK_EQ((m.bst(row) >> 4) & 3, ST_BIASED_T);
     CHECK_EQ((m.bst(row) >> 14) & 3, ST_NON_BIASED);
     CHECK_EQ((m.bst(row) >> 18) & 3, ST_BIASED_T);
+
+    // A discovered COND steps by its recorded direction
+    m.set_bst(row, 0);
+    j = make_job(m, pc, e, true, OUT_UNREACHED, OUT_UNREACHED);
+    j.lane[0].e.disc = Discovered{true, 9, BR_COND, false, false};
+    { m.decide_work(j); m.train_bfn(j); }
+    CHECK_EQ((m.bst(row) >> 18) & 3, ST_BIASED_NT);
+    j.lane[0].e.disc.taken = true;
+    { m.decide_work(j); m.train_bfn(j); }
+    CHECK_EQ((m.bst(row) >> 18) & 3, ST_NON_BIASED);
+    m.set_bst(row, (uint32_t)ST_BIASED_NT << 18);
+    j.lane[0].e.disc.taken = false;
+    { m.decide_work(j); m.train_bfn(j); }
+    CHECK_EQ((m.bst(row) >> 18) & 3, ST_BIASED_NT);
 
     current = "weight rule";
     Model w;
