@@ -106,7 +106,7 @@ Test list
 =========
 
 ``make test`` runs the wrapper and unit testbenches, the register check and
-the reset testbench in parallel, then the 206 runs of the top-level suite.
+the reset testbench in parallel, then the 228 runs of the top-level suite.
 Each top-level run has a wall-clock limit of 900 s and a cycle watchdog that
 fails the run when no block retires for 10,000 cycles. A run listed in
 ``dv/tests/known_issues.txt`` with its reason is shown as failed-known and
@@ -132,8 +132,9 @@ Result                    Figure                                         Target
                           every run, with a two-hart repair at a full    cycles
                           FTQ half of 24 entries
 ``pair_rate.*``           Blocks per prediction cycle on straight-line   At least 1.9
-                          code and on a two-block loop in two halves,
-                          at each level
+                          code, on a two-block loop in two halves and
+                          on a two-block loop whose first block falls
+                          through, at each level
 ``sc_xor.older.NEURAL``,  Mispredictions of a branch taken on the        At most 0.5
 ``sc_xor.pair.NEURAL``,   exclusive OR of two random branches, with the
 ``sc_xor.flat.NEURAL``    SC enabled over the same run with the SC
@@ -181,6 +182,10 @@ described in these places.
   ``NAME.LOOP.first30k.sc_off`` of every program, which give the suite
   figures of the SC settings over the first 30,000 instructions.
 * Directed runs, below, lists the corner-case, checker-cover and reset runs.
+* Rule runs, below, lists the runs of discovered branches found not taken,
+  of loops that fall through into their closing jump, of the delayed
+  flush-all after a hart-mode change and of a restart block parked under a
+  P3 override.
 
 Directed runs
 -------------
@@ -250,6 +255,73 @@ harness checks the outputs from every assertion of ``rst_n`` until
 ``ready_o`` rises. It drives no retire in the first ready cycle, because the
 FTQ is empty then (Arkabutla-BPU Interface, Reset), and the reset testbench
 drives one.
+
+Rule runs
+---------
+
+These runs take the directed programs of ``dv/tests/cases/directed``, most
+of them placed at ``0x40001000``. Each checks a figure at the ports or a
+required corner case besides the compare with the model, so that a model
+that followed a fault of the design would still fail them. The table lists
+them. L stands for each of BASE, NEURAL and LOOP.
+
+==============================  ==============================================
+Run                             Program, stimulus and condition
+==============================  ==============================================
+``disc_first_nt.L``             ``dir_disc_nt``, a 4-byte instruction at X, a
+                                conditional branch at X+4 to X+0x20, six
+                                instructions, ten at the target and a jump
+                                back to X, 640 passes after a loop that
+                                outlasts the initialization sweep. The branch
+                                is not taken in the first pass and taken
+                                after. The back end redirects at its first
+                                execution, so it is discovered not taken. The
+                                sixth instruction jumps to a delay loop of 200
+                                turns in the first pass, so that the BTB write
+                                of that discovery lands before the second
+                                pass is predicted. No misprediction of the
+                                branch is allowed after the first 2,000
+                                instructions
+``disc_never_taken.L``          ``dir_disc_never``, the same loop with the
+                                branch never taken and no delay loop. No
+                                fetched block on the committed path may
+                                predict it taken
+``pair_rate.fall.L``            ``dir_fall_loop2``, region A at ``0x40001000``
+                                with no branch and region B at
+                                ``0x40001020`` ending in a jump back to A,
+                                2,500 passes, under the conditions of the
+                                other pair-rate runs (no fetch stall, pairs
+                                retired whole). At least 1.9 blocks per
+                                prediction cycle over the run and no
+                                P1_OVERRIDE at the port after the first 2,000
+                                instructions
+``pair_fall3.L`` to             ``dir_fall_loop3`` to ``dir_fall_loop5``,
+``pair_fall5.L``                loops of three to five regions in which every
+                                region but the last falls through. No
+                                P1_OVERRIDE after the first 2,000
+                                instructions
+``mode_wait.2to1to2``           ``syn_region`` and ``syn_correlated`` in two
+                                harts, cut at 20,000 instructions. CTRL
+                                changes the hart mode at cycles 5,000 and
+                                12,000, the back end retires every held block
+                                instead of flushing it, and software sends
+                                each flush-all 40 cycles after STATUS shows
+                                the new mode
+``park_p3.1h``,                 ``dir_p3_alt``, four regions with a branch
+``park_p3.2h.h0``,              taken in every other pass, cut at 30,000
+``park_p3.2h.h1``               instructions, LOOP level. Retires of the
+                                hart are held from cycle 3,000 and 12
+                                execute redirects go to the youngest entry of
+                                its full half. Requires ``park_p3``, a restart
+                                block that moves to the park register in the
+                                cycle in which P3 overrides it
+==============================  ==============================================
+
+In every run with a hart-mode change the harness fails a fetch request of
+a hart from the STATUS read that first shows the new mode until 6 cycles
+after the flush-all that restarts the hart (Arkabutla-BPU Interface,
+Hart-mode change). The mode applies before that read, so requests between
+the change and the read are compared with the model only.
 
 
 Coverage
@@ -1095,6 +1167,21 @@ The list gives every check that failed, was not run or leaves a point open.
   as the event's rule names no reach, while LOOP_OVERRIDE, worded alike, is
   counted for reached slots only. The design agrees with the model, and the
   specification does not settle it.
+* The 22 rule runs fail on the design of 01f98ae and are known issues. Each
+  stops at its first P1 override of a pair whose A took its own L0 pair
+  (cycle 290 to 422). With the model of 01f98ae in lockstep, every one of
+  them failed its own condition: ``disc_first_nt`` mispredicted the branch
+  in every pass, ``disc_never_taken`` predicted it taken, the fall-through
+  loops ran at 1.669 blocks per cycle or were overridden in P1 475 to 1,187
+  times after the warm-up, ``mode_wait.2to1to2`` offered a request of hart 0
+  before its flush-all, and the ``park_p3`` runs stopped on
+  ``ap_ckpt_blk`` of the return-stack checker in the corner's cycle.
+* The hart-mode port check starts at the STATUS read that shows the new
+  mode, not at the change itself, which no port shows.
+* The ``park_p3`` runs reach their corner only when P3 happens to change
+  the direction of a parked restart block, with one seed each.
+* The blocks per prediction cycle of ``pair_rate.fall.*`` are taken over
+  the whole run, warm-up included, as in the other pair-rate runs.
 * ``pair_indirect.LOOP`` and ``pair_indirect.BASE.seed54518`` reach their
   case on the threaded interpreter only with the seed they keep.
   ``pair_indirect.BASE`` reaches it on a directed loop of two indirect jumps.

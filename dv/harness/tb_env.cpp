@@ -154,6 +154,17 @@ Env::Env(const Program& prog0, const Program* prog1, const Options& opt) : opt_(
     }
     res_.branch_execs.assign(res_.branch_pcs.size(), 0);
     res_.branch_mispredicts.assign(res_.branch_pcs.size(), 0);
+    auto label_pc = [&](const std::string& name) {
+        uint64_t pc = 0;
+        if (!prog0.label(name, pc)) fail("label " + name + " not in " + prog0.name + ".labels");
+        return pc;
+    };
+    for (const std::string& name : opt_.flush_first) flush_first_pcs_.push_back(label_pc(name));
+    flush_first_done_.assign(flush_first_pcs_.size(), false);
+    for (const auto& q : opt_.quiet_branches) quiet_pcs_.push_back(label_pc(q.first));
+    for (const auto& q : opt_.never_taken) never_pcs_.push_back(label_pc(q.first));
+    res_.quiet_mispredicts.assign(quiet_pcs_.size(), 0);
+    res_.taken_predictions.assign(never_pcs_.size(), 0);
     restart();
 }
 
@@ -168,6 +179,9 @@ void Env::restart() {
         HartState& hs = hart_[h];
         hs.active = h == 0 || (opt_.two_hart && hs.prog);
         hs.start_pending = hs.active;
+        hs.start_due = 0;
+        hs.mode_quiet = false;
+        hs.mode_restart = 0;
         hs.end_state = 0;
         hs.last_retire_cycle = cyc_;
         hs.blocks.clear();
@@ -262,6 +276,8 @@ void Env::drive_exe(PortIn& in, const Redirect& r) {
     in.exe_cmp = r.cmp;
     exe_port_cycle_ = cyc_;
     if (r.type == RD_FLUSH_ALL) hart_[r.hart].flush_inflight = true;
+    if (r.type == RD_FLUSH_ALL && hart_[r.hart].mode_quiet && !hart_[r.hart].mode_restart)
+        hart_[r.hart].mode_restart = cyc_;
 }
 
 void Env::drive_dec(PortIn& in, const Redirect& r) {
@@ -663,7 +679,7 @@ void Env::drive(PortIn& in, bool ready) {
     // Harts waiting for their first flush-all
     for (int h = 0; h < HARTS && !exe_driven_; h++) {
         HartState& hs = hart_[h];
-        if (!hs.active || !hs.start_pending || mode_phase_ != 0) continue;
+        if (!hs.active || !hs.start_pending || mode_phase_ != 0 || cyc_ < hs.start_due) continue;
         start_hart(h, cyc_);
         Redirect r = exe_queue_.back();
         exe_queue_.pop_back();
@@ -1052,6 +1068,21 @@ void Env::walk(HartState& hs, FetchedBlock& b) {
         bool have_next = hs.tpos + 1 < tr.size();
         uint64_t actual = have_next ? tr[hs.tpos + 1].pc : seq;
         bool taken = actual != seq;
+
+        // The back end redirects at the first execution of a listed branch
+        // whatever its prediction, so that a not-taken branch is discovered
+        bool flush_here = false;
+        for (size_t k = 0; k < flush_first_pcs_.size(); k++)
+            if (!flush_first_done_[k] && d.pc == flush_first_pcs_[k] && d.type == BR_COND) {
+                flush_first_done_[k] = true;
+                flush_here = true;
+            }
+        for (size_t k = 0; k < never_pcs_.size(); k++) {
+            if (d.pc != never_pcs_[k] || res_.instructions < opt_.never_taken[k].second) continue;
+            for (int s = 0; s < 2; s++)
+                if (((b.slot_valid >> s) & 1) && ((b.slot_taken >> s) & 1) && b.slot_off[s] == off)
+                    res_.taken_predictions[k]++;
+        }
         int delay = hrnd(b.hart, opt_.resolve_min[b.hart], opt_.resolve_max[b.hart]);
         if (d.type != BR_NONE) maxres = std::max(maxres, delay);
         b.exec.push_back(ExecInsn{off, d.type, taken, hs.tpos});
@@ -1062,7 +1093,7 @@ void Env::walk(HartState& hs, FetchedBlock& b) {
             b.final_off = off;
             break;
         }
-        if (actual != pred) {
+        if (actual != pred || flush_here) {
             Redirect r;
             r.exe = true;
             r.hart = b.hart;
@@ -1214,6 +1245,10 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
             uint64_t pc = (b->pc & ~0x1full) | ((uint64_t)ev.off << 1);
             for (size_t i = 0; i < res_.branch_pcs.size(); i++)
                 if (ev.type == BR_COND && !b->wrong_path && pc == res_.branch_pcs[i]) res_.branch_mispredicts[i]++;
+            for (size_t i = 0; i < quiet_pcs_.size(); i++)
+                if (ev.type == BR_COND && !b->wrong_path && pc == quiet_pcs_[i] &&
+                    res_.instructions >= opt_.quiet_branches[i].second)
+                    res_.quiet_mispredicts[i]++;
         }
         HartState& other = hart_[1 - ev.hart];
         if (model.two_hart() && other.repair_timing) res_.cross_repairs++;
@@ -1935,6 +1970,27 @@ void Env::watch_first_redirects(const Model& model) {
         }
 }
 
+// No request of a hart from the STATUS read that shows a new hart mode until
+// 6 cycles after the flush-all that restarts it. The change applies before
+// that read, so the window is no wider than the one of the interface.
+void Env::check_mode_quiet(const Probe& pr) {
+    for (int h = 0; h < HARTS; h++) {
+        HartState& hs = hart_[h];
+        if (!hs.mode_quiet) continue;
+        if (hs.mode_restart && cyc_ >= hs.mode_restart + 6) {
+            hs.mode_quiet = false;
+            continue;
+        }
+        if (!pr.ready || !(pr.fetch_valid & 1) || pr.fetch_hart != h) continue;
+        res_.mode_quiet_requests++;
+        fail("fetch request of hart " + std::to_string(h) + " idx " + std::to_string(pr.fetch_idx[0]) + " pc " +
+             hex64(pr.fetch_pc[0]) + " after the hart-mode change and " +
+             (hs.mode_restart ? "fewer than 6 cycles after its flush-all (port cycle " +
+                                    std::to_string(hs.mode_restart) + ")"
+                              : std::string("before its flush-all")));
+    }
+}
+
 void Env::finish() {
     if ((int)res_.forced < opt_.force_redirects)
         fail("only " + std::to_string(res_.forced) + " of " + std::to_string(opt_.force_redirects) +
@@ -1985,6 +2041,20 @@ void Env::finish() {
         std::snprintf(buf, sizeof buf, "%.3f blocks per prediction cycle, %.2f required", bpc, opt_.min_bpc);
         fail(buf);
     }
+    for (size_t i = 0; i < quiet_pcs_.size(); i++)
+        if (res_.quiet_mispredicts[i])
+            fail(std::to_string(res_.quiet_mispredicts[i]) + " mispredictions of " + opt_.quiet_branches[i].first +
+                 " after the first " + std::to_string(opt_.quiet_branches[i].second) + " instructions, none allowed");
+    for (size_t i = 0; i < never_pcs_.size(); i++)
+        if (res_.taken_predictions[i])
+            fail(std::to_string(res_.taken_predictions[i]) + " fetched blocks predicted " + opt_.never_taken[i].first +
+                 " taken after the first " + std::to_string(opt_.never_taken[i].second) +
+                 " instructions, none allowed");
+    for (size_t i = 0; i < flush_first_pcs_.size(); i++)
+        if (!flush_first_done_[i]) fail("branch " + opt_.flush_first[i] + " never executed for its directed redirect");
+    if (opt_.quiet_p1 >= 0 && res_.p1_late)
+        fail(std::to_string(res_.p1_late) + " P1_OVERRIDE events after the first " + std::to_string(opt_.quiet_p1) +
+             " instructions, none allowed");
     res_.watch_counts.resize(opt_.watch_pairs.size());
     for (size_t i = 0; i < opt_.watch_pairs.size(); i++) {
         uint64_t pc = 0;
@@ -2051,6 +2121,9 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
         res_.issue_cycles++;
         res_.issue_blocks += (pr.p0_valid & 2) ? 2 : 1;
     }
+    if (opt_.quiet_p1 >= 0 && res_.instructions >= (uint64_t)opt_.quiet_p1 && ((pr.pmu >> EV_P1_OVERRIDE) & 1))
+        res_.p1_late++;
+    check_mode_quiet(pr);
     watch_issue(pr);
     jobs_held_ += (int64_t)((pr.pmu >> EV_JOB_CREATED) & 1) - (pr.trn_commit ? 1 : 0) - (pr.trn_drop ? 1 : 0);
     if (jobs_held_ < 0) jobs_held_ = 0;
@@ -2135,7 +2208,7 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
     if (apb_phase_ == 2 && pr.ready && pr.pready) {
         apb_phase_ = 0;
         if (apb_cur_.what == "mode" && mode_phase_ == 1) {
-            mode_phase_ = 2;
+            mode_phase_ = opt_.mode_retire ? 3 : 2;
             for (auto& hs : hart_) hs.mode_flushed = false;
         }
         if (apb_cur_.what == "STATUS" && mode_phase_ == 3 && ((pr.prdata >> 4) & 1) == (uint32_t)mode_target_ &&
@@ -2145,8 +2218,13 @@ void Env::observe(const PortIn& in, const Probe& pr, const Model& model) {
             if (mode_counted_) res_.mode_changes++;
             mode_counted_ = false;
             hart_[1].active = mode_target_ && hart_[1].prog;
-            for (int h = 0; h < HARTS; h++)
-                if (hart_[h].active) hart_[h].start_pending = true;
+            for (int h = 0; h < HARTS; h++) {
+                HartState& hs = hart_[h];
+                if (hs.active) hs.start_pending = true;
+                hs.start_due = cyc_ + opt_.mode_wait;
+                hs.mode_quiet = true;
+                hs.mode_restart = 0;
+            }
         }
     }
     two_hart_now_ = model.two_hart();

@@ -175,6 +175,10 @@ struct Options {
     bool        sc_off = false;         // the configuration writes clear the SC enable
     std::vector<std::string> count_branches;   // labels of branches whose mispredictions are counted
     uint64_t    mark_insns = 0;         // figures also taken over the first instructions, 0 for none
+    std::vector<std::string> flush_first;      // labels of branches redirected at their first execution
+    std::vector<std::pair<std::string, uint64_t>> quiet_branches;   // no misprediction after the instructions
+    std::vector<std::pair<std::string, uint64_t>> never_taken;      // no taken prediction after the instructions
+    int64_t     quiet_p1 = -1;          // no P1_OVERRIDE after these instructions, -1 for no check
 
     // Two harts
     bool        two_hart = false;       // start both harts in two-hart mode
@@ -182,6 +186,8 @@ struct Options {
     std::vector<uint64_t> mode_changes;             // hart-mode toggles requested at these cycles
     std::vector<bool> mode_reinit;                  // the toggle's CTRL write also sets re-initialize
     bool        drain_edge = false;     // APB access, redirect and retire in the first cycle after a drain
+    bool        mode_retire = false;    // no flush-all in the hart-mode hold, the back end retires every block
+    uint64_t    mode_wait = 0;          // cycles from the STATUS read of the new mode to the flush-alls
 
     // Directed cases
     uint64_t    hold_start = 0;         // retire held from this cycle, 0 for none
@@ -309,6 +315,10 @@ struct Results {
     uint64_t fa_pairs_sent = 0;
     uint64_t restart_fetch_min = 0;                 // fewest cycles from a redirect at the port to its restart request
     std::vector<uint64_t> watch_counts;
+    std::vector<uint64_t> quiet_mispredicts;        // mispredictions of each quiet branch after its warm-up
+    std::vector<uint64_t> taken_predictions;        // taken predictions of each never-taken branch after its warm-up
+    uint64_t p1_late = 0;                           // P1_OVERRIDE events after the warm-up of quiet_p1
+    uint64_t mode_quiet_requests = 0;               // requests of a hart between a hart-mode change and its restart
 
     // Watched branches and the figures at the instruction mark
     std::vector<uint64_t> branch_pcs;
@@ -362,6 +372,9 @@ struct HartState {
     uint64_t pending_serial = 0;
     size_t   interrupt_next = 0;
     bool     mode_flushed = false;
+    uint64_t start_due = 0;           // earliest cycle of the flush-all that starts the hart
+    bool     mode_quiet = false;      // no request from the STATUS read of a new mode until the restart
+    uint64_t mode_restart = 0;        // port cycle of that flush-all, 0 until sent
     bool     flush_inflight = false;  // flush-all driven, not yet seen accepted
 
     // Repair timing
@@ -498,6 +511,11 @@ private:
     };
     std::deque<OrphanTiming> orphan_timings_;
 
+    // Branches redirected at their first execution, quiet and never-taken branches
+    std::vector<uint64_t> flush_first_pcs_;
+    std::vector<bool>     flush_first_done_;
+    std::vector<uint64_t> quiet_pcs_, never_pcs_;
+
     // Directed cases
     uint64_t force_serial_ = 0;
     bool     force_inflight_ = false;
@@ -537,6 +555,7 @@ private:
     void     send_interrupt(akb::PortIn& in, int h);
     bool     redirect_names(const akb::PortIn& in, int hart, int idx) const;
     void     check_port_rules(const akb::PortIn& in);
+    void     check_mode_quiet(const akb::Probe& pr);
     void     drive_dec(akb::PortIn& in, const Redirect& r);
     void     count_meetings(const akb::PortIn& in, const akb::Probe& pr, const akb::Model& model, bool take0,
                             bool take1);

@@ -236,6 +236,8 @@ static void usage() {
                  "              [--fetch-redirect-lane1 N] [--meet-tie] [--poll-counts] [--held-flush N]\n"
                  "              [--busy-discard N] [--orphan-bound CYCLES] [--first-redirect exe|dec:N]\n"
                  "              [--trace-lines N] [--sc-off] [--count-branch LABEL]... [--mark-insns N]\n"
+                 "              [--flush-first LABEL]... [--quiet-branch LABEL:INSNS]... [--never-taken LABEL:INSNS]...\n"
+                 "              [--quiet-p1 INSNS] [--mode-retire] [--mode-wait CYCLES]\n"
                  "              [--record-probes FILE [--ras-power-up FILE] | --replay-probes FILE]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
@@ -281,6 +283,21 @@ int main(int argc, char** argv) {
         else if (a == "--sc-off") opt.sc_off = true;
         else if (a == "--count-branch") opt.count_branches.push_back(next());
         else if (a == "--mark-insns") opt.mark_insns = std::stoull(next());
+        else if (a == "--flush-first") opt.flush_first.push_back(next());
+        else if (a == "--quiet-p1") opt.quiet_p1 = std::stoll(next());
+        else if (a == "--mode-retire") opt.mode_retire = true;
+        else if (a == "--mode-wait") opt.mode_wait = std::stoull(next());
+        else if (a == "--quiet-branch" || a == "--never-taken") {
+            // LABEL:INSNS, checked once INSNS instructions have retired
+            std::string v = next();
+            size_t c = v.find(':');
+            if (c == std::string::npos) {
+                usage();
+                return 2;
+            }
+            auto item = std::make_pair(v.substr(0, c), std::stoull(v.substr(c + 1)));
+            (a == "--quiet-branch" ? opt.quiet_branches : opt.never_taken).push_back(item);
+        }
         else if (a == "--first-redirect") {
             // exe:N or dec:N
             std::string v = next();
@@ -596,6 +613,9 @@ int main(int argc, char** argv) {
         {"ind_swept_zero", ms.ind_swept_zero},
         {"ind_swept_zero_each", each},
         {"park_wait", ms.park_wait},
+        {"park_p3", ms.park_p3},
+        {"p1_late", rr.p1_late},
+        {"mode_quiet_requests", rr.mode_quiet_requests},
         {"reset_checks", reset_checks},
         {"meet_ret_a_rd_b", rr.meet_ret_a_rd_b},
         {"meet_ret_pair_rd_other", rr.meet_ret_pair_rd_other},
@@ -688,6 +708,10 @@ int main(int argc, char** argv) {
                               " rd1=" + std::to_string(ms.rd1_grants) +
                               " alias=" + std::to_string(env.results().alias_slots) +
                               " sc_en=" + std::to_string(model.sc_enabled() ? 1 : 0);
+    for (size_t i = 0; i < rr.quiet_mispredicts.size(); i++)
+        corner_text += " quiet" + std::to_string(i) + "_mispredicts=" + std::to_string(rr.quiet_mispredicts[i]);
+    for (size_t i = 0; i < rr.taken_predictions.size(); i++)
+        corner_text += " never" + std::to_string(i) + "_taken=" + std::to_string(rr.taken_predictions[i]);
     for (size_t i = 0; i < rr.branch_pcs.size(); i++)
         corner_text += " branch" + std::to_string(i) + "_execs=" + std::to_string(rr.branch_execs[i]) + " branch" +
                        std::to_string(i) + "_mispredicts=" + std::to_string(rr.branch_mispredicts[i]);

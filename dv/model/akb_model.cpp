@@ -3032,6 +3032,10 @@ bool Model::cycle(const PortIn& in, const Probe& pr) {
                 fail("P3 hart " + std::to_string(h), "FTQ credit", "free entries for a pair that is not a restart",
                      std::to_string(half_size() - count_start_[h]) + " free for " + std::to_string(n));
             park_[h] = pair.blk[0];
+            if (raw_p3) {
+                stats_.park_p3++;
+                log("restart block of hart " + std::to_string(h) + " parked with a P3 override");
+            }
         } else {
             for (int l = 0; l < n; l++) {
                 int role = n == 2 ? (l ? ROLE_SECOND : ROLE_FIRST) : ROLE_ALONE;

@@ -481,6 +481,7 @@ struct Stats {
     uint64_t ind_swept_zero = 0;       // indirect slot 1 with tag hash zero reading a zero-tag entry
     std::vector<uint64_t> ind_swept_zero_sweep;   // the same, counted after each sweep
     uint64_t park_wait = 0;            // parked restart block held while the other hart commits at P3
+    uint64_t park_p3 = 0;              // restart block parked in the cycle of a P3 override at it
 
     // Pairs
     uint64_t issue_cycles = 0;         // cycles in which P0 issued

@@ -198,6 +198,64 @@ def two_hart_tests(args, programs):
 
 
 # -----------------------------------------------------------------------------
+# Directed programs of the discovered-branch, candidate, hart-mode and park rules
+# -----------------------------------------------------------------------------
+# Instructions after which a quiet branch or loop may no longer mispredict or
+# be overridden in P1
+WARMUP_INSNS = 2000
+
+
+def directed_tests(args):
+    """Discovered branches found not taken, loops whose first block falls
+    through, the delayed flush-all of a hart-mode change and the restart
+    block that parks under a P3 override"""
+    tests = []
+    names = args.directed_names.split()
+
+    def add(name, prog, level, extra, two_hart=False):
+        if prog in names:
+            tests.append({"name": name, "stem": os.path.join(args.directed, prog), "level": level, "program": prog,
+                          "suite": False, "extra": extra, "two_hart": two_hart})
+
+    # The back end redirects at the branch's first execution, which is not
+    # taken, so it is discovered not taken
+    for level in (0, 1, 2):
+        add(f"disc_first_nt.{LEVELS[level]}", "dir_disc_nt", level,
+            ["--flush-first", "disc_br", "--count-branch", "disc_br", "--quiet-branch", f"disc_br:{WARMUP_INSNS}"])
+        add(f"disc_never_taken.{LEVELS[level]}", "dir_disc_never", level,
+            ["--flush-first", "disc_br", "--count-branch", "disc_br", "--never-taken", "disc_br:0"])
+
+    # Loops of two to five regions that fall through up to a closing jump,
+    # under the conditions of the pair-rate runs
+    rate = ["--stall", "0", "--single", "0", "--split", "0", "--resolve", "0:3:6", "--quiet-p1", str(WARMUP_INSNS)]
+    for level in (0, 1, 2):
+        add(f"pair_rate.fall.{LEVELS[level]}", "dir_fall_loop2", level, rate + ["--min-bpc", str(PAIR_RATE)])
+        for regions in (3, 4, 5):
+            add(f"pair_fall{regions}.{LEVELS[level]}", f"dir_fall_loop{regions}", level, rate)
+
+    # Hart-mode changes in which the back end retires every held block and
+    # software starts the harts 40 cycles after STATUS shows the new mode
+    if "syn_region" in args.synthetic_names.split() and "syn_correlated" in args.synthetic_names.split():
+        tests.append({"name": "mode_wait.2to1to2", "stem": os.path.join(args.synthetic, "syn_region"), "level": 2,
+                      "program": "syn_region", "suite": False, "two_hart": True,
+                      "extra": ["--program1", os.path.join(args.synthetic, "syn_correlated"), "--two-hart",
+                                "--trace-lines", "20000", "--resolve", "0:3:30", "--resolve", "1:3:30",
+                                "--mode-change", "5000", "--mode-change", "12000", "--mode-retire",
+                                "--mode-wait", "40"]})
+
+    # Restart blocks of a full FTQ half that park in the cycle of a P3
+    # override at them
+    park = ["--trace-lines", "30000", "--hold-retire", "3000:6000", "--force-redirect", "12",
+            "--repair-limit", str(REPAIR_LIMIT), "--require", "park_p3"]
+    alt = os.path.join(args.directed, "dir_p3_alt")
+    add("park_p3.1h", "dir_p3_alt", 2, park)
+    for h in (0, 1):
+        add(f"park_p3.2h.h{h}", "dir_p3_alt", 2, ["--two-hart", "--program1", alt, "--force-hart", str(h)] + park,
+            two_hart=True)
+    return tests
+
+
+# -----------------------------------------------------------------------------
 # Statistical corrector runs
 # -----------------------------------------------------------------------------
 def sc_tests(args, programs):
@@ -687,6 +745,7 @@ def main():
             if seed is not None:
                 test["seed"] = seed
             tests.append(test)
+    tests += directed_tests(args)
     for t in tests:
         t.setdefault("seed", zlib.crc32(t["name"].encode()) & 0xffff)
     if args.only:
@@ -770,11 +829,12 @@ def main():
               f"{fl.get('dropped', '-'):>7s} {r.get('seconds', 0):7.0f}  {r['status']}")
 
     # Corner-case counts of every run
-    counts = ("nb_turn", "nb_turn_inflight", "nb_wrong_path", "ind_swept_zero_sweeps", "park_wait", "alias")
-    widths = (8, 10, 10, 12, 9, 7)
+    counts = ("nb_turn", "nb_turn_inflight", "nb_wrong_path", "ind_swept_zero_sweeps", "park_wait", "park_p3",
+              "alias")
+    widths = (8, 10, 10, 12, 9, 8, 7)
     print()
     print(f"{'test':28s} {'turns':>8s} {'in flight':>10s} {'wrong path':>10s} {'swept ind':>12s} "
-          f"{'park wait':>9s} {'alias':>7s}")
+          f"{'park wait':>9s} {'park P3':>8s} {'alias':>7s}")
     for t in tests:
         fl = results[t["name"]].get("fields", {})
         print(f"{t['name']:28s} " + " ".join(f"{fl.get(c, '-'):>{w}s}" for c, w in zip(counts, widths)))

@@ -43,8 +43,116 @@ def indirect_pair(iterations):
     return a
 
 
+def first_not_taken(iterations, later_taken):
+    # A 4-byte instruction at X, a branch at X+4 to X+0x20, six instructions
+    # and ten at the target, then a jump back to X. The branch is not taken
+    # in the first pass and taken in every later one, or never taken. The
+    # loop exit is the tenth instruction at the target.
+    #
+    # When the branch is taken later, the sixth instruction jumps to a delay
+    # loop of 200 turns that returns to the target. It runs in the first
+    # pass only and lets the BTB write of the not-taken discovery land
+    # before the second pass is predicted, which would otherwise discover
+    # the branch taken and overwrite it.
+    a = syn.Asm()
+
+    # The first pass must follow the initialization sweep, whose blank
+    # blocks create no training job
+    a.li("t5", 80)
+    a.label("disc_sweep")
+    a("addi", "t5", "t5", -1)
+    a("bne", "t5", "zero", "disc_sweep")
+    a.li("s2", iterations)
+    a.li("s4", iterations - 1)
+    a("jal", "zero", "disc_x")
+    a.org(syn.BASE + 0x1000)
+    a.label("disc_x")
+    a("addi", "s2", "s2", -1)
+    a.label("disc_br")
+    if later_taken:
+        a("bne", "s2", "s4", "disc_t")
+    else:
+        a("blt", "s2", "zero", "disc_t")
+    for i in range(5):
+        a("addi", f"a{i}", f"a{i}", 1)
+    if later_taken:
+        a("jal", "zero", "disc_delay")
+    else:
+        a("addi", "a5", "a5", 1)
+    a.label("disc_t")
+    for i in range(9):
+        a("addi", f"t{i % 4}", f"t{i % 4}", 1)
+    a("beq", "s2", "zero", "disc_done")
+    a("jal", "zero", "disc_x")
+    a.label("disc_delay")
+    a.li("t5", 200)
+    a.label("disc_wait")
+    a("addi", "t5", "t5", -1)
+    a("bne", "t5", "zero", "disc_wait")
+    a("jal", "zero", "disc_t")
+    a.label("disc_done")
+    syn.finish(a)
+    return a
+
+
+def fall_loop(regions, iterations):
+    # Regions of eight instructions from 0x1000 above the base. Each falls
+    # through into the next, and the last decrements the count, leaves the
+    # loop at zero and jumps back to the first.
+    a = syn.Asm()
+    a.li("s2", iterations)
+    a("jal", "zero", "loop_a")
+    a.org(syn.BASE + 0x1000)
+    a.label("loop_a")
+    for r in range(regions - 1):
+        for i in range(8):
+            a("addi", f"a{i % 6}", f"a{i % 6}", 1)
+    for i in range(5):
+        a("addi", f"t{i % 4}", f"t{i % 4}", 1)
+    a("addi", "s2", "s2", -1)
+    a("beq", "s2", "zero", "loop_end")
+    a("jal", "zero", "loop_a")
+    a.label("loop_end")
+    syn.finish(a)
+    return a
+
+
+def p3_alternate(iterations):
+    # Four regions, each with a branch taken in every other pass, so that
+    # the last committed direction that P1 sees is wrong and P3 overrides
+    # it. A taken branch skips two instructions of its own region.
+    a = syn.Asm()
+    a.li("s2", iterations)
+    a.li("t0", 0)
+    a("jal", "zero", "alt_loop")
+    a.org(syn.BASE + 0x1000)
+    a.label("alt_loop")
+    for r in range(4):
+        a("xori" if r == 0 else "addi", "t0" if r == 0 else "a5", "t0" if r == 0 else "a5", 1)
+        a("beq", "t0", "zero", f"alt_skip{r}")
+        a("addi", "a1", "a1", 1)
+        a("addi", "a2", "a2", 1)
+        a.label(f"alt_skip{r}")
+        a("addi", "a3", "a3", 1)
+        if r < 3:
+            for _ in range(3):
+                a("addi", "a4", "a4", 1)
+    a("addi", "s2", "s2", -1)
+    a("bne", "s2", "zero", "alt_loop")
+    syn.finish(a)
+    return a
+
+
+# Name, builder and program base
 PROGRAMS = {
-    "dir_ind_pair": lambda: indirect_pair(2000),
+    "dir_ind_pair": (lambda: indirect_pair(2000), syn.BASE),
+    "dir_disc_nt": (lambda: first_not_taken(640, True), 0x40000000),
+    "dir_disc_never": (lambda: first_not_taken(640, False), 0x40000000),
+    "dir_fall_loop2": (lambda: fall_loop(2, 2500), 0x40000000),
+    "dir_fall_loop3": (lambda: fall_loop(3, 1700), 0x40000000),
+    "dir_fall_loop4": (lambda: fall_loop(4, 1250), 0x40000000),
+    "dir_fall_loop5": (lambda: fall_loop(5, 1000), 0x40000000),
+    "dir_p3_alt": (lambda: p3_alternate(3000), 0x40000000),
 }
 
 
@@ -54,10 +162,12 @@ def main():
     parser.add_argument("names", nargs="*", help="programs (default: all)")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    syn.PROGRAMS.update(PROGRAMS)
     for name in args.names or sorted(PROGRAMS):
         if name not in PROGRAMS:
             sys.exit(f"unknown program {name}")
+        build, base = PROGRAMS[name]
+        syn.BASE = base
+        syn.PROGRAMS[name] = build
         n = syn.write(name, args.out)
         print(f"{name}: {n} instructions")
 
