@@ -261,9 +261,9 @@ Rule runs
 
 These runs take the directed programs of ``dv/tests/cases/directed``, most
 of them placed at ``0x40001000``. Each checks a figure at the ports or a
-required corner case besides the compare with the model, so that a model
-that followed a fault of the design would still fail them. The table lists
-them. L stands for each of BASE, NEURAL and LOOP.
+required corner case besides the compare with the model, so that a fault
+of the design that the model repeated would still fail the run. The table
+lists them. L stands for each of BASE, NEURAL and LOOP.
 
 ==============================  ==============================================
 Run                             Program, stimulus and condition
@@ -306,7 +306,8 @@ Run                             Program, stimulus and condition
                                 12,000, the back end retires every held block
                                 instead of flushing it, and software sends
                                 each flush-all 40 cycles after STATUS shows
-                                the new mode
+                                the new mode. It is checked by the request
+                                rule below
 ``park_p3.1h``,                 ``dir_p3_alt``, four regions with a branch
 ``park_p3.2h.h0``,              taken in every other pass, cut at 30,000
 ``park_p3.2h.h1``               instructions, LOOP level. Retires of the
