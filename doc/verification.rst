@@ -1168,10 +1168,12 @@ The list gives every check that failed, was not run or leaves a point open.
   as the event's rule names no reach, while LOOP_OVERRIDE, worded alike, is
   counted for reached slots only. The design agrees with the model, and the
   specification does not settle it.
-* The 22 rule runs fail on the design of 01f98ae and are known issues. Each
-  stops at its first P1 override of a pair whose A took its own L0 pair
-  (cycle 290 to 422). With the model of 01f98ae in lockstep, every one of
-  them failed its own condition: ``disc_first_nt`` mispredicted the branch
+* The 22 rule runs fail on the design of 01f98ae and are known issues. The
+  ``disc_*`` runs stop at the training of the block that found the branch
+  not taken (counter 2 at BASE, BIASED_T at NEURAL and LOOP), and the others
+  at their first P1 override of a pair whose A took its own L0 pair (cycle
+  290 to 422). With the model of 01f98ae in lockstep, every one of them
+  failed its own condition: ``disc_first_nt`` mispredicted the branch
   in every pass, ``disc_never_taken`` predicted it taken, the fall-through
   loops ran at 1.669 blocks per cycle or were overridden in P1 475 to 1,187
   times after the warm-up, ``mode_wait.2to1to2`` offered a request of hart 0
