@@ -66,6 +66,8 @@ module akb_pipe_select (
   reg  [                     1:0] pipe_slot_cnt_q;
   reg                             pipe_last_q;
   reg                             pipe_older_q;
+  reg                             pipe_two_hart_q;
+  wire                            pipe_mode_apply;
 
   wire [           AKB_HARTS-1:0] pipe_ready_p0;
   wire [           AKB_HARTS-1:0] pipe_base_p0;
@@ -114,6 +116,22 @@ module akb_pipe_select (
 
   // Turn of the training slot, which it takes when the level is high
   wire pipe_slot_turn = (pipe_slot_cnt_q == 2'd3);
+
+  // --------------------------------------------------------------------------
+  // Hart-mode apply
+  // --------------------------------------------------------------------------
+  // The new mode applies in the first cycle with the new ctl_two_hart, in
+  // which the FTQ restarts its halves. Both PC-valid bits are cleared then,
+  // and no hart issues in that cycle from the PC it held before the change.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_two_hart_q <= 1'b0;
+    end else begin
+      pipe_two_hart_q <= ctl_two_hart;
+    end
+  end
+
+  assign pipe_mode_apply = (ctl_two_hart != pipe_two_hart_q);
 
   // --------------------------------------------------------------------------
   // Hart pick
@@ -327,7 +345,8 @@ module akb_pipe_select (
       // Eligibility
       assign other_park_ready = pipe_park_ready[AKB_HARTS-1-h];
       assign mode_ok = (h == 0) | ctl_two_hart;
-      assign pipe_base_p0[h] = pc_valid_q & mode_ok & ~ctl_hart_hold & ~pipe_park_valid[h]
+      assign pipe_base_p0[h] = pc_valid_q & ~pipe_mode_apply & mode_ok & ~ctl_hart_hold
+                             & ~pipe_park_valid[h]
                              & ~other_park_ready & (credit_ok | first_q) & ~hist_repairing[h];
       assign pipe_ready_p0[h] = pipe_base_p0[h] & ~ftq_rd_valid_rd[h];
 
@@ -417,6 +436,8 @@ module akb_pipe_select (
           if (load_rd) begin
             pc_valid_q <= 1'b1;
             first_q    <= 1'b1;
+          end else if (pipe_mode_apply) begin
+            pc_valid_q <= 1'b0;
           end else if (issue) begin
             first_q <= 1'b0;
           end

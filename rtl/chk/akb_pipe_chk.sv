@@ -352,6 +352,35 @@ module akb_pipe_chk #(
   assert property (pipe_valid_p0[0] |-> !ctl_hart_hold)
   else $error("P0 issue during the hart-mode hold");
 
+  // The cycle in which the new hart mode applies issues nothing and leaves
+  // a PC valid only where a redirect was taken in it
+  logic chk_two_hart_q;
+  logic chk_mode_apply;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_two_hart_q <= 1'b0;
+    end else begin
+      chk_two_hart_q <= ctl_two_hart;
+    end
+  end
+
+  assign chk_mode_apply = (ctl_two_hart != chk_two_hart_q);
+
+  ap_mode_apply_idle :
+  assert property (chk_mode_apply |-> !pipe_valid_p0[0])
+  else $error("P0 issue for hart %0d in the cycle of a hart-mode change", pipe_hart_p0);
+
+  ap_mode_apply_pc_valid :
+  assert property (chk_mode_apply |=> pipe_pc_valid_p0 == $past(ftq_rd_valid_rd))
+  else $error("PC-valid bits %b after a hart-mode change", pipe_pc_valid_p0);
+
+  cp_mode_apply :
+  cover property (chk_mode_apply);
+
+  cp_mode_apply_redirect :
+  cover property (chk_mode_apply && (ftq_rd_valid_rd != 2'b00));
+
   ap_issue_one_hart :
   assert property (pipe_valid_p0[0] && !ctl_two_hart |-> pipe_hart_p0 == 1'b0)
   else $error("P0 issue for hart 1 in one-hart mode");
