@@ -509,7 +509,10 @@ two match ports: P0 looks up A on port 0 and B on port 1, each against all
 32 entries. Only valid lanes of a non-blank pair are looked up. The P1
 outputs give each lane's hit and slots. Each port compares the candidate
 pairs of both harts (``pipe_hart_pc_p0``), and the hart pick of P0 selects
-the matches, so the compare does not wait for the pick.
+the matches, so the compare does not wait for the pick. Port 0 also compares
+the L0 next PC of every entry with B's PC of both harts' candidates, and
+``l0_a_leave_p0`` is set when A hits and its L0 next PC differs from the B
+PC of the picked hart's candidate (rule 4 of Candidate pairs).
 
 The L0 next PC of a hit is the target of slot 0 when slot 0 is valid and its
 counter bit 1 is set, else the target of slot 1 when slot 1 is not NONE and

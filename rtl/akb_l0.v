@@ -25,6 +25,7 @@ module akb_l0 (
     output wire [ 93:0] l0_next_pc_p0,
     output wire [  1:0] l0_an_valid_p0,
     output wire [ 93:0] l0_an_pc_p0,
+    output wire         l0_a_leave_p0,
     output wire [  1:0] l0_hit_p1,
     output wire [  1:0] l0_s0_valid_p1,
     output wire [  7:0] l0_s0_off_p1,
@@ -317,6 +318,26 @@ module akb_l0 (
   assign l0_next_pc_p0  = l0_next_mux_p0;
   assign l0_an_valid_p0 = l0_lookup_p0 & l0_an_hit_p0;
   assign l0_an_pc_p0    = l0_an_mux_p0;
+
+  // A leaves B's path
+  //
+  // Each entry's next PC is compared with both harts' candidate B beside the
+  // tag compares, and each hart's port 0 matches are reduced before the hart
+  // pick selects, so the flag arrives with the hit. A compare behind the
+  // selected next PC would lengthen the path to the PC registers of akb_pipe.
+  reg [ENTRIES-1:0] l0_leave0_p0;
+  reg [ENTRIES-1:0] l0_leave1_p0;
+
+  always @* begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      l0_leave0_p0[i] = l0_match0_p0[i]
+          & (l0_entry_q[i][LE_NEXT_LSB+:PC_W] != pipe_hart_pc_p0[PC_W+:PC_W]);
+      l0_leave1_p0[i] = l0_match1_p0[i]
+          & (l0_entry_q[i][LE_NEXT_LSB+:PC_W] != pipe_hart_pc_p0[(LANES+1)*PC_W+:PC_W]);
+    end
+  end
+
+  assign l0_a_leave_p0 = l0_lookup_p0[0] & (pipe_hart_p0 ? (|l0_leave1_p0) : (|l0_leave0_p0));
 
   // ===========================================================================
   // P1 to P3 stages

@@ -25,6 +25,7 @@ module akb_pipe #(
     input  wire [ 93:0] l0_next_pc_p0,
     input  wire [  1:0] l0_an_valid_p0,
     input  wire [ 93:0] l0_an_pc_p0,
+    input  wire         l0_a_leave_p0,
     input  wire [  1:0] l0_hit_p1,
     input  wire [  1:0] l0_s0_valid_p1,
     input  wire [  7:0] l0_s0_off_p1,
@@ -123,7 +124,7 @@ module akb_pipe #(
   // --------------------------------------------------------------------------
   wire [LANES*REGION_W-1:0] pipe_seq_p0;
   wire [               1:0] pipe_cause_p0;
-  wire [    LANES*PC_W-1:0] pipe_expect_p0;
+  wire [          PC_W-1:0] pipe_expect_p0;
   // Read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
   wire [     AKB_HARTS-1:0] pipe_pc_valid_p0;
@@ -135,7 +136,7 @@ module akb_pipe #(
   // verilator lint_on UNUSEDSIGNAL
   wire                      pipe_train_lost_p0;
 
-  reg  [    LANES*PC_W-1:0] pipe_expect_p1;
+  reg  [          PC_W-1:0] pipe_expect_p1;
   reg  [LANES*REGION_W-1:0] pipe_seq_p1;
   wire [         LANES-1:0] pipe_end_p1;
   wire [       2*LANES-1:0] pipe_btb_dir_p1;
@@ -149,6 +150,11 @@ module akb_pipe #(
   wire [         LANES-1:0] pipe_pop_p1;
   // verilator lint_on UNUSEDSIGNAL
   wire [         LANES-1:0] pipe_fail_p1;
+  // B is checked against no later block
+  // verilator lint_off UNUSEDSIGNAL
+  wire [         LANES-1:0] pipe_leave_p1;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                      pipe_last_b_p1;
   wire [          PC_W-1:0] pipe_next_pc_p1;
 
   wire [         LANES-1:0] pipe_fail_p3;
@@ -194,6 +200,7 @@ module akb_pipe #(
       .l0_next_pc_p0     (l0_next_pc_p0),
       .l0_an_valid_p0    (l0_an_valid_p0),
       .l0_an_pc_p0       (l0_an_pc_p0),
+      .l0_a_leave_p0     (l0_a_leave_p0),
       .pipe_hart_p1      (pipe_hart_p1),
       .pipe_hart_p2      (pipe_hart_p2),
       .pipe_hart_p3      (pipe_hart_p3),
@@ -237,7 +244,7 @@ module akb_pipe #(
                       | (pipe_p3_override & (pipe_hart_p3 == pipe_hart_p2));
   assign pipe_kill_p3 = ftq_rd_valid_rd[pipe_hart_p3];
 
-  // A P1 override at A drops B on its way to P2
+  // A discard in P1 drops B on its way to P2
   assign pipe_valid_p1_d = pipe_valid_p0 & {LANES{~pipe_kill_p0}};
   assign pipe_valid_p2_d = pipe_valid_p1 & {~pipe_p1_disc_b, 1'b1} & {LANES{~pipe_kill_p1}};
   assign pipe_valid_p3_d = pipe_valid_p2 & {LANES{~pipe_kill_p2}};
@@ -307,13 +314,16 @@ module akb_pipe #(
       wire [         1:0] cross_p3;
       wire                push_sel;
       wire                pop_sel;
+      wire [    PC_W-1:0] b_pc;
 
       if (l == 0) begin : g_first
         assign push_sel = 1'b0;
         assign pop_sel  = 1'b0;
+        assign b_pc     = pipe_pc_p1[PC_W+:PC_W];
       end else begin : g_second
         assign push_sel = pipe_push_p1[0];
         assign pop_sel  = pipe_pop_p1[0];
+        assign b_pc     = {PC_W{1'b0}};
       end
 
       // P1 decision
@@ -322,7 +332,8 @@ module akb_pipe #(
           .pipe_valid_p1     (pipe_valid_p1[l]),
           .pipe_blank_p1     (pipe_blank_p1),
           .pipe_pc_p1        (pipe_pc_p1[l*PC_W+:PC_W]),
-          .pipe_expect_p1    (pipe_expect_p1[l*PC_W+:PC_W]),
+          .pipe_expect_p1    (pipe_expect_p1),
+          .pipe_b_pc_p1      (b_pc),
           .pipe_seq_p1       (pipe_seq_p1[l*REGION_W+:REGION_W]),
           .l0_hit_p1         (l0_hit_p1[l]),
           .l0_s0_valid_p1    (l0_s0_valid_p1[l]),
@@ -363,7 +374,8 @@ module akb_pipe #(
           .pipe_next_pc_p1   (pipe_lane_next_p1[l*PC_W+:PC_W]),
           .pipe_push_p1      (pipe_push_p1[l]),
           .pipe_pop_p1       (pipe_pop_p1[l]),
-          .pipe_fail_p1      (pipe_fail_p1[l])
+          .pipe_fail_p1      (pipe_fail_p1[l]),
+          .pipe_leave_p1     (pipe_leave_p1[l])
       );
 
       // P2 and P3 registers
@@ -460,13 +472,14 @@ module akb_pipe #(
   // ==========================================================================
   // P1 checks
   // ==========================================================================
-  // Check 1 (A against B) and check 2 (the last block against the next A)
-  // come out of each lane's compare with its expected next PC. A failing A
-  // wins and discards B.
-  assign pipe_p1_override = |pipe_fail_p1;
-  assign pipe_p1_disc_b = pipe_fail_p1[0] & pipe_valid_p1[1];
-  assign pipe_next_pc_p1  = pipe_fail_p1[0] ? pipe_lane_next_p1[0+:PC_W]
-                                            : pipe_lane_next_p1[PC_W+:PC_W];
+  // Check 1 discards B when A leaves B's path, and check 2 compares the last
+  // valid block with the next A. A discard alone needs no override when P0
+  // already took A's L0 pair.
+  assign pipe_p1_disc_b = pipe_leave_p1[0] & pipe_valid_p1[1];
+  assign pipe_last_b_p1 = pipe_valid_p1[1] & ~pipe_leave_p1[0];
+  assign pipe_p1_override = pipe_last_b_p1 ? pipe_fail_p1[1] : pipe_fail_p1[0];
+  assign pipe_next_pc_p1  = pipe_last_b_p1 ? pipe_lane_next_p1[PC_W+:PC_W]
+                                           : pipe_lane_next_p1[0+:PC_W];
 
   // ==========================================================================
   // P3 checks

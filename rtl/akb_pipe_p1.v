@@ -9,6 +9,7 @@ module akb_pipe_p1 (
     input  wire        pipe_blank_p1,
     input  wire [46:0] pipe_pc_p1,
     input  wire [46:0] pipe_expect_p1,
+    input  wire [46:0] pipe_b_pc_p1,
     input  wire [42:0] pipe_seq_p1,
     input  wire        l0_hit_p1,
     input  wire        l0_s0_valid_p1,
@@ -54,7 +55,8 @@ module akb_pipe_p1 (
     output wire [46:0] pipe_next_pc_p1,
     output wire        pipe_push_p1,
     output wire        pipe_pop_p1,
-    output wire        pipe_fail_p1
+    output wire        pipe_fail_p1,
+    output wire        pipe_leave_p1
 );
 
   // The shared definitions hold far more than this module uses.
@@ -175,6 +177,41 @@ module akb_pipe_p1 (
                          : pipe_fall1_p1 ? pipe_eq_fall_p1 : pipe_eq_seq_p1;
 
   assign pipe_fail_p1 = pipe_valid_p1 & pipe_live_p1 & ~pipe_eq_next_p1;
+
+  // Check against B's PC
+  //
+  // A is checked against B's PC in the same form as against the next A, so
+  // that both checks settle together.
+  wire pipe_eq_b_t0_p1;
+  wire pipe_eq_b_top_p1;
+  wire pipe_eq_b_below_p1;
+  wire pipe_eq_b_push_p1;
+  wire pipe_eq_b_ras_p1;
+  wire pipe_eq_b_l0_p1;
+  wire pipe_eq_b_btb1_p1;
+  wire pipe_eq_b_fall_p1;
+  wire pipe_eq_b_seq_p1;
+  wire pipe_eq_b_t1_p1;
+  wire pipe_eq_b_next_p1;
+
+  assign pipe_eq_b_t0_p1 = (btb_s0_target_p1 == pipe_b_pc_p1);
+  assign pipe_eq_b_top_p1 = (ras_top_p1 == pipe_b_pc_p1);
+  assign pipe_eq_b_below_p1 = (ras_next_p1 == pipe_b_pc_p1);
+  assign pipe_eq_b_push_p1 = (pipe_push_pc_p1 == pipe_b_pc_p1);
+  assign pipe_eq_b_l0_p1 = (l0_s1_target_p1 == pipe_b_pc_p1);
+  assign pipe_eq_b_btb1_p1 = (btb_s1_target_p1 == pipe_b_pc_p1);
+  assign pipe_eq_b_fall_p1 = (pipe_fall_p1 == pipe_b_pc_p1);
+  assign pipe_eq_b_seq_p1 = (pipe_seq_pc_p1 == pipe_b_pc_p1);
+
+  assign pipe_eq_b_ras_p1 = pipe_push_sel_p1 ? pipe_eq_b_push_p1
+                          : pipe_pop_sel_p1 ? pipe_eq_b_below_p1 : pipe_eq_b_top_p1;
+  assign pipe_eq_b_t1_p1 = pipe_ret1_p1 ? pipe_eq_b_ras_p1
+                         : pipe_s1_l0_p1 ? pipe_eq_b_l0_p1 : pipe_eq_b_btb1_p1;
+  assign pipe_eq_b_next_p1 = pipe_taken0_p1 ? pipe_eq_b_t0_p1
+                           : pipe_taken1_p1 ? pipe_eq_b_t1_p1
+                           : pipe_fall1_p1 ? pipe_eq_b_fall_p1 : pipe_eq_b_seq_p1;
+
+  assign pipe_leave_p1 = pipe_valid_p1 & pipe_live_p1 & ~pipe_eq_b_next_p1;
 
   // Return stack operation
   assign pipe_push_p1 = pipe_taken1_p1

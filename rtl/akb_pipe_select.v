@@ -20,6 +20,7 @@ module akb_pipe_select (
     input  wire [ 93:0] l0_next_pc_p0,
     input  wire [  1:0] l0_an_valid_p0,
     input  wire [ 93:0] l0_an_pc_p0,
+    input  wire         l0_a_leave_p0,
     input  wire         pipe_hart_p1,
     input  wire         pipe_hart_p2,
     input  wire         pipe_hart_p3,
@@ -37,7 +38,7 @@ module akb_pipe_select (
     output wire [ 93:0] pipe_pc_p0,
     output wire [187:0] pipe_hart_pc_p0,
     output wire         pipe_blank_p0,
-    output wire [ 93:0] pipe_expect_p0,
+    output wire [ 46:0] pipe_expect_p0,
     output wire [ 85:0] pipe_seq_p0,
     output wire [  1:0] pipe_cause_p0,
     output wire [  1:0] pipe_pc_valid_p0,
@@ -205,18 +206,18 @@ module akb_pipe_select (
   assign pipe_cause_p0 = pipe_cause_all_p0[pipe_pick_p0*2+:2];
   assign pipe_older_p0 = pipe_older_q;
 
-  // A's next PC is checked against B when the pair holds B, and the last
-  // block's next PC against the A PC that P0 loads after the pair. The L0
-  // hit of the key block arrives last, so it selects last.
+  // The last valid block of the pair is checked in P1 against the A PC that
+  // P0 loads after the pair. The L0 hits arrive last, so they select last.
   wire pipe_key_b_p0 = pipe_pair_p0[pipe_pick_p0];
-  wire pipe_key_hit_p0 = pipe_key_b_p0 ? l0_hit_p0[1] : l0_hit_p0[0];
-  wire [PC_W-1:0] pipe_key_l0_p0 = pipe_key_b_p0 ? l0_next_pc_p0[PC_W+:PC_W] : l0_next_pc_p0[0+:PC_W];
-  wire [PC_W-1:0] pipe_key_seq_p0 = {pipe_key_plus1_p0[pipe_pick_p0*REGION_W+:REGION_W], {OFF_W{1'b0}}};
-  wire [PC_W-1:0] pipe_pc_b_p0 = pipe_pc_p0[PC_W+:PC_W];
+  wire pipe_hit_a_p0 = pipe_key_b_p0 ? l0_a_leave_p0 : l0_hit_p0[0];
+  wire pipe_hit_b_p0 = pipe_key_b_p0 & ~l0_a_leave_p0 & l0_hit_p0[1];
+  wire [PC_W-1:0] pipe_key_seq_p0 = {
+    pipe_key_plus1_p0[pipe_pick_p0*REGION_W+:REGION_W], {OFF_W{1'b0}}
+  };
 
-  assign pipe_expect_p0 = pipe_key_hit_p0 ?
-      {pipe_key_l0_p0, pipe_valid_p0[1] ? pipe_pc_b_p0 : pipe_key_l0_p0} :
-      {pipe_key_seq_p0, pipe_valid_p0[1] ? pipe_pc_b_p0 : pipe_key_seq_p0};
+  assign pipe_expect_p0 = ({PC_W{pipe_hit_a_p0}} & l0_next_pc_p0[0+:PC_W])
+                        | ({PC_W{pipe_hit_b_p0}} & l0_next_pc_p0[PC_W+:PC_W])
+                        | ({PC_W{~pipe_hit_a_p0 & ~pipe_hit_b_p0}} & pipe_key_seq_p0);
 
   // Hart 0 goes first after reset
   always @(posedge clk or negedge rst_n) begin
@@ -287,6 +288,8 @@ module akb_pipe_select (
       wire [    PC_W-1:0] l0_c;
       wire [    PC_W-1:0] l0_d;
       wire                l0_d_valid;
+      wire                hit_a;
+      wire                hit_b;
       wire                key_hit;
       wire                issue;
       wire                load_rd;
@@ -294,7 +297,8 @@ module akb_pipe_select (
       wire                load_p1;
       wire                load_l0;
       wire                load_seq;
-      wire                base_l0;
+      wire                base_l0_a;
+      wire                base_l0_b;
       wire                base_seq;
       wire                base_hold;
 
@@ -381,10 +385,16 @@ module akb_pipe_select (
       // Key block, B when the pair holds B
       assign key_plus1 = ~pair ? a_plus1 : pipe_blank_p0 ? a_plus2 : b_plus1;
       assign key_plus2 = ~pair ? a_plus2 : pipe_blank_p0 ? a_plus3 : b_plus2;
-      assign key_hit = pair ? l0_hit_p0[1] : l0_hit_p0[0];
-      assign l0_c = pair ? l0_next_pc_p0[PC_W+:PC_W] : l0_next_pc_p0[0+:PC_W];
-      assign l0_d = pair ? l0_an_pc_p0[PC_W+:PC_W] : l0_an_pc_p0[0+:PC_W];
-      assign l0_d_valid = pair ? l0_an_valid_p0[1] : l0_an_valid_p0[0];
+
+      // L0 pair of A when A leaves B's path, else of the key block
+      assign hit_a = pair ? l0_a_leave_p0 : l0_hit_p0[0];
+      assign hit_b = pair & ~l0_a_leave_p0 & l0_hit_p0[1];
+      assign key_hit = hit_a | hit_b;
+      assign l0_c = ({PC_W{hit_a}} & l0_next_pc_p0[0+:PC_W])
+                  | ({PC_W{hit_b}} & l0_next_pc_p0[PC_W+:PC_W]);
+      assign l0_d = ({PC_W{hit_a}} & l0_an_pc_p0[0+:PC_W])
+                  | ({PC_W{hit_b}} & l0_an_pc_p0[PC_W+:PC_W]);
+      assign l0_d_valid = (hit_a & l0_an_valid_p0[0]) | (hit_b & l0_an_valid_p0[1]);
 
       assign pipe_key_plus1_p0[h*REGION_W+:REGION_W] = key_plus1;
 
@@ -395,7 +405,8 @@ module akb_pipe_select (
       assign load_p1 = ~load_rd & ~load_p3 & pipe_p1_override & (pipe_hart_p1 == HART);
       assign load_l0 = ~load_rd & ~load_p3 & ~load_p1 & issue & key_hit;
       assign load_seq = ~load_rd & ~load_p3 & ~load_p1 & issue & ~key_hit;
-      assign base_l0 = ~load_rd & ~load_p3 & issue & key_hit;
+      assign base_l0_a = ~load_rd & ~load_p3 & issue & hit_a;
+      assign base_l0_b = ~load_rd & ~load_p3 & issue & hit_b;
       assign base_seq = ~load_rd & ~load_p3 & issue & ~key_hit;
       assign base_hold = ~load_rd & ~load_p3 & ~issue;
 
@@ -405,7 +416,8 @@ module akb_pipe_select (
       always @(*) begin
         a_base = ({PC_W{load_rd}} & ftq_rd_next_pc_rd[h*PC_W+:PC_W])
                | ({PC_W{load_p3}} & pipe_next_pc_p3)
-               | ({PC_W{base_l0}} & l0_c)
+               | ({PC_W{base_l0_a}} & l0_next_pc_p0[0+:PC_W])
+               | ({PC_W{base_l0_b}} & l0_next_pc_p0[PC_W+:PC_W])
                | ({PC_W{base_seq}} & {key_plus1, {OFF_W{1'b0}}})
                | ({PC_W{base_hold}} & a_q);
         a_d = load_p1 ? pipe_next_pc_p1 : a_base;

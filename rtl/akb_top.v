@@ -160,6 +160,7 @@ module akb_top #(
   wire [     2*PC_W-1:0] l0_next_pc_p0;
   wire [            1:0] l0_an_valid_p0;
   wire [     2*PC_W-1:0] l0_an_pc_p0;
+  wire                   l0_a_leave_p0;
   wire [            1:0] l0_hit_p1;
   wire [            1:0] l0_s0_valid_p1;
   wire [            7:0] l0_s0_off_p1;
@@ -464,6 +465,7 @@ module akb_top #(
       .l0_next_pc_p0     (l0_next_pc_p0),
       .l0_an_valid_p0    (l0_an_valid_p0),
       .l0_an_pc_p0       (l0_an_pc_p0),
+      .l0_a_leave_p0     (l0_a_leave_p0),
       .l0_hit_p1         (l0_hit_p1),
       .l0_s0_valid_p1    (l0_s0_valid_p1),
       .l0_s0_off_p1      (l0_s0_off_p1),
@@ -568,6 +570,7 @@ module akb_top #(
       .l0_next_pc_p0  (l0_next_pc_p0),
       .l0_an_valid_p0 (l0_an_valid_p0),
       .l0_an_pc_p0    (l0_an_pc_p0),
+      .l0_a_leave_p0  (l0_a_leave_p0),
       .l0_hit_p1      (l0_hit_p1),
       .l0_s0_valid_p1 (l0_s0_valid_p1),
       .l0_s0_off_p1   (l0_s0_off_p1),

@@ -290,6 +290,7 @@ dict set share akb_l0    l0_hit_p0              0.75
 dict set share akb_l0    l0_next_pc_p0          0.80
 dict set share akb_l0    l0_an_valid_p0         0.80
 dict set share akb_l0    l0_an_pc_p0            0.80
+dict set share akb_l0    l0_a_leave_p0          0.75
 dict set share akb_l0    l0_hit_p1              0.40
 dict set share akb_l0    l0_s0_valid_p1         0.40
 dict set share akb_l0    l0_s0_off_p1           0.40

@@ -21,6 +21,8 @@ module akb_l0_chk #(
     input logic              rst_n,
     input logic              ctl_sweep,
     input logic [       1:0] pipe_valid_p0,
+    input logic              pipe_hart_p0,
+    input logic [     187:0] pipe_hart_pc_p0,
     input logic              pipe_blank_p0,
     input logic [       1:0] ftq_rd_valid_rd,
     input logic [      31:0] ctl_key0,
@@ -32,6 +34,7 @@ module akb_l0_chk #(
     input logic [       1:0] l0_hit_p0,
     input logic [      93:0] l0_next_pc_p0,
     input logic [       1:0] l0_an_valid_p0,
+    input logic              l0_a_leave_p0,
     input logic [2*LE_W-1:0] l0_hit_entry_p0,
     input logic [       1:0] l0_cmt_p4,
     input logic [      31:0] l0_match0_p4,
@@ -132,6 +135,28 @@ module akb_l0_chk #(
 
   cp_both_hit :
   cover property (l0_hit_p0 == 2'b11);
+
+  // A's next PC against the B of the picked hart's candidate
+  logic [46:0] chk_cand_b;
+
+  assign chk_cand_b = pipe_hart_pc_p0[pipe_hart_p0*94+47+:47];
+
+  ap_a_leave :
+  assert property (l0_a_leave_p0 == (l0_hit_p0[0] && (l0_next_pc_p0[46:0] != chk_cand_b)))
+  else
+    $error(
+        "A leave flag %b, with hit %b, L0 next PC %h and candidate B %h",
+        l0_a_leave_p0,
+        l0_hit_p0[0],
+        l0_next_pc_p0[46:0],
+        chk_cand_b
+    );
+
+  cp_a_leave_pair :
+  cover property (l0_a_leave_p0 && pipe_valid_p0[1]);
+
+  cp_a_stay_pair :
+  cover property (l0_hit_p0[0] && !l0_a_leave_p0 && pipe_valid_p0[1]);
 
   // ---------------------------------------------------------------------------
   // Commit update

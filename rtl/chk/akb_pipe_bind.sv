@@ -45,7 +45,6 @@ bind akb_pipe akb_pipe_chk #(
     .pipe_reach_p1     (pipe_reach_p1),
     .pipe_taken_p1     (pipe_taken_p1),
     .pipe_lane_next_p1 (pipe_lane_next_p1),
-    .pipe_fail_p1      (pipe_fail_p1),
     .pipe_p1_override  (pipe_p1_override),
     .pipe_p1_disc_b    (pipe_p1_disc_b),
     .pipe_fail_p3      (pipe_fail_p3),

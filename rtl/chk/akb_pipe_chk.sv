@@ -45,7 +45,6 @@ module akb_pipe_chk #(
     input logic [  3:0] pipe_reach_p1,
     input logic [  3:0] pipe_taken_p1,
     input logic [ 93:0] pipe_lane_next_p1,
-    input logic [  1:0] pipe_fail_p1,
     input logic         pipe_p1_override,
     input logic         pipe_p1_disc_b,
     input logic [  1:0] pipe_fail_p3,
@@ -191,6 +190,7 @@ module akb_pipe_chk #(
   // The checker forms each hart's next candidate from the P0 pair and the L0
   // ports, and follows the overrides with the design's next PCs.
   logic        chk_key;
+  logic        chk_leave;
   logic [46:0] chk_key_pc;
   logic [46:0] chk_next_a;
   logic [46:0] chk_next_b;
@@ -202,9 +202,15 @@ module akb_pipe_chk #(
 
   assign chk_key = pipe_valid_p0[1];
   assign chk_key_pc = chk_key ? pipe_pc_p0[93:47] : pipe_pc_p0[46:0];
+  assign chk_leave = pipe_valid_p0[1] && !pipe_blank_p0 && l0_hit_p0[0]
+                  && (l0_next_pc_p0[46:0] != pipe_pc_p0[93:47]);
 
   always_comb begin
-    if (!pipe_blank_p0 && l0_hit_p0[chk_key]) begin
+    if (chk_leave) begin
+      chk_next_a  = l0_next_pc_p0[46:0];
+      chk_next_b  = l0_an_pc_p0[46:0];
+      chk_next_bv = l0_an_valid_p0[0] && (chk_next_b[4] != chk_next_a[4]);
+    end else if (!pipe_blank_p0 && l0_hit_p0[chk_key]) begin
       chk_next_a  = l0_next_pc_p0[chk_key*47+:47];
       chk_next_b  = l0_an_pc_p0[chk_key*47+:47];
       chk_next_bv = l0_an_valid_p0[chk_key] && (chk_next_b[4] != chk_next_a[4]);
@@ -519,29 +525,59 @@ module akb_pipe_chk #(
   // --------------------------------------------------------------------------
   // P1 checks
   // --------------------------------------------------------------------------
-  ap_p1_chain :
-  assert property (pipe_valid_p1[1] && !pipe_blank_p1 && !pipe_fail_p1[0]
-                   |-> pipe_lane_next_p1[46:0] == pipe_pc_p1[93:47])
+  // The next A that P0 computed after the pair, before any override of the
+  // same cycle replaced it
+  logic [46:0] chk_expect_p1_q;
+  logic        chk_disc_b;
+  logic        chk_last_b;
+  logic [46:0] chk_last_next;
+
+  always_ff @(posedge clk) begin
+    chk_expect_p1_q <= chk_next_a;
+  end
+
+  assign chk_disc_b = pipe_valid_p1[1] && !pipe_blank_p1
+                   && (pipe_lane_next_p1[46:0] != pipe_pc_p1[93:47]);
+  assign chk_last_b = pipe_valid_p1[1] && !chk_disc_b;
+  assign chk_last_next = chk_last_b ? pipe_lane_next_p1[93:47] : pipe_lane_next_p1[46:0];
+
+  ap_p1_disc_b :
+  assert property (pipe_p1_disc_b == chk_disc_b)
   else
     $error(
-        "P1 kept B although A's P1 next PC %h differs from B's PC %h",
+        "P1 discard of B %b, with A's P1 next PC %h and B's PC %h",
+        pipe_p1_disc_b,
         pipe_lane_next_p1[46:0],
         pipe_pc_p1[93:47]
     );
 
-  ap_p1_disc_b :
-  assert property (pipe_p1_disc_b |-> pipe_p1_override && pipe_fail_p1[0] && pipe_valid_p1[1])
-  else $error("B discarded in P1 without an override at A");
+  ap_p1_override_last :
+  assert property (pipe_p1_override
+                   == (pipe_valid_p1[0] && !pipe_blank_p1 && (chk_last_next != chk_expect_p1_q)))
+  else
+    $error(
+        "P1 override %b, with the last block's P1 next PC %h and the next A %h",
+        pipe_p1_override,
+        chk_last_next,
+        chk_expect_p1_q
+    );
+
+  ap_p1_override_pc :
+  assert property (pipe_p1_override |-> pipe_next_pc_p1 == chk_last_next)
+  else $error("P1 override restarts at %h, not at the last block's P1 next PC", pipe_next_pc_p1);
 
   ap_p1_disc_b_drops :
   assert property (pipe_p1_disc_b |=> !pipe_valid_p2[1])
   else $error("B discarded in P1 reaches P2");
 
   cp_p1_disc_b :
-  cover property (pipe_p1_disc_b);
+  cover property (pipe_p1_disc_b && pipe_p1_override);
+
+  cp_p1_disc_b_alone :
+  cover property (pipe_p1_disc_b && !pipe_p1_override);
 
   cp_p1_override_b :
-  cover property (pipe_p1_override && !pipe_fail_p1[0]);
+  cover property (pipe_p1_override && chk_last_b);
 
   // --------------------------------------------------------------------------
   // Kills
