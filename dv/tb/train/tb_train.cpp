@@ -334,6 +334,10 @@ struct Lane {
   IndWrite ind;
   bool btb_done = false;
   bool ind_done = false;
+  // Targets changed by the BTB rule, for the counts
+  bool retarget0 = false;
+  bool unfit0 = false;
+  bool retarget1 = false;
   // Corrector work
   bool sc_train[2] = {false, false};
   bool sc_wrong[2] = {false, false};
@@ -504,7 +508,7 @@ static Lane build_lane(const Retire& r, const Settings& s, int ghist, uint32_t p
   j.sc_long = r.sc_long;
   j.src[2] = neural && r.disc_valid && r.disc_type == kCond;
   j.off[2] = r.disc_off;
-  j.taken[2] = true;
+  j.taken[2] = r.disc_taken;
   j.bst_row = bst_row(r.pc, key, r.hart);
   j.w2d_row = w2d_row(r.pc, key, r.hart);
   j.w1d_lane = w1d_lane(r.pc);
@@ -519,11 +523,26 @@ static Lane build_lane(const Retire& r, const Settings& s, int ghist, uint32_t p
   }
   if (e.v0 && resolved(0)) e.ctr0 = counter_step(e.ctr0, eo[0] == kTaken);
   if (e.typ1 == kCond && resolved(1)) e.ctr1 = counter_step(e.ctr1, eo[1] == kTaken);
-  if ((e.typ1 == kIjump || e.typ1 == kIcall) && eo[1] == kTaken) {
+
+  // A taken slot takes the next PC as its target, in slot 0 only where it
+  // fits the 12-bit offset
+  if (e.v0 && eo[0] == kTaken) {
+    const int64_t t = distance(r.next_pc, slot_pc(r.pc, e.off0));
+    if (t >= -2048 && t <= 2047) {
+      const int tgt = static_cast<int>(field(static_cast<uint64_t>(t), 0, 12));
+      if (tgt != e.tgt0) j.retarget0 = true;
+      e.tgt0 = tgt;
+    } else {
+      j.unfit0 = true;
+    }
+  }
+  const int64_t new_tgt1 = distance(r.next_pc, slot_pc(r.pc, e.off1));
+  if ((e.typ1 == kCond || e.typ1 == kIjump || e.typ1 == kIcall) && eo[1] == kTaken) {
     const bool same =
         !e.far1 && ((slot_pc(r.pc, e.off1) + static_cast<uint64_t>(sext(e.tgt1, 20))) & kPcMask) ==
                        r.next_pc;
     if (!same) e.new1 = true;
+    if (!same && e.typ1 == kCond) j.retarget1 = true;
   }
   if (e.v0 && eo[0] == kNotBranch) {
     Entry cleared = e;
@@ -540,6 +559,9 @@ static Lane build_lane(const Retire& r, const Settings& s, int ghist, uint32_t p
     e.new1 = false;
   }
   if (r.disc_valid && r.disc_type >= kCond && r.disc_type <= kIcall) {
+    // The target of a new slot is the next PC, the fall-through of a
+    // conditional branch that was not taken
+    const int disc_ctr = (r.disc_type == kCond && !r.disc_taken) ? 1 : 2;
     std::vector<Item> list;
     if (e.v0 && e.off0 != r.disc_off) list.push_back({e.off0, kCond, 0});
     if (e.typ1 != kNone && e.off1 != r.disc_off) list.push_back({e.off1, e.typ1, 1});
@@ -568,8 +590,9 @@ static Lane build_lane(const Retire& r, const Settings& s, int ghist, uint32_t p
         f.ctr0 = e.ctr0;
         f.cmp0 = e.cmp0;
       } else if (first->kind == 1) {
-        const int64_t t = sext(e.tgt1, 20);
-        fit = !e.far1 && t >= -2048 && t <= 2047;
+        // A retargeted slot 1 moves with its new target
+        const int64_t t = e.new1 ? new_tgt1 : sext(e.tgt1, 20);
+        fit = (e.new1 || !e.far1) && t >= -2048 && t <= 2047;
         f.off0 = e.off1;
         f.tgt0 = static_cast<int>(field(static_cast<uint64_t>(t), 0, 12));
         f.ctr0 = e.ctr1;
@@ -579,7 +602,7 @@ static Lane build_lane(const Retire& r, const Settings& s, int ghist, uint32_t p
         fit = t >= -2048 && t <= 2047;
         f.off0 = r.disc_off;
         f.tgt0 = static_cast<int>(field(static_cast<uint64_t>(t), 0, 12));
-        f.ctr0 = 2;
+        f.ctr0 = disc_ctr;
         f.cmp0 = r.disc_cmp;
       }
     }
@@ -603,7 +626,7 @@ static Lane build_lane(const Retire& r, const Settings& s, int ghist, uint32_t p
         f.typ1 = r.disc_type;
         f.off1 = r.disc_off;
         f.cmp1 = r.disc_cmp;
-        f.ctr1 = 2;
+        f.ctr1 = disc_ctr;
         f.new1 = true;
       }
     }
@@ -914,6 +937,10 @@ struct Counts {
   uint64_t btb_repeats = 0;  // BTB writes skipped as equal to the previous one
   uint64_t s1_near = 0;      // new slot 1 targets in the near range
   uint64_t s1_far = 0;       // new slot 1 targets out of it
+  uint64_t retarget0 = 0;    // taken slot 0 branches given a new target
+  uint64_t unfit0 = 0;       // taken slot 0 branches whose new target does not fit
+  uint64_t retarget1 = 0;    // taken slot 1 conditional branches given a new target
+  uint64_t disc_nt = 0;      // discovered conditional branches that were not taken
   uint64_t ind_writes = 0;
   uint64_t overlap = 0;        // commit of a job whose rows the previous commit wrote a cycle before
   uint64_t same_cycle_read = 0;  // read granted in the cycle of a commit to the same row
@@ -987,6 +1014,7 @@ class Bench {
   void step(const Knobs& k);
   Retire make_retire(const Knobs& k, int hart, int half);
   Transfer make_transfer(const Knobs& k);
+  void directed_disc_cond(int level);
   void drive_transfer(const Transfer& t);
   void drive_reads();
   void check_cycle(const Knobs& k, const Transfer& t);
@@ -1017,6 +1045,12 @@ class Bench {
   // Model state
   std::deque<Job> jobs_;  // held jobs in creation order
   std::deque<Created> retired_;
+  // Transfers of a directed case, sent instead of random ones
+  std::deque<Transfer> forced_;
+  // Last BTB write taken for one block PC
+  uint64_t watch_pc_ = ~0ULL;
+  bool watch_seen_ = false;
+  uint64_t watch_entry_ = 0;
   uint64_t serial_ = 0;
   int64_t latency_ = -1;
 
@@ -1186,8 +1220,10 @@ Retire Bench::make_retire(const Knobs& k, int hart, int half) {
 
   // Next PC: the stored target, a near one, or one far away
   const int pick = static_cast<int>(rnd(10));
-  if (pick < 3 && e.typ1 != kNone) {
+  if (pick < 2 && e.typ1 != kNone) {
     r.next_pc = (slot_pc(r.pc, e.off1) + static_cast<uint64_t>(sext(e.tgt1, 20))) & kPcMask;
+  } else if (pick < 3 && e.v0) {
+    r.next_pc = (slot_pc(r.pc, e.off0) + static_cast<uint64_t>(sext(e.tgt0, 12))) & kPcMask;
   } else if (pick < 8) {
     r.next_pc = (r.pc + static_cast<uint64_t>(static_cast<int>(rnd(8192)) - 4096)) & kPcMask;
   } else {
@@ -1200,7 +1236,7 @@ Retire Bench::make_retire(const Knobs& k, int hart, int half) {
   r.disc_type = disc_types[rnd(8)];
   r.disc_off = static_cast<int>(rnd(16));
   r.disc_cmp = pct(50);
-  r.disc_taken = pct(90);
+  r.disc_taken = pct(75);
 
   // Slots that agree with a large sum and a conditional discovered branch
   // left out, so that the job has only loop, BTB and indirect work
@@ -1456,7 +1492,14 @@ void Bench::reset(int cycles) {
 
 void Bench::step(const Knobs& k) {
   // Inputs that do not depend on the outputs
-  const Transfer t = make_transfer(k);
+  Transfer t;
+  if (forced_.empty()) {
+    t = make_transfer(k);
+  } else {
+    t = forced_.front();
+    forced_.pop_front();
+    t.idx[0] = idx_[t.hart];
+  }
   if (t.valid[0] && t.role[0] != kSecond) {
     last_retire_ = t.r[0];
     have_last_retire_ = true;
@@ -1861,6 +1904,13 @@ void Bench::check_cycle(const Knobs& k, const Transfer& t) {
       cnt_.kinds[j.kind]++;
       for (const auto& n : j.lane) {
         if (!n.valid) continue;
+        cnt_.retarget0 += n.retarget0;
+        cnt_.unfit0 += n.unfit0;
+        cnt_.retarget1 += n.retarget1;
+        cnt_.disc_nt += n.src[2] && !n.taken[2];
+      }
+      for (const auto& n : j.lane) {
+        if (!n.valid) continue;
         for (int s = 0; s < 2; s++) {
           const bool small_now = (n.sum[s] < 0 ? -n.sum[s] : n.sum[s]) <= tab_.theta;
           if (n.nb[s] && (n.wrong[s] || small_now) != n.train[s]) cnt_.late_theta++;
@@ -1997,6 +2047,10 @@ void Bench::check_cycle(const Knobs& k, const Transfer& t) {
         fail("BTB write", text);
       }
       if (dut_->btb_wr_ready) {
+        if (dut_->trn_btb_pc == watch_pc_) {
+          watch_seen_ = true;
+          watch_entry_ = dut_->trn_btb_entry;
+        }
         btb_next->btb_done = true;
         cnt_.btb_writes++;
         if (btb_next == &btb_job->lane[1] && btb_job->lane[0].btb_we) cnt_.two_btb++;
@@ -2202,6 +2256,97 @@ void Bench::intake(const Knobs& k, const Transfer& t) {
   }
 }
 
+// A conditional branch found by execute on its first, not-taken instance and
+// taken on every later one: block X with the branch at offset 2, the
+// fall-through at X+8 and the target at X+0x20
+void Bench::directed_disc_cond(int level) {
+  drain(2000);
+  const int saved_level = set_.level;
+  set_.level = level;
+  const char* name = level == kLoop ? "disc-cond-loop" : "disc-cond-neural";
+  phase_ = name;
+  const uint64_t before = errors_;
+  char text[160];
+
+  Knobs idle;
+  idle.retire_pct = 0;
+  const uint64_t x = pcs_[0] & ~0xFULL;
+  const int row = bst_row(x, set_.key[0], 0);
+  tab_.bst[row] &= ~(3u << 4);
+
+  // First instance: no slot at offset 2, not taken
+  Retire r = make_retire(idle, 0, -1);
+  r.blank = false;
+  r.pc = x;
+  r.next_pc = x + 4;
+  r.bhit = false;
+  r.bent = 0;
+  r.bway = 0;
+  r.bvld = 0;
+  r.ihit = false;
+  r.ient = 0;
+  for (int s = 0; s < 2; s++) {
+    r.slot[s] = SlotRec();
+    r.outcome[s] = kUnreached;
+  }
+  r.disc_valid = true;
+  r.disc_off = 2;
+  r.disc_type = kCond;
+  r.disc_cmp = false;
+  r.disc_taken = false;
+
+  Transfer t;
+  t.valid[0] = true;
+  t.hart = 0;
+  t.role[0] = kAlone;
+  t.r[0] = r;
+  watch_pc_ = x;
+  watch_seen_ = false;
+  forced_.push_back(t);
+  drain(200);
+  phase_ = name;
+  Entry e = decode(watch_entry_);
+  int status = static_cast<int>((tab_.bst[row] >> 4) & 3);
+  if (!watch_seen_ || !e.v0 || e.off0 != 2 || e.tgt0 != 2 || e.ctr0 != 1 || e.typ1 != kNone) {
+    snprintf(text, sizeof text, "seen %d entry %016llx, want slot 0 at offset 2, target 2, counter 1",
+             watch_seen_, static_cast<unsigned long long>(watch_entry_));
+    fail("BTB entry after the not-taken discovery", text);
+  }
+  if (status != kBiasedNt) fail("status after the not-taken discovery", std::to_string(status));
+
+  // Second instance: slot 0 predicted not taken, taken to X+0x20
+  r.next_pc = x + 16;
+  r.bhit = true;
+  r.bent = watch_entry_;
+  r.bvld = 1;
+  r.disc_valid = false;
+  r.slot[0].valid = true;
+  r.slot[0].reach = true;
+  r.slot[0].type = kCond;
+  r.slot[0].off = 2;
+  r.slot[0].stat = status;
+  r.outcome[0] = kTaken;
+  t.r[0] = r;
+  watch_seen_ = false;
+  forced_.push_back(t);
+  drain(200);
+  phase_ = name;
+  e = decode(watch_entry_);
+  status = static_cast<int>((tab_.bst[row] >> 4) & 3);
+  if (!watch_seen_ || !e.v0 || e.off0 != 2 || e.tgt0 != 14 || e.ctr0 != 2) {
+    snprintf(text, sizeof text, "seen %d entry %016llx, want slot 0 at offset 2, target 14, counter 2",
+             watch_seen_, static_cast<unsigned long long>(watch_entry_));
+    fail("BTB entry after the first taken instance", text);
+  }
+  if (status != kNonBiased) fail("status after the first taken instance", std::to_string(status));
+
+  watch_pc_ = ~0ULL;
+  set_.level = saved_level;
+  const bool ok = errors_ == before;
+  printf("  phase %-16s %s\n", name, ok ? "ok  " : "FAIL");
+  ok ? passed_phases_++ : failed_phases_++;
+}
+
 void Bench::phase(const char* name, const Knobs& k, int cycles) {
   phase_ = name;
   const uint64_t before = errors_;
@@ -2245,6 +2390,10 @@ int Bench::run() {
   for (int i = 0; i < 5; i++) rows_.push_back(static_cast<int>(rnd(kRows)));
   fill_tables();
   reset(4);
+
+  // Directed cases first, so that their messages are not cut off
+  directed_disc_cond(kNeural);
+  directed_disc_cond(kLoop);
 
   // Each round starts from a threshold near one of its limits
   struct Round {
@@ -2482,6 +2631,10 @@ int Bench::run() {
                {"second indirect writes of a job", cnt_.two_ind},
                {"new slot 1 targets in the near range", cnt_.s1_near},
                {"new slot 1 targets out of the near range", cnt_.s1_far},
+               {"taken slot 0 branches given a new target", cnt_.retarget0},
+               {"taken slot 0 branches whose new target does not fit", cnt_.unfit0},
+               {"taken slot 1 conditional branches given a new target", cnt_.retarget1},
+               {"discovered conditional branches that were not taken", cnt_.disc_nt},
                {"pair jobs", cnt_.kinds[kKindPair]},
                {"split pairs, B retired later", cnt_.kinds[kKindSplit]},
                {"jobs of A after its SECOND was discarded", cnt_.kinds[kKindOrphan]},
