@@ -29,10 +29,7 @@ module akb_train #(
     input wire [  7:0] ftq_rt_disc_off,
     input wire [  5:0] ftq_rt_disc_type,
     input wire [  1:0] ftq_rt_disc_cmp,
-    // A discovered conditional branch trains as taken
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [  1:0] ftq_rt_disc_taken,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [  1:0] ftq_bdisc_rd,
 
     // Replica before the block on lane 0
@@ -176,6 +173,7 @@ module akb_train #(
       .ftq_rt_disc_off  (ftq_rt_disc_off),
       .ftq_rt_disc_type (ftq_rt_disc_type),
       .ftq_rt_disc_cmp  (ftq_rt_disc_cmp),
+      .ftq_rt_disc_taken(ftq_rt_disc_taken),
       .ftq_bdisc_rd     (ftq_bdisc_rd),
       .hist_w1d_row_rt  (hist_w1d_row_rt),
       .hist_rs_valid_rt (hist_rs_valid_rt),

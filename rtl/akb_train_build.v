@@ -31,6 +31,7 @@ module akb_train_build #(
     input wire [  7:0] ftq_rt_disc_off,
     input wire [  5:0] ftq_rt_disc_type,
     input wire [  1:0] ftq_rt_disc_cmp,
+    input wire [  1:0] ftq_rt_disc_taken,
     input wire [  1:0] ftq_bdisc_rd,
 
     // Replica before the block on lane 0
@@ -115,6 +116,7 @@ module akb_train_build #(
         trn_pack_rt[AKB_TR_DISC_OFF_LSB+:4] = ftq_rt_disc_off[lane*4+:4];
         trn_pack_rt[AKB_TR_DISC_TYPE_LSB+:3] = ftq_rt_disc_type[lane*3+:3];
         trn_pack_rt[AKB_TR_DISC_CMP_BIT] = ftq_rt_disc_cmp[lane];
+        trn_pack_rt[AKB_TR_DISC_TAKEN_BIT] = ftq_rt_disc_taken[lane];
         // Loop counts come lane-major for the blocks of the transfer
         trn_pack_rt[AKB_TR_LOOP_CNT_LSB+:20] = hist_loop_cnt_rt[lane*20+:20];
         trn_pack_rt[AKB_TR_SCS_LSB+:2] = {trn_s1_rt[AKB_CS_SCS_BIT], trn_s0_rt[AKB_CS_SCS_BIT]};

@@ -11,7 +11,7 @@ module akb_train_lane #(
 
     // Retired block, captured
     input wire         trn_valid_b1,
-    input wire [314:0] trn_raw_b1,
+    input wire [315:0] trn_raw_b1,
     input wire [ 10:0] trn_ghist_b1,
     input wire [ 31:0] trn_path_b1,
     input wire [ 31:0] trn_key_b1,
@@ -37,6 +37,7 @@ module akb_train_lane #(
   localparam integer PC_W = AKB_PC_W;
   localparam integer SUM_W = AKB_SUM_W;
   localparam [AKB_CTR_W-1:0] CTR_NEW = 2'd2;
+  localparam [AKB_CTR_W-1:0] CTR_NEW_NT = 2'd1;
   localparam [AKB_CTR_W-1:0] CTR_MAX = 2'd3;
 
   // Item codes of the BTB insertion
@@ -94,6 +95,13 @@ module akb_train_lane #(
   wire [PC_W-AKB_BTB_S1_TGT_W:0] trn_disc_top1_b1 = trn_disc_disp_b1[PC_W-1:AKB_BTB_S1_TGT_W-1];
   wire trn_disc_near_b1 = (&trn_disc_top1_b1) | ~(|trn_disc_top1_b1);
 
+  // Slot 0 target for a taken conditional slot 0
+  wire [AKB_OFF_W-1:0] trn_bent_off0_b1 = trn_bent_b1[AKB_BE_S0OFF_LSB+:AKB_OFF_W];
+  wire [PC_W-1:0] trn_s0_pc_b1 = {trn_pc_b1[PC_W-1:AKB_OFF_W], trn_bent_off0_b1};
+  wire [PC_W-1:0] trn_s0_disp_b1 = disp_of(trn_next_pc_b1, trn_s0_pc_b1);
+  wire [PC_W-AKB_BTB_S0_TGT_W:0] trn_s0_top_b1 = trn_s0_disp_b1[PC_W-1:AKB_BTB_S0_TGT_W-1];
+  wire trn_s0_fit_b1 = (&trn_s0_top_b1) | ~(|trn_s0_top_b1);
+
   // Recorded near slot 1 target against the retired next PC
   wire [AKB_OFF_W-1:0] trn_bent_off1_b1 = trn_bent_b1[AKB_BE_S1OFF_LSB+:AKB_OFF_W];
   wire [AKB_BTB_S1_TGT_W-1:0] trn_bent_tgt1_b1 = trn_bent_b1[AKB_BE_S1TGT_LSB+:AKB_BTB_S1_TGT_W];
@@ -103,6 +111,8 @@ module akb_train_lane #(
   wire trn_s1_near_b1 = (&trn_s1_top_b1) | ~(|trn_s1_top_b1);
   wire trn_s1_same_b1 = ~trn_bent_b1[AKB_BE_S1FAR_BIT] & trn_s1_near_b1
                       & (trn_s1_disp_b1[AKB_BTB_S1_TGT_W-1:0] == trn_bent_tgt1_b1);
+  wire trn_s1_fit_b1 = (&trn_s1_disp_b1[PC_W-1:AKB_BTB_S0_TGT_W-1])
+                     | ~(|trn_s1_disp_b1[PC_W-1:AKB_BTB_S0_TGT_W-1]);
 
   // Indirect targets stay within the block's 4 MiB region
   localparam integer IND_HI_LSB = AKB_IND_TGT_W;
@@ -122,12 +132,15 @@ module akb_train_lane #(
   reg [AKB_W1D_LANE_W-1:0] trn_w1d_lane_b2;
   reg [AKB_IND_IDX_W-1:0] trn_ind_idx_b2;
   reg [AKB_IND_TAG_W-1:0] trn_ind_tag_b2;
+  reg trn_s0_fit_b2;
+  reg [AKB_BTB_S0_TGT_W-1:0] trn_s0_disp_b2;
   reg trn_disc_fit_b2;
   reg trn_disc_near_b2;
   reg [AKB_BTB_S1_TGT_W-1:0] trn_disc_disp_b2;
   reg trn_s1_near_b2;
   reg [AKB_BTB_S1_TGT_W-1:0] trn_s1_disp_b2;
   reg trn_s1_same_b2;
+  reg trn_s1_fit_b2;
   reg trn_ind_region_b2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -150,12 +163,15 @@ module akb_train_lane #(
       trn_w1d_lane_b2   <= trn_w1d_lane_b1;
       trn_ind_idx_b2    <= trn_ind_idx_b1;
       trn_ind_tag_b2    <= trn_ind_tag_b1;
+      trn_s0_fit_b2     <= trn_s0_fit_b1;
+      trn_s0_disp_b2    <= trn_s0_disp_b1[AKB_BTB_S0_TGT_W-1:0];
       trn_disc_fit_b2   <= trn_disc_fit_b1;
       trn_disc_near_b2  <= trn_disc_near_b1;
       trn_disc_disp_b2  <= trn_disc_disp_b1[AKB_BTB_S1_TGT_W-1:0];
       trn_s1_near_b2    <= trn_s1_near_b1;
       trn_s1_disp_b2    <= trn_s1_disp_b1[AKB_BTB_S1_TGT_W-1:0];
       trn_s1_same_b2    <= trn_s1_same_b1;
+      trn_s1_fit_b2     <= trn_s1_fit_b1;
       trn_ind_region_b2 <= trn_ind_region_b1;
     end
   end
@@ -182,6 +198,7 @@ module akb_train_lane #(
   wire [        3:0] trn_disc_off_b2 = trn_raw_b2[AKB_TR_DISC_OFF_LSB+:4];
   wire [        2:0] trn_disc_type_b2 = trn_raw_b2[AKB_TR_DISC_TYPE_LSB+:3];
   wire               trn_disc_cmp_b2 = trn_raw_b2[AKB_TR_DISC_CMP_BIT];
+  wire               trn_disc_taken_b2 = trn_raw_b2[AKB_TR_DISC_TAKEN_BIT];
   wire [       19:0] trn_loop_cnt_b2 = trn_raw_b2[AKB_TR_LOOP_CNT_LSB+:20];
 
   // ===========================================================================
@@ -289,9 +306,13 @@ module akb_train_lane #(
     end
   end
 
-  // Step 2: new indirect target in slot 1
-  wire trn_e_ind1_b2 = (trn_e_typ1_b2 == AKB_BR_IJUMP) | (trn_e_typ1_b2 == AKB_BR_ICALL);
-  wire trn_new1_2_b2 = trn_e_ind1_b2 & trn_taken_b2[1] & ~trn_s1_same_b2;
+  // Step 2: new targets of taken slots
+  wire trn_new0_2_b2 = trn_e_v0_b2 & trn_taken_b2[0] & trn_s0_fit_b2;
+  wire [AKB_BTB_S0_TGT_W-1:0] trn_tgt0_2_b2 = trn_new0_2_b2 ? trn_s0_disp_b2 : trn_e_tgt0_b2;
+
+  wire trn_e_retarget1_b2 = (trn_e_typ1_b2 == AKB_BR_COND) | (trn_e_typ1_b2 == AKB_BR_IJUMP)
+                          | (trn_e_typ1_b2 == AKB_BR_ICALL);
+  wire trn_new1_2_b2 = trn_e_retarget1_b2 & trn_taken_b2[1] & ~trn_s1_same_b2;
 
   // Step 3: slots that are no branch
   wire trn_rm0_b2 = trn_e_v0_b2 & (trn_eo0_b2 == AKB_OUT_NOT_BRANCH);
@@ -356,7 +377,8 @@ module akb_train_lane #(
     case (trn_src0_b2)
       ITEM_DISC: trn_fit_b2 = trn_disc_fit_b2;
       ITEM_OLD1:
-      trn_fit_b2 = ~trn_e_far1_b2 & ((&trn_e_tgt1_b2[AKB_BTB_S1_TGT_W-1:AKB_BTB_S0_TGT_W-1])
+      trn_fit_b2 = trn_new1_3_b2 ? trn_s1_fit_b2
+                 : ~trn_e_far1_b2 & ((&trn_e_tgt1_b2[AKB_BTB_S1_TGT_W-1:AKB_BTB_S0_TGT_W-1])
                                    | ~(|trn_e_tgt1_b2[AKB_BTB_S1_TGT_W-1:AKB_BTB_S0_TGT_W-1]));
       default: trn_fit_b2 = 1'b1;
     endcase
@@ -368,6 +390,10 @@ module akb_train_lane #(
       trn_end4_b2 = trn_end_3_b2;
     end
   end
+
+  // A discovered conditional branch that was not taken holds the
+  // fall-through as its target, so it starts predicting not taken
+  wire [AKB_CTR_W-1:0] trn_d_ctr_b2 = (trn_d_cond_b2 & ~trn_disc_taken_b2) ? CTR_NEW_NT : CTR_NEW;
 
   // New entry fields
   reg                        trn_n_v0_b2;
@@ -393,14 +419,15 @@ module akb_train_lane #(
       ITEM_OLD0: begin
         trn_n_v0_b2   = 1'b1;
         trn_n_off0_b2 = trn_e_off0_b2;
-        trn_n_tgt0_b2 = trn_e_tgt0_b2;
+        trn_n_tgt0_b2 = trn_tgt0_2_b2;
         trn_n_ctr0_b2 = trn_ctr0_b2;
         trn_n_cmp0_b2 = trn_e_cmp0_b2;
       end
       ITEM_OLD1: begin
         trn_n_v0_b2   = 1'b1;
         trn_n_off0_b2 = trn_e_off1_b2;
-        trn_n_tgt0_b2 = trn_e_tgt1_b2[AKB_BTB_S0_TGT_W-1:0];
+        trn_n_tgt0_b2 = trn_new1_3_b2 ? trn_s1_disp_b2[AKB_BTB_S0_TGT_W-1:0]
+                                      : trn_e_tgt1_b2[AKB_BTB_S0_TGT_W-1:0];
         trn_n_ctr0_b2 = trn_ctr1_b2;
         trn_n_cmp0_b2 = trn_e_cmp1_b2;
       end
@@ -408,7 +435,7 @@ module akb_train_lane #(
         trn_n_v0_b2   = 1'b1;
         trn_n_off0_b2 = trn_disc_off_b2;
         trn_n_tgt0_b2 = trn_disc_disp_b2[AKB_BTB_S0_TGT_W-1:0];
-        trn_n_ctr0_b2 = CTR_NEW;
+        trn_n_ctr0_b2 = trn_d_ctr_b2;
         trn_n_cmp0_b2 = trn_disc_cmp_b2;
       end
       default: ;
@@ -426,7 +453,7 @@ module akb_train_lane #(
         trn_n_typ1_b2 = AKB_BR_COND;
         trn_n_off1_b2 = trn_e_off0_b2;
         trn_n_tgt1_b2 = {
-          {(AKB_BTB_S1_TGT_W - AKB_BTB_S0_TGT_W) {trn_e_tgt0_b2[AKB_BTB_S0_TGT_W-1]}}, trn_e_tgt0_b2
+          {(AKB_BTB_S1_TGT_W - AKB_BTB_S0_TGT_W) {trn_tgt0_2_b2[AKB_BTB_S0_TGT_W-1]}}, trn_tgt0_2_b2
         };
         trn_n_cmp1_b2 = trn_e_cmp0_b2;
         trn_n_ctr1_b2 = trn_ctr0_b2;
@@ -444,7 +471,7 @@ module akb_train_lane #(
         trn_n_typ1_b2 = trn_disc_type_b2;
         trn_n_off1_b2 = trn_disc_off_b2;
         trn_n_cmp1_b2 = trn_disc_cmp_b2;
-        trn_n_ctr1_b2 = CTR_NEW;
+        trn_n_ctr1_b2 = trn_d_ctr_b2;
         trn_n_new1_b2 = 1'b1;
       end
       default: ;
@@ -531,7 +558,7 @@ module akb_train_lane #(
     trn_lane_rec_b2[AKB_TL_W1D_LANE_LSB+:AKB_W1D_LANE_W] = trn_w1d_lane_b2;
     trn_lane_rec_b2[AKB_TL_SRC_LSB+:3] = {3{trn_valid_q}} & trn_src_b2;
     trn_lane_rec_b2[AKB_TL_OFF_LSB+:12] = {trn_disc_off_b2, trn_soff_b2};
-    trn_lane_rec_b2[AKB_TL_TAKEN_LSB+:3] = {1'b1, trn_taken_b2};
+    trn_lane_rec_b2[AKB_TL_TAKEN_LSB+:3] = {trn_disc_taken_b2, trn_taken_b2};
     trn_lane_rec_b2[AKB_TL_TRAIN_LSB+:2] = {2{trn_valid_q}} & trn_train_b2;
     trn_lane_rec_b2[AKB_TL_WRONG_LSB+:2] = trn_wrong_b2;
     trn_lane_rec_b2[AKB_TL_GHIST_LSB+:AKB_UNFILT_W] = trn_ghist_b2;

@@ -96,8 +96,8 @@ module akb_train_chk #(
     input logic [             1:0] trn_orphan,
     // Only the block PCs of the captured lanes are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [           314:0] trn_lane0_b1,
-    input logic [           314:0] trn_lane1_b1,
+    input logic [           315:0] trn_lane0_b1,
+    input logic [           315:0] trn_lane1_b1,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                    trn_take_rt,
     input logic                    trn_form_rt,

@@ -6,33 +6,34 @@
 // -----------------------------------------------------------------------------
 // Retired block as captured, one per job lane
 // -----------------------------------------------------------------------------
-localparam integer AKB_TR_LEVEL_LSB     = 0;   // 2 bits
-localparam integer AKB_TR_OUTCOME_LSB   = 2;   // 4 bits
-localparam integer AKB_TR_PC_LSB        = 6;   // 47 bits
-localparam integer AKB_TR_NEXT_LSB      = 53;  // 47 bits
-localparam integer AKB_TR_BHIT_BIT      = 100;
-localparam integer AKB_TR_BWAY_LSB      = 101; // 2 bits
-localparam integer AKB_TR_BVLD_LSB      = 103; // 4 bits
-localparam integer AKB_TR_BENT_LSB      = 107; // 64 bits
-localparam integer AKB_TR_IHIT_BIT      = 171;
-localparam integer AKB_TR_IENT_LSB      = 172; // 34 bits
-localparam integer AKB_TR_SV_LSB        = 206; // 2 bits
-localparam integer AKB_TR_STYPE_LSB     = 208; // 2 x 3 bits
-localparam integer AKB_TR_SOFF_LSB      = 214; // 2 x 4 bits
-localparam integer AKB_TR_SSTAT_LSB     = 222; // 2 x 2 bits
-localparam integer AKB_TR_SSUM_LSB      = 226; // 2 x 13 bits
-localparam integer AKB_TR_SLHIT_LSB     = 252; // 2 bits
-localparam integer AKB_TR_SLID_LSB      = 254; // 2 x 6 bits
-localparam integer AKB_TR_DISC_V_BIT    = 266;
-localparam integer AKB_TR_DISC_OFF_LSB  = 267; // 4 bits
-localparam integer AKB_TR_DISC_TYPE_LSB = 271; // 3 bits
-localparam integer AKB_TR_DISC_CMP_BIT  = 274;
-localparam integer AKB_TR_LOOP_CNT_LSB  = 275; // 2 x 10 bits
-localparam integer AKB_TR_SCS_LSB       = 295; // 2 bits, SC sign bit of d per slot
-localparam integer AKB_TR_SCC_LSB       = 297; // 2 bits, SC confidence bit of d per slot
-localparam integer AKB_TR_SC_SHORT_LSB  = 299; // 8 bits, short row at the block's own retire
-localparam integer AKB_TR_SC_LONG_LSB   = 307; // 8 bits, long row at the block's own retire
-localparam integer AKB_TR_W             = 315;
+localparam integer AKB_TR_LEVEL_LSB      = 0;   // 2 bits
+localparam integer AKB_TR_OUTCOME_LSB    = 2;   // 4 bits
+localparam integer AKB_TR_PC_LSB         = 6;   // 47 bits
+localparam integer AKB_TR_NEXT_LSB       = 53;  // 47 bits
+localparam integer AKB_TR_BHIT_BIT       = 100;
+localparam integer AKB_TR_BWAY_LSB       = 101; // 2 bits
+localparam integer AKB_TR_BVLD_LSB       = 103; // 4 bits
+localparam integer AKB_TR_BENT_LSB       = 107; // 64 bits
+localparam integer AKB_TR_IHIT_BIT       = 171;
+localparam integer AKB_TR_IENT_LSB       = 172; // 34 bits
+localparam integer AKB_TR_SV_LSB         = 206; // 2 bits
+localparam integer AKB_TR_STYPE_LSB      = 208; // 2 x 3 bits
+localparam integer AKB_TR_SOFF_LSB       = 214; // 2 x 4 bits
+localparam integer AKB_TR_SSTAT_LSB      = 222; // 2 x 2 bits
+localparam integer AKB_TR_SSUM_LSB       = 226; // 2 x 13 bits
+localparam integer AKB_TR_SLHIT_LSB      = 252; // 2 bits
+localparam integer AKB_TR_SLID_LSB       = 254; // 2 x 6 bits
+localparam integer AKB_TR_DISC_V_BIT     = 266;
+localparam integer AKB_TR_DISC_OFF_LSB   = 267; // 4 bits
+localparam integer AKB_TR_DISC_TYPE_LSB  = 271; // 3 bits
+localparam integer AKB_TR_DISC_CMP_BIT   = 274;
+localparam integer AKB_TR_LOOP_CNT_LSB   = 275; // 2 x 10 bits
+localparam integer AKB_TR_SCS_LSB        = 295; // 2 bits, SC sign bit of d per slot
+localparam integer AKB_TR_SCC_LSB        = 297; // 2 bits, SC confidence bit of d per slot
+localparam integer AKB_TR_SC_SHORT_LSB   = 299; // 8 bits, short row at the block's own retire
+localparam integer AKB_TR_SC_LONG_LSB    = 307; // 8 bits, long row at the block's own retire
+localparam integer AKB_TR_DISC_TAKEN_BIT = 315;
+localparam integer AKB_TR_W              = 316;
 
 // Replica before the pair, taken at the retire of block A
 localparam integer AKB_TH_GHIST_LSB     = 0;   // 11 bits, bit 0 newest
