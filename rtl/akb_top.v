@@ -988,7 +988,8 @@ module akb_top #(
   // Training
   // ===========================================================================
   akb_train #(
-      .RS_DEPTH(RS_DEPTH)
+      .FTQ_DEPTH(FTQ_DEPTH),
+      .RS_DEPTH (RS_DEPTH)
   ) u_train (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -996,6 +997,7 @@ module akb_top #(
       .ctl_key0           (ctl_key0),
       .ctl_key1           (ctl_key1),
       .ctl_sweep          (ctl_sweep),
+      .ctl_two_hart       (ctl_two_hart),
       .ftq_rt_valid       (ftq_rt_valid),
       .ftq_rt_hart        (ftq_rt_hart),
       .ftq_rt_idx         (ftq_rt_idx),

@@ -4,7 +4,11 @@
 // =============================================================================
 
 module akb_train #(
-    parameter integer RS_DEPTH = 36
+    // The FTQ depth and the hart mode serve the bound checker alone
+    /* verilator lint_off UNUSEDPARAM */
+    parameter integer FTQ_DEPTH = 48,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter integer RS_DEPTH  = 36
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,6 +17,9 @@ module akb_train #(
     input wire [31:0] ctl_key0,
     input wire [31:0] ctl_key1,
     input wire        ctl_sweep,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        ctl_two_hart,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Retire lanes
     input wire [  1:0] ftq_rt_valid,

@@ -183,7 +183,8 @@ module akb_fv_train_top #(
   );
 
   akb_train #(
-      .RS_DEPTH(RS_DEPTH)
+      .FTQ_DEPTH(FTQ_DEPTH),
+      .RS_DEPTH (RS_DEPTH)
   ) u_train (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -191,6 +192,7 @@ module akb_fv_train_top #(
       .ctl_key0           (32'd0),
       .ctl_key1           (32'd0),
       .ctl_sweep          (1'b0),
+      .ctl_two_hart       (ctl_two_hart),
       .ftq_rt_valid       (ftq_rt_valid),
       .ftq_rt_hart        (ftq_rt_hart),
       .ftq_rt_idx         (ftq_rt_idx),
