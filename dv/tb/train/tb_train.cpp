@@ -25,6 +25,9 @@
 #ifndef RS_DEPTH
 #define RS_DEPTH 36
 #endif
+#ifndef FTQ_DEPTH
+#define FTQ_DEPTH 48
+#endif
 
 // -----------------------------------------------------------------------------
 // Encodings and sizes from the specification
@@ -36,6 +39,7 @@ enum Status { kUnseen = 0, kBiasedNt = 1, kBiasedT = 2, kNonBiased = 3 };
 enum Level { kBase = 0, kNeural = 1, kLoop = 2 };
 
 static const int kJobs = 16;
+static const int kHalf = FTQ_DEPTH / 2;
 static const int kLevelHigh = 12;
 static const int kRows = 256;
 static const int kTerms2d = 12;
@@ -941,6 +945,8 @@ struct Counts {
   uint64_t unfit0 = 0;       // taken slot 0 branches whose new target does not fit
   uint64_t retarget1 = 0;    // taken slot 1 conditional branches given a new target
   uint64_t disc_nt = 0;      // discovered conditional branches that were not taken
+  uint64_t wrap_pair[2] = {0, 0};    // pairs retired across the end of the hart's range, by hart mode
+  uint64_t wrap_second[2] = {0, 0};  // SECONDs retired alone there after their FIRST, by hart mode
   uint64_t ind_writes = 0;
   uint64_t overlap = 0;        // commit of a job whose rows the previous commit wrote a cycle before
   uint64_t same_cycle_read = 0;  // read granted in the cycle of a commit to the same row
@@ -1030,7 +1036,11 @@ class Bench {
     const int pick = static_cast<int>(rnd(8));
     return pick == 0 ? 31 : (pick == 1 ? -32 : static_cast<int>(rnd(64)) - 32);
   }
-  int next_idx(int hart, int idx) const { return idx == 24 * hart + 23 ? 24 * hart : idx + 1; }
+  // One hart holds the whole FTQ, two harts a half each
+  int base_idx(int hart) const { return two_hart_ && hart ? kHalf : 0; }
+  int last_idx(int hart) const { return two_hart_ && !hart ? kHalf - 1 : FTQ_DEPTH - 1; }
+  int next_idx(int hart, int idx) const { return idx == last_idx(hart) ? base_idx(hart) : idx + 1; }
+  void set_hart_mode(bool two_hart);
 
   std::mt19937_64 rng_;
   std::unique_ptr<Vakb_train> dut_;
@@ -1056,7 +1066,8 @@ class Bench {
 
   // Retire protocol: a FIRST retired alone leaves its SECOND open
   bool open_[2] = {false, false};
-  int idx_[2] = {0, 24};
+  int idx_[2] = {0, kHalf};
+  bool two_hart_ = true;
   // Held part of the unit, per hart
   bool part_valid_[2] = {false, false};
   bool orphan_[2] = {false, false};  // its SECOND was discarded
@@ -1287,10 +1298,10 @@ Bench::Transfer Bench::make_transfer(const Knobs& k) {
 
   const bool want = k.close_only ? (open_[0] || open_[1]) : pct(k.retire_pct);
   if (!want) return t;
-  int hart = static_cast<int>(rnd(2));
+  int hart = two_hart_ ? static_cast<int>(rnd(2)) : 0;
   if (k.close_only && !open_[hart]) hart ^= 1;
   // The hart of a discarded SECOND sends nothing in the accepting cycle
-  if (t.bdisc[hart]) hart ^= 1;
+  if (t.bdisc[hart] && two_hart_) hart ^= 1;
   if (t.bdisc[hart] || (k.close_only && !open_[hart])) return t;
   t.hart = hart;
 
@@ -1459,6 +1470,7 @@ void Bench::reset(int cycles) {
   dut_->btb_wr_ready = 0;
   dut_->ind_wr_ready = 0;
   dut_->ctl_sweep = 0;
+  dut_->ctl_two_hart = two_hart_;
   for (int i = 0; i < cycles; i++) {
     dut_->eval();
     dut_->clk = 1;
@@ -1500,6 +1512,10 @@ void Bench::step(const Knobs& k) {
     forced_.pop_front();
     t.idx[0] = idx_[t.hart];
   }
+  if (t.valid[1] && t.idx[1] == base_idx(t.hart)) cnt_.wrap_pair[two_hart_]++;
+  if (t.valid[0] && !t.valid[1] && t.role[0] == kSecond && t.idx[0] == base_idx(t.hart) && part_valid_[t.hart]) {
+    cnt_.wrap_second[two_hart_]++;
+  }
   if (t.valid[0] && t.role[0] != kSecond) {
     last_retire_ = t.r[0];
     have_last_retire_ = true;
@@ -1511,6 +1527,7 @@ void Bench::step(const Knobs& k) {
   dut_->ctl_key0 = set_.key[0];
   dut_->ctl_key1 = set_.key[1];
   dut_->ctl_sweep = k.sweep;
+  dut_->ctl_two_hart = two_hart_;
   drive_reads();
   dut_->bfn_rd0_grant = 0;
   dut_->bfn_rd1_grant = 0;
@@ -2347,6 +2364,14 @@ void Bench::directed_disc_cond(int level) {
   ok ? passed_phases_++ : failed_phases_++;
 }
 
+// A new hart mode applies with the FTQ empty, so both harts restart at the
+// bases of their ranges
+void Bench::set_hart_mode(bool two_hart) {
+  if (parts_held()) fail("hart mode changed with a part held");
+  two_hart_ = two_hart;
+  for (int h = 0; h < 2; h++) idx_[h] = base_idx(h);
+}
+
 void Bench::phase(const char* name, const Knobs& k, int cycles) {
   phase_ = name;
   const uint64_t before = errors_;
@@ -2512,6 +2537,25 @@ int Bench::run() {
     phase("sweep", sweep, 200);
   }
 
+  // One hart with the whole FTQ, its pairs and split pairs retired across
+  // the last entry
+  {
+    drain(2000);
+    set_hart_mode(false);
+    set_.level = kLoop;
+    Knobs one;
+    phase("one-hart", one, 1500);
+    Knobs split = one;
+    split.pair_pct = 30;
+    split.split_pct = 60;
+    split.bdisc_pct = 10;
+    split.retire_pct = 80;
+    phase("one-hart-split", split, 1000);
+    drain(2000);
+    set_hart_mode(true);
+    set_.level = kBase;
+  }
+
   // Reset in mid-traffic, then a retire in the first cycle after it
   {
     drain(2000);
@@ -2635,6 +2679,10 @@ int Bench::run() {
                {"taken slot 0 branches whose new target does not fit", cnt_.unfit0},
                {"taken slot 1 conditional branches given a new target", cnt_.retarget1},
                {"discovered conditional branches that were not taken", cnt_.disc_nt},
+               {"pairs retired across the end of the FTQ, one hart", cnt_.wrap_pair[0]},
+               {"pairs retired across the end of a half, two harts", cnt_.wrap_pair[1]},
+               {"SECONDs retired alone across the end of the FTQ, one hart", cnt_.wrap_second[0]},
+               {"SECONDs retired alone across the end of a half, two harts", cnt_.wrap_second[1]},
                {"pair jobs", cnt_.kinds[kKindPair]},
                {"split pairs, B retired later", cnt_.kinds[kKindSplit]},
                {"jobs of A after its SECOND was discarded", cnt_.kinds[kKindOrphan]},

@@ -10,6 +10,11 @@ TRAIN_OUT    := $(BUILD)/train
 TRAIN_SEEDS  := 1 2 3 4
 TRAIN_DEPTHS := 36 4
 
+# FTQ depth of each build: the full design, and the proof build's at stack
+# depth 4, whose halves end after two entries
+TRAIN_FTQ_36 := 48
+TRAIN_FTQ_4  := 4
+
 TRAIN_RTL := $(shell cat rtl/flist/akb_train.f)
 TRAIN_CHK := rtl/chk/akb_train_chk.sv \
              rtl/chk/akb_train_bind.sv
@@ -24,11 +29,11 @@ TRAIN_VFLAGS := --cc --exe --build $(call unit_vflags,-O1) --assert $(COV_VFLAGS
 # Build, one model per stack depth
 # -----------------------------------------------------------------------------
 
-$(TRAIN_OUT)/rs%/Vakb_train: $(TRAIN_TB_DIR)/tb_train.cpp $(TRAIN_TB_DIR)/train.vlt \
+$(TRAIN_OUT)/rs%/Vakb_train: $(TRAIN_TB_DIR)/tb_train.cpp $(TRAIN_TB_DIR)/train.vlt $(TRAIN_TB_DIR)/train.mk \
                              $(TRAIN_RTL) $(TRAIN_CHK) $(TRAIN_INC)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TRAIN_VFLAGS) -GRS_DEPTH=$* -Mdir $(@D) -o Vakb_train \
-	  -CFLAGS "-std=c++17 -DRS_DEPTH=$*" \
+	$(VERILATOR) $(TRAIN_VFLAGS) -GRS_DEPTH=$* -GFTQ_DEPTH=$(TRAIN_FTQ_$*) -Mdir $(@D) -o Vakb_train \
+	  -CFLAGS "-std=c++17 -DRS_DEPTH=$* -DFTQ_DEPTH=$(TRAIN_FTQ_$*)" \
 	  $(TRAIN_TB_DIR)/train.vlt $(TRAIN_RTL) $(TRAIN_CHK) \
 	  $(abspath $(TRAIN_TB_DIR)/tb_train.cpp) > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
