@@ -4,11 +4,13 @@
 // =============================================================================
 
 bind akb_train akb_train_chk #(
-    .RS_DEPTH(RS_DEPTH)
+    .FTQ_DEPTH(FTQ_DEPTH),
+    .RS_DEPTH (RS_DEPTH)
 ) u_akb_train_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .ctl_sweep          (ctl_sweep),
+    .ctl_two_hart       (ctl_two_hart),
     .ftq_rt_valid       (ftq_rt_valid),
     .ftq_rt_hart        (ftq_rt_hart),
     .ftq_rt_idx         (ftq_rt_idx),

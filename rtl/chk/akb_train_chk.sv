@@ -4,11 +4,13 @@
 // =============================================================================
 
 module akb_train_chk #(
-    parameter int RS_DEPTH = 36
+    parameter int FTQ_DEPTH = 48,
+    parameter int RS_DEPTH  = 36
 ) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    ctl_sweep,
+    input logic                    ctl_two_hart,
     input logic [             1:0] ftq_rt_valid,
     input logic                    ftq_rt_hart,
     // Lane 1 index, row bits and the masks of banks past the first are
@@ -512,10 +514,17 @@ module akb_train_chk #(
     end
   end
 
-  // The entry after idx in the half of the hart, in either hart mode
-  function automatic logic chk_is_next(input logic [5:0] first, input logic [5:0] idx);
-    return (idx == first + 6'd1)
-        || ((first == 6'd23 || first == 6'd47) && (idx == 6'd0 || idx == 6'd24));
+  // The entry after first in the range of the hart: one hart holds the whole
+  // FTQ, two harts a half each
+  localparam int HALF = FTQ_DEPTH / 2;
+
+  function automatic logic chk_is_next(input logic two_hart, input logic hart,
+                                       input logic [5:0] first, input logic [5:0] idx);
+    logic [5:0] base;
+    logic [5:0] last;
+    base = (two_hart && hart) ? 6'(HALF) : 6'd0;
+    last = (two_hart && !hart) ? 6'(HALF - 1) : 6'(FTQ_DEPTH - 1);
+    return idx == ((first == last) ? base : first + 6'd1);
   endfunction
 
   ap_lane1_role :
@@ -524,7 +533,8 @@ module akb_train_chk #(
   else $error("lane 1 retire without its FIRST on lane 0");
 
   ap_lane1_next :
-  assert property (ftq_rt_valid[1] |-> chk_is_next(ftq_rt_idx[5:0], ftq_rt_idx[11:6]))
+  assert property (ftq_rt_valid[1] |-> chk_is_next(ctl_two_hart, ftq_rt_hart, ftq_rt_idx[5:0],
+                                                   ftq_rt_idx[11:6]))
   else $error("pair retired at %0d and %0d", ftq_rt_idx[5:0], ftq_rt_idx[11:6]);
 
   // A hart that holds a part retires its SECOND next, unless a flush-all
@@ -551,7 +561,8 @@ module akb_train_chk #(
   assign chk_first_idx = chk_held_idx_q[ftq_rt_hart];
 
   ap_second_next :
-  assert property (chk_second && trn_held[ftq_rt_hart] |-> chk_is_next(chk_first_idx, ftq_rt_idx[5:0]))
+  assert property (chk_second && trn_held[ftq_rt_hart]
+                   |-> chk_is_next(ctl_two_hart, ftq_rt_hart, chk_first_idx, ftq_rt_idx[5:0]))
   else $error("SECOND retired at %0d after its FIRST at %0d", ftq_rt_idx[5:0], chk_first_idx);
 
   ap_bdisc_second :
