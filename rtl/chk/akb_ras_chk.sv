@@ -169,8 +169,13 @@ module akb_ras_chk #(
   )))
   else $error("P3 checkpoint of B is not the stack after A's P1 operation");
 
+  // A lone first block after a redirect that finds its half full moves to the
+  // park register and commits nothing, and the stack restores from its
+  // checkpoint on lane 0. This unit sees no park signal, so a lone block may
+  // override without a commit.
   ap_ckpt_blk :
-  assert property (pipe_p3_override && !ftq_rd_valid_rd[pipe_hart_p3] |-> pipe_cmt_valid[0]
+  assert property (pipe_p3_override && !ftq_rd_valid_rd[pipe_hart_p3]
+                   |-> (pipe_cmt_valid[0] || (pipe_valid_p3 == 2'b01))
                    && (pipe_blk_p3[pipe_cmt_valid[1]*CE_W+AKB_CE_RPTR_LSB+:5]
                        == ras_ckpt_ptr_p3[pipe_cmt_valid[1]*5+:5])
                    && (pipe_blk_p3[pipe_cmt_valid[1]*CE_W+AKB_CE_RTOP_LSB+:47]
