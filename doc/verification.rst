@@ -52,7 +52,9 @@ Target            Checks
                   test, recorded SC bits, weight reads and read grants of akb_bfn
 ``test-sc``       SC sign and confidence bits, prediction and training reads
                   beside same-row writes, sweep and SC threshold of akb_sc
-``test-train``    Job creation, read window, commits and writes of akb_train
+``test-train``    Job creation, read window, commits and writes of akb_train, at
+                  the full sizes and at the proof build's stack and FTQ depth of
+                  4, with retires across the end of the FTQ in both hart modes
 ``test-hist``     Histories, snapshots, replica and repair of akb_hist
 ``test-ftq``      Queue, redirects, retire and fetch requests of akb_ftq
 ``test-ctl``      APB registers, drain, sweep and modes of akb_ctl
