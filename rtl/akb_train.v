@@ -4,7 +4,11 @@
 // =============================================================================
 
 module akb_train #(
-    parameter integer RS_DEPTH = 36
+    // The FTQ depth and the hart mode serve the bound checker alone
+    /* verilator lint_off UNUSEDPARAM */
+    parameter integer FTQ_DEPTH = 48,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter integer RS_DEPTH  = 36
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,6 +17,9 @@ module akb_train #(
     input wire [31:0] ctl_key0,
     input wire [31:0] ctl_key1,
     input wire        ctl_sweep,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        ctl_two_hart,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Retire lanes
     input wire [  1:0] ftq_rt_valid,
@@ -29,10 +36,7 @@ module akb_train #(
     input wire [  7:0] ftq_rt_disc_off,
     input wire [  5:0] ftq_rt_disc_type,
     input wire [  1:0] ftq_rt_disc_cmp,
-    // A discovered conditional branch trains as taken
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [  1:0] ftq_rt_disc_taken,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [  1:0] ftq_bdisc_rd,
 
     // Replica before the block on lane 0
@@ -176,6 +180,7 @@ module akb_train #(
       .ftq_rt_disc_off  (ftq_rt_disc_off),
       .ftq_rt_disc_type (ftq_rt_disc_type),
       .ftq_rt_disc_cmp  (ftq_rt_disc_cmp),
+      .ftq_rt_disc_taken(ftq_rt_disc_taken),
       .ftq_bdisc_rd     (ftq_bdisc_rd),
       .hist_w1d_row_rt  (hist_w1d_row_rt),
       .hist_rs_valid_rt (hist_rs_valid_rt),
