@@ -340,3 +340,74 @@ names and pass there (Outside), cover the case only in part (Partly), fail
        and order of every job, and its unit test of the job builder checks
        the chain through the skid register
      - Runs
+   * - Two-block prediction. A loop whose first block A falls through into
+       a block B that jumps back to A. A block without a taken slot is never
+       written into the L0, so the candidate after a restart at A is the
+       sequential pair (B, B+32). B hits in the L0 on lane 0, but the next
+       candidate is taken from lane 1, which misses. P1 overrides at B in
+       every turn, and the loop yields two blocks every three cycles
+     - Medium
+     - A pair with B takes the L0 pair of A when A hits and its L0 next PC
+       differs from B's PC (Candidate pairs, rule 4). P1 then only discards
+       B, and overrides when the last valid block's next PC differs from
+       the A PC that P0 took. The L0 compares each entry's next PC with both
+       harts' candidate B beside its tag compares, so the flag arrives with
+       the hit
+     - ``pair_rate.fall.L``, at least 1.9 blocks per prediction cycle and no
+       P1 override after warm-up, and ``pair_fall3.L`` to ``pair_fall5.L``,
+       loops of three to five regions, no P1 override after warm-up
+     - Runs
+   * - Two-block prediction. The first wording of that fix still set the P1
+       override for check 1, which would kill the pair that rule 4 issued
+       and restart at A's next PC alone
+     - Medium
+     - The P1 override is set by check 2 only, and a discard of B kills
+       nothing in P0 (Stage valid and kills, P1 checks)
+     - As above. The model compares every P1 override and discard of B
+     - Runs
+   * - A hart keeps its PC-valid bit across a hart-mode change. After the
+       back end has emptied both FTQ halves, hart 0 issues from its old PC
+       before software starts it, and on a change back to two harts hart 1
+       issues from the PC of the earlier two-hart period
+     - High
+     - Both PC-valid bits are cleared in the cycle in which the new mode
+       applies, unless a redirect of the hart is taken in it, and no hart
+       issues in that cycle. Every active hart waits for its flush-all
+     - ``mode_wait.2to1to2``, in which software waits 40 cycles before each
+       flush-all and the harness fails any fetch request of a hart between
+       the mode change and 6 cycles after its flush-all. The pipe checker
+       asserts that no pair issues in the apply cycle
+       (``ap_mode_apply_idle``)
+     - Runs
+   * - A redirect taken during a hart-mode hold has no restart block within
+       the repair limit, because its restart address is dropped when the
+       mode applies
+     - Low
+     - The Interface (Execute redirect) names it as the exception to the
+       limit
+     - No run requires it. ``drain_full.1h.mode`` and the other
+       ``drain_full`` runs with a hart-mode change take redirects during the
+       hold and carry no repair limit
+     - Partly
+   * - A conditional branch discovered not taken was inserted into the BTB
+       with the fall-through as its target and counter 2, and its status
+       became BIASED_T. Every later taken instance needed an execute
+       redirect, and the target was never corrected
+     - Medium
+     - The status steps by the recorded direction. A branch found not taken
+       is inserted with counter 1, and a taken COND in either slot takes
+       the entry's next PC as its target. A slot 1 target is retargeted only
+       when it differs from the recorded one
+     - ``disc_first_nt.L``, no misprediction of the branch after warm-up,
+       and ``disc_never_taken.L``, never predicted taken by its status
+     - Runs
+   * - A slot 0 COND whose taken next PC does not fit the 12-bit offset
+       keeps its old target. A conditional branch always fits, so this
+       needs another branch type at the same offset under an aliased tag
+       or rewritten code, and the slot then mispredicts until its way is
+       replaced
+     - Low
+     - None. The slot is not removed, to keep the write rule of slot 0
+       simple. It costs mispredictions only
+     - Not run
+     - Not run
