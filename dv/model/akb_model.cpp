@@ -1626,7 +1626,7 @@ void Model::build_btb(Job& job, int lane) {
     bool s1_retarget = false;
     bool s1_indirect = b.slot[1].type == BR_IJUMP || b.slot[1].type == BR_ICALL;
     if (b.slot[1].valid && (s1_indirect || b.slot[1].type == BR_COND) && j.outcome[1] == OUT_TAKEN &&
-        ((s1_indirect && j.s1.far) || j.s1.target != j.e.next)) {
+        (j.s1.far || j.s1.target != j.e.next)) {
         j.s1.target = j.e.next;
         j.s1.keep_raw = false;
         s1_retarget = true;
