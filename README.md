@@ -133,8 +133,8 @@ and documents, and the runs that they touch passed on ad690f1.
 | Port conflicts over the two-hart runs | 1.695% of cycles (1.633% lost slots, 0.063% dropped jobs) | none | `make test`, 05cdbbf |
 | Top-level runs | 207 runs, every one in lockstep with the model. `park_wait.2h.h0` missed its corner case, and three exclusive-OR conditions on pairs of runs missed their limit (`sc_xor.older.NEURAL` and `sc_xor.pair.NEURAL`, listed as known issues before the run, and `sc_xor.flat.NEURAL`). The last and the park run are known issues since. Every unit testbench, the model unit tests (46,753 checks), the reset testbench and the register check passed | all pass | `make test`, 05cdbbf |
 | Line and branch coverage of the shipped RTL, cover properties | 2,807 of 2,807 lines, 1,154 of 1,154 branches (one exclusion with its reason), 189 of 189 cover properties hit | at least 90% each, all hit | `make coverage`, 05cdbbf |
-| Mutants | 37 of 37 rows in the count killed, none waived: the 30 earlier rows and 7 of the 8 rows drawn on the statistical corrector (M48 is gone, its line changed after the draw). 874 s of wall time with 3 rows at once on 6 cores | at most 2 waived | `make mutants`, ad690f1 |
-| Proofs at FTQ 4, stack 4 | 16 proofs: 15 pass (6 unbounded, 7 bounded at depth 5 to 20, 2 covers) and `akb_repair.hist` fails at step 9 on `ast_final_count` (known issue); simulation of the properties passed | every proof passes | `make formal`, 6051adf for the repair, recency stack and progress proofs, 05cdbbf for the training proofs |
+| Mutants | 40 rows in the count: 39 killed, M16 survives and is waived (the initialization sweep clears the L0 replacement state before its first use). 14 rows are gone | at most 2 waived | `make mutants`, ad690f1, for 37 rows, and `make -f dv/mutants/mutants.mk mutants MUTANT_IDS="M16 M18 M24"`, d8742a7 (RTL of ad690f1) |
+| Proofs at FTQ 4, stack 4 | 17 proofs pass (7 unbounded, 8 bounded at depth 5 to 20, 2 covers). The loop-count check of the history repair runs as its own task (`akb_repair.hist_count`, depth 14) beside `akb_repair.hist` (depth 10). Simulation of the properties, with the directed repair case, passed | every proof passes | `make formal`, b9aacad |
 | Table state | 380,503 bits (46.45 KiB) | at most 48 KiB | `make synth`, ad690f1 |
 | Table state in akb_bfn, akb_sc and akb_loop | 219,660 bits (26.81 KiB), of which the corrector holds 12,288 | at most 32 KiB | `make synth`, ad690f1 |
 | Whole design, all flops and macros | 451,774 bits (55.15 KiB) | | `make synth`, ad690f1 |
@@ -200,8 +200,11 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The SC figures at NEURAL level and with the SC disabled come from runs cut at 32,000 instructions (`make test`) | Full runs at three more settings would have added about 48 runs of 60 to 100 s of CPU time each to a CI that already takes 107 minutes on two cores |
 | SC_CHANGE counts a changed slot that is not reached | The design and the model both count every valid conditional slot with the change bit, as Arkabutla-BPU Microarchitecture (PMU events) now states. LOOP_OVERRIDE counts reached slots only |
 | The threshold steps of akb_train_sc repeat those of akb_train_rmw line for line | The two count rules are the same with other names and inputs. One module could serve both, which was not done before the tree was frozen for its runs |
-| The repair proof of the histories fails (`akb_repair.hist`, `ast_final_count` at step 9, `make formal` on 6051adf) | The loop counts of H_final after a repair differ from the proof's reference in a trace of nine cycles. It failed in the `.ci/run` of 05cdbbf, after the timing cuts of the H_final commit update, and still fails with the one-loop-hit cut reverted, so the other cut (lane 0 from P3 or the park copy, and the lane 1 pick of the loop counts) or a change of the corrector to akb_hist is the likely cause. The trace was not read. The simulation of the same properties, the history checker and every top-level run, in which the model compares the loop counts after each repair, pass. The proof is listed in `FORMAL_KNOWN` so that the other proofs keep failing the target |
-| The environments of the repair and progress proofs commit from P3 and have no park register, so they tie the park inputs of akb_hist low, and the repair environment now assumes the first-hit filter of the loop unit (`asm_one_hit`) | The H_final commit update takes lane 0 from a copy of the park register when a block is parked, and takes one loop-count decision per entry. The park path is covered by the recency stack proofs, whose park inputs are free, and in simulation by the history checker (`ap_own_reach`, `ap_own_slot`), but not by the repair proofs. The one-hit rule rests on the loop unit, whose checker asserts it (`ap_cmt_one_hit_per_entry`). Without these two changes the repair proof of the histories failed in the `.ci/run` of 05cdbbf |
+| The environments of the repair and progress proofs commit from P3 and have no park register, so they tie the park inputs of akb_hist low, and the repair environment now assumes the first-hit filter of the loop unit (`asm_one_hit`) | The H_final commit update takes lane 0 from a copy of the park register when a block is parked, and takes one loop-count decision per entry. The park path is covered by the recency stack proofs, whose park inputs are free, and in simulation by the history checker (`ap_own_reach`, `ap_own_slot`), but not by the repair proofs. The one-hit rule rests on the loop unit, whose checker asserts it (`ap_cmt_one_hit_per_entry`). The count check of the repair proof failed at step 9 until three ports of its reference, left at the 336-bit entry width, were widened to the 342-bit commit entry |
+| Mutant M16 survives and is waived (`make -f dv/mutants/mutants.mk mutants MUTANT_IDS="M16 M18 M24"`, d8742a7) | It sets the reset value of the L0 replacement tree to ones. The initialization sweep starts with every reset and has priority over L0 writes, and it clears the tree before its first use, so no run can tell the two apart. No proof of equivalence was made |
+| A slot 0 COND whose taken next PC does not fit the 12-bit offset keeps its old target (Microarchitecture, BTB rule) | A conditional branch always fits, so this needs another branch at the same offset under an aliased tag, or rewritten code. The slot then mispredicts until its way is replaced. No run reaches it |
+| The model places a hart-mode change at the first STATUS read that shows the new mode | The ports show no earlier mark of the apply cycle. A fetch request between the apply and that read is compared with the model only, and a redirect taken there would be misjudged by the model. No run sends one |
+| The limit of half the mispredictions of an exclusive-OR run is judged only when the run with the SC disabled ran too | A subset chosen with `ONLY` that names one run of a pair leaves the limit unchecked, and the runner then reports a run listed as a known issue as passed |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
 | Five routed unit netlists of the merged tree are not proved equal to their RTL (`make eqcheck` on 0e74aba) | The session ended before the proof of akb_train finished, and those of akb_ftq, akb_ras, akb_btb and akb_ind were not started. akb_ftq took 1,586 s of the 1,800 s limit on cf76fe2 |
 | The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). akb_hist was laid out with them on 0e74aba (Unit layouts) |
