@@ -67,7 +67,7 @@ dict set clock_arrival akb_hist  {WC {273 279} BC {165 171}}
 dict set clock_arrival akb_ftq   {WC {223 228} BC {132 136}}
 dict set clock_arrival akb_train {WC {273 277} BC {168 171}}
 dict set clock_arrival akb_bfn   {WC {161 176} BC {96 112}}
-dict set clock_arrival akb_l0    {WC {196 202} BC {115 120}}
+dict set clock_arrival akb_l0    {WC {211 215} BC {125 127}}
 dict set clock_arrival akb_ras   {WC {140 142} BC {83 87}}
 dict set clock_arrival akb_loop  {WC {75 77} BC {45 48}}
 dict set clock_arrival akb_pipe  {WC {129 132} BC {73 78}}
