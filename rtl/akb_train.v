@@ -206,7 +206,7 @@ module akb_train #(
   wire             trn_b_valid;
   wire [JOB_W-1:0] trn_b_job;
   wire             trn_commit_valid;
-  wire             trn_a_wait;
+  wire [      1:0] trn_a_got_next;
   wire             trn_a_pop;
   wire             trn_b_pop;
   wire             trn_post_valid;
@@ -216,40 +216,46 @@ module akb_train #(
   wire [      1:0] trn_post_btb_done;
   wire [      1:0] trn_post_ind_done;
   wire             trn_post_leave;
+  wire             trn_post_slow_next;
+
+  // The level of the cycle's own state is formed for the bound checker alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             trn_a_wait;
   wire             trn_post_slow;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   akb_train_buffer #(
       .RS_DEPTH(RS_DEPTH)
   ) u_buffer (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ctl_sweep        (ctl_sweep),
-      .trn_bld_valid_b2 (trn_bld_valid_b2),
-      .trn_bld_job_b2   (trn_bld_job_b2),
-      .trn_bld_busy     (trn_bld_busy),
-      .trn_a_valid      (trn_a_valid),
-      .trn_a_need       (trn_a_need),
-      .trn_a_job        (trn_a_job),
-      .trn_a_loop       (trn_a_loop),
-      .trn_a_loop_hot   (trn_loop_hot),
-      .trn_a_loop_next  (trn_loop_next),
-      .trn_b_valid      (trn_b_valid),
-      .trn_b_job        (trn_b_job),
-      .trn_commit       (trn_commit_valid),
-      .trn_a_wait       (trn_a_wait),
-      .trn_a_pop        (trn_a_pop),
-      .trn_b_pop        (trn_b_pop),
-      .trn_post_valid   (trn_post_valid),
-      .trn_post_wr      (trn_post_wr),
-      .trn_post_btb_pend(trn_post_btb_pend),
-      .trn_post_ind_pend(trn_post_ind_pend),
-      .trn_post_btb_done(trn_post_btb_done),
-      .trn_post_ind_done(trn_post_ind_done),
-      .trn_post_leave   (trn_post_leave),
-      .trn_post_slow    (trn_post_slow),
-      .trn_drop         (trn_drop),
-      .trn_level_high   (trn_level_high),
-      .trn_empty        (trn_empty)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_sweep         (ctl_sweep),
+      .trn_bld_valid_b2  (trn_bld_valid_b2),
+      .trn_bld_job_b2    (trn_bld_job_b2),
+      .trn_bld_busy      (trn_bld_busy),
+      .trn_a_valid       (trn_a_valid),
+      .trn_a_need        (trn_a_need),
+      .trn_a_job         (trn_a_job),
+      .trn_a_loop        (trn_a_loop),
+      .trn_a_loop_hot    (trn_loop_hot),
+      .trn_a_loop_next   (trn_loop_next),
+      .trn_b_valid       (trn_b_valid),
+      .trn_b_job         (trn_b_job),
+      .trn_commit        (trn_commit_valid),
+      .trn_a_got_next    (trn_a_got_next),
+      .trn_a_pop         (trn_a_pop),
+      .trn_b_pop         (trn_b_pop),
+      .trn_post_valid    (trn_post_valid),
+      .trn_post_wr       (trn_post_wr),
+      .trn_post_btb_pend (trn_post_btb_pend),
+      .trn_post_ind_pend (trn_post_ind_pend),
+      .trn_post_btb_done (trn_post_btb_done),
+      .trn_post_ind_done (trn_post_ind_done),
+      .trn_post_leave    (trn_post_leave),
+      .trn_post_slow_next(trn_post_slow_next),
+      .trn_drop          (trn_drop),
+      .trn_level_high    (trn_level_high),
+      .trn_empty         (trn_empty)
   );
 
   // ===========================================================================
@@ -270,6 +276,7 @@ module akb_train #(
       .trn_b_pop          (trn_b_pop),
       .trn_commit         (trn_commit_valid),
       .trn_a_wait         (trn_a_wait),
+      .trn_a_got_next     (trn_a_got_next),
       .bfn_theta          (bfn_theta),
       .bfn_tc             (bfn_tc),
       .sc_theta           (sc_theta),
@@ -359,7 +366,8 @@ module akb_train #(
       .trn_post_btb_done (trn_post_btb_done),
       .trn_post_ind_done (trn_post_ind_done),
       .trn_post_leave    (trn_post_leave),
-      .trn_post_slow     (trn_post_slow)
+      .trn_post_slow     (trn_post_slow),
+      .trn_post_slow_next(trn_post_slow_next)
   );
 
   // ===========================================================================

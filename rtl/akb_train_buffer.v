@@ -25,7 +25,7 @@ module akb_train_buffer #(
     output wire                      trn_b_valid,
     output wire [8*RS_DEPTH+710-1:0] trn_b_job,
     input  wire                      trn_commit,
-    input  wire                      trn_a_wait,
+    input  wire [               1:0] trn_a_got_next,
     output wire                      trn_a_pop,
     output wire                      trn_b_pop,
 
@@ -37,7 +37,7 @@ module akb_train_buffer #(
     input  wire [  1:0] trn_post_btb_done,
     input  wire [  1:0] trn_post_ind_done,
     input  wire         trn_post_leave,
-    input  wire         trn_post_slow,
+    input  wire         trn_post_slow_next,
 
     output wire trn_drop,
     output wire trn_level_high,
@@ -360,9 +360,9 @@ module akb_train_buffer #(
   // is made from early state, and the commit, the drop and the push, which
   // follow the late build valid, only form the selects.
   //
-  // The read needs are registered here because trn_level_high leaves early in
-  // the cycle. The loop fields are registered because they start the chain of
-  // four slot updates in the loop table, which the job mux left too late.
+  // The read needs are registered here because they start the commit. The
+  // loop fields are registered because they start the chain of four slot
+  // updates in the loop table, which the job mux left too late.
   localparam integer NEXT_W = 2 + AKB_TO_W;
 
   function [NEXT_W-1:0] trn_next_fields;
@@ -379,7 +379,7 @@ module akb_train_buffer #(
   wire [AKB_TJ_W-1:0] trn_c_job = trn_job_flat[trn_c_idx*AKB_TJ_W+:AKB_TJ_W];
 
   // The commit and the drop drive a few select gates, not the width of the
-  // mux, because the commit also feeds trn_level_high.
+  // mux, because they also feed the next trn_level_high.
   wire                trn_next_a = ~trn_commit & ~trn_drop & trn_a_valid;
   wire                trn_next_b = (trn_commit ^ trn_drop) & trn_b_valid;
   wire                trn_use_c = trn_commit & trn_drop & trn_c_valid;
@@ -433,6 +433,10 @@ module akb_train_buffer #(
   // ===========================================================================
   wire [CNT_W-1:0] trn_pend_pops = {{(CNT_W - 1) {1'b0}}, trn_a_pop}
                                  + {{(CNT_W - 1) {1'b0}}, trn_b_pop};
+  wire [CNT_W-1:0] trn_pend_cnt_d = trn_pend_cnt_q - trn_pend_pops
+                                  + {{(CNT_W - 1) {1'b0}}, trn_push};
+  wire [CNT_W-1:0] trn_post_cnt_d = trn_post_cnt_q + {{(CNT_W - 1) {1'b0}}, trn_to_post}
+                                  - {{(CNT_W - 1) {1'b0}}, trn_post_leave};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,7 +462,7 @@ module akb_train_buffer #(
       trn_a_copy_q   <= trn_next_idx;
       trn_a_need_q   <= trn_a_next[AKB_TO_W+:2];
       trn_a_hot_q    <= {{(JOBS - 1) {1'b0}}, 1'b1} << trn_next_idx;
-      trn_pend_cnt_q <= trn_pend_cnt_q - trn_pend_pops + {{(CNT_W - 1) {1'b0}}, trn_push};
+      trn_pend_cnt_q <= trn_pend_cnt_d;
 
       if (trn_to_post) begin
         trn_post_q[trn_post_wr_q] <= trn_a_idx;
@@ -467,8 +471,7 @@ module akb_train_buffer #(
       if (trn_post_leave) begin
         trn_post_rd_q <= trn_post_rd_q + 1'b1;
       end
-      trn_post_cnt_q <= trn_post_cnt_q + {{(CNT_W - 1) {1'b0}}, trn_to_post}
-                      - {{(CNT_W - 1) {1'b0}}, trn_post_leave};
+      trn_post_cnt_q <= trn_post_cnt_d;
     end
   end
 
@@ -478,7 +481,24 @@ module akb_train_buffer #(
   // Only a read of the oldest uncommitted job, or a BTB or indirect write that
   // has waited long, raises the level. Jobs that wait for their commit or for
   // writes just started do not.
-  assign trn_level_high = ((trn_held >= CNT_HIGH) & trn_a_wait) | trn_post_slow;
+  //
+  // The level is a rule on the state at the start of the cycle, so it is
+  // formed from the next state and leaves from a register. Formed from the
+  // read flags in the cycle itself, it reached the P0 hart pick too late.
+  wire [CNT_W-1:0] trn_held_d = trn_pend_cnt_d + trn_post_cnt_d;
+  wire trn_a_wait_d = (trn_pend_cnt_d != {CNT_W{1'b0}})
+                    & (|(trn_a_next[AKB_TO_W+:2] & ~trn_a_got_next));
+  reg  trn_level_high_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trn_level_high_q <= 1'b0;
+    end else begin
+      trn_level_high_q <= ((trn_held_d >= CNT_HIGH) & trn_a_wait_d) | trn_post_slow_next;
+    end
+  end
+
+  assign trn_level_high = trn_level_high_q;
   assign trn_empty = (trn_held == {CNT_W{1'b0}}) & ~trn_bld_busy;
 
 endmodule

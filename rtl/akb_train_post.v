@@ -36,7 +36,8 @@ module akb_train_post #(
     output wire [1:0] trn_post_btb_done,
     output wire [1:0] trn_post_ind_done,
     output wire       trn_post_leave,
-    output wire       trn_post_slow
+    output wire       trn_post_slow,
+    output wire       trn_post_slow_next
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -99,27 +100,27 @@ module akb_train_post #(
   // ===========================================================================
   // Each port counts the cycles in which its write was offered and refused,
   // from the last write it took, and stops at the limit.
-  reg [AKB_TJ_WAIT_W-1:0] trn_btb_wait_q;
-  reg [AKB_TJ_WAIT_W-1:0] trn_ind_wait_q;
+  reg  [AKB_TJ_WAIT_W-1:0] trn_btb_wait_q;
+  reg  [AKB_TJ_WAIT_W-1:0] trn_ind_wait_q;
+
+  wire [AKB_TJ_WAIT_W-1:0] trn_btb_wait_d = trn_btb_go ? {AKB_TJ_WAIT_W{1'b0}}
+                                          : trn_btb_wait_q + {{(AKB_TJ_WAIT_W - 1) {1'b0}},
+                                            trn_btb_valid & (trn_btb_wait_q != WAIT_LIMIT)};
+  wire [AKB_TJ_WAIT_W-1:0] trn_ind_wait_d = trn_ind_go ? {AKB_TJ_WAIT_W{1'b0}}
+                                          : trn_ind_wait_q + {{(AKB_TJ_WAIT_W - 1) {1'b0}},
+                                            trn_ind_valid & (trn_ind_wait_q != WAIT_LIMIT)};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trn_btb_wait_q <= {AKB_TJ_WAIT_W{1'b0}};
       trn_ind_wait_q <= {AKB_TJ_WAIT_W{1'b0}};
     end else begin
-      if (trn_btb_go) begin
-        trn_btb_wait_q <= {AKB_TJ_WAIT_W{1'b0}};
-      end else if (trn_btb_valid && (trn_btb_wait_q != WAIT_LIMIT)) begin
-        trn_btb_wait_q <= trn_btb_wait_q + 1'b1;
-      end
-      if (trn_ind_go) begin
-        trn_ind_wait_q <= {AKB_TJ_WAIT_W{1'b0}};
-      end else if (trn_ind_valid && (trn_ind_wait_q != WAIT_LIMIT)) begin
-        trn_ind_wait_q <= trn_ind_wait_q + 1'b1;
-      end
+      trn_btb_wait_q <= trn_btb_wait_d;
+      trn_ind_wait_q <= trn_ind_wait_d;
     end
   end
 
-  assign trn_post_slow = (trn_btb_wait_q == WAIT_LIMIT) | (trn_ind_wait_q == WAIT_LIMIT);
+  assign trn_post_slow      = (trn_btb_wait_q == WAIT_LIMIT) | (trn_ind_wait_q == WAIT_LIMIT);
+  assign trn_post_slow_next = (trn_btb_wait_d == WAIT_LIMIT) | (trn_ind_wait_d == WAIT_LIMIT);
 
 endmodule

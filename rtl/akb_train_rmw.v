@@ -26,6 +26,7 @@ module akb_train_rmw #(
     input  wire                      trn_b_pop,
     output wire                      trn_commit,
     output wire                      trn_a_wait,
+    output wire [               1:0] trn_a_got_next,
 
     // Threshold and count of the commit cycle
     input wire [7:0] bfn_theta,
@@ -285,7 +286,8 @@ module akb_train_rmw #(
   assign trn_sc_long_row    = trn_a_req1 ? trn_a_sc_long_row : trn_b_sc_long_row;
 
   // The oldest job still waits for a read that was not granted before this
-  // cycle. Everything here is a register, for the training slot of P0.
+  // cycle. Only the bound checker reads it, because the level leaves from a
+  // register loaded with trn_a_got_next.
   assign trn_a_wait         = trn_a_req0 | trn_a_req1;
 
   wire trn_rd0_set = trn_a_req0 ? trn_set_a : trn_set_b;
@@ -669,17 +671,23 @@ module akb_train_rmw #(
     end
   end
 
+  // Next set flags; a read for a job that leaves in the grant cycle is dropped
+  wire       trn_wsel_d = trn_wsel_q ^ (trn_a_pop & ~trn_b_pop);
+  wire [1:0] trn_has0_d = (trn_has0_q | trn_arr0) & ~trn_popped;
+  wire [1:0] trn_has1_d = (trn_has1_q | trn_arr1) & ~trn_popped;
+  wire       trn_fly0_d = bfn_rd0_grant & ~trn_popped[trn_rd0_set];
+  wire       trn_fly1_d = bfn_rd1_grant & ~trn_popped[trn_rd1_set];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trn_has0_q <= 2'b00;
       trn_has1_q <= 2'b00;
     end else begin
-      trn_has0_q <= (trn_has0_q | trn_arr0) & ~trn_popped;
-      trn_has1_q <= (trn_has1_q | trn_arr1) & ~trn_popped;
+      trn_has0_q <= trn_has0_d;
+      trn_has1_q <= trn_has1_d;
     end
   end
 
-  // Reads in flight; a read for a job that leaves in the grant cycle is dropped
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trn_wsel_q     <= 1'b0;
@@ -688,14 +696,17 @@ module akb_train_rmw #(
       trn_fly1_q     <= 1'b0;
       trn_fly1_set_q <= 1'b0;
     end else begin
-      if (trn_a_pop && !trn_b_pop) begin
-        trn_wsel_q <= ~trn_wsel_q;
-      end
-      trn_fly0_q     <= bfn_rd0_grant & ~trn_popped[trn_rd0_set];
+      trn_wsel_q     <= trn_wsel_d;
+      trn_fly0_q     <= trn_fly0_d;
       trn_fly0_set_q <= trn_rd0_set;
-      trn_fly1_q     <= bfn_rd1_grant & ~trn_popped[trn_rd1_set];
+      trn_fly1_q     <= trn_fly1_d;
       trn_fly1_set_q <= trn_rd1_set;
     end
   end
+
+  // Reads held or arriving for the oldest job of the next cycle, as
+  // trn_a_got0 and trn_a_got1 will find them
+  assign trn_a_got_next[0] = trn_has0_d[trn_wsel_d] | (trn_fly0_d & (trn_rd0_set == trn_wsel_d));
+  assign trn_a_got_next[1] = trn_has1_d[trn_wsel_d] | (trn_fly1_d & (trn_rd1_set == trn_wsel_d));
 
 endmodule
