@@ -22,6 +22,8 @@ bind akb_train akb_train_chk #(
     .btb_wr_ready       (btb_wr_ready),
     .ind_wr_ready       (ind_wr_ready),
     .trn_level_high     (trn_level_high),
+    .trn_a_wait         (u_rmw.trn_a_wait),
+    .trn_post_slow      (u_post.trn_post_slow),
     .trn_empty          (trn_empty),
     .trn_drop           (trn_drop),
     .trn_bfn_rd0_valid  (trn_bfn_rd0_valid),

@@ -29,6 +29,8 @@ module akb_train_chk #(
     input logic                    btb_wr_ready,
     input logic                    ind_wr_ready,
     input logic                    trn_level_high,
+    input logic                    trn_a_wait,
+    input logic                    trn_post_slow,
     input logic                    trn_empty,
     input logic                    trn_drop,
     input logic                    trn_bfn_rd0_valid,
@@ -254,6 +256,13 @@ module akb_train_chk #(
   assert property (trn_level_high == ((chk_held >= 6'(AKB_TRAIN_SLOT_LEVEL) && chk_a_wait)
                                       || chk_btb_wait_q >= 4'd8 || chk_ind_wait_q >= 4'd8))
   else $error("trn_level_high does not follow the level rule");
+
+  // The level leaves from a register loaded with the next state. It must
+  // equal the rule formed from the design's own flags of the cycle.
+  ap_level_register :
+  assert property (trn_level_high == ((chk_held >= 6'(AKB_TRAIN_SLOT_LEVEL) && trn_a_wait)
+                                      || trn_post_slow))
+  else $error("registered trn_level_high differs from the level of the cycle's state");
 
   ap_empty :
   assert property (trn_empty |-> !trn_a_valid && !trn_post_valid && !trn_bfn_rd0_valid
