@@ -206,7 +206,10 @@ module akb_train #(
   wire             trn_b_valid;
   wire [JOB_W-1:0] trn_b_job;
   wire             trn_commit_valid;
-  wire [      1:0] trn_a_got_next;
+  wire             trn_a_pop_new;
+  wire             trn_b_pop_new;
+  wire [      1:0] trn_a_got_keep;
+  wire [      1:0] trn_a_got_new;
   wire             trn_a_pop;
   wire             trn_b_pop;
   wire             trn_post_valid;
@@ -242,7 +245,10 @@ module akb_train #(
       .trn_b_valid       (trn_b_valid),
       .trn_b_job         (trn_b_job),
       .trn_commit        (trn_commit_valid),
-      .trn_a_got_next    (trn_a_got_next),
+      .trn_a_pop_new     (trn_a_pop_new),
+      .trn_b_pop_new     (trn_b_pop_new),
+      .trn_a_got_keep    (trn_a_got_keep),
+      .trn_a_got_new     (trn_a_got_new),
       .trn_a_pop         (trn_a_pop),
       .trn_b_pop         (trn_b_pop),
       .trn_post_valid    (trn_post_valid),
@@ -276,7 +282,10 @@ module akb_train #(
       .trn_b_pop          (trn_b_pop),
       .trn_commit         (trn_commit_valid),
       .trn_a_wait         (trn_a_wait),
-      .trn_a_got_next     (trn_a_got_next),
+      .trn_a_pop_new      (trn_a_pop_new),
+      .trn_b_pop_new      (trn_b_pop_new),
+      .trn_a_got_keep     (trn_a_got_keep),
+      .trn_a_got_new      (trn_a_got_new),
       .bfn_theta          (bfn_theta),
       .bfn_tc             (bfn_tc),
       .sc_theta           (sc_theta),

@@ -25,7 +25,10 @@ module akb_train_buffer #(
     output wire                      trn_b_valid,
     output wire [8*RS_DEPTH+710-1:0] trn_b_job,
     input  wire                      trn_commit,
-    input  wire [               1:0] trn_a_got_next,
+    output wire                      trn_a_pop_new,
+    output wire                      trn_b_pop_new,
+    input  wire [               1:0] trn_a_got_keep,
+    input  wire [               1:0] trn_a_got_new,
     output wire                      trn_a_pop,
     output wire                      trn_b_pop,
 
@@ -485,16 +488,51 @@ module akb_train_buffer #(
   // The level is a rule on the state at the start of the cycle, so it is
   // formed from the next state and leaves from a register. Formed from the
   // read flags in the cycle itself, it reached the P0 hart pick too late.
-  wire [CNT_W-1:0] trn_held_d = trn_pend_cnt_d + trn_post_cnt_d;
-  wire trn_a_wait_d = (trn_pend_cnt_d != {CNT_W{1'b0}})
-                    & (|(trn_a_next[AKB_TO_W+:2] & ~trn_a_got_next));
+  //
+  // The build valid arrives late and loads the selects of the next oldest
+  // job, so the level is formed both without and with a new job, and the
+  // build valid only picks one.
+  wire             trn_drop_a_new = trn_full & ~trn_commit & trn_a_valid;
+  wire             trn_drop_b_new = trn_full & trn_commit & trn_b_valid;
+  wire             trn_push_new = ~trn_full | trn_drop_a_new | trn_drop_b_new;
+
+  assign trn_a_pop_new = trn_commit | trn_drop_a_new;
+  assign trn_b_pop_new = trn_drop_b_new;
+
+  // Without a new job
+  wire [CNT_W-1:0] trn_pend_keep = trn_pend_cnt_q - {{(CNT_W - 1) {1'b0}}, trn_commit};
+  wire             trn_keep_a = ~trn_commit & trn_a_valid;
+  wire             trn_keep_b = trn_commit & trn_b_valid;
+  wire             trn_keep_none = ~(trn_keep_a | trn_keep_b);
+  wire [1:0] trn_need_keep = ({2{trn_keep_a | (trn_keep_none & ~trn_commit)}} & trn_a_need_q)
+                           | ({2{trn_keep_b | (trn_keep_none & trn_commit)}} & trn_b_fields[AKB_TO_W+:2]);
+  wire trn_level_keep = ((trn_pend_keep + trn_post_cnt_d >= CNT_HIGH)
+                         & (trn_pend_keep != {CNT_W{1'b0}}) & (|(trn_need_keep & ~trn_a_got_keep)))
+                      | trn_post_slow_next;
+
+  // With a new job
+  wire [CNT_W-1:0] trn_pend_new = trn_pend_cnt_q - {{(CNT_W - 1) {1'b0}}, trn_a_pop_new}
+                                - {{(CNT_W - 1) {1'b0}}, trn_b_pop_new}
+                                + {{(CNT_W - 1) {1'b0}}, trn_push_new};
+  wire             trn_new_a = ~trn_commit & ~trn_full & trn_a_valid;
+  wire             trn_new_b = (trn_commit ^ trn_full) & trn_b_valid;
+  wire             trn_new_c = trn_commit & trn_full & trn_c_valid;
+  wire             trn_new_none = ~(trn_new_a | trn_new_b | trn_new_c);
+  wire [1:0] trn_need_new = ({2{trn_new_a | (trn_new_none & ~trn_push_new & ~trn_commit)}} & trn_a_need_q)
+                          | ({2{trn_new_b | (trn_new_none & ~trn_push_new & trn_commit)}} & trn_b_fields[AKB_TO_W+:2])
+                          | ({2{trn_new_c}} & trn_c_fields[AKB_TO_W+:2])
+                          | ({2{trn_new_none & trn_push_new}} & trn_new_fields[AKB_TO_W+:2]);
+  wire trn_level_new = ((trn_pend_new + trn_post_cnt_d >= CNT_HIGH)
+                        & (trn_pend_new != {CNT_W{1'b0}}) & (|(trn_need_new & ~trn_a_got_new)))
+                     | trn_post_slow_next;
+
   reg  trn_level_high_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trn_level_high_q <= 1'b0;
     end else begin
-      trn_level_high_q <= ((trn_held_d >= CNT_HIGH) & trn_a_wait_d) | trn_post_slow_next;
+      trn_level_high_q <= trn_bld_valid_b2 ? trn_level_new : trn_level_keep;
     end
   end
 

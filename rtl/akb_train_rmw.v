@@ -26,7 +26,10 @@ module akb_train_rmw #(
     input  wire                      trn_b_pop,
     output wire                      trn_commit,
     output wire                      trn_a_wait,
-    output wire [               1:0] trn_a_got_next,
+    input  wire                      trn_a_pop_new,
+    input  wire                      trn_b_pop_new,
+    output wire [               1:0] trn_a_got_keep,
+    output wire [               1:0] trn_a_got_new,
 
     // Threshold and count of the commit cycle
     input wire [7:0] bfn_theta,
@@ -287,7 +290,7 @@ module akb_train_rmw #(
 
   // The oldest job still waits for a read that was not granted before this
   // cycle. Only the bound checker reads it, because the level leaves from a
-  // register loaded with trn_a_got_next.
+  // register loaded with the next read flags.
   assign trn_a_wait         = trn_a_req0 | trn_a_req1;
 
   wire trn_rd0_set = trn_a_req0 ? trn_set_a : trn_set_b;
@@ -705,8 +708,35 @@ module akb_train_rmw #(
   end
 
   // Reads held or arriving for the oldest job of the next cycle, as
-  // trn_a_got0 and trn_a_got1 will find them
-  assign trn_a_got_next[0] = trn_has0_d[trn_wsel_d] | (trn_fly0_d & (trn_rd0_set == trn_wsel_d));
-  assign trn_a_got_next[1] = trn_has1_d[trn_wsel_d] | (trn_fly1_d & (trn_rd1_set == trn_wsel_d));
+  // trn_a_got0 and trn_a_got1 will find them. The pops follow the late build
+  // valid, so both cases are formed and the buffer picks one.
+  function [1:0] trn_got_after;
+    input       a_pop;
+    input       b_pop;
+    input       wsel;
+    input [1:0] has0;
+    input [1:0] has1;
+    input       grant0;
+    input       set0;
+    input       grant1;
+    input       set1;
+    reg   [1:0] popped;
+    reg         wsel_next;
+    begin
+      popped        = wsel ? {a_pop, b_pop} : {b_pop, a_pop};
+      wsel_next     = wsel ^ (a_pop & ~b_pop);
+      trn_got_after = {
+        (has1[wsel_next] & ~popped[wsel_next]) | (grant1 & ~popped[set1] & (set1 == wsel_next)),
+        (has0[wsel_next] & ~popped[wsel_next]) | (grant0 & ~popped[set0] & (set0 == wsel_next))
+      };
+    end
+  endfunction
+
+  assign trn_a_got_keep = trn_got_after(trn_commit, 1'b0, trn_wsel_q, trn_has0_q | trn_arr0,
+                                        trn_has1_q | trn_arr1, bfn_rd0_grant, trn_rd0_set,
+                                        bfn_rd1_grant, trn_rd1_set);
+  assign trn_a_got_new  = trn_got_after(trn_a_pop_new, trn_b_pop_new, trn_wsel_q,
+                                        trn_has0_q | trn_arr0, trn_has1_q | trn_arr1,
+                                        bfn_rd0_grant, trn_rd0_set, bfn_rd1_grant, trn_rd1_set);
 
 endmodule
