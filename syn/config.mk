@@ -98,6 +98,12 @@ ifeq ($(DESIGN_NAME),akb_train)
 export POST_CTS_TCL = $(SYN_HOME)/pnr_hold_repair.tcl
 endif
 
+# The detailed routes of akb_train put an input under the 5 ps aim by 5.4 ps
+# at BC (-0.37 ps), so its repair aims 8 ps past zero
+ifeq ($(DESIGN_NAME),akb_train)
+export HOLD_SLACK_MARGIN = 8
+endif
+
 # akb_pipe has more ports than every second track of its border can take
 ifeq ($(DESIGN_NAME),akb_pipe)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
