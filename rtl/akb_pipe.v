@@ -149,6 +149,10 @@ module akb_pipe #(
   wire [         LANES-1:0] pipe_push_p1;
   wire [         LANES-1:0] pipe_pop_p1;
   // verilator lint_on UNUSEDSIGNAL
+  // B's fall-through feeds no later compare
+  // verilator lint_off UNUSEDSIGNAL
+  wire [         LANES-1:0] pipe_eq_fall_p1;
+  // verilator lint_on UNUSEDSIGNAL
   wire [         LANES-1:0] pipe_fail_p1;
   // B is checked against no later block
   // verilator lint_off UNUSEDSIGNAL
@@ -314,15 +318,18 @@ module akb_pipe #(
       wire [         1:0] cross_p3;
       wire                push_sel;
       wire                pop_sel;
+      wire                eq_push;
       wire [    PC_W-1:0] b_pc;
 
       if (l == 0) begin : g_first
         assign push_sel = 1'b0;
         assign pop_sel  = 1'b0;
+        assign eq_push  = 1'b0;
         assign b_pc     = pipe_pc_p1[PC_W+:PC_W];
       end else begin : g_second
         assign push_sel = pipe_push_p1[0];
         assign pop_sel  = pipe_pop_p1[0];
+        assign eq_push  = pipe_eq_fall_p1[0];
         assign b_pc     = {PC_W{1'b0}};
       end
 
@@ -358,6 +365,7 @@ module akb_pipe #(
           .ras_top_p1        (ras_top_p1),
           .ras_next_p1       (ras_next_p1),
           .pipe_push_pc_p1   (pipe_fall_p1[0+:PC_W]),
+          .pipe_eq_push_p1   (eq_push),
           .pipe_push_sel_p1  (push_sel),
           .pipe_pop_sel_p1   (pop_sel),
           .pipe_slot_valid_p1(pipe_slot_valid_p1[l*2+:2]),
@@ -374,6 +382,7 @@ module akb_pipe #(
           .pipe_next_pc_p1   (pipe_lane_next_p1[l*PC_W+:PC_W]),
           .pipe_push_p1      (pipe_push_p1[l]),
           .pipe_pop_p1       (pipe_pop_p1[l]),
+          .pipe_eq_fall_p1   (pipe_eq_fall_p1[l]),
           .pipe_fail_p1      (pipe_fail_p1[l]),
           .pipe_leave_p1     (pipe_leave_p1[l])
       );

@@ -39,6 +39,7 @@ module akb_pipe_p1 (
     input  wire [46:0] ras_top_p1,
     input  wire [46:0] ras_next_p1,
     input  wire [46:0] pipe_push_pc_p1,
+    input  wire        pipe_eq_push_p1,
     input  wire        pipe_push_sel_p1,
     input  wire        pipe_pop_sel_p1,
     output wire [ 1:0] pipe_slot_valid_p1,
@@ -55,6 +56,7 @@ module akb_pipe_p1 (
     output wire [46:0] pipe_next_pc_p1,
     output wire        pipe_push_p1,
     output wire        pipe_pop_p1,
+    output wire        pipe_eq_fall_p1,
     output wire        pipe_fail_p1,
     output wire        pipe_leave_p1
 );
@@ -116,6 +118,7 @@ module akb_pipe_p1 (
   // --------------------------------------------------------------------------
   wire                pipe_s1_l0_p1;
   wire [ AKB_OFF_W:0] pipe_fall_sum_p1;
+  wire                pipe_fall_cross_p1;
   wire [AKB_PC_W-1:0] pipe_seq_pc_p1;
 
   // The return stack top is the one the earlier block of the pair leaves
@@ -130,8 +133,9 @@ module akb_pipe_p1 (
                          : pipe_s1_l0_p1 ? l0_s1_target_p1 : btb_s1_target_p1;
 
   assign pipe_fall_sum_p1 = {1'b0, btb_s1_off_p1} + (btb_s1_cmp_p1 ? 5'd1 : 5'd2);
+  assign pipe_fall_cross_p1 = pipe_fall_sum_p1[AKB_OFF_W];
   assign pipe_fall_p1 = {
-    pipe_fall_sum_p1[AKB_OFF_W] ? pipe_seq_p1 : pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W],
+    pipe_fall_cross_p1 ? pipe_seq_p1 : pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W],
     pipe_fall_sum_p1[AKB_OFF_W-1:0]
   };
   assign pipe_seq_pc_p1 = {pipe_seq_p1, {AKB_OFF_W{1'b0}}};
@@ -147,14 +151,28 @@ module akb_pipe_p1 (
   // directions settle, so the BTB target sees one comparator before the
   // override. The three return stack candidates are compared apart for the
   // same reason, because the earlier block's operation picks among them late.
+  // The fall-through is compared by its two region candidates, which come
+  // from registers, and the late carry of the slot 1 offset picks between
+  // the results. A compare behind the region select put that select's
+  // fan-out ahead of both checks. B's push candidate is A's fall-through, so
+  // B takes A's result (pipe_eq_push_p1).
+  wire [AKB_OFF_W-1:0] pipe_fall_off_p1;
+  wire                 pipe_eq_fall_seq_p1;
+  wire                 pipe_eq_fall_pc_p1;
+  wire                 pipe_eq_fall_off_p1;
+
+  assign pipe_fall_off_p1 = pipe_fall_sum_p1[AKB_OFF_W-1:0];
+  assign pipe_eq_fall_seq_p1 = (pipe_seq_p1 == pipe_expect_p1[AKB_PC_W-1:AKB_OFF_W]);
+  assign pipe_eq_fall_pc_p1 = (pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W]
+                               == pipe_expect_p1[AKB_PC_W-1:AKB_OFF_W]);
+  assign pipe_eq_fall_off_p1 = (pipe_fall_off_p1 == pipe_expect_p1[AKB_OFF_W-1:0]);
+
   wire pipe_eq_t0_p1;
   wire pipe_eq_top_p1;
   wire pipe_eq_below_p1;
-  wire pipe_eq_push_p1;
   wire pipe_eq_ras_p1;
   wire pipe_eq_l0_p1;
   wire pipe_eq_btb1_p1;
-  wire pipe_eq_fall_p1;
   wire pipe_eq_seq_p1;
   wire pipe_eq_t1_p1;
   wire pipe_eq_next_p1;
@@ -162,10 +180,10 @@ module akb_pipe_p1 (
   assign pipe_eq_t0_p1 = (btb_s0_target_p1 == pipe_expect_p1);
   assign pipe_eq_top_p1 = (ras_top_p1 == pipe_expect_p1);
   assign pipe_eq_below_p1 = (ras_next_p1 == pipe_expect_p1);
-  assign pipe_eq_push_p1 = (pipe_push_pc_p1 == pipe_expect_p1);
   assign pipe_eq_l0_p1 = (l0_s1_target_p1 == pipe_expect_p1);
   assign pipe_eq_btb1_p1 = (btb_s1_target_p1 == pipe_expect_p1);
-  assign pipe_eq_fall_p1 = (pipe_fall_p1 == pipe_expect_p1);
+  assign pipe_eq_fall_p1 = pipe_eq_fall_off_p1
+                         & (pipe_fall_cross_p1 ? pipe_eq_fall_seq_p1 : pipe_eq_fall_pc_p1);
   assign pipe_eq_seq_p1 = (pipe_seq_pc_p1 == pipe_expect_p1);
 
   assign pipe_eq_ras_p1 = pipe_push_sel_p1 ? pipe_eq_push_p1
@@ -182,6 +200,15 @@ module akb_pipe_p1 (
   //
   // A is checked against B's PC in the same form as against the next A, so
   // that both checks settle together.
+  wire pipe_eq_b_fall_seq_p1;
+  wire pipe_eq_b_fall_pc_p1;
+  wire pipe_eq_b_fall_off_p1;
+
+  assign pipe_eq_b_fall_seq_p1 = (pipe_seq_p1 == pipe_b_pc_p1[AKB_PC_W-1:AKB_OFF_W]);
+  assign pipe_eq_b_fall_pc_p1 = (pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W]
+                                 == pipe_b_pc_p1[AKB_PC_W-1:AKB_OFF_W]);
+  assign pipe_eq_b_fall_off_p1 = (pipe_fall_off_p1 == pipe_b_pc_p1[AKB_OFF_W-1:0]);
+
   wire pipe_eq_b_t0_p1;
   wire pipe_eq_b_top_p1;
   wire pipe_eq_b_below_p1;
@@ -200,7 +227,8 @@ module akb_pipe_p1 (
   assign pipe_eq_b_push_p1 = (pipe_push_pc_p1 == pipe_b_pc_p1);
   assign pipe_eq_b_l0_p1 = (l0_s1_target_p1 == pipe_b_pc_p1);
   assign pipe_eq_b_btb1_p1 = (btb_s1_target_p1 == pipe_b_pc_p1);
-  assign pipe_eq_b_fall_p1 = (pipe_fall_p1 == pipe_b_pc_p1);
+  assign pipe_eq_b_fall_p1 = pipe_eq_b_fall_off_p1
+                           & (pipe_fall_cross_p1 ? pipe_eq_b_fall_seq_p1 : pipe_eq_b_fall_pc_p1);
   assign pipe_eq_b_seq_p1 = (pipe_seq_pc_p1 == pipe_b_pc_p1);
 
   assign pipe_eq_b_ras_p1 = pipe_push_sel_p1 ? pipe_eq_b_push_p1
