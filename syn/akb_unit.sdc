@@ -88,6 +88,39 @@ dict set hold_through hist_sc_short_p1 {0 pipe_slot_valid_p1 pipe_slot_off_p1 pi
 dict set hold_through hist_sc_long_p1 {0 pipe_slot_valid_p1 pipe_slot_off_p1 pipe_slot_type_p1 pipe_reach_p1 pipe_taken_p1}
 dict set hold_through hist_loop_cnt_p2 {0 loop_id_p2}
 
+# The SC bits of each slot pass from bfn_scs_p3, bfn_scc_p3 and bfn_scf_p3
+# through one gate of akb_pipe to the P3 block and the commit bus. Under a
+# register budget the pad they need at BC (about 110 ps) did not fit in the
+# window that the setup shares leave, so they take the budget of their input
+# plus 30 ps. The layout of akb_pipe keeps at least 35.8 ps on these paths
+# without a hold buffer (bfn_scf_p3[2] to pipe_blk_p3[644]). Of the readers
+# only akb_ftq stores the bits, and its layout keeps at least 31 ps of hold
+# slack on them against this earlier figure.
+dict set hold_through {pipe_blk_p3[300]} {30 bfn_scs_p3}
+dict set hold_through {pipe_blk_p3[301]} {30 bfn_scc_p3}
+dict set hold_through {pipe_blk_p3[302]} {30 bfn_scf_p3}
+dict set hold_through {pipe_blk_p3[339]} {30 bfn_scs_p3}
+dict set hold_through {pipe_blk_p3[340]} {30 bfn_scc_p3}
+dict set hold_through {pipe_blk_p3[341]} {30 bfn_scf_p3}
+dict set hold_through {pipe_blk_p3[642]} {30 bfn_scs_p3}
+dict set hold_through {pipe_blk_p3[643]} {30 bfn_scc_p3}
+dict set hold_through {pipe_blk_p3[644]} {30 bfn_scf_p3}
+dict set hold_through {pipe_blk_p3[681]} {30 bfn_scs_p3}
+dict set hold_through {pipe_blk_p3[682]} {30 bfn_scc_p3}
+dict set hold_through {pipe_blk_p3[683]} {30 bfn_scf_p3}
+dict set hold_through {pipe_cmt_entry[300]} {30 bfn_scs_p3}
+dict set hold_through {pipe_cmt_entry[301]} {30 bfn_scc_p3}
+dict set hold_through {pipe_cmt_entry[302]} {30 bfn_scf_p3}
+dict set hold_through {pipe_cmt_entry[339]} {30 bfn_scs_p3}
+dict set hold_through {pipe_cmt_entry[340]} {30 bfn_scc_p3}
+dict set hold_through {pipe_cmt_entry[341]} {30 bfn_scf_p3}
+dict set hold_through {pipe_cmt_entry[642]} {30 bfn_scs_p3}
+dict set hold_through {pipe_cmt_entry[643]} {30 bfn_scc_p3}
+dict set hold_through {pipe_cmt_entry[644]} {30 bfn_scf_p3}
+dict set hold_through {pipe_cmt_entry[681]} {30 bfn_scs_p3}
+dict set hold_through {pipe_cmt_entry[682]} {30 bfn_scc_p3}
+dict set hold_through {pipe_cmt_entry[683]} {30 bfn_scf_p3}
+
 # Measured earliest changes after the driver's reference pin
 set hold_after [dict create]
 dict set hold_after bfn_bst_rdata_tr       145
@@ -273,6 +306,18 @@ dict set share akb_pipe  pipe_p1_override       0.95
 dict set share akb_pipe  pipe_btb_dir_p3        0.30
 dict set share akb_pipe  pipe_p3_override       0.67
 dict set share akb_pipe  pipe_blk_p3            0.655
+dict set share akb_pipe  {pipe_blk_p3[300]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[301]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[302]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[339]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[340]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[341]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[642]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[643]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[644]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[681]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[682]}      0.655
+dict set share akb_pipe  {pipe_blk_p3[683]}      0.655
 dict set share akb_pipe  pipe_park_valid        0.20
 dict set share akb_pipe  pipe_park_load         0.50
 dict set share akb_pipe  pipe_cmt_valid         0.46
@@ -281,6 +326,18 @@ dict set share akb_pipe  pipe_cmt_hart          0.44
 dict set share akb_pipe  pipe_cmt_idx           0.51
 dict set share akb_pipe  pipe_cmt_role          0.67
 dict set share akb_pipe  pipe_cmt_entry         0.64
+dict set share akb_pipe  {pipe_cmt_entry[300]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[301]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[302]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[339]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[340]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[341]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[642]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[643]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[644]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[681]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[682]}   0.64
+dict set share akb_pipe  {pipe_cmt_entry[683]}   0.64
 dict set share akb_pipe  pipe_cmt_target        0.68
 dict set share akb_pipe  pipe_nonblank_busy     0.45
 dict set share akb_pipe  pipe_events            0.87
