@@ -969,6 +969,22 @@ complete ``make pnr`` of 76b3afb was made, and the hold of akb_pipe on
 unit and its neighbours, the new rows must be checked by a further run, and
 no two runs of one commit were made after the merge.
 
+The hold of akb_pipe on the SC bits was later closed by budget. The twelve SC
+bits of ``pipe_blk_p3`` and of ``pipe_cmt_entry`` take a ``hold_through``
+entry over ``bfn_scs_p3``, ``bfn_scc_p3`` and ``bfn_scf_p3`` with a least
+path of 30 ps. Laid out alone (``make pnr-synth-akb_pipe pnr-layout-akb_pipe
+PNR_CORES=2``), akb_pipe met every slack, with 8.9 ps of setup slack at WC,
+2.1 ps of hold slack at BC and its reference arrivals 3.5 ps (WC) and 0.8 ps
+(BC) from its row. akb_ftq, which stores the bits, kept at least 31 ps of
+hold slack and 205 ps of setup slack on them in its own layout
+(``make pnr-synth-akb_ftq pnr-layout-akb_ftq PNR_CORES=2``), and still
+missed WC setup by 7.4 ps from ``pipe_cmt_valid[1]`` to ``ftq_free_n``, with
+its WC reference arrival 14.1 ps from its row. No complete ``make pnr`` was
+made with these budgets, so the other readers of the two buses (akb_l0,
+akb_loop, akb_hist and akb_ras) were not laid out again. None of them loads
+the SC bits, as the layout of akb_l0 and a synthesis run of each of the other
+three show.
+
 The next table gives the figures of ``make pnr`` on 0f577fe, before the
 merge, run as one command (``make -j3 pnr PNR_CORES=2``), with three units laid out at a time on eight
 cores at a load average of 21 to 34 from other work. It took 81 min of wall
