@@ -985,6 +985,23 @@ akb_loop, akb_hist and akb_ras) were not laid out again. None of them loads
 the SC bits, as the layout of akb_l0 and a synthesis run of each of the other
 three show.
 
+The L0 compares of the candidate B PCs, the P1 discard of B and the
+training of discovered branches by their direction changed akb_l0, akb_pipe
+and akb_train, which were laid out again one by one on the tree that holds
+all three changes. The table gives those layouts. akb_l0 needed a second run
+after its first missed its WC arrival row by 12.9 ps, and its row was taken
+from that run. akb_train needed a third run, after its second missed BC hold
+by 0.37 ps on an input, with its hold repair aimed 8 ps past zero. Every net
+is routed and the router left no fault in each.
+
+=========  ========  =======  ========  =======  =============  =============  ======
+Unit       WC setup  WC hold  BC setup  BC hold  WC ref (row)   BC ref (row)   Result
+=========  ========  =======  ========  =======  =============  =============  ======
+akb_l0     24.6      63.1     190.3     15.2     211.6 (215)    124.5 (127)    Pass
+akb_pipe   8.9       24.0     143.6     2.1      135.5 (132)    78.8 (78)      Pass
+akb_train  27.5      15.8     362.5     2.2      270.3 (277)    169.6 (171)    Pass
+=========  ========  =======  ========  =======  =============  =============  ======
+
 The next table gives the figures of ``make pnr`` on 0f577fe, before the
 merge, run as one command (``make -j3 pnr PNR_CORES=2``), with three units laid out at a time on eight
 cores at a load average of 21 to 34 from other work. It took 81 min of wall
