@@ -987,8 +987,9 @@ three show.
 
 The L0 compares of the candidate B PCs, the P1 discard of B and the
 training of discovered branches by their direction changed akb_l0, akb_pipe
-and akb_train, which were laid out again one by one on the tree that holds
-all three changes. The table gives those layouts. akb_l0 needed a second run
+and akb_train, which were laid out again one by one, each with the RTL and
+constraints of its unit that the merged tree holds. The table gives those
+layouts. akb_l0 needed a second run
 after its first missed its WC arrival row by 12.9 ps, and its row was taken
 from that run. akb_train needed a third run, after its second missed BC hold
 by 0.37 ps on an input, with its hold repair aimed 8 ps past zero. Every net
