@@ -191,6 +191,35 @@ described in these places.
   flush-all after a hart-mode change and of a restart block parked under a
   P3 override.
 
+The runs of the next table reached their corner case only by timing, which
+changed when P0 began to take A's L0 pair for a B off A's L0 path. Their
+stimulus now aims at the case, and each keeps its name, level, seed and
+other required counts.
+
+=================================  ==============================================
+Run                                Stimulus
+=================================  ==============================================
+``pair_indirect.LOOP``,            ``dir_ind_thread`` in place of
+``pair_indirect.BASE.seed54518``   ``interp_goto``. It is a threaded interpreter
+                                   of eight handlers, each within one region and
+                                   ending in a ``jalr`` through a dispatch table.
+                                   The 14 bytecodes of a turn alternate between
+                                   handlers in the lower and upper halves of a
+                                   line, 2,000 turns and 177,009 instructions
+``pair_meet.flush.2h``             In two-hart mode, the directed flush-all with
+                                   the SECOND held waits up to 200 cycles for a
+                                   retire of the other hart that creates a job
+``drain_full.*.key``               When the search for a youngest block that
+                                   ends in a crossing instruction has retired
+                                   every held pair, the hold lets half as many
+                                   blocks retire as the half holds, so that pairs
+                                   are issued again, and then resumes
+``park_wait.2h.h*``,               The hold lasts until the timed retire of the
+``park_wait.2h.h0.at6000``         parked restart block has gone out, and not
+                                   only to 40 cycles after the last forced
+                                   redirect
+=================================  ==============================================
+
 Directed runs
 -------------
 
@@ -1193,9 +1222,9 @@ The list gives every check that failed, was not run or leaves a point open.
   the direction of a parked restart block, with one seed each.
 * The blocks per prediction cycle of ``pair_rate.fall.*`` are taken over
   the whole run, warm-up included, as in the other pair-rate runs.
-* ``pair_indirect.LOOP`` and ``pair_indirect.BASE.seed54518`` reach their
-  case on the threaded interpreter only with the seed they keep.
-  ``pair_indirect.BASE`` reaches it on a directed loop of two indirect jumps.
+* No run requires an indirect pair (``ind_pairs``) on ``interp_goto``, which
+  reached none at seed 54518 once P0 took A's L0 pair for a B off A's L0
+  path. The ``pair_indirect`` runs reach the case on directed programs.
 * One meeting of requests of the interface is reached by no run that was
   read (``orphan_both``, both A-alone jobs waiting in one cycle), three are
   never driven by the stimulus, and a STATUS read at the start or end of a

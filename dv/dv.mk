@@ -31,8 +31,8 @@ DV_SYN_NAMES  := syn_positional syn_region syn_dispatch syn_cross \
 DV_SYN_TRACES := $(DV_SYN_NAMES:%=$(DV_SYN_DIR)/%.trace)
 DV_DIR_DIR    := $(BUILD)/directed
 DV_DIR_GEN    := dv/tests/cases/directed/gen_directed.py
-DV_DIR_NAMES  := dir_ind_pair dir_disc_nt dir_disc_never dir_fall_loop2 dir_fall_loop3 dir_fall_loop4 \
-                 dir_fall_loop5 dir_p3_alt
+DV_DIR_NAMES  := dir_ind_pair dir_ind_thread dir_disc_nt dir_disc_never dir_fall_loop2 dir_fall_loop3 \
+                 dir_fall_loop4 dir_fall_loop5 dir_p3_alt
 DV_DIR_TRACES := $(DV_DIR_NAMES:%=$(DV_DIR_DIR)/%.trace)
 DV_KNOWN      := dv/tests/known_issues.txt
 DV_RUNNER     := dv/scripts/run_tests.py

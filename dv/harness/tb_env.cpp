@@ -637,6 +637,8 @@ void Env::drive(PortIn& in, bool ready) {
         // A retire that missed its cycle waits for the next one that fits
         step_retire_ = false;
         parked_step_ = false;
+    } else if (park_step_now_) {
+        park_done_ = true;
     }
     park_step_now_ = false;
     if (edge && apb_phase_ == 2 && retired && (exe_driven_ || dec_driven_)) res_.drain_edges++;
@@ -658,6 +660,8 @@ void Env::drive(PortIn& in, bool ready) {
         HartState& hs = hart_[h];
         if (hs.split_second < 0 || hs.split_flush_sent || cyc_ < hs.split_due || hs.flush_inflight) continue;
         if (hs.split_mode == 1 && !hs.split_second_retired && cyc_ < hs.split_due + 200) continue;
+        bool other_job = in.ret_valid && in.ret_hart == 1 - h && !(in.ret_valid == 1 && ret_role_[0] == kRoleFirst);
+        if (hs.split_mode == 2 && !other_job && cyc_ < hs.split_due + 200) continue;
         hs.split_flush_sent = true;
         send_interrupt(in, h);
     }
@@ -705,7 +709,7 @@ bool Env::try_retire(PortIn& in, int h) {
     HartState& hs = hart_[h];
     if (hs.order.empty() || hs.flush_inflight) return false;
     FetchedBlock* b = find(h, hs.order.front());
-    bool hold = holding() && h == opt_.force_hart && !step_retire_;
+    bool hold = holding() && h == opt_.force_hart && !step_retire_ && refill_ == 0;
     if (busy_phase_ == 1 && h == 1) hold = true;
     if (b && b->first_redirect == 1) hold = true;
     if (!b || hold || !retire_ready(*b, in, h)) return false;
@@ -766,9 +770,11 @@ bool Env::try_retire(PortIn& in, int h) {
         hs.split_serial = s->serial;
         if (opt_.split_meet) {
             // In turn: the flush-all with the FIRST's retire, with the
-            // SECOND's retire, and with the SECOND held
+            // SECOND's retire, and with the SECOND held. In two-hart mode
+            // the last waits for a retire of the other hart that creates a
+            // job, so that the discarded part's job meets it.
             int mode = split_meets_++ % 3;
-            hs.split_mode = mode == 1 ? 1 : 0;
+            hs.split_mode = mode == 1 ? 1 : (mode == 2 && two_hart_now_ ? 2 : 0);
             hs.split_due = cyc_ + (mode == 0 ? 0 : (uint64_t)rnd(1, 3));
         } else {
             hs.split_mode = 0;
@@ -785,6 +791,7 @@ bool Env::try_retire(PortIn& in, int h) {
         send_interrupt(in, h);
     }
     if (h == opt_.force_hart) step_retire_ = false;
+    if (h == opt_.force_hart && refill_ > 0) refill_ = std::max(0, refill_ - (pair ? 2 : 1));
     return true;
 }
 
@@ -1279,8 +1286,13 @@ void Env::on_redirect(const RedirectEvent& ev, const Model& model) {
 bool Env::holding() const {
     if (!opt_.hold_length || cyc_ < opt_.hold_start || cyc_ >= opt_.hold_start + opt_.hold_length) return false;
 
-    // The hold ends a little after the last forced redirect
-    if ((int)res_.forced >= opt_.force_redirects && !force_inflight_ && cyc_ > force_done_cycle_ + 40) return false;
+    // The hold ends a little after the last forced redirect. With
+    // --park-wait it lasts until the parked block's timed retire went out,
+    // because the other hart may have filled its own half by then and have
+    // no block in P1 for a while.
+    if ((int)res_.forced >= opt_.force_redirects && !force_inflight_ && cyc_ > force_done_cycle_ + 40 &&
+        (!opt_.park_wait || park_done_))
+        return false;
     return true;
 }
 
@@ -1292,7 +1304,7 @@ void Env::try_force(const Probe& pr, const Model& model) {
     // as the credit check never fills its last entry, so only the restart
     // block of a later one parks.
     bool forcing = (int)res_.forced < opt_.force_redirects;
-    if ((!forcing && !opt_.park_wait) || force_inflight_ || !holding() || hs.order.empty()) return;
+    if ((!forcing && !opt_.park_wait) || force_inflight_ || !holding() || hs.order.empty() || refill_ > 0) return;
     if ((pr.fetch_valid && pr.fetch_hart == h) || hs.end_state != 0 || !hs.active || mode_phase_ != 0) return;
     FetchedBlock* y = find(h, hs.order.back());
 
@@ -1342,6 +1354,17 @@ void Env::try_force(const Probe& pr, const Model& model) {
     // Retire one block at a time until the youngest ends in a crossing
     // instruction, because the youngest of a full FTQ never changes otherwise
     bool cross_wanted = opt_.force_apb && opt_.force_apb_op.addr != 0x004;
+
+    // Each single retire lets one block in, and a block issued into the last
+    // free entry never gets a B, so the search for a crossing youngest can
+    // use up every held pair. The half is then half emptied and refilled.
+    bool pairs = false;
+    for (const auto& kv : hs.blocks)
+        if (kv.second.role != kRoleAlone) pairs = true;
+    if (cross_wanted && res_.forced == 0 && !pairs) {
+        refill_ = model.half_size() / 2;
+        return;
+    }
     if (cross_wanted && res_.forced == 0 && !(x.off == 15 && d->len == 4 && !x.taken)) {
         if (!queued) step_retire_ = true;
         return;

@@ -393,7 +393,7 @@ struct HartState {
     uint64_t split_serial = 0;
     uint64_t split_due = 0;
     bool     split_flush_sent = false;
-    int      split_mode = 0;              // 0 SECOND held, 1 retired with the flush-all
+    int      split_mode = 0;              // 0 SECOND held, 1 retired with the flush-all, 2 held for a job of the other hart
     bool     split_second_retired = false;
     bool     fetched_since_redirect = false;
     uint64_t restart_port_cycle = 0;      // port cycle of the last accepted redirect, 0 once timed
@@ -523,6 +523,8 @@ private:
     bool     step_retire_ = false;
     bool     parked_step_ = false;   // the one retire given to a parked restart block
     bool     park_step_now_ = false; // that retire must go out in the coming cycle
+    bool     park_done_ = false;     // that retire went out
+    int      refill_ = 0;            // retires of the forced hart let through to refill its half
     uint64_t force_done_cycle_ = 0;
     bool     drain_edge_armed_ = false;
     bool     drain_edge_now_ = false;

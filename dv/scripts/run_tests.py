@@ -213,8 +213,7 @@ def two_hart_tests(args, programs):
         add(f"park_wait.2h.h{h}", *pair, ["--two-hart", "--hold-retire", "5000:3000",
             "--force-redirect", "2", "--force-hart", str(h), "--park-wait", "--require", "park_wait"] + limit,
             stem_dir=syn)
-    # Hart 0's corner is missed with the hold at cycle 5,000 and reached with
-    # it at 6,000
+    # Hart 0 again with the hold at cycle 6,000
     add("park_wait.2h.h0.at6000", "syn_cross", "syn_cross", ["--two-hart", "--hold-retire", "6000:3000",
         "--force-redirect", "2", "--force-hart", "0", "--park-wait", "--require", "park_wait"] + limit, stem_dir=syn)
     return tests
@@ -753,21 +752,20 @@ def main():
                           "suite": False, "extra": cut + extra, "two_hart": "--two-hart" in extra})
 
     # Indirect pairs: pairs whose blocks both end in a taken indirect jump.
-    # The BASE run takes the directed loop of two such blocks, which reaches
-    # the case in every pass. On the threaded interpreter the case rests on
-    # the seed, so its runs keep one that reaches it.
+    # The BASE run takes the directed loop of two such blocks. The others
+    # take the directed threaded interpreter, whose handlers alternate
+    # between the halves of a line. On interp_goto the case rested on the
+    # seed, and the seed no longer reached it once P0 took A's L0 pair for a
+    # B off A's L0 path.
     if "dir_ind_pair" in args.directed_names.split():
         tests.append({"name": "pair_indirect.BASE", "stem": os.path.join(args.directed, "dir_ind_pair"),
                       "level": 0, "program": "dir_ind_pair", "suite": False, "extra": ["--require", "ind_pairs"]})
     for level, seed, tag in ((2, 54518, ""), (0, 54518, ".seed54518")):
-        if "interp_goto" in programs:
-            test = {"name": f"pair_indirect.{LEVELS[level]}{tag}",
-                    "stem": os.path.join(args.programs, "interp_goto"),
-                    "level": level, "program": "interp_goto", "suite": False,
-                    "extra": ["--require", "ind_pairs"] + (["--require", "meet_ind_half"] if level == 2 else [])}
-            if seed is not None:
-                test["seed"] = seed
-            tests.append(test)
+        if "dir_ind_thread" in args.directed_names.split():
+            tests.append({"name": f"pair_indirect.{LEVELS[level]}{tag}",
+                          "stem": os.path.join(args.directed, "dir_ind_thread"),
+                          "level": level, "program": "dir_ind_thread", "suite": False, "seed": seed,
+                          "extra": ["--require", "ind_pairs"] + (["--require", "meet_ind_half"] if level == 2 else [])})
     tests += directed_tests(args)
     for t in tests:
         t.setdefault("seed", zlib.crc32(t["name"].encode()) & 0xffff)

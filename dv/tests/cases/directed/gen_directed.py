@@ -43,6 +43,61 @@ def indirect_pair(iterations):
     return a
 
 
+def threaded(turns):
+    # A threaded interpreter in miniature. Eight handlers, one per 32-byte
+    # region from 0x1000 above the base, each end in a jalr through the
+    # dispatch table to the handler of the next bytecode. Even handlers lie
+    # in the lower half of their 64-byte line and odd ones in the upper
+    # half, and the bytecode alternates between the two, so that any two
+    # handlers in a row can form a pair. Handlers 1, 6 and 7 always go to
+    # the same successor and the others to one of two. Handler 4 holds a
+    # branch taken in six of eight turns, so that the levels predict apart,
+    # and handler 7 closes the turn. The bytecode holds table offsets, so
+    # dispatch needs no shift.
+    sequence = [0, 1, 2, 3, 4, 5, 6, 1, 2, 5, 4, 3, 0, 7]
+    a = syn.Asm()
+    a.la("s4", "thr_table")
+    a.la("s5", "thr_code")
+    a.li("s2", turns)
+    a("addi", "s6", "s5", 0)
+
+    def dispatch():
+        a("lbu", "t1", 0, "s6")
+        a("addi", "s6", "s6", 1)
+        a("add", "t1", "s4", "t1")
+        a("ld", "t2", 0, "t1")
+        a("jalr", "zero", 0, "t2")
+
+    dispatch()
+    for n in range(8):
+        a.org(syn.BASE + 0x1000 + 32 * n)
+        a.label(f"thr_h{n}")
+        if n == 7:
+            a("addi", "s2", "s2", -1)
+            a("beq", "s2", "zero", "thr_exit")
+            a("addi", "s6", "s5", 0)
+        elif n == 4:
+            a("andi", "t0", "s2", 5)
+            a("bne", "t0", "zero", "thr_skip")
+            a("addi", "a4", "a4", 1)
+            a.label("thr_skip")
+        else:
+            a("addi", f"a{n % 6}", f"a{n % 6}", n + 1)
+        dispatch()
+    a.org(syn.BASE + 0x1200)
+    a.label("thr_exit")
+    syn.finish(a)
+    a.align(64)
+    a.label("thr_table")
+    for n in range(8):
+        a.dword(f"thr_h{n}")
+    a.label("thr_code")
+    code = [8 * n for n in sequence] + [0, 0]
+    for i in range(0, len(code), 4):
+        a.word(code[i] | (code[i + 1] << 8) | (code[i + 2] << 16) | (code[i + 3] << 24))
+    return a
+
+
 def first_not_taken(iterations, later_taken):
     # A 4-byte instruction at X, a branch at X+4 to X+0x20, six instructions
     # and ten at the target, then a jump back to X. The branch is not taken
@@ -146,6 +201,7 @@ def p3_alternate(iterations):
 # Name, builder and program base
 PROGRAMS = {
     "dir_ind_pair": (lambda: indirect_pair(2000), syn.BASE),
+    "dir_ind_thread": (lambda: threaded(2000), syn.BASE),
     "dir_disc_nt": (lambda: first_not_taken(640, True), 0x40000000),
     "dir_disc_never": (lambda: first_not_taken(640, False), 0x40000000),
     "dir_fall_loop2": (lambda: fall_loop(2, 2500), 0x40000000),
