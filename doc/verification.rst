@@ -1190,12 +1190,14 @@ Checks not run
 
 The list gives every check that failed, was not run or leaves a point open.
 
-* ``sc_xor.older.NEURAL`` and ``sc_xor.pair.NEURAL`` miss their limit of
-  0.5 and are known issues. The directions of their random branches change
-  the path history that the 1D rows hash, and in the pair form also the
-  position count of X's stack entry, so the neural sum alone predicts much
-  of the exclusive OR there.
-  ``sc_xor.flat.NEURAL`` keeps the branches out of the path.
+* ``sc_xor.pair.NEURAL`` misses its limit of 0.5 and is a known issue. The
+  direction of its random branch changes the path history that the 1D rows
+  hash and the position count of X's stack entry, so the neural sum alone
+  predicts much of the exclusive OR there. ``sc_xor.older.NEURAL`` meets
+  the limit at 0.481 (233 against 484 mispredictions), close to it, and is
+  no longer a known issue. ``sc_xor.flat.NEURAL`` keeps the branches out
+  of the path and misses the limit as well, a known issue whose cause was
+  not traced.
 * The SC figures of the suite at NEURAL, and at LOOP with the SC disabled,
   cover the first 30,000 instructions of each program only (Arkabutla-BPU
   Top-Level Verification, Statistical corrector).
