@@ -135,12 +135,12 @@ and documents, and the runs that they touch passed on ad690f1.
 | Line and branch coverage of the shipped RTL, cover properties | 2,807 of 2,807 lines, 1,154 of 1,154 branches (one exclusion with its reason), 189 of 189 cover properties hit | at least 90% each, all hit | `make coverage`, 05cdbbf |
 | Mutants | 40 rows in the count: 39 killed, M16 survives and is waived (the initialization sweep clears the L0 replacement state before its first use). 14 rows are gone | at most 2 waived | `make mutants`, ad690f1, for 37 rows, and `make -f dv/mutants/mutants.mk mutants MUTANT_IDS="M16 M18 M24"`, d8742a7 (RTL of ad690f1) |
 | Proofs at FTQ 4, stack 4 | 17 proofs pass (7 unbounded, 8 bounded at depth 5 to 20, 2 covers). The loop-count check of the history repair runs as its own task (`akb_repair.hist_count`, depth 14) beside `akb_repair.hist` (depth 10). Simulation of the properties, with the directed repair case, passed | every proof passes | `make formal`, b9aacad |
-| Table state | 380,503 bits (46.45 KiB) | at most 48 KiB | `make synth`, ad690f1 |
-| Table state in akb_bfn, akb_sc and akb_loop | 219,660 bits (26.81 KiB), of which the corrector holds 12,288 | at most 32 KiB | `make synth`, ad690f1 |
-| Whole design, all flops and macros | 451,774 bits (55.15 KiB) | | `make synth`, ad690f1 |
-| Cells, registers, area | 637,314, 98,494, 104,371 um2 | | `make synth`, ad690f1 |
-| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -18.9 ps, 5 failing endpoints: one FTQ pending bit (`ftq_pend_q[6]` from `ftq_head_q`, -18.9 ps) and four return-stack entries from the row select of a BTB RAM (-3.2 ps at worst). Release 1.1: -20.6 ps, 9 endpoints | 0 or more | `make synth`, ad690f1 |
-| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 6 of 12. Every net routed and no router fault in all 12. akb_hist misses WC setup by 213 ps and BC hold by 85 ps on its SC rows, akb_ftq WC setup by 14.7 ps, akb_pipe BC hold by 37.8 ps, and the arrivals of akb_hist, akb_ftq, akb_train, akb_bfn and akb_loop lie 11 to 27 ps from their rows | all 12 | `make pnr` (one command, `-j3 PNR_CORES=2`), 0e74aba |
+| Table state | 380,503 bits (46.45 KiB) | at most 48 KiB | `make synth`, 72c1fb6 |
+| Table state in akb_bfn, akb_sc and akb_loop | 219,660 bits (26.81 KiB), of which the corrector holds 12,288 | at most 32 KiB | `make synth`, 72c1fb6 |
+| Whole design, all flops and macros | 451,799 bits (55.15 KiB) | | `make synth`, 72c1fb6 |
+| Cells, registers, area | 643,736, 98,519, 104,994 um2 | | `make synth`, 72c1fb6 |
+| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -127.3 ps, 71 failing endpoints: the BTB RAM row select through A's P1 slot bits and the SC rows of akb_hist into the long SC table of akb_sc (-127.3 ps, 19 endpoints), the loop training ids of akb_loop into its table (-88.4 ps, 45 endpoints), and the BTB RAM row select into the candidate registers of akb_pipe (-81.3 ps, 7 endpoints). Release 1.2 (ad690f1): -18.9 ps, 5 endpoints | 0 or more | `make synth`, 72c1fb6 |
+| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 8 of 12 on the latest layout of each unit: akb_l0, akb_pipe and akb_train laid out again on the RTL of 72c1fb6 and pass, akb_ras, akb_sc, akb_btb, akb_ind and akb_ctl pass from 0e74aba, akb_ftq fails WC setup by 7.4 ps with the budgets of 72c1fb6, and akb_hist, akb_bfn and akb_loop fail from 0e74aba. Every net routed and no router fault in all 12. No single `make pnr` of one commit | all 12 | `make pnr-synth-<unit> pnr-layout-<unit>` and `make pnr` (0e74aba), see Arkabutla-BPU Verification (Layout) |
 | Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 13,045, 5,792 and 13,100 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0e74aba |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
 | Routed unit netlists of the merged tree proved equal to their RTL | 7 of 12 (akb_ctl, akb_pipe, akb_bfn, akb_loop and akb_sc, each within 52 s, akb_l0 in 420 s, akb_hist in 546 s). akb_train, akb_ftq, akb_ras and akb_btb, which the merge changed, are not proved, and akb_ind was not run | all 12 | `make eqcheck` and `make eqcheck-<unit>`, 0e74aba |
@@ -162,8 +162,8 @@ listed in Arkabutla-BPU Verification (Checks not run).
 
 | Item | Reason |
 |---|---|
-| `make synth` misses 2.604 ns by 18.9 ps (5 failing endpoints, on ad690f1) | One path runs from the FTQ head to a pending bit of the fetch request (`ftq_pend_q[6]`, -18.9 ps) and four from the row select register of a BTB RAM into the return stack (-3.2 ps). Synthesis draws the whole netlist anew on every change and gives its spare estimated time to area, so the failing group moved from run to run: akb_l0 at -20.6 ps on b5fc3cc, the loop-table training write at -122.2 ps after the L0 fix (67b3f5a), and -145.7 ps and -243.3 ps on the first trees with the corrector, mostly the P3 sum through the commit bus into H_final and the FTQ redirect accept into the snapshots. Two rounds of cuts followed: lane 0 of the H_final commit update taken from P3 or a copy of the park register, then one loop-count decision per entry and the P3 restore of the return stack picked last (-172.2 ps, then -48.7 ps on a08dd0e). The L0 after-next clears move a cycle late (67b3f5a). These were the two attempts at the figure. Paths from the training job to the SC read port and to the loop pending flags failed at -48.7 and -46.9 ps on a08dd0e and pass on ad690f1 with no change of their own, so they keep little margin |
-| Six unit layouts fail (`make pnr` on 0e74aba, the merged tree) | akb_hist misses setup at WC by 213 ps and hold at BC by 85 ps on the paths from the P1 slot inputs to its SC rows (`hist_sc_short_p1`, `hist_sc_long_p1`). akb_ftq misses setup at WC by 14.7 ps from `pipe_cmt_valid[1]` to `ftq_free_n`. akb_pipe misses hold at BC by 37.8 ps from `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`, on paths with 10 to 16 ps of setup slack at WC, and nothing was changed for it. The arrivals of akb_hist, akb_ftq, akb_train, akb_bfn and akb_loop lie 11 to 27 ps from their rows. 76b3afb takes those rows from the run and gives the SC rows (0.775 with a `hold_through` entry) and `ftq_free_n` (0.82) later shares, where akb_sc and akb_pipe kept over 200 ps, but no complete `make pnr` of it was made, and no two runs of one commit after the merge. The layouts are deterministic for the same netlist, constraints and settings (0f577fe and 7756312 repeated earlier figures exactly), but any change of a row or budget moves the layouts of the units that it touches |
+| `make synth` misses 2.604 ns by 127.3 ps (71 failing endpoints, on 72c1fb6) | The L0 compares of the candidate B PCs, the P1 discard of B and the training of discovered branches by direction took the figure from -18.9 ps (ad690f1) to -140.7 ps, on the paths from the BTB RAMs through the new P1 compare into the return stack, H_spec and the credit registers, and from the update buffer through `trn_level_high` into the P0 table ports. Two attempts followed: `trn_level_high` leaves akb_train from a register formed from the next state (-98.6 ps alone), and the P1 fall-through compares take the two region candidates and pick by the offset carry (-87.4 ps alone). Together they give -127.3 ps, and the failing groups moved to paths these changes do not touch: A's P1 slot bits through the SC rows of akb_hist into akb_sc (the akb_hist row below), the loop training ids of akb_loop into its table, and the BTB RAMs into the candidate registers of akb_pipe. Synthesis draws the whole netlist anew on every change, and the failing group has moved with every draw since release 1.1 |
+| Four unit layouts fail on their latest run (`make pnr-synth-<unit> pnr-layout-<unit>`, and `make pnr` on 0e74aba) | akb_hist misses setup at WC by 213 ps and hold at BC by 85 ps on the paths from the P1 slot inputs to its SC rows (`hist_sc_short_p1`, `hist_sc_long_p1`). akb_ftq misses setup at WC by 7.4 ps from `pipe_cmt_valid[1]` to `ftq_free_n`, and its WC arrival lies 14.1 ps from its row. The arrivals of akb_bfn and akb_loop lie 11 to 17 ps from their rows (0e74aba). akb_l0, akb_pipe and akb_train were laid out again for the changes of 72c1fb6 and pass. The hold of akb_pipe on the SC bits (`bfn_scs_p3`, `bfn_scc_p3`, `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`) is met by a `hold_through` budget with a least path of 30 ps, whose reason is in the unit constraints. The readers of those buses other than akb_ftq were not laid out again with it. Any change of a row or budget moves the layouts of the units that it touches, so a single `make pnr` of one commit is still owed |
 | Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
@@ -196,7 +196,6 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The top-level runs are ordered by the instructions of their traces, which predict the run time only roughly (`make test`) | Runs of about the same length took 43 s (`interp_goto.BASE`) to 115 s (`huffman.BASE`) of CPU time on 2 cores. The last runs to start are short, so the tail of the suite is at most about one run |
 | The statistical corrector gives no gain as built (`make test`, 05cdbbf) | Over the first 30,000 instructions of each program the suite MPKI is 17.321 with the SC and 17.315 without at NEURAL, and 17.123 and 17.109 at LOOP. Its changes are right in 49.7% and 47.6% of cases there, and in 56.3% over the whole LOOP runs. It does not learn the exclusive OR whose inputs leave the path alone (`sc_xor.flat.NEURAL`, 2,489 against 2,473 mispredictions), where its short row, which hashes the four newest outcomes, should separate the four cases. The cause was not traced. The design and the model agree in every cycle, so it lies in the specification of the SC or in the traces, not in the RTL alone |
 | The exclusive-OR runs miss their limit of half the mispredictions without the SC (`make test`, 05cdbbf) | `sc_xor.older.NEURAL` 0.529, `sc_xor.pair.NEURAL` 0.963 and `sc_xor.flat.NEURAL` 1.006. In the first two the neural sum alone already predicts much of the branch, through the path history and the position counts that the 1D rows hash. `sc_noise.NEURAL` meets its limit (1.000 against 1.05) |
-| `park_wait.2h.h0` no longer reaches its corner case (`make test`, 05cdbbf) | The corrector changed the timing of the run, whose stimulus reaches the case only by timing. `park_wait.2h.h0.at6000` and `park_wait.2h.h1` still reach it, and the model agreed with the design in every cycle |
 | The SC figures at NEURAL level and with the SC disabled come from runs cut at 32,000 instructions (`make test`) | Full runs at three more settings would have added about 48 runs of 60 to 100 s of CPU time each to a CI that already takes 107 minutes on two cores |
 | SC_CHANGE counts a changed slot that is not reached | The design and the model both count every valid conditional slot with the change bit, as Arkabutla-BPU Microarchitecture (PMU events) now states. LOOP_OVERRIDE counts reached slots only |
 | The threshold steps of akb_train_sc repeat those of akb_train_rmw line for line | The two count rules are the same with other names and inputs. One module could serve both, which was not done before the tree was frozen for its runs |
