@@ -224,10 +224,12 @@ names and pass there (Outside), cover the case only in part (Partly), fail
        read and P3 overrides a correct L0 target
      - Medium
      - The indirect RAM is the block's half
-     - ``pair_indirect.LOOP`` and ``pair_indirect.BASE.seed54518`` on
-       ``interp_goto``, and ``pair_indirect.BASE`` on the directed loop
-       ``dir_ind_pair``, whose two blocks lie in different halves and each end
-       in a taken indirect jump. Each run requires a committed pair whose
+     - ``pair_indirect.LOOP`` and ``pair_indirect.BASE.seed54518`` on the
+       directed interpreter ``dir_ind_thread``, whose handlers each lie in
+       one region and end in an indirect jump through a dispatch table, and
+       ``pair_indirect.BASE`` on the directed loop ``dir_ind_pair``, whose
+       two blocks lie in different halves and each end in a taken indirect
+       jump. Each run requires a committed pair whose
        blocks both end in a taken indirect jump, and all three reach it and
        pass. The P3 overrides on indirect slots whose L0 target was final are
        not counted

@@ -182,7 +182,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | `--orphan-bound` takes the first job candidate of the hart after a held part's discard as the part (`held_part_busy_retire.2h`) | The probe of the job build (`trn_valid_rt`, `trn_hart_rt`) gives the hart but not the source, so a part created late behind a candidate of the same hart would pass. The harness sends no retire of a hart between its flush-all and the discard, and the checker of akb_train asserts an empty skid register when a part creates its job. Two discards each in `flushall_held_first.1h` and `pair_meet.flush` were followed by no candidate of their hart within 16 cycles (`orphan_unbuilt`, `make -f dv/dv.mk test ONLY=flushall_held_first.1h,pair_meet.flush`) and were not traced, so these runs do not take the option |
 | The model ends a drain that meets a hart-mode hold in the first cycle of the drain condition (`mode_reinit.2to1to2`) | No port shows the end of that drain, because neither hart issues during the hold. The design may end it later, and the model bounds only the end of the sweep that follows from below and does not compare STATUS during the sweep |
 | `apb_counts` places THRESHOLD reads only on threshold changes whose job holds its status read, or needs none, before its weight grant | A change whose commit waits for a status read cannot be told two cycles ahead and is met only by chance. The run met 14 of 23 changes on its seed and requires 10 (`make -f dv/dv.mk test ONLY=apb_counts`, 717bd61) |
-| `pair_indirect.BASE` runs on the directed loop `dir_ind_pair`, no longer on `interp_goto` | The run on `interp_goto` at BASE never reached its case with its seed. The case is reached by construction on the directed loop, and `pair_indirect.BASE.seed54518` keeps `interp_goto` at BASE with the seed that reaches it |
+| The indirect-pair runs take directed programs, no longer `interp_goto` (`pair_indirect.BASE` on `dir_ind_pair`, `pair_indirect.LOOP` and `pair_indirect.BASE.seed54518` on `dir_ind_thread`) | On `interp_goto` the case rested on the seed, and the change of the candidate pairs moved the timing so that no seed of these runs reached it. The directed programs reach it by construction, so no run requires indirect pairs on a real program |
 | The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
