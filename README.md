@@ -143,7 +143,7 @@ and documents, and the runs that they touch passed on ad690f1.
 | Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 8 of 12 on the latest layout of each unit: akb_l0, akb_pipe and akb_train laid out again on the RTL of 72c1fb6 and pass, akb_ras, akb_sc, akb_btb, akb_ind and akb_ctl pass from 0e74aba, akb_ftq fails WC setup by 7.4 ps with the budgets of 72c1fb6, and akb_hist, akb_bfn and akb_loop fail from 0e74aba. Every net routed and no router fault in all 12. No single `make pnr` of one commit | all 12 | `make pnr-synth-<unit> pnr-layout-<unit>` and `make pnr` (0e74aba), see Arkabutla-BPU Verification (Layout) |
 | Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 13,045, 5,792 and 13,100 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0e74aba |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
-| Routed unit netlists of the merged tree proved equal to their RTL | 7 of 12 (akb_ctl, akb_pipe, akb_bfn, akb_loop and akb_sc, each within 52 s, akb_l0 in 420 s, akb_hist in 546 s). akb_train, akb_ftq, akb_ras and akb_btb, which the merge changed, are not proved, and akb_ind was not run | all 12 | `make eqcheck` and `make eqcheck-<unit>`, 0e74aba |
+| Routed unit netlists proved equal to their RTL, latest layout of each unit | 8 of 12: akb_l0 (98 s), akb_pipe (5 s) and akb_train (773 s) on the RTL of 72c1fb6, and akb_ctl, akb_bfn, akb_loop, akb_sc and akb_hist on 0e74aba, whose RTL those five keep. akb_ftq, akb_ras, akb_btb and akb_ind are not proved | all 12 | `make eqcheck-<unit>`, 72c1fb6 and 0e74aba |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 279,740 cycles, 697 s for the netlist run | passes with pairs | `make gate-top`, netlist of ad690f1 |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of ad690f1 |
 | Wall time of `.ci/run` | 107 min 34 s on 2 cores for 4137faf, before the corrector (`taskset -c 0,1`, clean clone, empty HOME, other cores at a load average of about 25): lint 25 s, elab 1 s, test 62 min 45 s, coverage 6 s, formal 27 min 24 s, mutants 16 min 49 s; 12,576 s of user and system time. 76 min on six to eight cores for 05cdbbf with the corrector, under a load average of 8 to 30 from layouts and other runs (test 3,390 s, formal 520 s, mutants 552 s; 12,874 s of CPU time). Not measured on 2 cores with the corrector | 120 minutes on 2 cores | `.ci/run`, 4137faf and 05cdbbf |
@@ -205,7 +205,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The model places a hart-mode change at the first STATUS read that shows the new mode | The ports show no earlier mark of the apply cycle. A fetch request between the apply and that read is compared with the model only, and a redirect taken there would be misjudged by the model. No run sends one |
 | The limit of half the mispredictions of an exclusive-OR run is judged only when the run with the SC disabled ran too | A subset chosen with `ONLY` that names one run of a pair leaves the limit unchecked, and the runner then reports a run listed as a known issue as passed |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
-| Five routed unit netlists of the merged tree are not proved equal to their RTL (`make eqcheck` on 0e74aba) | The session ended before the proof of akb_train finished, and those of akb_ftq, akb_ras, akb_btb and akb_ind were not started. akb_ftq took 1,586 s of the 1,800 s limit on cf76fe2 |
+| Four routed unit netlists are not proved equal to their RTL (`make eqcheck`) | The proofs of akb_ftq, akb_ras, akb_btb and akb_ind on the release 1.2 tree were not run before their sessions ended, and their RTL has not changed since. akb_ftq took 1,586 s of the 1,800 s limit on cf76fe2 |
 | The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). akb_hist was laid out with them on 0e74aba (Unit layouts) |
 | SC_RIGHT and SC_WRONG leave akb_train through logic from the retire inputs (`ftq_rt_valid`, `ftq_rt_outcome`, `ftq_rt_entry`) to `trn_events` | The PMU table counts them in the retire cycle. The hold budget of `trn_events` (`hold_after` in the unit constraints) was measured before these paths existed, so the router must pad them |
 | The unit synthesis of akb_hist misses 2.604 ns by 114 ps by its layout estimate, on `pipe_slot_type_p1` to `hist_sc_long_p1` (`make pnr-synth-akb_hist`) | B's SC rows depend on A's P1 slot types, offsets, reach bits and directions, which arrive at 0.55 to 0.60 of the cycle, and must leave akb_hist at 0.68. Parts of the registered history are picked by those bits and XORed with the new bits. A first form that picked whole rows by the reach bits missed by 91 ps. A larger share of the cycle for `hist_sc_*_p1` was asked of akb_sc and not made |
