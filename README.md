@@ -144,8 +144,8 @@ and documents, and the runs that they touch passed on ad690f1.
 | Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 13,045, 5,792 and 13,100 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0e74aba |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
 | Routed unit netlists proved equal to their RTL, latest layout of each unit | 8 of 12: akb_l0 (98 s), akb_pipe (5 s) and akb_train (773 s) on the RTL of 72c1fb6, and akb_ctl, akb_bfn, akb_loop, akb_sc and akb_hist on 0e74aba, whose RTL those five keep. akb_ftq, akb_ras, akb_btb and akb_ind are not proved | all 12 | `make eqcheck-<unit>`, 72c1fb6 and 0e74aba |
-| Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 279,740 cycles, 697 s for the netlist run | passes with pairs | `make gate-top`, netlist of ad690f1 |
-| Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of ad690f1 |
+| Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 276,901 cycles, 1.913 blocks per prediction cycle, 608 s for the netlist run | passes with pairs | `make gate-top`, netlist of 72c1fb6 |
+| Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of 72c1fb6 |
 | Wall time of `.ci/run` | 107 min 34 s on 2 cores for 4137faf, before the corrector (`taskset -c 0,1`, clean clone, empty HOME, other cores at a load average of about 25): lint 25 s, elab 1 s, test 62 min 45 s, coverage 6 s, formal 27 min 24 s, mutants 16 min 49 s; 12,576 s of user and system time. 76 min on six to eight cores for 05cdbbf with the corrector, under a load average of 8 to 30 from layouts and other runs (test 3,390 s, formal 520 s, mutants 552 s; 12,874 s of CPU time). Not measured on 2 cores with the corrector | 120 minutes on 2 cores | `.ci/run`, 4137faf and 05cdbbf |
 
 The per-program and per-hart figures, and the counts of the second block
