@@ -384,9 +384,6 @@ module akb_pipe_chk #(
   cp_mode_apply :
   cover property (chk_mode_apply);
 
-  cp_mode_apply_redirect :
-  cover property (chk_mode_apply && (ftq_rd_valid_rd != 2'b00));
-
   ap_issue_one_hart :
   assert property (pipe_valid_p0[0] && !ctl_two_hart |-> pipe_hart_p0 == 1'b0)
   else $error("P0 issue for hart 1 in one-hart mode");

@@ -204,6 +204,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | A slot 0 COND whose taken next PC does not fit the 12-bit offset keeps its old target (Microarchitecture, BTB rule) | A conditional branch always fits, so this needs another branch at the same offset under an aliased tag, or rewritten code. The slot then mispredicts until its way is replaced. No run reaches it |
 | The model places a hart-mode change at the first STATUS read that shows the new mode | The ports show no earlier mark of the apply cycle. A fetch request between the apply and that read is compared with the model only, and a redirect taken there would be misjudged by the model. No run sends one |
 | The limit of half the mispredictions of an exclusive-OR run is judged only when the run with the SC disabled ran too | A subset chosen with `ONLY` that names one run of a pair leaves the limit unchecked, and the runner then reports a run listed as a known issue as passed |
+| No run takes a redirect in the cycle in which a new hart mode applies | The harness can place a flush-all only from the STATUS read that shows the new mode, which comes later, and the model places the change at that read, so it could not judge such a redirect. The pipe checker asserts the PC-valid bits after that cycle in every run (`ap_mode_apply_pc_valid`), but its case with a redirect is never exercised, and its cover point was dropped after `make coverage` on 72c1fb6 found it never hit |
 | The file lists (`*.f`) carry no banner | Several make files read them with `cat` as lists of sources, so a comment line would be read as a file name |
 | Four routed unit netlists are not proved equal to their RTL (`make eqcheck`) | The proofs of akb_ftq, akb_ras, akb_btb and akb_ind on the release 1.2 tree were not run before their sessions ended, and their RTL has not changed since. akb_ftq took 1,586 s of the 1,800 s limit on cf76fe2 |
 | The 1D and SC rows of akb_hist hash registered copies of KEY0 and KEY1 | The copies take the straight paths from the keys to `hist_w1d_row_p1` and `hist_w1d_row_rt`, whose BC hold failed, out of the unit, and keep the SC rows off them. They equal the keys only because a key changes at the end of a drain, when no non-blank block is in P1 and no non-blank entry retires. The history checker asserts it (`ap_sc_key_p1`, `ap_sc_key_rt`). akb_hist was laid out with them on 0e74aba (Unit layouts) |
