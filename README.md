@@ -111,27 +111,26 @@ deterministic with the seeds of `syn/config.mk` and two threads per layout.
 
 The table gives each measured figure, its target and the make target and
 commit that measured it. The suite is 16 programs in one-hart mode. The
-figures of `make test` and `make coverage` come from one `.ci/run` on a clean
-clone of 05cdbbf, and those of `make mutants` and `make synth` from ad690f1,
-whose RTL is that of 05cdbbf. The later commits change the harness's timing
-of a held part (now read at the probes), the mutant table, one proof engine
-and documents, and the runs that they touch passed on ad690f1.
+figures of `make test`, `make formal` and `make mutants` come from one
+`.ci/run` on a clean clone of 72c1fb6, and those of `make coverage` from
+`make test` and `make coverage` on a clean clone of 2e301ef, which drops one
+cover point of the pipe checker. The later commits change documents only.
 
 | Figure | Measured | Target | Make target, commit |
 |---|---|---|---|
-| Suite MPKI, BASE level | 26.10 (release 1.0: 26.97) | | `make test`, 05cdbbf |
-| Suite MPKI, LOOP level, SC enabled | 17.43, 33.2% below BASE (release 1.1: 17.49) | at least 20% below BASE | `make test`, 05cdbbf |
-| Suite MPKI over the first 30,000 instructions of each program, NEURAL and LOOP levels, SC enabled and disabled | NEURAL 17.321 and 17.315, LOOP 17.123 and 17.109. The SC changed 393 slots at NEURAL (49.7% right) and 339 at LOOP (47.6% right) there, and 9,234 over the whole LOOP runs (56.3% of the 2,513 retired changes right) | | `make test`, 05cdbbf |
-| Mispredictions of the exclusive-OR branch at NEURAL level, SC enabled against disabled | inputs in older blocks 250 against 473 (0.529), inputs in A and the branch in B 79 against 82 (0.963), inputs that leave the path alone 2,489 against 2,473 (1.006) | at most half | `make test`, 05cdbbf |
-| Mispredictions of a branch taken with probability 0.8, SC enabled against disabled | 1,646 against 1,646 (1.000) | at most 1.05 times | `make test`, 05cdbbf |
-| Blocks per prediction cycle, suite, BASE and LOOP levels | 1.625 and 1.580 | | `make test`, 05cdbbf |
-| Share of pairs with two blocks, suite, BASE and LOOP levels | 62.5% and 58.0% | | `make test`, 05cdbbf |
-| Blocks per prediction cycle, straight-line code and two-block loop in two halves, every level | 1.988 to 1.995 | at least 1.9 in these runs | `make test`, 05cdbbf |
-| Worst repair, execute redirect to next prediction, one hart | 5 cycles | at most 6 | `make test`, 05cdbbf |
-| Worst repair, two harts, full FTQ half reached | 5 cycles over 175,018 repairs, 24 of 24 entries reached | at most 6 | `make test`, 05cdbbf |
-| Port conflicts, LOOP level (lost slots plus dropped jobs) | 1.604% of cycles (1.485% lost slots, 0.120% dropped jobs) | at most 3% | `make test`, 05cdbbf |
-| Port conflicts over the two-hart runs | 1.695% of cycles (1.633% lost slots, 0.063% dropped jobs) | none | `make test`, 05cdbbf |
-| Top-level runs | 207 runs, every one in lockstep with the model. `park_wait.2h.h0` missed its corner case, and three exclusive-OR conditions on pairs of runs missed their limit (`sc_xor.older.NEURAL` and `sc_xor.pair.NEURAL`, listed as known issues before the run, and `sc_xor.flat.NEURAL`). The last and the park run are known issues since. Every unit testbench, the model unit tests (46,753 checks), the reset testbench and the register check passed | all pass | `make test`, 05cdbbf |
+| Suite MPKI, BASE level | 26.18 (release 1.0: 26.97) | | `make test`, 72c1fb6 |
+| Suite MPKI, LOOP level, SC enabled | 17.44, 33.4% below BASE (release 1.1: 17.49) | at least 20% below BASE | `make test`, 72c1fb6 |
+| Suite MPKI over the first 30,000 instructions of each program, NEURAL and LOOP levels, SC enabled and disabled | NEURAL 17.377 and 17.360, LOOP 17.103 and 17.078. The SC changed 326 slots at NEURAL (46.7% right) and 356 at LOOP (50.8% right) there, and 8,959 over the whole LOOP runs (56.3% of the 2,641 retired changes right) | | `make test`, 72c1fb6 |
+| Mispredictions of the exclusive-OR branch at NEURAL level, SC enabled against disabled | inputs in older blocks 233 against 484 (0.481), inputs in A and the branch in B 75 against 83 (0.904), inputs that leave the path alone 2,489 against 2,473 (1.006) | at most half | `make test`, 72c1fb6 |
+| Mispredictions of a branch taken with probability 0.8, SC enabled against disabled | 1,646 against 1,646 (1.000) | at most 1.05 times | `make test`, 72c1fb6 |
+| Blocks per prediction cycle, suite, BASE and LOOP levels | 1.657 and 1.599 (release 1.2 before this change: 1.625 and 1.580) | | `make test`, 72c1fb6 |
+| Share of pairs with two blocks, suite, BASE and LOOP levels | 65.7% and 59.9% | | `make test`, 72c1fb6 |
+| Blocks per prediction cycle, straight-line code, two-block loop in two halves and loops of two to five regions whose first blocks fall through, every level | 1.988 to 1.999, and no P1 override after warm-up in the loops that fall through | at least 1.9 in these runs | `make test`, 72c1fb6 |
+| Worst repair, execute redirect to next prediction, one hart | 5 cycles | at most 6 | `make test`, 72c1fb6 |
+| Worst repair, two harts, full FTQ half reached | 5 cycles over 178,168 repairs, 24 of 24 entries reached | at most 6 | `make test`, 72c1fb6 |
+| Port conflicts, LOOP level (lost slots plus dropped jobs) | 2.016% of cycles (1.858% lost slots, 0.158% dropped jobs) | at most 3% | `make test`, 72c1fb6 |
+| Port conflicts over the two-hart runs | 2.073% of cycles (1.887% lost slots, 0.187% dropped jobs) | none | `make test`, 72c1fb6 |
+| Top-level runs | 229 runs, every one in lockstep with the model. Two exclusive-OR conditions on pairs of runs missed their limit as listed in the known issues (`sc_xor.pair.NEURAL`, `sc_xor.flat.NEURAL`), and the runner counted no other failure. Every unit testbench, the model unit tests (46,810 checks), the reset testbench and the register check passed | all pass | `make test`, 72c1fb6 |
 | Line and branch coverage of the shipped RTL, cover properties | 2,807 of 2,807 lines, 1,154 of 1,154 branches (one exclusion with its reason), 189 of 189 cover properties hit | at least 90% each, all hit | `make coverage`, 05cdbbf |
 | Mutants | 40 rows in the count: 39 killed, M16 survives and is waived (the initialization sweep clears the L0 replacement state before its first use). 14 rows are gone | at most 2 waived | `make mutants`, ad690f1, for 37 rows, and `make -f dv/mutants/mutants.mk mutants MUTANT_IDS="M16 M18 M24"`, d8742a7 (RTL of ad690f1) |
 | Proofs at FTQ 4, stack 4 | 17 proofs pass (7 unbounded, 8 bounded at depth 5 to 20, 2 covers). The loop-count check of the history repair runs as its own task (`akb_repair.hist_count`, depth 14) beside `akb_repair.hist` (depth 10). Simulation of the properties, with the directed repair case, passed | every proof passes | `make formal`, b9aacad |
@@ -164,8 +163,8 @@ listed in Arkabutla-BPU Verification (Checks not run).
 |---|---|
 | `make synth` misses 2.604 ns by 127.3 ps (71 failing endpoints, on 72c1fb6) | The L0 compares of the candidate B PCs, the P1 discard of B and the training of discovered branches by direction took the figure from -18.9 ps (ad690f1) to -140.7 ps, on the paths from the BTB RAMs through the new P1 compare into the return stack, H_spec and the credit registers, and from the update buffer through `trn_level_high` into the P0 table ports. Two attempts followed: `trn_level_high` leaves akb_train from a register formed from the next state (-98.6 ps alone), and the P1 fall-through compares take the two region candidates and pick by the offset carry (-87.4 ps alone). Together they give -127.3 ps, and the failing groups moved to paths these changes do not touch: A's P1 slot bits through the SC rows of akb_hist into akb_sc (the akb_hist row below), the loop training ids of akb_loop into its table, and the BTB RAMs into the candidate registers of akb_pipe. Synthesis draws the whole netlist anew on every change, and the failing group has moved with every draw since release 1.1 |
 | Four unit layouts fail on their latest run (`make pnr-synth-<unit> pnr-layout-<unit>`, and `make pnr` on 0e74aba) | akb_hist misses setup at WC by 213 ps and hold at BC by 85 ps on the paths from the P1 slot inputs to its SC rows (`hist_sc_short_p1`, `hist_sc_long_p1`). akb_ftq misses setup at WC by 7.4 ps from `pipe_cmt_valid[1]` to `ftq_free_n`, and its WC arrival lies 14.1 ps from its row. The arrivals of akb_bfn and akb_loop lie 11 to 17 ps from their rows (0e74aba). akb_l0, akb_pipe and akb_train were laid out again for the changes of 72c1fb6 and pass. The hold of akb_pipe on the SC bits (`bfn_scs_p3`, `bfn_scc_p3`, `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`) is met by a `hold_through` budget with a least path of 30 ps, whose reason is in the unit constraints. The readers of those buses other than akb_ftq were not laid out again with it. Any change of a row or budget moves the layouts of the units that it touches, so a single `make pnr` of one commit is still owed |
-| Most port conflicts are lost block slots (1.460% of LOOP-level cycles, `make test`) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46%, and the two were not balanced further |
-| The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.241, `pair_deep_repair.2h` 1.071 blocks per prediction cycle, `make test`) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
+| Most port conflicts are lost block slots (1.858% of LOOP-level cycles, `make test`, 72c1fb6) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46% when it was made, and the two were not balanced further |
+| The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.243, `pair_deep_repair.2h` 1.068 blocks per prediction cycle, `make test`, 72c1fb6) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
 | An L0 record may write an after-next PC into an entry that the other hart has rewritten | It costs a wrong prediction only |
 | The L0 commit search takes the hart and key match registered in P3 | This holds only while no key changes with a non-blank block on the commit bus. The drain rule ensures that, because a key changes only after the pipeline, the park registers and the FTQ hold no non-blank block. The L0 checker asserts it (`ap_key_held_cmt`), and no run writes a key at the end of a drain on purpose beyond `drain_edge.2h` |
@@ -194,8 +193,8 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | `.ci/run` takes 107 min 34 s on 2 cores, above the 75 minutes that would leave about 15% of the limit for the tests of the statistical corrector (`.ci/run` on 4137faf) | The top-level suite took 6,336 s of CPU time over its 143 runs and the proofs 3,137 s, and both kept the two cores busy. The runs were packed better (parallel history runs, top-level build first, cut runs last, parallel lint, mutant rows after their own unmutated run), which shortens idle time but not that work. No test, run length or proof depth was cut. The run was made while the other six cores were loaded, and the engine change of three recency stack proofs came after it |
 | Each top-level mutant of akb_pipe (M20 to M23) rebuilds its whole copy, 185 to 188 s of CPU time against 35 to 43 s for the other top-level rows (`make mutants` in `.ci/run` on 4137faf) | Their faults let the simulator remove a register, which changes the model header that every split file includes, so the compiler cache misses on every file. No fix was tried, such as keeping the signals of the copies public |
 | The top-level runs are ordered by the instructions of their traces, which predict the run time only roughly (`make test`) | Runs of about the same length took 43 s (`interp_goto.BASE`) to 115 s (`huffman.BASE`) of CPU time on 2 cores. The last runs to start are short, so the tail of the suite is at most about one run |
-| The statistical corrector gives no gain as built (`make test`, 05cdbbf) | Over the first 30,000 instructions of each program the suite MPKI is 17.321 with the SC and 17.315 without at NEURAL, and 17.123 and 17.109 at LOOP. Its changes are right in 49.7% and 47.6% of cases there, and in 56.3% over the whole LOOP runs. It does not learn the exclusive OR whose inputs leave the path alone (`sc_xor.flat.NEURAL`, 2,489 against 2,473 mispredictions), where its short row, which hashes the four newest outcomes, should separate the four cases. The cause was not traced. The design and the model agree in every cycle, so it lies in the specification of the SC or in the traces, not in the RTL alone |
-| The exclusive-OR runs miss their limit of half the mispredictions without the SC (`make test`, 05cdbbf) | `sc_xor.older.NEURAL` 0.529, `sc_xor.pair.NEURAL` 0.963 and `sc_xor.flat.NEURAL` 1.006. In the first two the neural sum alone already predicts much of the branch, through the path history and the position counts that the 1D rows hash. `sc_noise.NEURAL` meets its limit (1.000 against 1.05) |
+| The statistical corrector gives no gain as built (`make test`, 72c1fb6) | Over the first 30,000 instructions of each program the suite MPKI is 17.377 with the SC and 17.360 without at NEURAL, and 17.103 and 17.078 at LOOP. Its changes are right in 46.7% and 50.8% of cases there, and in 56.3% over the whole LOOP runs. It does not learn the exclusive OR whose inputs leave the path alone (`sc_xor.flat.NEURAL`, 2,489 against 2,473 mispredictions), where its short row, which hashes the four newest outcomes, should separate the four cases. The cause was not traced. The design and the model agree in every cycle, so it lies in the specification of the SC or in the traces, not in the RTL alone |
+| Two exclusive-OR runs miss their limit of half the mispredictions without the SC (`make test`, 72c1fb6) | `sc_xor.pair.NEURAL` 0.904 and `sc_xor.flat.NEURAL` 1.006. In the pair run the neural sum alone already predicts much of the branch, through the path history and the position counts that the 1D rows hash. `sc_xor.older.NEURAL` meets its limit at 0.481, with little margin, and `sc_noise.NEURAL` meets its own (1.000 against 1.05) |
 | The SC figures at NEURAL level and with the SC disabled come from runs cut at 32,000 instructions (`make test`) | Full runs at three more settings would have added about 48 runs of 60 to 100 s of CPU time each to a CI that already takes 107 minutes on two cores |
 | SC_CHANGE counts a changed slot that is not reached | The design and the model both count every valid conditional slot with the change bit, as Arkabutla-BPU Microarchitecture (PMU events) now states. LOOP_OVERRIDE counts reached slots only |
 | The threshold steps of akb_train_sc repeat those of akb_train_rmw line for line | The two count rules are the same with other names and inputs. One module could serve both, which was not done before the tree was frozen for its runs |
