@@ -145,7 +145,7 @@ cover point of the pipe checker. The later commits change documents only.
 | Routed unit netlists proved equal to their RTL, latest layout of each unit | 8 of 12: akb_l0 (98 s), akb_pipe (5 s) and akb_train (773 s) on the RTL of 72c1fb6, and akb_ctl, akb_bfn, akb_loop, akb_sc and akb_hist on 0e74aba, whose RTL those five keep. akb_ftq, akb_ras, akb_btb and akb_ind are not proved | all 12 | `make eqcheck-<unit>`, 72c1fb6 and 0e74aba |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 276,901 cycles, 1.913 blocks per prediction cycle, 608 s for the netlist run | passes with pairs | `make gate-top`, netlist of 72c1fb6 |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of 72c1fb6 |
-| Wall time of `.ci/run` | 107 min 34 s on 2 cores for 4137faf, before the corrector (`taskset -c 0,1`, clean clone, empty HOME, other cores at a load average of about 25): lint 25 s, elab 1 s, test 62 min 45 s, coverage 6 s, formal 27 min 24 s, mutants 16 min 49 s; 12,576 s of user and system time. 76 min on six to eight cores for 05cdbbf with the corrector, under a load average of 8 to 30 from layouts and other runs (test 3,390 s, formal 520 s, mutants 552 s; 12,874 s of CPU time). Not measured on 2 cores with the corrector | 120 minutes on 2 cores | `.ci/run`, 4137faf and 05cdbbf |
+| Wall time of `.ci/run` | 36 min 21 s on 8 cores for 72c1fb6 (clean clone, empty HOME, with a gate-level run and an equivalence proof beside it): lint 25 s, elab 1 s, test 1,183 s, coverage 11 s, formal 410 s, mutants 545 s, 12,080 s of user and system time. On 2 cores: 107 min 34 s for 4137faf, before the corrector, and not measured since | 120 minutes on 2 cores | `.ci/run`, 72c1fb6 and 4137faf |
 
 The per-program and per-hart figures, and the counts of the second block
 left out by cause and discarded in P1 and P3, are printed by `make test`.
@@ -190,7 +190,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The whole netlist is not proved equal to the RTL (`make eqcheck`) | The equivalence check runs unit by unit. The glue of akb_top (reset synchronizer, clock gates, wiring between the units) is covered only by the gate-level runs |
 | In akb_bfn and akb_loop the equivalence check does not judge pulses or crossings between `clk` and `clk_tables` (`make eqcheck`) | The checker needs its control rule off with two clock inputs |
 | No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
-| `.ci/run` takes 107 min 34 s on 2 cores, above the 75 minutes that would leave about 15% of the limit for the tests of the statistical corrector (`.ci/run` on 4137faf) | The top-level suite took 6,336 s of CPU time over its 143 runs and the proofs 3,137 s, and both kept the two cores busy. The runs were packed better (parallel history runs, top-level build first, cut runs last, parallel lint, mutant rows after their own unmutated run), which shortens idle time but not that work. No test, run length or proof depth was cut. The run was made while the other six cores were loaded, and the engine change of three recency stack proofs came after it |
+| `.ci/run` takes 107 min 34 s on 2 cores (4137faf), above the 75 minutes asked of it, and was not measured on 2 cores since | The run on 8 cores for 72c1fb6 took 12,080 s of user and system time, which is about 100 minutes on two busy cores. The top-level suite takes 7,637 s of it, the proofs 2,297 s and the mutants 2,093 s. No test, run length or proof depth was cut to shorten it |
 | Each top-level mutant of akb_pipe (M20 to M23) rebuilds its whole copy, 185 to 188 s of CPU time against 35 to 43 s for the other top-level rows (`make mutants` in `.ci/run` on 4137faf) | Their faults let the simulator remove a register, which changes the model header that every split file includes, so the compiler cache misses on every file. No fix was tried, such as keeping the signals of the copies public |
 | The top-level runs are ordered by the instructions of their traces, which predict the run time only roughly (`make test`) | Runs of about the same length took 43 s (`interp_goto.BASE`) to 115 s (`huffman.BASE`) of CPU time on 2 cores. The last runs to start are short, so the tail of the suite is at most about one run |
 | The statistical corrector gives no gain as built (`make test`, 72c1fb6) | Over the first 30,000 instructions of each program the suite MPKI is 17.377 with the SC and 17.360 without at NEURAL, and 17.103 and 17.078 at LOOP. Its changes are right in 46.7% and 50.8% of cases there, and in 56.3% over the whole LOOP runs. It does not learn the exclusive OR whose inputs leave the path alone (`sc_xor.flat.NEURAL`, 2,489 against 2,473 mispredictions), where its short row, which hashes the four newest outcomes, should separate the four cases. The cause was not traced. The design and the model agree in every cycle, so it lies in the specification of the SC or in the traces, not in the RTL alone |
