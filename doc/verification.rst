@@ -787,9 +787,10 @@ longer holds the text, the row follows it only to the one line of the file
 that holds it. Text found on several other lines leaves the row not run,
 which fails the target until the table gives its line. A unit row names its
 unit testbench with the make variables of its first seed and smallest size.
-A row of a unit without a testbench names one or two top-level runs, cut to
-the first instructions of the trace as the number after ``@`` gives (40,000
-when none). The row is judged only when every run it names passed unmutated
+A row of a unit without a testbench names one or two top-level runs, on
+programs, synthetic traces or directed programs, cut to the first
+instructions of the trace as the number after ``@`` gives (40,000 when
+none). The row is judged only when every run it names passed unmutated
 at the same length. Each row ends in one of the outcomes of the table.
 
 ===========  ==================================================================

@@ -268,7 +268,8 @@ def short_programs(lengths):
         short = os.path.abspath(os.path.join(OUT, 'short', str(length)))
         names = {}
         for kind, source in (('programs', os.path.join(BUILD, 'programs')),
-                             ('synthetic', os.path.join(BUILD, 'synthetic'))):
+                             ('synthetic', os.path.join(BUILD, 'synthetic')),
+                             ('directed', os.path.join(BUILD, 'directed'))):
             target = os.path.join(short, kind)
             os.makedirs(target, exist_ok=True)
             names[kind] = []
@@ -276,7 +277,9 @@ def short_programs(lengths):
                 if not entry.endswith('.trace'):
                     continue
                 stem = entry[:-len('.trace')]
-                for suffix in ('.bin', '.base'):
+                for suffix in ('.bin', '.base', '.labels'):
+                    if suffix == '.labels' and not os.path.exists(os.path.join(source, stem + suffix)):
+                        continue
                     shutil.copy2(os.path.join(source, stem + suffix),
                                  os.path.join(target, stem + suffix))
                 with open(os.path.join(source, entry)) as handle, \
@@ -340,6 +343,8 @@ def run_top(test, folder, log, deadline, every=False):
                    '--program-names', ' '.join(names['programs']),
                    '--synthetic', os.path.join(short, 'synthetic'),
                    '--synthetic-names', ' '.join(names['synthetic']),
+                   '--directed', os.path.join(short, 'directed'),
+                   '--directed-names', ' '.join(names['directed']),
                    '--known', os.devnull, '--jobs', '1', '--only', name,
                    '--timeout', str(max(remaining, 1))]
         start = os.path.getsize(log) if os.path.exists(log) else 0
