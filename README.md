@@ -132,7 +132,7 @@ cover point of the pipe checker. The later commits change documents only.
 | Port conflicts over the two-hart runs | 2.073% of cycles (1.887% lost slots, 0.187% dropped jobs) | none | `make test`, 72c1fb6 |
 | Top-level runs | 229 runs, every one in lockstep with the model. Two exclusive-OR conditions on pairs of runs missed their limit as listed in the known issues (`sc_xor.pair.NEURAL`, `sc_xor.flat.NEURAL`), and the runner counted no other failure. Every unit testbench, the model unit tests (46,810 checks), the reset testbench and the register check passed | all pass | `make test`, 72c1fb6 |
 | Line and branch coverage of the shipped RTL, cover properties | 2,841 of 2,841 lines, 1,174 of 1,174 branches (one exclusion with its reason), 193 of 193 cover properties hit | at least 90% each, all hit | `make coverage`, 2e301ef |
-| Mutants | 40 rows in the count: 39 killed, M16 survives and is waived (the initialization sweep clears the L0 replacement state before its first use). 14 rows are gone. In the `.ci/run` of 72c1fb6, 37 were killed, M22 survived its cut run and M30 was not found at its old line. M30 was placed at the next-state line that holds its statement now, and M22 took `park_p3.1h`, once the runner took directed programs, and both were killed | at most 2 waived | `make mutants` in `.ci/run`, 72c1fb6, and `make -f dv/mutants/mutants.mk mutants MUTANT_IDS="M30"` and `MUTANT_IDS="M22"` on the table and runner of the commit after |
+| Mutants | 40 rows in the count: 39 killed, M16 survives and is waived (the initialization sweep clears the L0 replacement state before its first use). 14 rows are gone. In the `.ci/run` of 72c1fb6, 37 were killed, M22 survived its cut run and M30 was not found at its old line. M30 was placed at the next-state line that holds its statement now, and M22 took `park_p3.1h`, once the runner took directed programs, and both were killed | at most 2 waived | `make mutants` in `.ci/run`, 72c1fb6, and `make -f dv/mutants/mutants.mk mutants MUTANT_IDS="M30"` and `MUTANT_IDS="M22"`, 61b977d |
 | Proofs at FTQ 4, stack 4 | 17 proofs pass (6 unbounded, 9 bounded at depth 5 to 20, 2 covers), 2,287 s of CPU time. The loop-count check of the history repair runs as its own task (`akb_repair.hist_count`, depth 14) beside `akb_repair.hist` (depth 10). Simulation of the properties, with the directed repair case, passed | every proof passes | `make formal`, 72c1fb6 |
 | Table state | 380,503 bits (46.45 KiB) | at most 48 KiB | `make synth`, 72c1fb6 |
 | Table state in akb_bfn, akb_sc and akb_loop | 219,660 bits (26.81 KiB), of which the corrector holds 12,288 | at most 32 KiB | `make synth`, 72c1fb6 |
