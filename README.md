@@ -114,7 +114,9 @@ commit that measured it. The suite is 16 programs in one-hart mode. The
 figures of `make test`, `make formal` and `make mutants` come from one
 `.ci/run` on a clean clone of 72c1fb6, and those of `make coverage` from
 `make test` and `make coverage` on a clean clone of 2e301ef, which drops one
-cover point of the pipe checker. The later commits change documents only.
+cover point of the pipe checker. The later commits change documents, the
+reasons of the known failures, two rows of the mutant table and the mutant
+runner, whose two rows were run on 61b977d.
 
 | Figure | Measured | Target | Make target, commit |
 |---|---|---|---|
