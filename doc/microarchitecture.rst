@@ -202,9 +202,6 @@ which always lie in different halves.
 
 Rule 4 lets a taken branch in A that the L0 holds cost no bubble when the
 candidate had guessed B as A's sequential successor or as an after-next PC.
-Without it a loop whose first block falls through into a block that jumps
-back issued its pairs on the sequential path and was overridden in P1 on
-every turn.
 
 A is issued as the candidate holds it. B is issued with A when the candidate
 has a B, A is not the first block after a redirect, and the hart passes the
