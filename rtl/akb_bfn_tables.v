@@ -164,20 +164,25 @@ module akb_bfn_tables #(
         end
       end
 
+      wire [BST_WORD_BITS-1:0] bfn_unused_held;
+
       akb_ram_1r1w #(
           .DEPTH (BST_WORDS),
           .WIDTH (BST_WORD_BITS),
           .ADDR_W(BST_WORD_W),
           .PACKED(1)
       ) u_bst (
-          .clk      (clk_tables),
-          .ram_ren  (bfn_ren),
-          .ram_raddr(bfn_raddr[BST_HALF_ROW_W-1:1]),
-          .ram_rdata(bfn_bst_word_rdata[half_id*BST_WORD_BITS+:BST_WORD_BITS]),
-          .ram_wen  (ctl_sweep | bfn_train_we),
-          .ram_waddr(ctl_sweep ? ctl_sweep_row[BST_WORD_W-1:0] : bfn_wrow[BST_HALF_ROW_W-1:1]),
-          .ram_wdata(ctl_sweep ? {BST_WORD_BITS{1'b0}} : {2{bfn_row_wdata}}),
-          .ram_wmask(ctl_sweep ? {BST_WORD_BITS{1'b1}} : bfn_wmask)
+          .clk           (clk_tables),
+          .ram_ren       (bfn_ren),
+          .ram_raddr     (bfn_raddr[BST_HALF_ROW_W-1:1]),
+          .ram_late_ren  (1'b0),
+          .ram_late_raddr({BST_WORD_W{1'b0}}),
+          .ram_rdata     (bfn_bst_word_rdata[half_id*BST_WORD_BITS+:BST_WORD_BITS]),
+          .ram_held_rdata(bfn_unused_held),
+          .ram_wen       (ctl_sweep | bfn_train_we),
+          .ram_waddr     (ctl_sweep ? ctl_sweep_row[BST_WORD_W-1:0] : bfn_wrow[BST_HALF_ROW_W-1:1]),
+          .ram_wdata     (ctl_sweep ? {BST_WORD_BITS{1'b0}} : {2{bfn_row_wdata}}),
+          .ram_wmask     (ctl_sweep ? {BST_WORD_BITS{1'b1}} : bfn_wmask)
       );
 
       // Both rows of the word are searched before the row select, so that
@@ -254,19 +259,24 @@ module akb_bfn_tables #(
       wire [AKB_W2D_ROW_BITS-1:0] bfn_wdata =
           trn_bfn_w2d_wdata[bfn_wlane*AKB_W2D_ROW_BITS+:AKB_W2D_ROW_BITS];
 
+      wire [AKB_W2D_ROW_BITS-1:0] bfn_unused_held;
+
       akb_ram_1r1w #(
           .DEPTH (W2D_WORDS),
           .WIDTH (AKB_W2D_ROW_BITS),
           .ADDR_W(W2D_WORD_W)
       ) u_w2d (
-          .clk      (clk_tables),
-          .ram_ren  (bfn_ren),
-          .ram_raddr(bfn_raddr),
-          .ram_rdata(bfn_w2d_half_rdata[half_id*AKB_W2D_ROW_BITS+:AKB_W2D_ROW_BITS]),
-          .ram_wen  (ctl_sweep | bfn_train_we),
-          .ram_waddr(ctl_sweep ? ctl_sweep_row[W2D_WORD_W-1:0] : bfn_wrow),
-          .ram_wdata(ctl_sweep ? {AKB_W2D_ROW_BITS{1'b0}} : bfn_wdata),
-          .ram_wmask({AKB_W2D_ROW_BITS{1'b1}})
+          .clk           (clk_tables),
+          .ram_ren       (bfn_ren),
+          .ram_raddr     (bfn_raddr),
+          .ram_late_ren  (1'b0),
+          .ram_late_raddr({W2D_WORD_W{1'b0}}),
+          .ram_rdata     (bfn_w2d_half_rdata[half_id*AKB_W2D_ROW_BITS+:AKB_W2D_ROW_BITS]),
+          .ram_held_rdata(bfn_unused_held),
+          .ram_wen       (ctl_sweep | bfn_train_we),
+          .ram_waddr     (ctl_sweep ? ctl_sweep_row[W2D_WORD_W-1:0] : bfn_wrow),
+          .ram_wdata     (ctl_sweep ? {AKB_W2D_ROW_BITS{1'b0}} : bfn_wdata),
+          .ram_wmask     ({AKB_W2D_ROW_BITS{1'b1}})
       );
     end
 
@@ -303,20 +313,25 @@ module akb_bfn_tables #(
         }};
       end
 
+      wire [W1D_WORD_BITS-1:0] bfn_unused_held;
+
       akb_ram_1r1w #(
           .DEPTH (W1D_WORDS),
           .WIDTH (W1D_WORD_BITS),
           .ADDR_W(AKB_W1D_WORD_W),
           .PACKED(1)
       ) u_w1d (
-          .clk      (clk_tables),
-          .ram_ren  (bfn_wread_p1 | bfn_rd1_ask),
-          .ram_raddr(bfn_raddr),
-          .ram_rdata(bfn_w1d_rdata[bank*W1D_WORD_BITS+:W1D_WORD_BITS]),
-          .ram_wen  (ctl_sweep | trn_bfn_w1d_we[bank]),
-          .ram_waddr(bfn_waddr),
-          .ram_wdata(bfn_wdata),
-          .ram_wmask(ctl_sweep ? {W1D_WORD_BITS{1'b1}} : bfn_row_mask)
+          .clk           (clk_tables),
+          .ram_ren       (bfn_wread_p1 | bfn_rd1_ask),
+          .ram_raddr     (bfn_raddr),
+          .ram_late_ren  (1'b0),
+          .ram_late_raddr({AKB_W1D_WORD_W{1'b0}}),
+          .ram_rdata     (bfn_w1d_rdata[bank*W1D_WORD_BITS+:W1D_WORD_BITS]),
+          .ram_held_rdata(bfn_unused_held),
+          .ram_wen       (ctl_sweep | trn_bfn_w1d_we[bank]),
+          .ram_waddr     (bfn_waddr),
+          .ram_wdata     (bfn_wdata),
+          .ram_wmask     (ctl_sweep ? {W1D_WORD_BITS{1'b1}} : bfn_row_mask)
       );
     end
   endgenerate

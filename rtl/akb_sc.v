@@ -188,8 +188,8 @@ module akb_sc (
   // ===========================================================================
   // P2 sums and compares
   // ===========================================================================
-  // The rows reach P2 straight from the RAM registers. Only the half of each
-  // block is held.
+  // The rows reach P2 from the array reads of the registered P1 rows. Only
+  // the half of each block is held.
 
   reg [AKB_LANES-1:0] sc_half_p2;
 

@@ -55,8 +55,12 @@ module akb_sc_table #(
   // ---------------------------------------------------------------------------
   // Halves
   // ---------------------------------------------------------------------------
-  // The late weight read flag only steers the address. The read enable of a
-  // half also follows it, but that path ends at the data register enables.
+  // The prediction rows arrive late in P1, so they take the late read of the
+  // wrapper, which registers the row and reads the array in P2. Training
+  // rows are read ahead of the data register, and training takes its data
+  // from that register, to keep the array read out of its own cycle.
+
+  wire [2*WIDTH-1:0] sc_half_held;
 
   genvar half;
 
@@ -70,8 +74,6 @@ module akb_sc_table #(
       wire sc_job_lane = sc_job_here[1];
       wire [WORD_W-1:0] sc_job_word = trn_sc_row[sc_job_lane*ROW_W+1+:WORD_W];
       wire [WORD_W-1:0] sc_pred_word = sc_pred_word_p1[half*WORD_W+:WORD_W];
-      wire sc_ren = (bfn_wread_p1 & sc_pred_read_p1[half]) | (bfn_rd1_grant & (|sc_job_here));
-      wire [WORD_W-1:0] sc_raddr = bfn_wread_p1 ? sc_pred_word : sc_job_word;
 
       wire [AKB_LANES-1:0] sc_write_here = trn_sc_we & {
         sc_write_half[1] == HALF_BIT, sc_write_half[0] == HALF_BIT
@@ -81,18 +83,22 @@ module akb_sc_table #(
       wire [WIDTH-1:0] sc_write_data = trn_sc_wdata[sc_write_lane*WIDTH+:WIDTH];
 
       akb_ram_1r1w #(
-          .DEPTH (AKB_SC_HALF_ROWS),
-          .WIDTH (WIDTH),
-          .ADDR_W(WORD_W)
+          .DEPTH    (AKB_SC_HALF_ROWS),
+          .WIDTH    (WIDTH),
+          .ADDR_W   (WORD_W),
+          .LATE_READ(1)
       ) u_ram (
-          .clk      (clk_tables),
-          .ram_ren  (sc_ren),
-          .ram_raddr(sc_raddr),
-          .ram_rdata(sc_half_rdata[half*WIDTH+:WIDTH]),
-          .ram_wen  (ctl_sweep | (|sc_write_here)),
-          .ram_waddr(ctl_sweep ? ctl_sweep_row : sc_write_word),
-          .ram_wdata(ctl_sweep ? {WIDTH{1'b0}} : sc_write_data),
-          .ram_wmask({WIDTH{1'b1}})
+          .clk           (clk_tables),
+          .ram_ren       (bfn_rd1_grant & (|sc_job_here)),
+          .ram_raddr     (sc_job_word),
+          .ram_late_ren  (bfn_wread_p1 & sc_pred_read_p1[half]),
+          .ram_late_raddr(sc_pred_word),
+          .ram_rdata     (sc_half_rdata[half*WIDTH+:WIDTH]),
+          .ram_held_rdata(sc_half_held[half*WIDTH+:WIDTH]),
+          .ram_wen       (ctl_sweep | (|sc_write_here)),
+          .ram_waddr     (ctl_sweep ? ctl_sweep_row : sc_write_word),
+          .ram_wdata     (ctl_sweep ? {WIDTH{1'b0}} : sc_write_data),
+          .ram_wmask     ({WIDTH{1'b1}})
       );
     end
   endgenerate
@@ -105,7 +111,7 @@ module akb_sc_table #(
 
   generate
     for (lane = 0; lane < AKB_LANES; lane = lane + 1) begin : g_lane_tr
-      assign sc_rdata_tr[lane*WIDTH+:WIDTH] = sc_half_rdata[sc_tr_half_q[lane]*WIDTH+:WIDTH];
+      assign sc_rdata_tr[lane*WIDTH+:WIDTH] = sc_half_held[sc_tr_half_q[lane]*WIDTH+:WIDTH];
     end
   endgenerate
 

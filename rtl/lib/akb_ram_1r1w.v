@@ -6,13 +6,17 @@
 module akb_ram_1r1w #(
     parameter DEPTH  = 256,
     parameter WIDTH  = 64,
-    parameter ADDR_W = 8,
-    parameter PACKED = 0
+    parameter ADDR_W    = 8,
+    parameter PACKED    = 0,
+    parameter LATE_READ = 0
 ) (
     input  wire              clk,
     input  wire              ram_ren,
     input  wire [ADDR_W-1:0] ram_raddr,
+    input  wire              ram_late_ren,
+    input  wire [ADDR_W-1:0] ram_late_raddr,
     output wire [ WIDTH-1:0] ram_rdata,
+    output wire [ WIDTH-1:0] ram_held_rdata,
     input  wire              ram_wen,
     input  wire [ADDR_W-1:0] ram_waddr,
     input  wire [ WIDTH-1:0] ram_wdata,
@@ -52,15 +56,37 @@ module akb_ram_1r1w #(
   wire [WIDTH-1:0] ram_new_mask = ram_wmask & {WIDTH{ram_collide}};
 
   generate
+    // Late reads exist only in the flop array
+    if ((LATE_READ != 0) && !USE_FLOPS) begin : g_late_no_flops
+      akb_ram_1r1w_late_read_needs_flops u_no_flops ();
+    end
+
+    if (LATE_READ == 0) begin : g_no_late
+      wire [ADDR_W:0] ram_unused_late = {ram_late_ren, ram_late_raddr};
+    end
+
+    if (!USE_FLOPS) begin : g_held
+      assign ram_held_rdata = ram_rdata;
+    end
+
     if (USE_FLOPS) begin : g_flops
 
       // ----------------------------------------------------------------------
       // Flop array
       // ----------------------------------------------------------------------
 
-      reg     [WIDTH-1:0] ram_mem     [0:DEPTH-1];
-      reg     [WIDTH-1:0] ram_rdata_q;
-      integer             bit_idx;
+      // A late read registers its address and reads the array in the next
+      // cycle, after the write of its own cycle has landed, so it needs no
+      // bypass. The data register takes that read one cycle later to hold it
+      // over the cycles without a read.
+      reg     [ WIDTH-1:0] ram_mem          [0:DEPTH-1];
+      reg     [ WIDTH-1:0] ram_rdata_q;
+      reg                  ram_late_q;
+      reg     [ADDR_W-1:0] ram_late_raddr_q;
+      integer              bit_idx;
+
+      wire                 ram_late_go = (LATE_READ != 0) & ram_late_ren;
+      wire    [ WIDTH-1:0] ram_late_rdata = ram_mem[ram_late_raddr_q];
 
       always @(posedge clk) begin
         if (ram_wen) begin
@@ -72,10 +98,17 @@ module akb_ram_1r1w #(
         end
         if (ram_ren) begin
           ram_rdata_q <= (ram_mem[ram_raddr] & ~ram_new_mask) | (ram_wdata & ram_new_mask);
+        end else if (ram_late_q) begin
+          ram_rdata_q <= ram_late_rdata;
+        end
+        ram_late_q <= ram_late_go;
+        if (ram_late_go) begin
+          ram_late_raddr_q <= ram_late_raddr;
         end
       end
 
-      assign ram_rdata = ram_rdata_q;
+      assign ram_rdata      = ram_late_q ? ram_late_rdata : ram_rdata_q;
+      assign ram_held_rdata = ram_rdata_q;
 
     end else if (PACK_WHOLE) begin : g_whole
 
