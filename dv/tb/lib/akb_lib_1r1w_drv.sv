@@ -9,6 +9,7 @@ module akb_lib_1r1w_drv #(
     parameter int          ADDR_W       = 8,
     parameter bit          EXPECT_FLOPS = 1'b1,
     parameter bit          PACKED       = 1'b0,
+    parameter int          LATE_READ    = 0,
     parameter logic [63:0] SEED         = 64'h1
 ) (
     input  logic clk,
@@ -25,26 +26,32 @@ module akb_lib_1r1w_drv #(
 
   logic              ram_ren;
   logic [ADDR_W-1:0] ram_raddr;
+  logic              ram_late_ren;
   logic [ WIDTH-1:0] ram_rdata;
+  logic [ WIDTH-1:0] ram_held_rdata;
   logic              ram_wen;
   logic [ADDR_W-1:0] ram_waddr;
   logic [ WIDTH-1:0] ram_wdata;
   logic [ WIDTH-1:0] ram_wmask;
 
   akb_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W),
-      .PACKED(PACKED)
+      .DEPTH    (DEPTH),
+      .WIDTH    (WIDTH),
+      .ADDR_W   (ADDR_W),
+      .PACKED   (PACKED),
+      .LATE_READ(LATE_READ)
   ) dut (
-      .clk      (clk),
-      .ram_ren  (ram_ren),
-      .ram_raddr(ram_raddr),
-      .ram_rdata(ram_rdata),
-      .ram_wen  (ram_wen),
-      .ram_waddr(ram_waddr),
-      .ram_wdata(ram_wdata),
-      .ram_wmask(ram_wmask)
+      .clk           (clk),
+      .ram_ren       (ram_ren),
+      .ram_raddr     (ram_raddr),
+      .ram_late_ren  (ram_late_ren),
+      .ram_late_raddr(ram_raddr),
+      .ram_rdata     (ram_rdata),
+      .ram_held_rdata(ram_held_rdata),
+      .ram_wen       (ram_wen),
+      .ram_waddr     (ram_waddr),
+      .ram_wdata     (ram_wdata),
+      .ram_wmask     (ram_wmask)
   );
 
   // --------------------------------------------------------------------------
@@ -59,6 +66,7 @@ module akb_lib_1r1w_drv #(
   int               hot_addr   [    4];
   int               lane_checks[LANES];
   int               lane_q;
+  logic             late_q;
 
   function automatic logic [63:0] step(input logic [63:0] state);
     logic [63:0] next;
@@ -96,20 +104,22 @@ module akb_lib_1r1w_drv #(
   endfunction
 
   initial begin
-    rng        = SEED;
-    ref_known  = '0;
-    checks     = 0;
-    collisions = 0;
-    neighbours = 0;
-    lane_min   = 0;
-    errors     = 0;
-    lane_q     = 0;
-    ram_ren    = 1'b0;
-    ram_wen    = 1'b0;
-    ram_raddr  = '0;
-    ram_waddr  = '0;
-    ram_wdata  = '0;
-    ram_wmask  = '0;
+    rng          = SEED;
+    ref_known    = '0;
+    checks       = 0;
+    collisions   = 0;
+    neighbours   = 0;
+    lane_min     = 0;
+    errors       = 0;
+    lane_q       = 0;
+    ram_ren      = 1'b0;
+    ram_late_ren = 1'b0;
+    late_q       = 1'b0;
+    ram_wen      = 1'b0;
+    ram_raddr    = '0;
+    ram_waddr    = '0;
+    ram_wdata    = '0;
+    ram_wmask    = '0;
     for (int row = 0; row < DEPTH; row++) begin
       ref_written[row] = '0;
     end
@@ -138,7 +148,8 @@ module akb_lib_1r1w_drv #(
       ref_mem[ram_waddr]     <= (ref_mem[ram_waddr] & ~ram_wmask) | (ram_wdata & ram_wmask);
       ref_written[ram_waddr] <= ref_written[ram_waddr] | ram_wmask;
     end
-    if (ram_ren) begin
+    late_q <= ram_late_ren;
+    if (ram_ren || ram_late_ren) begin
       ref_rdata <= (ref_mem[ram_raddr] & ~new_mask) | (ram_wdata & new_mask);
       ref_known <= ref_written[ram_raddr] | new_mask;
       lane_q    <= int'(ram_raddr) % LANES;
@@ -164,18 +175,27 @@ module akb_lib_1r1w_drv #(
         errors <= errors + 1;
         $display("FAIL %m: rdata %h, expected %h under %h", ram_rdata, ref_rdata, ref_known);
       end
+
+      // The data register takes a late read one cycle after the read data
+      if (!late_q && ((ram_held_rdata & ref_known) !== (ref_rdata & ref_known))) begin
+        errors <= errors + 1;
+        $display("FAIL %m: held rdata %h, expected %h under %h", ram_held_rdata, ref_rdata,
+                 ref_known);
+      end
     end
     lane_min = lane_checks[0];
     for (int lane = 1; lane < LANES; lane++) begin
       lane_min = (lane_checks[lane] < lane_min) ? lane_checks[lane] : lane_min;
     end
 
-    rng       = step(rng);
-    ram_ren   = run && (rng[2:0] != 3'd0);
-    ram_wen   = run && (rng[5:3] != 3'd0);
-    ram_raddr = ADDR_W'(draw_addr());
-    ram_waddr = (rng[63:61] == 3'd0) ? ram_raddr : ADDR_W'(draw_addr());
-    ram_wdata = draw_word();
+    rng          = step(rng);
+    ram_ren      = run && (rng[2:0] != 3'd0);
+    ram_late_ren = (LATE_READ != 0) && ram_ren && rng[58];
+    ram_ren      = ram_ren && !ram_late_ren;
+    ram_wen      = run && (rng[5:3] != 3'd0);
+    ram_raddr    = ADDR_W'(draw_addr());
+    ram_waddr    = (rng[63:61] == 3'd0) ? ram_raddr : ADDR_W'(draw_addr());
+    ram_wdata    = draw_word();
     case (rng[60:59])
       2'd0:    ram_wmask = '1;
       2'd1:    ram_wmask = draw_word() & draw_word();

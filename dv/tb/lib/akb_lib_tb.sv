@@ -8,8 +8,8 @@ module akb_lib_tb;
   localparam int CYCLES = 20000;
   localparam int MIN_CHECKS = 2000;
   localparam int SP_COUNT = 4;
-  localparam int RF_COUNT = 7;
-  localparam int RF_PACKED_FIRST = 5;
+  localparam int RF_COUNT = 8;
+  localparam int RF_PACKED_FIRST = 6;
 
   logic clk;
   logic run;
@@ -175,6 +175,24 @@ module akb_lib_tb;
       .errors    (rf_errors[4])
   );
 
+  // Flops with late reads, as one SC half
+  akb_lib_1r1w_drv #(
+      .DEPTH       (128),
+      .WIDTH       (24),
+      .ADDR_W      (7),
+      .EXPECT_FLOPS(1'b1),
+      .LATE_READ   (1),
+      .SEED        (64'h3c6e_f372_fe94_f82b)
+  ) u_rf_late (
+      .clk       (clk),
+      .run       (run),
+      .checks    (rf_checks[5]),
+      .collisions(rf_collisions[5]),
+      .neighbours(rf_neighbours[5]),
+      .lane_min  (rf_lane_min[5]),
+      .errors    (rf_errors[5])
+  );
+
   // One 64x64 register file, four 14-bit rows per word
   akb_lib_1r1w_drv #(
       .DEPTH       (256),
@@ -186,11 +204,11 @@ module akb_lib_tb;
   ) u_rf_packed (
       .clk       (clk),
       .run       (run),
-      .checks    (rf_checks[5]),
-      .collisions(rf_collisions[5]),
-      .neighbours(rf_neighbours[5]),
-      .lane_min  (rf_lane_min[5]),
-      .errors    (rf_errors[5])
+      .checks    (rf_checks[6]),
+      .collisions(rf_collisions[6]),
+      .neighbours(rf_neighbours[6]),
+      .lane_min  (rf_lane_min[6]),
+      .errors    (rf_errors[6])
   );
 
   // One 64x64 register file, two rows per word, partial depth and short address
@@ -204,11 +222,11 @@ module akb_lib_tb;
   ) u_rf_packed_pair (
       .clk       (clk),
       .run       (run),
-      .checks    (rf_checks[6]),
-      .collisions(rf_collisions[6]),
-      .neighbours(rf_neighbours[6]),
-      .lane_min  (rf_lane_min[6]),
-      .errors    (rf_errors[6])
+      .checks    (rf_checks[7]),
+      .collisions(rf_collisions[7]),
+      .neighbours(rf_neighbours[7]),
+      .lane_min  (rf_lane_min[7]),
+      .errors    (rf_errors[7])
   );
 
   // --------------------------------------------------------------------------
