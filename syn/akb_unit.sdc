@@ -218,7 +218,8 @@ dict set hold_merged unit_events {pipe_events hist_events ftq_events trn_events}
 # FTQ (ftq_free_n) comes late from the count logic, and akb_pipe only compares
 # it and registers the result, so it takes a late share. The SC rows of B
 # (hist_sc_*_p1) are formed from A's P1 slot bits in akb_hist, and akb_sc
-# kept over 300 ps of them in layout, so they take a late share too.
+# only picks the row of each half and registers it for the array read in P2,
+# so akb_hist takes 0.90 of the cycle on them.
 #
 # Before placement the reset input is cut (see Exceptions).
 #
@@ -431,8 +432,8 @@ dict set share akb_hist  hist_rs_out_p1         0.60
 dict set share akb_hist  hist_ghist_p1          0.60
 dict set share akb_hist  hist_path_p1           0.45
 dict set share akb_hist  hist_loop_cnt_p2       0.55
-dict set share akb_hist  hist_sc_short_p1       0.775
-dict set share akb_hist  hist_sc_long_p1        0.775
+dict set share akb_hist  hist_sc_short_p1       0.90
+dict set share akb_hist  hist_sc_long_p1        0.90
 dict set share akb_hist  hist_repairing         0.24
 dict set share akb_hist  hist_w1d_row_rt        0.75
 dict set share akb_hist  hist_rs_valid_rt       0.65
