@@ -601,7 +601,8 @@ row of depth j, and each block takes its own row of that word,
 word they share its weights. A training write is masked to the rows it
 writes, and a sweep write clears the whole word. Read-during-write of one
 row returns the new data through a bypass in the RAM wrapper, as in every
-other RAM.
+other RAM but for the SC prediction reads, which read the array after the
+write.
 
 A bank of 3,584 bits is small enough for the flop mapping of the RAM
 wrapper, which asks for the register file through its ``PACKED`` parameter.
@@ -766,14 +767,21 @@ level, keys and sweep of akb_ctl, ``clk`` for its threshold and the gated
 neural table clock for its RAMs. The SC events leave akb_pipe (SC_CHANGE)
 and akb_train (SC_RIGHT, SC_WRONG) with their other events.
 
-Each SC half is an akb_ram_1r1w of 128 words that maps to flops, with the
-read data registered and a write of the read row bypassed into it. In P1
+Each SC half is an akb_ram_1r1w of 128 words that maps to flops. In P1
 akb_sc hashes the bias rows from ``pipe_pc_p1`` and picks, for each half, the
-rows of the block in that half. ``bfn_wread_p1`` arrives late in P1, so it
-only steers the read address between the prediction rows and the training
-rows and gates the read enable. A training read takes the half of each lane
-from bit 0 of that lane's rows, and its data is valid in the cycle after the
-grant only, because the next prediction read reloads the data register.
+rows of the block in that half. These rows arrive late in P1, and the
+prediction read uses the late read of the wrapper (``LATE_READ``), which
+registers the row and the read enable at the end of P1 and reads the array
+in P2, after the write of the P1 cycle has landed. A training read goes
+through the read multiplexer ahead of the data register, with a write of the
+read row bypassed into it. The data register takes the data of a prediction
+read one cycle later and holds the data of the last read over cycles without
+a read. The P2 sums see the data of the last read of either kind.
+The grant of a training read excludes a prediction read in the same cycle.
+A training read takes the half of each lane from bit 0 of that lane's rows.
+akb_train takes its rows from the data register (``sc_*_rdata_tr``), which
+keeps the array read out of the training cycle, and the data is valid in the
+cycle after the grant only.
 
 The low-confidence test of akb_bfn adds the threshold, and its complement,
 to the carry-save pair of the sum with one more full-adder level, so the two
