@@ -60,8 +60,8 @@ set hold_reset   20
 # Early and reference arrival per corner. The reference arrival of akb_ras
 # moved with its own row between two layouts (WC 134 and 149 ps, BC 81 and
 # 92 ps), so its row lies between the two and holds for either. The row of
-# akb_sc lies between its first two layouts in the same way (WC 61.8 and
-# 72.5 ps, BC 35.3 and 43.0 ps).
+# akb_sc is taken from its layout with the late read of the SC tables, whose
+# clock tree reached the reference pin at 48.1 ps (WC) and 35.9 ps (BC).
 set clock_arrival [dict create]
 dict set clock_arrival akb_hist  {WC {273 279} BC {165 171}}
 dict set clock_arrival akb_ftq   {WC {223 228} BC {132 136}}
@@ -74,7 +74,7 @@ dict set clock_arrival akb_pipe  {WC {129 132} BC {73 78}}
 dict set clock_arrival akb_btb   {WC {92 132} BC {58 79}}
 dict set clock_arrival akb_ctl   {WC {67 68} BC {36 37}}
 dict set clock_arrival akb_ind   {WC {35 92} BC {22 47}}
-dict set clock_arrival akb_sc    {WC {66 67} BC {39 39}}
+dict set clock_arrival akb_sc    {WC {47 48} BC {34 36}}
 
 # Nets driven through logic from inputs: least path, inputs
 set hold_through [dict create]
