@@ -454,6 +454,8 @@ module akb_ftq #(
   // ===========================================================================
   // Pointers and counts
   // ===========================================================================
+  localparam [CNT_W-1:0] TWO_CNT = 2;
+
   reg [2*IDX_W-1:0] ftq_head_d;
   reg [2*IDX_W-1:0] ftq_tail_d;
   reg [2*IDX_W-1:0] ftq_fptr_d;
@@ -476,7 +478,12 @@ module akb_ftq #(
       reg [      1:0] lanes;
       reg [CNT_W-1:0] n_rt;
       reg [CNT_W-1:0] n_cmt;
-      reg [CNT_W-1:0] n_load;
+      reg [      1:0] n_load;
+      reg             add_two;
+      reg             add_one;
+      reg [CNT_W-1:0] pend_load0;
+      reg [CNT_W-1:0] pend_load1;
+      reg [CNT_W-1:0] pend_load2;
       base = ftq_base[nh*IDX_W+:IDX_W];
       last = ftq_last[nh*IDX_W+:IDX_W];
       tail = ftq_tail_q[nh*IDX_W+:IDX_W];
@@ -490,10 +497,20 @@ module akb_ftq #(
       n_cmt  = (pipe_cmt_hart == nh[0]) ?
                {{(CNT_W - 2) {1'b0}}, ftq_cmt_we[1], ftq_cmt_we[0] & ~ftq_cmt_we[1]} :
                {CNT_W{1'b0}};
-      n_load = {{(CNT_W - 2) {1'b0}}, ftq_fetch_load[nh*2+:2]};
+      n_load = ftq_fetch_load[nh*2+:2];
       head_n = lanes[1] ? ftq_head_nx2[nh*IDX_W+:IDX_W] :
                lanes[0] ? ftq_head_nx[nh*IDX_W+:IDX_W] : ftq_head_q[nh*IDX_W+:IDX_W];
       k_next = next_idx(ftq_rd_idx[nh*IDX_W+:IDX_W], base, last);
+
+      // Pending count without a redirect, one candidate per load count. The
+      // load count comes from the fetch accept behind the discard mask, so
+      // it only picks among finished sums. Without a redirect of the hart
+      // its commit lanes are the commit valids.
+      add_two = (pipe_cmt_hart == nh[0]) & pipe_cmt_valid[1];
+      add_one = (pipe_cmt_hart == nh[0]) & pipe_cmt_valid[0] & ~pipe_cmt_valid[1];
+      pend_load0 = add_two ? pend + TWO_CNT : add_one ? pend + 1'b1 : pend;
+      pend_load1 = add_two ? pend + 1'b1 : add_one ? pend : pend - 1'b1;
+      pend_load2 = add_two ? pend : add_one ? pend - 1'b1 : pend - TWO_CNT;
 
       ftq_head_d[nh*IDX_W+:IDX_W] = head_n;
       if (ftq_rd_valid[nh] && ftq_rd_all[nh]) begin
@@ -517,7 +534,7 @@ module akb_ftq #(
         ftq_fptr_d[nh*IDX_W+:IDX_W] = n_load[1] ? next_idx(ftq_fptr_nx[nh*IDX_W+:IDX_W], base, last)
             : n_load[0] ? ftq_fptr_nx[nh*IDX_W+:IDX_W] : fptr;
         ftq_count_d[nh*CNT_W+:CNT_W] = count + n_cmt - n_rt;
-        ftq_pend_d[nh*CNT_W+:CNT_W] = pend + n_cmt - n_load;
+        ftq_pend_d[nh*CNT_W+:CNT_W] = n_load[1] ? pend_load2 : n_load[0] ? pend_load1 : pend_load0;
       end
     end
   end
@@ -641,14 +658,42 @@ module akb_ftq #(
   // from the free count, because the subtract and compare behind the count
   // register missed the clock at the P0 hart pick.
   assign ftq_count_n = ftq_mode_change ? {2 * CNT_W{1'b0}} : ftq_count_d;
-  wire [CNT_W-1:0] ftq_size_n0 = ctl_two_hart ? HALF_CNT : FULL_CNT;
-  wire [CNT_W-1:0] ftq_size_n1 = ctl_two_hart ? HALF_CNT : {CNT_W{1'b0}};
+  wire [2*CNT_W-1:0] ftq_size_n = {
+    ctl_two_hart ? HALF_CNT : {CNT_W{1'b0}}, ctl_two_hart ? HALF_CNT : FULL_CNT
+  };
+
+  // The free count is worked out for no, one and two commits, and the late
+  // commit valids pick one at the port.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CNT_W-1:0] ftq_free_n0 = ftq_size_n0 - ftq_count_n[0+:CNT_W];
-  wire [CNT_W-1:0] ftq_free_n1 = ftq_size_n1 - ftq_count_n[CNT_W+:CNT_W];
+  reg [2*CNT_W-1:0] ftq_free_nx;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ftq_free_n      = {ftq_free_n1[IDX_W-1:0], ftq_free_n0[IDX_W-1:0]};
+  integer fh;
+  always @(*) begin
+    for (fh = 0; fh < 2; fh = fh + 1) begin : hart_free
+      reg [CNT_W-1:0] size_n;
+      reg [      1:0] lanes;
+      reg [CNT_W-1:0] n_rt;
+      reg [CNT_W-1:0] free_base;
+      reg [CNT_W-1:0] free_none;
+      reg [CNT_W-1:0] free_one;
+      reg [CNT_W-1:0] free_two;
+      reg             open;
+      size_n = ftq_size_n[fh*CNT_W+:CNT_W];
+      lanes = ftq_rt_lanes[fh*2+:2];
+      n_rt = {{(CNT_W - 2) {1'b0}}, lanes[1], lanes[0] & ~lanes[1]};
+      free_base = size_n - ftq_count_q[fh*CNT_W+:CNT_W] + n_rt;
+      free_none = ftq_mode_change ? size_n : ~ftq_rd_valid[fh] ? free_base
+                : ftq_rd_all[fh] ? size_n : size_n - ftq_rd_pos[fh*CNT_W+:CNT_W] - 1'b1 + n_rt;
+      open = ~ftq_mode_change & ~ftq_rd_valid[fh] & (pipe_cmt_hart == fh[0]);
+      free_one = open ? free_base - 1'b1 : free_none;
+      free_two = open ? free_base - TWO_CNT : free_none;
+      ftq_free_nx[fh*CNT_W+:CNT_W] = pipe_cmt_valid[1] ? free_two
+                                   : pipe_cmt_valid[0] ? free_one : free_none;
+    end
+  end
+
+  assign ftq_free_n      = {ftq_free_nx[CNT_W+:IDX_W], ftq_free_nx[0+:IDX_W]};
   assign ftq_tail_idx    = ftq_tail_q;
   assign ftq_head_idx    = ftq_head_q;
   assign ftq_nonblank    = |(ftq_vld_q & ~ftq_blank_q);
