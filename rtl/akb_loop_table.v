@@ -141,63 +141,77 @@ module akb_loop_table (
   // commit holds a job in the buffer, so the drain that leaves LOOP level
   // ends one cycle later at the earliest. The bound checker asserts this.
 
-  // Id compares of each slot with the readers of the next cycle, for the
-  // reader flags, split by hits and allocations. A hit writes its recorded
-  // id and an allocation its set and way, so the late way meets only two-bit
-  // compares in the next cycle. The split keeps the allocation flag of the
-  // pending write, which the table write reads, off the reader paths.
-  wire    [           SLOTS-1:0] loop_update_tr = loop_we_tr & ~loop_new_tr;
-  reg     [     SLOTS*SLOTS-1:0] loop_rec_at_nx;
-  reg     [     SLOTS*SLOTS-1:0] loop_set_at_nx;
-  reg     [     SLOTS*SLOTS-1:0] loop_set_way_nx;
-  reg     [SLOTS*WAYS*SLOTS-1:0] loop_rec_way_nx;
-  reg     [     SLOTS*SLOTS-1:0] loop_set_look_nx;
-  reg     [SLOTS*WAYS*SLOTS-1:0] loop_rec_look_nx;
-  integer                        writer;
-  integer                        reader;
-  integer                        reader_way;
+  // Compares of each slot with the readers of the next cycle. They take no
+  // outcome of the chain, because a hit writes its recorded id and an
+  // allocation its set and way. The outcomes load beside them as one-hot
+  // ways of each slot, hits and allocations apart, and meet the compares in
+  // the next cycle, so the chain ends at a few flops per slot and not at
+  // every reader flag.
+  wire    [      SLOTS-1:0] loop_update_tr = loop_we_tr & ~loop_new_tr;
+  reg     [ SLOTS*WAYS-1:0] loop_hit_way_nx;
+  reg     [ SLOTS*WAYS-1:0] loop_new_way_nx;
+  reg     [ SLOTS*WAYS-1:0] loop_reader_way_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_rec_at_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_set_at_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_rec_way_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_set_way_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_rec_look_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_set_look_nx;
+  integer                   writer;
+  integer                   reader;
+  integer                   way_index;
 
   always @(*) begin
-    loop_rec_way_nx  = {SLOTS * WAYS * SLOTS{1'b0}};
-    loop_rec_look_nx = {SLOTS * WAYS * SLOTS{1'b0}};
     for (writer = 0; writer < SLOTS; writer = writer + 1) begin
-      for (reader = 0; reader < SLOTS; reader = reader + 1) begin
-        loop_rec_at_nx[reader*SLOTS+writer] = loop_update_tr[writer]
-            & (loop_id_tr[writer*ID_W+:ID_W] == loop_id_nx[reader*ID_W+:ID_W]);
-        loop_set_at_nx[reader*SLOTS+writer] = loop_new_tr[writer]
-            & (loop_pset_tr[writer*SET_W+:SET_W] == loop_id_nx[reader*ID_W+WAY_W+:SET_W]);
-        loop_set_way_nx[reader*SLOTS+writer] = loop_new_tr[writer]
-            & (loop_pset_tr[writer*SET_W+:SET_W] == loop_pset_nx[reader*SET_W+:SET_W]);
-        loop_set_look_nx[reader*SLOTS+writer] = loop_new_tr[writer]
-            & (loop_pset_tr[writer*SET_W+:SET_W] == loop_set_next_p1[reader*SET_W+:SET_W]);
-        for (reader_way = 0; reader_way < WAYS; reader_way = reader_way + 1) begin
-          loop_rec_way_nx[(reader*WAYS+reader_way)*SLOTS+writer] = loop_update_tr[writer]
-              & (loop_id_tr[writer*ID_W+:ID_W]
-                 == {loop_pset_nx[reader*SET_W+:SET_W], reader_way[WAY_W-1:0]});
-          loop_rec_look_nx[(reader*WAYS+reader_way)*SLOTS+writer] = loop_update_tr[writer]
-              & (loop_id_tr[writer*ID_W+:ID_W]
-                 == {loop_set_next_p1[reader*SET_W+:SET_W], reader_way[WAY_W-1:0]});
-        end
+      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+        loop_hit_way_nx[writer*WAYS+way_index] = loop_update_tr[writer]
+            & (loop_id_tr[writer*ID_W+:WAY_W] == way_index[WAY_W-1:0]);
+        loop_new_way_nx[writer*WAYS+way_index] = loop_new_tr[writer]
+            & (loop_wway_tr[writer*WAY_W+:WAY_W] == way_index[WAY_W-1:0]);
+      end
+    end
+    for (reader = 0; reader < SLOTS; reader = reader + 1) begin
+      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+        loop_reader_way_nx[reader*WAYS+way_index] =
+            (loop_id_nx[reader*ID_W+:WAY_W] == way_index[WAY_W-1:0]);
+      end
+      for (writer = 0; writer < SLOTS; writer = writer + 1) begin
+        loop_rec_at_nx[reader*SLOTS+writer] =
+            (loop_id_tr[writer*ID_W+:ID_W] == loop_id_nx[reader*ID_W+:ID_W]);
+        loop_set_at_nx[reader*SLOTS+writer] =
+            (loop_pset_tr[writer*SET_W+:SET_W] == loop_id_nx[reader*ID_W+WAY_W+:SET_W]);
+        loop_rec_way_nx[reader*SLOTS+writer] =
+            (loop_id_tr[writer*ID_W+WAY_W+:SET_W] == loop_pset_nx[reader*SET_W+:SET_W]);
+        loop_set_way_nx[reader*SLOTS+writer] =
+            (loop_pset_tr[writer*SET_W+:SET_W] == loop_pset_nx[reader*SET_W+:SET_W]);
+        loop_rec_look_nx[reader*SLOTS+writer] =
+            (loop_id_tr[writer*ID_W+WAY_W+:SET_W] == loop_set_next_p1[reader*SET_W+:SET_W]);
+        loop_set_look_nx[reader*SLOTS+writer] =
+            (loop_pset_tr[writer*SET_W+:SET_W] == loop_set_next_p1[reader*SET_W+:SET_W]);
       end
     end
   end
 
-  reg     [     SLOTS*SLOTS-1:0] loop_rec_at_tr;
-  reg     [     SLOTS*SLOTS-1:0] loop_set_at_tr;
-  reg     [     SLOTS*SLOTS-1:0] loop_set_way_tr;
-  reg     [SLOTS*WAYS*SLOTS-1:0] loop_rec_way_tr;
-  reg     [     SLOTS*SLOTS-1:0] loop_set_look_p2;
-  reg     [SLOTS*WAYS*SLOTS-1:0] loop_rec_look_p2;
+  reg     [      SLOTS-1:0] loop_hit_tr;
+  reg     [ SLOTS*WAYS-1:0] loop_hit_way_tr;
+  reg     [ SLOTS*WAYS-1:0] loop_new_way_tr;
+  reg     [ SLOTS*WAYS-1:0] loop_reader_way_tr;
+  reg     [SLOTS*SLOTS-1:0] loop_rec_at_tr;
+  reg     [SLOTS*SLOTS-1:0] loop_set_at_tr;
+  reg     [SLOTS*SLOTS-1:0] loop_rec_way_tr;
+  reg     [SLOTS*SLOTS-1:0] loop_set_way_tr;
+  reg     [SLOTS*SLOTS-1:0] loop_rec_look_p2;
+  reg     [SLOTS*SLOTS-1:0] loop_set_look_p2;
 
   // Counts of the next job against every trip source of this one, reader
   // slot k and source slot j at bit k * SLOTS + j
-  reg     [     SLOTS*SLOTS-1:0] loop_trip_base_eq_nx;
-  reg     [     SLOTS*SLOTS-1:0] loop_trip_base_ge_nx;
-  reg     [     SLOTS*SLOTS-1:0] loop_trip_cnt_eq_nx;
-  reg     [     SLOTS*SLOTS-1:0] loop_trip_cnt_ge_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_trip_base_eq_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_trip_base_ge_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_trip_cnt_eq_nx;
+  reg     [SLOTS*SLOTS-1:0] loop_trip_cnt_ge_nx;
 
-  integer                        count_slot;
-  integer                        source_slot;
+  integer                   count_slot;
+  integer                   source_slot;
 
   always @(*) begin
     for (count_slot = 0; count_slot < SLOTS; count_slot = count_slot + 1) begin
@@ -216,29 +230,41 @@ module akb_loop_table (
 
   always @(posedge clk_tables or negedge rst_n) begin
     if (!rst_n) begin
-      loop_pend_we_tr  <= {SLOTS{1'b0}};
-      loop_rec_at_tr   <= {SLOTS * SLOTS{1'b0}};
-      loop_set_at_tr   <= {SLOTS * SLOTS{1'b0}};
-      loop_set_way_tr  <= {SLOTS * SLOTS{1'b0}};
-      loop_rec_way_tr  <= {SLOTS * WAYS * SLOTS{1'b0}};
-      loop_set_look_p2 <= {SLOTS * SLOTS{1'b0}};
-      loop_rec_look_p2 <= {SLOTS * WAYS * SLOTS{1'b0}};
+      loop_pend_we_tr    <= {SLOTS{1'b0}};
+      loop_hit_tr        <= {SLOTS{1'b0}};
+      loop_hit_way_tr    <= {SLOTS * WAYS{1'b0}};
+      loop_new_way_tr    <= {SLOTS * WAYS{1'b0}};
+      loop_reader_way_tr <= {SLOTS * WAYS{1'b0}};
+      loop_rec_at_tr     <= {SLOTS * SLOTS{1'b0}};
+      loop_set_at_tr     <= {SLOTS * SLOTS{1'b0}};
+      loop_rec_way_tr    <= {SLOTS * SLOTS{1'b0}};
+      loop_set_way_tr    <= {SLOTS * SLOTS{1'b0}};
+      loop_rec_look_p2   <= {SLOTS * SLOTS{1'b0}};
+      loop_set_look_p2   <= {SLOTS * SLOTS{1'b0}};
     end else if (ctl_sweep) begin
-      loop_pend_we_tr  <= {SLOTS{1'b0}};
-      loop_rec_at_tr   <= {SLOTS * SLOTS{1'b0}};
-      loop_set_at_tr   <= {SLOTS * SLOTS{1'b0}};
-      loop_set_way_tr  <= {SLOTS * SLOTS{1'b0}};
-      loop_rec_way_tr  <= {SLOTS * WAYS * SLOTS{1'b0}};
-      loop_set_look_p2 <= {SLOTS * SLOTS{1'b0}};
-      loop_rec_look_p2 <= {SLOTS * WAYS * SLOTS{1'b0}};
+      loop_pend_we_tr    <= {SLOTS{1'b0}};
+      loop_hit_tr        <= {SLOTS{1'b0}};
+      loop_hit_way_tr    <= {SLOTS * WAYS{1'b0}};
+      loop_new_way_tr    <= {SLOTS * WAYS{1'b0}};
+      loop_reader_way_tr <= {SLOTS * WAYS{1'b0}};
+      loop_rec_at_tr     <= {SLOTS * SLOTS{1'b0}};
+      loop_set_at_tr     <= {SLOTS * SLOTS{1'b0}};
+      loop_rec_way_tr    <= {SLOTS * SLOTS{1'b0}};
+      loop_set_way_tr    <= {SLOTS * SLOTS{1'b0}};
+      loop_rec_look_p2   <= {SLOTS * SLOTS{1'b0}};
+      loop_set_look_p2   <= {SLOTS * SLOTS{1'b0}};
     end else begin
-      loop_pend_we_tr  <= loop_we_tr;
-      loop_rec_at_tr   <= loop_rec_at_nx;
-      loop_set_at_tr   <= loop_set_at_nx;
-      loop_set_way_tr  <= loop_set_way_nx;
-      loop_rec_way_tr  <= loop_rec_way_nx;
-      loop_set_look_p2 <= loop_set_look_nx;
-      loop_rec_look_p2 <= loop_rec_look_nx;
+      loop_pend_we_tr    <= loop_we_tr;
+      loop_hit_tr        <= loop_update_tr;
+      loop_hit_way_tr    <= loop_hit_way_nx;
+      loop_new_way_tr    <= loop_new_way_nx;
+      loop_reader_way_tr <= loop_reader_way_nx;
+      loop_rec_at_tr     <= loop_rec_at_nx;
+      loop_set_at_tr     <= loop_set_at_nx;
+      loop_rec_way_tr    <= loop_rec_way_nx;
+      loop_set_way_tr    <= loop_set_way_nx;
+      loop_rec_look_p2   <= loop_rec_look_nx;
+      loop_set_look_p2   <= loop_set_look_nx;
     end
   end
 
@@ -266,21 +292,22 @@ module akb_loop_table (
     for (reader_slot = 0; reader_slot < SLOTS; reader_slot = reader_slot + 1) begin : g_reader
       for (pend = 0; pend < SLOTS; pend = pend + 1) begin : g_writer
         localparam integer AT = reader_slot * SLOTS + pend;
-        wire [WAY_W-1:0] pend_way = loop_pend_wway_tr[pend*WAY_W+:WAY_W];
-        wire at_new = loop_set_at_tr[AT] & (pend_way == loop_id_tr[reader_slot*ID_W+:WAY_W]);
+        wire [WAYS-1:0] hit_way = loop_hit_way_tr[pend*WAYS+:WAYS];
+        wire [WAYS-1:0] new_way = loop_new_way_tr[pend*WAYS+:WAYS];
+        wire at_new = loop_set_at_tr[AT]
+                    & (|(new_way & loop_reader_way_tr[reader_slot*WAYS+:WAYS]));
 
         assign loop_pend_at_new_tr[AT] = at_new;
-        assign loop_pend_at_tr[AT] = loop_rec_at_tr[AT] | at_new;
+        assign loop_pend_at_tr[AT] = (loop_hit_tr[pend] & loop_rec_at_tr[AT]) | at_new;
 
         for (way = 0; way < WAYS; way = way + 1) begin : g_way
-          localparam [WAY_W-1:0] WAY_ID = way;
           localparam integer BIT = (reader_slot * WAYS + way) * SLOTS + pend;
-          wire look_new = loop_set_look_p2[AT] & (pend_way == WAY_ID);
+          wire look_new = new_way[way] & loop_set_look_p2[AT];
 
-          assign loop_pend_way_tr[BIT] = loop_rec_way_tr[BIT]
-                                       | (loop_set_way_tr[AT] & (pend_way == WAY_ID));
+          assign loop_pend_way_tr[BIT] = (hit_way[way] & loop_rec_way_tr[AT])
+                                       | (new_way[way] & loop_set_way_tr[AT]);
           assign loop_pend_look_new_p2[BIT] = look_new;
-          assign loop_pend_look_p2[BIT] = loop_rec_look_p2[BIT] | look_new;
+          assign loop_pend_look_p2[BIT] = (hit_way[way] & loop_rec_look_p2[AT]) | look_new;
         end
       end
     end

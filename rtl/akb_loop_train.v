@@ -206,6 +206,15 @@ module akb_loop_train (
   reg     [        SLOTS-1:0] loop_cnt_zero_tr;
   integer                     hot_slot;
 
+  // The tag and the trip count of the recorded entry are read through
+  // copies of the one-hot id of their own, to keep the load of each copy
+  // low at the start of the chain. The attribute stops synthesis from
+  // joining the equal registers again.
+  (* keep *)
+  reg     [SLOTS*ENTRIES-1:0] loop_hot_tag_tr;
+  (* keep *)
+  reg     [SLOTS*ENTRIES-1:0] loop_hot_trip_tr;
+
   always @(posedge clk) begin
     loop_sv_tr        <= loop_sv_nx;
     loop_taken_tr     <= loop_taken_nx;
@@ -226,6 +235,10 @@ module akb_loop_train (
     for (hot_slot = 0; hot_slot < SLOTS; hot_slot = hot_slot + 1) begin
       loop_hot_tr[hot_slot*ENTRIES+:ENTRIES] <= {{(ENTRIES - 1) {1'b0}}, 1'b1}
           << loop_id_nx[hot_slot*ID_W+:ID_W];
+      loop_hot_tag_tr[hot_slot*ENTRIES+:ENTRIES] <= {{(ENTRIES - 1) {1'b0}}, 1'b1}
+          << loop_id_nx[hot_slot*ID_W+:ID_W];
+      loop_hot_trip_tr[hot_slot*ENTRIES+:ENTRIES] <= {{(ENTRIES - 1) {1'b0}}, 1'b1}
+          << loop_id_nx[hot_slot*ID_W+:ID_W];
       loop_set_hot_tr[hot_slot*SETS+:SETS] <= {{(SETS - 1) {1'b0}}, 1'b1}
           << loop_pset_nx[hot_slot*SET_W+:SET_W];
     end
@@ -238,10 +251,12 @@ module akb_loop_train (
       wire [SETS-1:0] set_hot = loop_set_hot_tr[slot*SETS+:SETS];
       wire [ID_W-1:0] id = loop_id_tr[slot*ID_W+:ID_W];
       wire [ENTRIES-1:0] hot = loop_hot_tr[slot*ENTRIES+:ENTRIES];
+      wire [ENTRIES-1:0] hot_tag = loop_hot_tag_tr[slot*ENTRIES+:ENTRIES];
+      wire [ENTRIES-1:0] hot_trip = loop_hot_trip_tr[slot*ENTRIES+:ENTRIES];
       wire [CNT_W-1:0] cnt = loop_cnt_tr[slot*CNT_W+:CNT_W];
       wire on = loop_sv_tr[slot];
 
-      // Table flops, read through the one-hot copy of the id
+      // Table flops, read through the one-hot copies of the id
       reg stored_valid;
       reg [TAG_W-1:0] stored_tag;
       reg stored_dir;
@@ -257,9 +272,9 @@ module akb_loop_train (
         stored_conf  = {CONF_W{1'b0}};
         for (index = 0; index < ENTRIES; index = index + 1) begin
           stored_valid = stored_valid | (hot[index] & loop_valid[index]);
-          stored_tag   = stored_tag | ({TAG_W{hot[index]}} & loop_tag[index*TAG_W+:TAG_W]);
+          stored_tag   = stored_tag | ({TAG_W{hot_tag[index]}} & loop_tag[index*TAG_W+:TAG_W]);
           stored_dir   = stored_dir | (hot[index] & loop_dir[index]);
-          stored_trip  = stored_trip | ({CNT_W{hot[index]}} & loop_trip[index*CNT_W+:CNT_W]);
+          stored_trip  = stored_trip | ({CNT_W{hot_trip[index]}} & loop_trip[index*CNT_W+:CNT_W]);
           stored_conf  = stored_conf | ({CONF_W{hot[index]}} & loop_conf[index*CONF_W+:CONF_W]);
         end
       end

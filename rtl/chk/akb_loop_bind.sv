@@ -28,6 +28,8 @@ bind akb_loop akb_loop_chk u_akb_loop_chk (
     .loop_id_tr         (loop_id_tr),
     .loop_cnt_tr        (loop_cnt_tr),
     .loop_hot_tr        (u_train.loop_hot_tr),
+    .loop_hot_tag_tr    (u_train.loop_hot_tag_tr),
+    .loop_hot_trip_tr   (u_train.loop_hot_trip_tr),
     .loop_set_tr        (loop_pset_tr),
     .loop_tag_tr        (loop_ptag_tr),
     .loop_look_p2       (u_look.loop_look_p2),

@@ -28,6 +28,8 @@ module akb_loop_chk (
     input logic [ 23:0] loop_id_tr,
     input logic [ 39:0] loop_cnt_tr,
     input logic [255:0] loop_hot_tr,
+    input logic [255:0] loop_hot_tag_tr,
+    input logic [255:0] loop_hot_trip_tr,
     input logic [ 15:0] loop_set_tr,
     input logic [ 39:0] loop_tag_tr,
     input logic [  3:0] loop_look_p2,
@@ -157,7 +159,8 @@ module akb_loop_chk (
   assert property ((loop_sv_tr & {4{trn_loop_valid}}) == trn_loop_slot_valid
                    && loop_taken_tr == trn_loop_taken && loop_hit_tr == trn_loop_hit
                    && loop_alloc_tr == trn_loop_alloc && loop_id_tr == trn_loop_id
-                   && loop_cnt_tr == trn_loop_cnt && loop_hot_tr == trn_loop_hot)
+                   && loop_cnt_tr == trn_loop_cnt && loop_hot_tr == trn_loop_hot
+                   && loop_hot_tag_tr == trn_loop_hot && loop_hot_trip_tr == trn_loop_hot)
   else $error("own copy of the oldest job differs from the training unit's");
 
   ap_train_key :
