@@ -89,8 +89,8 @@ module akb_loop_table (
   // the training chain. Each reader of that cycle (the P2 compare and the
   // next job's chain) lays the pending write over the entries it reads, so
   // the table looks written at the commit. Which entries of the next readers
-  // the write holds is registered with it, so the overlay starts from
-  // registers beside the flop read.
+  // the write holds is formed from registers loaded with it, so the overlay
+  // starts beside the flop read.
 
   // One record per slot. A slot keeps its recorded id, its allocation set and
   // way, and the source of its trip (akb_loop_train), from which the written
