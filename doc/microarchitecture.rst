@@ -303,6 +303,15 @@ A block with an L0 hit and a BTB miss is checked like any other.
 with or without check 2. A P1 override kills P0 of the hart. Only surviving blocks update H_spec and the return stack in P1, A
 before B.
 
+Both checks compare every candidate next PC of a block before the P1
+decision picks one. akb_pipe passes the A PC that P0 computed after the pair
+to the BTB (``pipe_expect_p1``). The BTB compares the slot 0 and slot 1
+targets of every way with it, and those of lane 0 also with B's PC, beside
+the tag compare. The way hit then selects the results (``btb_s0_eq_p1``,
+``btb_s1_eq_p1``, ``btb_s0_eq_b_p1``, ``btb_s1_eq_b_p1``), and they are zero
+for a lane without a hit. The return-stack, L0 and fall-through candidates
+are compared in akb_pipe.
+
 P3 decision
 -----------
 

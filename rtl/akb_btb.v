@@ -14,10 +14,12 @@ module akb_btb (
     input  wire         pipe_hart_p0,
     input  wire [ 93:0] pipe_pc_p0,
     input  wire         pipe_blank_p0,
-    // Read by the bound checker, the lookup takes its PCs from its own flops
+    // The lookup takes its PCs from its own flops. A's PC is read only by the
+    // bound checker, and B's PC is compared with A's slot targets.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ 93:0] pipe_pc_p1,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 46:0] pipe_expect_p1,
     input  wire         trn_btb_valid,
     input  wire [  8:0] trn_btb_set,
     input  wire [  1:0] trn_btb_way,
@@ -48,6 +50,10 @@ module akb_btb (
     output wire [  3:0] btb_s1_ctr_p1,
     output wire [  1:0] btb_s1_cmp_p1,
     output wire [ 93:0] btb_s1_target_p1,
+    output wire [  1:0] btb_s0_eq_p1,
+    output wire [  1:0] btb_s1_eq_p1,
+    output wire         btb_s0_eq_b_p1,
+    output wire         btb_s1_eq_b_p1,
     output wire         btb_wr_ready
 );
 
@@ -75,12 +81,16 @@ module akb_btb (
   localparam integer REGION_W = AKB_REGION_W;
   localparam integer REGION_LSB = PC_W - AKB_FAR_W;
   localparam integer FAR_TABLE_W = AKB_FAR_ENTRIES * AKB_FAR_W;
+  localparam integer MID_W = NEAR_W - AKB_BTB_S0_TGT_W;
+  localparam integer REFS = 2;
   localparam integer LFSR_W = 16;
   localparam [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
 
   genvar w;
   genvar h;
   genvar l;
+  genvar r;
+  genvar e;
 
   // ===========================================================================
   // P0 read
@@ -304,6 +314,22 @@ module akb_btb (
   wire [HALVES*ENTRY_W-1:0] btb_half_entry_p1;
   wire [HALVES*PC_W-1:0] btb_half_s0_target_p1;
   wire [HALVES*PC_W-1:0] btb_half_s1_target_p1;
+  wire [HALVES-1:0] btb_half_s0_eq_p1;
+  wire [HALVES-1:0] btb_half_s1_eq_p1;
+  wire [HALVES-1:0] btb_half_s0_eq_b_p1;
+  wire [HALVES-1:0] btb_half_s1_eq_b_p1;
+  wire [REFS*PC_W-1:0] btb_ref_p1 = {pipe_pc_p1[PC_W+:PC_W], pipe_expect_p1};
+  wire [REFS*AKB_FAR_ENTRIES-1:0] btb_far_eq_p1;
+
+  // Far regions against the next A and B's PC
+  generate
+    for (r = 0; r < REFS; r = r + 1) begin : g_far_eq
+      for (e = 0; e < AKB_FAR_ENTRIES; e = e + 1) begin : g_entry
+        assign btb_far_eq_p1[r*AKB_FAR_ENTRIES+e] =
+            (btb_far_table[e*AKB_FAR_W+:AKB_FAR_W] == btb_ref_p1[r*PC_W+REGION_LSB+:AKB_FAR_W]);
+      end
+    end
+  endgenerate
 
   generate
     for (h = 0; h < HALVES; h = h + 1) begin : g_lookup
@@ -323,7 +349,29 @@ module akb_btb (
       reg [ENTRY_W-1:0] hit_entry;
       reg [PC_W-1:0] hit_s0_target;
       reg [PC_W-1:0] hit_s1_target;
+      wire [WAYS-1:0] s0_eq;
+      wire [WAYS-1:0] s1_eq;
+      wire [WAYS-1:0] s0_eq_b;
+      wire [WAYS-1:0] s1_eq_b;
+      wire [REFS*3-1:0] upper_eq;
+      wire [REFS*3-1:0] mid_eq;
+      wire [MID_W-1:0] mid = region[NEAR_W-AKB_OFF_W-1-:MID_W];
       integer i;
+
+      // Upper and middle target candidates of the half against both PCs
+      for (r = 0; r < REFS; r = r + 1) begin : g_cand_eq
+        wire [UPPER_W-1:0] ref_upper = btb_ref_p1[r*PC_W+NEAR_W+:UPPER_W];
+        wire [MID_W-1:0] ref_mid = btb_ref_p1[r*PC_W+AKB_BTB_S0_TGT_W+:MID_W];
+        wire [MID_W-1:0] mid_inc = mid + 1'b1;
+        wire [MID_W-1:0] mid_dec = mid - 1'b1;
+
+        assign upper_eq[r*3+0] = (region[REGION_W-1:NEAR_W-AKB_OFF_W] == ref_upper);
+        assign upper_eq[r*3+1] = (upper_inc == ref_upper);
+        assign upper_eq[r*3+2] = (upper_dec == ref_upper);
+        assign mid_eq[r*3+0]   = (mid == ref_mid);
+        assign mid_eq[r*3+1]   = (mid_inc == ref_mid);
+        assign mid_eq[r*3+2]   = (mid_dec == ref_mid);
+      end
 
       assign btb_rd_half_p1[h] = lane0 | lane1;
 
@@ -341,8 +389,14 @@ module akb_btb (
             .btb_upper_inc_p1(upper_inc),
             .btb_upper_dec_p1(upper_dec),
             .btb_far_table   (btb_far_table),
+            .btb_ref_low_p1  ({btb_ref_p1[PC_W+:NEAR_W], btb_ref_p1[0+:NEAR_W]}),
+            .btb_upper_eq_p1 (upper_eq),
+            .btb_mid_eq_p1   (mid_eq),
+            .btb_far_eq_p1   (btb_far_eq_p1),
             .btb_s0_target_p1(way_s0_target[w*PC_W+:PC_W]),
-            .btb_s1_target_p1(way_s1_target[w*PC_W+:PC_W])
+            .btb_s1_target_p1(way_s1_target[w*PC_W+:PC_W]),
+            .btb_s0_eq_p1    ({s0_eq_b[w], s0_eq[w]}),
+            .btb_s1_eq_p1    ({s1_eq_b[w], s1_eq[w]})
         );
       end
 
@@ -366,6 +420,14 @@ module akb_btb (
       assign btb_half_entry_p1[h*ENTRY_W+:ENTRY_W] = hit_entry;
       assign btb_half_s0_target_p1[h*PC_W+:PC_W] = hit_s0_target;
       assign btb_half_s1_target_p1[h*PC_W+:PC_W] = hit_s1_target;
+
+      // The targets of every way are compared with the next A and with B's
+      // PC beside the tag compare, and the hit picks the results. Behind the
+      // way select the compares put the whole decode ahead of the P1 override.
+      assign btb_half_s0_eq_p1[h]   = |(sel & s0_eq);
+      assign btb_half_s1_eq_p1[h]   = |(sel & s1_eq);
+      assign btb_half_s0_eq_b_p1[h] = |(sel & s0_eq_b);
+      assign btb_half_s1_eq_b_p1[h] = |(sel & s1_eq_b);
     end
   endgenerate
 
@@ -404,7 +466,13 @@ module akb_btb (
       assign btb_s1_cmp_p1[l] = entry[AKB_BE_S1CMP_BIT];
       assign btb_s1_target_p1[l*PC_W+:PC_W] = {PC_W{btb_rd_p1[l]}}
                                             & btb_half_s1_target_p1[half*PC_W+:PC_W];
+      assign btb_s0_eq_p1[l] = btb_rd_p1[l] & btb_half_s0_eq_p1[half];
+      assign btb_s1_eq_p1[l] = btb_rd_p1[l] & btb_half_s1_eq_p1[half];
     end
   endgenerate
+
+  // B's PC is checked against A alone
+  assign btb_s0_eq_b_p1 = btb_rd_p1[0] & btb_half_s0_eq_b_p1[btb_half_p1[0]];
+  assign btb_s1_eq_b_p1 = btb_rd_p1[0] & btb_half_s1_eq_b_p1[btb_half_p1[0]];
 
 endmodule

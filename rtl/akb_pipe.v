@@ -51,6 +51,10 @@ module akb_pipe #(
     input  wire [  3:0] btb_s1_ctr_p1,
     input  wire [  1:0] btb_s1_cmp_p1,
     input  wire [ 93:0] btb_s1_target_p1,
+    input  wire [  1:0] btb_s0_eq_p1,
+    input  wire [  1:0] btb_s1_eq_p1,
+    input  wire         btb_s0_eq_b_p1,
+    input  wire         btb_s1_eq_b_p1,
     input  wire [ 46:0] ras_top_p1,
     input  wire [ 46:0] ras_next_p1,
     input  wire [  9:0] ras_ckpt_ptr_p3,
@@ -77,6 +81,7 @@ module akb_pipe #(
     output reg          pipe_hart_p1,
     output reg  [ 93:0] pipe_pc_p1,
     output reg          pipe_blank_p1,
+    output reg  [ 46:0] pipe_expect_p1,
     output reg  [  1:0] pipe_valid_p2,
     output reg          pipe_hart_p2,
     output reg  [ 93:0] pipe_pc_p2,
@@ -136,7 +141,6 @@ module akb_pipe #(
   // verilator lint_on UNUSEDSIGNAL
   wire                      pipe_train_lost_p0;
 
-  reg  [          PC_W-1:0] pipe_expect_p1;
   reg  [LANES*REGION_W-1:0] pipe_seq_p1;
   wire [         LANES-1:0] pipe_end_p1;
   wire [       2*LANES-1:0] pipe_btb_dir_p1;
@@ -320,17 +324,23 @@ module akb_pipe #(
       wire                pop_sel;
       wire                eq_push;
       wire [    PC_W-1:0] b_pc;
+      wire                s0_eq_b;
+      wire                s1_eq_b;
 
       if (l == 0) begin : g_first
         assign push_sel = 1'b0;
         assign pop_sel  = 1'b0;
         assign eq_push  = 1'b0;
         assign b_pc     = pipe_pc_p1[PC_W+:PC_W];
+        assign s0_eq_b  = btb_s0_eq_b_p1;
+        assign s1_eq_b  = btb_s1_eq_b_p1;
       end else begin : g_second
         assign push_sel = pipe_push_p1[0];
         assign pop_sel  = pipe_pop_p1[0];
         assign eq_push  = pipe_eq_fall_p1[0];
         assign b_pc     = {PC_W{1'b0}};
+        assign s0_eq_b  = 1'b0;
+        assign s1_eq_b  = 1'b0;
       end
 
       // P1 decision
@@ -362,6 +372,10 @@ module akb_pipe #(
           .btb_s1_ctr_p1     (btb_s1_ctr_p1[l*2+:2]),
           .btb_s1_cmp_p1     (btb_s1_cmp_p1[l]),
           .btb_s1_target_p1  (btb_s1_target_p1[l*PC_W+:PC_W]),
+          .btb_s0_eq_p1      (btb_s0_eq_p1[l]),
+          .btb_s1_eq_p1      (btb_s1_eq_p1[l]),
+          .btb_s0_eq_b_p1    (s0_eq_b),
+          .btb_s1_eq_b_p1    (s1_eq_b),
           .ras_top_p1        (ras_top_p1),
           .ras_next_p1       (ras_next_p1),
           .pipe_push_pc_p1   (pipe_fall_p1[0+:PC_W]),

@@ -36,6 +36,10 @@ module akb_pipe_p1 (
     // verilator lint_on UNUSEDSIGNAL
     input  wire        btb_s1_cmp_p1,
     input  wire [46:0] btb_s1_target_p1,
+    input  wire        btb_s0_eq_p1,
+    input  wire        btb_s1_eq_p1,
+    input  wire        btb_s0_eq_b_p1,
+    input  wire        btb_s1_eq_b_p1,
     input  wire [46:0] ras_top_p1,
     input  wire [46:0] ras_next_p1,
     input  wire [46:0] pipe_push_pc_p1,
@@ -145,100 +149,68 @@ module akb_pipe_p1 (
                          : pipe_fall1_p1 ? pipe_fall_p1 : pipe_seq_pc_p1;
 
   // --------------------------------------------------------------------------
-  // Check against the expected next PC
+  // Checks
   // --------------------------------------------------------------------------
-  // Every candidate is compared with the expected next PC while the
-  // directions settle, so the BTB target sees one comparator before the
-  // override. The three return stack candidates are compared apart for the
-  // same reason, because the earlier block's operation picks among them late.
-  // The fall-through is compared by its two region candidates, which come
-  // from registers, and the late carry of the slot 1 offset picks between
-  // the results. A compare behind the region select put that select's
-  // fan-out ahead of both checks. B's push candidate is A's fall-through, so
-  // B takes A's result (pipe_eq_push_p1).
-  wire [AKB_OFF_W-1:0] pipe_fall_off_p1;
-  wire                 pipe_eq_fall_seq_p1;
-  wire                 pipe_eq_fall_pc_p1;
-  wire                 pipe_eq_fall_off_p1;
-
-  assign pipe_fall_off_p1 = pipe_fall_sum_p1[AKB_OFF_W-1:0];
-  assign pipe_eq_fall_seq_p1 = (pipe_seq_p1 == pipe_expect_p1[AKB_PC_W-1:AKB_OFF_W]);
-  assign pipe_eq_fall_pc_p1 = (pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W]
-                               == pipe_expect_p1[AKB_PC_W-1:AKB_OFF_W]);
-  assign pipe_eq_fall_off_p1 = (pipe_fall_off_p1 == pipe_expect_p1[AKB_OFF_W-1:0]);
-
-  wire pipe_eq_t0_p1;
-  wire pipe_eq_top_p1;
-  wire pipe_eq_below_p1;
-  wire pipe_eq_ras_p1;
-  wire pipe_eq_l0_p1;
-  wire pipe_eq_btb1_p1;
-  wire pipe_eq_seq_p1;
-  wire pipe_eq_t1_p1;
-  wire pipe_eq_next_p1;
-
-  assign pipe_eq_t0_p1 = (btb_s0_target_p1 == pipe_expect_p1);
-  assign pipe_eq_top_p1 = (ras_top_p1 == pipe_expect_p1);
-  assign pipe_eq_below_p1 = (ras_next_p1 == pipe_expect_p1);
-  assign pipe_eq_l0_p1 = (l0_s1_target_p1 == pipe_expect_p1);
-  assign pipe_eq_btb1_p1 = (btb_s1_target_p1 == pipe_expect_p1);
-  assign pipe_eq_fall_p1 = pipe_eq_fall_off_p1
-                         & (pipe_fall_cross_p1 ? pipe_eq_fall_seq_p1 : pipe_eq_fall_pc_p1);
-  assign pipe_eq_seq_p1 = (pipe_seq_pc_p1 == pipe_expect_p1);
-
-  assign pipe_eq_ras_p1 = pipe_push_sel_p1 ? pipe_eq_push_p1
-                        : pipe_pop_sel_p1 ? pipe_eq_below_p1 : pipe_eq_top_p1;
-  assign pipe_eq_t1_p1 = pipe_ret1_p1 ? pipe_eq_ras_p1
-                       : pipe_s1_l0_p1 ? pipe_eq_l0_p1 : pipe_eq_btb1_p1;
-  assign pipe_eq_next_p1 = pipe_taken0_p1 ? pipe_eq_t0_p1
-                         : pipe_taken1_p1 ? pipe_eq_t1_p1
-                         : pipe_fall1_p1 ? pipe_eq_fall_p1 : pipe_eq_seq_p1;
-
-  assign pipe_fail_p1 = pipe_valid_p1 & pipe_live_p1 & ~pipe_eq_next_p1;
-
-  // Check against B's PC
-  //
   // A is checked against B's PC in the same form as against the next A, so
-  // that both checks settle together.
-  wire pipe_eq_b_fall_seq_p1;
-  wire pipe_eq_b_fall_pc_p1;
-  wire pipe_eq_b_fall_off_p1;
-
-  assign pipe_eq_b_fall_seq_p1 = (pipe_seq_p1 == pipe_b_pc_p1[AKB_PC_W-1:AKB_OFF_W]);
-  assign pipe_eq_b_fall_pc_p1 = (pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W]
-                                 == pipe_b_pc_p1[AKB_PC_W-1:AKB_OFF_W]);
-  assign pipe_eq_b_fall_off_p1 = (pipe_fall_off_p1 == pipe_b_pc_p1[AKB_OFF_W-1:0]);
-
-  wire pipe_eq_b_t0_p1;
-  wire pipe_eq_b_top_p1;
-  wire pipe_eq_b_below_p1;
+  // that both checks settle together. B's push candidate is A's
+  // fall-through, so B takes A's result (pipe_eq_push_p1).
+  wire pipe_eq_next_p1;
   wire pipe_eq_b_push_p1;
-  wire pipe_eq_b_ras_p1;
-  wire pipe_eq_b_l0_p1;
-  wire pipe_eq_b_btb1_p1;
-  wire pipe_eq_b_fall_p1;
-  wire pipe_eq_b_seq_p1;
-  wire pipe_eq_b_t1_p1;
   wire pipe_eq_b_next_p1;
+  // The fall-through result of the check against B has no reader
+  // verilator lint_off UNUSEDSIGNAL
+  wire pipe_eq_b_fall_p1;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign pipe_eq_b_t0_p1 = (btb_s0_target_p1 == pipe_b_pc_p1);
-  assign pipe_eq_b_top_p1 = (ras_top_p1 == pipe_b_pc_p1);
-  assign pipe_eq_b_below_p1 = (ras_next_p1 == pipe_b_pc_p1);
   assign pipe_eq_b_push_p1 = (pipe_push_pc_p1 == pipe_b_pc_p1);
-  assign pipe_eq_b_l0_p1 = (l0_s1_target_p1 == pipe_b_pc_p1);
-  assign pipe_eq_b_btb1_p1 = (btb_s1_target_p1 == pipe_b_pc_p1);
-  assign pipe_eq_b_fall_p1 = pipe_eq_b_fall_off_p1
-                           & (pipe_fall_cross_p1 ? pipe_eq_b_fall_seq_p1 : pipe_eq_b_fall_pc_p1);
-  assign pipe_eq_b_seq_p1 = (pipe_seq_pc_p1 == pipe_b_pc_p1);
 
-  assign pipe_eq_b_ras_p1 = pipe_push_sel_p1 ? pipe_eq_b_push_p1
-                          : pipe_pop_sel_p1 ? pipe_eq_b_below_p1 : pipe_eq_b_top_p1;
-  assign pipe_eq_b_t1_p1 = pipe_ret1_p1 ? pipe_eq_b_ras_p1
-                         : pipe_s1_l0_p1 ? pipe_eq_b_l0_p1 : pipe_eq_b_btb1_p1;
-  assign pipe_eq_b_next_p1 = pipe_taken0_p1 ? pipe_eq_b_t0_p1
-                           : pipe_taken1_p1 ? pipe_eq_b_t1_p1
-                           : pipe_fall1_p1 ? pipe_eq_b_fall_p1 : pipe_eq_b_seq_p1;
+  akb_pipe_check u_check_next (
+      .pipe_ref_p1       (pipe_expect_p1),
+      .pipe_region_p1    (pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W]),
+      .pipe_seq_p1       (pipe_seq_p1),
+      .pipe_fall_off_p1  (pipe_fall_sum_p1[AKB_OFF_W-1:0]),
+      .pipe_fall_cross_p1(pipe_fall_cross_p1),
+      .btb_s0_eq_p1      (btb_s0_eq_p1),
+      .btb_s1_eq_p1      (btb_s1_eq_p1),
+      .ras_top_p1        (ras_top_p1),
+      .ras_next_p1       (ras_next_p1),
+      .pipe_eq_push_p1   (pipe_eq_push_p1),
+      .l0_s1_target_p1   (l0_s1_target_p1),
+      .pipe_push_sel_p1  (pipe_push_sel_p1),
+      .pipe_pop_sel_p1   (pipe_pop_sel_p1),
+      .pipe_ret1_p1      (pipe_ret1_p1),
+      .pipe_s1_l0_p1     (pipe_s1_l0_p1),
+      .pipe_taken0_p1    (pipe_taken0_p1),
+      .pipe_taken1_p1    (pipe_taken1_p1),
+      .pipe_fall1_p1     (pipe_fall1_p1),
+      .pipe_eq_fall_p1   (pipe_eq_fall_p1),
+      .pipe_eq_next_p1   (pipe_eq_next_p1)
+  );
 
+  akb_pipe_check u_check_b (
+      .pipe_ref_p1       (pipe_b_pc_p1),
+      .pipe_region_p1    (pipe_pc_p1[AKB_PC_W-1:AKB_OFF_W]),
+      .pipe_seq_p1       (pipe_seq_p1),
+      .pipe_fall_off_p1  (pipe_fall_sum_p1[AKB_OFF_W-1:0]),
+      .pipe_fall_cross_p1(pipe_fall_cross_p1),
+      .btb_s0_eq_p1      (btb_s0_eq_b_p1),
+      .btb_s1_eq_p1      (btb_s1_eq_b_p1),
+      .ras_top_p1        (ras_top_p1),
+      .ras_next_p1       (ras_next_p1),
+      .pipe_eq_push_p1   (pipe_eq_b_push_p1),
+      .l0_s1_target_p1   (l0_s1_target_p1),
+      .pipe_push_sel_p1  (pipe_push_sel_p1),
+      .pipe_pop_sel_p1   (pipe_pop_sel_p1),
+      .pipe_ret1_p1      (pipe_ret1_p1),
+      .pipe_s1_l0_p1     (pipe_s1_l0_p1),
+      .pipe_taken0_p1    (pipe_taken0_p1),
+      .pipe_taken1_p1    (pipe_taken1_p1),
+      .pipe_fall1_p1     (pipe_fall1_p1),
+      .pipe_eq_fall_p1   (pipe_eq_b_fall_p1),
+      .pipe_eq_next_p1   (pipe_eq_b_next_p1)
+  );
+
+  assign pipe_fail_p1  = pipe_valid_p1 & pipe_live_p1 & ~pipe_eq_next_p1;
   assign pipe_leave_p1 = pipe_valid_p1 & pipe_live_p1 & ~pipe_eq_b_next_p1;
 
   // Return stack operation

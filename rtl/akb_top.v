@@ -114,6 +114,7 @@ module akb_top #(
   wire                   pipe_hart_p1;
   wire [     2*PC_W-1:0] pipe_pc_p1;
   wire                   pipe_blank_p1;
+  wire [       PC_W-1:0] pipe_expect_p1;
   wire [            1:0] pipe_valid_p2;
   wire                   pipe_hart_p2;
   wire [     2*PC_W-1:0] pipe_pc_p2;
@@ -190,6 +191,10 @@ module akb_top #(
   wire [            3:0] btb_s1_ctr_p1;
   wire [            1:0] btb_s1_cmp_p1;
   wire [     2*PC_W-1:0] btb_s1_target_p1;
+  wire [            1:0] btb_s0_eq_p1;
+  wire [            1:0] btb_s1_eq_p1;
+  wire                   btb_s0_eq_b_p1;
+  wire                   btb_s1_eq_b_p1;
   wire                   btb_wr_ready;
 
   // ---------------------------------------------------------------------------
@@ -491,6 +496,10 @@ module akb_top #(
       .btb_s1_ctr_p1     (btb_s1_ctr_p1),
       .btb_s1_cmp_p1     (btb_s1_cmp_p1),
       .btb_s1_target_p1  (btb_s1_target_p1),
+      .btb_s0_eq_p1      (btb_s0_eq_p1),
+      .btb_s1_eq_p1      (btb_s1_eq_p1),
+      .btb_s0_eq_b_p1    (btb_s0_eq_b_p1),
+      .btb_s1_eq_b_p1    (btb_s1_eq_b_p1),
       .ras_top_p1        (ras_top_p1),
       .ras_next_p1       (ras_next_p1),
       .ras_ckpt_ptr_p3   (ras_ckpt_ptr_p3),
@@ -517,6 +526,7 @@ module akb_top #(
       .pipe_hart_p1      (pipe_hart_p1),
       .pipe_pc_p1        (pipe_pc_p1),
       .pipe_blank_p1     (pipe_blank_p1),
+      .pipe_expect_p1    (pipe_expect_p1),
       .pipe_valid_p2     (pipe_valid_p2),
       .pipe_hart_p2      (pipe_hart_p2),
       .pipe_pc_p2        (pipe_pc_p2),
@@ -595,6 +605,7 @@ module akb_top #(
       .pipe_pc_p0        (pipe_pc_p0),
       .pipe_blank_p0     (pipe_blank_p0),
       .pipe_pc_p1        (pipe_pc_p1),
+      .pipe_expect_p1    (pipe_expect_p1),
       .trn_btb_valid     (trn_btb_valid),
       .trn_btb_set       (trn_btb_set),
       .trn_btb_way       (trn_btb_way),
@@ -621,6 +632,10 @@ module akb_top #(
       .btb_s1_ctr_p1     (btb_s1_ctr_p1),
       .btb_s1_cmp_p1     (btb_s1_cmp_p1),
       .btb_s1_target_p1  (btb_s1_target_p1),
+      .btb_s0_eq_p1      (btb_s0_eq_p1),
+      .btb_s1_eq_p1      (btb_s1_eq_p1),
+      .btb_s0_eq_b_p1    (btb_s0_eq_b_p1),
+      .btb_s1_eq_b_p1    (btb_s1_eq_b_p1),
       .btb_wr_ready      (btb_wr_ready)
   );
 

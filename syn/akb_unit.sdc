@@ -287,6 +287,8 @@ dict set share akb_pipe  pipe_valid_p1          0.35
 dict set share akb_pipe  pipe_hart_p1           0.22
 dict set share akb_pipe  pipe_pc_p1             0.18
 dict set share akb_pipe  pipe_blank_p1          0.35
+# The next A that P0 expects, a register read by the BTB for its P1 compares
+dict set share akb_pipe  pipe_expect_p1         0.18
 dict set share akb_pipe  pipe_valid_p2          0.40
 dict set share akb_pipe  pipe_hart_p2           0.40
 dict set share akb_pipe  pipe_pc_p2             0.40
@@ -375,6 +377,13 @@ dict set share akb_btb   btb_s1_off_p1          0.41
 dict set share akb_btb   btb_s1_ctr_p1          0.45
 dict set share akb_btb   btb_s1_cmp_p1          0.43
 dict set share akb_btb   btb_s1_target_p1       0.59
+# The slot targets compared in the BTB with the next A and B's PC. Every
+# way is compared beside the tag compare and the hit picks the result, so
+# they settle ahead of the targets and leave akb_pipe its P1 checks.
+dict set share akb_btb   btb_s0_eq_p1           0.55
+dict set share akb_btb   btb_s1_eq_p1           0.55
+dict set share akb_btb   btb_s0_eq_b_p1         0.55
+dict set share akb_btb   btb_s1_eq_b_p1         0.55
 dict set share akb_btb   btb_wr_ready           0.65
 
 # Driven by akb_bfn
