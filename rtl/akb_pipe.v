@@ -180,6 +180,7 @@ module akb_pipe #(
   wire                      pipe_p3_commit;
   // verilator lint_on UNUSEDSIGNAL
 
+  wire                      pipe_kill_rd_p0;
   wire                      pipe_kill_p0;
   wire                      pipe_kill_p1;
   wire                      pipe_kill_p2;
@@ -187,6 +188,8 @@ module akb_pipe #(
   wire [         LANES-1:0] pipe_valid_p1_d;
   wire [         LANES-1:0] pipe_valid_p2_d;
   wire [         LANES-1:0] pipe_valid_p3_d;
+  wire [         LANES-1:0] pipe_early_p1_d;
+  wire [         LANES-1:0] pipe_early_p2_d;
 
   // ==========================================================================
   // P0 hart select and candidate registers
@@ -212,10 +215,11 @@ module akb_pipe #(
       .pipe_hart_p1      (pipe_hart_p1),
       .pipe_hart_p2      (pipe_hart_p2),
       .pipe_hart_p3      (pipe_hart_p3),
-      .pipe_valid_p1_d   (pipe_valid_p1_d),
-      .pipe_valid_p2_d   (pipe_valid_p2_d),
+      .pipe_early_p1_d   (pipe_early_p1_d),
+      .pipe_early_p2_d   (pipe_early_p2_d),
       .pipe_valid_p3_d   (pipe_valid_p3_d),
       .pipe_p1_override  (pipe_p1_override),
+      .pipe_p1_disc_b    (pipe_p1_disc_b),
       .pipe_next_pc_p1   (pipe_next_pc_p1),
       .pipe_p3_override  (pipe_p3_override),
       .pipe_next_pc_p3   (pipe_next_pc_p3),
@@ -243,9 +247,9 @@ module akb_pipe #(
   // ==========================================================================
   // A repair kills every stage of its hart, a P3 override P0 to P2 of its
   // hart, and a P1 override P0 of its hart.
-  assign pipe_kill_p0 = ftq_rd_valid_rd[pipe_hart_p0]
-                      | (pipe_p3_override & (pipe_hart_p3 == pipe_hart_p0))
-                      | (pipe_p1_override & (pipe_hart_p1 == pipe_hart_p0));
+  assign pipe_kill_rd_p0 = ftq_rd_valid_rd[pipe_hart_p0]
+                         | (pipe_p3_override & (pipe_hart_p3 == pipe_hart_p0));
+  assign pipe_kill_p0 = pipe_kill_rd_p0 | (pipe_p1_override & (pipe_hart_p1 == pipe_hart_p0));
   assign pipe_kill_p1 = ftq_rd_valid_rd[pipe_hart_p1]
                       | (pipe_p3_override & (pipe_hart_p3 == pipe_hart_p1));
   assign pipe_kill_p2 = ftq_rd_valid_rd[pipe_hart_p2]
@@ -256,6 +260,10 @@ module akb_pipe #(
   assign pipe_valid_p1_d = pipe_valid_p0 & {LANES{~pipe_kill_p0}};
   assign pipe_valid_p2_d = pipe_valid_p1 & {~pipe_p1_disc_b, 1'b1} & {LANES{~pipe_kill_p1}};
   assign pipe_valid_p3_d = pipe_valid_p2 & {LANES{~pipe_kill_p2}};
+
+  // Stage valids of the next cycle ahead of the P1 checks, for the credit
+  assign pipe_early_p1_d = pipe_valid_p0 & {LANES{~pipe_kill_rd_p0}};
+  assign pipe_early_p2_d = pipe_valid_p1 & {LANES{~pipe_kill_p1}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -24,10 +24,11 @@ module akb_pipe_select (
     input  wire         pipe_hart_p1,
     input  wire         pipe_hart_p2,
     input  wire         pipe_hart_p3,
-    input  wire [  1:0] pipe_valid_p1_d,
-    input  wire [  1:0] pipe_valid_p2_d,
+    input  wire [  1:0] pipe_early_p1_d,
+    input  wire [  1:0] pipe_early_p2_d,
     input  wire [  1:0] pipe_valid_p3_d,
     input  wire         pipe_p1_override,
+    input  wire         pipe_p1_disc_b,
     input  wire [ 46:0] pipe_next_pc_p1,
     input  wire         pipe_p3_override,
     input  wire [ 46:0] pipe_next_pc_p3,
@@ -261,15 +262,23 @@ module akb_pipe_select (
       reg  [    PC_W-1:0] a_base;
       reg  [    PC_W-1:0] a_d;
       reg  [    PC_W-1:0] b_d;
+      reg                 b_valid_base;
+      reg  [         1:0] cause_base;
+      wire                b_valid_d;
+      wire [         1:0] cause_d;
 
       reg                 credit_q;
       reg                 credit2_q;
       wire [  FREE_W-1:0] free_n;
       wire [         2:0] inflight_rest_n;
       wire [         2:0] inflight_p2_hot;
+      wire [         2:0] inflight_p2_disc_hot;
       wire [         1:0] inflight_p1_n;
       wire [         6:1] over_n;
       wire [         3:0] over_p2_n;
+      wire [         3:0] over_p2_disc_n;
+      wire [         3:0] credit_live;
+      wire                p1_kill;
       wire                credit_d;
       wire                credit2_d;
       wire                credit_ok;
@@ -294,9 +303,8 @@ module akb_pipe_select (
       wire                issue;
       wire                load_rd;
       wire                load_p3;
+      wire                over_p1;
       wire                load_p1;
-      wire                load_l0;
-      wire                load_seq;
       wire                base_l0_a;
       wire                base_l0_b;
       wire                base_seq;
@@ -307,16 +315,22 @@ module akb_pipe_select (
       // The check is registered from the free count and the stage valids of
       // the next cycle, because the subtract and compare behind the FTQ count
       // missed the clock at the hart pick. Only the P3 blocks are added ahead
-      // of the compares. The blocks that move to P2 and P1 arrive last, behind
-      // the P1 checks, so their counts only select among the compares.
+      // of the compares. The blocks that move to P2 and P1 arrive last, so
+      // their counts only select among the compares. The counts are taken
+      // ahead of the P1 checks, and the discard of B and the P1 override of
+      // P0 pick among the results at the last level, because behind them the
+      // override's fan-out set the path to these registers.
       assign free_n = ftq_free_n[h*FREE_W+:FREE_W];
       assign inflight_rest_n = {3{pipe_hart_p2 == HART}}
                              & ({2'b00, pipe_valid_p3_d[0]} + {2'b00, pipe_valid_p3_d[1]});
       assign inflight_p2_hot = (pipe_hart_p1 == HART) ? {
-        pipe_valid_p2_d[1], pipe_valid_p2_d[0] & ~pipe_valid_p2_d[1], ~pipe_valid_p2_d[0]
+        pipe_early_p2_d[1], pipe_early_p2_d[0] & ~pipe_early_p2_d[1], ~pipe_early_p2_d[0]
+      } : 3'b001;
+      assign inflight_p2_disc_hot = (pipe_hart_p1 == HART) ? {
+        1'b0, pipe_early_p2_d[0], ~pipe_early_p2_d[0]
       } : 3'b001;
       assign inflight_p1_n = {2{pipe_hart_p0 == HART}}
-                           & {pipe_valid_p1_d[0] & pipe_valid_p1_d[1], pipe_valid_p1_d[0] ^ pipe_valid_p1_d[1]};
+                           & {pipe_early_p1_d[0] & pipe_early_p1_d[1], pipe_early_p1_d[0] ^ pipe_early_p1_d[1]};
 
       for (over = 1; over <= 6; over = over + 1) begin : g_over
         assign over_n[over] = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + over);
@@ -327,10 +341,25 @@ module akb_pipe_select (
         assign over_p2_n[over] = (inflight_p2_hot[0] & over_n[over+1])
                                | (inflight_p2_hot[1] & over_n[over+2])
                                | (inflight_p2_hot[2] & over_n[over+3]);
+        assign over_p2_disc_n[over] = (inflight_p2_disc_hot[0] & over_n[over+1])
+                                    | (inflight_p2_disc_hot[1] & over_n[over+2])
+                                    | (inflight_p2_disc_hot[2] & over_n[over+3]);
       end
 
-      assign credit_d = inflight_p1_n[1] ? over_p2_n[2] : inflight_p1_n[0] ? over_p2_n[1] : over_p2_n[0];
-      assign credit2_d = inflight_p1_n[1] ? over_p2_n[3] : inflight_p1_n[0] ? over_p2_n[2] : over_p2_n[1];
+      // One and two free entries, with B in P2 and with B discarded
+      assign credit_live[0] = inflight_p1_n[1] ? over_p2_n[2] : inflight_p1_n[0] ? over_p2_n[1] : over_p2_n[0];
+      assign credit_live[1] = inflight_p1_n[1] ? over_p2_n[3] : inflight_p1_n[0] ? over_p2_n[2] : over_p2_n[1];
+      assign credit_live[2] = inflight_p1_n[1] ? over_p2_disc_n[2]
+                            : inflight_p1_n[0] ? over_p2_disc_n[1] : over_p2_disc_n[0];
+      assign credit_live[3] = inflight_p1_n[1] ? over_p2_disc_n[3]
+                            : inflight_p1_n[0] ? over_p2_disc_n[2] : over_p2_disc_n[1];
+
+      // A P1 override of the hart in P0 leaves no block in P1
+      assign p1_kill = pipe_p1_override & (pipe_hart_p1 == pipe_hart_p0);
+      assign credit_d = p1_kill ? (pipe_p1_disc_b ? over_p2_disc_n[0] : over_p2_n[0])
+                      : pipe_p1_disc_b ? credit_live[2] : credit_live[0];
+      assign credit2_d = p1_kill ? (pipe_p1_disc_b ? over_p2_disc_n[1] : over_p2_n[1])
+                       : pipe_p1_disc_b ? credit_live[3] : credit_live[1];
 
       // Reset state, the whole queue free to hart 0 and nothing in flight
       always @(posedge clk or negedge rst_n) begin
@@ -402,9 +431,8 @@ module akb_pipe_select (
       assign issue = pipe_issue_p0 & (pipe_pick_p0 == HART);
       assign load_rd = ftq_rd_valid_rd[h];
       assign load_p3 = ~load_rd & pipe_p3_override & (pipe_hart_p3 == HART);
-      assign load_p1 = ~load_rd & ~load_p3 & pipe_p1_override & (pipe_hart_p1 == HART);
-      assign load_l0 = ~load_rd & ~load_p3 & ~load_p1 & issue & key_hit;
-      assign load_seq = ~load_rd & ~load_p3 & ~load_p1 & issue & ~key_hit;
+      assign over_p1 = pipe_p1_override & (pipe_hart_p1 == HART);
+      assign load_p1 = ~load_rd & ~load_p3 & over_p1;
       assign base_l0_a = ~load_rd & ~load_p3 & issue & hit_a;
       assign base_l0_b = ~load_rd & ~load_p3 & issue & hit_b;
       assign base_seq = ~load_rd & ~load_p3 & issue & ~key_hit;
@@ -424,6 +452,27 @@ module akb_pipe_select (
         b_d = key_hit ? (issue ? l0_d : b_q) : (issue ? {key_plus2, {OFF_W{1'b0}}} : b_q);
       end
 
+      // B-valid and cause are formed without the P1 override, which then
+      // clears them at the last gate.
+      always @(*) begin
+        if (load_rd | load_p3) begin
+          b_valid_base = 1'b0;
+          cause_base   = AKB_BOUT_RESTART;
+        end else if (issue & key_hit) begin
+          b_valid_base = l0_d_valid & (l0_d[HALF_BIT] != l0_c[HALF_BIT]);
+          cause_base   = l0_d_valid ? AKB_BOUT_HALF : AKB_BOUT_L0;
+        end else if (issue) begin
+          b_valid_base = 1'b1;
+          cause_base   = AKB_BOUT_HALF;
+        end else begin
+          b_valid_base = b_valid_q;
+          cause_base   = cause_q;
+        end
+      end
+
+      assign b_valid_d = b_valid_base & ~over_p1;
+      assign cause_d   = over_p1 ? AKB_BOUT_RESTART : cause_base;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           a_q        <= {PC_W{1'b0}};
@@ -433,18 +482,10 @@ module akb_pipe_select (
           pc_valid_q <= 1'b0;
           first_q    <= 1'b0;
         end else begin
-          a_q <= a_d;
-          b_q <= b_d;
-          if (load_rd | load_p3 | load_p1) begin
-            b_valid_q <= 1'b0;
-            cause_q   <= AKB_BOUT_RESTART;
-          end else if (load_l0) begin
-            b_valid_q <= l0_d_valid & (l0_d[HALF_BIT] != l0_c[HALF_BIT]);
-            cause_q   <= l0_d_valid ? AKB_BOUT_HALF : AKB_BOUT_L0;
-          end else if (load_seq) begin
-            b_valid_q <= 1'b1;
-            cause_q   <= AKB_BOUT_HALF;
-          end
+          a_q       <= a_d;
+          b_q       <= b_d;
+          b_valid_q <= b_valid_d;
+          cause_q   <= cause_d;
           if (load_rd) begin
             pc_valid_q <= 1'b1;
             first_q    <= 1'b1;

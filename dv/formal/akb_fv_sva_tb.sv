@@ -834,13 +834,14 @@ module akb_fv_progress_stim #(
   logic        trn_level_high;
   logic [ 1:0] l0_hit_p0;
   logic [ 1:0] l0_an_valid_p0;
-  logic [ 1:0] pipe_valid_p1_d;
+  logic [ 1:0] pipe_early_p1_d;
   logic        pipe_hart_p1;
-  logic [ 1:0] pipe_valid_p2_d;
+  logic [ 1:0] pipe_early_p2_d;
   logic        pipe_hart_p2;
   logic [ 1:0] pipe_valid_p3_d;
   logic        pipe_hart_p3;
   logic        pipe_p1_override;
+  logic        pipe_p1_disc_b;
   logic        pipe_p3_override;
   logic [ 1:0] pipe_park_valid;
   logic [ 1:0] pipe_park_ready;
@@ -869,13 +870,14 @@ module akb_fv_progress_stim #(
       .l0_next_pc_p0    ('0),
       .l0_an_valid_p0   (l0_an_valid_p0),
       .l0_an_pc_p0      ('0),
-      .pipe_valid_p1_d  (pipe_valid_p1_d),
+      .pipe_early_p1_d  (pipe_early_p1_d),
       .pipe_hart_p1     (pipe_hart_p1),
-      .pipe_valid_p2_d  (pipe_valid_p2_d),
+      .pipe_early_p2_d  (pipe_early_p2_d),
       .pipe_hart_p2     (pipe_hart_p2),
       .pipe_valid_p3_d  (pipe_valid_p3_d),
       .pipe_hart_p3     (pipe_hart_p3),
       .pipe_p1_override (pipe_p1_override),
+      .pipe_p1_disc_b   (pipe_p1_disc_b),
       .pipe_next_pc_p1  ('0),
       .pipe_p3_override (pipe_p3_override),
       .pipe_next_pc_p3  ('0),
@@ -928,13 +930,14 @@ module akb_fv_progress_stim #(
       trn_level_high   = $urandom_range(99) < 50;
       l0_hit_p0        = 2'($urandom);
       l0_an_valid_p0   = 2'($urandom);
-      pipe_valid_p1_d  = 2'($urandom_range(3) == 3 ? 3 : $urandom_range(1));
+      pipe_early_p1_d  = 2'($urandom_range(3) == 3 ? 3 : $urandom_range(1));
       pipe_hart_p1     = TWO_HART ? 1'($urandom) : 1'b0;
-      pipe_valid_p2_d  = 2'($urandom_range(3) == 3 ? 3 : $urandom_range(1));
+      pipe_early_p2_d  = 2'($urandom_range(3) == 3 ? 3 : $urandom_range(1));
       pipe_hart_p2     = TWO_HART ? 1'($urandom) : 1'b0;
       pipe_valid_p3_d  = 2'($urandom_range(3) == 3 ? 3 : $urandom_range(1));
       pipe_hart_p3     = TWO_HART ? 1'($urandom) : 1'b0;
       pipe_p1_override = $urandom_range(99) < 5;
+      pipe_p1_disc_b   = pipe_early_p2_d[1] && $urandom_range(99) < 10;
       pipe_p3_override = $urandom_range(99) < 5;
       pipe_park_valid  = {TWO_HART && waiting == 2'b00 && $urandom_range(99) < 20,
                           waiting == 2'b00 && $urandom_range(99) < 20};
