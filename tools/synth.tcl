@@ -88,6 +88,12 @@ read_sdc $opt(sdc)
 # Synthesis and reports
 # ----------------------------------------------------------------------------
 
+# Nets to many register and macro data pins get their buffer trees here.
+# Left to layout, they were timed by the estimate but were missing from the
+# netlist that report_checks times, and the slack it printed then swung by
+# some 100 ps from one build to the next on whichever such net came last.
+set_layout_estimate -figures {pin_trees 4 hand_over 0}
+
 synthesize
 
 report_results > $opt(out)/results.txt
