@@ -100,6 +100,7 @@ module akb_loop (
   wire [           SLOTS-1:0] loop_we_tr;
   wire [           SLOTS-1:0] loop_new_tr;
   wire [     SLOTS*WAY_W-1:0] loop_wway_tr;
+  wire [      SLOTS*WAYS-1:0] loop_alloc_way_tr;
   wire [           SLOTS-1:0] loop_wdir_tr;
   wire [     SLOTS*SRC_W-1:0] loop_wsrc_tr;
   wire [    SLOTS*CONF_W-1:0] loop_wconf_tr;
@@ -118,6 +119,7 @@ module akb_loop (
       .loop_id_tr           (loop_id_tr),
       .loop_pset_tr         (loop_pset_tr),
       .loop_wway_tr         (loop_wway_tr),
+      .loop_alloc_way_tr    (loop_alloc_way_tr),
       .loop_ptag_tr         (loop_ptag_tr),
       .loop_wdir_tr         (loop_wdir_tr),
       .loop_wsrc_tr         (loop_wsrc_tr),
@@ -231,6 +233,7 @@ module akb_loop (
       .loop_we_tr          (loop_we_tr),
       .loop_new_tr         (loop_new_tr),
       .loop_wway_tr        (loop_wway_tr),
+      .loop_alloc_way_tr   (loop_alloc_way_tr),
       .loop_wdir_tr        (loop_wdir_tr),
       .loop_wsrc_tr        (loop_wsrc_tr),
       .loop_wconf_tr       (loop_wconf_tr),

@@ -14,6 +14,7 @@ module akb_loop_table (
     input  wire [ 23:0] loop_id_tr,
     input  wire [ 15:0] loop_pset_tr,
     input  wire [  7:0] loop_wway_tr,
+    input  wire [ 15:0] loop_alloc_way_tr,
     input  wire [ 39:0] loop_ptag_tr,
     input  wire [  3:0] loop_wdir_tr,
     input  wire [ 23:0] loop_wsrc_tr,
@@ -166,8 +167,7 @@ module akb_loop_table (
       for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
         loop_hit_way_nx[writer*WAYS+way_index] = loop_update_tr[writer]
             & (loop_id_tr[writer*ID_W+:WAY_W] == way_index[WAY_W-1:0]);
-        loop_new_way_nx[writer*WAYS+way_index] = loop_new_tr[writer]
-            & (loop_wway_tr[writer*WAY_W+:WAY_W] == way_index[WAY_W-1:0]);
+        loop_new_way_nx[writer*WAYS+way_index] = loop_alloc_way_tr[writer*WAYS+way_index];
       end
     end
     for (reader = 0; reader < SLOTS; reader = reader + 1) begin

@@ -41,6 +41,7 @@ module akb_loop_train (
     output wire [  3:0] loop_we_tr,
     output wire [  3:0] loop_new_tr,
     output wire [  7:0] loop_wway_tr,
+    output wire [ 15:0] loop_alloc_way_tr,
     output wire [  3:0] loop_wdir_tr,
     output wire [ 23:0] loop_wsrc_tr,
     output wire [  7:0] loop_wconf_tr,
@@ -383,12 +384,12 @@ module akb_loop_train (
       for (prior = 0; prior < slot; prior = prior + 1) begin : g_prior
         wire prior_new = g_train[prior].fresh;
         wire prior_hit = g_train[prior].we & ~prior_new;
-        wire [WAY_W-1:0] prior_way = g_train[prior].wway;
         wire same_id = loop_same_id_tr[prior*SLOTS+slot];
         wire same_set = loop_same_set_tr[prior*SLOTS+slot];
         wire own_set = loop_same_pset_tr[prior*SLOTS+slot];
-        wire same_entry = (prior_hit & same_id)
-            | (prior_new & same_set & (prior_way == id[WAY_W-1:0]));
+        wire [WAYS-1:0] prior_new_way = g_train[prior].new_way;
+        wire [WAYS-1:0] id_way = {{(WAYS - 1) {1'b0}}, 1'b1} << id[WAY_W-1:0];
+        wire same_entry = (prior_hit & same_id) | (same_set & (|(prior_new_way & id_way)));
 
         wire in_valid;
         wire in_same;
@@ -434,11 +435,12 @@ module akb_loop_train (
 
         for (way = 0; way < WAYS; way = way + 1) begin : g_prior_way
           localparam [WAY_W-1:0] WAY_ID = way;
+          wire placed_here = prior_new_way[way] & own_set;
           wire here = (prior_hit & loop_in_set_tr[prior*SLOTS+slot] & (g_train[prior].id[WAY_W-1:0] == WAY_ID))
-              | (prior_new & own_set & (prior_way == WAY_ID));
-          assign out_taken[way] = in_taken[way] | (here & prior_new);
+              | placed_here;
+          assign out_taken[way] = in_taken[way] | placed_here;
           assign out_free[way]  = in_free[way] & ~here;
-          assign out_weak[way]  = here ? (g_train[prior].wconf == {CONF_W{1'b0}}) : in_weak[way];
+          assign out_weak[way]  = here ? g_train[prior].wweak : in_weak[way];
         end
       end
 
@@ -477,6 +479,11 @@ module akb_loop_train (
       wire fresh;
       wire [ID_W-1:0] wid;
       wire [WAY_W-1:0] wway;
+      wire [WAYS-1:0] new_way;
+      // No slot follows the last one to read its weak flag
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire wweak;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire wdir;
       wire [CNT_W-1:0] wtrip;
       wire [CONF_W-1:0] wconf;
@@ -508,6 +515,8 @@ module akb_loop_train (
           .loop_new        (fresh),
           .loop_wid        (wid),
           .loop_way        (wway),
+          .loop_new_way    (new_way),
+          .loop_wweak      (wweak),
           .loop_wdir       (wdir),
           .loop_wtrip      (wtrip),
           .loop_wconf      (wconf)
@@ -541,6 +550,7 @@ module akb_loop_train (
       assign loop_new_tr[slot] = trn_loop_valid & g_train[slot].fresh;
       assign loop_wid_tr[slot*ID_W+:ID_W] = g_train[slot].wid;
       assign loop_wway_tr[slot*WAY_W+:WAY_W] = g_train[slot].wway;
+      assign loop_alloc_way_tr[slot*WAYS+:WAYS] = {WAYS{trn_loop_valid}} & g_train[slot].new_way;
       assign loop_wsrc_tr[slot*SRC_W+:SRC_W] = g_train[slot].wsrc;
     end
   endgenerate
