@@ -561,25 +561,9 @@ def pair_summary(tests, results, programs):
               f"{r['status']}")
 
 
-def main():
-    ap = argparse.ArgumentParser()
-    ap.add_argument("--sim", required=True)
-    ap.add_argument("--model-tests", required=True)
-    ap.add_argument("--programs", required=True, help="folder of NAME.trace, NAME.bin, NAME.base")
-    ap.add_argument("--program-names", required=True)
-    ap.add_argument("--synthetic", required=True)
-    ap.add_argument("--synthetic-names", required=True)
-    ap.add_argument("--directed", default="", help="folder of the directed programs")
-    ap.add_argument("--directed-names", default="")
-    ap.add_argument("--known", required=True)
-    ap.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    ap.add_argument("--timeout", type=int, default=900)
-    ap.add_argument("--only", default="", help="comma-separated test names")
-    ap.add_argument("--coverage", default="", help="folder for the coverage data of each run")
-    ap.add_argument("--record", default="", help="file for the status and RESULT fields of every run")
-    args = ap.parse_args()
-
-    known = read_known(args.known)
+def all_runs(args):
+    """Every top-level run of the suite with its program, level, seed and
+    options"""
     tests = []
     programs = args.program_names.split()
     for name in programs:
@@ -769,6 +753,30 @@ def main():
     tests += directed_tests(args)
     for t in tests:
         t.setdefault("seed", zlib.crc32(t["name"].encode()) & 0xffff)
+    return tests
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--sim", required=True)
+    ap.add_argument("--model-tests", required=True)
+    ap.add_argument("--programs", required=True, help="folder of NAME.trace, NAME.bin, NAME.base")
+    ap.add_argument("--program-names", required=True)
+    ap.add_argument("--synthetic", required=True)
+    ap.add_argument("--synthetic-names", required=True)
+    ap.add_argument("--directed", default="", help="folder of the directed programs")
+    ap.add_argument("--directed-names", default="")
+    ap.add_argument("--known", required=True)
+    ap.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    ap.add_argument("--timeout", type=int, default=900)
+    ap.add_argument("--only", default="", help="comma-separated test names")
+    ap.add_argument("--coverage", default="", help="folder for the coverage data of each run")
+    ap.add_argument("--record", default="", help="file for the status and RESULT fields of every run")
+    args = ap.parse_args()
+
+    known = read_known(args.known)
+    tests = all_runs(args)
+    programs = args.program_names.split()
     every_run = {t["name"] for t in tests}
     if args.only:
         wanted = set(args.only.split(","))
