@@ -238,7 +238,8 @@ static void usage() {
                  "              [--trace-lines N] [--sc-off] [--count-branch LABEL]... [--mark-insns N]\n"
                  "              [--flush-first LABEL]... [--quiet-branch LABEL:INSNS]... [--never-taken LABEL:INSNS]...\n"
                  "              [--quiet-p1 INSNS] [--mode-retire] [--mode-wait CYCLES]\n"
-                 "              [--record-probes FILE [--ras-power-up FILE] | --replay-probes FILE]\n"
+                 "              [--record-probes FILE [--ras-power-up FILE] | --replay-probes FILE\n"
+                 "              [--compare-ports all|valid]]\n"
                  "              [+verilator+rand+reset+2]\n");
 }
 
@@ -246,7 +247,7 @@ int main(int argc, char** argv) {
     tb::Options opt;
     std::string stem, stem1;
     std::vector<std::string> required;
-    std::string record_path, replay_path, ras_power_up;
+    std::string record_path, replay_path, ras_power_up, compare_ports;
     uint64_t verbose_from = ~0ull;
     for (int i = 1; i < argc; i++) {
         std::string a = argv[i];
@@ -393,6 +394,13 @@ int main(int argc, char** argv) {
         else if (a == "--repair-limit") opt.repair_limit = std::stoull(next());
         else if (a == "--record-probes") record_path = next();
         else if (a == "--replay-probes") replay_path = next();
+        else if (a == "--compare-ports") {
+            compare_ports = next();
+            if (compare_ports != "all" && compare_ports != "valid") {
+                usage();
+                return 2;
+            }
+        }
         else if (a == "--ras-power-up") ras_power_up = next();
         else if (a == "--apb") {
             // CYCLE:ADDR:DATA, a register write queued at that cycle
@@ -448,6 +456,10 @@ int main(int argc, char** argv) {
         std::printf("RESULT %s FAIL setup: --ras-power-up needs --record-probes\n", opt.name.c_str());
         return 1;
     }
+    if (!compare_ports.empty() && replay_path.empty()) {
+        std::printf("RESULT %s FAIL setup: --compare-ports needs --replay-probes\n", opt.name.c_str());
+        return 1;
+    }
     tb::ProbeLog probe_log;
     if (!record_path.empty() || !replay_path.empty()) {
         bool write = !record_path.empty();
@@ -456,11 +468,17 @@ int main(int argc, char** argv) {
             return 1;
         }
     }
+    if (!compare_ports.empty())
+        probe_log.compare_ports(compare_ports == "all" ? tb::ProbeLog::Ports::all : tb::ProbeLog::Ports::valid);
     if (port_only)
         std::printf("PORT-ONLY %s: the design is checked at its ports alone (fetch requests with slots, directions "
                     "and next PC, APB, ready and PMU events). Internal probes, and the model's checks of them, "
                     "come from the recorded run %s\n",
                     opt.name.c_str(), replay_path.c_str());
+    if (!compare_ports.empty())
+        std::printf("PORT-COMPARE %s: %s compared with the recorded run in every cycle\n", opt.name.c_str(),
+                    compare_ports == "all" ? "every output bit is"
+                                           : "the outputs that the record shows valid are");
 
     auto ctx = std::make_unique<VerilatedContext>();
     ctx->commandArgs(argc, argv);
