@@ -1220,6 +1220,39 @@ flush-all target included.
 On b5fc3cc, ``make gate-reset`` passed with no unknown control output. The
 first request came in cycle 15 on lane 0 at the flush-all target.
 
+Replay against a reference commit
+=================================
+
+A change that must keep the behaviour of akb_top at its ports, such as a
+timing repair, is signed off by ``make -f dv/dv.mk replay``. It replays runs
+recorded on the commit before the change on the RTL after it and compares
+every output bit and every input with the record in every cycle
+(Arkabutla-BPU Top-Level Verification, Replay at the ports). The model
+leaves some outputs free, so the replay is stricter than the suite on the
+runs that it takes. It compares two commits, so it is not part of
+``make ci`` or ``.ci/run``.
+
+The set holds 51 runs of the suite, most of them cut, which reach the
+corrector at NEURAL and LOOP, the loop predictor, the pairs and P1 checks,
+the park, hart-mode change, drain and repair cases, the return stacks and
+both harts. The table gives the checks of the target itself, each made with
+``make -f dv/dv.mk`` and the target of its row.
+
+====================  ==============================  ===============================
+Make target           Input                           Result
+====================  ==============================  ===============================
+``replay-record``     RTL of b54156d                  51 of 51 runs recorded,
+                                                      3,127,240 cycles, 163 s at
+                                                      ``JOBS=2``
+``replay``            RTL of b54156d, its own         51 of 51 passed, 169 s at
+                      records                         ``JOBS=2``
+``replay-selftest``   Copy of the record of           Failed at cycle 2,000 on
+                      ``pair_rate.loop.LOOP`` with    ``pmu_event_o``, as required
+                      bit 16 of ``pmu_event_o``
+                      flipped in cycle 2,000, a
+                      deliberate test bug
+====================  ==============================  ===============================
+
 Checks not run
 ==============
 
@@ -1351,6 +1384,10 @@ The list gives every check that failed, was not run or leaves a point open.
   loop entry, because no top-level run reaches that case and
   ``make coverage`` requires every cover to be hit. The assertions of the
   first-hit filter are checked in every run with the bound checkers.
+* The replay powers both runs up at zero, because the model takes the
+  unreset return-stack entries from the record, so a difference that only
+  random power-up values reveal is not found by it. It checks only the runs
+  of its set, most of them cut, and is not run in ``make ci``.
 * ``akb_top`` is not laid out. Its paths between units are covered only by
   the port budgets, which split each net between its two ends.
 * The only design-rule check is the router's own. No sign-off DRC or LVS was
