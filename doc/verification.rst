@@ -1236,15 +1236,17 @@ The set holds 51 runs of the suite, most of them cut, which reach the
 corrector at NEURAL and LOOP, the loop predictor, the pairs and P1 checks,
 the park, hart-mode change, drain and repair cases, the return stacks and
 both harts. The table gives the checks of the target itself, each made with
-``make -f dv/dv.mk`` and the target of its row.
+``make -f dv/dv.mk`` and the target of its row on d46154f, whose RTL is that
+of b54156d. The machine was shared with other work, so the times are only a
+guide.
 
 ====================  ==============================  ===============================
 Make target           Input                           Result
 ====================  ==============================  ===============================
 ``replay-record``     RTL of b54156d                  51 of 51 runs recorded,
-                                                      3,127,240 cycles, 163 s at
+                                                      3,127,240 cycles, 212 s at
                                                       ``JOBS=2``
-``replay``            RTL of b54156d, its own         51 of 51 passed, 169 s at
+``replay``            RTL of b54156d, its own         51 of 51 passed, 210 s at
                       records                         ``JOBS=2``
 ``replay-selftest``   Copy of the record of           Failed at cycle 2,000 on
                       ``pair_rate.loop.LOOP`` with    ``pmu_event_o``, as required
