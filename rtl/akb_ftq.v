@@ -59,7 +59,7 @@ module akb_ftq #(
 
     // Queue state
     output wire [11:0] ftq_free,
-    output wire [11:0] ftq_free_n,
+    output wire [35:0] ftq_free_cmt_n,
     output wire [11:0] ftq_tail_idx,
     output wire [11:0] ftq_head_idx,
     output wire        ftq_nonblank,
@@ -662,11 +662,10 @@ module akb_ftq #(
     ctl_two_hart ? HALF_CNT : {CNT_W{1'b0}}, ctl_two_hart ? HALF_CNT : FULL_CNT
   };
 
-  // The free count is worked out for no, one and two commits, and the late
-  // commit valids pick one at the port.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [2*CNT_W-1:0] ftq_free_nx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Free count for no, one and two commits, hart h at field h, commits c at
+  // field c within it. The commit valids come late from the P3 check, so the
+  // pipe compares all three and lets the valids pick among its results.
+  reg [6*IDX_W-1:0] ftq_free_cmt;
 
   integer fh;
   always @(*) begin
@@ -676,8 +675,11 @@ module akb_ftq #(
       reg [CNT_W-1:0] n_rt;
       reg [CNT_W-1:0] free_base;
       reg [CNT_W-1:0] free_none;
+      // A half holds at most 48 entries, so each count fits its field
+      /* verilator lint_off UNUSEDSIGNAL */
       reg [CNT_W-1:0] free_one;
       reg [CNT_W-1:0] free_two;
+      /* verilator lint_on UNUSEDSIGNAL */
       reg             open;
       size_n = ftq_size_n[fh*CNT_W+:CNT_W];
       lanes = ftq_rt_lanes[fh*2+:2];
@@ -688,12 +690,13 @@ module akb_ftq #(
       open = ~ftq_mode_change & ~ftq_rd_valid[fh] & (pipe_cmt_hart == fh[0]);
       free_one = open ? free_base - 1'b1 : free_none;
       free_two = open ? free_base - TWO_CNT : free_none;
-      ftq_free_nx[fh*CNT_W+:CNT_W] = pipe_cmt_valid[1] ? free_two
-                                   : pipe_cmt_valid[0] ? free_one : free_none;
+      ftq_free_cmt[fh*3*IDX_W+:3*IDX_W] = {
+        free_two[IDX_W-1:0], free_one[IDX_W-1:0], free_none[IDX_W-1:0]
+      };
     end
   end
 
-  assign ftq_free_n      = {ftq_free_nx[CNT_W+:IDX_W], ftq_free_nx[0+:IDX_W]};
+  assign ftq_free_cmt_n  = ftq_free_cmt;
   assign ftq_tail_idx    = ftq_tail_q;
   assign ftq_head_idx    = ftq_head_q;
   assign ftq_nonblank    = |(ftq_vld_q & ~ftq_blank_q);

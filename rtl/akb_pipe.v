@@ -14,7 +14,7 @@ module akb_pipe #(
     input  wire         ctl_drain,
     input  wire         ctl_hart_hold,
     input  wire [ 11:0] ftq_free,
-    input  wire [ 11:0] ftq_free_n,
+    input  wire [ 35:0] ftq_free_cmt_n,
     input  wire [ 11:0] ftq_tail_idx,
     input  wire [  1:0] ftq_rd_valid_rd,
     input  wire [ 93:0] ftq_rd_next_pc_rd,
@@ -190,6 +190,7 @@ module akb_pipe #(
   wire [         LANES-1:0] pipe_valid_p3_d;
   wire [         LANES-1:0] pipe_early_p1_d;
   wire [         LANES-1:0] pipe_early_p2_d;
+  wire [         LANES-1:0] pipe_early_p3_d;
 
   // ==========================================================================
   // P0 hart select and candidate registers
@@ -201,7 +202,7 @@ module akb_pipe #(
       .ctl_sweep         (ctl_sweep),
       .ctl_drain         (ctl_drain),
       .ctl_hart_hold     (ctl_hart_hold),
-      .ftq_free_n        (ftq_free_n),
+      .ftq_free_cmt_n    (ftq_free_cmt_n),
       .ftq_rd_valid_rd   (ftq_rd_valid_rd),
       .ftq_rd_next_pc_rd (ftq_rd_next_pc_rd),
       .ftq_rd_exe_rd     (ftq_rd_exe_rd),
@@ -217,12 +218,13 @@ module akb_pipe #(
       .pipe_hart_p3      (pipe_hart_p3),
       .pipe_early_p1_d   (pipe_early_p1_d),
       .pipe_early_p2_d   (pipe_early_p2_d),
-      .pipe_valid_p3_d   (pipe_valid_p3_d),
+      .pipe_early_p3_d   (pipe_early_p3_d),
       .pipe_p1_override  (pipe_p1_override),
       .pipe_p1_disc_b    (pipe_p1_disc_b),
       .pipe_next_pc_p1   (pipe_next_pc_p1),
       .pipe_p3_override  (pipe_p3_override),
       .pipe_next_pc_p3   (pipe_next_pc_p3),
+      .pipe_cmt_valid    (pipe_cmt_valid),
       .pipe_park_valid   (pipe_park_valid),
       .pipe_park_ready   (pipe_park_ready),
       .pipe_valid_p0     (pipe_valid_p0),
@@ -261,9 +263,11 @@ module akb_pipe #(
   assign pipe_valid_p2_d = pipe_valid_p1 & {~pipe_p1_disc_b, 1'b1} & {LANES{~pipe_kill_p1}};
   assign pipe_valid_p3_d = pipe_valid_p2 & {LANES{~pipe_kill_p2}};
 
-  // Stage valids of the next cycle ahead of the P1 checks, for the credit
-  assign pipe_early_p1_d = pipe_valid_p0 & {LANES{~pipe_kill_rd_p0}};
-  assign pipe_early_p2_d = pipe_valid_p1 & {LANES{~pipe_kill_p1}};
+  // Stage valids of the next cycle ahead of the P1 and P3 checks, for the
+  // credit
+  assign pipe_early_p1_d = pipe_valid_p0 & {LANES{~ftq_rd_valid_rd[pipe_hart_p0]}};
+  assign pipe_early_p2_d = pipe_valid_p1 & {LANES{~ftq_rd_valid_rd[pipe_hart_p1]}};
+  assign pipe_early_p3_d = pipe_valid_p2 & {LANES{~ftq_rd_valid_rd[pipe_hart_p2]}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

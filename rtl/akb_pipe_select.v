@@ -10,7 +10,7 @@ module akb_pipe_select (
     input  wire         ctl_sweep,
     input  wire         ctl_drain,
     input  wire         ctl_hart_hold,
-    input  wire [ 11:0] ftq_free_n,
+    input  wire [ 35:0] ftq_free_cmt_n,
     input  wire [  1:0] ftq_rd_valid_rd,
     input  wire [ 93:0] ftq_rd_next_pc_rd,
     input  wire [  1:0] ftq_rd_exe_rd,
@@ -26,12 +26,13 @@ module akb_pipe_select (
     input  wire         pipe_hart_p3,
     input  wire [  1:0] pipe_early_p1_d,
     input  wire [  1:0] pipe_early_p2_d,
-    input  wire [  1:0] pipe_valid_p3_d,
+    input  wire [  1:0] pipe_early_p3_d,
     input  wire         pipe_p1_override,
     input  wire         pipe_p1_disc_b,
     input  wire [ 46:0] pipe_next_pc_p1,
     input  wire         pipe_p3_override,
     input  wire [ 46:0] pipe_next_pc_p3,
+    input  wire [  1:0] pipe_cmt_valid,
     input  wire [  1:0] pipe_park_valid,
     input  wire [  1:0] pipe_park_ready,
     output wire [  1:0] pipe_valid_p0,
@@ -248,6 +249,7 @@ module akb_pipe_select (
   // Per-hart candidate pairs
   // --------------------------------------------------------------------------
   genvar h;
+  genvar cmt;
   genvar over;
   generate
     for (h = 0; h < AKB_HARTS; h = h + 1) begin : g_hart
@@ -269,16 +271,18 @@ module akb_pipe_select (
 
       reg                 credit_q;
       reg                 credit2_q;
-      wire [  FREE_W-1:0] free_n;
       wire [         2:0] inflight_rest_n;
       wire [         2:0] inflight_p2_hot;
       wire [         2:0] inflight_p2_disc_hot;
       wire [         1:0] inflight_p1_n;
-      wire [         6:1] over_n;
-      wire [         3:0] over_p2_n;
-      wire [         3:0] over_p2_disc_n;
-      wire [         3:0] credit_live;
       wire                p1_kill;
+      wire                p3_kill;
+      wire [         2:0] credit_keep;
+      wire [         2:0] credit2_keep;
+      wire [         2:0] credit_over;
+      wire [         2:0] credit2_over;
+      wire [         2:0] credit_pick;
+      wire [         2:0] credit2_pick;
       wire                credit_d;
       wire                credit2_d;
       wire                credit_ok;
@@ -320,9 +324,14 @@ module akb_pipe_select (
       // ahead of the P1 checks, and the discard of B and the P1 override of
       // P0 pick among the results at the last level, because behind them the
       // override's fan-out set the path to these registers.
-      assign free_n = ftq_free_n[h*FREE_W+:FREE_W];
+      //
+      // The P3 check comes last. The check is made for each free count of the
+      // FTQ, with the stages kept and with the stages emptied by a P3
+      // override of the hart, and the override and the commit valids pick the
+      // result. With the FTQ adders and these compares behind them, the path
+      // missed the clock at these registers.
       assign inflight_rest_n = {3{pipe_hart_p2 == HART}}
-                             & ({2'b00, pipe_valid_p3_d[0]} + {2'b00, pipe_valid_p3_d[1]});
+                             & ({2'b00, pipe_early_p3_d[0]} + {2'b00, pipe_early_p3_d[1]});
       assign inflight_p2_hot = (pipe_hart_p1 == HART) ? {
         pipe_early_p2_d[1], pipe_early_p2_d[0] & ~pipe_early_p2_d[1], ~pipe_early_p2_d[0]
       } : 3'b001;
@@ -332,34 +341,58 @@ module akb_pipe_select (
       assign inflight_p1_n = {2{pipe_hart_p0 == HART}}
                            & {pipe_early_p1_d[0] & pipe_early_p1_d[1], pipe_early_p1_d[0] ^ pipe_early_p1_d[1]};
 
-      for (over = 1; over <= 6; over = over + 1) begin : g_over
-        assign over_n[over] = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + over);
-      end
-
-      // Compares for each P1 count, picked by the P2 count first
-      for (over = 0; over < 4; over = over + 1) begin : g_by_p1
-        assign over_p2_n[over] = (inflight_p2_hot[0] & over_n[over+1])
-                               | (inflight_p2_hot[1] & over_n[over+2])
-                               | (inflight_p2_hot[2] & over_n[over+3]);
-        assign over_p2_disc_n[over] = (inflight_p2_disc_hot[0] & over_n[over+1])
-                                    | (inflight_p2_disc_hot[1] & over_n[over+2])
-                                    | (inflight_p2_disc_hot[2] & over_n[over+3]);
-      end
-
-      // One and two free entries, with B in P2 and with B discarded
-      assign credit_live[0] = inflight_p1_n[1] ? over_p2_n[2] : inflight_p1_n[0] ? over_p2_n[1] : over_p2_n[0];
-      assign credit_live[1] = inflight_p1_n[1] ? over_p2_n[3] : inflight_p1_n[0] ? over_p2_n[2] : over_p2_n[1];
-      assign credit_live[2] = inflight_p1_n[1] ? over_p2_disc_n[2]
-                            : inflight_p1_n[0] ? over_p2_disc_n[1] : over_p2_disc_n[0];
-      assign credit_live[3] = inflight_p1_n[1] ? over_p2_disc_n[3]
-                            : inflight_p1_n[0] ? over_p2_disc_n[2] : over_p2_disc_n[1];
-
       // A P1 override of the hart in P0 leaves no block in P1
       assign p1_kill = pipe_p1_override & (pipe_hart_p1 == pipe_hart_p0);
-      assign credit_d = p1_kill ? (pipe_p1_disc_b ? over_p2_disc_n[0] : over_p2_n[0])
-                      : pipe_p1_disc_b ? credit_live[2] : credit_live[0];
-      assign credit2_d = p1_kill ? (pipe_p1_disc_b ? over_p2_disc_n[1] : over_p2_n[1])
-                       : pipe_p1_disc_b ? credit_live[3] : credit_live[1];
+
+      for (cmt = 0; cmt < 3; cmt = cmt + 1) begin : g_cmt
+        wire [FREE_W-1:0] free_n;
+        wire [       6:1] over_n;
+        wire [       3:0] over_p2_n;
+        wire [       3:0] over_p2_disc_n;
+        wire [       3:0] credit_live;
+
+        assign free_n = ftq_free_cmt_n[(h*3+cmt)*FREE_W+:FREE_W];
+
+        for (over = 1; over <= 6; over = over + 1) begin : g_over
+          assign over_n[over] = free_n > ({{(FREE_W - 3) {1'b0}}, inflight_rest_n} + over);
+        end
+
+        // Compares for each P1 count, picked by the P2 count first
+        for (over = 0; over < 4; over = over + 1) begin : g_by_p1
+          assign over_p2_n[over] = (inflight_p2_hot[0] & over_n[over+1])
+                                 | (inflight_p2_hot[1] & over_n[over+2])
+                                 | (inflight_p2_hot[2] & over_n[over+3]);
+          assign over_p2_disc_n[over] = (inflight_p2_disc_hot[0] & over_n[over+1])
+                                      | (inflight_p2_disc_hot[1] & over_n[over+2])
+                                      | (inflight_p2_disc_hot[2] & over_n[over+3]);
+        end
+
+        // One and two free entries, with B in P2 and with B discarded
+        assign credit_live[0] = inflight_p1_n[1] ? over_p2_n[2] : inflight_p1_n[0] ? over_p2_n[1] : over_p2_n[0];
+        assign credit_live[1] = inflight_p1_n[1] ? over_p2_n[3] : inflight_p1_n[0] ? over_p2_n[2] : over_p2_n[1];
+        assign credit_live[2] = inflight_p1_n[1] ? over_p2_disc_n[2]
+                              : inflight_p1_n[0] ? over_p2_disc_n[1] : over_p2_disc_n[0];
+        assign credit_live[3] = inflight_p1_n[1] ? over_p2_disc_n[3]
+                              : inflight_p1_n[0] ? over_p2_disc_n[2] : over_p2_disc_n[1];
+
+        assign credit_keep[cmt] = p1_kill ? (pipe_p1_disc_b ? over_p2_disc_n[0] : over_p2_n[0])
+                                : pipe_p1_disc_b ? credit_live[2] : credit_live[0];
+        assign credit2_keep[cmt] = p1_kill ? (pipe_p1_disc_b ? over_p2_disc_n[1] : over_p2_n[1])
+                                 : pipe_p1_disc_b ? credit_live[3] : credit_live[1];
+
+        // Nothing of the hart left in flight
+        assign credit_over[cmt] = free_n > {{(FREE_W - 1) {1'b0}}, 1'b1};
+        assign credit2_over[cmt] = free_n > {{(FREE_W - 2) {1'b0}}, 2'd2};
+      end
+
+      // P3 override of the hart and the commit valids pick last
+      assign p3_kill = pipe_p3_override & (pipe_hart_p3 == HART);
+      assign credit_pick = p3_kill ? credit_over : credit_keep;
+      assign credit2_pick = p3_kill ? credit2_over : credit2_keep;
+      assign credit_d = pipe_cmt_valid[1] ? credit_pick[2]
+                      : pipe_cmt_valid[0] ? credit_pick[1] : credit_pick[0];
+      assign credit2_d = pipe_cmt_valid[1] ? credit2_pick[2]
+                       : pipe_cmt_valid[0] ? credit2_pick[1] : credit2_pick[0];
 
       // Reset state, the whole queue free to hart 0 and nothing in flight
       always @(posedge clk or negedge rst_n) begin

@@ -280,7 +280,7 @@ module akb_top #(
   // akb_ftq
   // ---------------------------------------------------------------------------
   wire [           11:0] ftq_free;
-  wire [           11:0] ftq_free_n;
+  wire [           35:0] ftq_free_cmt_n;
   wire [           11:0] ftq_tail_idx;
   wire [           11:0] ftq_head_idx;
   wire                   ftq_nonblank;
@@ -459,7 +459,7 @@ module akb_top #(
       .ctl_drain         (ctl_drain),
       .ctl_hart_hold     (ctl_hart_hold),
       .ftq_free          (ftq_free),
-      .ftq_free_n        (ftq_free_n),
+      .ftq_free_cmt_n    (ftq_free_cmt_n),
       .ftq_tail_idx      (ftq_tail_idx),
       .ftq_rd_valid_rd   (ftq_rd_valid_rd),
       .ftq_rd_exe_rd     (ftq_rd_exe_rd),
@@ -968,7 +968,7 @@ module akb_top #(
       .pipe_cmt_role       (pipe_cmt_role),
       .pipe_cmt_entry      (pipe_cmt_entry),
       .ftq_free            (ftq_free),
-      .ftq_free_n          (ftq_free_n),
+      .ftq_free_cmt_n      (ftq_free_cmt_n),
       .ftq_tail_idx        (ftq_tail_idx),
       .ftq_head_idx        (ftq_head_idx),
       .ftq_nonblank        (ftq_nonblank),

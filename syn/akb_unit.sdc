@@ -83,7 +83,7 @@ dict set hold_through bfn_src_p3 {0 ctl_level loop_use_p3}
 dict set hold_through bfn_scs_p3 {0 ctl_level sc_sign_p3}
 dict set hold_through bfn_scc_p3 {0 ctl_level sc_conf_p3}
 dict set hold_through bfn_scf_p3 {0 ctl_level ctl_sc_en loop_use_p3 sc_sign_p3 sc_conf_p3}
-dict set hold_through ftq_free_n {0 pipe_cmt_valid}
+dict set hold_through ftq_free_cmt_n {0 pipe_cmt_hart}
 dict set hold_through hist_sc_short_p1 {0 pipe_slot_valid_p1 pipe_slot_off_p1 pipe_slot_type_p1 pipe_reach_p1 pipe_taken_p1}
 dict set hold_through hist_sc_long_p1 {0 pipe_slot_valid_p1 pipe_slot_off_p1 pipe_slot_type_p1 pipe_reach_p1 pipe_taken_p1}
 dict set hold_through hist_loop_cnt_p2 {0 loop_id_p2}
@@ -214,9 +214,10 @@ dict set hold_merged unit_events {pipe_events hist_events ftq_events trn_events}
 # through a few gates and takes an early share. Probes that no unit reads
 # (pipe_p1_override, pipe_blank_p2, pipe_blank_p3) get 0.95. B
 # commits only once A has passed its P3 check, so pipe_cmt_valid[1] and
-# pipe_cmt_role take the share of pipe_p3_override. The next free count of the
-# FTQ (ftq_free_n) comes late from the count logic, and akb_pipe only compares
-# it and registers the result, so it takes a late share. The SC rows of B
+# pipe_cmt_role take the share of pipe_p3_override. The next free counts of
+# the FTQ for no, one and two commits (ftq_free_cmt_n) do not depend on the
+# commit valids, which pick among the credit results in akb_pipe, so they take
+# a middle share that leaves akb_pipe time for its compares. The SC rows of B
 # (hist_sc_*_p1) are formed from A's P1 slot bits in akb_hist, and akb_sc
 # only picks the row of each half and registers it for the array read in P2,
 # so akb_hist takes 0.90 of the cycle on them.
@@ -467,7 +468,7 @@ dict set share akb_ftq   fetch_role_o           0.75
 dict set share akb_ftq   fetch_slot_taken_o     0.75
 dict set share akb_ftq   fetch_next_pc_o        0.75
 dict set share akb_ftq   ftq_free               0.25
-dict set share akb_ftq   ftq_free_n             0.82
+dict set share akb_ftq   ftq_free_cmt_n         0.60
 dict set share akb_ftq   ftq_tail_idx           0.35
 dict set share akb_ftq   ftq_head_idx           0.30
 dict set share akb_ftq   ftq_nonblank           0.45

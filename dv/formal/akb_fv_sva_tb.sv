@@ -838,7 +838,7 @@ module akb_fv_progress_stim #(
   logic        pipe_hart_p1;
   logic [ 1:0] pipe_early_p2_d;
   logic        pipe_hart_p2;
-  logic [ 1:0] pipe_valid_p3_d;
+  logic [ 1:0] pipe_early_p3_d;
   logic        pipe_hart_p3;
   logic        pipe_p1_override;
   logic        pipe_p1_disc_b;
@@ -874,7 +874,7 @@ module akb_fv_progress_stim #(
       .pipe_hart_p1     (pipe_hart_p1),
       .pipe_early_p2_d  (pipe_early_p2_d),
       .pipe_hart_p2     (pipe_hart_p2),
-      .pipe_valid_p3_d  (pipe_valid_p3_d),
+      .pipe_early_p3_d  (pipe_early_p3_d),
       .pipe_hart_p3     (pipe_hart_p3),
       .pipe_p1_override (pipe_p1_override),
       .pipe_p1_disc_b   (pipe_p1_disc_b),
@@ -934,7 +934,7 @@ module akb_fv_progress_stim #(
       pipe_hart_p1     = TWO_HART ? 1'($urandom) : 1'b0;
       pipe_early_p2_d  = 2'($urandom_range(3) == 3 ? 3 : $urandom_range(1));
       pipe_hart_p2     = TWO_HART ? 1'($urandom) : 1'b0;
-      pipe_valid_p3_d  = 2'($urandom_range(3) == 3 ? 3 : $urandom_range(1));
+      pipe_early_p3_d  = 2'($urandom_range(3) == 3 ? 3 : $urandom_range(1));
       pipe_hart_p3     = TWO_HART ? 1'($urandom) : 1'b0;
       pipe_p1_override = $urandom_range(99) < 5;
       pipe_p1_disc_b   = pipe_early_p2_d[1] && $urandom_range(99) < 10;

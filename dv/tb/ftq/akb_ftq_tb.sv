@@ -89,6 +89,7 @@ module akb_ftq_tb #(
   logic [  3:0] pipe_cmt_role;
   logic [683:0] pipe_cmt_entry;
   logic [ 11:0] ftq_free;
+  logic [ 35:0] ftq_free_cmt_n;
   logic [ 11:0] ftq_free_n;
   logic [ 11:0] ftq_tail_idx;
   logic [ 11:0] ftq_head_idx;
@@ -166,7 +167,7 @@ module akb_ftq_tb #(
       .pipe_cmt_role       (pipe_cmt_role),
       .pipe_cmt_entry      (pipe_cmt_entry),
       .ftq_free            (ftq_free),
-      .ftq_free_n          (ftq_free_n),
+      .ftq_free_cmt_n      (ftq_free_cmt_n),
       .ftq_tail_idx        (ftq_tail_idx),
       .ftq_head_idx        (ftq_head_idx),
       .ftq_nonblank        (ftq_nonblank),
@@ -432,8 +433,15 @@ module akb_ftq_tb #(
   // ===========================================================================
   // Output checks
   // ===========================================================================
-  // Free count announced for the next cycle
+  // Free count announced for the next cycle, picked by the commit valids
+  // as the pipe picks its credit
   logic [11:0] free_n_q;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      ftq_free_n[h*6+:6] = ftq_free_cmt_n[(h*3+(pipe_cmt_valid[1] ? 2 : pipe_cmt_valid[0] ? 1 : 0))*6+:6];
+    end
+  end
   bit          free_n_seen = 1'b0;
 
   always @(posedge clk) begin
