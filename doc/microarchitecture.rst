@@ -143,10 +143,14 @@ A hart is eligible in a cycle when all of these hold:
 * the training slot does not take this cycle.
 
 The credit check is worked out one cycle ahead and registered. The FTQ gives
-the free count of the next cycle (``ftq_free_n``), and the pipe counts the
-blocks that its stages will hold in the next cycle, kills included. The
-registered result equals the check on the current free count and stage
-valids in every cycle.
+the free count of the next cycle for no, one and two commits of the hart
+(``ftq_free_cmt_n``), and the pipe counts the blocks that its stages will
+hold in the next cycle, kills by redirects and P1 overrides included. The
+check is made for each of the three free counts, once with these blocks and
+once with none, which is the count after a P3 override of the hart. The
+commit valids and the P3 override then pick the result. The registered
+result equals the check on the current free count and stage valids in every
+cycle.
 
 In one-hart mode only hart 0 is used. In two-hart mode P0 alternates between
 the harts. It picks the hart that was not picked last when that hart is
