@@ -217,10 +217,11 @@ dict set hold_merged unit_events {pipe_events hist_events ftq_events trn_events}
 # pipe_cmt_role take the share of pipe_p3_override. The next free counts of
 # the FTQ for no, one and two commits (ftq_free_cmt_n) do not depend on the
 # commit valids, which pick among the credit results in akb_pipe, so they take
-# a middle share that leaves akb_pipe time for its compares. The SC rows of B
-# (hist_sc_*_p1) are formed from A's P1 slot bits in akb_hist, and akb_sc
-# only picks the row of each half and registers it for the array read in P2,
-# so akb_hist takes 0.90 of the cycle on them.
+# 0.66. Their layouts (make pnr-layout-akb_ftq, pnr-layout-akb_pipe) keep 83
+# ps of WC setup slack on them in akb_ftq and 271 ps in akb_pipe. The SC rows
+# of B (hist_sc_*_p1) are formed from A's P1 slot bits in akb_hist, and
+# akb_sc only picks the row of each half and registers it for the array read
+# in P2, so akb_hist takes 0.90 of the cycle on them.
 #
 # Before placement the reset input is cut (see Exceptions).
 #
@@ -468,7 +469,7 @@ dict set share akb_ftq   fetch_role_o           0.75
 dict set share akb_ftq   fetch_slot_taken_o     0.75
 dict set share akb_ftq   fetch_next_pc_o        0.75
 dict set share akb_ftq   ftq_free               0.25
-dict set share akb_ftq   ftq_free_cmt_n         0.60
+dict set share akb_ftq   ftq_free_cmt_n         0.66
 dict set share akb_ftq   ftq_tail_idx           0.35
 dict set share akb_ftq   ftq_head_idx           0.30
 dict set share akb_ftq   ftq_nonblank           0.45
