@@ -63,13 +63,13 @@ set hold_reset   20
 # akb_sc is taken from its layout with the late read of the SC tables, whose
 # clock tree reached the reference pin at 48.1 ps (WC) and 35.9 ps (BC).
 set clock_arrival [dict create]
-dict set clock_arrival akb_hist  {WC {273 279} BC {165 171}}
-dict set clock_arrival akb_ftq   {WC {223 228} BC {132 136}}
+dict set clock_arrival akb_hist  {WC {292 313} BC {169 176}}
+dict set clock_arrival akb_ftq   {WC {265 272} BC {156 166}}
 dict set clock_arrival akb_train {WC {273 277} BC {168 171}}
 dict set clock_arrival akb_bfn   {WC {161 176} BC {96 112}}
 dict set clock_arrival akb_l0    {WC {211 215} BC {125 127}}
 dict set clock_arrival akb_ras   {WC {140 142} BC {83 87}}
-dict set clock_arrival akb_loop  {WC {75 77} BC {45 48}}
+dict set clock_arrival akb_loop  {WC {91 93} BC {58 60}}
 dict set clock_arrival akb_pipe  {WC {129 132} BC {73 78}}
 dict set clock_arrival akb_btb   {WC {92 132} BC {58 79}}
 dict set clock_arrival akb_ctl   {WC {67 68} BC {36 37}}
