@@ -82,6 +82,8 @@ module akb_loop_train (
   genvar source;
   genvar entry;
   genvar pend;
+  genvar flag;
+  genvar choice;
 
   // ===========================================================================
   // Training, slot by slot on the table left by the slots before
@@ -379,9 +381,10 @@ module akb_loop_train (
                                             : (|(set_hot & weak_ways));
       end
 
-      // Writes of the earlier slots, oldest first. A way that an earlier
-      // slot allocated is neither free nor weak for a later allocation.
-      for (prior = 0; prior < slot; prior = prior + 1) begin : g_prior
+      // Writes of the earlier slots, oldest first, up to the slot before the
+      // last one. A way that an earlier slot allocated is neither free nor
+      // weak for a later allocation.
+      for (prior = 0; prior + 1 < slot; prior = prior + 1) begin : g_prior
         wire prior_new = g_train[prior].fresh;
         wire prior_hit = g_train[prior].we & ~prior_new;
         wire same_id = loop_same_id_tr[prior*SLOTS+slot];
@@ -444,37 +447,248 @@ module akb_loop_train (
         end
       end
 
-      wire view_valid;
-      wire view_same;
-      wire view_dir;
-      wire [CNT_W-1:0] view_trip;
-      wire [SRC_W-1:0] view_src;
-      wire [CONF_W-1:0] view_conf;
-      wire [WAYS-1:0] view_free;
-      wire [WAYS-1:0] view_weak;
+      // The slot is worked out for every effect that the slot before it can
+      // have on its entry and allocation set (no write, an update with either
+      // weak flag, an allocation in each way), and that slot's outcome picks
+      // one. This keeps one rule, not two, between the outcomes of
+      // neighbouring slots.
+      localparam integer CASES = (slot == 0) ? 1 : 3 + WAYS;
+      localparam integer CASE_NONE = 0;
+      localparam integer CASE_WEAK = 2;
+      localparam integer CASE_WAY = 3;
+      localparam integer OUT_W = 4 + ID_W + WAY_W + WAYS + CNT_W + CONF_W + SRC_W;
 
-      if (slot == 0) begin : g_view_base
-        assign view_valid = base_valid;
-        assign view_same  = base_same;
-        assign view_dir   = base_dir;
-        assign view_trip  = base_trip;
-        assign view_src   = ONE_BASE;
-        assign view_conf  = base_conf;
-        assign view_free  = base_free;
-        assign view_weak  = base_weak;
-      end else begin : g_view_prior
-        wire [WAYS-1:0] taken = g_prior[slot-1].out_taken;
-        assign view_valid = g_prior[slot-1].out_valid;
-        assign view_same  = g_prior[slot-1].out_same;
-        assign view_dir   = g_prior[slot-1].out_dir;
-        assign view_trip  = g_prior[slot-1].out_trip;
-        assign view_src   = g_prior[slot-1].out_src;
-        assign view_conf  = g_prior[slot-1].out_conf;
-        assign view_free  = g_prior[slot-1].out_free & ~taken;
-        assign view_weak  = g_prior[slot-1].out_weak & ~taken;
+      wire [CASES-1:0] case_sel;
+      wire [CASES-1:0] case_valid;
+      wire [CASES-1:0] case_same;
+      wire [CASES-1:0] case_dir;
+      wire [CASES*CNT_W-1:0] case_trip;
+      wire [CASES*SRC_W-1:0] case_src;
+      wire [CASES*CONF_W-1:0] case_conf;
+      wire [CASES*WAYS-1:0] case_free;
+      wire [CASES*WAYS-1:0] case_weak;
+
+      if (slot == 0) begin : g_cases_base
+        assign case_sel   = 1'b1;
+        assign case_valid = base_valid;
+        assign case_same  = base_same;
+        assign case_dir   = base_dir;
+        assign case_trip  = base_trip;
+        assign case_src   = ONE_BASE;
+        assign case_conf  = base_conf;
+        assign case_free  = base_free;
+        assign case_weak  = base_weak;
+      end else begin : g_cases_last
+        localparam integer LAST = slot - 1;
+        localparam integer AT = LAST * SLOTS + slot;
+
+        // Table as the slots before the last one left it
+        wire early_valid;
+        wire early_same;
+        wire early_dir;
+        wire [CNT_W-1:0] early_trip;
+        wire [SRC_W-1:0] early_src;
+        wire [CONF_W-1:0] early_conf;
+        wire [WAYS-1:0] early_free;
+        wire [WAYS-1:0] early_weak;
+        wire [WAYS-1:0] early_taken;
+
+        if (slot < 2) begin : g_early_base
+          assign early_valid = base_valid;
+          assign early_same  = base_same;
+          assign early_dir   = base_dir;
+          assign early_trip  = base_trip;
+          assign early_src   = ONE_BASE;
+          assign early_conf  = base_conf;
+          assign early_free  = base_free;
+          assign early_weak  = base_weak;
+          assign early_taken = {WAYS{1'b0}};
+        end else begin : g_early_prior
+          assign early_valid = g_prior[slot-2].out_valid;
+          assign early_same  = g_prior[slot-2].out_same;
+          assign early_dir   = g_prior[slot-2].out_dir;
+          assign early_trip  = g_prior[slot-2].out_trip;
+          assign early_src   = g_prior[slot-2].out_src;
+          assign early_conf  = g_prior[slot-2].out_conf;
+          assign early_free  = g_prior[slot-2].out_free;
+          assign early_weak  = g_prior[slot-2].out_weak;
+          assign early_taken = g_prior[slot-2].out_taken;
+        end
+
+        wire last_new = g_train[LAST].fresh;
+        wire last_hit = g_train[LAST].we & ~last_new;
+        wire last_weak = g_train[LAST].wweak;
+        wire [WAYS-1:0] last_new_way = g_train[LAST].new_way;
+        wire [WAYS-1:0] id_way = {{(WAYS - 1) {1'b0}}, 1'b1} << id[WAY_W-1:0];
+        wire [WAYS-1:0] last_id_way = {{(WAYS - 1) {1'b0}}, 1'b1}
+                                    << loop_id_tr[LAST*ID_W+:WAY_W];
+        wire [WAYS-1:0] hit_here = {WAYS{loop_in_set_tr[AT]}} & last_id_way;
+        wire [WAYS-1:0] open = ~early_taken;
+
+        assign case_sel = {last_new_way, last_hit & last_weak, last_hit & ~last_weak,
+                           ~g_train[LAST].we};
+
+        // An update by the slot before, worked out on this slot's entry. It
+        // is used only when both slots hold one id, and then this view is the
+        // one that the slot before saw.
+        wire [SRC_W-1:0] update_eq = g_train[LAST].src_eq;
+        wire [SRC_W-1:0] update_ge = g_train[LAST].src_ge;
+        wire update_at = |(early_src & update_eq);
+        wire update_moved = (loop_taken_tr[LAST] != early_dir) & ~update_at;
+        wire [SRC_W-1:0] update_src = update_moved
+            ? ({{(SRC_W - 1) {1'b0}}, 1'b1} << (SRC_CNT + LAST)) : early_src;
+        wire update_dir;
+        wire [CNT_W-1:0] update_trip;
+        wire [CONF_W-1:0] update_conf;
+
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire update_we;
+        wire update_new;
+        wire [ID_W-1:0] update_wid;
+        wire [WAY_W-1:0] update_way;
+        wire [WAYS-1:0] update_new_way;
+        wire update_weak;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        akb_loop_rule u_update (
+            .loop_on         (1'b1),
+            .loop_hit        (1'b1),
+            .loop_alloc      (1'b0),
+            .loop_taken      (loop_taken_tr[LAST]),
+            .loop_cnt        (loop_cnt_tr[LAST*CNT_W+:CNT_W]),
+            .loop_set        (loop_pset_tr[LAST*SET_W+:SET_W]),
+            .loop_id         (loop_id_tr[LAST*ID_W+:ID_W]),
+            .loop_entry_valid(1'b1),
+            .loop_entry_same (1'b1),
+            .loop_entry_dir  (early_dir),
+            .loop_entry_trip (early_trip),
+            .loop_at_trip    (update_at),
+            .loop_reached    (|(early_src & update_ge)),
+            .loop_entry_conf (early_conf),
+            .loop_way_free   ({WAYS{1'b0}}),
+            .loop_way_weak   ({WAYS{1'b0}}),
+            .loop_we         (update_we),
+            .loop_new        (update_new),
+            .loop_wid        (update_wid),
+            .loop_way        (update_way),
+            .loop_new_way    (update_new_way),
+            .loop_wweak      (update_weak),
+            .loop_wdir       (update_dir),
+            .loop_wtrip      (update_trip),
+            .loop_wconf      (update_conf)
+        );
+
+        // No write
+        assign case_valid[CASE_NONE] = early_valid;
+        assign case_same[CASE_NONE] = early_same;
+        assign case_dir[CASE_NONE] = early_dir;
+        assign case_trip[CASE_NONE*CNT_W+:CNT_W] = early_trip;
+        assign case_src[CASE_NONE*SRC_W+:SRC_W] = early_src;
+        assign case_conf[CASE_NONE*CONF_W+:CONF_W] = early_conf;
+        assign case_free[CASE_NONE*WAYS+:WAYS] = early_free & open;
+        assign case_weak[CASE_NONE*WAYS+:WAYS] = early_weak & open;
+
+        // Update, with the written weak flag clear and set
+        for (flag = 0; flag < 2; flag = flag + 1) begin : g_case_update
+          localparam integer CASE = CASE_WEAK - 1 + flag;
+          wire same_entry = loop_same_id_tr[AT];
+
+          assign case_valid[CASE] = same_entry | early_valid;
+          assign case_same[CASE] = same_entry ? loop_same_tag_tr[AT] : early_same;
+          assign case_dir[CASE] = same_entry ? update_dir : early_dir;
+          assign case_trip[CASE*CNT_W+:CNT_W] = same_entry ? update_trip : early_trip;
+          assign case_src[CASE*SRC_W+:SRC_W] = same_entry ? update_src : early_src;
+          assign case_conf[CASE*CONF_W+:CONF_W] = same_entry ? update_conf : early_conf;
+          assign case_free[CASE*WAYS+:WAYS] = early_free & ~hit_here & open;
+          assign case_weak[CASE*WAYS+:WAYS] = ((hit_here & {WAYS{flag == 1}})
+                                            | (early_weak & ~hit_here)) & open;
+        end
+
+        // Allocation in each way, which writes an entry of known contents
+        for (way = 0; way < WAYS; way = way + 1) begin : g_case_alloc
+          localparam integer CASE = CASE_WAY + way;
+          wire same_entry = loop_same_set_tr[AT] & id_way[way];
+          wire [WAYS-1:0] own_way = {WAYS{loop_same_pset_tr[AT]}}
+                                 & ({{(WAYS - 1) {1'b0}}, 1'b1} << way);
+
+          assign case_valid[CASE] = same_entry | early_valid;
+          assign case_same[CASE] = same_entry ? loop_same_tag_tr[AT] : early_same;
+          assign case_dir[CASE] = same_entry ? ~loop_taken_tr[LAST] : early_dir;
+          assign case_trip[CASE*CNT_W+:CNT_W] = same_entry ? {CNT_W{1'b0}} : early_trip;
+          assign case_src[CASE*SRC_W+:SRC_W] = same_entry ? ONE_ZERO : early_src;
+          assign case_conf[CASE*CONF_W+:CONF_W] = same_entry ? {CONF_W{1'b0}} : early_conf;
+          assign case_free[CASE*WAYS+:WAYS] = early_free & ~own_way & open;
+          assign case_weak[CASE*WAYS+:WAYS] = early_weak & ~own_way & open;
+        end
       end
 
-      // Rule of this slot
+      // Rule of this slot in each case
+      wire [CASES*OUT_W-1:0] case_out;
+      wire [OUT_W-1:0] pick;
+
+      for (choice = 0; choice < CASES; choice = choice + 1) begin : g_case
+        wire view_dir = case_dir[choice];
+        wire [SRC_W-1:0] view_src = case_src[choice*SRC_W+:SRC_W];
+        wire rule_we;
+        wire rule_new;
+        wire [ID_W-1:0] rule_wid;
+        wire [WAY_W-1:0] rule_way;
+        wire [WAYS-1:0] rule_new_way;
+        wire rule_weak;
+        wire rule_dir;
+        wire [CNT_W-1:0] rule_trip;
+        wire [CONF_W-1:0] rule_conf;
+
+        wire at_trip = |(view_src & src_eq);
+        wire reached_trip = |(view_src & src_ge);
+        wire moved = (loop_taken_tr[slot] != view_dir) & ~at_trip;
+        wire [SRC_W-1:0] rule_src = (~rule_we | rule_new) ? ONE_ZERO
+                                   : moved ? ({{(SRC_W - 1) {1'b0}}, 1'b1} << (SRC_CNT + slot)) : view_src;
+
+        akb_loop_rule u_rule (
+            .loop_on         (on),
+            .loop_hit        (loop_hit_tr[slot]),
+            .loop_alloc      (loop_alloc_tr[slot]),
+            .loop_taken      (loop_taken_tr[slot]),
+            .loop_cnt        (cnt),
+            .loop_set        (set),
+            .loop_id         (id),
+            .loop_entry_valid(case_valid[choice]),
+            .loop_entry_same (case_same[choice]),
+            .loop_entry_dir  (view_dir),
+            .loop_entry_trip (case_trip[choice*CNT_W+:CNT_W]),
+            .loop_at_trip    (at_trip),
+            .loop_reached    (reached_trip),
+            .loop_entry_conf (case_conf[choice*CONF_W+:CONF_W]),
+            .loop_way_free   (case_free[choice*WAYS+:WAYS]),
+            .loop_way_weak   (case_weak[choice*WAYS+:WAYS]),
+            .loop_we         (rule_we),
+            .loop_new        (rule_new),
+            .loop_wid        (rule_wid),
+            .loop_way        (rule_way),
+            .loop_new_way    (rule_new_way),
+            .loop_wweak      (rule_weak),
+            .loop_wdir       (rule_dir),
+            .loop_wtrip      (rule_trip),
+            .loop_wconf      (rule_conf)
+        );
+
+        assign case_out[choice*OUT_W+:OUT_W] = {
+          rule_we, rule_new, rule_wid, rule_way, rule_new_way,
+          rule_weak, rule_dir, rule_trip, rule_conf, rule_src
+        };
+      end
+
+      akb_onehot_mux #(
+          .WIDTH(OUT_W),
+          .WAYS (CASES)
+      ) u_pick (
+          .mux_sel(case_sel),
+          .mux_in (case_out),
+          .mux_out(pick)
+      );
+
+      // Outcome of this slot
       wire we;
       wire fresh;
       wire [ID_W-1:0] wid;
@@ -487,40 +701,9 @@ module akb_loop_train (
       wire wdir;
       wire [CNT_W-1:0] wtrip;
       wire [CONF_W-1:0] wconf;
+      wire [SRC_W-1:0] wsrc;
 
-      wire at_trip = |(view_src & src_eq);
-      wire reached_trip = |(view_src & src_ge);
-      wire moved = (loop_taken_tr[slot] != view_dir) & ~at_trip;
-      wire [SRC_W-1:0] wsrc = (~we | fresh) ? ONE_ZERO
-                            : moved ? ({{(SRC_W - 1) {1'b0}}, 1'b1} << (SRC_CNT + slot)) : view_src;
-
-      akb_loop_rule u_rule (
-          .loop_on         (on),
-          .loop_hit        (loop_hit_tr[slot]),
-          .loop_alloc      (loop_alloc_tr[slot]),
-          .loop_taken      (loop_taken_tr[slot]),
-          .loop_cnt        (cnt),
-          .loop_set        (set),
-          .loop_id         (id),
-          .loop_entry_valid(view_valid),
-          .loop_entry_same (view_same),
-          .loop_entry_dir  (view_dir),
-          .loop_entry_trip (view_trip),
-          .loop_at_trip    (at_trip),
-          .loop_reached    (reached_trip),
-          .loop_entry_conf (view_conf),
-          .loop_way_free   (view_free),
-          .loop_way_weak   (view_weak),
-          .loop_we         (we),
-          .loop_new        (fresh),
-          .loop_wid        (wid),
-          .loop_way        (wway),
-          .loop_new_way    (new_way),
-          .loop_wweak      (wweak),
-          .loop_wdir       (wdir),
-          .loop_wtrip      (wtrip),
-          .loop_wconf      (wconf)
-      );
+      assign {we, fresh, wid, wway, new_way, wweak, wdir, wtrip, wconf, wsrc} = pick;
     end
   endgenerate
 
