@@ -381,9 +381,9 @@ module akb_loop_train (
                                             : (|(set_hot & weak_ways));
       end
 
-      // Writes of the earlier slots, oldest first, up to the slot before the
-      // last one. A way that an earlier slot allocated is neither free nor
-      // weak for a later allocation.
+      // Writes of the earlier slots, oldest first, except the previous slot.
+      // A way that an earlier slot allocated is neither free nor weak for a
+      // later allocation.
       for (prior = 0; prior + 1 < slot; prior = prior + 1) begin : g_prior
         wire prior_new = g_train[prior].fresh;
         wire prior_hit = g_train[prior].we & ~prior_new;
@@ -447,11 +447,11 @@ module akb_loop_train (
         end
       end
 
-      // The slot is worked out for every effect that the slot before it can
+      // The slot is worked out for every effect that the previous slot can
       // have on its entry and allocation set (no write, an update with either
-      // weak flag, an allocation in each way), and that slot's outcome picks
-      // one. This keeps one rule, not two, between the outcomes of
-      // neighbouring slots.
+      // weak flag, an allocation in each way), and the outcome of the
+      // previous slot picks one. This keeps one rule, not two, between the
+      // outcomes of neighbouring slots.
       localparam integer CASES = (slot == 0) ? 1 : 3 + WAYS;
       localparam integer CASE_NONE = 0;
       localparam integer CASE_WEAK = 2;
@@ -482,7 +482,7 @@ module akb_loop_train (
         localparam integer LAST = slot - 1;
         localparam integer AT = LAST * SLOTS + slot;
 
-        // Table as the slots before the last one left it
+        // Table as the slots ahead of the previous one left it
         wire early_valid;
         wire early_same;
         wire early_dir;
@@ -528,9 +528,9 @@ module akb_loop_train (
         assign case_sel = {last_new_way, last_hit & last_weak, last_hit & ~last_weak,
                            ~g_train[LAST].we};
 
-        // An update by the slot before, worked out on this slot's entry. It
-        // is used only when both slots hold one id, and then this view is the
-        // one that the slot before saw.
+        // An update by the previous slot, worked out on this slot's entry.
+        // It is used only when both slots hold one id, and then this view is
+        // the one that the previous slot saw.
         wire [SRC_W-1:0] update_eq = g_train[LAST].src_eq;
         wire [SRC_W-1:0] update_ge = g_train[LAST].src_ge;
         wire update_at = |(early_src & update_eq);
