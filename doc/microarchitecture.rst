@@ -1518,7 +1518,13 @@ The slots are applied in the slot order of the job, each on the table that
 the slots before it left. When several slots write one entry the last one
 wins. Each slot compares c with the trip count of its recorded entry as the
 table holds it, and with the counts of the earlier slots of the job, so a
-slot's view carries only which of these trip counts it holds.
+slot's view carries only which of these trip counts it holds. Every slot
+after the first is worked out on the table as the slots ahead of the
+previous slot left it, once for each effect that the previous slot can have
+on its entry and its allocation set: no write, an update whose written
+confidence is zero or is not zero, and an allocation in each of the four
+ways. The outcome of the previous slot then selects one result, so only one
+rule lies between the outcomes of neighbouring slots.
 
 BTB rule
 --------
