@@ -866,6 +866,68 @@ return stack entry, and ``quicksort.LOOP`` kills M18 at cycle 5,988 on the
 loop hit of a committed slot. M16 passes ``quicksort.LOOP`` and
 ``interp_call.LOOP``, each cut at 40,000 instructions.
 
+Synthesis timing
+================
+
+``make synth`` synthesizes the whole design at the slow corner and times the
+netlist with ideal clocks at 2.604 ns. Synthesis sizes the logic until its
+own estimate of the layout just meets the clock, and the timing report of
+the netlist differs from that estimate. Nets to many register pins whose
+buffers synthesis left to layout were timed unbuffered in the report, and
+the failing group moved with every build, by up to some 100 ps. From f0bbc3c
+the synthesis script builds those buffer trees itself, so the report times
+what layout receives.
+
+The table gives every ``make synth`` of the timing repair that followed the
+L0 compares, the P1 discard of B and the training of discovered branches by
+direction, each on the commit named, with its worst setup slack and failing
+endpoints. The script is that of the commit, unless the row names the
+buffer trees. The rows of the four first branches were each measured on the
+branch alone, before the merge.
+
+=========================  ========  =========  =======================================
+Commit                     Slack     Failing    Failing groups
+                           (ps)      endpoints
+=========================  ========  =========  =======================================
+ad690f1                    -18.9     5          ``ftq_pend_q``, four return-stack
+                                                entries
+b54156d                    -127.3    71         SC rows into akb_sc (-127.3), loop
+                                                training ids (-88.4), BTB into the
+                                                candidate registers (-81.3)
+6a26331, buffer trees      -79.8     207        loop training from akb_train's job
+                                                registers (-79.8), 195 return-stack
+                                                entries (-42.8)
+654cdce (SC late read)     -230.1    3,837      return stack 2,792, akb_hist 837,
+                                                akb_ftq 110, akb_pipe 80, akb_loop 18
+c50c1b1 (FTQ counts)       -227.1    173        return stack 55, akb_pipe 50, akb_sc
+                                                40, akb_loop 21, akb_hist 7
+8737a9a (loop outcomes)    -130.3    51         ``ftq_pend_q`` (-130.3), ``ftq_req_q``,
+                                                one SC entry
+c5834b5 (P1 compares)      -120.2    63         return stack 41, loop table 16, SC 6
+88f4b0a (the four merged)  -129.3    1,451      return stack 1,436, loop 11, akb_pipe 4
+f0bbc3c (buffer trees)     -89.7     7          loop training chain (-89.7), credit
+                                                of hart 0 behind the P3 override
+                                                (-59.5)
+f170d33 (loop way pick)    -38.8     36         credit of hart 0 (-38.8), loop
+                                                fields of the next job from akb_train
+                                                (-35.7), level flag of akb_train
+                                                (-35.3), loop training chain (-34.4)
+51322fc (credit by P3      -17.9     7          loop training chain (-17.9), one
+outcome), branch alone                          check of akb_train (-6.8)
+4628903 (credit merged)    -42.8     76         FTQ redirect read from ``ftq_head_q``
+                                                into the return-stack entries (-42.8,
+                                                71), loop fields of the next job from
+                                                akb_train (-26.5, 5)
+=========================  ========  =========  =======================================
+
+Every repair removed its own group from the report, while the build drew
+other high-fanout nets slow (the return-stack entries above all). Of the
+runs with the buffer trees, the failing paths are deep logic: the four-slot
+chain of the loop training commit, the loop fields of the next job that
+akb_train delivers late, and the credit check of P0 behind the neural sum of
+P3. On 4628903 the chain and the credit check no longer fail, while the
+return-stack entries and the loop fields of the next job do.
+
 Layout
 ======
 
