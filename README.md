@@ -187,6 +187,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The model ends a drain that meets a hart-mode hold in the first cycle of the drain condition (`mode_reinit.2to1to2`) | No port shows the end of that drain, because neither hart issues during the hold. The design may end it later, and the model bounds only the end of the sweep that follows from below and does not compare STATUS during the sweep |
 | `apb_counts` places THRESHOLD reads only on threshold changes whose job holds its status read, or needs none, before its weight grant | A change whose commit waits for a status read cannot be told two cycles ahead and is met only by chance. The run met 14 of 23 changes on its seed and requires 10 (`make -f dv/dv.mk test ONLY=apb_counts`, 717bd61) |
 | The indirect-pair runs take directed programs, no longer `interp_goto` (`pair_indirect.BASE` on `dir_ind_pair`, `pair_indirect.LOOP` and `pair_indirect.BASE.seed54518` on `dir_ind_thread`) | On `interp_goto` the case rested on the seed, and the change of the candidate pairs moved the timing so that no seed of these runs reached it. The directed programs reach it by construction, so no run requires indirect pairs on a real program |
+| akb_loop keeps two copies of the one-hot id of the recorded entry read (`loop_hot_tag_tr`, `loop_hot_trip_tr`) with a keep attribute | Synthesis merges equal registers, and one register then drives all 24 fields of the read. The loop checker compares both copies with `trn_loop_hot` (`ap_train_copy`) |
 | The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
