@@ -116,7 +116,10 @@ figures of `make test`, `make formal` and `make mutants` come from one
 `make test` and `make coverage` on a clean clone of 2e301ef, which drops one
 cover point of the pipe checker. The later commits change documents, the
 reasons of the known failures, two rows of the mutant table and the mutant
-runner, whose two rows were run on 61b977d.
+runner, whose two rows were run on 61b977d. The timing repair that followed
+changed the RTL of akb_sc, akb_ftq, akb_loop, akb_btb and akb_pipe without a
+change at the ports. Its rows name their own commits, and its `.ci/run` is
+still owed.
 
 | Figure | Measured | Target | Make target, commit |
 |---|---|---|---|
@@ -132,19 +135,19 @@ runner, whose two rows were run on 61b977d.
 | Worst repair, two harts, full FTQ half reached | 5 cycles over 178,168 repairs, 24 of 24 entries reached | at most 6 | `make test`, 72c1fb6 |
 | Port conflicts, LOOP level (lost slots plus dropped jobs) | 2.016% of cycles (1.858% lost slots, 0.158% dropped jobs) | at most 3% | `make test`, 72c1fb6 |
 | Port conflicts over the two-hart runs | 2.073% of cycles (1.887% lost slots, 0.187% dropped jobs) | none | `make test`, 72c1fb6 |
-| Top-level runs | 229 runs, every one in lockstep with the model. Two exclusive-OR conditions on pairs of runs missed their limit as listed in the known issues (`sc_xor.pair.NEURAL`, `sc_xor.flat.NEURAL`), and the runner counted no other failure. Every unit testbench, the model unit tests (46,810 checks), the reset testbench and the register check passed | all pass | `make test`, 72c1fb6 |
-| Line and branch coverage of the shipped RTL, cover properties | 2,841 of 2,841 lines, 1,174 of 1,174 branches (one exclusion with its reason), 193 of 193 cover properties hit | at least 90% each, all hit | `make coverage`, 2e301ef |
+| Top-level runs | 229 runs, every one in lockstep with the model. Two exclusive-OR conditions on pairs of runs missed their limit as listed in the known issues (`sc_xor.pair.NEURAL`, `sc_xor.flat.NEURAL`), and the runner counted no other failure. Every unit testbench, the model unit tests (46,810 checks), the reset testbench and the register check passed | all pass | `make test`, 72c1fb6, and again on f170d33 with the same figures |
+| Line and branch coverage of the shipped RTL, cover properties | 2,912 of 2,913 lines, 1,219 of 1,220 branches (one exclusion with its reason), 193 of 193 cover properties hit. The line and branch missed is the region-increment case of the slot 0 target compare in akb_btb_decode, listed in the known issues. On 2e301ef: 2,841 of 2,841 lines, 1,174 of 1,174 branches | at least 90% each, all hit | `make coverage`, f170d33 |
 | Mutants | 40 rows in the count: 39 killed, M16 survives and is waived (the initialization sweep clears the L0 replacement state before its first use). 14 rows are gone. In the `.ci/run` of 72c1fb6, 37 were killed, M22 survived its cut run and M30 was not found at its old line. M30 was placed at the next-state line that holds its statement now, and M22 took `park_p3.1h`, once the runner took directed programs, and both were killed | at most 2 waived | `make mutants` in `.ci/run`, 72c1fb6, and `make -f dv/mutants/mutants.mk mutants MUTANT_IDS="M30"` and `MUTANT_IDS="M22"`, 61b977d |
 | Proofs at FTQ 4, stack 4 | 17 proofs pass (6 unbounded, 9 bounded at depth 5 to 20, 2 covers), 2,287 s of CPU time. The loop-count check of the history repair runs as its own task (`akb_repair.hist_count`, depth 14) beside `akb_repair.hist` (depth 10). Simulation of the properties, with the directed repair case, passed | every proof passes | `make formal`, 72c1fb6 |
-| Table state | 380,503 bits (46.45 KiB) | at most 48 KiB | `make synth`, 72c1fb6 |
-| Table state in akb_bfn, akb_sc and akb_loop | 219,660 bits (26.81 KiB), of which the corrector holds 12,288 | at most 32 KiB | `make synth`, 72c1fb6 |
-| Whole design, all flops and macros | 451,799 bits (55.15 KiB) | | `make synth`, 72c1fb6 |
-| Cells, registers, area | 643,736, 98,519, 104,994 um2 | | `make synth`, 72c1fb6 |
-| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -127.3 ps, 71 failing endpoints: the BTB RAM row select through A's P1 slot bits and the SC rows of akb_hist into the long SC table of akb_sc (-127.3 ps, 19 endpoints), the loop training ids of akb_loop into its table (-88.4 ps, 45 endpoints), and the BTB RAM row select into the candidate registers of akb_pipe (-81.3 ps, 7 endpoints). Release 1.2 (ad690f1): -18.9 ps, 5 endpoints | 0 or more | `make synth`, 72c1fb6 |
-| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 8 of 12 on the latest layout of each unit: akb_l0, akb_pipe and akb_train laid out again on the RTL of 72c1fb6 and pass, akb_ras, akb_sc, akb_btb, akb_ind and akb_ctl pass from 0e74aba, akb_ftq fails WC setup by 7.4 ps with the budgets of 72c1fb6, and akb_hist, akb_bfn and akb_loop fail from 0e74aba. Every net routed and no router fault in all 12. No single `make pnr` of one commit | all 12 | `make pnr-synth-<unit> pnr-layout-<unit>` and `make pnr` (0e74aba), see Arkabutla-BPU Verification (Layout) |
+| Table state | 380,971 bits (46.51 KiB) | at most 48 KiB | `make synth`, 4628903 |
+| Table state in akb_bfn, akb_sc and akb_loop | 220,128 bits (26.87 KiB), of which the corrector holds 12,288 | at most 32 KiB | `make synth`, 4628903 |
+| Whole design, all flops and macros | 452,311 bits (55.21 KiB) | | `make synth`, 4628903 |
+| Cells, registers, area | 662,009, 99,031, 106,683 um2 | | `make synth`, 4628903 |
+| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -42.8 ps, 76 failing endpoints: the FTQ redirect read from `ftq_head_q` into the return-stack entries (-42.8 ps, 71 endpoints) and the loop fields of the next job of akb_train into the registered compares of akb_loop (-26.5 ps, 5 endpoints). On 6a26331: -127.3 ps, 71 endpoints. Release 1.2 (ad690f1): -18.9 ps, 5 endpoints. The synthesis script builds the buffer trees of nets to many register pins since f0bbc3c, and with it 6a26331 gives -79.8 ps (Arkabutla-BPU Verification, Synthesis timing) | 0 or more | `make synth`, 4628903 |
+| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 9 of 12 on the latest layout of each unit. On the RTL of 4628903 with the rows of 6a26331 and the new row of akb_sc, akb_bfn, akb_l0, akb_ras, akb_sc, akb_btb, akb_ind, akb_ctl and akb_pipe pass, akb_hist and akb_ftq meet every slack but leave their rows (WC reference arrival 312.5 ps against 279, and 272.1 ps against 228), and akb_train misses BC hold by 0.6 ps. akb_loop (61d8b92) meets every slack and leaves its row (93.1 ps against 77). 70b3345 takes the rows of akb_hist, akb_ftq and akb_loop from these layouts. Every net routed and no router fault in all 12. No single `make pnr` of one commit | all 12 | `make pnr-<unit>`, 4628903 and its branches, see Arkabutla-BPU Verification (Layout) |
 | Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 13,045, 5,792 and 13,100 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0e74aba |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
-| Routed unit netlists proved equal to their RTL, latest layout of each unit | 8 of 12: akb_l0 (98 s), akb_pipe (5 s) and akb_train (773 s) on the RTL of 72c1fb6, and akb_ctl, akb_bfn, akb_loop, akb_sc and akb_hist on 0e74aba, whose RTL those five keep. akb_ftq, akb_ras, akb_btb and akb_ind are not proved | all 12 | `make eqcheck-<unit>`, 72c1fb6 and 0e74aba |
+| Routed unit netlists proved equal to their RTL, latest layout of each unit | 8 of 12 on the RTL of 4628903: akb_sc, akb_hist, akb_loop, akb_btb, akb_pipe and akb_ftq (160 s) on their layouts of the repair, and akb_l0 and akb_ctl, whose RTL is that of 72c1fb6 and 0e74aba. akb_train, akb_bfn, akb_ras and akb_ind are not proved on their new layouts | all 12 | `make eqcheck-<unit>` |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 276,901 cycles, 1.913 blocks per prediction cycle, 608 s for the netlist run | passes with pairs | `make gate-top`, netlist of 72c1fb6 |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of 72c1fb6 |
 | Wall time of `.ci/run` | 36 min 21 s on 8 cores for 72c1fb6 (clean clone, empty HOME, with a gate-level run and an equivalence proof beside it): lint 25 s, elab 1 s, test 1,183 s, coverage 11 s, formal 410 s, mutants 545 s, 12,080 s of user and system time. On 2 cores: 107 min 34 s for 4137faf, before the corrector, and not measured since | 120 minutes on 2 cores | `.ci/run`, 72c1fb6 and 4137faf |
@@ -163,8 +166,8 @@ listed in Arkabutla-BPU Verification (Checks not run).
 
 | Item | Reason |
 |---|---|
-| `make synth` misses 2.604 ns by 127.3 ps (71 failing endpoints, on 72c1fb6) | The L0 compares of the candidate B PCs, the P1 discard of B and the training of discovered branches by direction took the figure from -18.9 ps (ad690f1) to -140.7 ps, on the paths from the BTB RAMs through the new P1 compare into the return stack, H_spec and the credit registers, and from the update buffer through `trn_level_high` into the P0 table ports. Two attempts followed: `trn_level_high` leaves akb_train from a register formed from the next state (-98.6 ps alone), and the P1 fall-through compares take the two region candidates and pick by the offset carry (-87.4 ps alone). Together they give -127.3 ps, and the failing groups moved to paths these changes do not touch: A's P1 slot bits through the SC rows of akb_hist into akb_sc (the akb_hist row below), the loop training ids of akb_loop into its table, and the BTB RAMs into the candidate registers of akb_pipe. Synthesis draws the whole netlist anew on every change, and the failing group has moved with every draw since release 1.1 |
-| Four unit layouts fail on their latest run (`make pnr-synth-<unit> pnr-layout-<unit>`, and `make pnr` on 0e74aba) | akb_hist misses setup at WC by 213 ps and hold at BC by 85 ps on the paths from the P1 slot inputs to its SC rows (`hist_sc_short_p1`, `hist_sc_long_p1`). akb_ftq misses setup at WC by 7.4 ps from `pipe_cmt_valid[1]` to `ftq_free_n`, and its WC arrival lies 14.1 ps from its row. The arrivals of akb_bfn and akb_loop lie 11 to 17 ps from their rows (0e74aba). akb_l0, akb_pipe and akb_train were laid out again for the changes of 72c1fb6 and pass. The hold of akb_pipe on the SC bits (`bfn_scs_p3`, `bfn_scc_p3`, `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`) is met by a `hold_through` budget with a least path of 30 ps, whose reason is in the unit constraints. The readers of those buses other than akb_ftq were not laid out again with it. Any change of a row or budget moves the layouts of the units that it touches, so a single `make pnr` of one commit is still owed |
+| `make synth` misses 2.604 ns by 42.8 ps (76 failing endpoints, on 4628903) | The repair of the SC rows, the P1 compares and candidate registers, the loop training outcomes, the FTQ counts and the credit check removed each of its groups from the report, but every build draws other nets slow, and the return-stack entries failed in most builds from another late source (the neural sum of P3, the FTQ redirect read, the P1 discard of B). On 4628903 they fail from the FTQ redirect read (-42.8 ps, 71 endpoints), and the loop fields of the next job of akb_train into akb_loop fail at -26.5 ps. Release 1.2 (ad690f1) gave -18.9 ps. Each build is listed in Arkabutla-BPU Verification (Synthesis timing) |
+| Three unit layouts fail on their latest run, and no single `make pnr` of one commit was made (`make pnr-<unit>`, 4628903 and its branches) | akb_hist and akb_ftq meet every slack but their WC reference arrivals lie 33.5 and 44.1 ps from their rows, and akb_loop 16.1 ps. akb_train misses BC hold by 0.6 ps after the row of akb_sc moved its hold budgets. 70b3345 takes the rows of akb_hist, akb_ftq and akb_loop from these layouts, and the units whose budgets they move were not laid out again. The hold of akb_pipe on the SC bits (`bfn_scs_p3`, `bfn_scc_p3`, `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`) is met by a `hold_through` budget with a least path of 30 ps, whose reason is in the unit constraints |
 | Most port conflicts are lost block slots (1.858% of LOOP-level cycles, `make test`, 72c1fb6) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46% when it was made, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.243, `pair_deep_repair.2h` 1.068 blocks per prediction cycle, `make test`, 72c1fb6) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
@@ -184,6 +187,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The model ends a drain that meets a hart-mode hold in the first cycle of the drain condition (`mode_reinit.2to1to2`) | No port shows the end of that drain, because neither hart issues during the hold. The design may end it later, and the model bounds only the end of the sweep that follows from below and does not compare STATUS during the sweep |
 | `apb_counts` places THRESHOLD reads only on threshold changes whose job holds its status read, or needs none, before its weight grant | A change whose commit waits for a status read cannot be told two cycles ahead and is met only by chance. The run met 14 of 23 changes on its seed and requires 10 (`make -f dv/dv.mk test ONLY=apb_counts`, 717bd61) |
 | The indirect-pair runs take directed programs, no longer `interp_goto` (`pair_indirect.BASE` on `dir_ind_pair`, `pair_indirect.LOOP` and `pair_indirect.BASE.seed54518` on `dir_ind_thread`) | On `interp_goto` the case rested on the seed, and the change of the candidate pairs moved the timing so that no seed of these runs reached it. The directed programs reach it by construction, so no run requires indirect pairs on a real program |
+| akb_loop keeps two copies of the one-hot id of the recorded entry read (`loop_hot_tag_tr`, `loop_hot_trip_tr`) with a keep attribute | Synthesis merges equal registers, and one register then drives all 24 fields of the read. The loop checker compares both copies with `trn_loop_hot` (`ap_train_copy`) |
 | The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
@@ -195,6 +199,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | `.ci/run` takes 107 min 34 s on 2 cores (4137faf), above the 75 minutes asked of it, and was not measured on 2 cores since | The run on 8 cores for 72c1fb6 took 12,080 s of user and system time, which is about 100 minutes on two busy cores. The top-level suite takes 7,637 s of it, the proofs 2,297 s and the mutants 2,093 s. No test, run length or proof depth was cut to shorten it |
 | Each top-level mutant of akb_pipe (M20 to M23) rebuilds its whole copy, 185 to 188 s of CPU time against 35 to 43 s for the other top-level rows (`make mutants` in `.ci/run` on 4137faf) | Their faults let the simulator remove a register, which changes the model header that every split file includes, so the compiler cache misses on every file. No fix was tried, such as keeping the signals of the copies public |
 | The top-level runs are ordered by the instructions of their traces, which predict the run time only roughly (`make test`) | Runs of about the same length took 43 s (`interp_goto.BASE`) to 115 s (`huffman.BASE`) of CPU time on 2 cores. The last runs to start are short, so the tail of the suite is at most about one run |
+| The slot 0 target compare of akb_btb_decode never sees a match whose carry reaches the region increment (`make coverage`, f170d33) | The compare takes the carry of base plus displacement on a match, so its increment arm is reached only by a taken slot 0 branch whose target crosses the boundary above the middle bits and is the expected PC. The target adder's own increment arm was reached once in the suite, on a target that did not match. No directed program places a branch there |
 | The statistical corrector gives no gain as built (`make test`, 72c1fb6) | Over the first 30,000 instructions of each program the suite MPKI is 17.377 with the SC and 17.360 without at NEURAL, and 17.103 and 17.078 at LOOP. Its changes are right in 46.7% and 50.8% of cases there, and in 56.3% over the whole LOOP runs. It does not learn the exclusive OR whose inputs leave the path alone (`sc_xor.flat.NEURAL`, 2,489 against 2,473 mispredictions), where its short row, which hashes the four newest outcomes, should separate the four cases. The cause was not traced. The design and the model agree in every cycle, so it lies in the specification of the SC or in the traces, not in the RTL alone |
 | Two exclusive-OR runs miss their limit of half the mispredictions without the SC (`make test`, 72c1fb6) | `sc_xor.pair.NEURAL` 0.904 and `sc_xor.flat.NEURAL` 1.006. In the pair run the neural sum alone already predicts much of the branch, through the path history and the position counts that the 1D rows hash. `sc_xor.older.NEURAL` meets its limit at 0.481, with little margin, and `sc_noise.NEURAL` meets its own (1.000 against 1.05) |
 | The SC figures at NEURAL level and with the SC disabled come from runs cut at 32,000 instructions (`make test`) | Full runs at three more settings would have added about 48 runs of 60 to 100 s of CPU time each to a CI that already takes 107 minutes on two cores |
