@@ -85,19 +85,15 @@ module akb_ras #(
     ptr_down = (ptr == {PTR_W{1'b0}}) ? PTR_LAST : ptr - 1'b1;
   endfunction
 
-  // Operation of a block from its taken slot
-  function [1:0] block_op;
-    input live;
+  // Operation of a taken slot
+  function [1:0] slot_op;
     input [2:0] slot_type;
     begin
-      block_op = OP_NONE;
-      if (live) begin
-        case (slot_type)
-          AKB_BR_CALL, AKB_BR_ICALL: block_op = OP_PUSH;
-          AKB_BR_RET:                block_op = OP_POP;
-          default:                   block_op = OP_NONE;
-        endcase
-      end
+      case (slot_type)
+        AKB_BR_CALL, AKB_BR_ICALL: slot_op = OP_PUSH;
+        AKB_BR_RET:                slot_op = OP_POP;
+        default:                   slot_op = OP_NONE;
+      endcase
     end
   endfunction
 
@@ -150,10 +146,11 @@ module akb_ras #(
       // The region and its successor come from the stage register, and the
       // late slot offset only picks one by the carry of the low add
       wire [PC_W-AKB_OFF_W-1:0] region = pipe_pc_p1[lane*PC_W+AKB_OFF_W+:PC_W-AKB_OFF_W];
+      (* keep *)
       wire [PC_W-AKB_OFF_W-1:0] region_up = region + 1'b1;
       wire [AKB_OFF_W:0] low = {1'b0, off} + (cmp ? 5'd1 : 5'd2);
 
-      assign ras_op_p1[2*lane+:2] = block_op(live, slot_type);
+      assign ras_op_p1[2*lane+:2] = live ? slot_op(slot_type) : OP_NONE;
       assign ras_link_p1[lane*PC_W+:PC_W] = {
         low[AKB_OFF_W] ? region_up : region, low[AKB_OFF_W-1:0]
       };
@@ -162,7 +159,7 @@ module akb_ras #(
 
   // B's operation is taken as if B survives. The discard of B comes from the
   // compare of A's P1 next PC, late in the cycle, so it only picks between
-  // finished results at the pointer and at B's entry.
+  // finished pointers and gates the select of B's entry.
   wire [1:0] ras_op_a_p1 = ras_op_p1[1:0];
   wire [1:0] ras_op_b_p1 = ras_op_p1[3:2];
   wire [PC_W-1:0] ras_link_a_p1 = ras_link_p1[0+:PC_W];
@@ -186,6 +183,8 @@ module akb_ras #(
   wire [LANES*2-1:0] ras_op_p3;
   wire [LANES*PC_W-1:0] ras_link_p3;
 
+  // The taken bits of the slots arrive late, so each slot forms its own
+  // operation and return address, and the taken bits only pick between them
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_p3_lane
       localparam integer BASE = lane * CE_W;
@@ -195,13 +194,21 @@ module akb_ras #(
         s1[AKB_CS_VALID_BIT] & s1[AKB_CS_REACH_BIT] & s1[AKB_CS_TAKEN_BIT],
         s0[AKB_CS_VALID_BIT] & s0[AKB_CS_REACH_BIT] & s0[AKB_CS_TAKEN_BIT]
       };
-      wire [AKB_CS_W-1:0] slot = go[0] ? s0 : s1;
-      wire [PC_W-1:0] slot_pc = {
-        pipe_blk_p3[BASE+AKB_CE_PC_LSB+AKB_OFF_W+:PC_W-AKB_OFF_W], slot[AKB_CS_OFF_LSB+:AKB_OFF_W]
-      };
 
-      assign ras_op_p3[2*lane+:2] = block_op(|go, slot[AKB_CS_TYPE_LSB+:3]);
-      assign ras_link_p3[lane*PC_W+:PC_W] = slot_pc + (slot[AKB_CS_CMP_BIT] ? 47'd1 : 47'd2);
+      wire [PC_W-AKB_OFF_W-1:0] region = pipe_blk_p3[BASE+AKB_CE_PC_LSB+AKB_OFF_W+:PC_W-AKB_OFF_W];
+      (* keep *)
+      wire [PC_W-AKB_OFF_W-1:0] region_up = region + 1'b1;
+      wire [AKB_OFF_W:0] low0 = {1'b0, s0[AKB_CS_OFF_LSB+:AKB_OFF_W]}
+                              + (s0[AKB_CS_CMP_BIT] ? 5'd1 : 5'd2);
+      wire [AKB_OFF_W:0] low1 = {1'b0, s1[AKB_CS_OFF_LSB+:AKB_OFF_W]}
+                              + (s1[AKB_CS_CMP_BIT] ? 5'd1 : 5'd2);
+      wire [PC_W-1:0] link0 = {low0[AKB_OFF_W] ? region_up : region, low0[AKB_OFF_W-1:0]};
+      wire [PC_W-1:0] link1 = {low1[AKB_OFF_W] ? region_up : region, low1[AKB_OFF_W-1:0]};
+      wire [1:0] op0 = slot_op(s0[AKB_CS_TYPE_LSB+:3]);
+      wire [1:0] op1 = slot_op(s1[AKB_CS_TYPE_LSB+:3]);
+
+      assign ras_op_p3[2*lane+:2] = go[0] ? op0 : go[1] ? op1 : OP_NONE;
+      assign ras_link_p3[lane*PC_W+:PC_W] = go[0] ? link0 : link1;
     end
   endgenerate
 
@@ -248,9 +255,6 @@ module akb_ras #(
       wire ras_p3_hit = pipe_p3_override & (pipe_hart_p3 == hart);
       wire ras_p3_only = ras_p3_hit & ~ras_rd_hit;
 
-      // The P3 override arrives last, so the stack is updated once as if it
-      // were absent (redirect or P1 pair) and once by the P3 restore, and the
-      // override picks between them at every entry.
       wire ras_p1_hit = (pipe_hart_p1 == hart) & ~ras_rd_hit;
 
       // Flush-all without an FTQ checkpoint takes A of the oldest pair in P3
@@ -346,53 +350,54 @@ module akb_ras #(
       // pointers instead of feeding the decoder.
       wire [RAS_DEPTH-1:0] ras_rd_hot;
       wire [RAS_DEPTH-1:0] ras_stage_hot;
-      wire [RAS_DEPTH-1:0] ras_last_hot;
+      wire [RAS_DEPTH-1:0] ras_lane0_hot;
+      wire [RAS_DEPTH-1:0] ras_lane1_hot;
       wire [RAS_DEPTH-1:0] ras_cur_hot;
 
       for (entry = 0; entry < RAS_DEPTH; entry = entry + 1) begin : g_hot
-        assign ras_rd_hot[entry] = (ftq_rd_ras_ptr_rd[hart*PTR_W+:PTR_W] == entry);
+        assign ras_rd_hot[entry]    = (ftq_rd_ras_ptr_rd[hart*PTR_W+:PTR_W] == entry);
         assign ras_stage_hot[entry] = (ras_stage_ptr == entry);
-        assign ras_last_hot[entry]  = ras_lane_p3 ? (ras_ckpt_ptr_p3[PTR_W+:PTR_W] == entry)
-                                                  : (ras_ckpt_ptr_p3[0+:PTR_W] == entry);
-        assign ras_cur_hot[entry] = (ras_ptr_cur == entry);
+        assign ras_lane0_hot[entry] = (ras_ckpt_ptr_p3[0+:PTR_W] == entry);
+        assign ras_lane1_hot[entry] = (ras_ckpt_ptr_p3[PTR_W+:PTR_W] == entry);
+        assign ras_cur_hot[entry]   = (ras_ptr_cur == entry);
       end
 
       wire [RAS_DEPTH-1:0] ras_base_hot = ~ras_rd_hit ? ras_cur_hot
                                         : ftq_rd_ckpt_valid_rd[hart] ? ras_rd_hot
                                         : ras_rd_stage ? ras_stage_hot : ras_cur_hot;
 
-      // B's push lands on one entry, and a discarded B leaves that entry as
-      // it was. The entry's old value is read for the three places that A's
-      // operation can leave it, so that the late discard only picks B's data
-      // once per hart instead of at every entry. Both words are kept nets,
-      // because synthesis otherwise moved the discard in front of the read
-      // and the entry selects, where it missed the clock by about 100 ps.
-      wire [PC_W-1:0] ras_cur_top = ras_stack_q[hart*STACK_W+ras_ptr_cur*PC_W+:PC_W];
-      wire [PC_W-1:0] ras_up1_top = ras_stack_q[hart*STACK_W+ras_ptr_up1*PC_W+:PC_W];
-      wire [PC_W-1:0] ras_up2_top = ras_stack_q[hart*STACK_W+ras_ptr_up2*PC_W+:PC_W];
-      (* keep *)
-      wire [PC_W-1:0] ras_b_old = ras_a_push ? ras_up2_top : ras_a_pop ? ras_cur_top : ras_up1_top;
-      (* keep *)
-      wire [PC_W-1:0] ras_b_data = pipe_p1_disc_b ? ras_b_old : ras_link_b_p1;
+      // P3 restore of each lane, picked by the late lane of the commit
+      wire ras_push_l0_p3 = (ras_op_p3[1:0] == OP_PUSH);
+      wire ras_push_l1_p3 = (ras_op_p3[3:2] == OP_PUSH);
 
-      // Entries are storage and are not reset
+      // B survives only without an override and without the P1 discard
+      wire ras_b_live = ras_b_push & ~ras_p3_hit;
+
+      // Entries are storage and are not reset. Each entry forms its next
+      // value without the late outcomes first, and the override and then
+      // the discard of B pick at the last two levels. A discarded B leaves
+      // its entry as it was, so the discard only gates B's own select.
       for (entry = 0; entry < RAS_DEPTH; entry = entry + 1) begin : g_entry
         localparam integer BELOW = (entry + RAS_DEPTH - 1) % RAS_DEPTH;
         localparam integer BELOW2 = (entry + RAS_DEPTH - 2) % RAS_DEPTH;
         wire push_here = ras_push & ras_base_hot[BELOW];
         wire restore_here = ras_restore & ras_base_hot[entry];
         wire a_here = ras_a_push & ras_cur_hot[BELOW];
-        wire b_here = ras_b_push & ((ras_a_push & ras_cur_hot[BELOW2])
-                                  | (ras_a_pop & ras_cur_hot[entry])
-                                  | (ras_a_none & ras_cur_hot[BELOW]));
+        wire b_slot = (ras_a_push & ras_cur_hot[BELOW2])
+                    | (ras_a_pop & ras_cur_hot[entry])
+                    | (ras_a_none & ras_cur_hot[BELOW]);
+        wire b_here = ras_b_live & b_slot & ~pipe_p1_disc_b;
+        wire p3_push_here = ras_lane_p3 ? (ras_push_l1_p3 & ras_lane1_hot[BELOW])
+                                        : (ras_push_l0_p3 & ras_lane0_hot[BELOW]);
+        wire p3_top_here = ras_lane_p3 ? ras_lane1_hot[entry] : ras_lane0_hot[entry];
         wire [PC_W-1:0] cur = ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W];
         wire [PC_W-1:0] without_b = push_here ? ras_link : restore_here ? ras_base_top
-                               : a_here ? ras_link_a_p1 : cur;
-        wire [PC_W-1:0] other = b_here ? ras_b_data : without_b;
-        wire [PC_W-1:0] from_p3 = (ras_push_p3 & ras_last_hot[BELOW]) ? ras_link_last_p3
-                                : ras_last_hot[entry] ? ras_top_last_p3 : cur;
+                                  : a_here ? ras_link_a_p1 : cur;
+        wire [PC_W-1:0] from_p3 = p3_push_here ? ras_link_last_p3
+                                : p3_top_here ? ras_top_last_p3 : cur;
+        wire [PC_W-1:0] early = ras_p3_only ? from_p3 : without_b;
         always @(posedge clk) begin
-          ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= ras_p3_only ? from_p3 : other;
+          ras_stack_q[hart*STACK_W+entry*PC_W+:PC_W] <= b_here ? ras_link_b_p1 : early;
         end
       end
 
