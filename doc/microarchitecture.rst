@@ -894,6 +894,14 @@ minus one and the entry below the top after a pop, else the pointer and the
 top. A restore writes the checkpoint entry back at the checkpoint pointer
 and sets the pointer.
 
+The P1 discard of B and the P3 override arrive late in the cycle. Each entry
+therefore forms its next value from the redirect, A's push and the P3
+restore first, and the late outcomes act at the last two levels of its
+select. The override picks the P3 restore, and the discard clears the select
+of B's entry, which then keeps its value. The entry selects decode the
+pointer and checkpoint registers, and the P3 return address of each slot is
+formed before its taken bit picks it.
+
 Hashes
 ======
 
