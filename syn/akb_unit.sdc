@@ -63,7 +63,7 @@ set hold_reset   20
 # akb_sc is taken from its layout with the late read of the SC tables, whose
 # clock tree reached the reference pin at 48.1 ps (WC) and 35.9 ps (BC).
 set clock_arrival [dict create]
-dict set clock_arrival akb_hist  {WC {317 337} BC {179 192}}
+dict set clock_arrival akb_hist  {WC {292 313} BC {169 176}}
 dict set clock_arrival akb_ftq   {WC {265 272} BC {156 166}}
 dict set clock_arrival akb_train {WC {273 277} BC {168 171}}
 dict set clock_arrival akb_bfn   {WC {161 176} BC {96 112}}
