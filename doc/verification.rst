@@ -918,6 +918,20 @@ outcome), branch alone                          check of akb_train (-6.8)
                                                 into the return-stack entries (-42.8,
                                                 71), loop fields of the next job from
                                                 akb_train (-26.5, 5)
+14d3d5a (loop slots by     -59.7     56         credit of hart 0 (-59.7), 54
+outcome), branch alone                          return-stack entries from the neural
+                                                sum of P3
+304801b (loop slots        -99.1     69         loop fields of the next job from
+merged)                                         akb_train (-99.1, 31), return-stack
+                                                entries from the neural sum of P3
+                                                (-89.2, 38)
+961c34e (next job of       -84.8     384        akb_loop, akb_pipe, akb_hist and the
+akb_train), not merged                          return stack, none from akb_train
+416dca3 (return-stack      -158.3    76         akb_loop alone
+group selects), not
+merged
+26061d4 (return-stack      +12.5     0          none. The worst path runs inside the
+entries, merged)                                loop training commit
 =========================  ========  =========  =======================================
 
 Every repair removed its own group from the report, while the build drew
@@ -925,8 +939,17 @@ other high-fanout nets slow (the return-stack entries above all). Of the
 runs with the buffer trees, the failing paths are deep logic: the four-slot
 chain of the loop training commit, the loop fields of the next job that
 akb_train delivers late, and the credit check of P0 behind the neural sum of
-P3. On 4628903 the chain and the credit check no longer fail, while the
-return-stack entries and the loop fields of the next job do.
+P3. The return-stack entries failed from a different late source in most
+builds: the FTQ redirect read, the neural sum of P3 or the P1 discard of B.
+26061d4 forms the P3 return address of each slot apart and removes the read
+of B's old entry, so the discard only clears B's select, and it meets the
+clock with 12.5 ps to spare, with akb_loop's training commit as the latest
+path. Two further repairs were made on branches and measured in the whole
+design, without a failing path of their own unit: the next job of akb_train
+picked at the last level (961c34e) and the return-stack entries reached
+through one select gate per group of four (416dca3). Their builds missed
+the clock in other units, and they were not merged, so the figure of
+26061d4 stands for a build of its own RTL only.
 
 Layout
 ======
