@@ -1100,6 +1100,45 @@ akb_loop, akb_hist and akb_ras) were not laid out again. None of them loads
 the SC bits, as the layout of akb_l0 and a synthesis run of each of the other
 three show.
 
+The next table gives the figures of ``make -j3 pnr PNR_CORES=2`` on
+e242a2f, after the timing repair, with three units laid out at a time on
+eight cores. It took some 20 minutes of wall time. In all twelve units every
+net is routed and the router left no fault. Slacks are in ps, and each
+arrival is the WC and BC reference arrival in ps, with the row of the
+constraints in parentheses.
+
+=========  ========  =======  ========  =======  =============  ===========  ======
+Unit       WC setup  WC hold  BC setup  BC hold  WC arrival     BC arrival   Result
+=========  ========  =======  ========  =======  =============  ===========  ======
+akb_hist   6.8       42.4     327.8     12.7     336.6 (313)    191.9 (176)  Fail
+akb_ftq    42.5      78.4     331.5     13.2     272.4 (272)    165.7 (166)  Pass
+akb_train  25.4      16.2     364.0     2.0      273.7 (277)    172.0 (171)  Pass
+akb_bfn    70.5      22.6     207.8     8.0      180.6 (176)    115.8 (112)  Pass
+akb_l0     24.6      63.1     190.3     15.2     211.6 (215)    124.5 (127)  Pass
+akb_ras    153.7     47.3     415.9     14.7     133.8 (142)    80.8 (87)    Pass
+akb_sc     10.1      72.7     175.4     16.4     48.4 (48)      36.1 (36)    Pass
+akb_loop   29.0      25.3     135.3     13.3     89.7 (93)      55.9 (60)    Pass
+akb_pipe   6.1       24.6     132.2     4.1      125.4 (132)    72.7 (78)    Pass
+akb_btb    77.2      22.8     244.4     11.4     128.2 (132)    81.0 (79)    Pass
+akb_ind    142.0     27.6     341.0     15.0     91.7 (92)      46.7 (47)    Pass
+akb_ctl    140.5     17.9     270.1     18.7     66.9 (68)      37.0 (37)    Pass
+=========  ========  =======  ========  =======  =============  ===========  ======
+
+akb_hist fails on its arrival alone. Its row had been taken from its layout
+on the repaired RTL (312.5 ps at WC), and the rows of akb_ftq and akb_loop
+moved its hold budgets, so the arrival moved on to 336.6 ps. A layout of
+akb_hist alone with the row 337 and 192 (146c610) moved the arrival to
+338.5 and 202.6 ps, took 12,977 hold buffers against 8,192 and missed WC
+setup by 64.4 ps and BC hold by 0.3 ps, so e242a2f returns to the row of the
+passing slacks. The routed netlists of this run were proved equal to their
+RTL by ``make eqcheck-<unit>``, all twelve, in 1 s (akb_ctl, akb_ind) to
+452 s (akb_train): akb_pipe 7 s, akb_btb 9 s, akb_loop 14 s, akb_bfn 19 s,
+akb_sc 26 s, akb_ras 32 s, akb_l0 112 s, akb_ftq 177 s and akb_hist 221 s.
+``make gate-top`` (``nqueens.LOOP``, 276,901 cycles, 1.913 blocks per
+prediction cycle, 326 s for the netlist run) and ``make gate-reset`` (first
+request in cycle 15) passed on the netlist of ``make synth`` on 26061d4,
+whose RTL e242a2f keeps.
+
 The L0 compares of the candidate B PCs, the P1 discard of B and the
 training of discovered branches by their direction changed akb_l0, akb_pipe
 and akb_train, which were laid out again one by one, each with the RTL and

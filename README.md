@@ -117,9 +117,9 @@ figures of `make test`, `make formal` and `make mutants` come from one
 cover point of the pipe checker. The later commits change documents, the
 reasons of the known failures, two rows of the mutant table and the mutant
 runner, whose two rows were run on 61b977d. The timing repair that followed
-changed the RTL of akb_sc, akb_ftq, akb_loop, akb_btb and akb_pipe without a
-change at the ports. Its rows name their own commits, and its `.ci/run` is
-still owed.
+changed the RTL of akb_sc, akb_ftq, akb_loop, akb_btb, akb_pipe and akb_ras
+without a change at the ports, which `make -f dv/dv.mk replay` checks on 51
+runs against records of 6a26331. Its rows name their own commits.
 
 | Figure | Measured | Target | Make target, commit |
 |---|---|---|---|
@@ -135,21 +135,21 @@ still owed.
 | Worst repair, two harts, full FTQ half reached | 5 cycles over 178,168 repairs, 24 of 24 entries reached | at most 6 | `make test`, 72c1fb6 |
 | Port conflicts, LOOP level (lost slots plus dropped jobs) | 2.016% of cycles (1.858% lost slots, 0.158% dropped jobs) | at most 3% | `make test`, 72c1fb6 |
 | Port conflicts over the two-hart runs | 2.073% of cycles (1.887% lost slots, 0.187% dropped jobs) | none | `make test`, 72c1fb6 |
-| Top-level runs | 229 runs, every one in lockstep with the model. Two exclusive-OR conditions on pairs of runs missed their limit as listed in the known issues (`sc_xor.pair.NEURAL`, `sc_xor.flat.NEURAL`), and the runner counted no other failure. Every unit testbench, the model unit tests (46,810 checks), the reset testbench and the register check passed | all pass | `make test`, 72c1fb6, and again on f170d33 with the same figures |
+| Top-level runs | 229 runs, every one in lockstep with the model. Two exclusive-OR conditions on pairs of runs missed their limit as listed in the known issues (`sc_xor.pair.NEURAL`, `sc_xor.flat.NEURAL`), and the runner counted no other failure. Every unit testbench, the model unit tests (46,810 checks), the reset testbench and the register check passed | all pass | `make test`, 72c1fb6, and again on f170d33 with the same figures. The RTL of 26061d4 replayed 51 of 51 recorded runs with every output bit equal (`make -f dv/dv.mk replay`) |
 | Line and branch coverage of the shipped RTL, cover properties | 2,912 of 2,913 lines, 1,219 of 1,220 branches (one exclusion with its reason), 193 of 193 cover properties hit. The line and branch missed is the region-increment case of the slot 0 target compare in akb_btb_decode, listed in the known issues. On 2e301ef: 2,841 of 2,841 lines, 1,174 of 1,174 branches | at least 90% each, all hit | `make coverage`, f170d33 |
 | Mutants | 40 rows in the count: 39 killed, M16 survives and is waived (the initialization sweep clears the L0 replacement state before its first use). 14 rows are gone. In the `.ci/run` of 72c1fb6, 37 were killed, M22 survived its cut run and M30 was not found at its old line. M30 was placed at the next-state line that holds its statement now, and M22 took `park_p3.1h`, once the runner took directed programs, and both were killed | at most 2 waived | `make mutants` in `.ci/run`, 72c1fb6, and `make -f dv/mutants/mutants.mk mutants MUTANT_IDS="M30"` and `MUTANT_IDS="M22"`, 61b977d |
 | Proofs at FTQ 4, stack 4 | 17 proofs pass (6 unbounded, 9 bounded at depth 5 to 20, 2 covers), 2,287 s of CPU time. The loop-count check of the history repair runs as its own task (`akb_repair.hist_count`, depth 14) beside `akb_repair.hist` (depth 10). Simulation of the properties, with the directed repair case, passed | every proof passes | `make formal`, 72c1fb6 |
-| Table state | 380,971 bits (46.51 KiB) | at most 48 KiB | `make synth`, 4628903 |
-| Table state in akb_bfn, akb_sc and akb_loop | 220,128 bits (26.87 KiB), of which the corrector holds 12,288 | at most 32 KiB | `make synth`, 4628903 |
-| Whole design, all flops and macros | 452,311 bits (55.21 KiB) | | `make synth`, 4628903 |
-| Cells, registers, area | 662,009, 99,031, 106,683 um2 | | `make synth`, 4628903 |
-| Worst setup slack at 2.604 ns, slow corner, ideal clocks | -42.8 ps, 76 failing endpoints: the FTQ redirect read from `ftq_head_q` into the return-stack entries (-42.8 ps, 71 endpoints) and the loop fields of the next job of akb_train into the registered compares of akb_loop (-26.5 ps, 5 endpoints). On 6a26331: -127.3 ps, 71 endpoints. Release 1.2 (ad690f1): -18.9 ps, 5 endpoints. The synthesis script builds the buffer trees of nets to many register pins since f0bbc3c, and with it 6a26331 gives -79.8 ps (Arkabutla-BPU Verification, Synthesis timing) | 0 or more | `make synth`, 4628903 |
-| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 9 of 12 on the latest layout of each unit. On the RTL of 4628903 with the rows of 6a26331 and the new row of akb_sc, akb_bfn, akb_l0, akb_ras, akb_sc, akb_btb, akb_ind, akb_ctl and akb_pipe pass, akb_hist and akb_ftq meet every slack but leave their rows (WC reference arrival 312.5 ps against 279, and 272.1 ps against 228), and akb_train misses BC hold by 0.6 ps. akb_loop (61d8b92) meets every slack and leaves its row (93.1 ps against 77). 70b3345 takes the rows of akb_hist, akb_ftq and akb_loop from these layouts. Every net routed and no router fault in all 12. No single `make pnr` of one commit | all 12 | `make pnr-<unit>`, 4628903 and its branches, see Arkabutla-BPU Verification (Layout) |
-| Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 13,045, 5,792 and 13,100 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, 0e74aba |
+| Table state | 380,971 bits (46.51 KiB) | at most 48 KiB | `make synth`, 26061d4 |
+| Table state in akb_bfn, akb_sc and akb_loop | 220,128 bits (26.87 KiB), of which the corrector holds 12,288 | at most 32 KiB | `make synth`, 26061d4 |
+| Whole design, all flops and macros | 452,311 bits (55.21 KiB) | | `make synth`, 26061d4 |
+| Cells, registers, area | 657,569, 99,031, 106,220 um2 | | `make synth`, 26061d4 |
+| Worst setup slack at 2.604 ns, slow corner, ideal clocks | +12.5 ps, no failing endpoint. The latest path runs inside the loop training commit of akb_loop. On 6a26331: -127.3 ps, 71 endpoints. Release 1.2 (ad690f1): -18.9 ps, 5 endpoints. The synthesis script builds the buffer trees of nets to many register pins since f0bbc3c, and with it 6a26331 gives -79.8 ps. Builds of the repair on its way ranged from -230.1 to +12.5 ps (Arkabutla-BPU Verification, Synthesis timing) | 0 or more | `make synth`, 26061d4 |
+| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 11 of 12 in one `make pnr` of e242a2f. akb_hist meets every slack (WC setup 6.8 ps, BC hold 12.7 ps), but its reference arrival lies 23.6 ps (WC) and 15.9 ps (BC) after its row. Every net routed and no router fault in all 12 | all 12 | `make -j3 pnr PNR_CORES=2`, e242a2f, see Arkabutla-BPU Verification (Layout) |
+| Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 8,855, 5,302 and 14,936 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, e242a2f |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
-| Routed unit netlists proved equal to their RTL, latest layout of each unit | 8 of 12 on the RTL of 4628903: akb_sc, akb_hist, akb_loop, akb_btb, akb_pipe and akb_ftq (160 s) on their layouts of the repair, and akb_l0 and akb_ctl, whose RTL is that of 72c1fb6 and 0e74aba. akb_train, akb_bfn, akb_ras and akb_ind are not proved on their new layouts | all 12 | `make eqcheck-<unit>` |
-| Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 276,901 cycles, 1.913 blocks per prediction cycle, 608 s for the netlist run | passes with pairs | `make gate-top`, netlist of 72c1fb6 |
-| Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of 72c1fb6 |
+| Routed unit netlists proved equal to their RTL, latest layout of each unit | 12 of 12, on the layouts of `make pnr` on e242a2f, the longest akb_train in 452 s | all 12 | `make eqcheck-<unit>`, e242a2f |
+| Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 276,901 cycles, 1.913 blocks per prediction cycle, 326 s for the netlist run | passes with pairs | `make gate-top`, netlist of 26061d4 |
+| Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of 26061d4 |
 | Wall time of `.ci/run` | 36 min 21 s on 8 cores for 72c1fb6 (clean clone, empty HOME, with a gate-level run and an equivalence proof beside it): lint 25 s, elab 1 s, test 1,183 s, coverage 11 s, formal 410 s, mutants 545 s, 12,080 s of user and system time. On 2 cores: 107 min 34 s for 4137faf, before the corrector, and not measured since | 120 minutes on 2 cores | `.ci/run`, 72c1fb6 and 4137faf |
 
 The per-program and per-hart figures, and the counts of the second block
@@ -166,8 +166,8 @@ listed in Arkabutla-BPU Verification (Checks not run).
 
 | Item | Reason |
 |---|---|
-| `make synth` misses 2.604 ns by 42.8 ps (76 failing endpoints, on 4628903) | The repair of the SC rows, the P1 compares and candidate registers, the loop training outcomes, the FTQ counts and the credit check removed each of its groups from the report, but every build draws other nets slow, and the return-stack entries failed in most builds from another late source (the neural sum of P3, the FTQ redirect read, the P1 discard of B). On 4628903 they fail from the FTQ redirect read (-42.8 ps, 71 endpoints), and the loop fields of the next job of akb_train into akb_loop fail at -26.5 ps. Release 1.2 (ad690f1) gave -18.9 ps. Each build is listed in Arkabutla-BPU Verification (Synthesis timing) |
-| Three unit layouts fail on their latest run, and no single `make pnr` of one commit was made (`make pnr-<unit>`, 4628903 and its branches) | akb_hist and akb_ftq meet every slack but their WC reference arrivals lie 33.5 and 44.1 ps from their rows, and akb_loop 16.1 ps. akb_train misses BC hold by 0.6 ps after the row of akb_sc moved its hold budgets. 70b3345 takes the rows of akb_hist, akb_ftq and akb_loop from these layouts, and the units whose budgets they move were not laid out again. The hold of akb_pipe on the SC bits (`bfn_scs_p3`, `bfn_scc_p3`, `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`) is met by a `hold_through` budget with a least path of 30 ps, whose reason is in the unit constraints |
+| `make synth` meets 2.604 ns by 12.5 ps only, on one build (26061d4) | Synthesis draws the whole netlist anew on every change, and builds of the repair on its way missed by up to 230 ps in units that the change did not touch, the return-stack entries and the loop training commit most often. A later change may miss again without a fault of its own. Two further repairs, of the next job of akb_train and of the return-stack selects, were built on branches without a failing path of their unit, missed the clock elsewhere and were not merged (Arkabutla-BPU Verification, Synthesis timing) |
+| The layout of akb_hist leaves its clock arrival row (`make pnr`, e242a2f) | Its reference arrival is 336.6 ps at WC against a row of 313 and 191.9 ps at BC against 176, with every slack met. A layout with the row taken from that arrival (337 and 192) moved it again (338.5 and 202.6 ps) and, with 12,977 hold buffers against 8,192, missed WC setup by 64.4 ps, so the row was kept. The hold budgets of the nets of akb_hist are therefore counted from an arrival up to 23.6 ps early. The hold of akb_pipe on the SC bits (`bfn_scs_p3`, `bfn_scc_p3`, `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`) is met by a `hold_through` budget with a least path of 30 ps, whose reason is in the unit constraints |
 | Most port conflicts are lost block slots (1.858% of LOOP-level cycles, `make test`, 72c1fb6) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46% when it was made, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.243, `pair_deep_repair.2h` 1.068 blocks per prediction cycle, `make test`, 72c1fb6) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
@@ -188,7 +188,6 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | `apb_counts` places THRESHOLD reads only on threshold changes whose job holds its status read, or needs none, before its weight grant | A change whose commit waits for a status read cannot be told two cycles ahead and is met only by chance. The run met 14 of 23 changes on its seed and requires 10 (`make -f dv/dv.mk test ONLY=apb_counts`, 717bd61) |
 | The indirect-pair runs take directed programs, no longer `interp_goto` (`pair_indirect.BASE` on `dir_ind_pair`, `pair_indirect.LOOP` and `pair_indirect.BASE.seed54518` on `dir_ind_thread`) | On `interp_goto` the case rested on the seed, and the change of the candidate pairs moved the timing so that no seed of these runs reached it. The directed programs reach it by construction, so no run requires indirect pairs on a real program |
 | akb_loop keeps two copies of the one-hot id of the recorded entry read (`loop_hot_tag_tr`, `loop_hot_trip_tr`) with a keep attribute | Synthesis merges equal registers, and one register then drives all 24 fields of the read. The loop checker compares both copies with `trn_loop_hot` (`ap_train_copy`) |
-| The return stack keeps two nets (`ras_b_old`, `ras_b_data`) with a keep attribute | Without it synthesis moved the late discard of B ahead of the stack read and the return-stack group missed by 107 ps. The timing of that group depends on synthesis honouring the attribute |
 | The per-hart redirect checks of akb_ftq_redirect compare indices with the head, tail and window entry | They agree with the earlier position subtracts only on reachable states. No proof compares the two forms. The FTQ testbench, the top-level suite and the proofs at FTQ 4 pass on them |
 | Register-file macro models write whole words under Verilator and bit by bit in other simulators | The two forms differ only under an unknown mask bit, which Verilator cannot hold |
 | The gate-level runs take the synthesized netlist of the whole design, not the routed unit netlists, and run without timing (`make gate`) | The routed unit netlists are proved equal to the RTL by the equivalence check instead. No run reads SDF |
