@@ -135,8 +135,8 @@ runs against records of 6a26331. Its rows name their own commits.
 | Worst repair, two harts, full FTQ half reached | 5 cycles over 178,168 repairs, 24 of 24 entries reached | at most 6 | `make test`, 72c1fb6 |
 | Port conflicts, LOOP level (lost slots plus dropped jobs) | 2.016% of cycles (1.858% lost slots, 0.158% dropped jobs) | at most 3% | `make test`, 72c1fb6 |
 | Port conflicts over the two-hart runs | 2.073% of cycles (1.887% lost slots, 0.187% dropped jobs) | none | `make test`, 72c1fb6 |
-| Top-level runs | 229 runs, every one in lockstep with the model. Two exclusive-OR conditions on pairs of runs missed their limit as listed in the known issues (`sc_xor.pair.NEURAL`, `sc_xor.flat.NEURAL`), and the runner counted no other failure. Every unit testbench, the model unit tests (46,810 checks), the reset testbench and the register check passed | all pass | `make test`, 72c1fb6, and again on f170d33 with the same figures. The RTL of 26061d4 replayed 51 of 51 recorded runs with every output bit equal (`make -f dv/dv.mk replay`) |
-| Line and branch coverage of the shipped RTL, cover properties | 2,912 of 2,913 lines, 1,219 of 1,220 branches (one exclusion with its reason), 193 of 193 cover properties hit. The line and branch missed is the region-increment case of the slot 0 target compare in akb_btb_decode, listed in the known issues. On 2e301ef: 2,841 of 2,841 lines, 1,174 of 1,174 branches | at least 90% each, all hit | `make coverage`, f170d33 |
+| Top-level runs | 229 runs, every one in lockstep with the model. Two exclusive-OR conditions on pairs of runs missed their limit as listed in the known issues (`sc_xor.pair.NEURAL`, `sc_xor.flat.NEURAL`), and the runner counted no other failure. Every unit testbench, the model unit tests (46,810 checks), the reset testbench and the register check passed | all pass | `make test` in `.ci/run` on a clean clone of 2bed893, with the figures of 72c1fb6. The RTL of 26061d4 also replayed 51 of 51 recorded runs of 6a26331 with every output bit equal (`make -f dv/dv.mk replay`) |
+| Line and branch coverage of the shipped RTL, cover properties | 2,928 of 2,929 lines, 1,249 of 1,250 branches (one exclusion with its reason), 193 of 193 cover properties hit. The line and branch missed is the region-increment case of the slot 0 target compare in akb_btb_decode, listed in the known issues. On 2e301ef: 2,841 of 2,841 lines, 1,174 of 1,174 branches | at least 90% each, all hit | `make coverage` in `.ci/run`, 2bed893 |
 | Mutants | 40 rows in the count: 39 killed, M16 survives and is waived (the initialization sweep clears the L0 replacement state before its first use). 14 rows are gone. In the `.ci/run` of 72c1fb6, 37 were killed, M22 survived its cut run and M30 was not found at its old line. M30 was placed at the next-state line that holds its statement now, and M22 took `park_p3.1h`, once the runner took directed programs, and both were killed | at most 2 waived | `make mutants` in `.ci/run`, 72c1fb6, and `make -f dv/mutants/mutants.mk mutants MUTANT_IDS="M30"` and `MUTANT_IDS="M22"`, 61b977d |
 | Proofs at FTQ 4, stack 4 | 17 proofs pass (6 unbounded, 9 bounded at depth 5 to 20, 2 covers), 2,287 s of CPU time. The loop-count check of the history repair runs as its own task (`akb_repair.hist_count`, depth 14) beside `akb_repair.hist` (depth 10). Simulation of the properties, with the directed repair case, passed | every proof passes | `make formal`, 72c1fb6 |
 | Table state | 380,971 bits (46.51 KiB) | at most 48 KiB | `make synth`, 26061d4 |
@@ -198,7 +198,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | `.ci/run` takes 107 min 34 s on 2 cores (4137faf), above the 75 minutes asked of it, and was not measured on 2 cores since | The run on 8 cores for 72c1fb6 took 12,080 s of user and system time, which is about 100 minutes on two busy cores. The top-level suite takes 7,637 s of it, the proofs 2,297 s and the mutants 2,093 s. No test, run length or proof depth was cut to shorten it |
 | Each top-level mutant of akb_pipe (M20 to M23) rebuilds its whole copy, 185 to 188 s of CPU time against 35 to 43 s for the other top-level rows (`make mutants` in `.ci/run` on 4137faf) | Their faults let the simulator remove a register, which changes the model header that every split file includes, so the compiler cache misses on every file. No fix was tried, such as keeping the signals of the copies public |
 | The top-level runs are ordered by the instructions of their traces, which predict the run time only roughly (`make test`) | Runs of about the same length took 43 s (`interp_goto.BASE`) to 115 s (`huffman.BASE`) of CPU time on 2 cores. The last runs to start are short, so the tail of the suite is at most about one run |
-| The slot 0 target compare of akb_btb_decode never sees a match whose carry reaches the region increment (`make coverage`, f170d33) | The compare takes the carry of base plus displacement on a match, so its increment arm is reached only by a taken slot 0 branch whose target crosses the boundary above the middle bits and is the expected PC. The target adder's own increment arm was reached once in the suite, on a target that did not match. No directed program places a branch there |
+| The slot 0 target compare of akb_btb_decode never sees a match whose carry reaches the region increment (`make coverage`, 2bed893) | The compare takes the carry of base plus displacement on a match, so its increment arm is reached only by a taken slot 0 branch whose target crosses the boundary above the middle bits and is the expected PC. The target adder's own increment arm was reached once in the suite, on a target that did not match. No directed program places a branch there |
 | The statistical corrector gives no gain as built (`make test`, 72c1fb6) | Over the first 30,000 instructions of each program the suite MPKI is 17.377 with the SC and 17.360 without at NEURAL, and 17.103 and 17.078 at LOOP. Its changes are right in 46.7% and 50.8% of cases there, and in 56.3% over the whole LOOP runs. It does not learn the exclusive OR whose inputs leave the path alone (`sc_xor.flat.NEURAL`, 2,489 against 2,473 mispredictions), where its short row, which hashes the four newest outcomes, should separate the four cases. The cause was not traced. The design and the model agree in every cycle, so it lies in the specification of the SC or in the traces, not in the RTL alone |
 | Two exclusive-OR runs miss their limit of half the mispredictions without the SC (`make test`, 72c1fb6) | `sc_xor.pair.NEURAL` 0.904 and `sc_xor.flat.NEURAL` 1.006. In the pair run the neural sum alone already predicts much of the branch, through the path history and the position counts that the 1D rows hash. `sc_xor.older.NEURAL` meets its limit at 0.481, with little margin, and `sc_noise.NEURAL` meets its own (1.000 against 1.05) |
 | The SC figures at NEURAL level and with the SC disabled come from runs cut at 32,000 instructions (`make test`) | Full runs at three more settings would have added about 48 runs of 60 to 100 s of CPU time each to a CI that already takes 107 minutes on two cores |
