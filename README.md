@@ -150,7 +150,7 @@ runs against records of 6a26331. Its rows name their own commits.
 | Routed unit netlists proved equal to their RTL, latest layout of each unit | 12 of 12, on the layouts of `make pnr` on e242a2f, the longest akb_train in 452 s | all 12 | `make eqcheck-<unit>`, e242a2f |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 276,901 cycles, 1.913 blocks per prediction cycle, 326 s for the netlist run | passes with pairs | `make gate-top`, netlist of 26061d4 |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of 26061d4 |
-| Wall time of `.ci/run` | 36 min 21 s on 8 cores for 72c1fb6 (clean clone, empty HOME, with a gate-level run and an equivalence proof beside it): lint 25 s, elab 1 s, test 1,183 s, coverage 11 s, formal 410 s, mutants 545 s, 12,080 s of user and system time. On 2 cores: 107 min 34 s for 4137faf, before the corrector, and not measured since | 120 minutes on 2 cores | `.ci/run`, 72c1fb6 and 4137faf |
+| Wall time of `.ci/run` | 38 min 41 s on 8 cores for 2bed893 (clean clone, empty HOME, with equivalence proofs beside it), 13,644 s of user and system time, every target passed: 229 top-level runs, 17 proofs, 39 of 40 mutants killed and M16 waived. On 2 cores: 107 min 34 s for 4137faf, before the corrector, and not measured since | 120 minutes on 2 cores | `.ci/run`, 2bed893 and 4137faf |
 
 The per-program and per-hart figures, and the counts of the second block
 left out by cause and discarded in P1 and P3, are printed by `make test`.
