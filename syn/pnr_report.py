@@ -6,11 +6,23 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+
+# The specification's 384 MHz, in ps
+CLOCK_PERIOD = 2604.0
+CLOCK_PORT = "clk"
+TABLE_CLOCK_PORT = "clk_tables"
+# Units whose table clock is clk behind a clock gate of akb_top
+TABLE_CLOCK_UNITS = ("akb_bfn", "akb_sc", "akb_loop")
+
+# Instances of akb_top that are no units and are not laid out
+GLUE_MODULES = ("akb_rst_sync", "akb_clkgate")
+INSTANCE_LINE = re.compile(r"^[ \t]*(akb_\w+)(?:\s*#\s*\(|\s+[A-Za-z_]\w*\s*\()", re.MULTILINE)
 
 CHECK_LINE = re.compile(
     r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$"
@@ -32,7 +44,20 @@ HOLD_LOG = re.compile(r"RSZ-0032\] Inserted (\d+) hold buffers")
 PORT_LINE = re.compile(r"^\s*(?:input|output)\s+(?:\[[^]]*\]\s*)?\\?([A-Za-z_]\w*)")
 PORT_BITS = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?\\?([A-Za-z_]\w*)\s*;")
 DELAY_LINE = re.compile(r"^set_(input|output)_delay\s")
-GET_PORTS = re.compile(r"get_ports\s+\{([^}]*)\}")
+GET_PORTS = re.compile(r"get_ports\s+(?:\{([^}]*)\}|([^\s{}\[\]]+))")
+GET_CLOCKS = re.compile(r"-clock\s+\[get_clocks\s+(?:\{([^}]*)\}|([^\s{}\[\]]+))\]")
+CLOCK_NAME = re.compile(r"-name\s+(\S+)")
+CLOCK_PERIOD_FLAG = re.compile(r"-period\s+(\S+)")
+NUMBER = re.compile(r"^-?(?:\d+\.?\d*|\.\d+)(?:[eE][-+]?\d+)?$")
+
+# Commands that the flow writes back from the unit constraints. Any other,
+# a path exception or a clock uncertainty among them, fails the unit.
+SDC_KEPT = ("current_design", "create_clock", "set_propagated_clock", "set_input_delay",
+            "set_output_delay", "set_driving_cell", "set_load")
+SDC_VARIABLES = re.compile(
+    r"^set\s+(timing_all_clocks_propagated|sta_propagate_all_clocks)\s+(true|1)$"
+)
+DELAY_FLAGS = ("-clock", "-min", "-max", "-add_delay", "-reference_pin")
 
 # Sources of the share table that are no unit
 FIXED_SOURCES = ("input", "reset", "events")
@@ -49,12 +74,34 @@ def read_json(path, keys):
         data = json.loads(path.read_text())
     except json.JSONDecodeError as error:
         raise ReportError(f"{path} does not parse: {error}") from error
+    if not isinstance(data, dict):
+        raise ReportError(f"{path} holds no metrics")
     values = {}
     for key in keys:
         if key not in data:
             raise ReportError(f"{path} has no {key}")
-        values[key] = float(data[key])
+        try:
+            values[key] = finite(data[key])
+        except (TypeError, ValueError) as error:
+            raise ReportError(f"{path}: {key}: {error}") from error
     return values
+
+
+def finite(value):
+    """A number of a report, which must be finite."""
+    if isinstance(value, bool):
+        raise ValueError(f"'{value}' is no number")
+    number = float(value)
+    if not math.isfinite(number):
+        raise ValueError(f"'{value}' is not finite")
+    return number
+
+
+def count(value, name):
+    """A count of a report, which must be a whole number of zero or more."""
+    if value < 0 or value != int(value):
+        raise ValueError(f"{name} {value} is no count")
+    return int(value)
 
 
 def read_checks(path):
@@ -68,31 +115,49 @@ def read_checks(path):
         line = line.strip()
         if not line:
             continue
-        count = COUNT_LINE.match(line)
+        counted = COUNT_LINE.match(line)
         check = CHECK_LINE.match(line)
         clock = CLOCK_LINE.match(line)
         reference = REFERENCE_LINE.match(line)
         try:
-            if count:
-                counts[count.group(1)] = int(count.group(2))
+            if counted:
+                table, key, values = counts, counted.group(1), int(counted.group(2))
             elif check:
-                corners[check.group(1)] = [float(value) for value in check.groups()[1:]]
+                table, key = corners, check.group(1)
+                values = [finite(value) for value in check.groups()[1:]]
             elif clock:
-                clocks[clock.group(1)] = [float(value) for value in clock.groups()[1:]]
+                table, key = clocks, clock.group(1)
+                values = [finite(value) for value in clock.groups()[1:]]
             elif reference:
                 references.append(reference.group(1))
+                continue
             else:
                 raise ReportError(f"{path}:{number}: cannot parse '{line}'")
         except ValueError as error:
             raise ReportError(f"{path}:{number}: {error}") from error
+        if table is not counts and key not in CORNERS:
+            raise ReportError(f"{path}:{number}: corner {key} is not one of {' '.join(CORNERS)}")
+        if key in table:
+            raise ReportError(f"{path}:{number}: a second line for {key}")
+        table[key] = values
     for name in ("nets", "unrouted"):
         if name not in counts:
             raise ReportError(f"{path} has no {name} line")
+    if not counts["nets"]:
+        raise ReportError(f"{path} counts no nets")
     for corner in CORNERS:
         if corner not in corners:
             raise ReportError(f"{path} has no corner {corner}")
         if corner not in clocks:
             raise ReportError(f"{path} has no clock arrival of corner {corner}")
+        # worst_slack returns a huge figure, not an error, for a corner that
+        # times no path, so a worst slack of a period or more is no result
+        for kind, index in (("setup", 0), ("hold", 2)):
+            if corners[corner][index] >= CLOCK_PERIOD:
+                raise ReportError(
+                    f"{path}: {kind} worst slack of corner {corner} is "
+                    f"{corners[corner][index]:.6g} ps, so no path was timed"
+                )
     if len(references) != 1:
         raise ReportError(f"{path} names {len(references)} reference pins, not one")
     return counts, corners, clocks, references[0]
@@ -223,9 +288,39 @@ def sdc_commands(path):
     return commands
 
 
-def count_port_delays(root, unit):
+def port_names(command):
+    return [
+        name
+        for braced, bare in GET_PORTS.findall(command)
+        for name in (braced.split() if braced else [bare])
+    ]
+
+
+def read_clock(sdc, command, ports):
+    """Faults of one create_clock line against the stated clock."""
+    name = CLOCK_NAME.search(command)
+    period = CLOCK_PERIOD_FLAG.search(command)
+    if not name or not period:
+        raise ReportError(f"{sdc}: cannot parse '{command}'")
+    name = name.group(1)
+    try:
+        value = finite(period.group(1))
+    except ValueError as error:
+        raise ReportError(f"{sdc}: clock {name}: {error}") from error
+    faults = []
+    if abs(value - CLOCK_PERIOD) > 0.001:
+        faults.append(f"clock {name} has a period of {value:g} ps, not {CLOCK_PERIOD:.0f}")
+    if "-waveform" in command.split():
+        faults.append(f"clock {name} has a waveform of its own")
+    if not ports or "get_pins" in command or "get_nets" in command:
+        faults.append(f"clock {name} is not on ports alone")
+    return name, faults
+
+
+def read_final_sdc(root, unit):
     """Every port bit but the clocks needs a min and a max delay in the
-    constraints that the flow wrote at the end."""
+    constraints that the flow wrote at the end, and every clock must be the
+    stated one."""
     netlist = root / unit / f"{unit}.final.v"
     sdc = root / unit / f"{unit}.final.sdc"
     for path in (netlist, sdc):
@@ -245,33 +340,64 @@ def count_port_delays(root, unit):
     if not ports:
         raise ReportError(f"{netlist} declares no ports")
     clocks = set()
+    clock_names = set()
+    faults = []
+    foreign = {}
     delays = {}
+    delay_clocks = set()
     for command in sdc_commands(sdc):
-        names = [name for group in GET_PORTS.findall(command) for name in group.split()]
-        if command.startswith("create_clock"):
+        command = command.strip()
+        if not command or command.startswith("#") or SDC_VARIABLES.match(command):
+            continue
+        words = command.split()
+        if words[0] not in SDC_KEPT:
+            foreign[words[0]] = foreign.get(words[0], 0) + 1
+            continue
+        names = port_names(command)
+        if words[0] == "create_clock":
+            name, clock_faults = read_clock(sdc, command, names)
+            clock_names.add(name)
+            faults += clock_faults
             clocks.update(names)
             continue
         match = DELAY_LINE.match(command)
         if not match:
             continue
-        words = command.split()
-        if "-rise" in words or "-fall" in words:
-            raise ReportError(f"{sdc}: cannot count a delay of one edge: '{command}'")
-        kinds = {kind for kind in ("min", "max") if f"-{kind}" in words} or {"min", "max"}
-        if not names:
+        flags = {word for word in words[1:] if word.startswith("-") and not NUMBER.match(word)}
+        unknown = flags - set(DELAY_FLAGS)
+        if unknown:
+            raise ReportError(
+                f"{sdc}: cannot count a delay with {' '.join(sorted(unknown))}: '{command}'"
+            )
+        clock = GET_CLOCKS.search(command)
+        if not names or not clock:
             raise ReportError(f"{sdc}: cannot parse '{command}'")
+        delay_clocks.add(clock.group(1) or clock.group(2))
+        kinds = {kind for kind in ("min", "max") if f"-{kind}" in words} or {"min", "max"}
         for name in names:
             delays.setdefault((match.group(1), name), set()).update(kinds)
+    for command, lines in sorted(foreign.items()):
+        times = "once" if lines == 1 else f"{lines} times"
+        faults.append(f"{sdc.name} holds {command} {times}, which no unit layout may keep")
+    wanted = {CLOCK_PORT}
+    if unit in TABLE_CLOCK_UNITS or TABLE_CLOCK_PORT in ports:
+        wanted.add(TABLE_CLOCK_PORT)
+    for name in sorted(wanted - clocks):
+        faults.append(f"port {name} has no clock")
+    for name in sorted(clocks - set(ports)):
+        faults.append(f"clock port {name} is not a port of the routed netlist")
+    for name in sorted(delay_clocks - clock_names):
+        faults.append(f"port delays refer to clock {name}, which is not defined")
     missing = sorted(
         name
         for name, direction in ports.items()
-        if name not in clocks and delays.get((direction, name), set()) != {"min", "max"}
+        if name not in clocks | wanted and delays.get((direction, name), set()) != {"min", "max"}
     )
     if missing:
         raise ReportError(
             f"{sdc}: {len(missing)} port bits lack a min or max delay, first {missing[0]}"
         )
-    return len(ports) - len(clocks & set(ports))
+    return len(ports) - len((clocks | wanted) & set(ports)), faults
 
 
 def count_hold_buffers(root, unit, logs):
@@ -334,15 +460,21 @@ def read_unit(root, unit, sdc):
     )
     counts, corners, clocks, reference = read_checks(reports / "6_unit_checks.rpt")
     holds = count_hold_buffers(root, unit, logs)
-    ports = count_port_delays(root, unit)
-    faults = check_arrivals(budgets, unit, clocks, budgets["constants"]["arrival_tol"])
+    ports, faults = read_final_sdc(root, unit)
+    faults += check_arrivals(budgets, unit, clocks, budgets["constants"]["arrival_tol"])
+    try:
+        drc = count(route["detailedroute__route__drc_errors"], "router faults")
+        cells = count(final["finish__design__instance__count__stdcell"], "cells")
+        macros = count(final["finish__design__instance__count__macros"], "macros")
+    except ValueError as error:
+        raise ReportError(str(error)) from error
     return {
         "ports": ports,
         "nets": counts["nets"],
         "unrouted": counts["unrouted"],
-        "drc": int(route["detailedroute__route__drc_errors"]),
-        "cells": int(final["finish__design__instance__count__stdcell"]),
-        "macros": int(final["finish__design__instance__count__macros"]),
+        "drc": drc,
+        "cells": cells,
+        "macros": macros,
         "area": final["finish__design__instance__area"],
         "util": final["finish__design__instance__utilization"],
         "holds": holds,
@@ -358,14 +490,29 @@ def passes(row):
     if row["unrouted"] or row["drc"] or row["faults"]:
         return False
     return all(
-        values[0] >= 0 and values[2] >= 0 for values in row["corners"].values()
+        row["corners"][corner][index] >= 0 for corner in CORNERS for index in range(4)
     )
+
+
+def read_units(top):
+    """Modules instantiated in akb_top, the glue aside."""
+    if not top.is_file():
+        raise ReportError(f"{top} is missing")
+    text = re.sub(r"/\*.*?\*/", "", top.read_text(), flags=re.DOTALL)
+    text = re.sub(r"//[^\n]*", "", text)
+    modules = set(INSTANCE_LINE.findall(text)) - set(GLUE_MODULES)
+    if not modules:
+        raise ReportError(f"{top} instantiates no unit")
+    return modules
 
 
 def main():
     parser = argparse.ArgumentParser(description="Table of the unit layouts")
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--sdc", required=True, type=Path)
+    parser.add_argument(
+        "--top", type=Path, default=Path(__file__).resolve().parent.parent / "rtl" / "akb_top.v"
+    )
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -378,13 +525,18 @@ def main():
         + f" {'cells':>7} {'hold bufs':>9} {'macros':>6} {'area um2':>9} {'util':>5}"
         + f" {'ports':>6}  result"
     )
-    print("Unit layouts at 2604 ps, slacks in ps (make pnr)")
+    print(f"Unit layouts at {CLOCK_PERIOD:.0f} ps, slacks in ps (make pnr)")
     print()
     print(header)
 
     errors = []
     failed = []
     rows = {}
+    try:
+        for module in sorted(read_units(args.top) - set(args.units)):
+            errors.append(f"{module}: a unit of akb_top that was not named for layout")
+    except ReportError as error:
+        errors.append(f"akb_top: {error}")
     for unit in args.units:
         try:
             row = read_unit(args.dir, unit, args.sdc)
