@@ -9,6 +9,8 @@ PNR_DIR      := $(BUILD)/pnr
 PNR_UNITS    := akb_hist akb_ftq akb_train akb_bfn akb_l0 akb_ras akb_sc akb_loop \
                 akb_pipe akb_btb akb_ind akb_ctl
 PNR_CORES    ?= 1
+# Units that make pnr synthesizes or lays out side by side
+PNR_JOBS     ?= 3
 # gatesyn gives the same netlist at any thread count. laypnr gives the same
 # layout for the same inputs at two threads, with which the clock arrival
 # rows of the unit constraints were measured, and no other count was
@@ -17,6 +19,7 @@ PNR_THREADS  := 2
 PNR_CONFIG   := syn/config.mk
 PNR_SDC      := syn/akb_unit.sdc
 PNR_REPORT   := syn/pnr_report.py
+PNR_TOP      := rtl/akb_top.v
 PNR_LIB_SRCS := rtl/lib/akb_ram_sp.v rtl/lib/akb_ram_1r1w.v rtl/lib/akb_clkgate.v
 
 # Without a skew limit the laypnr tree of akb_bfn reached its registers some
@@ -47,12 +50,13 @@ pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
 # came after the small units. A unit that fails still lets the others run
 # (make -k), and the table then fails on its missing reports.
 pnr:
-	-$(MAKE) -k $(addprefix pnr-synth-,$(PNR_UNITS))
-	-$(MAKE) -k $(addprefix pnr-layout-,$(PNR_UNITS))
+	-$(MAKE) -j$(PNR_JOBS) -k $(addprefix pnr-synth-,$(PNR_UNITS))
+	-$(MAKE) -j$(PNR_JOBS) -k $(addprefix pnr-layout-,$(PNR_UNITS))
 	$(MAKE) pnr-report
 
 pnr-report:
-	python3 $(PNR_REPORT) --dir $(PNR_DIR) --sdc $(PNR_SDC) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt
+	python3 $(PNR_REPORT) --dir $(PNR_DIR) --sdc $(PNR_SDC) --top $(PNR_TOP) $(PNR_UNITS) \
+	    | tee $(PNR_DIR)/report.txt
 
 # ----------------------------------------------------------------------------
 # Synthesis of one unit
@@ -66,7 +70,7 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@for lib in $(SYNTH_LIBS); do test -f $$lib || { echo "pnr: $$lib is missing"; exit 1; }; done
 	rm -rf $(PNR_DIR)/$*
-	mkdir -p $(PNR_DIR)/$* $(call pnr_results,$*) $(call pnr_logs,$*)
+	mkdir -p $(PNR_DIR)/$*
 	cp $(PNR_SDC) $(PNR_DIR)/$*/$*.sdc
 	DESIGN_NAME=$* AKB_IDEAL_CLOCKS=1 TMPDIR=/tmp $(GATESYN) --top $* $(addprefix --lib ,$(SYNTH_LIBS)) \
 	    --threads $(PNR_CORES) $(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
@@ -76,8 +80,6 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 	@if grep -E '\[SDC-00[26]\]' $(PNR_DIR)/$*/synth.log; then \
 	    echo "pnr: the unit constraints of $* did not apply in full"; \
 	    rm -f $(PNR_DIR)/$*/$*.synth.v; exit 1; fi
-	cp $(PNR_DIR)/$*/$*.synth.v $(call pnr_results,$*)/1_2_yosys.v
-	cp $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
 
 # ----------------------------------------------------------------------------
 # Layout of one unit
@@ -87,12 +89,21 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 # netlist placed in its results folder. The stock flow runs serially and
 # stops at its first error (-j1 -S), because its rules for the constraint
 # copies race under -j and the -k of make pnr must not reach it.
+#
+# The flow's folders and the copies of an earlier layout are removed first.
+# Otherwise the flow would take the stages of that layout as done, and a run
+# that stopped early would leave its reports for the table to read.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-synth-%
 	$(MAKE) pnr-layout-$*
 
 $(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
 	@test -n "$(LAYPNR)" || { echo "pnr: laypnr is not on the path"; exit 1; }
 	@test -s $(PNR_DIR)/$*/$*.synth.v || { echo "pnr: $(PNR_DIR)/$*/$*.synth.v is missing"; exit 1; }
+	@test -s $(PNR_DIR)/$*/$*.sdc || { echo "pnr: $(PNR_DIR)/$*/$*.sdc is missing"; exit 1; }
+	rm -rf $(addprefix $(PNR_DIR)/$*/,logs reports results objects $*.final.v $*.final.sdc flow.log)
+	mkdir -p $(call pnr_results,$*) $(call pnr_logs,$*)
+	cp $(PNR_DIR)/$*/$*.synth.v $(call pnr_results,$*)/1_2_yosys.v
+	cp $(PNR_DIR)/$*/$*.sdc $(call pnr_results,$*)/1_2_yosys.sdc
 	$(MAKE) -j1 -S -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
 	    WORK_HOME=$(abspath $(PNR_DIR)/$*) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) \
