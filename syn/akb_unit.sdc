@@ -9,12 +9,29 @@ set clk_period   2604
 set port_load    2.0
 
 # ----------------------------------------------------------------------------
+# Readings
+# ----------------------------------------------------------------------------
+
+# The min delays of akb_hist apply from clock tree synthesis on. Set before
+# placement, they changed the netlist of the early setup repair, and with it
+# the placement and a clock tree some 30 ps later or earlier, whenever a
+# clock arrival row moved. The flow reads these constraints a second time at
+# the start of that step in hold mode (AKB_SDC_HOLD), which sets the min
+# delays alone.
+set hold_from_cts {akb_hist}
+set hold_mode [info exists ::env(AKB_SDC_HOLD)]
+set set_max   [expr {!$hold_mode}]
+set set_min   [expr {$hold_mode || $unit ni $hold_from_cts}]
+
+# ----------------------------------------------------------------------------
 # Clock
 # ----------------------------------------------------------------------------
 
 # The table clock of akb_bfn, akb_sc and akb_loop is clk behind a clock gate
 # in akb_top, so it is the same clock here.
-if {$unit in {akb_bfn akb_sc akb_loop}} {
+if {$hold_mode} {
+  # The clock stands from the first reading
+} elseif {$unit in {akb_bfn akb_sc akb_loop}} {
   create_clock -name clk -period $clk_period [get_ports {clk clk_tables}]
 } else {
   create_clock -name clk -period $clk_period [get_ports clk]
@@ -666,26 +683,32 @@ foreach direction {input output} {
       error "akb_unit.sdc: $direction $name of $unit is not driven by $source"
     }
     set late [expr {$value * $clk_period}]
-    if {$direction eq "output"} {
+    if {$set_max && $direction eq "output"} {
       set_output_delay -max [expr {$clk_period - $late}] -clock clk $ports
+    } elseif {$set_max} {
+      set_input_delay -max $late -clock clk $ports
+    }
+    if {!$set_min} {
+      continue
+    }
+    if {$direction eq "output"} {
       set_output_delay -min [expr {-[akb_hold_out $name $source]}] -clock clk \
         {*}$reference $ports
     } elseif {$source eq "input"} {
-      set_input_delay -max $late -clock clk $ports
       set_input_delay -min $hold_input -clock clk $ports
     } elseif {$source eq "reset"} {
-      set_input_delay -max $late -clock clk $ports
       set_input_delay -min $hold_reset -clock clk $ports
     } else {
-      set_input_delay -max $late -clock clk $ports
       set_input_delay -min [akb_hold_in $name $source $unit] -clock clk \
         {*}$reference $ports
     }
   }
 }
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
-set_load $port_load [all_outputs]
+if {!$hold_mode} {
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+  set_load $port_load [all_outputs]
+}
 
 # ----------------------------------------------------------------------------
 # Exceptions
@@ -695,4 +718,6 @@ set_load $port_load [all_outputs]
 # asynchronous pins of the registers. Its paths mean nothing until placement
 # has buffered its fan-out, so it is cut here, and pnr_time_resets.tcl takes
 # the cut back at the start of clock tree synthesis.
-set_false_path -from [get_ports rst_n]
+if {!$hold_mode} {
+  set_false_path -from [get_ports rst_n]
+}

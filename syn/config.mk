@@ -104,6 +104,16 @@ ifeq ($(DESIGN_NAME),akb_train)
 export HOLD_SLACK_MARGIN = 8
 endif
 
+# akb_hist takes its port min delays at the start of clock tree synthesis
+# (the unit constraints say why). At 40 % its clock tree reached the
+# registers some 340 ps after the port at WC, against 70 to 270 ps in the
+# units that drive it, and its 9,000 to 16,000 hold buffers cost setup on
+# late inputs. A smaller die shortens the tree.
+ifeq ($(DESIGN_NAME),akb_hist)
+export PRE_CTS_TCL      = $(SYN_HOME)/pnr_hold_from_cts.tcl
+export CORE_UTILIZATION = 55
+endif
+
 # akb_pipe has more ports than every second track of its border can take
 ifeq ($(DESIGN_NAME),akb_pipe)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
