@@ -79,8 +79,13 @@ set hold_reset   20
 # 92 ps), so its row lies between the two and holds for either. The row of
 # akb_sc is taken from its layout with the late read of the SC tables, whose
 # clock tree reached the reference pin at 48.1 ps (WC) and 35.9 ps (BC).
+# With its min delays from the clock tree on, akb_hist gave the same tree
+# under four rows from 270 to 330 ps at WC, and reference arrivals of 285.6
+# to 289.8 ps (WC) and 171.5 to 174.8 ps (BC). Its early arrivals stay those
+# of the earlier tree, which lie up to 15 ps later, so its outputs keep more
+# than its readers count on.
 set clock_arrival [dict create]
-dict set clock_arrival akb_hist  {WC {292 313} BC {169 176}}
+dict set clock_arrival akb_hist  {WC {292 290} BC {169 172}}
 dict set clock_arrival akb_ftq   {WC {265 272} BC {156 166}}
 dict set clock_arrival akb_train {WC {273 277} BC {168 171}}
 dict set clock_arrival akb_bfn   {WC {161 176} BC {96 112}}
