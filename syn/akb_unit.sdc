@@ -82,8 +82,8 @@ set hold_reset   20
 # With its min delays from the clock tree on, akb_hist gave the same tree
 # under four rows from 270 to 330 ps at WC, and reference arrivals of 285.6
 # to 289.8 ps (WC) and 171.5 to 174.8 ps (BC). Its early arrivals stay those
-# of the earlier tree, which lie up to 15 ps later, so its outputs keep more
-# than its readers count on.
+# of the earlier tree, up to 15 ps later than this one, and its layout pads
+# its outputs to the figures that its readers count on.
 set clock_arrival [dict create]
 dict set clock_arrival akb_hist  {WC {292 290} BC {169 172}}
 dict set clock_arrival akb_ftq   {WC {265 272} BC {156 166}}
