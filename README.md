@@ -89,8 +89,9 @@ built with Debian's `gcc-riscv64-unknown-elf` and
 
 ## 4. Unit layouts
 
-`make pnr` lays the design out unit by unit, because at some 590,000 cells
-it is too large for one layout run. Each of the twelve units under
+`make pnr` lays the design out unit by unit, because at some 660,000 cells
+it is far past the 40,000 cells up to which the specification asks for one
+layout of the whole block. Each of the twelve units under
 `akb_top` is synthesized on its own into a flat netlist and then placed and
 routed on ASAP7 by the stock OpenROAD-flow-scripts flow with the router, at
 2.604 ns and at both corners (WC and BC). All units share `syn/config.mk`
@@ -105,7 +106,11 @@ utilization, then the clock arrivals of each layout, and it fails a unit
 whose arrivals have moved from its row in the constraints. The same commit
 gives the same layouts and clock arrivals, because synthesis and layout are
 deterministic with the seeds of `syn/config.mk` and two threads per layout.
-`akb_top` itself is not laid out.
+Plain `make synth` and then `make pnr` run it, with three units synthesized
+or laid out side by side (`PNR_JOBS`), and the table fails when a unit of
+`akb_top` is left out. `akb_top` itself is not laid out, so its reset
+synchronizer, its two clock gates and the wires between the units are in no
+layout.
 
 ## 5. Measured results
 
@@ -144,13 +149,13 @@ runs against records of 6a26331. Its rows name their own commits.
 | Whole design, all flops and macros | 452,311 bits (55.21 KiB) | | `make synth`, 26061d4 |
 | Cells, registers, area | 657,569, 99,031, 106,220 um2 | | `make synth`, 26061d4 |
 | Worst setup slack at 2.604 ns, slow corner, ideal clocks | +12.5 ps, no failing endpoint. The latest path runs inside the loop training commit of akb_loop. On 6a26331: -127.3 ps, 71 endpoints. Release 1.2 (ad690f1): -18.9 ps, 5 endpoints. The synthesis script builds the buffer trees of nets to many register pins since f0bbc3c, and with it 6a26331 gives -79.8 ps. Builds of the repair on its way ranged from -230.1 to +12.5 ps (Arkabutla-BPU Verification, Synthesis timing) | 0 or more | `make synth`, 26061d4 |
-| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock arrival within its row) | 11 of 12 in one `make pnr` of e242a2f. akb_hist meets every slack (WC setup 6.8 ps, BC hold 12.7 ps), but its reference arrival lies 23.6 ps (WC) and 15.9 ps (BC) after its row. Every net routed and no router fault in all 12 | all 12 | `make -j3 pnr PNR_CORES=2`, e242a2f, see Arkabutla-BPU Verification (Layout) |
-| Hold buffers of akb_train, akb_bfn and akb_ftq, hold budgets referred to each unit's clock tree | 8,855, 5,302 and 14,936 (release commit: 25,802, 11,940 and 10,719) | | `make pnr`, e242a2f |
+| Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock of 2.604 ns, clock arrival within its row) | 12 of 12 in plain `make pnr` on a clean clone of 19ef124, after plain `make synth`, in 38.5 min with three layouts side by side. akb_hist: WC setup 12.4 ps, BC hold 14.8 ps, reference arrival 285.6 ps (WC) and 171.5 ps (BC) against its row of 290 and 172. Every net routed and no router fault in all 12 | all 12 | `make pnr`, 19ef124, see Arkabutla-BPU Verification (Layout) |
+| Hold buffers of akb_train, akb_bfn, akb_ftq and akb_hist, hold budgets referred to each unit's clock tree | 8,855, 5,302, 14,936 and 8,050 (release commit: 25,802, 11,940, 10,719 and not counted) | | `make pnr`, 19ef124 |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
 | Routed unit netlists proved equal to their RTL, latest layout of each unit | 12 of 12, on the layouts of `make pnr` on e242a2f, the longest akb_train in 452 s | all 12 | `make eqcheck-<unit>`, e242a2f |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 276,901 cycles, 1.913 blocks per prediction cycle, 326 s for the netlist run | passes with pairs | `make gate-top`, netlist of 26061d4 |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of 26061d4 |
-| Wall time of `.ci/run` | 38 min 41 s on 8 cores for 2bed893 (clean clone, empty HOME, with equivalence proofs beside it), 13,644 s of user and system time, every target passed: 229 top-level runs, 17 proofs, 39 of 40 mutants killed and M16 waived. On 2 cores: 107 min 34 s for 4137faf, before the corrector, and not measured since | 120 minutes on 2 cores | `.ci/run`, 2bed893 and 4137faf |
+| Wall time of `.ci/run` | 63 min 40 s on 8 cores for 19ef124 beside `make pnr`, every target passed. 38 min 41 s on 8 cores for 2bed893 (clean clone, empty HOME, with equivalence proofs beside it), 13,644 s of user and system time, every target passed: 229 top-level runs, 17 proofs, 39 of 40 mutants killed and M16 waived. On 2 cores: 107 min 34 s for 4137faf, before the corrector, and not measured since | 120 minutes on 2 cores | `.ci/run`, 19ef124, 2bed893 and 4137faf |
 
 The per-program and per-hart figures, and the counts of the second block
 left out by cause and discarded in P1 and P3, are printed by `make test`.
@@ -167,7 +172,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | Item | Reason |
 |---|---|
 | `make synth` meets 2.604 ns by 12.5 ps only, on one build (26061d4) | Synthesis draws the whole netlist anew on every change, and builds of the repair on its way missed by up to 230 ps in units that the change did not touch, the return-stack entries and the loop training commit most often. A later change may miss again without a fault of its own. Two further repairs, of the next job of akb_train and of the return-stack selects, were built on branches without a failing path of their unit, missed the clock elsewhere and were not merged (Arkabutla-BPU Verification, Synthesis timing) |
-| The layout of akb_hist leaves its clock arrival row (`make pnr`, e242a2f) | Its reference arrival is 336.6 ps at WC against a row of 313 and 191.9 ps at BC against 176, with every slack met. A layout with the row taken from that arrival (337 and 192) moved it again (338.5 and 202.6 ps) and, with 12,977 hold buffers against 8,192, missed WC setup by 64.4 ps, so the row was kept. The hold budgets of the nets of akb_hist are therefore counted from an arrival up to 23.6 ps early. The hold of akb_pipe on the SC bits (`bfn_scs_p3`, `bfn_scc_p3`, `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`) is met by a `hold_through` budget with a least path of 30 ps, whose reason is in the unit constraints |
+| The units other than akb_hist read their port min delays from the floorplan on (`make pnr`) | The setup repair of the floorplan step changed its netlist with the min delays, so the placement and clock tree of akb_hist moved by some 30 ps whenever a row moved. akb_hist now takes them at the start of clock tree synthesis, and its tree stayed the same under four rows. The other units met their rows and were left as they were, so a change of a row that their budgets use can still move their trees. The hold of akb_pipe on the SC bits (`bfn_scs_p3`, `bfn_scc_p3`, `bfn_scf_p3` to `pipe_blk_p3` and `pipe_cmt_entry`) is met by a `hold_through` budget with a least path of 30 ps, whose reason is in the unit constraints |
 | Most port conflicts are lost block slots (1.858% of LOOP-level cycles, `make test`, 72c1fb6) | The training slot also triggers when a BTB or indirect write has waited 8 cycles. This cut dropped jobs from 1.58% to 0.083% of cycles and raised lost slots from 0.64% to 1.46% when it was made, and the two were not balanced further |
 | The pair rate falls toward one block per cycle when the back end retires a FIRST alone (`pair_deep_repair.1h` 1.243, `pair_deep_repair.2h` 1.068 blocks per prediction cycle, `make test`, 72c1fb6) | One retire transfer carries one block or one pair, so every lone FIRST costs a transfer, the FTQ fills and the credit keeps B out. The rate runs retire pairs whole |
 | A wrong-path pop below a checkpoint followed by a push can corrupt a deeper return-stack entry | Accepted limitation of the checkpoint scheme, which the model follows |
@@ -194,7 +199,7 @@ listed in Arkabutla-BPU Verification (Checks not run).
 | The gate-level top-level test compares at the ports only, on one test with one seed (`make gate-top`) | The netlist has no probes, so the model takes the internal events from a recorded RTL run of the same test |
 | The whole netlist is not proved equal to the RTL (`make eqcheck`) | The equivalence check runs unit by unit. The glue of akb_top (reset synchronizer, clock gates, wiring between the units) is covered only by the gate-level runs |
 | In akb_bfn and akb_loop the equivalence check does not judge pulses or crossings between `clk` and `clk_tables` (`make eqcheck`) | The checker needs its control rule off with two clock inputs |
-| No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it |
+| No sign-off design-rule check, LVS, IR drop, crosstalk or antenna review (`make pnr`) | The router's own check is the only design-rule check in the flow, and ASAP7 has no sign-off deck in it. After the router's count the flow places filler and decap cells, whose M1 shapes are not checked against the wires |
 | `.ci/run` takes 107 min 34 s on 2 cores (4137faf), above the 75 minutes asked of it, and was not measured on 2 cores since | The run on 8 cores for 72c1fb6 took 12,080 s of user and system time, which is about 100 minutes on two busy cores. The top-level suite takes 7,637 s of it, the proofs 2,297 s and the mutants 2,093 s. No test, run length or proof depth was cut to shorten it |
 | Each top-level mutant of akb_pipe (M20 to M23) rebuilds its whole copy, 185 to 188 s of CPU time against 35 to 43 s for the other top-level rows (`make mutants` in `.ci/run` on 4137faf) | Their faults let the simulator remove a register, which changes the model header that every split file includes, so the compiler cache misses on every file. No fix was tried, such as keeping the signals of the copies public |
 | The top-level runs are ordered by the instructions of their traces, which predict the run time only roughly (`make test`) | Runs of about the same length took 43 s (`interp_goto.BASE`) to 115 s (`huffman.BASE`) of CPU time on 2 cores. The last runs to start are short, so the tail of the suite is at most about one run |
