@@ -416,7 +416,10 @@ buffers. The new row of akb_hist moved the hold budgets of two inputs of
 akb_sc (``hist_sc_short_p1``, ``hist_sc_long_p1``) and one of akb_loop
 (``hist_loop_cnt_p2``), whose figures take the difference of its WC and BC
 rows, and both units were laid out anew with them. The other nine units gave
-the slacks and arrivals of the run on e242a2f below.
+the slacks and arrivals of the run on e242a2f below. The twelve routed
+netlists of this run were proved equal to their RTL by
+``make -k -j4 eqcheck-<unit>``, all twelve EQUIVALENT, in 11 min of wall
+time with four proofs at a time, akb_train last.
 
 The table gives the figures of ``make coverage`` on the data of the
 ``make test`` of one ``.ci/run`` on a clean clone of b5fc3cc, with 172 data

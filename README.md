@@ -152,7 +152,7 @@ runs against records of 6a26331. Its rows name their own commits.
 | Unit layouts passing (routed, no router fault, no negative setup or hold slack at WC and BC, clock of 2.604 ns, clock arrival within its row) | 12 of 12 in plain `make pnr` on a clean clone of 19ef124, after plain `make synth`, in 38.5 min with three layouts side by side. akb_hist: WC setup 12.4 ps, BC hold 14.8 ps, reference arrival 285.6 ps (WC) and 171.5 ps (BC) against its row of 290 and 172. Every net routed and no router fault in all 12 | all 12 | `make pnr`, 19ef124, see Arkabutla-BPU Verification (Layout) |
 | Hold buffers of akb_train, akb_bfn, akb_ftq and akb_hist, hold budgets referred to each unit's clock tree | 8,855, 5,302, 14,936 and 8,050 (release commit: 25,802, 11,940, 10,719 and not counted) | | `make pnr`, 19ef124 |
 | Routed unit netlists proved equal to their RTL | 11 of 11, the longest akb_ftq in 1,586 s of the 1,800 s limit | all 11 | `make eqcheck-<unit>` and `make eqcheck-report`, cf76fe2 |
-| Routed unit netlists proved equal to their RTL, latest layout of each unit | 12 of 12, on the layouts of `make pnr` on e242a2f, the longest akb_train in 452 s | all 12 | `make eqcheck-<unit>`, e242a2f |
+| Routed unit netlists proved equal to their RTL, latest layout of each unit | 12 of 12, on the layouts of `make pnr` on 19ef124, all in 11 min with four proofs at a time | all 12 | `make -k -j4 eqcheck-<unit>`, 19ef124 |
 | Top-level test on the synthesized netlist | `nqueens.LOOP` with the SC enabled passed at the ports, 276,901 cycles, 1.913 blocks per prediction cycle, 326 s for the netlist run | passes with pairs | `make gate-top`, netlist of 26061d4 |
 | Reset of the synthesized netlist from unknown state | passed, first fetch at the flush-all target in cycle 15 | passes | `make gate-reset`, netlist of 26061d4 |
 | Wall time of `.ci/run` | 63 min 40 s on 8 cores for 19ef124 beside `make pnr`, every target passed. 38 min 41 s on 8 cores for 2bed893 (clean clone, empty HOME, with equivalence proofs beside it), 13,644 s of user and system time, every target passed: 229 top-level runs, 17 proofs, 39 of 40 mutants killed and M16 waived. On 2 cores: 107 min 34 s for 4137faf, before the corrector, and not measured since | 120 minutes on 2 cores | `.ci/run`, 19ef124, 2bed893 and 4137faf |
