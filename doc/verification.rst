@@ -385,42 +385,6 @@ no procedural code and have no line or branch points.
 Results
 -------
 
-The table gives the figures of plain ``make synth`` and then plain
-``make pnr`` on a clean clone of 19ef124, with three units at a time
-(``PNR_JOBS``) on eight cores while ``.ci/run`` ran beside it. The layouts
-took 38.5 min of wall time. In all twelve units every net is routed, the
-router left no fault, every port bit has a minimum and a maximum delay, and
-every clock is 2.604 ns. Slacks are in ps, and each arrival is the WC and BC
-reference arrival in ps, with the row of the constraints in parentheses.
-Later commits change comments and documents only.
-
-=========  ========  =======  ========  =======  =============  ===========  ======
-Unit       WC setup  WC hold  BC setup  BC hold  WC arrival     BC arrival   Result
-=========  ========  =======  ========  =======  =============  ===========  ======
-akb_hist   12.4      35.2     341.3     14.8     285.6 (290)    171.5 (172)  Pass
-akb_ftq    42.5      78.4     331.5     13.2     272.4 (272)    165.7 (166)  Pass
-akb_train  25.4      16.2     364.0     2.0      273.7 (277)    172.0 (171)  Pass
-akb_bfn    70.5      22.6     207.8     8.0      180.6 (176)    115.8 (112)  Pass
-akb_l0     24.6      63.1     190.3     15.2     211.6 (215)    124.5 (127)  Pass
-akb_ras    153.7     47.3     415.9     14.7     133.8 (142)    80.8 (87)    Pass
-akb_sc     51.5      72.7     192.2     16.6     48.3 (48)      36.0 (36)    Pass
-akb_loop   28.3      32.6     135.1     11.8     89.2 (93)      55.6 (60)    Pass
-akb_pipe   6.1       24.6     132.2     4.1      125.4 (132)    72.7 (78)    Pass
-akb_btb    77.2      22.8     244.4     11.4     128.2 (132)    81.0 (79)    Pass
-akb_ind    142.0     27.6     341.0     15.0     91.7 (92)      46.7 (47)    Pass
-akb_ctl    140.5     17.9     270.1     18.7     66.9 (68)      37.0 (37)    Pass
-=========  ========  =======  ========  =======  =============  ===========  ======
-
-akb_hist gave the layout of its trial with the row 290/172, with 8,050 hold
-buffers. The new row of akb_hist moved the hold budgets of two inputs of
-akb_sc (``hist_sc_short_p1``, ``hist_sc_long_p1``) and one of akb_loop
-(``hist_loop_cnt_p2``), whose figures take the difference of its WC and BC
-rows, and both units were laid out anew with them. The other nine units gave
-the slacks and arrivals of the run on e242a2f below. The twelve routed
-netlists of this run were proved equal to their RTL by
-``make -k -j4 eqcheck-<unit>``, all twelve EQUIVALENT, in 11 min of wall
-time with four proofs at a time, akb_train last.
-
 The table gives the figures of ``make coverage`` on the data of the
 ``make test`` of one ``.ci/run`` on a clean clone of b5fc3cc, with 172 data
 files from the wrapper testbench, the unit testbenches and the 143 top-level
@@ -1072,9 +1036,9 @@ calls for a new ``make pnr``.
 
 The min delays acted on the layout well before its clock tree. A changed
 row changed the netlist that the setup repair of the floorplan step left to
-placement, and with it the placement and the tree. Laid out
-with the rows 313 and 337 ps (WC), the same netlist of akb_hist lost 201 and
-183 buffers in that repair, and its clock tree reached the registers at
+placement, and with it the placement and the tree. Laid out with the rows
+313 and 337 ps (WC), the same netlist of akb_hist lost 201 and 183 buffers
+in that repair, and its clock tree reached the registers at
 352.5 to 357.1 and 384.8 to 388.6 ps by the estimate of the tree step. Its
 reference arrival at WC had moved from 334 to 319.5, 309.9, 290.7, 312.5 and
 336.6 ps over earlier layouts in which its own row or those of its
@@ -1090,15 +1054,16 @@ and of the final check hold all min delays. Its die is laid out at 55 % in
 place of 40 %. With the row 337 and the min delays still read from the
 floorplan on, a trial at 55 % gave a tree of 312.0 to 316.1 ps by the
 estimate, against 384.8 to 388.6 ps at 40 %, and missed WC setup by 20.9 ps
-with a reference arrival of 279.8 ps. The table
-gives four layouts of the netlist of akb_hist with four rows, made by
-``make pnr-layout-akb_hist`` on 860c45b with the rows set by hand. The tree was the same
-in all four, 326.2 to 331.9 ps by the estimate of the tree step, and the
-reference arrivals in ps lay within 4.2 ps (WC) and 3.3 ps (BC) of each
-other, while the hold buffers grew with the row.
+with a reference arrival of 279.8 ps. The table gives four layouts of the
+netlist of akb_hist with four rows, made by ``make pnr-layout-akb_hist`` on
+860c45b with the rows set by hand, and the hold buffers that their repair
+steps inserted (RSZ-0032). The tree was the same in all four, 326.2 to
+331.9 ps by the estimate of the tree step, and the reference arrivals in ps
+lay within 4.2 ps (WC) and 3.3 ps (BC) of each other, while the hold buffers
+grew with the row.
 
 =========  =========  ========  ========  =======  ============  ======
-Row WC/BC  WC setup   BC hold   WC ref    BC ref   Hold buffers  Row met
+Row WC/BC  WC setup   BC hold   WC ref    BC ref   Inserted      Row met
 =========  =========  ========  ========  =======  ============  ======
 270/160    36.1       4.2       285.8     171.6    5,579         no
 290/172    12.4       14.8      285.6     171.5    8,877         yes
@@ -1114,6 +1079,43 @@ on as before, because their layouts met their rows.
 
 Results
 -------
+
+The table gives the figures of plain ``make synth`` and then plain
+``make pnr`` on a clean clone of 19ef124, with three units at a time
+(``PNR_JOBS``) on eight cores while ``.ci/run`` ran beside it. The layouts
+took 38.5 min of wall time. In all twelve units every net is routed, the
+router left no fault, every port bit has a minimum and a maximum delay, and
+every clock is 2.604 ns. Slacks are in ps, and each arrival is the WC and BC
+reference arrival in ps, with the row of the constraints in parentheses.
+Later commits change comments and documents only.
+
+=========  ========  =======  ========  =======  =============  ===========  ======
+Unit       WC setup  WC hold  BC setup  BC hold  WC arrival     BC arrival   Result
+=========  ========  =======  ========  =======  =============  ===========  ======
+akb_hist   12.4      35.2     341.3     14.8     285.6 (290)    171.5 (172)  Pass
+akb_ftq    42.5      78.4     331.5     13.2     272.4 (272)    165.7 (166)  Pass
+akb_train  25.4      16.2     364.0     2.0      273.7 (277)    172.0 (171)  Pass
+akb_bfn    70.5      22.6     207.8     8.0      180.6 (176)    115.8 (112)  Pass
+akb_l0     24.6      63.1     190.3     15.2     211.6 (215)    124.5 (127)  Pass
+akb_ras    153.7     47.3     415.9     14.7     133.8 (142)    80.8 (87)    Pass
+akb_sc     51.5      72.7     192.2     16.6     48.3 (48)      36.0 (36)    Pass
+akb_loop   28.3      32.6     135.1     11.8     89.2 (93)      55.6 (60)    Pass
+akb_pipe   6.1       24.6     132.2     4.1      125.4 (132)    72.7 (78)    Pass
+akb_btb    77.2      22.8     244.4     11.4     128.2 (132)    81.0 (79)    Pass
+akb_ind    142.0     27.6     341.0     15.0     91.7 (92)      46.7 (47)    Pass
+akb_ctl    140.5     17.9     270.1     18.7     66.9 (68)      37.0 (37)    Pass
+=========  ========  =======  ========  =======  =============  ===========  ======
+
+akb_hist gave the layout of its trial with the row 290/172, with 8,050 hold
+buffers left in the routed netlist. The new row of akb_hist moved the hold
+budgets of two inputs of akb_sc (``hist_sc_short_p1``, ``hist_sc_long_p1``)
+and one of akb_loop (``hist_loop_cnt_p2``), whose figures take the
+difference of its WC and BC rows, and both units were laid out anew with
+them. The other nine units gave
+the slacks and arrivals of the run on e242a2f below. The twelve routed
+netlists of this run were proved equal to their RTL by
+``make -k -j4 eqcheck-<unit>``, all twelve EQUIVALENT, in 11 min of wall
+time with four proofs at a time, akb_train last.
 
 The table gives the figures of ``make pnr`` on 0e74aba, the merged tree with
 the statistical corrector, run as one command (``make -j3 pnr PNR_CORES=2``)
